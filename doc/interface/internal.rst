@@ -1,0 +1,100 @@
+The units talk through the packages ``asw_pkg``, ``asw_axi_pkg`` and ``asw_seg_pkg`` in ``rtl/pkg``. This section fixes the handshakes between them, so that units can be built and tested apart. It is not visible at the block's ports.
+
+Memory request port
+-------------------
+
+Every requesting unit has one read port, one write port, or both, on the AXI engine, with one stream number each.
+
+=======================  =====  ====================================================================
+Signal                   Dir    Meaning
+=======================  =====  ====================================================================
+``rd_req_valid/ready``   u→e    read request ``mem_req_t`` (context, address, beats minus one, tag)
+``rd_cpl_valid``         e→u    one beat of read completion ``rd_cpl_t``, no ready
+``wr_req_valid/ready``   u→e    write request ``mem_req_t``
+``wr_beat_valid/ready``  u→e    write data ``wr_beat_t``, len+1 beats after each accepted request
+``wr_cpl_valid``         e→u    write completion ``wr_cpl_t``, no ready
+=======================  =====  ====================================================================
+
+Every accepted request gets exactly one completion. A read completes with len+1 beats, the last with ``last`` set, or with a single beat with ``last`` set and status ``CPL_ERROR`` or ``CPL_DISCARD`` if it was never issued. A write completes with one ``wr_cpl``. Completions carry the request's tag, and completions of one context on one port return in request order. The order between a never-issued request's completion and earlier completions of the same context is free. A unit must have room for a whole burst before it requests it, because completions cannot be held back, and for a write it must hold the whole burst so that its beats follow without gaps. The engine takes the beats of an accepted write even if it never issues it. Status ``CPL_DISCARD`` marks completions of a stopping context, whose data must be dropped. ``CPL_ERROR`` marks an error response or a window fault.
+
+Segments
+--------
+
+The scheduler starts one segment at a time on each of the four units (``unit_e``).
+
+======================  =====  ===================================================================
+Signal                  Dir    Meaning
+======================  =====  ===================================================================
+``start_valid/ready``   s→u    ``seg_start_t``: context, segment index, resume flag and resume point
+``preempt``             s→u    level, stop the running segment at its next preemption point
+``release_valid``       u→s    ``seg_release_t``: the unit can take another start; status ``SEG_DONE``,
+                               ``SEG_SUSPENDED`` with the resume point, ``SEG_STOPPED`` or ``SEG_ERROR``
+``complete_valid``      u→s    ``seg_complete_t``: the segment's writes have all been acknowledged
+======================  =====  ===================================================================
+
+For the warp unit the release comes from the warp pipeline and the completion from the strip writer. For the other units both come from the unit. Completions of one unit arrive in the order in which the segments were finished. A suspended segment is completed only after it has been resumed and finished. A stopped or failed segment is released with ``SEG_STOPPED`` or ``SEG_ERROR`` and is never completed. One cycle before each start the scheduler pulses ``cfg_load`` for the context, so that the register block can load its active copy, and the unit samples the active copy in the cycle of the start handshake.
+
+Jobs and contexts
+-----------------
+
+The command processor offers each context's next job for each unit as ``job_info_t`` (valid once the job is decoded, its fence wait is met and its context runs) and the decoded descriptor (``warp_job_t``, ``scatter_job_t``, ``pyramid_job_t``, ``flow_job_t``), which stays stable while the job runs. When the last segment of a job completes, or its context stops, the scheduler reports ``job_done_t``. ``stop`` (one bit a context) is high from an abort or fault until the context is reset. While it is high, units end segments of that context at once, the scheduler starts none, and the AXI engine completes the context's new requests without issuing them.
+
+Tile cache port
+---------------
+
+The warp pipeline sends ``tc_req_t`` (four quads) with a ``TC_USER_W``-bit payload, and the tile cache returns the sixteen texels of those quads with the same payload, in request order, on a valid and ready pair. Requests of a stopped context still get a response, with undefined texels, so the pipeline drains in order. ``invalidate_valid`` with a context drops that context's lines. It is sent at the start of a job's first strip and when the context stops.
+
+Pixel port
+----------
+
+The warp pipeline passes ``pixel_beat_t`` (four pixels, their position, strip index, and the last-of-row-segment and last-of-strip marks) to the strip writer, or in ASW_MV to the stream path, on a valid and ready pair.
+
+Module ports
+------------
+
+==================  ===========================================================================================
+Module              Ports beyond clock and reset
+==================  ===========================================================================================
+``asw_cmd``         APB, ``o_irq``, read port (stream 0), write port (stream 0), ``i_rd_eligible``,
+                    ``i_wr_eligible``, ``i_fault_valid``/``i_fault``, ``i_ctx_idle``, ``i_protocol_error``,
+                    ``o_ctx_cfg``, ``o_stop``, ``o_be_read_cap``, ``o_be_write_cap``, ``o_drr_quantum``,
+                    ``o_stream_watchdog``, ``i_cfg_load``, ``o_job_info``, ``o_warp_job``, ``o_scatter_job``,
+                    ``o_pyramid_job``, ``o_flow_job``, ``i_job_done_valid``/``i_job_done``, ``i_unit_busy``,
+                    ``i_miss_valid``/``i_miss_ctx``, ``i_stream_watchdog_event``
+``asw_axi_engine``  read ports ``[NUM_RD_STREAMS]``, write ports ``[NUM_WR_STREAMS]``, ``i_ctx_cfg``,
+                    ``i_be_read_cap``, ``i_be_write_cap``, ``i_drr_quantum``, ``i_boost``, ``i_stop``,
+                    ``o_rd_eligible``, ``o_wr_eligible``, ``o_ctx_idle``, ``o_fault_valid``/``o_fault``,
+                    ``o_protocol_error``, ``o_ctx_bytes``, AXI4 manager
+``asw_sched``       ``i_time``, ``i_job_info``, ``i_ctx_cfg``, ``i_drr_quantum``, ``i_stop``, ``i_ctx_bytes``,
+                    ``o_cfg_load``, segment ports ``[NUM_UNITS]``, ``o_boost``, ``o_job_done_valid``/``o_job_done``,
+                    ``o_miss_valid``/``o_miss_ctx``, ``o_unit_busy``
+``asw_warp``        segment port, ``i_warp_job``, ``i_ctx_cfg``, ``i_stop``, tile cache port (requester),
+                    read port (stream 2), pixel port (source)
+``asw_tc``          tile cache port (server), ``i_stop``, read port (stream 1)
+``asw_out_strip``   pixel port (sink), ``i_warp_job``, ``i_stop``, write port (stream 1), segment completion
+==================  ===========================================================================================
+
+Arrays indexed by context, unit or stream are packed arrays on the ports, index 0 at the least significant end. Port names follow the signal names above with ``i_`` or ``o_`` and, on a unit with several ports, a prefix (``i_tc_rsp_valid``).
+
+Common modules
+--------------
+
+=================  ==========================================================================================
+Module             Parameters and ports
+=================  ==========================================================================================
+``asw_fifo``       ``WIDTH``, ``DEPTH`` (flops). ``i_flush``, ``i_in_valid``, ``o_in_ready``, ``i_in_data``,
+                   ``o_out_valid``, ``i_out_ready``, ``o_out_data``, ``o_count``. Show-ahead.
+``asw_fifo_ram``   as ``asw_fifo``, storage in ``asw_ram_1r1w``, for deep FIFOs. Show-ahead, full throughput.
+``asw_skid``       ``WIDTH``. ``i_in_valid``, ``o_in_ready``, ``i_in_data``, ``o_out_valid``, ``i_out_ready``,
+                   ``o_out_data``. Registered ready, full throughput.
+``asw_rr_arb``     ``N``. ``i_request[N]``, ``i_advance``, ``o_grant[N]`` (one-hot, combinational),
+                   ``o_grant_index``. Priority rotates past the granted requester when ``i_advance`` is high.
+``asw_ram_1p``     ``WORDS``, ``WIDTH``. ``i_enable``, ``i_write``, ``i_address``, ``i_write_data``,
+                   ``o_read_data`` (one cycle after a read).
+``asw_ram_1r1w``   ``WORDS``, ``WIDTH``. ``i_read_enable``, ``i_read_address``, ``o_read_data`` (one cycle),
+                   ``i_write_enable``, ``i_write_address``, ``i_write_data``. A read of the address being
+                   written in the same cycle is not allowed.
+``asw_recip``      ``USER_W``. ``i_advance`` (whole pipeline moves when high), ``i_valid``, ``i_mantissa[23:0]``
+                   (bit 23 set), ``i_user``, ``o_valid``, ``o_reciprocal[24:0]``, ``o_user``; fixed latency
+                   ``asw_recip_pkg::LATENCY`` in advancing cycles; arithmetic as under `Reciprocal`_.
+=================  ==========================================================================================
