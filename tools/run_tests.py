@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+"""Run the testbench list under Poppy or Verilator and report one line per test."""
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.getcwd()
+
+
+def read_list(path):
+    tests = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if words[0] == "unit":
+                tests.append({"kind": "unit", "name": words[1], "top": words[2],
+                              "files": words[3:]})
+            elif words[0] == "case":
+                tests.append({"kind": "case", "name": words[1], "variant": words[2]})
+            else:
+                raise SystemExit(f"{path}: unparsed line: {line}")
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def file_args(files):
+    args = []
+    for name in files:
+        args += ["-f", name] if name.endswith(".f") else [name]
+    return args
+
+
+TB_FILES = {
+    "flow": ["rtl/asw_flow.f", "dv/tb/tb.f"],
+    "mv": ["rtl/asw_mv.f", "dv/tb/tb.f"],
+}
+TB_DEFINES = {"flow": [], "mv": ["+define+ASW_TB_MV"]}
+
+
+def run(cmd, log, timeout, cwd=ROOT):
+    with open(log, "a") as out:
+        out.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
+        out.flush()
+        try:
+            proc = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout, cwd=cwd)
+            return proc.returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"wall-clock time-out after {timeout} s\n")
+            return "timeout"
+
+
+def verilator_build(name, top, files, defines, build, log):
+    obj = os.path.join(build, "verilator", name)
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+           "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+           "-j", "4", "--top-module", top, "-Mdir", obj, "-o", "sim"]
+    cmd += defines + file_args(files)
+    return run(cmd, log, 1200), os.path.join(obj, "sim")
+
+
+def simulate(test, args, exe=None):
+    build = args.build
+    logdir = os.path.join(build, "logs", args.sim)
+    os.makedirs(logdir, exist_ok=True)
+    log = os.path.join(logdir, test["name"] + ".log")
+    if os.path.exists(log):
+        os.remove(log)
+    start = time.time()
+    plus = [f"+seed={args.seed}"]
+    if test["kind"] == "case":
+        case_dir = os.path.join(build, "cases", test["name"])
+        status = run([sys.executable, "dv/model/gen_case.py", test["name"], case_dir],
+                     log, 600)
+        if status != 0:
+            return test["name"], "ERROR", "case generation failed", time.time() - start
+        plus.append(f"+case={case_dir}")
+        files, top = TB_FILES[test["variant"]], "asw_tb"
+        defines = TB_DEFINES[test["variant"]]
+    else:
+        files, top, defines = test["files"], test["top"], []
+    if args.sim == "poppy":
+        cmd = ["poppy", "sim", "--top", top, "--seed", str(args.seed),
+               "--timescale", "1ns/1ps", "--cache", os.path.join(build, "poppy_cache")]
+        if args.random_state:
+            cmd += ["--two-state=random:%d" % args.seed, "--two-state-module", args.random_state]
+        cmd += defines + file_args(files) + plus
+        status = run(cmd, log, args.timeout)
+    else:
+        status = run([exe] + plus + [f"+verilator+seed+{args.seed}",
+                                     "+verilator+rand+reset+2"], log, args.timeout)
+    with open(log) as handle:
+        text = handle.read()
+    passed = re.search(r"^TEST PASSED: ", text, re.M) is not None
+    failed = re.search(r"^TEST FAILED: ", text, re.M) is not None
+    if status == "timeout":
+        verdict, why = "ERROR", "wall-clock time-out"
+    elif status == 0 and passed and not failed:
+        verdict, why = "PASS", ""
+    elif failed or (status not in (0, None) and passed is False):
+        verdict, why = "FAIL", f"exit {status}"
+    else:
+        verdict, why = "FAIL", f"exit {status}, no verdict line"
+    for line in text.splitlines():
+        if line.startswith("PERF "):
+            why += (" " if why else "") + line
+    return test["name"], verdict, why, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", choices=["poppy", "verilator"], default="poppy")
+    parser.add_argument("--list", default="dv/tests/tests.txt")
+    parser.add_argument("--known", default="dv/tests/known_issues.txt")
+    parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--random-state", default="")
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+
+    tests = read_list(args.list)
+    if args.only is not None:
+        tests = [t for t in tests if t["name"] in args.only]
+        missing = set(args.only) - {t["name"] for t in tests}
+        if missing:
+            raise SystemExit("unknown tests: " + " ".join(sorted(missing)))
+    known = read_known(args.known)
+
+    executables = {}
+    results = []
+    if args.sim == "verilator":
+        logdir = os.path.join(args.build, "logs", "verilator")
+        os.makedirs(logdir, exist_ok=True)
+        builds = {}
+        for test in tests:
+            if test["kind"] == "case":
+                builds.setdefault("tb_" + test["variant"],
+                                  ("asw_tb", TB_FILES[test["variant"]], TB_DEFINES[test["variant"]]))
+            else:
+                builds.setdefault(test["name"], (test["top"], test["files"], []))
+        for name, (top, files, defines) in builds.items():
+            log = os.path.join(logdir, "build_" + name + ".log")
+            if os.path.exists(log):
+                os.remove(log)
+            status, exe = verilator_build(name, top, files, defines, args.build, log)
+            executables[name] = exe if status == 0 else None
+
+    def job(test):
+        if args.sim == "verilator":
+            key = "tb_" + test["variant"] if test["kind"] == "case" else test["name"]
+            if executables.get(key) is None:
+                return test["name"], "ERROR", "build failed", 0.0
+            return simulate(test, args, executables[key])
+        return simulate(test, args)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, verdict, why, seconds in pool.map(job, tests):
+            if verdict != "PASS" and name in known:
+                verdict = "KNOWN"
+                why = (why + "; " if why else "") + "known issue: " + known[name]
+            elif verdict == "PASS" and name in known:
+                why = "listed as a known issue but passed"
+            results.append((name, verdict))
+            print(f"{verdict:5} {name} [{args.sim}, {seconds:.0f} s] {why}".rstrip(), flush=True)
+
+    passed = sum(1 for _, v in results if v == "PASS")
+    failed = sum(1 for _, v in results if v in ("FAIL", "ERROR"))
+    listed = sum(1 for _, v in results if v == "KNOWN")
+    if listed:
+        print(f"known issues: {listed} tests failed as listed in {args.known}")
+    print(f"{args.sim}: {passed} passed, {failed} failed")
+    sys.exit(1 if failed or not results else 0)
+
+
+if __name__ == "__main__":
+    main()

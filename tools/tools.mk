@@ -1,0 +1,38 @@
+# Commands of the simulator, synthesis, layout and equivalence tools. The top
+# Makefile includes this file, and nothing outside tools/ names these tools.
+
+SIMULATOR := poppy
+RUN_TESTS := python3 tools/run_tests.py
+TEST_JOBS ?= 4
+
+# Self-checking tests, unit and top level, in the team's simulator
+sim-test:
+	$(RUN_TESTS) --sim $(SIMULATOR) --jobs $(TEST_JOBS) $(if $(TESTS),--only $(TESTS))
+
+# The same testbenches built once each under Verilator
+verilator-test:
+	$(RUN_TESTS) --sim verilator --jobs $(TEST_JOBS) $(if $(TESTS),--only $(TESTS))
+
+# Full-eye warp throughput (outside CI)
+throughput-run:
+	$(RUN_TESTS) --sim verilator --list dv/tests/throughput.txt --jobs 1 --timeout 7200
+
+# Structural check of both shipped builds: no latch, loop, undriven or
+# multiply driven net
+elab-run:
+	@set -e; for top in $(TOPS); do \
+	  echo "elab $$top"; \
+	  gatesyn lint --top $$top --rules chip --no-latches \
+	    -f rtl/$$(echo $$top | sed 's/_top$$//').f; \
+	done
+
+# Mutant runs use the simulator through the same test runner
+mutants-run:
+	python3 dv/mutants/run_mutants.py --runner "$(RUN_TESTS) --sim $(SIMULATOR) --jobs 1"
+
+# Synthesis of the integrated core at 575 MHz
+synth-run:
+	mkdir -p build/synth
+	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_TOP) build/synth
+
+.PHONY: sim-test verilator-test throughput-run elab-run mutants-run synth-run
