@@ -1,0 +1,42 @@
+# Anandpur-ASW build and test targets
+TOPS := asw_flow_top asw_mv_top
+SYNTH_TOP ?= asw_flow_top
+
+include tools/tools.mk
+
+.PHONY: all ci lint lint-verilator lint-slang test model-test elab mutants throughput synth clean
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for top in $(TOPS); do \
+	  echo "verilator lint $$top"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt \
+	    -f rtl/$$(echo $$top | sed 's/_top$$//').f --top-module $$top; \
+	done
+
+lint-slang:
+	@set -e; for top in $(TOPS); do \
+	  echo "slang $$top"; \
+	  slang -q --top $$top -f rtl/$$(echo $$top | sed 's/_top$$//').f; \
+	done
+
+model-test:
+	python3 -m pytest -q dv/model
+
+test: model-test sim-test verilator-test
+
+elab: elab-run
+
+mutants: mutants-run
+
+throughput: throughput-run
+
+synth: synth-run
+
+clean:
+	rm -rf build

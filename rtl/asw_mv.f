@@ -1,0 +1,10 @@
+-f rtl/pkg.f
+-f rtl/common/common.f
+-f rtl/cmd/cmd.f
+-f rtl/axi/axi.f
+-f rtl/sched/sched.f
+-f rtl/tc/tc.f
+-f rtl/warp/warp.f
+-f rtl/out/out.f
+rtl/core/asw_core.sv
+rtl/core/asw_mv_top.sv
