@@ -1,0 +1,121 @@
+=============
+Design review
+=============
+
+The architecture plan was reviewed against the requirements before design work started, and once more later by reading the plan and the requirements without running anything. Each finding below was worked as a concrete failing case, and the plan or the specification was changed. The last column names the test or run that covers the finding, or says that none exists yet.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A best-effort overlay warping 64-row, 2160-wide strips at a token rate of one byte a clock (or a read quota of 1) holds the warp unit for 0.5 M to 2.5 M cycles, while eye strips fall due every 35 k to 71 k cycles.
+     - high
+     - Best-effort warp strips are suspended at 64-pixel row segments, pyramid strips are 8 rows, scatter segments are source block rows, and a best-effort context holding a unit that a deadline segment waits for inherits deadline class and bypasses its bucket. The blocking term is stated in the scheduling specification.
+     - TBD
+   * - DR-2
+     - With a display FIFO of a few lines, the reorder buffer drains at scanout rate, so the warp unit is held for the whole frame and two eyes on one buffer each get half their strip rate.
+     - high
+     - The display controller accepts a strip only when it can take all of it, channels are independent, and a stream strip starts only once its channel holds a grant.
+     - not built (stream path)
+   * - DR-3
+     - In-place addressing ``t·S mod (N−1)`` sends the last segment to address 0, over the first, and a width change between strips breaks the sequence.
+     - high
+     - The last segment stays at N−1, S restarts at 1 when the buffer is empty, and a strip of another size waits for the buffer to empty.
+     - not built (stream path)
+   * - DR-4
+     - A fault or abort of the context writing a stream strip leaves the strip never offered, and every later stream strip, the eyes' included, waits behind it.
+     - high
+     - A stopped stream strip is closed with a constant fill and offered with an error flag, and a TREADY watchdog raises an interrupt.
+     - not built (stream path)
+   * - DR-5
+     - Rotating among units gives one best-effort context alone on the pyramid as much bandwidth as five sharing the warp, a fivefold spread, and whole strips are too coarse for 10% over 1,000,000 cycles.
+     - high
+     - Best-effort AXI arbitration is deficit round robin per context, in bytes, across all units, and best-effort warp work is preemptible at row segments.
+     - TBD
+   * - DR-6
+     - Two deadline flow jobs with interleaved deadlines switch at block rows, and the second overwrites the first one's line buffer and position.
+     - high
+     - The flow unit saves and restores its state on every context switch, keyed on the job's saved flag. Flow deadlines are per job and ties keep the running job.
+     - not built (flow path)
+   * - DR-7
+     - On a 128x128 frame, flow level 2 reads the level-3 field about 100 cycles after writing it under 200-cycle random latency, and AXI orders neither. Fences signalled before write responses have the same hazard.
+     - high
+     - A unit waits for every write response of a surface before reading it back, and a job completes and signals only after all its write responses.
+     - TBD
+   * - DR-8
+     - The scatter of frame k+1 and the warp vector reads of frame k shared one stream number, so in-order responses went to the wrong unit.
+     - medium
+     - One stream number per requesting unit, eight for reads and five for writes.
+     - TBD
+   * - DR-9
+     - A blocking 8 KiB vector cache misses about 20 times a 32-row strip (3.2 pixels a clock) and about 49 times at 5 degrees (2.5 pixels a clock).
+     - medium
+     - The vector lookup is decoupled like the tile cache, with a run-ahead tag stage and a latency-covering FIFO, and holds at least 16 KiB.
+     - TBD
+   * - DR-10
+     - The solver's determinant (about 21x21 bits), its update terms and the warp's Newton-Raphson steps do not fit one 1.74 ns stage as single multiplies.
+     - medium
+     - Such multiplies are split into 16x16 partial products over several stages.
+     - TBD
+   * - DR-11
+     - A best-effort context with no tokens at the head of the command processor's single port delays the eyes' descriptor fetches and fence writes.
+     - medium
+     - The AXI engine exports each context's eligibility, and the command processor presents only eligible contexts.
+     - TBD
+   * - DR-12
+     - The bilinear vector lookup reads block row −1 on the first rows, row 270 on the last, and up to 17 blocks beyond the field at 5 degrees, which can fault an eye on its window check.
+     - medium
+     - Block coordinates are clamped to the field before the lookup.
+     - TBD
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - Flow measured motion from the older frame, so vectors sat at the objects' old positions while the warp resampled the newer frame. An object moving 32 pixels tore at its leading edge at phase 0.5, and tests with uniform motion could not see it.
+     - high
+     - Vectors are anchored to the newest frame. Flow takes I as the newest frame and writes the negated solution, and application fields follow the same rule.
+     - not built (flow path)
+   * - SR-2
+     - An overlay strip waiting for its full display channel held the single reorder buffer, so the eyes' strips waited although their channels had room.
+     - high
+     - Per-channel grants: a stream strip starts only when its channel holds room for the whole strip.
+     - not built (stream path)
+   * - SR-3
+     - A best-effort stream strip suspended half written blocked the eye strip behind it, which in turn blocked the overlay from resuming.
+     - high
+     - A started stream strip is never suspended, and it keeps deadline class and the bucket bypass while a deadline strip waits.
+     - not built (stream path)
+   * - SR-4
+     - A segment start on another unit of the same context reloaded the active registers and changed the homography halfway through a warp strip.
+     - high
+     - Each unit takes its own copy of the fields it uses at its segment start and keeps it until the segment ends, across suspension too.
+     - TBD
+   * - SR-5
+     - Two best-effort full-eye scatter jobs switched by deficit round robin after every row restarted each other forever, and a deadline job displacing another had no way to keep its half-built ring.
+     - high
+     - A new scatter job is chosen only when the current one ends, except that a deadline job displaces a best-effort one, which restarts later.
+     - not built (scatter)
+   * - SR-6
+     - Six equal-weight best-effort contexts sharing about 21 whole 32-row warp strips a million cycles got three or four strips each, a 33% spread.
+     - medium
+     - Deficit round robin also switches best-effort warp contexts at column-block ends, charging the bytes moved so far.
+     - TBD

@@ -1,0 +1,41 @@
+Units 7 to 10 (scatter, gradient, flow solver and pyramid) follow the rules below. Shifts written ``>>>`` are arithmetic, every intermediate is exact unless a truncation is written, and coordinates outside a frame or field are clamped to its edge (the edge sample is replicated).
+
+Vector scatter
+--------------
+
+The scatter reads the source field (and the depth, when enabled) in source block rows and splats each block's vector forward by the phase p (in 1/256, -256 to 256). For source block (bx, by) with vector (vx, vy) in 1/16 pixel:
+
+* the scaled vector is ``sx = (vx · p + 128) >>> 8``, likewise ``sy``;
+* the moved block centre in 1/16 pixel is ``cx = 128·bx + 64 + sx``, and the destination block is ``dx = cx >>> 7``, likewise ``dy``;
+* a splat whose destination lies outside the field is dropped.
+
+The destination entry stores the scaled vector, its depth and a valid bit. When a splat meets a valid entry, the entry is replaced only if the new splat is nearer (smaller depth) with depth enabled, or if both depths are equal or depth is disabled and the new splat moves more, measured as ``|sx| + |sy|``. On a full tie the entry already there is kept, so among equal splats the first in source raster order wins.
+
+With at most 128 pixels of motion a splat lands within 16 block rows of its source row, so destination row ``r`` is final once source row ``r + 16`` (or the last source row) is done. A final row is hole-filled and written. A run of one to four empty entries takes the vector of its background neighbour: with depth, the neighbour with the larger depth, otherwise the neighbour with the smaller ``|sx| + |sy|``, the left one on a tie. A run at the start or end of the row takes its only neighbour. Fills use the row as it was before filling. Longer runs, and rows with no valid entry, stay empty. The destination word holds the vector with flags 0 for a splat, bit 6 set for a filled entry, and a zero vector with bit 7 set for an empty one.
+
+Pyramid
+-------
+
+The first pass converts colour to 8-bit luma, ``Y = (77·R + 150·G + 29·B + 128) >> 8`` for RGBA8 and ``Y = (77·R + 150·G + 29·B + 512) >> 10`` for RGB10A2. Each pass then filters with the binomial kernel (1, 4, 6, 4, 1) in both directions and keeps every second sample: output (i, j) is ``(Σ k[a]·k[b]·in(2i + a - 2, 2j + b - 2) + 128) >> 8`` over a and b from 0 to 4, with the input clamped at the frame edges. Level 0 is made from the full-resolution frame, so it has half its size rounded up. A pass runs in strips of 8 output rows and re-reads the two input rows above and below each strip, so the result does not depend on the strips.
+
+Flow
+----
+
+Flow runs from the top level of the job down to level 0. I is the pyramid of the newest frame and J the pyramid of the frame before it. Level l of size ``W_l x H_l`` has one vector d per 4x4 pixels, in 1/32 pixel of that level, and block (i, j) has the 5x5 window centred on pixel (4i + 2, 4j + 2).
+
+* Gradients: ``Ix(x, y) = I(x + 1, y) - I(x - 1, y)`` and ``Iy(x, y) = I(x, y + 1) - I(x, y - 1)``.
+* Structure tensor over the window: ``Gxx = Σ Ix²``, ``Gxy = Σ Ix·Iy``, ``Gyy = Σ Iy²``.
+* Confidence: ``λ = (Gxx + Gyy - isqrt((Gxx - Gyy)² + 4·Gxy²)) >> 1``, where isqrt is the integer square root rounded down. The window is singular when ``det = Gxx·Gyy - Gxy²`` is zero or ``λ < 16 · FLOW_THRESHOLD``, and a singular block keeps its starting vector for the whole level.
+* Temporal difference, each iteration: with ``n = d >>> 5`` and ``f = d & 31`` per axis, ``Jw(x, y)`` is the bilinear sum ``(32 - fx)(32 - fy)·J(x + nx, y + ny) + fx(32 - fy)·J(x + nx + 1, y + ny) + (32 - fx)fy·J(x + nx, y + ny + 1) + fx·fy·J(x + nx + 1, y + ny + 1)``, and ``It = ((Jw + 128) >> 8) - 4·I(x, y)``.
+* Mismatch: ``bx = Σ Ix·It`` and ``by = Σ Iy·It`` over the window.
+* Update: with ``Nx = Gyy·bx - Gxy·by`` and ``Ny = Gxx·by - Gxy·bx``, the step is ``Δ = -(A·R + 2^23) >>> 24`` per axis, where k is the index of det's leading one, R is the reciprocal (as under `Reciprocal`_) of the mantissa M, which is det shifted so that its leading one is bit 23, and ``A = clamp(N >>> (k - 4), -2^23, 2^23 - 1)`` (a left shift by 4 - k when k is below 4). Then ``d = clamp(d + Δ, -2048, 2047)``.
+* Three iterations per level, each using the vector left by the one before.
+
+The top level starts from zero. Level l - 1 starts from level l upsampled: fine block i takes the coarse blocks ``m = i >> 1`` and ``m - 1`` (i even) or ``m + 1`` (i odd) with weights 3/4 and 1/4, in both directions, and the result is doubled: ``d = (2 · Σ w·d_coarse + 8) >>> 4`` with the products' weights 9, 3, 3 and 1. Coarse indices are clamped to the coarse field.
+
+A level's field goes to the scratch area in the vector word format, in 1/32 level pixel. The level-0 field is written to the output field as ``-d`` (clamped to -2048 to 2047), which is the motion in 1/16 full-resolution pixel anchored to the newest frame, with the confidence ``min(λ >> 10, 255)`` in the flags byte.
+
+Segments and saving
+-------------------
+
+A pyramid job has one segment for each strip of 8 output rows of each level built. A flow job has one segment for each block row of each level. A scatter job has one segment for each source block row, and its last segment also finishes the remaining destination rows. The flow unit saves its state to the context's save area whenever it leaves a context with its job unfinished, and restores it when the job resumes, keyed on the job's saved state and not on its class, so a resumed field is identical to an uninterrupted one.
