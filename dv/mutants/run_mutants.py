@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Apply each mutant of mutants.tsv to a copy of rtl/ and run the test that is to catch it."""
+import argparse
+import os
+import shlex
+import shutil
+import subprocess
+import sys
+
+
+def load(table):
+    rows = []
+    with open(table) as handle:
+        for line in handle:
+            if line.startswith(("#", "id\t")) or not line.strip():
+                continue
+            ident, unit, path, kind, old, new, test = line.rstrip("\n").split("\t")
+            rows.append(dict(id=ident, unit=unit, path=path, kind=kind, old=old, new=new, test=test))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--runner", required=True)
+    parser.add_argument("--waived", default="dv/mutants/waived.tsv")
+    parser.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+
+    root = os.getcwd()
+    waived = {}
+    if os.path.exists(args.waived):
+        for line in open(args.waived):
+            if line.strip() and not line.startswith("#"):
+                ident, reason = line.rstrip("\n").split("\t", 1)
+                waived[ident] = reason
+
+    rows = load(args.table)
+    if args.only:
+        rows = [r for r in rows if r["id"] in args.only]
+    killed = survived = errors = 0
+    for row in rows:
+        work = os.path.join(root, "build", "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        shutil.copytree(os.path.join(root, "rtl"), os.path.join(work, "rtl"))
+        for name in ("dv", "tools", "doc"):
+            os.symlink(os.path.join(root, name), os.path.join(work, name))
+        target = os.path.join(work, row["path"])
+        with open(target) as handle:
+            lines = handle.read().split("\n")
+        hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(hits) != 1:
+            print(f"ERROR {row['id']} {row['path']}: line {'gone' if not hits else 'not unique'}")
+            errors += 1
+            continue
+        indent = lines[hits[0]][: len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
+        lines[hits[0]] = indent + row["new"]
+        with open(target, "w") as handle:
+            handle.write("\n".join(lines))
+        command = shlex.split(args.runner) + ["--build", os.path.join(work, "build"),
+                                              "--only", row["test"]]
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True)
+        verdicts = [l.split()[0] for l in result.stdout.splitlines()
+                    if l.split() and l.split()[0] in ("PASS", "FAIL", "ERROR", "KNOWN")]
+        if verdicts == ["FAIL"]:
+            killed += 1
+            print(f"KILLED   {row['id']} by {row['test']}")
+        elif verdicts == ["PASS"]:
+            if row["id"] in waived:
+                print(f"WAIVED   {row['id']} survived: {waived[row['id']]}")
+            else:
+                survived += 1
+                print(f"SURVIVED {row['id']} {row['path']}: {row['old']} -> {row['new']}")
+        else:
+            errors += 1
+            print(f"ERROR    {row['id']} no kill: {result.stdout.strip().splitlines()[-1:] }")
+    print(f"mutants: {killed} passed, {survived + errors} failed")
+    sys.exit(1 if survived or errors or not rows else 0)
+
+
+if __name__ == "__main__":
+    main()
