@@ -1,0 +1,38 @@
+# Synthesis of one top at the slow ASAP7 corner: gatesyn tools/synth.tcl TOP OUTDIR
+set top [lindex $argv 0]
+set out [lindex $argv 1]
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Read a .f file list, following nested -f lists
+proc read_list {path} {
+  set files {}
+  set handle [open $path]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} { continue }
+    if {[string match "-f *" $line]} {
+      lappend files {*}[read_list [string trim [string range $line 3 end]]]
+    } else {
+      lappend files $line
+    }
+  }
+  close $handle
+  return $files
+}
+
+foreach lib [lsort [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_*.lib*]] {
+  read_liberty $lib
+}
+foreach lib [lsort [glob -nocomplain $lib_dir/fakeram7_*.lib]] {
+  read_liberty $lib
+}
+
+set variant [string map {_top ""} $top]
+read_rtl -top $top -ignore_assertions -define ASW_ASAP7_MACROS {*}[read_list rtl/$variant.f]
+read_sdc syn/asw.sdc
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+synthesize -effort low
+report_results > $out/results.txt
+report_checks -group_count 20 > $out/worst_paths.txt
+report_cell_usage > $out/cells.txt
+write_netlist $out/$top.v
