@@ -185,6 +185,8 @@ The homography resets to the identity (h00, h11 and h22 equal to 0x1000_0000, al
 Shadow and commit
 -----------------
 
+A context is set up by writing its shadow registers and then ``RESET``, which loads the active copy at once, so the descriptor fetch that follows ``ENABLE`` already uses the new windows, quotas and bucket. Later changes go through ``COMMIT``.
+
 Writing ``COMMIT`` sets the context's commit pending flag. The scheduler asks the register block to load a context's active copy in the cycle before it starts any segment of that context on any unit. If commit is pending at that moment, every shadowed register of the context is copied to its active copy and the flag is cleared. Writes to the shadow copy after ``COMMIT`` and before that load are taken with it. A unit takes its own copy of the fields it uses (the warp unit its homography) when its segment starts and keeps that copy until the segment ends, including across a suspension, so a commit that lands through another unit's segment start never changes a strip in progress. The AXI engine and the scheduler always use the active copy. A context reset loads the active copy from the shadow copy at once.
 
 Contexts, rings and jobs
@@ -339,13 +341,13 @@ h00, h01, h10, h11 and h22 carry 28 fraction bits, h02 and h12 carry 16, and h20
 Reciprocal
 ----------
 
-``D`` is clamped below to ``2^37`` (a plane at or behind the eye lands on the frame edge) and above to ``2^47 - 1``. Let ``k`` be the index of its leading one (37 to 46), and ``M = D >> (k - 23)`` its 24-bit mantissa (``2^23 <= M < 2^24``). The reciprocal unit computes ``R``, with ``R / 2^24`` close to ``2^23 / M``:
+``D`` is clamped below to ``2^37`` (a plane at or behind the eye lands on the frame edge) and above to ``2^47 - 1``. With 32-bit coefficients and 13-bit coordinates ``|D|`` stays below 2^45, so the upper clamp only bounds the hardware. Let ``k`` be the index of its leading one (37 to 46), and ``M = D >> (k - 23)`` its 24-bit mantissa (``2^23 <= M < 2^24``). The reciprocal unit computes ``R``, with ``R / 2^24`` close to ``2^23 / M``:
 
 #. Seed ``S = T[M[22:15]]`` from a 256-entry table, ``T[i] = floor((2^26 / (513 + 2i) + 1) / 2)`` (round half up of ``2^25 / (513 + 2i)``), 16 bits.
 #. ``E1 = (2^40 - M·S) >> 16`` (24 bits), ``R1 = (S·E1) >> 15`` (25 bits).
 #. ``E2 = (2^48 - M·R1) >> 23`` (25 bits), ``R = (R1·E2 + 2^23) >> 24`` (25 bits).
 
-The relative error of ``R`` is below 2^-23 over the whole mantissa range, and ``M = 2^23`` gives ``R = 2^24`` exactly.
+The relative error of ``R`` is at most 1.00001·2^-23 over the whole mantissa range (the largest mantissas come closest), and ``M = 2^23`` gives ``R = 2^24`` exactly.
 
 The same unit serves the flow solver, which feeds it a normalized 24-bit mantissa directly.
 
@@ -357,11 +359,11 @@ Source position
 Vector lookup
 -------------
 
-Unless the job has a zero field, the vector field is sampled bilinearly at (Px, Py). Block centres sit at pixel 8·b + 4, so with ``Fx = Px - 1024``, the block column is ``bx = Fx >>> 11`` and the weight fraction ``fx = (Fx >>> 7) & 15`` (sixteenths of a block); likewise ``by`` and ``fy``. The four blocks read are columns ``clamp(bx, 0, BW-1)`` and ``clamp(bx + 1, 0, BW-1)`` and rows ``clamp(by, 0, BH-1)`` and ``clamp(by + 1, 0, BH-1)``, with ``BW = ceil(W / 8)`` and ``BH = ceil(H / 8)``, so no read leaves the field. The weights come from a constant table indexed by (fx, fy):
+Unless the job has a zero field, the vector field is sampled bilinearly at (Px, Py). Block centres sit at pixel 8·b + 4, so with ``Fx = Px - 1024``, the block column is ``bx = Fx >>> 11`` and the weight fraction ``fx = (Fx >>> 7) & 15`` (sixteenths of a block); likewise ``by`` and ``fy``. The four blocks read are columns ``clamp(bx, 0, BW-1)`` and ``clamp(bx + 1, 0, BW-1)`` and rows ``clamp(by, 0, BH-1)`` and ``clamp(by + 1, 0, BH-1)``, with ``BW = ceil(W / 8)`` and ``BH = ceil(H / 8)``, so no read leaves the field. Here v00 is the vector of block (clamped bx, clamped by), v10 that of the next column, v01 that of the next row and v11 the diagonal one. The weights come from a constant table indexed by (fx, fy):
 
 * ``w00 = (16 - fx)(16 - fy)``, ``w10 = fx(16 - fy)``, ``w01 = (16 - fx)fy``, ``w11 = fx·fy``, which sum to 256.
 
-Each component is ``V = (w00·v00 + w10·v10 + w01·v01 + w11·v11 + 8) >>> 4`` in 1/256 pixel, where the v are the 12-bit signed components in 1/16 pixel. The flags byte is ignored. For a zero field, V is zero.
+Each component is ``V = (w00·v00 + w10·v10 + w01·v01 + w11·v11 + 8) >>> 4`` in 1/256 pixel, where the v are the 12-bit signed components in 1/16 pixel. The flags byte is ignored. For a zero field, V is zero and the job reads no vectors, so its field base needs no window.
 
 Source sample and edge clamp
 ----------------------------
@@ -377,7 +379,7 @@ Each channel c (8-bit R, G, B, A for RGBA8; 10-bit R, G, B and 2-bit A for RGB10
 * ``bottom = c(x0,y1)·(256 - ax) + c(x1,y1)·ax``,
 * ``out = (top·(256 - ay) + bottom·ay + 2^15) >> 16``.
 
-The output pixel keeps the source format. The stream carries RGBA8, converting RGB10A2 channels by ``min((c + 2) >> 2, 255)`` and alpha by ``a · 85``.
+The output pixel keeps the source format. Only the bytes of pixels inside the frame are written, so the padding of a row beyond ``4·W`` bytes is never touched. The stream carries RGBA8, converting RGB10A2 channels by ``min((c + 2) >> 2, 255)`` and alpha by ``a · 85``.
 
 Walk order
 ----------
