@@ -1,0 +1,23 @@
+// Simulation model of the ASAP7 fakeram7_128x64 one-port macro
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  logic [63:0] storage_r[128];
+
+  // The macro has no write mask and no read during a write
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      storage_r[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= storage_r[addr_in];
+    end
+  end
+
+endmodule

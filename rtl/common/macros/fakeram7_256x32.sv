@@ -1,0 +1,23 @@
+// Simulation model of the ASAP7 fakeram7_256x32 one-port macro
+module fakeram7_256x32 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
+);
+
+  logic [31:0] storage_r[256];
+
+  // The macro has no write mask and no read during a write
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      storage_r[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= storage_r[addr_in];
+    end
+  end
+
+endmodule

@@ -1,0 +1,29 @@
+// Simulation model of the ASAP7 fakeregfile_128x64 one-read-one-write macro
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  logic [63:0] storage_r[128];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      storage_r[waddr_in] <= (storage_r[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // A read of the word being written returns unknown data, as the macro gives no order
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= (wen_in && waddr_in == raddr_in) ? 'x : storage_r[raddr_in];
+    end
+  end
+
+endmodule

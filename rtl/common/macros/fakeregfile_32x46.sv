@@ -1,0 +1,29 @@
+// Simulation model of the ASAP7 fakeregfile_32x46 one-read-one-write macro
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+
+  logic [45:0] storage_r[32];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      storage_r[waddr_in] <= (storage_r[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // A read of the word being written returns unknown data, as the macro gives no order
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= (wen_in && waddr_in == raddr_in) ? 'x : storage_r[raddr_in];
+    end
+  end
+
+endmodule
