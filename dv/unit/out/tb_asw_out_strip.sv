@@ -1,0 +1,795 @@
+// Unit test of asw_out_strip with a write-port responder and a byte-level expectation
+module tb_asw_out_strip;
+
+  import asw_pkg::*;
+  import asw_axi_pkg::*;
+  import asw_seg_pkg::*;
+
+  // The model and the stimulus are updated in order inside edge-triggered blocks.
+  // Context numbers are ints, and an array of eight uses only their low bits.
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int SEED = 21;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int PHASE_CYCLES = 100000;
+  localparam int STOP_GRACE_CYCLES = 4;
+  localparam int STOP_AFTER_ERROR_CYCLES = 1000;
+  localparam string NAME = "asw_out_strip";
+
+  typedef struct {
+    int          ctx;
+    int          epoch;
+    logic [39:0] addr;
+    int          len;
+    int          tag;
+    int          beats_seen;
+    int          strip;
+    bit          beats_done;
+    bit          strip_end;
+    int          due;
+    cpl_status_e status;
+  } burst_t;
+
+  logic                        clk;
+  logic                        rst_n;
+  logic                        pixel_valid;
+  logic                        pixel_ready;
+  pixel_beat_t                 pixel;
+  warp_job_t     [NUM_CTX-1:0] warp_job;
+  logic          [NUM_CTX-1:0] stop;
+  logic                        req_valid;
+  logic                        req_ready;
+  mem_req_t                    req;
+  logic                        beat_valid;
+  logic                        beat_ready;
+  wr_beat_t                    beat;
+  logic                        cpl_valid;
+  wr_cpl_t                     cpl;
+  logic                        complete_valid;
+  seg_complete_t               complete;
+
+  always #5 clk = ~clk;
+
+  asw_out_strip u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_pixel_valid   (pixel_valid),
+      .o_pixel_ready   (pixel_ready),
+      .i_pixel         (pixel),
+      .i_warp_job      (warp_job),
+      .i_stop          (stop),
+      .o_wr_req_valid  (req_valid),
+      .i_wr_req_ready  (req_ready),
+      .o_wr_req        (req),
+      .o_wr_beat_valid (beat_valid),
+      .i_wr_beat_ready (beat_ready),
+      .o_wr_beat       (beat),
+      .i_wr_cpl_valid  (cpl_valid),
+      .i_wr_cpl        (cpl),
+      .o_complete_valid(complete_valid),
+      .o_complete      (complete)
+  );
+
+  // Jobs
+  int          width                [NUM_CTX];
+  int          height               [NUM_CTX];
+  int          rows                 [NUM_CTX];
+  longint      pitch                [NUM_CTX];
+  int          epoch                [NUM_CTX];
+  bit          in_use               [NUM_CTX];
+  int          stop_cycle           [NUM_CTX];
+  int          error_cycle          [NUM_CTX];
+  int          next_strip           [NUM_CTX];
+  int          outstanding          [NUM_CTX];
+  int          stop_pending         [NUM_CTX];
+
+  // Traffic
+  pixel_beat_t source               [      $];
+  burst_t      beat_bursts          [      $];
+  burst_t      pending              [      $];
+  int          returned_ok          [longint];
+  bit          completed            [longint];
+  int          writes               [longint];
+  int          errors;
+  int          cycle;
+  int          pixel_percent;
+  int          req_percent;
+  int          beat_percent;
+  int          latency_min;
+  int          latency_max;
+  int          max_outstanding;
+  int          beats_accepted;
+  int          completions_seen;
+  int          discards_sent;
+  int          errors_sent;
+  int          beats_dropped;
+  int          request_hold;
+  int          discard_delay;
+  bit          last_request_valid;
+  bit          last_request_taken;
+  int          strip_end_request    [NUM_CTX];
+  int          stopped_strip_ends;
+  int          poisoned_strip_ends;
+  int          error_burst_countdown[NUM_CTX];
+  bit          pixel_accepted;
+
+  function automatic logic [39:0] base_of(int c, int e);
+    return 40'h80_0000_0000 | (40'(c) << 28) | (40'(e) << 22);
+  endfunction
+
+  function automatic logic [31:0] pixel_value(int c, int e, int x, int y);
+    logic [31:0] key;
+    key = 32'(c) * 32'd7919 + 32'(e) * 32'd104729 + 32'(y) * 32'd4099 + 32'(x);
+    return key * 32'h9E37_79B1;
+  endfunction
+
+  function automatic longint strip_key(int c, int e, int s);
+    return (longint'(c) << 40) | (longint'(e) << 20) | longint'(s);
+  endfunction
+
+  function automatic int strip_count(int c);
+    return (height[c] + rows[c] - 1) / rows[c];
+  endfunction
+
+  function automatic int strip_rows(int c, int s);
+    return (height[c] - s * rows[c] < rows[c]) ? height[c] - s * rows[c] : rows[c];
+  endfunction
+
+  function automatic int column_blocks(int c);
+    return (width[c] + SEGMENT_PIXELS - 1) / SEGMENT_PIXELS;
+  endfunction
+
+  function automatic int strip_segments(int c, int s);
+    return strip_rows(c, s) * column_blocks(c);
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic drive_job(int c);
+    warp_job[c] = '0;
+    warp_job[c].width = COORD_W'(width[c]);
+    warp_job[c].height = COORD_W'(height[c]);
+    warp_job[c].strip_rows = 7'(rows[c]);
+    warp_job[c].out_base = base_of(c, epoch[c]);
+    warp_job[c].out_pitch = 32'(pitch[c]);
+    warp_job[c].src_base = 40'(32'($urandom)) << 8;
+  endtask
+
+  task automatic set_job(int c, int job_width, int job_height, int job_rows);
+    width[c] = job_width;
+    height[c] = job_height;
+    rows[c] = job_rows;
+    pitch[c] = ((job_width * 4 + 255) / 256 + longint'($urandom_range(1))) * 256;
+    in_use[c] = 1'b1;
+    next_strip[c] = 0;
+    drive_job(c);
+  endtask
+
+  // One row segment of a strip, as the warp walks it
+  task automatic add_segment(int c, int s, int t);
+    int row_count;
+    int y;
+    int x0;
+    int segment_width;
+    int beats;
+    pixel_beat_t value;
+    row_count = strip_rows(c, s);
+    y = s * rows[c] + t % row_count;
+    x0 = (t / row_count) * SEGMENT_PIXELS;
+    segment_width = (width[c] - x0 < SEGMENT_PIXELS) ? width[c] - x0 : SEGMENT_PIXELS;
+    beats = (segment_width + LANES - 1) / LANES;
+    for (int b = 0; b < beats; b++) begin
+      value = '0;
+      value.ctx = CTX_W'(c);
+      value.strip = SEG_INDEX_W'(s);
+      value.x = COORD_W'(x0 + b * LANES);
+      value.y = COORD_W'(y);
+      for (int lane = 0; lane < LANES; lane++) begin
+        value.lane_valid[lane] = (x0 + b * LANES + lane < width[c]);
+        value.pixels[lane] = value.lane_valid[lane] ?
+            pixel_value(c, epoch[c], x0 + b * LANES + lane, y) : $urandom;
+      end
+      value.segment_last = (b == beats - 1);
+      value.strip_last   = value.segment_last && (t == strip_segments(c, s) - 1);
+      source.push_back(value);
+    end
+  endtask
+
+  // Whole jobs of several contexts, switched at random row-segment boundaries
+  task automatic add_jobs(int contexts[$]);
+    int strip_of[NUM_CTX];
+    int segment_of[NUM_CTX];
+    int live[$];
+    int pick;
+    int c;
+    int run;
+    foreach (contexts[i]) begin
+      strip_of[contexts[i]]   = 0;
+      segment_of[contexts[i]] = 0;
+    end
+    live = contexts;
+    while (live.size() != 0) begin
+      pick = $urandom_range(live.size() - 1);
+      c = live[pick];
+      run = $urandom_range(1, strip_segments(c, strip_of[c]) - segment_of[c]);
+      if ($urandom_range(3) == 0) run = strip_segments(c, strip_of[c]) - segment_of[c];
+      repeat (run) begin
+        add_segment(c, strip_of[c], segment_of[c]);
+        segment_of[c]++;
+      end
+      if (segment_of[c] == strip_segments(c, strip_of[c])) begin
+        segment_of[c] = 0;
+        strip_of[c]++;
+        if (strip_of[c] == strip_count(c)) live.delete(pick);
+      end
+    end
+  endtask
+
+  // Beat of a burst: address, strobes and every byte against the source image
+  task automatic check_beat(inout burst_t burst, input wr_beat_t value);
+    logic [39:0] beat_addr;
+    longint offset;
+    int c;
+    int x;
+    int y;
+    int x0;
+    int segment_width;
+    logic [3:0] pixel_strobe;
+    bit expect_written;
+    c = burst.ctx;
+    beat_addr = burst.addr + 40'(burst.beats_seen * BEAT_BYTES);
+    offset = longint'(beat_addr) - longint'(base_of(c, burst.epoch));
+    y = int'(offset / pitch[c]);
+    x0 = int'((longint'(burst.addr) - longint'(base_of(c, burst.epoch))) % pitch[c]) / 4;
+    segment_width = (width[c] - x0 < SEGMENT_PIXELS) ? width[c] - x0 : SEGMENT_PIXELS;
+    if (value.last != (burst.beats_seen == burst.len)) fail("last flag on the wrong beat");
+    for (int p = 0; p < BEAT_BYTES / 4; p++) begin
+      x = int'(offset % pitch[c]) / 4 + p;
+      pixel_strobe = value.strobe[p*4+:4];
+      expect_written = (x < x0 + segment_width) && (y < height[c]);
+      if (pixel_strobe != (expect_written ? 4'hF : 4'h0)) begin
+        fail($sformatf("ctx %0d pixel (%0d,%0d) strobe %b", c, x, y, pixel_strobe));
+      end else if (expect_written) begin
+        if (value.data[p*32+:32] != pixel_value(c, burst.epoch, x, y)) begin
+          fail($sformatf(
+               "ctx %0d pixel (%0d,%0d) data %h, expected %h",
+               c,
+               x,
+               y,
+               value.data[p*32+:32],
+               pixel_value(
+                   c, burst.epoch, x, y
+               )
+               ));
+        end
+        if (writes.exists(longint'(beat_addr) + 4 * p)) begin
+          fail($sformatf("ctx %0d pixel (%0d,%0d) written twice", c, x, y));
+        end
+        writes[longint'(beat_addr)+4*p] = 1;
+      end
+    end
+    burst.beats_seen++;
+  endtask
+
+  // Request, as the AXI engine would accept it
+  task automatic take_request();
+    burst_t burst;
+    longint offset;
+    int c;
+    c = int'(req.ctx);
+    burst.ctx = c;
+    burst.epoch = epoch[c];
+    burst.addr = req.addr;
+    burst.len = int'(req.len);
+    burst.tag = int'(req.tag);
+    burst.beats_seen = 0;
+    burst.beats_done = 1'b0;
+    burst.strip_end = 1'b0;
+    burst.due = 0;
+    burst.status = CPL_OK;
+    offset = longint'(req.addr) - longint'(base_of(c, epoch[c]));
+    if (!in_use[c] || offset < 0 || offset >= pitch[c] * height[c]) begin
+      fail($sformatf("request ctx %0d address %h outside its surface", c, req.addr));
+      burst.strip = -1;
+    end else begin
+      burst.strip = int'(offset / pitch[c]) / rows[c];
+      burst.strip_end =
+          int'(offset / pitch[c]) == burst.strip * rows[c] + strip_rows(c, burst.strip) - 1 &&
+          int'(offset % pitch[c]) / 4 == (column_blocks(c) - 1) * SEGMENT_PIXELS;
+      if (burst.strip_end) strip_end_request[c] = cycle;
+      if (req.addr[7:0] != 8'h00) fail($sformatf("request address %h not on a block", req.addr));
+      if (int'(req.len) != (((width[c] - int'(offset % pitch[c]) / 4 < SEGMENT_PIXELS)
+          ? width[c] - int'(offset % pitch[c]) / 4 : SEGMENT_PIXELS) + 7) / 8 - 1) begin
+        fail($sformatf("request ctx %0d address %h length %0d", c, req.addr, req.len));
+      end
+    end
+    foreach (pending[i]) begin
+      if (pending[i].tag == burst.tag)
+        fail($sformatf("tag %0d reused while outstanding", burst.tag));
+    end
+    if (stop[c]) begin
+      burst.status = CPL_DISCARD;
+      burst.due = cycle + $urandom_range(discard_delay);
+    end else if (error_burst_countdown[c] > 0) begin
+      error_burst_countdown[c]--;
+      if (error_burst_countdown[c] == 0) begin
+        burst.status = CPL_ERROR;
+        burst.due = cycle + $urandom_range(3);
+      end
+    end
+    outstanding[c]++;
+    beat_bursts.push_back(burst);
+    pending.push_back(burst);
+  endtask
+
+  task automatic burst_beats_done(burst_t burst);
+    int last_due;
+    last_due = 0;
+    foreach (pending[i]) begin
+      if (pending[i].ctx == burst.ctx && pending[i].beats_done) begin
+        last_due = (pending[i].due > last_due) ? pending[i].due : last_due;
+      end
+    end
+    foreach (pending[i]) begin
+      if (pending[i].tag == burst.tag) begin
+        pending[i].beats_done = 1'b1;
+        if (pending[i].status == CPL_OK) begin
+          pending[i].due = cycle + $urandom_range(latency_min, latency_max);
+          if (pending[i].due < last_due) pending[i].due = last_due;
+        end
+      end
+    end
+  endtask
+
+  // The completion that goes out next: the oldest of its context, or one
+  // that was never issued, whose order is free
+  function automatic int choose_completion();
+    bit seen[NUM_CTX];
+    int candidates[$];
+    foreach (seen[i]) seen[i] = 1'b0;
+    foreach (pending[i]) begin
+      if (pending[i].status != CPL_OK && pending[i].due <= cycle) candidates.push_back(i);
+      else if (!seen[pending[i].ctx] && pending[i].beats_done && pending[i].due <= cycle) begin
+        candidates.push_back(i);
+      end
+      seen[pending[i].ctx] = 1'b1;
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  task automatic send_completion(burst_t burst);
+    int c;
+    c = burst.ctx;
+    outstanding[c]--;
+    if (burst.status == CPL_OK && burst.strip >= 0 && burst.epoch == epoch[c]) begin
+      if (returned_ok.exists(strip_key(c, burst.epoch, burst.strip))) begin
+        returned_ok[strip_key(c, burst.epoch, burst.strip)]++;
+      end else begin
+        returned_ok[strip_key(c, burst.epoch, burst.strip)] = 1;
+      end
+    end
+    if (burst.status == CPL_DISCARD) discards_sent++;
+    if (burst.status == CPL_OK && burst.strip_end && stop[c]) stopped_strip_ends++;
+    if (burst.status == CPL_OK && burst.strip_end && error_cycle[c] >= 0) poisoned_strip_ends++;
+    if (burst.status == CPL_ERROR) begin
+      errors_sent++;
+      error_cycle[c]  = cycle;
+      stop_pending[c] = STOP_AFTER_ERROR_CYCLES;
+    end
+  endtask
+
+  task automatic check_complete();
+    int c;
+    int s;
+    longint key;
+    c   = int'(complete.ctx);
+    s   = int'(complete.index);
+    key = strip_key(c, epoch[c], s);
+    completions_seen++;
+    if (complete.status != SEG_DONE) fail("completion status is not SEG_DONE");
+    if (stop_cycle[c] >= 0 && cycle > stop_cycle[c])
+      fail($sformatf("ctx %0d completed while stopped", c));
+    if (error_cycle[c] >= 0 && cycle > error_cycle[c])
+      fail($sformatf("ctx %0d completed after an error", c));
+    if (!in_use[c] || s >= strip_count(c)) begin
+      fail($sformatf("completion of unknown strip %0d of ctx %0d", s, c));
+    end else begin
+      if (completed.exists(key)) fail($sformatf("ctx %0d strip %0d completed twice", c, s));
+      if (s != next_strip[c])
+        fail($sformatf("ctx %0d strip %0d completed, expected %0d", c, s, next_strip[c]));
+      if (!returned_ok.exists(key) || returned_ok[key] != strip_segments(c, s)) begin
+        fail($sformatf(
+             "ctx %0d strip %0d completed with %0d of %0d bursts acknowledged",
+             c,
+             s,
+             returned_ok.exists(
+                 key
+             ) ? returned_ok[key] : 0,
+             strip_segments(
+                 c, s
+             )
+             ));
+      end
+      completed[key] = 1'b1;
+      next_strip[c]  = s + 1;
+    end
+  endtask
+
+  // Everything of a finished job is written once and every strip completed
+  task automatic check_job_done(int c);
+    int missing;
+    missing = 0;
+    for (int y = 0; y < height[c]; y++) begin
+      for (int x = 0; x < width[c]; x++) begin
+        longint address;
+        address = longint'(base_of(c, epoch[c])) + longint'(y) * pitch[c] + 4 * x;
+        if (!writes.exists(address) || writes[address] != 1) missing++;
+      end
+    end
+    if (missing != 0) fail($sformatf("ctx %0d: %0d pixels not written exactly once", c, missing));
+    if (next_strip[c] != strip_count(c)) begin
+      fail($sformatf("ctx %0d: %0d of %0d strips completed", c, next_strip[c], strip_count(c)));
+    end
+  endtask
+
+  task automatic clear_traffic();
+    source.delete();
+    beat_bursts.delete();
+    pending.delete();
+    foreach (outstanding[c]) begin
+      outstanding[c] = 0;
+      stop_pending[c] = 0;
+      error_burst_countdown[c] = 0;
+    end
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    pixel_valid = 1'b0;
+    pixel = '0;
+    warp_job = '0;
+    stop = '0;
+    req_ready = 1'b0;
+    beat_ready = 1'b0;
+    cpl_valid = 1'b0;
+    cpl = '0;
+    errors = 0;
+    cycle = 0;
+    pixel_percent = 80;
+    req_percent = 70;
+    beat_percent = 70;
+    latency_min = 5;
+    latency_max = 120;
+    max_outstanding = MAX_WRITES;
+    beats_accepted = 0;
+    completions_seen = 0;
+    discards_sent = 0;
+    errors_sent = 0;
+    beats_dropped = 0;
+    request_hold = 0;
+    discard_delay = 3;
+    last_request_valid = 1'b0;
+    last_request_taken = 1'b0;
+    stopped_strip_ends = 0;
+    poisoned_strip_ends = 0;
+    pixel_accepted = 1'b0;
+    foreach (width[c]) begin
+      width[c] = 8;
+      height[c] = 8;
+      rows[c] = 8;
+      pitch[c] = 256;
+      epoch[c] = 0;
+      in_use[c] = 1'b0;
+      stop_cycle[c] = -1;
+      error_cycle[c] = -1;
+      next_strip[c] = 0;
+      outstanding[c] = 0;
+      stop_pending[c] = 0;
+      error_burst_countdown[c] = 0;
+      strip_end_request[c] = -1;
+    end
+  end
+
+  // Port checks, the responder and the model at the clock edge
+  burst_t head_burst;
+
+  always @(posedge clk) begin
+    cycle++;
+    pixel_accepted = 1'b0;
+    if (!rst_n) begin
+      if (cycle > 1 && (pixel_ready || req_valid || beat_valid || complete_valid)) begin
+        fail("valid or ready output high in reset");
+      end
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (stop[c] && stop_cycle[c] < 0) stop_cycle[c] = cycle;
+      end
+      if (complete_valid) check_complete();
+      if (cpl_valid) begin
+        foreach (pending[i]) begin
+          if (pending[i].tag == int'(cpl.tag)) begin
+            send_completion(pending[i]);
+            pending.delete(i);
+            break;
+          end
+        end
+      end
+      if (beat_valid && beat_ready) begin
+        if (beat_bursts.size() == 0) begin
+          fail("write beat without a request");
+        end else begin
+          head_burst = beat_bursts[0];
+          check_beat(head_burst, beat);
+          beat_bursts[0] = head_burst;
+          if (head_burst.beats_seen == head_burst.len + 1) begin
+            burst_beats_done(head_burst);
+            void'(beat_bursts.pop_front());
+          end
+        end
+      end
+      if (req_valid && (!last_request_valid || last_request_taken) && stop_cycle[req.ctx] >= 0
+          && stop_cycle[req.ctx] < cycle) begin
+        fail($sformatf("new request of ctx %0d after its stop", req.ctx));
+      end
+      last_request_valid = req_valid;
+      last_request_taken = req_valid && req_ready;
+      if (req_valid && req_ready) take_request();
+      if (pixel_valid && pixel_ready) begin
+        pixel_accepted = 1'b1;
+        beats_accepted++;
+      end
+    end
+  end
+
+  // Stimulus between edges
+  bit stimulus_seeded;
+  int total_outstanding;
+  int choice;
+
+  initial stimulus_seeded = 1'b0;
+
+  always @(negedge clk) begin
+    if (!stimulus_seeded) begin
+      void'($urandom(SEED + 1));
+      stimulus_seeded = 1'b1;
+    end
+
+    // Pixel source, which ends a stopped context's segments a few cycles after its stop
+    if (pixel_accepted) begin
+      void'(source.pop_front());
+      pixel_valid = 1'b0;
+    end
+    if (!pixel_valid) begin
+      while (source.size() != 0 && stop[source[0].ctx] && stop_cycle[source[0].ctx] >= 0
+             && cycle > stop_cycle[source[0].ctx] + STOP_GRACE_CYCLES) begin
+        void'(source.pop_front());
+        beats_dropped++;
+      end
+      if (source.size() != 0 && $urandom_range(99) < pixel_percent) begin
+        pixel_valid = 1'b1;
+        pixel = source[0];
+      end
+    end
+
+    // Write port
+    total_outstanding = 0;
+    foreach (outstanding[c]) total_outstanding += outstanding[c];
+    req_ready  = rst_n && total_outstanding < max_outstanding && $urandom_range(99) < req_percent;
+    beat_ready = rst_n && $urandom_range(99) < beat_percent;
+    if (request_hold > 0) begin
+      request_hold--;
+      req_ready = 1'b0;
+    end
+    cpl_valid = 1'b0;
+    if (rst_n) begin
+      choice = choose_completion();
+      if (choice >= 0) begin
+        cpl_valid = 1'b1;
+        cpl = '{
+            ctx: CTX_W'(pending[choice].ctx),
+            tag: TAG_W'(pending[choice].tag),
+            status: pending[choice].status
+        };
+      end
+    end
+
+    // Stops that follow an error completion
+    foreach (stop_pending[c]) begin
+      if (stop_pending[c] > 0) begin
+        stop_pending[c]--;
+        if (stop_pending[c] == 0) stop[c] = 1'b1;
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("ERROR watchdog expired at cycle %0d", cycle);
+      $display("TEST FAILED: %s", NAME);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic wait_idle();
+    int start;
+    start = cycle;
+    while ((source.size() != 0 || pending.size() != 0 || beat_bursts.size() != 0)
+           && cycle - start < PHASE_CYCLES) begin
+      @(negedge clk);
+    end
+    if (cycle - start >= PHASE_CYCLES) fail("traffic did not drain");
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Context reset: the stop falls once nothing of the context is outstanding
+  task automatic reset_context(int c);
+    while (outstanding[c] != 0) @(negedge clk);
+    repeat (10) @(negedge clk);
+    stop[c] = 1'b0;
+    stop_cycle[c] = -1;
+    error_cycle[c] = -1;
+    epoch[c]++;
+    next_strip[c] = 0;
+    drive_job(c);
+  endtask
+
+  initial begin
+    int contexts[$];
+    int start_cycle;
+    int start_beats;
+    real rate;
+
+    void'($urandom(SEED));
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Full rate with 16 writes outstanding and a 200-cycle write latency
+    set_job(0, 1024, 16, 16);
+    contexts = {0};
+    add_jobs(contexts);
+    pixel_percent = 100;
+    req_percent   = 100;
+    beat_percent  = 100;
+    latency_min   = 200;
+    latency_max   = 200;
+    repeat (600) @(negedge clk);
+    start_cycle = cycle;
+    start_beats = beats_accepted;
+    repeat (2000) @(negedge clk);
+    rate = real'(beats_accepted - start_beats) / real'(cycle - start_cycle);
+    $display("pixel beats a cycle at 16 writes outstanding and 200-cycle latency: %0.3f", rate);
+    if (rate < 0.99) fail($sformatf("pixel rate %0.3f beats a cycle", rate));
+    wait_idle();
+    check_job_done(0);
+
+    // Interleaved contexts with random backpressure and latency
+    set_job(1, 130, 24, 8);
+    set_job(2, 200, 16, 16);
+    set_job(3, 8, 32, 8);
+    pitch[3] = 64'h0000_0000_C000_0300;
+    drive_job(3);
+    set_job(5, 64, 20, 8);
+    pixel_percent = 80;
+    req_percent = 60;
+    beat_percent = 70;
+    latency_min = 5;
+    latency_max = 150;
+    contexts = {1, 2, 3, 5};
+    add_jobs(contexts);
+    wait_idle();
+    foreach (contexts[i]) check_job_done(contexts[i]);
+
+    // Stop in mid-segment after a strip's last burst was requested. A request
+    // that was already waiting is discarded late, so the strip end is
+    // acknowledged while the context is stopped and before any discard.
+    epoch[2]++;
+    set_job(2, 200, 32, 8);
+    contexts = {2};
+    add_jobs(contexts);
+    latency_min = 300;
+    latency_max = 400;
+    discard_delay = 600;
+    strip_end_request[2] = -1;
+    while (strip_end_request[2] < 0) @(negedge clk);
+    repeat ($urandom_range(8, 20)) @(negedge clk);
+    stop[2] = 1'b1;
+    wait_idle();
+    discard_delay = 3;
+    latency_min   = 5;
+    latency_max   = 150;
+
+    // Stop while a request of the context waits to be taken
+    epoch[3]++;
+    set_job(3, 200, 16, 8);
+    contexts = {3};
+    add_jobs(contexts);
+    repeat (50) @(negedge clk);
+    request_hold = 1000;
+    while (!(req_valid && req.ctx == 3'd3)) @(negedge clk);
+    repeat (60) @(negedge clk);
+    stop[3] = 1'b1;
+    request_hold = 3;
+    wait_idle();
+    if (discards_sent == 0) fail("no request was waiting at the stop");
+
+    // An error completion for the last burst of a strip while another context
+    // runs, with the stop well after it
+    epoch[1]++;
+    epoch[5]++;
+    set_job(1, 130, 24, 8);
+    set_job(5, 72, 24, 8);
+    contexts = {1, 5};
+    add_jobs(contexts);
+    error_burst_countdown[5] = 16;
+    wait_idle();
+    check_job_done(1);
+    while (stop_pending[5] > 0) @(negedge clk);
+    if (!stop[5]) fail("the error completion was never sent");
+
+    // The contexts are reset and run again
+    reset_context(2);
+    reset_context(3);
+    reset_context(5);
+    set_job(2, 96, 16, 8);
+    set_job(3, 40, 16, 8);
+    set_job(5, 16, 16, 16);
+    contexts = {2, 3, 5};
+    add_jobs(contexts);
+    wait_idle();
+    check_job_done(2);
+    check_job_done(3);
+    check_job_done(5);
+
+    // Reset in mid-traffic, then traffic from the first cycle after it
+    foreach (epoch[c]) epoch[c]++;
+    set_job(1, 136, 16, 8);
+    set_job(3, 64, 24, 8);
+    contexts = {1, 3};
+    add_jobs(contexts);
+    repeat (300) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    clear_traffic();
+    pixel_valid = 1'b0;
+    foreach (epoch[c]) begin
+      epoch[c]++;
+      next_strip[c] = 0;
+    end
+    set_job(1, 136, 16, 8);
+    set_job(3, 64, 24, 8);
+    add_jobs(contexts);
+    pixel_valid = 1'b1;
+    pixel = source[0];
+    rst_n = 1'b1;
+    wait_idle();
+    check_job_done(1);
+    check_job_done(3);
+
+    $display("%0d strip completions, %0d discard and %0d error completions sent, %0d beats dropped",
+             completions_seen, discards_sent, errors_sent, beats_dropped);
+    $display("%0d strip ends acknowledged after a stop and %0d after an error", stopped_strip_ends,
+             poisoned_strip_ends);
+    if (completions_seen == 0 || discards_sent == 0 || errors_sent == 0 || beats_dropped == 0
+        || stopped_strip_ends == 0 || poisoned_strip_ends == 0) begin
+      fail("a stop or error case did not happen");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED: %s", NAME);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s", NAME);
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on BLKSEQ */
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/out/asw_out_strip.sv
