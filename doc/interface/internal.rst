@@ -32,7 +32,7 @@ Signal                  Dir    Meaning
 ``complete_valid``      u→s    ``seg_complete_t``: the segment's writes have all been acknowledged
 ======================  =====  ===================================================================
 
-For the warp unit the release comes from the warp pipeline and the completion from the strip writer. For the other units both come from the unit. Completions of one unit arrive in the order in which the segments were finished. A suspended segment is completed only after it has been resumed and finished. A stopped or failed segment is released with ``SEG_STOPPED`` or ``SEG_ERROR`` and is never completed. One cycle before each start the scheduler pulses ``cfg_load`` for the context, so that the register block can load its active copy, and the unit samples the active copy in the cycle of the start handshake.
+For the warp unit the release comes from the warp pipeline and the completion from the strip writer. For the other units both come from the unit. Completions of one context on one unit arrive in the order in which its segments were finished, and completions of different contexts may pass each other. A suspended segment is completed only after it has been resumed and finished. A stopped or failed segment is released with ``SEG_STOPPED`` or ``SEG_ERROR`` and is never completed. One cycle before each start the scheduler pulses ``cfg_load`` for the context, so that the register block can load its active copy, and the unit samples the active copy in the cycle of the start handshake.
 
 Jobs and contexts
 -----------------

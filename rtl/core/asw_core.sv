@@ -21,6 +21,7 @@ module asw_core
   input  logic [15:0]           i_paddr,
   input  logic [31:0]           i_pwdata,
   input  logic [3:0]            i_pstrb,
+  input  logic [2:0]            i_pprot,
   output logic [31:0]           o_prdata,
   output logic                  o_pready,
   output logic                  o_pslverr,
@@ -168,6 +169,7 @@ module asw_core
     .i_paddr                (i_paddr),
     .i_pwdata               (i_pwdata),
     .i_pstrb                (i_pstrb),
+    .i_pprot                (i_pprot),
     .o_prdata               (o_prdata),
     .o_pready               (o_pready),
     .o_pslverr              (o_pslverr),
@@ -365,9 +367,9 @@ module asw_core
   asw_out_strip u_out (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
-    .i_pix_valid      (pix_valid),
-    .o_pix_ready      (pix_ready),
-    .i_pix            (pix),
+    .i_pixel_valid    (pix_valid),
+    .o_pixel_ready    (pix_ready),
+    .i_pixel          (pix),
     .i_warp_job       (warp_job),
     .i_stop           (ctx_stop),
     .o_wr_req_valid   (wr_req_valid[WS_OUTPUT]),
@@ -405,6 +407,20 @@ module asw_core
     assign wr_beat_valid[stream] = 1'b0;
     assign wr_beat[stream]       = '0;
   end
+
+  // Outputs meant for units and ports that this build does not carry yet
+  logic unused_absent;
+  assign unused_absent = ^{scatter_job,
+                           pyramid_job,
+                           flow_job,
+                           stream_watchdog,
+                           start_valid[UNIT_SCAT:UNIT_PYR],
+                           start[UNIT_SCAT:UNIT_PYR],
+                           preempt[UNIT_SCAT:UNIT_PYR],
+                           i_tready,
+                           i_grant_valid,
+                           i_grant_channel,
+                           i_hdr_ready};
 
   // Stream path not carried yet: idle outputs
   assign o_tvalid      = 1'b0;

@@ -57,10 +57,6 @@ module asw_flow_top
   output logic                  o_irq
 );
 
-  // Protection attributes carry no meaning for this block
-  logic unused_pprot;
-  assign unused_pprot = ^i_pprot;
-
   asw_core #(
     .VARIANT(VARIANT_FLOW)
   ) u_core (
@@ -71,6 +67,7 @@ module asw_flow_top
     .i_pwrite       (i_pwrite),
     .i_paddr        (i_paddr),
     .i_pwdata       (i_pwdata),
+    .i_pprot         (i_pprot),
     .i_pstrb        (i_pstrb),
     .o_prdata       (o_prdata),
     .o_pready       (o_pready),

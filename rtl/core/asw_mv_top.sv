@@ -75,10 +75,6 @@ module asw_mv_top
   output logic                  o_hdr_error
 );
 
-  // Protection attributes carry no meaning for this block
-  logic unused_pprot;
-  assign unused_pprot = ^i_pprot;
-
   asw_core #(
     .VARIANT(VARIANT_MV)
   ) u_core (
@@ -89,6 +85,7 @@ module asw_mv_top
     .i_pwrite       (i_pwrite),
     .i_paddr        (i_paddr),
     .i_pwdata       (i_pwdata),
+    .i_pprot         (i_pprot),
     .i_pstrb        (i_pstrb),
     .o_prdata       (o_prdata),
     .o_pready       (o_pready),

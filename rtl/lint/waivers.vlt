@@ -1,2 +1,5 @@
 `verilator_config
-// Every waiver names its reason.
+// Package constants serve software and units that each use only some of them
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+// The flow variant has no stream port, so the core's stream outputs stay open there
+lint_off -rule PINCONNECTEMPTY -file "*rtl/core/asw_flow_top.sv"
