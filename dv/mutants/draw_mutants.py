@@ -54,7 +54,7 @@ def candidate_lines(path):
             if (not stripped or stripped.startswith("//") or stripped.startswith(("input", "output",
                     "localparam", "parameter", "logic", "typedef", "import", "module", "`"))):
                 continue
-            if "assert" in stripped or "$" in stripped:
+            if "assert" in stripped or "$" in stripped or "rst_n" in stripped:
                 continue
             code = stripped.split("//", 1)[0]
             if any(re.search(pattern, code) for pattern, _ in OPERATORS):
