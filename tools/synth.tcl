@@ -28,7 +28,14 @@ foreach lib [lsort [glob -nocomplain $lib_dir/fakeram7_*.lib]] {
 }
 
 set variant [string map {_top ""} $top]
-read_rtl -top $top -ignore_assertions -define ASW_ASAP7_MACROS {*}[read_list rtl/$variant.f]
+# Macros stay black boxes: their simulation models only give the ports
+set macro_files [read_list rtl/common/macros/macros.f]
+set blackboxes {}
+foreach file $macro_files {
+  lappend blackboxes -blackbox [file rootname [file tail $file]]
+}
+read_rtl -top $top -ignore_assertions -define ASW_ASAP7_MACROS {*}$blackboxes \
+  {*}$macro_files {*}[read_list rtl/$variant.f]
 read_sdc syn/asw.sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 synthesize -effort low
