@@ -1,0 +1,329 @@
+// Tile cache tag stage. Each class keeps sixteen lines in flops with their tag
+// (context and tile address), a count of queued uses, a filled bit and a fill
+// request flag. A pass looks up its classes in one cycle, takes a line with no
+// queued uses for every miss, and is queued for the data stage at once, so hits
+// run ahead of the fills. The fill port issues the flagged lines one a cycle.
+module asw_tc_tags
+  import asw_pkg::*;
+  import asw_axi_pkg::*;
+  import asw_tc_pkg::*;
+(
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic       [    NUM_CTX-1:0]               i_stop,
+    input  logic                                       i_invalidate_valid,
+    input  ctx_t                                       i_invalidate_ctx,
+    input  logic                                       i_lookup_valid,
+    output logic                                       o_lookup_ready,
+    input  tc_lookup_t                                 i_lookup,
+    output logic                                       o_pass_valid,
+    input  logic                                       i_pass_ready,
+    output tc_pass_t                                   o_pass,
+    output logic                                       o_rd_req_valid,
+    input  logic                                       i_rd_req_ready,
+    output mem_req_t                                   o_rd_req,
+    input  logic                                       i_fill_done_valid,
+    input  line_t                                      i_fill_done_line,
+    input  logic                                       i_fill_done_failed,
+    input  logic                                       i_release_valid,
+    input  logic       [NUM_CLASSES-1:0]               i_release_used,
+    input  way_t       [NUM_CLASSES-1:0]               i_release_ways,
+    output logic       [NUM_CLASSES-1:0][NUM_WAYS-1:0] o_filled
+);
+
+  typedef logic [NUM_WAYS-1:0] way_mask_t;
+  typedef logic [FILL_COUNT_W-1:0] fill_count_t;
+
+  // Line state
+  way_mask_t   [NUM_CLASSES-1:0]               line_valid_r;
+  way_mask_t   [NUM_CLASSES-1:0]               line_filled_r;
+  way_mask_t   [NUM_CLASSES-1:0]               line_wanted_r;
+  ctx_t        [NUM_CLASSES-1:0][NUM_WAYS-1:0] line_ctx_r;
+  tile_addr_t  [NUM_CLASSES-1:0][NUM_WAYS-1:0] line_addr_r;
+  pending_t    [NUM_CLASSES-1:0][NUM_WAYS-1:0] pending_r;
+  fill_count_t                                 fills_r;
+
+  // Lookup
+  logic                                        lookup_valid_r;
+  tc_lookup_t                                  lookup_r;
+  logic                                        stopped;
+  way_mask_t   [NUM_CLASSES-1:0]               match;
+  way_mask_t   [NUM_CLASSES-1:0]               busy;
+  way_mask_t   [NUM_CLASSES-1:0]               candidate;
+  way_mask_t   [NUM_CLASSES-1:0]               victim;
+  way_t        [NUM_CLASSES-1:0]               victim_way;
+  logic        [NUM_CLASSES-1:0]               hit;
+  logic        [NUM_CLASSES-1:0]               need;
+  logic        [NUM_CLASSES-1:0]               miss;
+  logic        [NUM_CLASSES-1:0]               no_room;
+  way_t        [NUM_CLASSES-1:0]               use_way;
+  fill_count_t                                 new_fills;
+  logic                                        fill_room;
+  logic                                        commit;
+
+  // Per-line events
+  way_mask_t   [NUM_CLASSES-1:0]               alloc_line;
+  way_mask_t   [NUM_CLASSES-1:0]               use_line;
+  way_mask_t   [NUM_CLASSES-1:0]               release_line;
+  way_mask_t   [NUM_CLASSES-1:0]               done_line;
+  way_mask_t   [NUM_CLASSES-1:0]               drop_line;
+  way_mask_t   [NUM_CLASSES-1:0]               issue_line;
+
+  // Fill issue
+  logic        [NUM_CLASSES-1:0]               wanted_class;
+  logic        [NUM_CLASSES-1:0]               issue_class_grant;
+  class_t                                      issue_class;
+  way_mask_t                                   issue_ways;
+  way_t                                        issue_way;
+  logic                                        issue_load;
+  logic                                        rd_req_valid_r;
+  mem_req_t                                    rd_req_r;
+
+  // Lookup register
+  assign o_lookup_ready = !lookup_valid_r || commit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r <= 1'b0;
+    end else if (o_lookup_ready) begin
+      lookup_valid_r <= i_lookup_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_lookup_ready && i_lookup_valid) begin
+      lookup_r <= i_lookup;
+    end
+  end
+
+  // Compare and victim pick
+  assign stopped = i_stop[lookup_r.ctx];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        match[c][w] = line_valid_r[c][w] && line_ctx_r[c][w] == lookup_r.ctx
+            && line_addr_r[c][w] == lookup_r.class_addr[c];
+        busy[c][w] = pending_r[c][w] != '0;
+      end
+      hit[c] = match[c] != '0;
+
+      // Prefer a line that holds nothing over one that may be hit again
+      candidate[c] = ~busy[c] & ~line_valid_r[c];
+      if (candidate[c] == '0) candidate[c] = ~busy[c];
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_victim
+    asw_rr_arb #(
+        .N(NUM_WAYS)
+    ) u_victim_arb (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_request    (candidate[c]),
+        .i_advance    (commit && miss[c]),
+        .o_grant      (victim[c]),
+        .o_grant_index(victim_way[c])
+    );
+  end
+
+  always_comb begin
+    new_fills = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      need[c] = lookup_r.used[c] && !stopped;
+      miss[c] = need[c] && !hit[c];
+      no_room[c] = miss[c] && victim[c] == '0;
+      use_way[c] = hit[c] ? onehot_index(match[c]) : victim_way[c];
+      new_fills += fill_count_t'(miss[c]);
+    end
+  end
+
+  assign fill_room = 32'(fills_r) + 32'(new_fills) <= MAX_FILLS;
+  assign o_pass_valid = lookup_valid_r && no_room == '0 && fill_room;
+  assign commit = o_pass_valid && i_pass_ready;
+
+  always_comb begin
+    o_pass.user   = lookup_r.user;
+    o_pass.texels = lookup_r.texels;
+    o_pass.served = lookup_r.served;
+    o_pass.used   = need;
+    o_pass.ways   = use_way;
+    o_pass.last   = lookup_r.last;
+  end
+
+  // Fill issue: round robin over classes, lowest flagged way inside the class
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      wanted_class[c] = line_wanted_r[c] != '0;
+    end
+  end
+
+  asw_rr_arb #(
+      .N(NUM_CLASSES)
+  ) u_issue_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_request    (wanted_class),
+      .i_advance    (issue_load),
+      .o_grant      (issue_class_grant),
+      .o_grant_index(issue_class)
+  );
+
+  assign issue_ways = line_wanted_r[issue_class];
+
+  always_comb begin
+    issue_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (issue_ways[w]) issue_way = way_t'(w);
+    end
+  end
+
+  assign issue_load = wanted_class != '0 && (!rd_req_valid_r || i_rd_req_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_req_valid_r <= 1'b0;
+    end else if (issue_load) begin
+      rd_req_valid_r <= 1'b1;
+    end else if (i_rd_req_ready) begin
+      rd_req_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_load) begin
+      rd_req_r.ctx  <= line_ctx_r[issue_class][issue_way];
+      rd_req_r.addr <= {line_addr_r[issue_class][issue_way], 8'h00};
+      rd_req_r.len  <= LEN_W'(FILL_BEATS - 1);
+      rd_req_r.tag  <= tag_t'({issue_class, issue_way});
+    end
+  end
+
+  assign o_rd_req_valid = rd_req_valid_r;
+  assign o_rd_req = rd_req_r;
+
+  // Line events
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        alloc_line[c][w] = commit && miss[c] && victim[c][w];
+        use_line[c][w] = commit && need[c] && (match[c][w] || (miss[c] && victim[c][w]));
+        release_line[c][w] = i_release_valid && i_release_used[c] && i_release_ways[c] == way_t'(w);
+        done_line[c][w] = i_fill_done_valid && i_fill_done_line == line_t'({class_t'(c), way_t'(w)});
+        drop_line[c][w] = (i_invalidate_valid && line_ctx_r[c][w] == i_invalidate_ctx)
+            || i_stop[line_ctx_r[c][w]];
+        issue_line[c][w] = issue_load && issue_class == class_t'(c) && issue_way == way_t'(w);
+      end
+    end
+  end
+
+  // Line state update. An allocation wins over an invalidate in the same cycle,
+  // because its fill is issued later and so already sees the new contents.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_valid_r  <= '0;
+      line_filled_r <= '0;
+      line_wanted_r <= '0;
+      pending_r     <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          if (alloc_line[c][w]) begin
+            line_valid_r[c][w] <= 1'b1;
+          end else if ((done_line[c][w] && i_fill_done_failed) || drop_line[c][w]) begin
+            line_valid_r[c][w] <= 1'b0;
+          end
+
+          if (alloc_line[c][w]) begin
+            line_filled_r[c][w] <= 1'b0;
+          end else if (done_line[c][w]) begin
+            line_filled_r[c][w] <= 1'b1;
+          end
+
+          if (alloc_line[c][w]) begin
+            line_wanted_r[c][w] <= 1'b1;
+          end else if (issue_line[c][w]) begin
+            line_wanted_r[c][w] <= 1'b0;
+          end
+
+          if (use_line[c][w] && !release_line[c][w]) begin
+            pending_r[c][w] <= pending_r[c][w] + 1'b1;
+          end else if (release_line[c][w] && !use_line[c][w]) begin
+            pending_r[c][w] <= pending_r[c][w] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (alloc_line[c][w]) begin
+          line_ctx_r[c][w]  <= lookup_r.ctx;
+          line_addr_r[c][w] <= lookup_r.class_addr[c];
+        end
+      end
+    end
+  end
+
+  // Fills between allocation and the write of their last beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fills_r <= '0;
+    end else begin
+      fills_r <= fills_r + (commit ? new_fills : '0) - fill_count_t'(i_fill_done_valid);
+    end
+  end
+
+  assign o_filled = line_filled_r;
+
+`ifndef SYNTHESIS
+  // Checks
+  logic multiple_match;
+  logic [NUM_CLASSES-1:0][NUM_WAYS-1:0] pending_full;
+
+  always_comb begin
+    multiple_match = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (!$onehot0(match[c])) multiple_match = 1'b1;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        pending_full[c][w] = pending_r[c][w] == '1;
+      end
+    end
+  end
+
+  a_pending_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_line & ~busy) == '0);
+
+  a_pending_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (use_line & pending_full) == '0);
+
+  a_no_replace_with_pending_uses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_line & busy) == '0);
+
+  a_fills_in_flight_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fills_r) <= MAX_FILLS);
+
+  a_fill_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (done_line & (line_filled_r | line_wanted_r | ~busy)) == '0);
+
+  a_issue_has_uses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue_line & ~busy) == '0);
+
+  a_tags_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_valid_r |-> !multiple_match);
+
+  a_issue_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_load |-> issue_class_grant[issue_class] && issue_ways != '0);
+
+  a_rd_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req
+  ));
+`endif
+
+endmodule
