@@ -42,7 +42,7 @@ The command processor offers each context's next job for each unit as ``job_info
 Tile cache port
 ---------------
 
-The warp pipeline sends ``tc_req_t`` (four quads) with a ``TC_USER_W``-bit payload, and the tile cache returns the sixteen texels of those quads with the same payload, in request order, on a valid and ready pair. Requests of a stopped context still get a response, with undefined texels, so the pipeline drains in order. ``invalidate_valid`` with a context drops that context's lines. It is sent at the start of a job's first strip and when the context stops.
+The warp pipeline sends ``tc_req_t`` (four quads) with a ``TC_USER_W``-bit payload, and the tile cache returns the sixteen texels of those quads with the same payload, in request order, on a valid and ready pair. Requests of a stopped context still get a response, with undefined texels, so the pipeline drains in order. ``invalidate_valid`` with a context drops that context's lines. It is sent at the start of a job's first strip and when the context stops. A request accepted in the cycle of an invalidate, or later, never hits a line whose fill was requested before the invalidate, while earlier requests may see either the old or the new data. A line whose fill ends with an error or discard stops hitting at most 22 cycles after the fill's last beat.
 
 Pixel port
 ----------
