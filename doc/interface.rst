@@ -19,7 +19,7 @@ Clock and reset
 
 There is one clock, ``i_clk``, and one synchronous active-low reset, ``i_rst_n``. APB, AXI, the time base and the stream are all in this clock domain.
 
-While ``i_rst_n`` is low every valid and ready output of the block is low, ``o_pready`` is low and ``o_irq`` is low, so no port accepts or offers a transfer. The first APB access can start in the first cycle after reset is released and completes with zero wait states. A reset clears every register to its reset value and drops every job, and nothing outstanding on AXI survives it. The memory side must therefore be reset or quiesced together with the block, because a response to a transaction issued before reset has nowhere to go. A response that arrives for an ID with no outstanding transaction is counted as a protocol error (``IRQ_STATUS.AXI_PROTOCOL``) and otherwise ignored.
+While ``i_rst_n`` is low every valid and ready output of the block is low, ``o_pready`` is low and ``o_irq`` is low, so no port accepts or offers a transfer. The ready outputs ``o_pready``, ``o_rready`` and ``o_bready`` are registered, so they rise in the second cycle after reset is released and stay high from then on, and no input reaches an output without passing a register. The first APB access can have its setup phase in the first cycle after reset is released and completes in the next cycle with zero wait states. A reset clears every register to its reset value and drops every job, and nothing outstanding on AXI survives it. The memory side must therefore be reset or quiesced together with the block, because a response to a transaction issued before reset has nowhere to go. A response that arrives for an ID with no outstanding transaction is counted as a protocol error (``IRQ_STATUS.AXI_PROTOCOL``) and otherwise ignored.
 
 Ports
 =====
@@ -40,7 +40,7 @@ Port                 Dir    Width  Function
 ``i_pstrb``          in     4      APB4 byte strobes
 ``i_pprot``          in     3      APB4 protection, ignored
 ``o_prdata``         out    32     APB4 read data
-``o_pready``         out    1      APB4 ready, high outside reset (no wait states)
+``o_pready``         out    1      APB4 ready, high from the second cycle after reset
 ``o_pslverr``        out    1      APB4 error, see Registers
 ``o_awvalid``        out    1      AXI4 write address valid
 ``i_awready``        in     1
@@ -57,7 +57,7 @@ Port                 Dir    Width  Function
 ``o_wstrb``          out    32
 ``o_wlast``          out    1
 ``i_bvalid``         in     1
-``o_bready``         out    1      high outside reset
+``o_bready``         out    1      high from the second cycle after reset
 ``i_bid``            in     6
 ``i_bresp``          in     2
 ``o_arvalid``        out    1
@@ -70,7 +70,7 @@ Port                 Dir    Width  Function
 ``o_arcache``        out    4      always 4'b0011
 ``o_arprot``         out    3      always 3'b000
 ``i_rvalid``         in     1
-``o_rready``         out    1      high outside reset
+``o_rready``         out    1      high from the second cycle after reset
 ``i_rid``            in     6
 ``i_rdata``          in     256
 ``i_rresp``          in     2
@@ -108,7 +108,7 @@ The stream path is specified under `Stream output`_. Until it is built, ``asw_mv
 AXI rules
 ---------
 
-Every burst is INCR with 32-byte beats, starts 32-byte aligned and never crosses a 256-byte boundary. Write data follows the order of the write addresses and is never interleaved. ``o_rready`` and ``o_bready`` are high whenever the block is out of reset. Read data of different IDs may be interleaved and may return in any order across IDs. A read or write response with RESP of SLVERR or DECERR faults the context that owns its ID (``RESP_RD`` or ``RESP_WR``).
+Every burst is INCR with 32-byte beats, starts 32-byte aligned and never crosses a 256-byte boundary. Write data follows the order of the write addresses and is never interleaved. ``o_rready`` and ``o_bready`` are high from the second cycle after reset onwards. Read data of different IDs may be interleaved and may return in any order across IDs. A read or write response with RESP of SLVERR or DECERR faults the context that owns its ID (``RESP_RD`` or ``RESP_WR``).
 
 Registers
 =========
