@@ -19,7 +19,7 @@ Clock and reset
 
 There is one clock, ``i_clk``, and one synchronous active-low reset, ``i_rst_n``. APB, AXI, the time base and the stream are all in this clock domain.
 
-While ``i_rst_n`` is low every valid and ready output of the block is low, ``o_pready`` is low and ``o_irq`` is low, so no port accepts or offers a transfer. The ready outputs ``o_pready``, ``o_rready`` and ``o_bready`` are registered, so they rise in the second cycle after reset is released and stay high from then on, and no input reaches an output without passing a register. The first APB access can have its setup phase in the first cycle after reset is released and completes in the next cycle with zero wait states. A reset clears every register to its reset value and drops every job, and nothing outstanding on AXI survives it. The memory side must therefore be reset or quiesced together with the block, because a response to a transaction issued before reset has nowhere to go. A response that arrives for an ID with no outstanding transaction is counted as a protocol error (``IRQ_STATUS.AXI_PROTOCOL``) and otherwise ignored.
+While ``i_rst_n`` is low every valid and ready output of the block is low, ``o_pready`` is low and ``o_irq`` is low, so no port accepts or offers a transfer. The ready outputs ``o_pready``, ``o_rready`` and ``o_bready`` are registered, so they rise in the second cycle after reset is released and stay high from then on. The first APB access can have its setup phase in the first cycle after reset is released and completes in the next cycle with zero wait states. A reset clears every register to its reset value and drops every job, and nothing outstanding on AXI survives it. The memory side must therefore be reset or quiesced together with the block, because a response to a transaction issued before reset has nowhere to go. A response that arrives for an ID with no outstanding transaction is counted as a protocol error (``IRQ_STATUS.AXI_PROTOCOL``) and otherwise ignored.
 
 Ports
 =====
