@@ -1,0 +1,133 @@
+=============
+Warp pipeline
+=============
+
+The warp pipeline (``asw_warp``) turns one strip of a warp job into output pixels, four horizontally adjacent pixels a clock. For each pixel it evaluates the context's homography, takes the reciprocal of the third component, looks up the destination vector field bilinearly at the projected position, subtracts the vector, clamps the sample position to the frame and filters four texels from the tile cache. The arithmetic follows "Warp arithmetic" in the interface specification bit for bit, and nothing here changes it.
+
+The pipeline is cut into three sections that stall independently. Each section advances as a whole when the FIFO at its end has room, so no stage needs its own handshake.
+
+==========  ==============================================  ==================================
+Section     Stages                                          Stalls on
+==========  ==============================================  ==================================
+front       walk, dot products, normalize, reciprocal,      beat FIFO in front of the vector
+            Px and Py, block coordinates (21 stages)        tag stage (8 entries)
+middle      vector data stage, interpolation, sample and    tile cache request FIFO (4 entries)
+            edge clamp (7 stages)
+back        texel filter (5 stages)                         pixel FIFO (4 entries)
+==========  ==============================================  ==================================
+
+The vector tag stage sits between the front and middle sections, with a pass FIFO of 256 entries behind it, and the tile cache sits between the middle and back sections. With nothing stalling, the first beat of a strip is issued 39 cycles after the start handshake, reaches the tile cache 32 cycles later and leaves the pixel port about 7 cycles after its tile cache response.
+
+Walk and homography
+===================
+
+The walk (``asw_warp_walk``) covers a strip in column blocks of 64 pixels, row by row inside a block, and counts the row segment index t as it goes. A beat carries its x, y and ``lane_valid``, and the walk marks the last beat of each row segment and of the strip. In a 150-pixel-wide frame, for example, the third column block is 22 pixels wide, so its row segments have six beats and the last beat has lanes 0 and 1 valid.
+
+At a start the control (``asw_warp_ctrl``) takes the strip's first row as the strip index times the strip rows, clamps the row count at the frame bottom and, for a resume, splits t into column block and row by a six-step restoring division. The homography is taken from ``i_ctx_cfg`` on a start with ``resume`` low and written to a per-context snapshot (an ``asw_ram_1p`` of 8 x 288 bits). A resume reloads its own context's snapshot, so a commit that lands while a strip is suspended does not reach it.
+
+The dot products are exact integers and are never multiplied out per pixel. We keep X, Y and D at the top of the current column block, at the start of the current row and at the current beat, and step them by 8·h\ :sub:`c0` from beat to beat, 2·h\ :sub:`c1` from row to row and 128·h\ :sub:`c0` from block to block. The four lanes add 0, 2, 4 and 6 times h\ :sub:`c0`. The start values come from a bit-serial multiply-accumulate over the column block, the first row and the row in the block, 26 cycles in all, which is where most of the 39 cycles of a start go.
+
+Projection
+==========
+
+``asw_warp_project`` clamps D, finds its leading one, and shifts D, X and Y by the same exponent in the next stage. A and B are saturated in a third stage and travel as user bits through the four ``asw_recip`` units (one a lane, ``asw_recip_pkg::LATENCY`` stages). The products A·R and B·R are split into four partial products each (16x16, 16x9, 8x16 and 8x9) in one stage, summed with the rounding constant over the next two, and cut to Px and Py. Px and Py fit in 24 bits because the reciprocal never exceeds 2\ :sup:`24`.
+
+Vector cache
+============
+
+Vectors are read through a cache of 256-byte row segments of the destination field. A segment holds 64 blocks of one block row, so a full-eye field row of 270 blocks is five segments.
+
+=========================  ==============================================================
+Item                       Value
+=========================  ==============================================================
+lines                      64, one segment each (16 KiB)
+row group of block row by  by mod 4, 16 lines a group, fully associative inside the group
+tag                        context, block row, segment index
+bank of block column bx    bx mod 4, so each group has four banks
+bank RAM                   ``asw_ram_1r1w`` of 128 x 64 bits, word (line, beat), two vectors
+pass FIFO                  256 passes in ``asw_fifo_ram``, 312 bits each
+fill requests              one 8-beat read per missing segment, at most 4 queued
+=========================  ==============================================================
+
+The weight table and the corner clamp follow the interpolation-weight table of the ray-casting survey (Ray Casting Architectures for Volume Visualization, section IV.C), with sixteenths of a block as the fraction. Block coordinates are clamped before any lookup, so no read leaves the field.
+
+Four adjacent pixels at a scale near one fall inside a window of 3x3 blocks. Three consecutive block rows lie in three different groups and three consecutive columns in three different banks, so the nine vectors of the window are read in one cycle from nine of the sixteen bank RAMs. The prep stages find the window of each beat from the clamped corners of its valid lanes. A beat whose lanes span more than three block columns or rows (a zoom out by more than about 2.6) is looked up as one pass a lane, and the data stage merges the passes back into one beat.
+
+The tag stage looks up every segment that the window needs, at most two per row. A miss takes a free line of its group, which reserves the room for the whole segment, and sends an 8-beat read on the vector read port. One miss is handled a cycle. Once all lines of a pass are present or requested, the pass goes into the pass FIFO with the line numbers, and the tag stage moves on without waiting for the data. A pass leaves the FIFO when none of its lines is still being filled, so a miss holds only the passes behind it in the FIFO while the tag stage keeps issuing reads ahead.
+
+A line counts the passes in the FIFO that name it. The victim for a miss is a line with no pending pass and no fill in flight, preferring an invalid line, otherwise the next free line after a rotating pointer. When every line of a group is pinned, the tag stage waits for the data stage to release one.
+
+Fill beats are written as they arrive, addressed by the request tag (group and line) and a beat counter per line, because completions of different contexts may interleave. A completion with ``CPL_ERROR`` or ``CPL_DISCARD`` marks its line bad and invalid. Passes that name a bad line get a zero vector, so that no undefined value reaches the tile cache, and the strip writer drops the pixels of the stopped context.
+
+The lines of a context are invalidated at the first strip of each of its jobs, because a new field is written for each frame, and when its ``i_stop`` rises. A zero-field job makes no lookups and reads no vectors.
+
+Sample and texel filter
+=======================
+
+``asw_warp_sample`` subtracts the vector, clamps the position to the texel centres and sends the four quads to the tile cache with ``src_base``, ``src_pitch`` and the context from the slot table. The user payload carries what the filter needs after the tile cache.
+
+====================  =====  ==============================================
+Payload field         Bits   Meaning
+====================  =====  ==============================================
+``ay``                31:0   vertical fraction, lane l in bits 8l+7:8l
+``ax``                63:32  horizontal fraction, lane l in bits 8l+39:8l+32
+``strip_last``        64     last beat of the strip
+``segment_last``      65     last beat of a row segment
+``lane_valid``        69:66
+``y``                 81:70
+``x``                 93:82  leftmost pixel of the beat
+slot                  94     parameter slot of the strip-run
+====================  =====  ==============================================
+
+The filter treats every channel as ten bits. The horizontal products (10x9) take one stage, the row sums the next, and the vertical products (18x9) a stage of their own before the rounding and packing in the source format. The weights 256 - ax and 256 - ay are formed a stage ahead of their products.
+
+Stall and drain
+===============
+
+A strip-run (one start up to its release) owns one of two parameter slots, which hold the context, strip index, frame size, format and surface addresses for every stage behind the walk. We release the unit as soon as the walk stops issuing, with ``SEG_DONE`` after the last beat of the strip, so the next start can begin its setup while the previous strip drains. A slot becomes free when its last beat has left the pixel port. If both slots are still draining, ``o_start_ready`` stays low.
+
+With ``i_preempt`` high the walk stops at the next row-segment boundary and the unit is released with ``SEG_SUSPENDED`` and the next segment's index as the resume point. A run always issues at least one row segment before it can be suspended, so a start that meets a preempt left high still makes progress. The scheduler should therefore drop ``i_preempt`` once it has seen the release, or a deadline strip started right after would be suspended after its first segment.
+
+While ``i_stop`` of the running context is high, nothing more is issued, and the unit is released with ``SEG_STOPPED``. The beats already issued drain through the pipeline and the tile cache, and their vector reads complete as discarded. Every rising ``i_stop`` bit, running or not, and every first strip of a job send ``o_tc_invalidate_valid`` for that context, one context a cycle. A start waits for these invalidates to go out before its first beat issues.
+
+Reset clears the control, the slot counters, the line state and every FIFO. While ``i_rst_n`` is low no valid or ready output of the unit is high. ``o_start_ready`` and ``o_tc_rsp_ready`` can be high from the second cycle after reset.
+
+Verification
+============
+
+The unit testbench ``dv/unit/warp/tb_asw_warp.sv`` (file list ``warp_tb.f``) drives the segment port and models the tile cache and the vector read port. The tile cache model answers in order after a random latency with texels taken from a hash of the surface base and the texel position, and the vector responder serves each context in order, interleaves contexts and discards the reads of a stopped context. Every pixel is compared with a reference written in the testbench from "Warp arithmetic" in 64-bit integers, and every beat's position, strip, lanes and marks with the walk order.
+
+=========================  =============================================================================
+Phase                      What it covers
+=========================  =============================================================================
+identity                   identity homography and zero field
+tall field                 a 24x640 frame with more block rows than lines, so lines are replaced
+pinned lines               a vertical zoom that pins every line of a group and stalls the tag stage
+rotation                   random camera rotations to 5 degrees with perspective, both formats, random
+                           frame sizes and strip rows, first without and then with backpressure
+wild                       arbitrary coefficients (planes behind the eye, clamped D) and zoom out,
+                           which splits beats into lane passes
+suspend and resume         a best-effort strip preempted at random and resumed after a strip of another
+                           context, with the context's homography register changed while it waits
+stop                       a stop with vector reads in flight, then a new job on the same context
+reset                      a reset in mid-strip, then a strip started in the first cycle after reset
+throughput                 a 640x64 job with 200-cycle vector latency and nothing else stalling
+=========================  =============================================================================
+
+Backpressure means ready at 80% on the tile cache request, response and pixel ports and on the vector read port, tile cache latency of 2 to 40 cycles and vector latency of 20 to 250 cycles. The testbench also checks that no vector read leaves the field, that zero-field jobs read no vectors, that tile requests name the job's surface, and that the invalidate of a job's first strip comes before its first tile request. The seed is the plusarg ``+seed`` (1 unless given).
+
+====================================  ==================  ===================  ========================
+Result                                The simulator       Verilator            Measured by
+====================================  ==================  ===================  ========================
+pixels a clock, throughput phase      3.982               4.000                ``tb_asw_warp``, seed 1
+pixels checked against the reference  125,362             152,635              ``tb_asw_warp``, seed 1
+====================================  ==================  ===================  ========================
+
+The target for the throughput phase is 4 pixels a clock. The two simulators draw different random sequences from the same seed, so their jobs and counts differ. The full-eye throughput target with 20% backpressure is measured at the top level and not here.
+
+Limitations
+===========
+
+* A beat split into lane passes takes up to four cycles in the tag and data stages, so a homography that zooms out by more than about 2.6 runs at one to two pixels a clock.
+* The setup of a start (39 cycles) is not hidden behind the previous strip's issue. It costs about 0.2% on a 32-row strip of a full eye and about 13% on 8-row strips 128 pixels wide.
+* The tag stage compares, chooses a victim and writes the tag in one cycle, which is one of the longest paths of the unit. Timing has only been estimated by synthesis of the unit alone, not laid out.
