@@ -32,7 +32,7 @@ Signal                  Dir    Meaning
 ``complete_valid``      u→s    ``seg_complete_t``: the segment's writes have all been acknowledged
 ======================  =====  ===================================================================
 
-For the warp unit the release comes from the warp pipeline and the completion from the strip writer. For the other units both come from the unit. Completions of one context on one unit arrive in the order in which its segments were finished, and completions of different contexts may pass each other. A suspended segment is completed only after it has been resumed and finished. A stopped or failed segment is released with ``SEG_STOPPED`` or ``SEG_ERROR`` and is never completed. One cycle before each start the scheduler pulses ``cfg_load`` for the context, so that the register block can load its active copy, and the unit samples the active copy in the cycle of the start handshake.
+A unit honours ``preempt`` only once the running segment has made progress (for the warp unit, one row segment), so every start moves its job forward, and the scheduler drops ``preempt`` in the cycle after it sees the release. For the warp unit the release comes from the warp pipeline and the completion from the strip writer. For the other units both come from the unit. Completions of one context on one unit arrive in the order in which its segments were finished, and completions of different contexts may pass each other. A suspended segment is completed only after it has been resumed and finished. A stopped or failed segment is released with ``SEG_STOPPED`` or ``SEG_ERROR`` and is never completed. One cycle before each start the scheduler pulses ``cfg_load`` for the context, so that the register block can load its active copy, and the unit samples the active copy in the cycle of the start handshake.
 
 Jobs and contexts
 -----------------
@@ -90,8 +90,8 @@ Module             Parameters and ports
 ``asw_rr_arb``     ``N``. ``i_request[N]``, ``i_advance``, ``o_grant[N]`` (one-hot, combinational),
                    ``o_grant_index``. Priority rotates past the granted requester when ``i_advance`` is high.
 ``asw_ram_1p``     ``WORDS``, ``WIDTH``. ``i_enable``, ``i_write``, ``i_address``, ``i_write_data``,
-                   ``o_read_data`` (one cycle after a read).
-``asw_ram_1r1w``   ``WORDS``, ``WIDTH``. ``i_read_enable``, ``i_read_address``, ``o_read_data`` (one cycle),
+                   ``o_read_data`` (one cycle after a read, held until the next read).
+``asw_ram_1r1w``   ``WORDS``, ``WIDTH``. ``i_read_enable``, ``i_read_address``, ``o_read_data`` (one cycle, held until the next read),
                    ``i_write_enable``, ``i_write_address``, ``i_write_data``. A read of the address being
                    written in the same cycle is not allowed.
 ``asw_recip``      ``USER_W``. ``i_advance`` (whole pipeline moves when high), ``i_valid``, ``i_mantissa[23:0]``
