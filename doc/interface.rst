@@ -146,39 +146,39 @@ Context registers
 
 Offsets are within the context block. Registers from 0x40 up are shadowed: software writes the shadow copy, and the active copy that the hardware uses is loaded from it as described under `Shadow and commit`_. Reads of a shadowed register return the shadow copy.
 
-=======  =====================  ======  ===========  ============================================================
-Offset   Name                   Access  Reset        Fields
-=======  =====================  ======  ===========  ============================================================
-0x00     ``RING_BASE_LO``       RW      0            [31:8] ring base address bits 31:8 (256-byte aligned)
-0x04     ``RING_BASE_HI``       RW      0            [7:0] ring base address bits 39:32
-0x08     ``RING_SIZE``          RW      1            [3:0] log2 of the number of descriptors, 1 to 12 (other values read back clamped)
-0x0C     ``RING_HEAD``          RO      0            [11:0] index of the next descriptor to fetch
-0x10     ``RING_TAIL``          RW      0            [11:0] doorbell: index one past the last valid descriptor, taken modulo the ring size
-0x14     ``CONTROL``            mixed   0            [0] ``ENABLE`` (RW), [1] ``ABORT`` (W1S), [2] ``RESET`` (W1S), [3] ``COMMIT`` (W1S)
-0x18     ``STATUS``             RO      0            [1:0] state (0 ``IDLE``, 1 ``RUN``, 2 ``STOPPING``, 3 ``STOPPED``), [4] commit pending, [8] jobs queued or running
-0x1C     ``EVENT``              W1C     0            [0] ``FENCE``, [1] ``FAULT``, [2] ``STOPPED``, [3] ``MISS``
-0x20     ``EVENT_ENABLE``       RW      0            [3:0]
-0x24     ``FENCE``              RO      0            fence counter
-0x28     ``FENCE_ADDR_LO``      RW      0            [31:2] fence write-back address bits 31:2
-0x2C     ``FENCE_ADDR_HI``      RW      0            [7:0] fence write-back address bits 39:32
-0x30     ``FAULT_CAUSE``        RO      0            [3:0] cause of the first fault since the last context reset
-0x34     ``FAULT_ADDR_LO``      RO      0            faulting address bits 31:0
-0x38     ``FAULT_ADDR_HI``      RO      0            [7:0] faulting address bits 39:32
-0x3C     ``MISS_COUNT``         RO      0            segments completed after their deadline
-0x40     ``CLASS``              RW      0            [0] deadline class, [1] token bucket enable
-0x44     ``WEIGHT``             RW      1            [7:0] DRR weight (0 counts as 1)
-0x48     ``QUOTA``              RW      0x0008_0010  [5:0] read quota (0 to 32), [20:16] write quota (0 to 16)
-0x4C     ``BUCKET_RATE``        RW      0            [15:0] tokens added each cycle, in 1/256 byte
-0x50     ``BUCKET_DEPTH``       RW      0            [23:0] bucket size in bytes
-0x54     ``SAVE_BASE_LO``       RW      0            [31:8] save area address bits 31:8
-0x58     ``SAVE_BASE_HI``       RW      0            [7:0]
-0x5C     ``FLOW_THRESHOLD``     RW      0            [15:0] minimum eigenvalue below which a flow window is singular
-0x60+16w ``WINDOW_BASE_LO``     RW      0            [31:8] base of window w (0 to 3) bits 31:8
-0x64+16w ``WINDOW_BASE_HI``     RW      0            [7:0] base bits 39:32, [16] read enable, [17] write enable
-0x68+16w ``WINDOW_LIMIT_LO``    RW      0            [31:8] last 256-byte block of the window, bits 31:8 (bits 7:0 read as 0xFF)
-0x6C+16w ``WINDOW_LIMIT_HI``    RW      0            [7:0] limit bits 39:32
-0xA0+4i  ``HOMOGRAPHY``         RW      see below    coefficient i (0 to 8) in the order h00 h01 h02 h10 h11 h12 h20 h21 h22
-=======  =====================  ======  ===========  ============================================================
+========  =====================  ======  ===========  ============================================================
+Offset    Name                   Access  Reset        Fields
+========  =====================  ======  ===========  ============================================================
+0x00      ``RING_BASE_LO``       RW      0            [31:8] ring base address bits 31:8 (256-byte aligned)
+0x04      ``RING_BASE_HI``       RW      0            [7:0] ring base address bits 39:32
+0x08      ``RING_SIZE``          RW      1            [3:0] log2 of the number of descriptors, 1 to 12 (other values read back clamped)
+0x0C      ``RING_HEAD``          RO      0            [11:0] index of the next descriptor to fetch
+0x10      ``RING_TAIL``          RW      0            [11:0] doorbell: index one past the last valid descriptor, taken modulo the ring size
+0x14      ``CONTROL``            mixed   0            [0] ``ENABLE`` (RW), [1] ``ABORT`` (W1S), [2] ``RESET`` (W1S), [3] ``COMMIT`` (W1S)
+0x18      ``STATUS``             RO      0            [1:0] state (0 ``IDLE``, 1 ``RUN``, 2 ``STOPPING``, 3 ``STOPPED``), [4] commit pending, [8] jobs queued or running
+0x1C      ``EVENT``              W1C     0            [0] ``FENCE``, [1] ``FAULT``, [2] ``STOPPED``, [3] ``MISS``
+0x20      ``EVENT_ENABLE``       RW      0            [3:0]
+0x24      ``FENCE``              RO      0            fence counter
+0x28      ``FENCE_ADDR_LO``      RW      0            [31:2] fence write-back address bits 31:2
+0x2C      ``FENCE_ADDR_HI``      RW      0            [7:0] fence write-back address bits 39:32
+0x30      ``FAULT_CAUSE``        RO      0            [3:0] cause of the first fault since the last context reset
+0x34      ``FAULT_ADDR_LO``      RO      0            faulting address bits 31:0
+0x38      ``FAULT_ADDR_HI``      RO      0            [7:0] faulting address bits 39:32
+0x3C      ``MISS_COUNT``         RO      0            segments completed after their deadline
+0x40      ``CLASS``              RW      0            [0] deadline class, [1] token bucket enable
+0x44      ``WEIGHT``             RW      1            [7:0] DRR weight (0 counts as 1)
+0x48      ``QUOTA``              RW      0x0008_0010  [5:0] read quota (0 to 32), [20:16] write quota (0 to 16)
+0x4C      ``BUCKET_RATE``        RW      0            [15:0] tokens added each cycle, in 1/256 byte
+0x50      ``BUCKET_DEPTH``       RW      0            [23:0] bucket size in bytes
+0x54      ``SAVE_BASE_LO``       RW      0            [31:8] save area address bits 31:8
+0x58      ``SAVE_BASE_HI``       RW      0            [7:0]
+0x5C      ``FLOW_THRESHOLD``     RW      0            [15:0] minimum eigenvalue below which a flow window is singular
+0x60+16w  ``WINDOW_BASE_LO``    RW      0            [31:8] base of window w (0 to 3) bits 31:8
+0x64+16w  ``WINDOW_BASE_HI``    RW      0            [7:0] base bits 39:32, [16] read enable, [17] write enable
+0x68+16w  ``WINDOW_LIMIT_LO``   RW      0            [31:8] last 256-byte block of the window, bits 31:8 (bits 7:0 read as 0xFF)
+0x6C+16w  ``WINDOW_LIMIT_HI``   RW      0            [7:0] limit bits 39:32
+0xA0+4i   ``HOMOGRAPHY``         RW      see below    coefficient i (0 to 8) in the order h00 h01 h02 h10 h11 h12 h20 h21 h22
+========  =====================  ======  ===========  ============================================================
 
 The homography resets to the identity (h00, h11 and h22 equal to 0x1000_0000, all others zero). The fault causes are 1 ``WINDOW_RD``, 2 ``WINDOW_WR``, 3 ``RESP_RD``, 4 ``RESP_WR``, 5 ``DESC_TYPE``, 6 ``DESC_ALIGN`` and 7 ``DESC_SIZE``.
 
