@@ -2,6 +2,7 @@
 """Run the testbench list under Poppy or Verilator and report one line per test."""
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
@@ -22,7 +23,8 @@ def read_list(path):
             words = line.split()
             if words[0] == "unit":
                 tests.append({"kind": "unit", "name": words[1], "top": words[2],
-                              "files": words[3:]})
+                              "files": [w for w in words[3:] if not w.startswith("+")],
+                              "plusargs": [w for w in words[3:] if w.startswith("+")]})
             elif words[0] == "case":
                 tests.append({"kind": "case", "name": words[1], "variant": words[2]})
             else:
@@ -69,6 +71,11 @@ def run(cmd, log, timeout, cwd=ROOT):
             return "timeout"
 
 
+def build_key(test):
+    """Unit tests that share a top and file list share one Verilator build."""
+    return test["top"] + "_" + hashlib.sha1(" ".join(test["files"]).encode()).hexdigest()[:8]
+
+
 def verilator_build(name, top, files, defines, build, log):
     obj = os.path.join(build, "verilator", name)
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
@@ -98,6 +105,7 @@ def simulate(test, args, exe=None):
         defines = TB_DEFINES[test["variant"]]
     else:
         files, top, defines = test["files"], test["top"], []
+        plus += test["plusargs"]
     if args.sim == "poppy":
         cmd = ["poppy", "sim", "--top", top, "--seed", str(args.seed),
                "--timescale", "1ns/1ps", "--cache", os.path.join(build, "poppy_cache")]
@@ -159,7 +167,7 @@ def main():
                 builds.setdefault("tb_" + test["variant"],
                                   ("asw_tb", TB_FILES[test["variant"]], TB_DEFINES[test["variant"]]))
             else:
-                builds.setdefault(test["name"], (test["top"], test["files"], []))
+                builds.setdefault(build_key(test), (test["top"], test["files"], []))
         for name, (top, files, defines) in builds.items():
             log = os.path.join(logdir, "build_" + name + ".log")
             if os.path.exists(log):
@@ -169,7 +177,7 @@ def main():
 
     def job(test):
         if args.sim == "verilator":
-            key = "tb_" + test["variant"] if test["kind"] == "case" else test["name"]
+            key = "tb_" + test["variant"] if test["kind"] == "case" else build_key(test)
             if executables.get(key) is None:
                 return test["name"], "ERROR", "build failed", 0.0
             return simulate(test, args, executables[key])
