@@ -1,0 +1,178 @@
+The scheduler (``asw_sched``) decides which context runs next on each of the four units. Work is cut into segments, and a unit runs one segment at a time. Whenever a unit releases a segment, the scheduler chooses the next one for it among the jobs that the command processor offers. Deadline work is chosen earliest deadline first, and best-effort work shares what is left by deficit round robin. A best-effort segment that holds a unit while deadline work waits is told to stop at its next preemption point, and its context is boosted in the AXI engine until it lets go.
+
+Segments
+--------
+
+The command processor states the number of segments of each job in ``job_info_t.num_segments`` (at least one). Segments of a job are started in index order, from 0 to ``num_segments - 1``.
+
+=========  =========================================================  ====================================================
+Unit       Segment                                                    Deadline of segment ``k``
+=========  =========================================================  ====================================================
+warp       one strip of the job's strip rows (8 to 64, a multiple     ``deadline + k · strip_interval``
+           of 8), numbered from the top
+pyramid    one strip of 8 output rows of the level being built,       ``deadline``
+           numbered over all levels of the job
+flow       one block row of the level being solved, numbered over     ``deadline``
+           all levels of the job
+scatter    one source block row                                       ``deadline``
+=========  =========================================================  ====================================================
+
+The strip deadline is computed modulo 2^64 from the job's ``deadline`` and ``strip_interval`` (unsigned 32-bit). Other units ignore ``strip_interval``.
+
+A context's class is ``CLASS.deadline_class`` of its active copy. Segments of a deadline-class context are deadline segments, and the others are best-effort segments. The class is read at every choice, so a committed class change takes effect at the next boundary of each unit.
+
+Choosing a segment
+------------------
+
+A context is a candidate on a unit when all of these hold:
+
+* its ``job_info`` for that unit is valid and it is not stopped;
+* the job has a segment left to start or a suspended strip to resume;
+* none of its segments is running on that unit or offered to it;
+* for a stream strip (warp, ``to_stream``), ``i_stream_grant`` of the job's channel is high;
+* for scatter, the unit is not locked to another context's job (see `Scatter jobs`_).
+
+Deadline candidates always go first. Among them the earliest deadline wins, where deadline ``a`` is earlier than ``b`` when ``a - b``, taken as a signed 64-bit number, is negative. Comparing the difference, rather than the values, keeps the order right when the time base wraps. Equal deadlines go to the context that holds the unit, which is the context of the last segment started on it, and otherwise to the lower context number.
+
+For example, with context 5 holding the warp unit and strips of contexts 2 and 5 both due at time 1000, context 5 keeps the unit. With deadlines 2^64 - 16 (context 2) and 16 (context 0), context 2 goes first, because 2^64 - 16 - 16 is negative as a signed number.
+
+When no deadline candidate is waiting, best-effort candidates are chosen by deficit round robin, kept separately for each unit. Each context has a signed deficit in bytes on each unit, and each unit has a turn pointer (context 7 after reset). The choice is made in this order:
+
+#. The context that has the turn keeps the unit if it is a candidate and its deficit is positive.
+#. Otherwise the turn passes to the first candidate with a positive deficit, searching upward from the context after the turn pointer and wrapping around.
+#. If no candidate has a positive deficit, every best-effort candidate's deficit grows by its quantum, ``DRR_QUANTUM · WEIGHT`` (a weight of 0 counts as 1), and step 2 is repeated. Each such round takes two cycles.
+
+A best-effort segment is charged when it is released, suspended or stopped. The charge is the difference of the context's ``i_ctx_bytes`` counter between the cycle of the release and the cycle of the start handshake, taken modulo 2^32. The counter counts all of the context's traffic, so a context that runs on two units at once is charged its whole traffic on each of them. This only ever works against that context. A context that has no job offered on a unit loses a positive deficit there (it is set to zero), while a negative one is kept.
+
+Timing of a choice
+------------------
+
+The choice is pipelined. A start is offered 12 cycles after the unit's release at the earliest, and no later than 24 cycles after it while a deadline candidate waits. A best-effort choice takes two more cycles for each refill round. A job that has been a candidate through the 9 cycles before the start is offered takes part in the choice, and a job that became a candidate later may be left for the unit's next boundary. For example, a deadline strip offered 5 cycles before a best-effort start is offered may see the best-effort strip start, and it then preempts that strip as described below. One cycle before ``o_start_valid`` rises, ``o_cfg_load`` is pulsed for the chosen context.
+
+A start, once offered, is held with the same contents until ``i_start_ready`` takes it, even if the context is stopped or its job is withdrawn in the meantime. The unit then ends that segment at once (``SEG_STOPPED``), because its context is stopped.
+
+Preemption and priority inheritance
+-----------------------------------
+
+Deadline segments are never preempted. A deadline segment that finds its unit busy with another deadline segment waits for the end of that segment.
+
+While a best-effort segment runs and a deadline candidate waits for the same unit, ``o_preempt`` of the unit and ``o_boost`` of the running context are raised 2 cycles after the deadline candidate appears. Both stay high until that segment is released, even if the deadline candidate goes away. While ``o_boost`` is high, the AXI engine serves the context as deadline class and lets it bypass its token bucket, but its quotas still hold. The running segment then goes on to its next preemption point.
+
+==========================  ==============================================================================
+Segment                     Preemption point
+==========================  ==============================================================================
+warp strip to memory        the end of the row segment in progress; the strip is released ``SEG_SUSPENDED``
+                            with the index of the next row segment as its resume point
+warp strip to the stream    the end of the strip (a stream strip is never suspended)
+pyramid, flow               the end of the segment (the unit can ignore ``o_preempt``)
+scatter                     the end of the source block row; the job loses the unit (`Scatter jobs`_)
+==========================  ==============================================================================
+
+A stream strip that has started is never suspended, because the reorder buffer holds part of it and an eye's stream strip would then wait for the buffer to empty while the suspended strip waits for the eye. Instead, a best-effort stream strip keeps its boost until it is released.
+
+A suspended strip is resumed later on the same unit with ``resume`` set, the same index and the resume point from its release. It stays a candidate of its class in the meantime, with the strip's own deadline, and its job takes no other strip until it is finished.
+
+Best-effort warp strips also give way to each other. While a best-effort warp strip to memory runs, another best-effort candidate waits for the warp unit and the running context has moved at least its deficit in bytes since the strip started, ``o_preempt`` is raised. The strip is then suspended at the end of its row segment and charged the bytes moved so far. A context therefore overdraws its deficit by at most one row segment and the few cycles of the preempt, even with 32-row strips at full width, so equal weights give equal shares well inside 10%. This preemption does not boost the context.
+
+Blocking term
+-------------
+
+The wait of a deadline segment for a unit that best-effort work holds is at most
+
+``B = 24 + C + ceil(N / q) · L``
+
+cycles, where ``q`` is the smaller of the best-effort context's read and write quotas, ``L`` the worst memory latency in cycles, ``N`` the bursts that the unit issues on the way to its next preemption point, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. The bound needs ``q`` of at least 1, because a quota of 0 stops the context's traffic and its segment never reaches its point. The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``q = 1`` and ``L = 200``.
+
+==========================  ========  ========  ==============
+Segment held                ``N``     ``C``     ``B`` (q=1)
+==========================  ========  ========  ==============
+warp strip to memory        22        300       4,724
+warp stream strip (16       780       8,640     164,664
+rows, 2160 wide)
+pyramid strip               1,120     13,000    237,024
+flow block row              250       6,500     56,524
+scatter block row           13        300       2,924
+==========================  ========  ========  ==============
+
+A best-effort stream strip is therefore the longest block for the eyes. At a read quota of 8 it falls to 28,264 cycles, under the strip interval of 32-row eye strips at 120 Hz, and a context that streams best effort needs at least that quota. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job.
+
+Scatter jobs
+------------
+
+The scatter unit keeps a job's destination ring on chip from row to row, so it runs one job at a time. While a scatter job has rows left and is neither stopped nor ended, the unit is locked to it and only that job is a candidate. A deadline job may displace a best-effort job. The best-effort job then loses the unit at the end of its current row, its rows released so far are still completed, and it restarts from row 0 when it is chosen again. A deadline scatter job therefore waits for at most one whole scatter job, which is 200,000 cycles for a full eye, plus one best-effort row. Deficit round robin charges a best-effort scatter job row by row but only chooses between jobs.
+
+Stream strips
+-------------
+
+Each of the four stream channels counts its grants (``i_grant_valid`` handshakes, each one strip of room). The stream path drives ``i_stream_grant`` of a channel high while its count is not zero and takes one grant when a start of a stream strip on that channel is accepted. A stream strip is a candidate only while its channel has a grant, so a channel whose display FIFO is full never holds back another channel. In ASW_FLOW, and until the stream path is built, ``i_stream_grant`` is tied low.
+
+Completion and deadline check
+-----------------------------
+
+A segment released ``SEG_DONE`` is completed later with ``i_complete_valid``. Every segment released ``SEG_DONE`` is completed, also when its context is stopped in the meantime. ``i_time`` in the cycle of a completion is compared with the segment's deadline, and the segment is late when ``i_time - deadline``, taken as a signed 64-bit number, is above zero. A late segment is completed like any other. For each late segment ``o_miss_valid`` is pulsed for one cycle with ``o_miss_ctx``, 9 cycles after the completion when no other miss waits. Misses wait in a counter per context when several fall together, and the order of their reports across contexts is free. Completions with a status other than ``SEG_DONE`` and completions of a stopped context are not checked.
+
+Jobs
+----
+
+A job is open from the start handshake of its first segment until the scheduler reports it in ``o_job_done``. It ends when one of these holds, and nothing of it is running or waiting for completion:
+
+* its last segment (``num_segments - 1``) has been completed (``error`` is set if any of its completions had a status other than ``SEG_DONE``);
+* a segment of it was released ``SEG_STOPPED`` or ``SEG_ERROR`` (``error`` set);
+* its context is stopped (``error`` set). A suspended strip of a stopped context is dropped at once.
+
+Ended jobs are reported one a cycle on ``o_job_done_valid`` and ``o_job_done``, in a free order across units and contexts. A job that was never started is not reported. The command processor must keep ``job_info`` valid and unchanged from the moment it offers a job until that job is reported, unless the context is stopped, and must hold it low for at least one cycle before it offers the next job for the same unit and context. The scheduler ignores a ``job_info`` that is still valid in the cycles after its report.
+
+``o_unit_busy`` of a context is high while any unit has a start of it offered or a job of it open or not yet reported. The command processor uses it to tell when a stopping context has let go of every unit.
+
+Where requests meet
+-------------------
+
+===================================================  ======================================================================
+Case                                                 Outcome
+===================================================  ======================================================================
+two contexts' jobs arrive in the same cycle          both take part in the same choice, by the rules above
+equal deadlines                                      the holder of the unit, then the lower context number
+the same context is chosen on two units at once      both starts are offered, with one ``o_cfg_load`` pulse
+stop of the running context                          the unit ends the segment at once (``SEG_STOPPED``), the job ends once
+                                                     its completions are in, and the unit is chosen for again
+stop in the cycle in which a context is chosen       the context is not started, and the unit chooses again
+stop while a start is offered                        the start is held until taken, then ended by the unit at once
+``job_info`` drops while a start is offered          only allowed with a stop, as above
+release and completion of one context in one cycle   both are taken
+a deadline candidate goes away after ``o_preempt``   preempt and boost stay high until the release
+new deadline candidate during a refill round         it wins the unit at the next cycle in which the choice is made
+===================================================  ======================================================================
+
+Ports
+-----
+
+``asw_sched`` has parameter ``VARIANT`` and the clock and reset. Arrays are packed, index 0 at the least significant end.
+
+=======================  =====  ===========================  ==========================================================
+Port                     Dir    Type                         Function
+=======================  =====  ===========================  ==========================================================
+``i_time``               in     ``time_t``                   time base
+``i_job_info``           in     ``job_info_t [4][8]``        offered job per unit and context
+``i_ctx_cfg``            in     ``ctx_cfg_t [8]``            active copies (class and weight are used)
+``i_drr_quantum``        in     24 bits                      ``DRR_QUANTUM``
+``i_stop``               in     8 bits                       context stopped
+``i_ctx_bytes``          in     ``[8][32 bits]``             bytes moved per context, from the AXI engine
+``i_stream_grant``       in     4 bits                       per channel, a grant is available
+``o_cfg_load``           out    8 bits                       load the active copy, one cycle before a start
+``o_start_valid``        out    4 bits                       per unit
+``i_start_ready``        in     4 bits
+``o_start``              out    ``seg_start_t [4]``
+``o_preempt``            out    4 bits                       stop at the next preemption point (level)
+``i_release_valid``      in     4 bits
+``i_release``            in     ``seg_release_t [4]``
+``i_complete_valid``     in     4 bits
+``i_complete``           in     ``seg_complete_t [4]``
+``o_boost``              out    8 bits                       inherited deadline class, to the AXI engine
+``o_job_done_valid``     out    1
+``o_job_done``           out    ``job_done_t``
+``o_miss_valid``         out    1                            a segment completed late
+``o_miss_ctx``           out    ``ctx_t``
+``o_unit_busy``          out    8 bits
+=======================  =====  ===========================  ==========================================================
+
+While ``i_rst_n`` is low, ``o_start_valid``, ``o_cfg_load``, ``o_preempt``, ``o_boost``, ``o_job_done_valid`` and ``o_miss_valid`` are low from its first cycle, and a reset drops every job, deficit and pending report. A job offered in the first cycle after reset is taken like any other.

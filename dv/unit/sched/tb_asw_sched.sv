@@ -1,0 +1,1277 @@
+// Scheduler unit testbench
+
+// The model and the stubs are behavioural code that updates its own state in
+// order within a clock edge, and the scenarios and the random driver take turns
+// at the same inputs. Loop indices are ints of which only the low bits index.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off MULTIDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_asw_sched;
+  import asw_pkg::*;
+  import asw_seg_pkg::*;
+
+  localparam int UNITS = NUM_UNITS;
+  localparam int CTXS = NUM_CTX;
+  localparam int HIST = 16;
+  localparam int SNAPSHOT_AGE = 9;
+  localparam int DECISION_AGE = 3;
+  localparam int START_BOUND = 26;
+  localparam int DONE_BOUND = 80;
+  localparam int BUSY_SLACK = 2;
+  localparam int CHANNELS = 4;
+  localparam int MISS_LATENCY = 9;
+  localparam int EARLIEST_START = 12;
+
+  // Clock, reset and time
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  time_t  time_base;
+  time_t  now_time;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Scheduler ports
+  job_info_t     [   UNITS-1:0][CTXS-1:0]      job_info;
+  ctx_cfg_t      [    CTXS-1:0]                ctx_cfg;
+  logic          [        23:0]                drr_quantum;
+  logic          [    CTXS-1:0]                stop;
+  logic          [    CTXS-1:0][    31:0]      ctx_bytes;
+  logic          [CHANNELS-1:0]                stream_grant;
+  logic          [    CTXS-1:0]                cfg_load;
+  logic          [   UNITS-1:0]                start_valid;
+  logic          [   UNITS-1:0]                start_ready;
+  seg_start_t    [   UNITS-1:0]                start;
+  logic          [   UNITS-1:0]                preempt;
+  logic          [   UNITS-1:0]                release_valid;
+  seg_release_t  [   UNITS-1:0]                release_info;
+  logic          [   UNITS-1:0]                complete_valid;
+  seg_complete_t [   UNITS-1:0]                complete;
+  logic          [    CTXS-1:0]                boost;
+  logic                                        job_done_valid;
+  job_done_t                                   job_done;
+  logic                                        miss_valid;
+  ctx_t                                        miss_ctx;
+  logic          [    CTXS-1:0]                unit_busy;
+  logic          [   UNITS-1:0][CTXS-1:0]      stream_job;
+  logic          [   UNITS-1:0][CTXS-1:0][7:0] bytes_step;
+
+  asw_sched #(
+      .VARIANT(VARIANT_MV)
+  ) dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_time          (now_time),
+      .i_job_info      (job_info),
+      .i_ctx_cfg       (ctx_cfg),
+      .i_drr_quantum   (drr_quantum),
+      .i_stop          (stop),
+      .i_ctx_bytes     (ctx_bytes),
+      .o_cfg_load      (cfg_load),
+      .o_start_valid   (start_valid),
+      .i_start_ready   (start_ready),
+      .o_start         (start),
+      .o_preempt       (preempt),
+      .i_release_valid (release_valid),
+      .i_release       (release_info),
+      .i_complete_valid(complete_valid),
+      .i_complete      (complete),
+      .o_boost         (boost),
+      .o_job_done_valid(job_done_valid),
+      .o_job_done      (job_done),
+      .o_miss_valid    (miss_valid),
+      .o_miss_ctx      (miss_ctx),
+      .o_unit_busy     (unit_busy),
+      .i_stream_grant  (stream_grant)
+  );
+
+  for (genvar u = 0; u < UNITS; u++) begin : g_stub
+    always_comb begin
+      for (int c = 0; c < CTXS; c++) begin
+        stream_job[u][c] = job_info[u][c].to_stream;
+      end
+    end
+
+    asw_sched_tb_unit #(
+        .UNIT(u)
+    ) u_stub (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .start_valid   (start_valid[u]),
+        .start_ready   (start_ready[u]),
+        .start         (start[u]),
+        .preempt       (preempt[u]),
+        .release_valid (release_valid[u]),
+        .release_info  (release_info[u]),
+        .complete_valid(complete_valid[u]),
+        .complete      (complete[u]),
+        .stop          (stop),
+        .stream_job    (stream_job[u]),
+        .bytes_step    (bytes_step[u])
+    );
+  end
+
+  // Test knobs
+  string test_name;
+  int seed;
+  longint max_cycles;
+  int run_cycles;
+  bit job_enable[UNITS][CTXS];
+  bit generating;
+  int gap_max;
+  int seg_min[UNITS];
+  int seg_max[UNITS];
+  int slack_min;
+  int dl_seg_max;
+  int slack_max;
+  int tie_step;
+  int interval_max;
+  int stream_per_mille;
+  int grant_per_mille;
+  int stop_per_million;
+  bit check_drr;
+  bit debug;
+  bit drain_by_stop;
+
+  // Model of the scheduler's bookkeeping
+  bit m_open[UNITS][CTXS];
+  int m_next[UNITS][CTXS];
+  bit m_susp[UNITS][CTXS];
+  int m_rp[UNITS][CTXS];
+  int m_outstanding[UNITS][CTXS];
+  bit m_ended[UNITS][CTXS];
+  bit m_error[UNITS][CTXS];
+  bit m_last_done[UNITS][CTXS];
+  bit m_wait_low[UNITS][CTXS];
+  bit m_expect_done[UNITS][CTXS];
+  bit m_err_must[UNITS][CTXS];
+  bit m_err_may[UNITS][CTXS];
+  longint m_expect_since[UNITS][CTXS];
+  bit m_running[UNITS];
+  ctx_t m_run_ctx[UNITS];
+  bit m_run_be[UNITS];
+  bit m_run_stream[UNITS];
+  longint m_run_accept[UNITS];
+  bit m_offer[UNITS];
+  bit m_holder_valid[UNITS];
+  ctx_t m_holder[UNITS];
+  logic [31:0] m_start_bytes[UNITS];
+  longint m_release_at[UNITS];
+  longint m_deficit[UNITS][CTXS];
+  int m_turn[UNITS];
+  logic [CTXS-1:0] hist_dl[HIST][UNITS];
+  logic [CTXS-1:0] hist_be[HIST][UNITS];
+  time_t hist_deadline[HIST][UNITS][CTXS];
+  logic [CTXS-1:0] prev_cfg_load;
+  logic [UNITS-1:0] prev_preempt;
+  logic [CTXS-1:0] stop_recent[3];
+  int free_wait[UNITS];
+  int busy_mismatch[CTXS];
+  int gap_count[UNITS][CTXS];
+  int grant_count[CHANNELS];
+  longint bytes_moved[UNITS][CTXS];
+  longint expected_miss[CTXS];
+  longint observed_miss[CTXS];
+  longint starts[UNITS];
+  longint suspends;
+  longint displacements;
+  int resets;
+  longint jobs_done;
+  longint done_count[UNITS][CTXS];
+  longint worst_block[UNITS];
+  longint block_since[UNITS];
+  int errors;
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR %0d: %s", cycle, message);
+  endtask
+
+  // Model rules
+  function automatic bit has_work(int u, int c);
+    return m_susp[u][c] || (m_next[u][c] < int'(job_info[u][c].num_segments));
+  endfunction
+
+  function automatic bit on_unit(int u, int c);
+    return (m_running[u] && m_run_ctx[u] == ctx_t'(c)) || (m_offer[u] && start[u].ctx == ctx_t'(c));
+  endfunction
+
+  function automatic bit grant_ok(int u, int c);
+    if (u != int'(UNIT_WARP) || !job_info[u][c].to_stream) return 1'b1;
+    return stream_grant[job_info[u][c].channel];
+  endfunction
+
+  function automatic bit available(int u, int c);
+    return job_info[u][c].valid && !stop[c] && !m_wait_low[u][c] && !m_expect_done[u][c] &&
+        !m_ended[u][c] && has_work(u, c) && !on_unit(u, c) && grant_ok(u, c);
+  endfunction
+
+  function automatic bit lock_active(int u);
+    int h;
+    if (u != int'(UNIT_SCAT) || !m_holder_valid[u]) return 1'b0;
+    h = int'(m_holder[u]);
+    return m_open[u][h] && !m_ended[u][h] && has_work(u, h) && !stop[h];
+  endfunction
+
+  function automatic bit is_deadline(int c);
+    return ctx_cfg[c].deadline_class;
+  endfunction
+
+  function automatic time_t segment_deadline(int u, int c, int index);
+    time_t offset;
+    offset = (u == int'(UNIT_WARP)) ? time_t'(index) * time_t'(job_info[u][c].strip_interval) : '0;
+    return job_info[u][c].deadline + offset;
+  endfunction
+
+  // Whether deadline candidate a must go before b on unit u, as the choice saw them
+  function automatic bit goes_before(int u, int a, int b);
+    longint diff;
+    bit a_holds;
+    bit b_holds;
+    diff = longint'(hist_deadline[DECISION_AGE][u][a] - hist_deadline[DECISION_AGE][u][b]);
+    a_holds = m_holder_valid[u] && m_holder[u] == ctx_t'(a);
+    b_holds = m_holder_valid[u] && m_holder[u] == ctx_t'(b);
+    if (diff < 0) return 1'b1;
+    if (diff > 0) return 1'b0;
+    if (a_holds) return 1'b1;
+    if (b_holds) return 1'b0;
+    return a < b;
+  endfunction
+
+  function automatic logic [31:0] moved_since_start(int u, int c);
+    return ctx_bytes[c] - m_start_bytes[u];
+  endfunction
+
+  function automatic longint quantum(int c);
+    int weight;
+    weight = (ctx_cfg[c].weight == 0) ? 1 : int'(ctx_cfg[c].weight);
+    return longint'(drr_quantum) * longint'(weight);
+  endfunction
+
+  // Expected round-robin choice; applies the refill rounds it needs
+  function automatic int drr_choice(int u, logic [CTXS-1:0] members);
+    longint rounds;
+    longint need;
+    rounds = -1;
+    for (int pass = 0; pass < 2; pass++) begin
+      if (members[m_turn[u]] && m_deficit[u][m_turn[u]] > 0) return m_turn[u];
+      for (int step = 1; step < CTXS; step++) begin
+        int c;
+        c = (m_turn[u] + step) % CTXS;
+        if (members[c] && m_deficit[u][c] > 0) return c;
+      end
+      for (int c = 0; c < CTXS; c++) begin
+        if (members[c]) begin
+          need = (-m_deficit[u][c]) / quantum(c) + 1;
+          if (rounds < 0 || need < rounds) rounds = need;
+        end
+      end
+      for (int c = 0; c < CTXS; c++) begin
+        if (members[c]) m_deficit[u][c] += rounds * quantum(c);
+      end
+    end
+    return -1;
+  endfunction
+
+  // Start offered: legality, order and choice rules
+  task automatic check_start(int u);
+    int c;
+    c = int'(start[u].ctx);
+    starts[u]++;
+    if (cycle - m_release_at[u] < longint'(EARLIEST_START)) begin
+      fail($sformatf(
+           "unit %0d: start offered %0d cycles after the release", u, cycle - m_release_at[u]));
+    end
+    if (!prev_cfg_load[c]) fail($sformatf("unit %0d: start of ctx %0d without cfg_load", u, c));
+    if (!(hist_dl[DECISION_AGE][u][c] || hist_be[DECISION_AGE][u][c])) begin
+      fail($sformatf("unit %0d: ctx %0d started but was no candidate", u, c));
+    end
+    if (int'(start[u].index) != m_next[u][c]) begin
+      fail($sformatf(
+           "unit %0d: ctx %0d started index %0d, expected %0d", u, c, start[u].index, m_next[u][c]
+           ));
+    end
+    if (start[u].resume != m_susp[u][c]) begin
+      fail($sformatf(
+           "unit %0d: ctx %0d resume flag %0b, expected %0b", u, c, start[u].resume, m_susp[u][c]));
+    end
+    if (m_susp[u][c] && int'(start[u].resume_point) != m_rp[u][c]) begin
+      fail($sformatf(
+           "unit %0d: ctx %0d resume point %0d, expected %0d",
+           u,
+           c,
+           start[u].resume_point,
+           m_rp[u][c]
+           ));
+    end
+
+    if (hist_dl[DECISION_AGE][u][c]) begin
+      // Earliest deadline among those the snapshot must have held
+      for (int o = 0; o < CTXS; o++) begin
+        bit steady;
+        steady = (o != c);
+        for (int h = DECISION_AGE; h <= SNAPSHOT_AGE; h++) begin
+          steady &= hist_dl[h][u][o];
+        end
+        if (steady && goes_before(u, o, c)) begin
+          fail($sformatf(
+               "unit %0d: ctx %0d (deadline %0h) started before ctx %0d (deadline %0h)",
+               u,
+               c,
+               hist_deadline[DECISION_AGE][u][c],
+               o,
+               hist_deadline[DECISION_AGE][u][o]
+               ));
+        end
+      end
+    end else begin
+      if (hist_dl[DECISION_AGE][u] != '0) begin
+        fail($sformatf("unit %0d: best-effort ctx %0d started while deadline work waited", u, c));
+      end
+      if (check_drr && !lock_active(u)) begin
+        int expected;
+        expected = drr_choice(u, hist_be[DECISION_AGE][u]);
+        if (expected != c) begin
+          fail($sformatf("unit %0d: round robin chose ctx %0d, expected %0d", u, c, expected));
+          if (debug) begin
+            for (int o = 0; o < CTXS; o++) begin
+              $display("  ctx %0d member %0b model %0d", o, hist_be[DECISION_AGE][u][o],
+                       m_deficit[u][o]);
+            end
+          end
+        end
+        m_turn[u] = c;
+      end
+    end
+  endtask
+
+  // Per-cycle model update and checks
+  task automatic model_cycle();
+    logic [CTXS-1:0] dl_now[UNITS];
+    logic [CTXS-1:0] be_now[UNITS];
+    bit model_busy[CTXS];
+
+    // Candidates of this cycle
+    for (int u = 0; u < UNITS; u++) begin
+      bit lock;
+      int h;
+      lock = lock_active(u);
+      h = int'(m_holder[u]);
+      for (int c = 0; c < CTXS; c++) begin
+        bit avail;
+        avail = available(u, c);
+        dl_now[u][c] = avail && is_deadline(c) && !(lock && c != h && is_deadline(h));
+        be_now[u][c] = avail && !is_deadline(c) && !(lock && c != h);
+      end
+    end
+    for (int h = HIST - 1; h > 0; h--) begin
+      hist_dl[h] = hist_dl[h-1];
+      hist_be[h] = hist_be[h-1];
+    end
+    hist_dl[0] = dl_now;
+    hist_be[0] = be_now;
+    for (int h = HIST - 1; h > 0; h--) hist_deadline[h] = hist_deadline[h-1];
+    for (int u = 0; u < UNITS; u++) begin
+      for (int c = 0; c < CTXS; c++) hist_deadline[0][u][c] = segment_deadline(u, c, m_next[u][c]);
+    end
+    for (int h = 2; h > 0; h--) stop_recent[h] = stop_recent[h-1];
+    stop_recent[0] = stop;
+
+    // Jobs that end this cycle
+    for (int u = 0; u < UNITS; u++) begin
+      for (int c = 0; c < CTXS; c++) begin
+        // A stop is taken one cycle late, because the cycle in which the
+        // scheduler chooses a context is seen here only through the next start.
+        if (m_open[u][c] && !on_unit(
+                u, c
+            ) && !(start_valid[u] && start[u].ctx == ctx_t'(c)) && m_outstanding[u][c] == 0 &&
+                (m_last_done[u][c] || m_ended[u][c] || (stop[c] && stop_recent[1][c]))) begin
+          m_open[u][c] = 0;
+          m_next[u][c] = 0;
+          m_susp[u][c] = 0;
+          m_expect_done[u][c] = 1;
+          m_err_must[u][c] = m_error[u][c];
+          m_err_may[u][c] = m_error[u][c] || stop_recent[0][c] || stop_recent[1][c] ||
+              stop_recent[2][c];
+          m_expect_since[u][c] = cycle;
+          m_ended[u][c] = 0;
+          m_error[u][c] = 0;
+          m_last_done[u][c] = 0;
+          m_wait_low[u][c] = 1;
+        end else if (!job_info[u][c].valid) begin
+          m_wait_low[u][c] = 0;
+        end
+        if (!job_info[u][c].valid && m_deficit[u][c] > 0) m_deficit[u][c] = 0;
+      end
+    end
+
+    for (int u = 0; u < UNITS; u++) begin
+      // Offer, configuration load and acceptance
+      if (start_valid[u] && !m_offer[u]) begin
+        check_start(u);
+        m_offer[u] = 1;
+      end
+      if (start_valid[u] && start_ready[u]) begin
+        int c;
+        int h;
+        c = int'(start[u].ctx);
+        h = int'(m_holder[u]);
+        if (u == int'(UNIT_SCAT) && m_holder_valid[u] && h != c && m_open[u][h] &&
+            !m_ended[u][h] && has_work(
+                u, h
+            ) && !stop[h]) begin
+          if (is_deadline(h) || !is_deadline(c)) begin
+            fail($sformatf("scatter: ctx %0d displaced the job of ctx %0d", c, h));
+          end
+          m_next[u][h] = 0;
+          displacements++;
+        end
+        m_offer[u] = 0;
+        m_running[u] = 1;
+        m_run_ctx[u] = ctx_t'(c);
+        m_run_be[u] = !is_deadline(c);
+        m_run_stream[u] = (u == int'(UNIT_WARP)) && job_info[u][c].to_stream;
+        m_run_accept[u] = cycle;
+        m_start_bytes[u] = ctx_bytes[c];
+        m_holder_valid[u] = 1;
+        m_holder[u] = ctx_t'(c);
+        m_open[u][c] = 1;
+        m_susp[u][c] = 0;
+        if (m_run_stream[u]) begin
+          int channel;
+          channel = int'(job_info[u][c].channel);
+          if (grant_count[channel] == 0) fail($sformatf("stream strip without a grant"));
+          else grant_count[channel]--;
+        end
+      end
+
+      // Preemption and boost
+      if (preempt[u] && !(m_running[u] && m_run_be[u] && !m_run_stream[u])) begin
+        fail($sformatf("unit %0d: preempt without a best-effort memory segment", u));
+      end
+      if (preempt[u] && !prev_preempt[u]) begin
+        bit deadline_seen;
+        deadline_seen = 0;
+        for (int h = 1; h <= 3; h++) deadline_seen |= hist_dl[h][u] != '0;
+        if (!deadline_seen) begin
+          if (u != int'(UNIT_WARP) || hist_be[2][u] == '0) begin
+            fail($sformatf("unit %0d: preempt with nothing waiting", u));
+          end else if (check_drr && longint'(moved_since_start(
+                  u, int'(m_run_ctx[u])
+              )) < m_deficit[u][m_run_ctx[u]]) begin
+            fail($sformatf("unit %0d: round-robin preempt before the deficit was used", u));
+          end
+        end
+      end
+      if (m_running[u] && m_run_be[u] && hist_dl[2][u] != '0 && m_run_accept[u] <= cycle - 2) begin
+        if (!boost[m_run_ctx[u]]) fail($sformatf("unit %0d: deadline work waits, no boost", u));
+        if (!m_run_stream[u] && !preempt[u]) begin
+          fail($sformatf("unit %0d: deadline work waits, no preempt", u));
+        end
+      end
+      if (check_drr && generating && u == int'(UNIT_WARP) && m_running[u] && m_run_be[u] &&
+          !m_run_stream[u] &&
+          hist_be[DECISION_AGE][u] != '0 && m_run_accept[u] <= cycle - 4 &&
+          longint'(moved_since_start(
+              u, int'(m_run_ctx[u])
+          )) >= m_deficit[u][m_run_ctx[u]] + 2048 && !preempt[u]) begin
+        fail("best-effort strip kept the warp unit past its deficit");
+      end
+      if (m_running[u] && !m_run_be[u] && hist_dl[0][u] != '0) begin
+        if (block_since[u] < 0) block_since[u] = cycle;
+      end
+
+      // Blocking by best-effort work
+      if (m_running[u] && m_run_be[u] && hist_dl[0][u] != '0) begin
+        if (block_since[u] < 0) block_since[u] = cycle;
+      end else if (!m_running[u] && hist_dl[0][u] == '0) begin
+        block_since[u] = -1;
+      end
+      if (start_valid[u] && block_since[u] >= 0) begin
+        if (cycle - block_since[u] > worst_block[u]) worst_block[u] = cycle - block_since[u];
+        block_since[u] = -1;
+      end
+
+      // Progress of waiting deadline work on a free unit
+      if (!m_running[u] && !m_offer[u] && !start_valid[u] && hist_dl[0][u] != '0) begin
+        free_wait[u]++;
+        if (free_wait[u] == START_BOUND) begin
+          fail($sformatf("unit %0d: deadline work waited %0d cycles on a free unit", u, START_BOUND
+               ));
+        end
+      end else begin
+        free_wait[u] = 0;
+      end
+
+      // Release
+      if (release_valid[u]) begin
+        int c;
+        c = int'(release_info[u].ctx);
+        if (!m_running[u] || m_run_ctx[u] != ctx_t'(c)) fail("release of a segment not running");
+        m_running[u] = 0;
+        m_release_at[u] = cycle;
+        if (m_run_be[u]) m_deficit[u][c] -= longint'(moved_since_start(u, c));
+        case (release_info[u].status)
+          SEG_DONE: begin
+            m_next[u][c]++;
+            m_outstanding[u][c]++;
+          end
+          SEG_SUSPENDED: begin
+            if (m_run_stream[u]) fail("stream strip suspended");
+            m_susp[u][c] = 1;
+            m_rp[u][c]   = int'(release_info[u].resume_point);
+            suspends++;
+          end
+          default: begin
+            m_ended[u][c] = 1;
+            m_error[u][c] = 1;
+          end
+        endcase
+      end
+      if (prev_preempt[u] && preempt[u] && m_release_at[u] == cycle - 1) begin
+        fail($sformatf("unit %0d: preempt still high after the release", u));
+      end
+
+      // Completion and deadline check
+      if (complete_valid[u]) begin
+        int c;
+        c = int'(complete[u].ctx);
+        if (m_outstanding[u][c] == 0) fail("completion not owed");
+        else m_outstanding[u][c]--;
+        if (complete[u].status != SEG_DONE) m_error[u][c] = 1;
+        if (job_info[u][c].valid && int'(complete[u].index) == int'(job_info[u][c].num_segments) - 1)
+          m_last_done[u][c] = 1;
+        if (complete[u].status == SEG_DONE && !stop[c] && job_info[u][c].valid) begin
+          if (longint'(now_time - segment_deadline(u, c, int'(complete[u].index))) > 0) begin
+            expected_miss[c]++;
+          end
+        end
+      end
+    end
+
+    // Boost belongs to a running best-effort segment
+    for (int c = 0; c < CTXS; c++) begin
+      if (boost[c]) begin
+        bit owner;
+        owner = 0;
+        for (int u = 0; u < UNITS; u++) begin
+          owner |= (m_running[u] || m_release_at[u] == cycle) && m_run_ctx[u] == ctx_t'(c) &&
+              m_run_be[u];
+        end
+        if (!owner) fail($sformatf("boost of ctx %0d without a best-effort segment", c));
+      end
+    end
+
+    // Job reports
+    if (job_done_valid) begin
+      int u;
+      int c;
+      u = int'(job_done.unit);
+      c = int'(job_done.ctx);
+      if (!m_expect_done[u][c]) begin
+        fail($sformatf("unexpected job_done for unit %0d ctx %0d", u, c));
+      end else begin
+        if (m_err_must[u][c] && !job_done.error) fail("job_done without its error");
+        if (!m_err_may[u][c] && job_done.error) fail("job_done with a spurious error");
+        m_expect_done[u][c] = 0;
+        jobs_done++;
+        done_count[u][c]++;
+      end
+    end
+    for (int u = 0; u < UNITS; u++) begin
+      for (int c = 0; c < CTXS; c++) begin
+        if (m_expect_done[u][c] && cycle - m_expect_since[u][c] == longint'(DONE_BOUND)) begin
+          fail($sformatf("job_done for unit %0d ctx %0d missing", u, c));
+        end
+      end
+    end
+
+    // Misses
+    if (miss_valid) begin
+      observed_miss[miss_ctx]++;
+      if (observed_miss[miss_ctx] > expected_miss[miss_ctx]) begin
+        fail($sformatf("unexpected miss for ctx %0d", miss_ctx));
+      end
+    end
+
+    // Busy flags
+    for (int c = 0; c < CTXS; c++) begin
+      model_busy[c] = 0;
+      for (int u = 0; u < UNITS; u++) begin
+        model_busy[c] |= m_open[u][c] || m_expect_done[u][c] || on_unit(u, c);
+      end
+      if (model_busy[c] != unit_busy[c]) busy_mismatch[c]++;
+      else busy_mismatch[c] = 0;
+      if (busy_mismatch[c] == BUSY_SLACK + 1) fail($sformatf("unit_busy of ctx %0d is wrong", c));
+    end
+
+    prev_cfg_load = cfg_load;
+    prev_preempt  = preempt;
+  endtask
+
+  // Jobs, stops, grants and byte counters
+  task automatic drive_inputs();
+    for (int c = 0; c < CTXS; c++) begin
+      longint sum;
+      sum = 0;
+      for (int u = 0; u < UNITS; u++) begin
+        sum += longint'(bytes_step[u][c]);
+        if (m_running[u] && m_run_ctx[u] == ctx_t'(c) && m_run_be[u]) begin
+          bytes_moved[u][c] += longint'(bytes_step[u][c]);
+        end
+      end
+      ctx_bytes[c] <= ctx_bytes[c] + 32'(sum);
+    end
+
+    for (int u = 0; u < UNITS; u++) begin
+      for (int c = 0; c < CTXS; c++) begin
+        if (job_done_valid && int'(job_done.unit) == u && int'(job_done.ctx) == c) begin
+          job_info[u][c].valid <= 1'b0;
+          gap_count[u][c] = $urandom_range(gap_max, 1);
+        end else if (!job_info[u][c].valid && generating && job_enable[u][c] && !stop[c]) begin
+          if (gap_count[u][c] > 0) begin
+            gap_count[u][c]--;
+          end else begin
+            offer_job(u, c, random_deadline(), $urandom_range(interval_max, 0),
+                      (dl_seg_max > 0 && is_deadline(c)) ? $urandom_range(dl_seg_max, 1
+                      ) : $urandom_range(seg_max[u], seg_min[u]),
+                      u == int'(UNIT_WARP) && $urandom_range(999, 0) < stream_per_mille,
+                      $urandom_range(CHANNELS - 1, 0));
+          end
+        end
+      end
+    end
+
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (grant_count[ch] < 2 && $urandom_range(999, 0) < grant_per_mille) grant_count[ch]++;
+      stream_grant[ch] <= grant_count[ch] != 0;
+    end
+
+    // Random stops, released once the context has let go of every unit
+    for (int c = 0; c < CTXS; c++) begin
+      if (!stop[c] && generating && $urandom_range(999_999, 0) < stop_per_million) begin
+        stop[c] <= 1'b1;
+        for (int u = 0; u < UNITS; u++) job_info[u][c].valid <= 1'b0;
+      end else if (stop[c] && !unit_busy[c] && $urandom_range(9, 0) == 0) begin
+        stop[c] <= 1'b0;
+      end
+    end
+  endtask
+
+  function automatic time_t random_deadline();
+    time_t deadline;
+    deadline = now_time +
+        time_t'(longint'($urandom_range(slack_max - slack_min, 0)) + longint'(slack_min));
+    if (tie_step > 1) deadline &= ~(time_t'(tie_step) - 1);
+    return deadline;
+  endfunction
+
+  task automatic offer_job(int u, int c, time_t deadline, int interval, int segments, bit to_stream,
+                           int channel);
+    job_info[u][c].valid <= 1'b1;
+    job_info[u][c].deadline <= deadline;
+    job_info[u][c].strip_interval <= 32'(interval);
+    job_info[u][c].num_segments <= seg_index_t'(segments);
+    job_info[u][c].to_stream <= to_stream;
+    job_info[u][c].channel <= 2'(channel);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      model_cycle();
+      drive_inputs();
+    end else if (cycle > 5) begin
+      if (start_valid != '0 || cfg_load != '0 || preempt != '0 || boost != '0 || job_done_valid ||
+          miss_valid) begin
+        fail("valid output high during reset");
+      end
+    end
+    cycle <= cycle + 1;
+    now_time <= now_time + 1;
+    if (cycle > max_cycles) begin
+      $display("TEST FAILED: %s (watchdog at cycle %0d)", test_name, cycle);
+      $fatal(1, "cycle watchdog");
+    end
+  end
+
+  // Waits for directed scenarios
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_start(int u, int c, int limit, output longint at);
+    int n;
+    n = 0;
+    while (!(start_valid[u] && start_ready[u] && int'(start[u].ctx) == c)) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        fail($sformatf("unit %0d: no start of ctx %0d within %0d cycles", u, c, limit));
+        at = cycle;
+        return;
+      end
+    end
+    at = cycle;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_release(int u, int c, int limit, output seg_status_e status,
+                              output longint at);
+    int n;
+    n = 0;
+    while (!(release_valid[u] && int'(release_info[u].ctx) == c)) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        fail($sformatf("unit %0d: no release of ctx %0d within %0d cycles", u, c, limit));
+        status = SEG_ERROR;
+        at = cycle;
+        return;
+      end
+    end
+    status = release_info[u].status;
+    at = cycle;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_done(int u, int c, int count, int limit);
+    int n;
+    n = 0;
+    while (done_count[u][c] < longint'(count)) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        fail($sformatf("unit %0d: job %0d of ctx %0d not done within %0d cycles", u, count, c, limit
+             ));
+        return;
+      end
+    end
+  endtask
+
+  task automatic expect_boost(int c, int u, int limit);
+    int n;
+    n = 0;
+    while (!boost[c]) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        fail($sformatf("no boost of ctx %0d within %0d cycles", c, limit));
+        return;
+      end
+    end
+    if (!preempt[u] && u != int'(UNIT_WARP)) fail("no preempt with the boost");
+  endtask
+
+  // Inheritance, suspension, stream strips and grants on the warp unit
+  task automatic scenario_inherit();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int warp;
+    warp = int'(UNIT_WARP);
+
+    // Best-effort strip suspended for a deadline strip
+    offer_job(warp, 4, now_time, 0, 2, 0, 0);
+    wait_start(warp, 4, 40, at);
+    wait_cycles(55);
+    offer_job(warp, 0, now_time + 100_000, 0, 1, 0, 0);
+    expect_boost(4, warp, 4);
+    if (!preempt[warp]) fail("preempt not raised with the boost");
+    wait_release(warp, 4, 40, status, released);
+    if (status != SEG_SUSPENDED) fail("best-effort strip was not suspended");
+    if (boost[4] || preempt[warp]) fail("boost or preempt held after the release");
+    wait_start(warp, 0, 20, at);
+    if (at - released > 16)
+      fail($sformatf("deadline start %0d cycles after release", at - released));
+    wait_start(warp, 4, 600, at);
+    if (!start[warp].resume) fail("suspended strip not resumed");
+    wait_done(warp, 0, 1, 2000);
+    wait_done(warp, 4, 1, 4000);
+
+    // Best-effort stream strip keeps the unit and its boost
+    grant_count[1] = 1;
+    offer_job(warp, 5, now_time, 0, 1, 1, 1);
+    wait_start(warp, 5, 40, at);
+    wait_cycles(30);
+    offer_job(warp, 1, now_time + 50_000, 0, 1, 0, 0);
+    expect_boost(5, warp, 4);
+    while (!release_valid[warp]) begin
+      if (preempt[warp]) fail("preempt raised for a stream strip");
+      if (!boost[5]) fail("boost dropped before the stream strip was released");
+      @(posedge clk);
+    end
+    if (release_info[warp].status != SEG_DONE) fail("stream strip not finished");
+    @(posedge clk);
+    wait_start(warp, 1, 20, at);
+    wait_done(warp, 1, 1, 2000);
+    wait_done(warp, 5, 1, 2000);
+
+    // A deadline stream strip waits for its grant, and a full channel blocks nobody
+    grant_count[2] = 0;
+    grant_count[3] = 0;
+    offer_job(warp, 0, now_time, 0, 1, 1, 2);
+    offer_job(warp, 6, now_time, 0, 1, 1, 3);
+    offer_job(warp, 4, now_time, 0, 3, 0, 0);
+    wait_start(warp, 4, 40, at);
+    wait_cycles(40);
+    if (boost[4]) fail("boost without a deadline candidate");
+    grant_count[2] = 1;
+    expect_boost(4, warp, 8);
+    wait_release(warp, 4, 40, status, released);
+    wait_start(warp, 0, 20, at);
+    wait_done(warp, 0, 2, 2000);
+    wait_done(warp, 4, 2, 6000);
+    if (done_count[warp][6] != 0 || m_open[warp][6]) fail("stream strip started without a grant");
+    grant_count[3] = 1;
+    wait_done(warp, 6, 1, 2000);
+  endtask
+
+  // Scatter jobs: lock, displacement and restart
+  task automatic scenario_scatter();
+    longint at;
+    longint released;
+    int limit;
+    seg_status_e status;
+    int scat;
+    scat = int'(UNIT_SCAT);
+
+    // A best-effort job keeps the unit against another best-effort job
+    offer_job(scat, 4, now_time, 0, 8, 0, 0);
+    wait_start(scat, 4, 40, at);
+    wait_cycles(5);
+    offer_job(scat, 5, now_time, 0, 2, 0, 0);
+    wait_release(scat, 4, 100, status, released);
+    wait_cycles(60);
+    if (m_open[scat][5]) fail("second best-effort job interleaved with a locked job");
+
+    // A deadline job displaces it at the end of its row
+    offer_job(scat, 0, now_time + 10_000, 0, 3, 0, 0);
+    expect_boost(4, scat, 4);
+    wait_release(scat, 4, 100, status, released);
+    wait_start(scat, 0, 20, at);
+    if (start[scat].index != 0) fail("deadline scatter job did not start at row 0");
+    wait_start(scat, 4, 400, at);
+    if (start[scat].index != 0 || start[scat].resume) begin
+      fail($sformatf("displaced job restarted at row %0d", start[scat].index));
+    end
+    wait_done(scat, 0, 1, 4000);
+    wait_done(scat, 4, 1, 10_000);
+    wait_done(scat, 5, 1, 10_000);
+
+    // A deadline job waits for a whole deadline job, even with an earlier deadline
+    offer_job(scat, 1, now_time + 20_000, 0, 5, 0, 0);
+    wait_start(scat, 1, 40, at);
+    wait_release(scat, 1, 400, status, released);
+    offer_job(scat, 2, now_time - 5, 0, 2, 0, 0);
+    limit = 0;
+    while (!m_open[scat][2]) begin
+      if (m_open[scat][1] && has_work(scat, 1) && start_valid[scat] && start[scat].ctx == 2) begin
+        fail("deadline scatter job displaced another deadline job");
+      end
+      @(posedge clk);
+      limit++;
+      if (limit > 4000) begin
+        fail("waiting deadline scatter job never started");
+        break;
+      end
+    end
+    if (m_next[scat][1] != 5 && m_open[scat][1]) fail("deadline job started before the lock ended");
+    wait_done(scat, 1, 1, 4000);
+    wait_done(scat, 2, 1, 4000);
+  endtask
+
+  // Deadline check at the exact boundary: the same job is run three times,
+  // with its deadline equal to, one before and one after its completion time.
+  task automatic scenario_late();
+    longint offered;
+    longint took;
+    longint completed;
+    int pyr;
+    pyr = int'(UNIT_PYR);
+
+    for (int trial = 0; trial < 4; trial++) begin
+      time_t  deadline;
+      longint misses_before;
+      wait_cycles(100);
+      offered = cycle;
+      misses_before = expected_miss[3];
+      deadline = (trial == 0) ? now_time + 100_000 : now_time + time_t'(took + longint'(trial) - 2);
+      offer_job(pyr, 3, deadline, 0, 1, 0, 0);
+      while (!complete_valid[pyr]) @(posedge clk);
+      completed = cycle;
+      @(posedge clk);
+      if (trial == 0) begin
+        took = completed - offered;
+      end else if (completed - offered != took) begin
+        fail("completion time not repeatable, the boundary was not exercised");
+      end else if ((expected_miss[3] - misses_before) != ((trial == 1) ? 1 : 0)) begin
+        fail($sformatf(
+             "trial %0d: deadline check at the boundary gave %0d misses",
+             trial,
+             expected_miss[3] - misses_before
+             ));
+      end else if (trial == 1) begin
+        // The miss is reported 9 cycles after the completion
+        wait_cycles(MISS_LATENCY - 1);
+        if (!miss_valid || miss_ctx != 3) fail("miss not reported 9 cycles after the completion");
+      end
+      wait_done(pyr, 3, trial + 1, 400);
+    end
+    wait_cycles(20);
+    if (observed_miss[3] != 1) fail($sformatf("%0d misses reported, 1 expected", observed_miss[3]));
+  endtask
+
+  // Test setup
+  task automatic setup_defaults();
+    max_cycles = 200_000;
+    run_cycles = 50_000;
+    gap_max = 200;
+    slack_min = -2000;
+    slack_max = 40_000;
+    tie_step = 0;
+    dl_seg_max = 0;
+    interval_max = 3000;
+    stream_per_mille = 0;
+    grant_per_mille = 0;
+    stop_per_million = 0;
+    check_drr = 0;
+    drain_by_stop = 0;
+    drr_quantum = 24'h1000;
+    time_base = 64'd1000;
+    for (int u = 0; u < UNITS; u++) begin
+      seg_min[u] = 1;
+      seg_max[u] = 6;
+      for (int c = 0; c < CTXS; c++) job_enable[u][c] = 0;
+    end
+    for (int c = 0; c < CTXS; c++) begin
+      ctx_cfg[c] = '0;
+      ctx_cfg[c].weight = 8'd1;
+      ctx_cfg[c].deadline_class = c < 3;
+    end
+  endtask
+
+  task automatic setup_stub(int u, int min_rows, int max_rows, int row_cycles, int ready_delay,
+                            int byte_rate, int error_per_mille);
+    case (u)
+      0: begin
+        g_stub[0].u_stub.min_rows = min_rows;
+        g_stub[0].u_stub.max_rows = max_rows;
+        g_stub[0].u_stub.row_cycles = row_cycles;
+        g_stub[0].u_stub.ready_delay = ready_delay;
+        g_stub[0].u_stub.byte_rate = byte_rate;
+        g_stub[0].u_stub.error_per_mille = error_per_mille;
+      end
+      1: begin
+        g_stub[1].u_stub.min_rows = min_rows;
+        g_stub[1].u_stub.max_rows = max_rows;
+        g_stub[1].u_stub.row_cycles = row_cycles;
+        g_stub[1].u_stub.ready_delay = ready_delay;
+        g_stub[1].u_stub.byte_rate = byte_rate;
+        g_stub[1].u_stub.error_per_mille = error_per_mille;
+      end
+      2: begin
+        g_stub[2].u_stub.min_rows = min_rows;
+        g_stub[2].u_stub.max_rows = max_rows;
+        g_stub[2].u_stub.row_cycles = row_cycles;
+        g_stub[2].u_stub.ready_delay = ready_delay;
+        g_stub[2].u_stub.byte_rate = byte_rate;
+        g_stub[2].u_stub.error_per_mille = error_per_mille;
+      end
+      default: begin
+        g_stub[3].u_stub.min_rows = min_rows;
+        g_stub[3].u_stub.max_rows = max_rows;
+        g_stub[3].u_stub.row_cycles = row_cycles;
+        g_stub[3].u_stub.ready_delay = ready_delay;
+        g_stub[3].u_stub.byte_rate = byte_rate;
+        g_stub[3].u_stub.error_per_mille = error_per_mille;
+      end
+    endcase
+  endtask
+
+  task automatic setup_test();
+    setup_defaults();
+    for (int u = 0; u < UNITS; u++) setup_stub(u, 1, 8, 8, 2, 32, 0);
+    case (test_name)
+      "edf": begin
+        // Deadlines in coarse steps for ties, and a time base that wraps
+        time_base = 64'hFFFF_FFFF_FFFF_0000;
+        tie_step  = 4096;
+        slack_min = -8192;
+        slack_max = 65_536;
+        for (int u = 0; u < UNITS; u++) begin
+          for (int c = 0; c < CTXS; c++) job_enable[u][c] = 1;
+        end
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 5;
+        run_cycles = 60_000;
+      end
+      "drr": begin
+        // Unequal and equal weights on the warp and pyramid units
+        check_drr = 1;
+        drain_by_stop = 1;
+        run_cycles = 300_000;
+        max_cycles = 340_000;
+        drr_quantum = 24'd2048;
+        dl_seg_max = 3;
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = 0;
+        ctx_cfg[0].deadline_class = 1;
+        ctx_cfg[1].weight = 1;
+        ctx_cfg[2].weight = 1;
+        ctx_cfg[3].weight = 1;
+        ctx_cfg[4].weight = 2;
+        ctx_cfg[5].weight = 4;
+        ctx_cfg[6].weight = 3;
+        ctx_cfg[7].weight = 0;
+        for (int c = 2; c < 6; c++) job_enable[int'(UNIT_WARP)][c] = 1;
+        job_enable[int'(UNIT_WARP)][0] = 1;
+        job_enable[int'(UNIT_PYR)][1] = 1;
+        job_enable[int'(UNIT_PYR)][6] = 1;
+        job_enable[int'(UNIT_PYR)][7] = 1;
+        seg_min[int'(UNIT_WARP)] = 60_000;
+        seg_max[int'(UNIT_WARP)] = 60_000;
+        seg_min[int'(UNIT_PYR)] = 60_000;
+        seg_max[int'(UNIT_PYR)] = 60_000;
+        setup_stub(int'(UNIT_WARP), 16, 64, 16, 2, 32, 0);
+        setup_stub(int'(UNIT_PYR), 4, 40, 8, 2, 32, 0);
+        gap_max = 3000;
+      end
+      "inherit", "scatter", "late": begin
+        // Small quantum, so that only the lock keeps a best-effort scatter job
+        run_cycles  = 0;
+        max_cycles  = 60_000;
+        drr_quantum = 24'd256;
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 3;
+        setup_stub(int'(UNIT_WARP), 40, 40, 10, 0, 16, 0);
+        setup_stub(int'(UNIT_SCAT), 1, 1, 20, 1, 64, 0);
+        setup_stub(int'(UNIT_PYR), 3, 3, 10, 0, 16, 0);
+        g_stub[0].u_stub.complete_min = 17;
+        g_stub[0].u_stub.complete_max = 17;
+      end
+      "stop": begin
+        // Stops in mid-segment and while starts are offered, and failed segments
+        for (int u = 0; u < UNITS; u++) begin
+          setup_stub(u, 1, 10, 8, 6, 32, 5);
+          for (int c = 0; c < CTXS; c++) job_enable[u][c] = 1;
+        end
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = (c % 2) == 0;
+        stop_per_million = 300;
+        stream_per_mille = 200;
+        grant_per_mille = 20;
+        run_cycles = 60_000;
+      end
+      "reset": begin
+        for (int u = 0; u < UNITS; u++) begin
+          setup_stub(u, 1, 12, 6, 3, 32, 0);
+          for (int c = 0; c < CTXS; c++) job_enable[u][c] = 1;
+        end
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 4;
+        stream_per_mille = 200;
+        grant_per_mille = 10;
+        run_cycles = 40_000;
+      end
+      default: begin
+        test_name = "random";
+        for (int u = 0; u < UNITS; u++) begin
+          setup_stub(u, 1, 12, 6, 3, 32, 1);
+          for (int c = 0; c < CTXS; c++) job_enable[u][c] = $urandom_range(3, 0) != 0;
+        end
+        for (int c = 0; c < CTXS; c++) begin
+          ctx_cfg[c].deadline_class = 1'($urandom_range(1, 0));
+          ctx_cfg[c].weight = 8'($urandom_range(4, 0));
+        end
+        stream_per_mille = 300;
+        grant_per_mille = 10;
+        stop_per_million = 40;
+        drr_quantum = 24'd512;
+        run_cycles = 120_000;
+        max_cycles = 200_000;
+      end
+    endcase
+  endtask
+
+  // Model state after a reset
+  task automatic init_model();
+    for (int c = 0; c < CTXS; c++) begin
+      expected_miss[c] = 0;
+      observed_miss[c] = 0;
+      busy_mismatch[c] = 0;
+    end
+    for (int h = 0; h < 3; h++) stop_recent[h] = '0;
+    for (int ch = 0; ch < CHANNELS; ch++) grant_count[ch] = 0;
+    for (int h = 0; h < HIST; h++) begin
+      for (int u = 0; u < UNITS; u++) begin
+        hist_dl[h][u] = '0;
+        hist_be[h][u] = '0;
+      end
+    end
+    for (int u = 0; u < UNITS; u++) begin
+      m_running[u] = 0;
+      m_offer[u] = 0;
+      m_holder_valid[u] = 0;
+      m_holder[u] = '0;
+      m_run_ctx[u] = '0;
+      m_run_be[u] = 0;
+      m_run_stream[u] = 0;
+      m_release_at[u] = -10;
+      m_turn[u] = CTXS - 1;
+      free_wait[u] = 0;
+      starts[u] = 0;
+      worst_block[u] = 0;
+      block_since[u] = -1;
+      for (int c = 0; c < CTXS; c++) begin
+        m_open[u][c] = 0;
+        m_next[u][c] = 0;
+        m_susp[u][c] = 0;
+        m_rp[u][c] = 0;
+        m_outstanding[u][c] = 0;
+        m_ended[u][c] = 0;
+        m_error[u][c] = 0;
+        m_last_done[u][c] = 0;
+        m_wait_low[u][c] = 0;
+        m_expect_done[u][c] = 0;
+        m_deficit[u][c] = 0;
+        gap_count[u][c] = $urandom_range(gap_max, 0);
+        bytes_moved[u][c] = 0;
+        done_count[u][c] = 0;
+      end
+    end
+
+  endtask
+
+  task automatic check_shares();
+    for (int u = 0; u < UNITS; u++) begin
+      longint total;
+      longint weights;
+      total   = 0;
+      weights = 0;
+      for (int c = 0; c < CTXS; c++) begin
+        if (job_enable[u][c] && !ctx_cfg[c].deadline_class) begin
+          total += bytes_moved[u][c];
+          weights += quantum(c);
+        end
+      end
+      if (total == 0) continue;
+      for (int c = 0; c < CTXS; c++) begin
+        if (job_enable[u][c] && !ctx_cfg[c].deadline_class) begin
+          real share;
+          real expected;
+          share = real'(bytes_moved[u][c]) / real'(total);
+          expected = real'(quantum(c)) / real'(weights);
+          $display("unit %0d ctx %0d weight %0d: %0d bytes, share %.4f, expected %.4f", u, c,
+                   ctx_cfg[c].weight, bytes_moved[u][c], share, expected);
+          if (share < expected * 0.9 || share > expected * 1.1) begin
+            fail($sformatf("unit %0d ctx %0d share %.4f outside 10%% of %.4f", u, c, share, expected
+                 ));
+          end
+        end
+      end
+    end
+  endtask
+
+  function automatic bit all_idle();
+    for (int u = 0; u < UNITS; u++) begin
+      if (m_running[u] || m_offer[u] || start_valid[u]) return 0;
+      for (int c = 0; c < CTXS; c++) begin
+        if (m_open[u][c] || m_expect_done[u][c]) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    debug = $test$plusargs("debug");
+    void'($urandom(seed));
+    setup_test();
+    test_name = {"sched_", test_name};
+
+    rst_n = 1'b0;
+    cycle = 0;
+    now_time = time_base;
+    errors = 0;
+    generating = 0;
+    stop = '0;
+    stream_grant = '0;
+    job_info = '0;
+    prev_cfg_load = '0;
+    prev_preempt = '0;
+    suspends = 0;
+    resets = 0;
+    displacements = 0;
+    jobs_done = 0;
+    for (int c = 0; c < CTXS; c++) ctx_bytes[c] = 32'hFFFF_0000 + 32'($urandom_range(65535, 0));
+    init_model();
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    case (test_name)
+      "sched_inherit": scenario_inherit();
+      "sched_scatter": scenario_scatter();
+      "sched_late": scenario_late();
+      "sched_reset": begin
+        // Resets in mid-traffic, each followed by a job in its first free cycle
+        generating = 1;
+        for (int r = 0; r < 4; r++) begin
+          wait_cycles($urandom_range(run_cycles / 4, 1000));
+          rst_n <= 1'b0;
+          stop <= '0;
+          job_info <= '0;
+          wait_cycles($urandom_range(4, 1));
+          init_model();
+          for (int ch = 0; ch < CHANNELS; ch++) grant_count[ch] = 0;
+          rst_n <= 1'b1;
+          offer_job(int'(UNIT_WARP), 0, now_time + 1000, 100, 2, 0, 0);
+          offer_job(int'(UNIT_PYR), 5, now_time, 0, 2, 0, 0);
+          resets++;
+        end
+        wait_cycles(2000);
+        generating = 0;
+      end
+      default: begin
+        generating = 1;
+        wait_cycles(run_cycles);
+        generating = 0;
+        if (drain_by_stop) begin
+          check_shares();
+          stop <= '1;
+          for (int u = 0; u < UNITS; u++) begin
+            for (int c = 0; c < CTXS; c++) job_info[u][c].valid <= 1'b0;
+          end
+        end
+      end
+    endcase
+
+    // Drain
+    while (!all_idle()) @(posedge clk);
+    wait_cycles(40);
+    for (int c = 0; c < CTXS; c++) begin
+      if (observed_miss[c] != expected_miss[c]) begin
+        fail($sformatf(
+             "ctx %0d: %0d misses reported, %0d expected", c, observed_miss[c], expected_miss[c]));
+      end
+    end
+    $display("%s: starts %0d %0d %0d %0d, jobs %0d, suspends %0d, displaced %0d, resets %0d",
+             test_name, starts[0], starts[1], starts[2], starts[3], jobs_done, suspends,
+             displacements, resets);
+    $display("%s: worst deadline wait behind other work %0d %0d %0d %0d cycles", test_name,
+             worst_block[0], worst_block[1], worst_block[2], worst_block[3]);
+    for (int c = 0; c < CTXS; c++) begin
+      if (expected_miss[c] != 0) $display("%s: ctx %0d misses %0d", test_name, c, expected_miss[c]);
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED: %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s (%0d errors)", test_name, errors);
+      $fatal(1, "test failed");
+    end
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on MULTIDRIVEN */
+/* verilator lint_on BLKSEQ */

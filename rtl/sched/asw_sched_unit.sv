@@ -1,0 +1,600 @@
+// Segment choice and job bookkeeping for one unit.
+//
+// We keep, for every context, the job's next segment, a suspended strip's
+// resume point and the completions still owed. Deadline candidates go through
+// a pipelined comparison tree and best-effort candidates through deficit round
+// robin. A choice is made once the unit has been free long enough for the tree
+// to see the state left by the release, so every start uses a settled snapshot.
+module asw_sched_unit
+  import asw_pkg::*;
+  import asw_seg_pkg::*;
+  import asw_sched_pkg::*;
+#(
+    parameter int UNIT    = UNIT_WARP,
+    parameter int VARIANT = VARIANT_FLOW
+) (
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  time_t                                         i_time,
+    input  job_info_t     [NUM_CTX-1:0]                   i_job_info,
+    input  logic          [NUM_CTX-1:0]                   i_deadline_class,
+    input  quantum_t      [NUM_CTX-1:0]                   i_quantum,
+    input  logic          [NUM_CTX-1:0]                   i_stop,
+    input  logic          [NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_ctx_bytes,
+    input  logic          [        3:0]                   i_stream_grant,
+    output logic          [NUM_CTX-1:0]                   o_cfg_load,
+    output logic                                          o_start_valid,
+    input  logic                                          i_start_ready,
+    output seg_start_t                                    o_start,
+    output logic                                          o_preempt,
+    input  logic                                          i_release_valid,
+    input  seg_release_t                                  i_release,
+    input  logic                                          i_complete_valid,
+    input  seg_complete_t                                 i_complete,
+    output logic          [NUM_CTX-1:0]                   o_boost,
+    output logic          [NUM_CTX-1:0]                   o_done_request,
+    output logic          [NUM_CTX-1:0]                   o_done_error,
+    input  logic          [NUM_CTX-1:0]                   i_done_ack,
+    output logic                                          o_late_valid,
+    output ctx_t                                          o_late_ctx,
+    output logic          [NUM_CTX-1:0]                   o_busy
+);
+
+  localparam bit IS_WARP = (UNIT == int'(UNIT_WARP));
+  localparam bit IS_SCAT = (UNIT == int'(UNIT_SCAT));
+  localparam bit HAS_STREAM = IS_WARP && (VARIANT == VARIANT_MV);
+  localparam int HALF_W = 32;
+  localparam int AGE_W = 2;
+  localparam int TREE_DEPTH = 1 + 2 * $clog2(NUM_CTX);
+
+  // Per-context job state
+  logic       [     NUM_CTX-1:0]                    open_r;
+  seg_index_t [     NUM_CTX-1:0]                    index_r;
+  logic       [     NUM_CTX-1:0]                    suspended_r;
+  seg_index_t [     NUM_CTX-1:0]                    resume_point_r;
+  logic       [     NUM_CTX-1:0][OUTSTANDING_W-1:0] outstanding_r;
+  logic       [     NUM_CTX-1:0]                    ended_r;
+  logic       [     NUM_CTX-1:0]                    error_r;
+  logic       [     NUM_CTX-1:0]                    last_done_r;
+  logic       [     NUM_CTX-1:0]                    done_pending_r;
+  logic       [     NUM_CTX-1:0]                    done_error_r;
+  logic       [     NUM_CTX-1:0]                    wait_low_r;
+
+  // Warp strip deadlines, stepped by the strip interval in two halves
+  time_t      [     NUM_CTX-1:0]                    deadline_r;
+  logic       [     NUM_CTX-1:0]                    step_low_r;
+  logic       [     NUM_CTX-1:0]                    step_high_r;
+  logic       [     NUM_CTX-1:0]                    step_carry_r;
+
+  // Unit state
+  logic                                             running_r;
+  ctx_t                                             run_ctx_r;
+  logic                                             run_best_effort_r;
+  logic                                             run_stream_r;
+  logic       [       AGE_W-1:0]                    run_age_r;
+  logic                                             choice_r;
+  logic                                             offer_r;
+  seg_start_t                                       start_r;
+  logic                                             holder_valid_r;
+  ctx_t                                             holder_r;
+  logic       [FREE_COUNT_W-1:0]                    free_count_r;
+  logic                                             preempt_r;
+  logic                                             boost_r;
+  logic       [  TREE_DEPTH-1:0][      NUM_CTX-1:0] dl_history_r;
+  logic       [     NUM_CTX-1:0]                    dl_candidates_r;
+  logic       [     NUM_CTX-1:0]                    dl_steady;
+  logic       [     NUM_CTX-1:0]                    be_candidates_r;
+  logic                                             lock_pick_r;
+
+  // Bytes moved by the running context
+  logic       [BYTE_COUNT_W-1:0]                    start_bytes_r;
+  logic       [BYTE_COUNT_W-1:0]                    bytes_now_r;
+  logic       [BYTE_COUNT_W-1:0]                    delta_r;
+  logic                                             exhausted_r;
+  logic                                             charge_first_r;
+  logic                                             charge_second_r;
+
+  logic                                             accept;
+  logic                                             release_done;
+  logic                                             release_suspended;
+  logic                                             release_failed;
+  ctx_t                                             start_ctx;
+
+  assign accept = offer_r && i_start_ready;
+  assign release_done = i_release_valid && (i_release.status == SEG_DONE);
+  assign release_suspended = i_release_valid && (i_release.status == SEG_SUSPENDED);
+  assign release_failed = i_release_valid &&
+      ((i_release.status == SEG_STOPPED) || (i_release.status == SEG_ERROR));
+  assign start_ctx = start_r.ctx;
+
+  // Candidates
+  logic [NUM_CTX-1:0] on_unit;
+  logic [NUM_CTX-1:0] has_work;
+  logic [NUM_CTX-1:0] grant_ok;
+  logic [NUM_CTX-1:0] available;
+  logic [NUM_CTX-1:0] dl_candidates;
+  logic [NUM_CTX-1:0] be_candidates;
+  logic lock_active;
+  edf_entry_t [NUM_CTX-1:0] entries;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      on_unit[c] = (running_r && (run_ctx_r == CTX_W'(c))) ||
+          ((choice_r || offer_r) && (start_ctx == CTX_W'(c)));
+      has_work[c] = suspended_r[c] || (index_r[c] < i_job_info[c].num_segments);
+      grant_ok[c] = !IS_WARP || !i_job_info[c].to_stream ||
+          (HAS_STREAM && i_stream_grant[i_job_info[c].channel]);
+      available[c] = i_job_info[c].valid && !i_stop[c] && !wait_low_r[c] &&
+          !done_pending_r[c] && !ended_r[c] && has_work[c] && !on_unit[c] && grant_ok[c] &&
+          !step_low_r[c] && !step_high_r[c];
+    end
+  end
+
+  // The scatter unit stays with a job until it ends, unless a deadline job
+  // displaces a best-effort one.
+  assign lock_active = IS_SCAT && holder_valid_r && open_r[holder_r] && !ended_r[holder_r] &&
+      has_work[holder_r] && !i_stop[holder_r];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      dl_candidates[c] = available[c] && i_deadline_class[c] &&
+          !(lock_active && (holder_r != CTX_W'(c)) && i_deadline_class[holder_r]);
+      be_candidates[c] = available[c] && !i_deadline_class[c] &&
+          !(lock_active && (holder_r != CTX_W'(c)));
+      entries[c].valid = dl_candidates[c];
+      entries[c].holder = holder_valid_r && (holder_r == CTX_W'(c));
+      entries[c].ctx = CTX_W'(c);
+      entries[c].deadline = (IS_WARP && open_r[c]) ? deadline_r[c] : i_job_info[c].deadline;
+    end
+  end
+
+  // The tree shows the winner of the candidates of TREE_DEPTH cycles ago. A
+  // winner counts only if it has been a candidate in every cycle since, because
+  // a context that dropped out and came back may have a new job and deadline.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dl_history_r <= '0;
+      be_candidates_r <= '0;
+      lock_pick_r <= 1'b0;
+    end else begin
+      dl_history_r <= {dl_history_r[TREE_DEPTH-2:0], dl_candidates};
+      be_candidates_r <= be_candidates;
+      lock_pick_r <= lock_active && be_candidates[holder_r];
+    end
+  end
+
+  assign dl_candidates_r = dl_history_r[0];
+
+  always_comb begin
+    dl_steady = '1;
+    for (int d = 0; d < TREE_DEPTH; d++) begin
+      dl_steady = dl_steady & dl_history_r[d];
+    end
+  end
+
+  // Earliest deadline
+  logic winner_valid;
+  ctx_t winner_ctx;
+
+  asw_sched_edf_tree #(
+      .N(NUM_CTX)
+  ) u_tree (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_entries(entries),
+      .o_valid  (winner_valid),
+      .o_ctx    (winner_ctx)
+  );
+
+  // Choice
+  logic free;
+  logic settled;
+  logic choose_deadline;
+  logic choose_lock;
+  logic drr_choose;
+  logic drr_valid;
+  ctx_t drr_ctx;
+  logic choose_best_effort;
+  logic take;
+  ctx_t take_ctx;
+  deficit_t live_deficit;
+  logic [NUM_CTX-1:0] offered;
+
+  assign free = !running_r && !choice_r && !offer_r;
+  assign settled = free_count_r >= FREE_COUNT_W'(SETTLE_CYCLES);
+  assign choose_deadline = free && settled && winner_valid && dl_steady[winner_ctx];
+  assign choose_lock = free && settled && (dl_candidates_r == '0) && lock_pick_r;
+  assign drr_choose = free && settled && (dl_candidates_r == '0) && !lock_pick_r;
+  assign choose_best_effort = drr_choose && drr_valid;
+
+  always_comb begin
+    if (choose_deadline) begin
+      take_ctx = winner_ctx;
+    end else if (choose_lock) begin
+      take_ctx = holder_r;
+    end else begin
+      take_ctx = drr_ctx;
+    end
+  end
+
+  // A context stopped in the cycle of its choice is not started, because its
+  // job ends in that same cycle.
+  assign take = (choose_deadline || choose_lock || choose_best_effort) && !i_stop[take_ctx];
+
+  asw_sched_drr u_drr (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_quantum     (i_quantum),
+      .i_candidates  (be_candidates_r),
+      .i_offered     (offered),
+      .i_choose      (drr_choose),
+      .i_take        (choose_best_effort && !i_stop[take_ctx]),
+      .i_charge_valid(charge_second_r),
+      .i_charge_ctx  (run_ctx_r),
+      .i_charge_bytes(delta_r),
+      .i_live_ctx    (run_ctx_r),
+      .o_live_deficit(live_deficit),
+      .o_choice_valid(drr_valid),
+      .o_choice_ctx  (drr_ctx)
+  );
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      offered[c] = i_job_info[c].valid;
+    end
+  end
+
+  // Start offer, one cycle after the configuration load
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      choice_r <= 1'b0;
+      offer_r  <= 1'b0;
+    end else begin
+      choice_r <= take;
+      if (choice_r) begin
+        offer_r <= 1'b1;
+      end else if (accept) begin
+        offer_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      start_r.ctx <= take_ctx;
+      start_r.index <= index_r[take_ctx];
+      start_r.resume <= suspended_r[take_ctx];
+      start_r.resume_point <= resume_point_r[take_ctx];
+    end
+  end
+
+  // Running segment
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+      run_ctx_r <= '0;
+      run_best_effort_r <= 1'b0;
+      run_stream_r <= 1'b0;
+      run_age_r <= '0;
+      holder_valid_r <= 1'b0;
+      holder_r <= '0;
+      free_count_r <= '0;
+    end else begin
+      if (accept) begin
+        running_r <= 1'b1;
+        run_ctx_r <= start_ctx;
+        run_best_effort_r <= !i_deadline_class[start_ctx];
+        run_stream_r <= HAS_STREAM && i_job_info[start_ctx].to_stream;
+        run_age_r <= '0;
+        holder_valid_r <= 1'b1;
+        holder_r <= start_ctx;
+      end else if (i_release_valid) begin
+        running_r <= 1'b0;
+      end else if (run_age_r != '1) begin
+        run_age_r <= run_age_r + 1'b1;
+      end
+
+      if (i_release_valid) begin
+        free_count_r <= '0;
+      end else if (!running_r && !settled) begin
+        free_count_r <= free_count_r + 1'b1;
+      end
+    end
+  end
+
+  // Bytes moved since the start, for the charge and the live deficit
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      start_bytes_r <= i_ctx_bytes[start_ctx];
+    end
+    bytes_now_r <= i_ctx_bytes[run_ctx_r];
+    delta_r <= bytes_now_r - start_bytes_r;
+    exhausted_r <= $signed({2'b00, delta_r}) >= live_deficit;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charge_first_r  <= 1'b0;
+      charge_second_r <= 1'b0;
+    end else begin
+      charge_first_r  <= i_release_valid && run_best_effort_r;
+      charge_second_r <= charge_first_r;
+    end
+  end
+
+  // Preemption and inheritance, held until the release
+  logic deadline_waits;
+  logic others_wait;
+  logic live_ready;
+
+  assign deadline_waits = dl_candidates_r != '0;
+  assign others_wait = be_candidates_r != '0;
+  assign live_ready = run_age_r == '1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      preempt_r <= 1'b0;
+      boost_r   <= 1'b0;
+    end else if (i_release_valid || !running_r) begin
+      preempt_r <= 1'b0;
+      boost_r   <= 1'b0;
+    end else if (run_best_effort_r) begin
+      if (deadline_waits) begin
+        boost_r <= 1'b1;
+      end
+      if (!run_stream_r && deadline_waits) begin
+        preempt_r <= 1'b1;
+      end
+      if (IS_WARP && !run_stream_r && others_wait && live_ready && exhausted_r) begin
+        preempt_r <= 1'b1;
+      end
+    end
+  end
+
+  // Job bookkeeping
+  logic [NUM_CTX-1:0] job_end;
+  logic [NUM_CTX-1:0] displaced;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      job_end[c] = open_r[c] && !on_unit[c] && (outstanding_r[c] == '0) &&
+          (last_done_r[c] || ended_r[c] || i_stop[c]);
+      displaced[c] = IS_SCAT && accept && holder_valid_r && (holder_r == CTX_W'(c)) &&
+          (start_ctx != CTX_W'(c)) && open_r[c] && !ended_r[c] && has_work[c];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+      index_r <= '0;
+      suspended_r <= '0;
+      resume_point_r <= '0;
+      outstanding_r <= '0;
+      ended_r <= '0;
+      error_r <= '0;
+      last_done_r <= '0;
+      done_pending_r <= '0;
+      done_error_r <= '0;
+      wait_low_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic released;
+        logic completed;
+        released  = i_release_valid && (run_ctx_r == CTX_W'(c));
+        completed = i_complete_valid && (i_complete.ctx == CTX_W'(c));
+
+        if (accept && (start_ctx == CTX_W'(c))) begin
+          open_r[c] <= 1'b1;
+          suspended_r[c] <= 1'b0;
+        end
+
+        if (released && release_done) begin
+          index_r[c] <= index_r[c] + 1'b1;
+        end else if (displaced[c]) begin
+          index_r[c] <= '0;
+        end
+
+        if (released && release_suspended) begin
+          suspended_r[c] <= 1'b1;
+          resume_point_r[c] <= i_release.resume_point;
+        end
+
+        if (released && release_failed) begin
+          ended_r[c] <= 1'b1;
+          error_r[c] <= 1'b1;
+        end
+
+        if (completed && (i_complete.status != SEG_DONE)) begin
+          error_r[c] <= 1'b1;
+        end
+        if (completed && i_job_info[c].valid &&
+            (i_complete.index == i_job_info[c].num_segments - 1'b1)) begin
+          last_done_r[c] <= 1'b1;
+        end
+
+        case ({
+          released && release_done, completed
+        })
+          2'b10:   outstanding_r[c] <= outstanding_r[c] + 1'b1;
+          2'b01:   outstanding_r[c] <= outstanding_r[c] - 1'b1;
+          default: ;
+        endcase
+
+        if (job_end[c]) begin
+          open_r[c] <= 1'b0;
+          index_r[c] <= '0;
+          suspended_r[c] <= 1'b0;
+          ended_r[c] <= 1'b0;
+          error_r[c] <= 1'b0;
+          last_done_r[c] <= 1'b0;
+          done_pending_r[c] <= 1'b1;
+          done_error_r[c] <= error_r[c] || i_stop[c];
+          wait_low_r[c] <= 1'b1;
+        end else begin
+          if (i_done_ack[c]) begin
+            done_pending_r[c] <= 1'b0;
+          end
+          if (!i_job_info[c].valid) begin
+            wait_low_r[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Strip deadline steps
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_low_r  <= '0;
+      step_high_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        step_low_r[c]  <= IS_WARP && i_release_valid && release_done && (run_ctx_r == CTX_W'(c));
+        step_high_r[c] <= step_low_r[c];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (accept && (start_ctx == CTX_W'(c)) && !open_r[c]) begin
+        deadline_r[c] <= i_job_info[c].deadline;
+      end else if (step_low_r[c]) begin
+        {step_carry_r[c], deadline_r[c][HALF_W-1:0]} <=
+            {1'b0, deadline_r[c][HALF_W-1:0]} + {1'b0, i_job_info[c].strip_interval};
+      end else if (step_high_r[c]) begin
+        deadline_r[c][2*HALF_W-1:HALF_W] <=
+            deadline_r[c][2*HALF_W-1:HALF_W] + HALF_W'(step_carry_r[c]);
+      end
+    end
+  end
+
+  // Deadline check at completion
+  asw_sched_late u_late (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid   (i_complete_valid && (i_complete.status == SEG_DONE) && !i_stop[i_complete.ctx] &&
+                i_job_info[i_complete.ctx].valid),
+      .i_ctx(i_complete.ctx),
+      .i_index(i_complete.index),
+      .i_deadline(i_job_info[i_complete.ctx].deadline),
+      .i_interval(IS_WARP ? i_job_info[i_complete.ctx].strip_interval : 32'd0),
+      .i_time(i_time),
+      .o_late_valid(o_late_valid),
+      .o_late_ctx(o_late_ctx)
+  );
+
+  // Valid outputs are gated with the reset so that they are low from its first cycle
+  always_comb begin
+    o_cfg_load = '0;
+    o_boost = '0;
+    if (choice_r && i_rst_n) begin
+      o_cfg_load[start_ctx] = 1'b1;
+    end
+    if (boost_r && i_rst_n) begin
+      o_boost[run_ctx_r] = 1'b1;
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      o_busy[c] = open_r[c] || done_pending_r[c] ||
+          ((choice_r || offer_r) && (start_ctx == CTX_W'(c)));
+    end
+  end
+
+  assign o_start_valid = offer_r && i_rst_n;
+  assign o_start = start_r;
+  assign o_preempt = preempt_r && i_rst_n;
+  assign o_done_request = done_pending_r;
+  assign o_done_error = done_error_r;
+
+`ifndef SYNTHESIS
+  // Progress counters for the bounds below
+  logic [7:0] deadline_wait_r;
+  logic [7:0] boost_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deadline_wait_r <= '0;
+      boost_wait_r <= '0;
+    end else begin
+      deadline_wait_r <= (free && deadline_waits && !take) ? deadline_wait_r + 1'b1 : '0;
+      boost_wait_r <= (running_r && run_best_effort_r && deadline_waits && !boost_r) ?
+          boost_wait_r + 1'b1 : '0;
+    end
+  end
+
+  a_start_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_start_valid && !i_start_ready |=> o_start_valid && $stable(
+      o_start
+  ));
+
+  a_load_before_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_start_valid
+  ) |-> $past(
+      o_cfg_load
+  ) == (NUM_CTX'(1) << o_start.ctx));
+
+  a_release_while_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid |-> running_r && (i_release.ctx == run_ctx_r));
+
+  if (IS_WARP) begin : g_suspend_assert
+    a_suspend_memory_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) release_suspended |-> !run_stream_r);
+  end else begin : g_no_suspend_assert
+    a_no_suspend :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !release_suspended);
+  end
+
+  a_complete_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_complete_valid |-> outstanding_r[i_complete.ctx] != '0);
+
+  a_outstanding_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_done |-> outstanding_r[run_ctx_r] != '1);
+
+  a_preempt_best_effort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_preempt |-> running_r && run_best_effort_r && !run_stream_r);
+
+  a_boost_best_effort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      boost_r |-> running_r && run_best_effort_r);
+
+  a_start_has_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      choice_r |-> start_r.resume || (start_r.index < i_job_info[start_ctx].num_segments));
+
+  a_deadline_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      deadline_wait_r <= 8'(DEADLINE_START_BOUND));
+
+  a_boost_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) boost_wait_r <= 8'(BOOST_BOUND));
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_job_assert
+    // The command processor drops its jobs in the cycle in which reset is asserted,
+    // so both checks also look at the reset itself.
+    a_job_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && open_r[c] && !i_stop[c] |-> i_job_info[c].valid);
+
+    a_job_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && open_r[c] && $past(
+        open_r[c]
+    ) && !i_stop[c] |-> $stable(
+        i_job_info[c].deadline
+    ) && $stable(
+        i_job_info[c].num_segments
+    ));
+
+    a_segments_nonzero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_job_info[c].valid |-> i_job_info[c].num_segments != '0);
+  end
+`endif
+
+endmodule

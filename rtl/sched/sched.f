@@ -1,0 +1,7 @@
+rtl/sched/asw_sched_pkg.sv
+rtl/sched/asw_sched_edf_node.sv
+rtl/sched/asw_sched_edf_tree.sv
+rtl/sched/asw_sched_drr.sv
+rtl/sched/asw_sched_late.sv
+rtl/sched/asw_sched_unit.sv
+rtl/sched/asw_sched.sv
