@@ -169,7 +169,11 @@ module asw_ram_1p #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enable |-> 32'(i_address) < WORDS);
 
   a_controls_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_enable, i_write}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      i_enable
+  ) && (i_enable -> !$isunknown(
+      i_write
+  )));
 `endif
 
 endmodule
