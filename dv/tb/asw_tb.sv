@@ -1,0 +1,1124 @@
+// Top-level testbench: runs one case directory given by +case=DIR
+//
+// The case format is shared with the case generator and described in the test plan. Build with
+// +define+ASW_TB_MV for the stream variant. Every testbench checker counts into the final line.
+module asw_tb;
+
+  localparam int CLOCK_HALF_PERIOD = 5;
+  localparam int RESET_CYCLES = 8;
+  localparam int NUM_CTX = 8;
+  localparam int MAX_STRIP_CHECKS = 8;
+  localparam int MAX_REPORTS = 20;
+  localparam int MAX_MESSAGES = 200;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0014;
+  localparam int IRQ_BITS = 10;
+`ifdef ASW_TB_MV
+  localparam string VARIANT = "mv";
+`else
+  localparam string VARIANT = "flow";
+`endif
+
+  // Clock, reset and time base
+  logic clk;
+  logic rst_n;
+  logic [63:0] time_base;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_HALF_PERIOD) clk = ~clk;
+  end
+
+  // APB
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  // AXI
+  logic awvalid;
+  logic awready;
+  logic [5:0] awid;
+  logic [39:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic wvalid;
+  logic wready;
+  logic [255:0] wdata;
+  logic [31:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [5:0] bid;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [5:0] arid;
+  logic [39:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic rvalid;
+  logic rready;
+  logic [5:0] rid;
+  logic [255:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic irq;
+
+  // Stream, driven low in the flow variant
+  logic tvalid;
+  logic tready;
+  logic [127:0] tdata;
+  logic tuser;
+  logic tlast;
+  logic [1:0] tdest;
+  logic grant_valid;
+  logic grant_ready;
+  logic [1:0] grant_channel;
+  logic hdr_valid;
+  logic hdr_ready;
+  logic [1:0] hdr_channel;
+  logic [15:0] hdr_strip;
+  logic [4:0] hdr_lines;
+  logic [11:0] hdr_width;
+  logic hdr_error;
+
+  // Design under test
+`ifdef ASW_TB_MV
+  asw_mv_top dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_psel         (psel),
+      .i_penable      (penable),
+      .i_pwrite       (pwrite),
+      .i_paddr        (paddr),
+      .i_pwdata       (pwdata),
+      .i_pstrb        (pstrb),
+      .i_pprot        (pprot),
+      .o_prdata       (prdata),
+      .o_pready       (pready),
+      .o_pslverr      (pslverr),
+      .o_awvalid      (awvalid),
+      .i_awready      (awready),
+      .o_awid         (awid),
+      .o_awaddr       (awaddr),
+      .o_awlen        (awlen),
+      .o_awsize       (awsize),
+      .o_awburst      (awburst),
+      .o_awcache      (awcache),
+      .o_awprot       (awprot),
+      .o_wvalid       (wvalid),
+      .i_wready       (wready),
+      .o_wdata        (wdata),
+      .o_wstrb        (wstrb),
+      .o_wlast        (wlast),
+      .i_bvalid       (bvalid),
+      .o_bready       (bready),
+      .i_bid          (bid),
+      .i_bresp        (bresp),
+      .o_arvalid      (arvalid),
+      .i_arready      (arready),
+      .o_arid         (arid),
+      .o_araddr       (araddr),
+      .o_arlen        (arlen),
+      .o_arsize       (arsize),
+      .o_arburst      (arburst),
+      .o_arcache      (arcache),
+      .o_arprot       (arprot),
+      .i_rvalid       (rvalid),
+      .o_rready       (rready),
+      .i_rid          (rid),
+      .i_rdata        (rdata),
+      .i_rresp        (rresp),
+      .i_rlast        (rlast),
+      .i_time         (time_base),
+      .o_irq          (irq),
+      .o_tvalid       (tvalid),
+      .i_tready       (tready),
+      .o_tdata        (tdata),
+      .o_tuser        (tuser),
+      .o_tlast        (tlast),
+      .o_tdest        (tdest),
+      .i_grant_valid  (grant_valid),
+      .o_grant_ready  (grant_ready),
+      .i_grant_channel(grant_channel),
+      .o_hdr_valid    (hdr_valid),
+      .i_hdr_ready    (hdr_ready),
+      .o_hdr_channel  (hdr_channel),
+      .o_hdr_strip    (hdr_strip),
+      .o_hdr_lines    (hdr_lines),
+      .o_hdr_width    (hdr_width),
+      .o_hdr_error    (hdr_error)
+  );
+
+  asw_stream_sink #(
+      .NAME("stream_sink")
+  ) sink (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_tvalid       (tvalid),
+      .o_tready       (tready),
+      .i_tdata        (tdata),
+      .i_tuser        (tuser),
+      .i_tlast        (tlast),
+      .i_tdest        (tdest),
+      .o_grant_valid  (grant_valid),
+      .i_grant_ready  (grant_ready),
+      .o_grant_channel(grant_channel),
+      .i_hdr_valid    (hdr_valid),
+      .o_hdr_ready    (hdr_ready),
+      .i_hdr_channel  (hdr_channel),
+      .i_hdr_strip    (hdr_strip),
+      .i_hdr_lines    (hdr_lines),
+      .i_hdr_width    (hdr_width),
+      .i_hdr_error    (hdr_error)
+  );
+`else
+  asw_flow_top dut (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_psel   (psel),
+      .i_penable(penable),
+      .i_pwrite (pwrite),
+      .i_paddr  (paddr),
+      .i_pwdata (pwdata),
+      .i_pstrb  (pstrb),
+      .i_pprot  (pprot),
+      .o_prdata (prdata),
+      .o_pready (pready),
+      .o_pslverr(pslverr),
+      .o_awvalid(awvalid),
+      .i_awready(awready),
+      .o_awid   (awid),
+      .o_awaddr (awaddr),
+      .o_awlen  (awlen),
+      .o_awsize (awsize),
+      .o_awburst(awburst),
+      .o_awcache(awcache),
+      .o_awprot (awprot),
+      .o_wvalid (wvalid),
+      .i_wready (wready),
+      .o_wdata  (wdata),
+      .o_wstrb  (wstrb),
+      .o_wlast  (wlast),
+      .i_bvalid (bvalid),
+      .o_bready (bready),
+      .i_bid    (bid),
+      .i_bresp  (bresp),
+      .o_arvalid(arvalid),
+      .i_arready(arready),
+      .o_arid   (arid),
+      .o_araddr (araddr),
+      .o_arlen  (arlen),
+      .o_arsize (arsize),
+      .o_arburst(arburst),
+      .o_arcache(arcache),
+      .o_arprot (arprot),
+      .i_rvalid (rvalid),
+      .o_rready (rready),
+      .i_rid    (rid),
+      .i_rdata  (rdata),
+      .i_rresp  (rresp),
+      .i_rlast  (rlast),
+      .i_time   (time_base),
+      .o_irq    (irq)
+  );
+
+  assign tvalid = 1'b0;
+  assign tready = 1'b0;
+  assign tdata = '0;
+  assign tuser = 1'b0;
+  assign tlast = 1'b0;
+  assign tdest = '0;
+  assign grant_valid = 1'b0;
+  assign grant_ready = 1'b0;
+  assign grant_channel = '0;
+  assign hdr_valid = 1'b0;
+  assign hdr_ready = 1'b0;
+  assign hdr_channel = '0;
+  assign hdr_strip = '0;
+  assign hdr_lines = '0;
+  assign hdr_width = '0;
+  assign hdr_error = 1'b0;
+`endif
+
+  // Bus-functional models
+  asw_apb_bfm #(
+      .NAME("apb")
+  ) apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
+  );
+
+  asw_axi_mem #(
+      .NAME("axi_mem")
+  ) mem (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awvalid(awvalid),
+      .o_awready(awready),
+      .i_awid   (awid),
+      .i_awaddr (awaddr),
+      .i_awlen  (awlen),
+      .i_awsize (awsize),
+      .i_awburst(awburst),
+      .i_awcache(awcache),
+      .i_awprot (awprot),
+      .i_wvalid (wvalid),
+      .o_wready (wready),
+      .i_wdata  (wdata),
+      .i_wstrb  (wstrb),
+      .i_wlast  (wlast),
+      .o_bvalid (bvalid),
+      .i_bready (bready),
+      .o_bid    (bid),
+      .o_bresp  (bresp),
+      .i_arvalid(arvalid),
+      .o_arready(arready),
+      .i_arid   (arid),
+      .i_araddr (araddr),
+      .i_arlen  (arlen),
+      .i_arsize (arsize),
+      .i_arburst(arburst),
+      .i_arcache(arcache),
+      .i_arprot (arprot),
+      .o_rvalid (rvalid),
+      .i_rready (rready),
+      .o_rid    (rid),
+      .o_rdata  (rdata),
+      .o_rresp  (rresp),
+      .o_rlast  (rlast)
+  );
+
+  // Test state
+  string case_dir;
+  string case_name;
+  int errors;
+  int assertion_errors;
+  longint unsigned max_cycles;
+  bit finished;
+  string current_command;
+  longint unsigned perf_start_cycle;
+  logic [31:0] irq_enable_shadow;
+
+  // Messages stop after MAX_MESSAGES so that a flood cannot hide the final line
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= MAX_MESSAGES) $error("asw_tb: cycle %0d: %s", cycle, message);
+    if (errors == MAX_MESSAGES) $display("asw_tb: further errors are counted but not shown");
+  endfunction
+
+  function automatic int total_errors();
+    int count = errors + assertion_errors + mem.error_count + apb.error_count;
+`ifdef ASW_TB_MV
+    count += sink.error_count;
+`endif
+    return count;
+  endfunction
+
+  // The one final line, then $fatal on failure
+  task automatic finish_test();
+    int count;
+    if (finished) return;
+    finished = 1'b1;
+    count = total_errors();
+    if (count == 0) begin
+      $display("TEST PASSED: %s", case_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s (%0d errors)", case_name, count);
+      $fatal(1, "case %s failed", case_name);
+    end
+  endtask
+
+  // Cycle counter, time base and watchdog
+  initial begin
+    cycle = 0;
+    time_base <= '0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      time_base <= 64'(cycle);
+      if (max_cycles != 0 && cycle >= max_cycles && !finished) begin
+        fail($sformatf("cycle watchdog: %0d cycles reached during '%s'", max_cycles, current_command
+             ));
+        finish_test();
+      end
+    end
+  end
+
+  // Text helpers
+
+  // Drops the comment and the line end
+  function automatic string strip_comment(input string line);
+    int last = line.len() - 1;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == "#") begin
+        last = i - 1;
+        break;
+      end
+    end
+    while (last >= 0 && (line[last] == "\n" || line[last] == 8'd13)) last--;
+    return line.substr(0, last);
+  endfunction
+
+  function automatic bit is_space(input byte character);
+    return character == " " || character == "\t" || character == "\n" || character == 8'd13;
+  endfunction
+
+  function automatic int count_fields(input string line);
+    int count = 0;
+    bit in_field = 1'b0;
+    for (int i = 0; i < line.len(); i++) begin
+      if (is_space(line[i])) begin
+        in_field = 1'b0;
+      end else if (!in_field) begin
+        in_field = 1'b1;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Text after the first field, for mem_mode
+  function automatic string after_first_field(input string line);
+    int i = 0;
+    while (i < line.len() && is_space(line[i])) i++;
+    while (i < line.len() && !is_space(line[i])) i++;
+    return line.substr(i, line.len() - 1);
+  endfunction
+
+  function automatic string base_name(input string path);
+    int last = path.len() - 1;
+    while (last > 0 && path[last] == "/") last--;
+    for (int i = last; i >= 0; i--) begin
+      if (path[i] == "/") return path.substr(i + 1, last);
+    end
+    return path.substr(0, last);
+  endfunction
+
+  // Strip checker: each byte of each output row exactly once a frame, strips in order
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Check indices are ints below MAX_STRIP_CHECKS, so their upper bits are never read
+  int num_strip_checks;
+  int strip_ctx[MAX_STRIP_CHECKS];
+  logic [39:0] strip_base[MAX_STRIP_CHECKS];
+  longint unsigned strip_pitch[MAX_STRIP_CHECKS];
+  int strip_width[MAX_STRIP_CHECKS];
+  int strip_height[MAX_STRIP_CHECKS];
+  int strip_rows[MAX_STRIP_CHECKS];
+  byte unsigned strip_written[MAX_STRIP_CHECKS][];
+  longint unsigned strip_frame_bytes[MAX_STRIP_CHECKS];
+  int strip_frames_checked[MAX_STRIP_CHECKS];
+  int strip_acked[MAX_STRIP_CHECKS];
+  int strip_reports[MAX_STRIP_CHECKS];
+
+  task automatic add_strip_check(input int ctx, input logic [39:0] base,
+                                 input longint unsigned pitch, input int width, input int height,
+                                 input int rows);
+    int index = num_strip_checks;
+    if (index == MAX_STRIP_CHECKS || ctx < 0 || ctx >= NUM_CTX || width <= 0 || height <= 0 ||
+        rows <= 0 || pitch < longint'(width) * 4) begin
+      fail($sformatf("strip_check for context %0d cannot be set up", ctx));
+      return;
+    end
+    strip_ctx[index] = ctx;
+    strip_base[index] = base;
+    strip_pitch[index] = pitch;
+    strip_width[index] = width;
+    strip_height[index] = height;
+    strip_rows[index] = rows;
+    strip_written[index] = new[width * 4 * height];
+    strip_frame_bytes[index] = 0;
+    strip_frames_checked[index] = 0;
+    strip_acked[index] = -1;
+    strip_reports[index] = 0;
+    num_strip_checks++;
+  endtask
+
+  function automatic void strip_error(input int index, input string message);
+    strip_reports[index]++;
+    if (strip_reports[index] <= MAX_REPORTS) begin
+      fail($sformatf("strip_check context %0d: %s", strip_ctx[index], message));
+    end else begin
+      errors++;
+    end
+  endfunction
+
+  // Row of an address on a checked surface, or -1
+  function automatic int surface_row(input int index, input logic [39:0] addr);
+    logic [39:0] delta = addr - strip_base[index];
+    longint unsigned offset = longint'(delta);
+    if (addr < strip_base[index]) return -1;
+    if (offset / strip_pitch[index] >= longint'(strip_height[index])) return -1;
+    return int'(offset / strip_pitch[index]);
+  endfunction
+
+  function automatic void check_frame_complete(input int index);
+    int missing = 0;
+    int doubled = 0;
+    int first = -1;
+    for (int i = 0; i < strip_written[index].size(); i++) begin
+      if (strip_written[index][i] == 0) begin
+        missing++;
+        if (first < 0) first = i;
+      end
+      if (strip_written[index][i] > 1) doubled++;
+    end
+    if (missing != 0) begin
+      strip_error(index, $sformatf(
+                  "frame %0d: %0d bytes never written, first at row %0d byte %0d",
+                  strip_frames_checked[index],
+                  missing,
+                  first / (strip_width[index] * 4),
+                  first % (strip_width[index] * 4)
+                  ));
+    end
+    if (doubled != 0) begin
+      strip_error(
+          index, $sformatf(
+          "frame %0d: %0d bytes written more than once", strip_frames_checked[index], doubled));
+    end
+    strip_frames_checked[index]++;
+  endfunction
+
+  function automatic void clear_frame(input int index);
+    for (int i = 0; i < strip_written[index].size(); i++) strip_written[index][i] = 0;
+    strip_frame_bytes[index] = 0;
+    strip_acked[index] = -1;
+  endfunction
+
+  task automatic start_frame(input int ctx);
+    for (int i = 0; i < num_strip_checks; i++) begin
+      if (strip_ctx[i] != ctx) continue;
+      if (strip_frame_bytes[i] != 0) check_frame_complete(i);
+      clear_frame(i);
+    end
+  endtask
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Write monitor: pairs AW with W beats in order, and B with AW per ID
+  typedef struct packed {
+    logic [5:0]  id;
+    logic [39:0] addr;
+    logic [7:0]  len;
+  } aw_record_t;
+
+  typedef struct packed {logic [31:0] strobe;} w_record_t;
+
+  aw_record_t monitor_aw[$];
+  w_record_t monitor_w[$];
+  int monitor_beat;
+  int monitor_b_check[64][$];
+  int monitor_b_strip[64][$];
+
+  function automatic void monitor_reset();
+    monitor_aw.delete();
+    monitor_w.delete();
+    monitor_beat = 0;
+    foreach (monitor_b_check[i]) begin
+      monitor_b_check[i].delete();
+      monitor_b_strip[i].delete();
+    end
+  endfunction
+
+  function automatic void monitor_address();
+    int check = -1;
+    int strip = -1;
+    int row;
+    for (int i = 0; i < num_strip_checks; i++) begin
+      if (strip_ctx[i] != int'(awid[5:3])) continue;
+      row = surface_row(i, awaddr);
+      if (row < 0) continue;
+      check = i;
+      strip = row / strip_rows[i];
+      if (strip < strip_acked[i]) begin
+        strip_error(i, $sformatf(
+                    "write to strip %0d at %h after a write to strip %0d was acknowledged",
+                    strip,
+                    awaddr,
+                    strip_acked[i]
+                    ));
+      end
+    end
+    monitor_b_check[awid].push_back(check);
+    monitor_b_strip[awid].push_back(strip);
+    monitor_aw.push_back({awid, awaddr, awlen});
+  endfunction
+
+  function automatic void monitor_bytes(input logic [2:0] ctx, input logic [39:0] addr,
+                                        input logic [31:0] strobe);
+    logic [39:0] delta;
+    longint unsigned offset;
+    int row;
+    int column;
+    int index;
+    for (int i = 0; i < num_strip_checks; i++) begin
+      if (strip_ctx[i] != int'(ctx)) continue;
+      for (int b = 0; b < 32; b++) begin
+        if (!strobe[b]) continue;
+        row = surface_row(i, addr + 40'(b));
+        if (row < 0) continue;
+        delta  = addr + 40'(b) - strip_base[i];
+        offset = longint'(delta);
+        column = int'(offset % strip_pitch[i]);
+        if (column >= strip_width[i] * 4) continue;
+        index = row * strip_width[i] * 4 + column;
+        if (strip_written[i][index] == 1) begin
+          strip_error(
+              i, $sformatf(
+              "row %0d byte %0d written twice in frame %0d", row, column, strip_frames_checked[i]));
+        end
+        if (strip_written[i][index] != 255) strip_written[i][index]++;
+        strip_frame_bytes[i]++;
+      end
+    end
+  endfunction
+
+  function automatic void monitor_data();
+    w_record_t w;
+    while (monitor_aw.size() > 0 && monitor_w.size() > 0) begin
+      w = monitor_w.pop_front();
+      monitor_bytes(monitor_aw[0].id[5:3], monitor_aw[0].addr + 40'(monitor_beat * 32), w.strobe);
+      if (monitor_beat >= int'(monitor_aw[0].len)) begin
+        void'(monitor_aw.pop_front());
+        monitor_beat = 0;
+      end else begin
+        monitor_beat++;
+      end
+    end
+  endfunction
+
+  function automatic void monitor_response();
+    int check;
+    int strip;
+    if (monitor_b_check[bid].size() == 0) begin
+      fail($sformatf("B response for ID %h with no write outstanding", bid));
+      return;
+    end
+    check = monitor_b_check[bid].pop_front();
+    strip = monitor_b_strip[bid].pop_front();
+    if (check >= 0 && strip > strip_acked[check]) strip_acked[check] = strip;
+  endfunction
+
+  // Bytes requested per context since bytes_start, counted at the address handshakes
+  longint unsigned ctx_bytes[NUM_CTX];
+
+  function automatic void count_bytes(input logic [2:0] ctx, input logic [7:0] len);
+    ctx_bytes[ctx] += longint'(len) * 32 + 32;
+  endfunction
+
+  // Register shadow for the interrupt check
+  function automatic void monitor_apb();
+    logic [IRQ_BITS-1:0] expected;
+    if (!(psel && penable && pready) || pslverr) return;
+    if (pwrite && paddr == REG_IRQ_ENABLE) begin
+      for (int i = 0; i < 4; i++) begin
+        if (pstrb[i]) irq_enable_shadow[i*8+:8] = pwdata[i*8+:8];
+      end
+    end
+    if (!pwrite && paddr == REG_IRQ_STATUS) begin
+      expected = prdata[IRQ_BITS-1:0] & irq_enable_shadow[IRQ_BITS-1:0];
+      if (irq != (expected != 0)) begin
+        fail($sformatf(
+             "o_irq %0d while IRQ_STATUS %h and IRQ_ENABLE %h", irq, prdata, irq_enable_shadow));
+      end
+    end
+  endfunction
+
+  initial begin
+    irq_enable_shadow = '0;
+    foreach (ctx_bytes[c]) ctx_bytes[c] = 0;
+    monitor_reset();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        monitor_reset();
+        irq_enable_shadow = '0;
+        continue;
+      end
+      if (bvalid && bready) monitor_response();
+      if (awvalid && awready) monitor_address();
+      if (awvalid && awready) count_bytes(awid[5:3], awlen);
+      if (arvalid && arready) count_bytes(arid[5:3], arlen);
+      if (wvalid && wready) monitor_w.push_back(wstrb);
+      monitor_data();
+      monitor_apb();
+    end
+  end
+
+  // Configuration
+
+  task automatic read_config(input string path);
+    int fd;
+    int line_number = 0;
+    string line;
+    string key;
+    string text;
+    bit known;
+    int values[6];
+    logic [39:0] base;
+    longint unsigned pitch;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", path});
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      line_number++;
+      line = strip_comment(line);
+      if (count_fields(line) == 0) continue;
+      void'($sscanf(line, "%s", key));
+      case (key)
+        "variant": begin
+          if (count_fields(line) != 2 || $sscanf(line, "%s %s", key, text) != 2) begin
+            fail($sformatf("config.txt:%0d: unparsed: %s", line_number, line));
+          end else if (text != VARIANT) begin
+            fail($sformatf("case is for variant %s, testbench built for %s", text, VARIANT));
+          end
+        end
+        "max_cycles": begin
+          if (count_fields(line) != 2 || $sscanf(line, "%s %d", key, max_cycles) != 2) begin
+            fail($sformatf("config.txt:%0d: unparsed: %s", line_number, line));
+          end
+        end
+        "strip_check": begin
+          if (count_fields(
+                  line
+              ) != 7 || $sscanf(
+                  line,
+                  "%s %h %h %h %h %h %h",
+                  key,
+                  values[0],
+                  base,
+                  pitch,
+                  values[1],
+                  values[2],
+                  values[3]
+              ) != 7) begin
+            fail($sformatf("config.txt:%0d: unparsed: %s", line_number, line));
+          end else begin
+            add_strip_check(values[0], base, pitch, values[1], values[2], values[3]);
+          end
+        end
+        default: begin
+          mem.apply_config(line, known);
+          if (!known) fail($sformatf("config.txt:%0d: unknown key: %s", line_number, line));
+`ifdef ASW_TB_MV
+          if (key == "seed" && $sscanf(line, "%s %d", key, values[0]) == 2) begin
+            sink.set_seed(values[0]);
+          end
+`endif
+        end
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // Program commands
+
+  task automatic apb_access(input int line_number, input bit write, input logic [15:0] addr,
+                            input logic [31:0] data, input logic [3:0] strobe,
+                            input bit expect_error);
+    string kind = write ? "write" : "read";
+    apb.transfer(write, addr, data, strobe);
+    if (apb.last_slave_error != expect_error) begin
+      fail($sformatf(
+           "program.txt:%0d: %s %h: PSLVERR %0d, expected %0d",
+           line_number,
+           kind,
+           addr,
+           apb.last_slave_error,
+           expect_error
+           ));
+    end
+  endtask
+
+  task automatic block_reset(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int i = 0; i < num_strip_checks; i++) begin
+      if (strip_frame_bytes[i] != 0) begin
+        $display("asw_tb: cycle %0d: reset drops the open frame of strip_check context %0d", cycle,
+                 strip_ctx[i]);
+      end
+      clear_frame(i);
+    end
+  endtask
+
+  task automatic run_command(input int line_number, input string line);
+    string command;
+    string text;
+    logic [39:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [31:0] value;
+    logic [3:0] strobe;
+    int count;
+    int fields = count_fields(line);
+    longint unsigned start;
+    bit known;
+    bit done;
+
+    void'($sscanf(line, "%s", command));
+    current_command = line;
+    if ($test$plusargs("verbose")) $display("asw_tb: cycle %0d: %s", cycle, line);
+    case (command)
+      "write", "write_err": begin
+        if (fields != 3 || $sscanf(line, "%s %h %h", command, addr, data) != 3) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          apb_access(line_number, 1'b1, addr[15:0], data, 4'hf, command == "write_err");
+        end
+      end
+      "write_strb": begin
+        if (fields != 4 || $sscanf(line, "%s %h %h %h", command, addr, data, strobe) != 4) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          apb_access(line_number, 1'b1, addr[15:0], data, strobe, 1'b0);
+        end
+      end
+      "read": begin
+        if (fields != 4 || $sscanf(line, "%s %h %h %h", command, addr, value, mask) != 4) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          apb_access(line_number, 1'b0, addr[15:0], 32'h0, 4'h0, 1'b0);
+          if ((apb.last_read_data & mask) != (value & mask)) begin
+            fail($sformatf(
+                 "program.txt:%0d: read %h: %h, expected %h mask %h",
+                 line_number,
+                 addr[15:0],
+                 apb.last_read_data,
+                 value,
+                 mask
+                 ));
+          end
+        end
+      end
+      "read_err": begin
+        if (fields != 2 || $sscanf(line, "%s %h", command, addr) != 2) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          apb_access(line_number, 1'b0, addr[15:0], 32'h0, 4'h0, 1'b1);
+        end
+      end
+      "poll": begin
+        if (fields != 5 || $sscanf(
+                line, "%s %h %h %h %d", command, addr, value, mask, count
+            ) != 5) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          start = cycle;
+          done  = 1'b0;
+          while (!done) begin
+            apb.transfer(1'b0, addr[15:0], 32'h0, 4'h0);
+            if (apb.last_slave_error) begin
+              fail($sformatf("program.txt:%0d: poll %h: PSLVERR", line_number, addr[15:0]));
+              break;
+            end
+            done = (apb.last_read_data & mask) == (value & mask);
+            if (!done && cycle - start >= longint'(count)) begin
+              fail($sformatf(
+                   "program.txt:%0d: poll %h timed out after %0d cycles, last %h",
+                   line_number,
+                   addr[15:0],
+                   count,
+                   apb.last_read_data
+                   ));
+              break;
+            end
+          end
+        end
+      end
+      "wait": begin
+        if (fields != 2 || $sscanf(line, "%s %d", command, count) != 2) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          repeat (count) @(posedge clk);
+        end
+      end
+      "wait_irq": begin
+        if (fields != 2 || $sscanf(line, "%s %d", command, count) != 2) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          start = cycle;
+          while (!irq && cycle - start < longint'(count)) @(posedge clk);
+          if (!irq)
+            fail($sformatf("program.txt:%0d: no o_irq within %0d cycles", line_number, count));
+        end
+      end
+      "mem_write": begin
+        if (fields != 3 || $sscanf(line, "%s %h %h", command, addr, data) != 3) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          mem.write_word(addr[39:0], data);
+        end
+      end
+      "mem_mode": begin
+        text = after_first_field(line);
+        void'($sscanf(text, "%s", command));
+        if (!(command inside {"latency", "fixed_latency", "backpressure", "reorder", "interleave",
+                              "raw_hazard"})) begin
+          fail($sformatf("program.txt:%0d: mem_mode key not allowed: %s", line_number, line));
+        end else begin
+          mem.apply_config(text, known);
+          if (!known) fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end
+      end
+      "block_reset": begin
+        if (fields != 2 || $sscanf(line, "%s %d", command, count) != 2 || count < 1) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          block_reset(count);
+        end
+      end
+      "frame": begin
+        if (fields != 2 || $sscanf(line, "%s %h", command, count) != 2) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          start_frame(count);
+        end
+      end
+      "perf_start": perf_start_cycle = cycle;
+      "perf_stop": begin
+        if (fields != 3 || $sscanf(line, "%s %s %d", command, text, count) != 3) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          $display("PERF %s cycles=%0d pixels=%0d pixels_per_clock=%0.3f", text,
+                   cycle - perf_start_cycle, count, real'(count) / real'(cycle - perf_start_cycle));
+        end
+      end
+      "bytes_start": foreach (ctx_bytes[c]) ctx_bytes[c] = 0;
+      "bytes_within": begin
+        if (fields < 4 || $sscanf(line, "%s %d", command, count) != 2) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          check_bandwidth(line_number, count, after_first_field(after_first_field(line)));
+        end
+      end
+      default: fail($sformatf("program.txt:%0d: unknown command: %s", line_number, line));
+    endcase
+  endtask
+
+  // The listed contexts' byte counts differ by at most percent of the largest
+  function automatic void check_bandwidth(input int line_number, input int percent,
+                                          input string list);
+    string text = list;
+    string report = "";
+    int ctx;
+    longint unsigned low = '1;
+    longint unsigned high = 0;
+    while (count_fields(
+        text
+    ) > 0) begin
+      if ($sscanf(text, "%h", ctx) != 1 || ctx < 0 || ctx >= NUM_CTX) begin
+        fail($sformatf("program.txt:%0d: unparsed context list: %s", line_number, list));
+        return;
+      end
+      report = {report, $sformatf(" ctx%0d=%0d", ctx, ctx_bytes[ctx])};
+      if (ctx_bytes[ctx] < low) low = ctx_bytes[ctx];
+      if (ctx_bytes[ctx] > high) high = ctx_bytes[ctx];
+      text = after_first_field(text);
+    end
+    $display("BYTES%s", report);
+    if (high == 0) begin
+      fail($sformatf("program.txt:%0d: no bytes moved by the listed contexts", line_number));
+    end else if ((high - low) * 100 > longint'(percent) * high) begin
+      fail($sformatf(
+           "program.txt:%0d: bytes differ by more than %0d%%:%s", line_number, percent, report));
+    end
+  endfunction
+
+  task automatic run_program(input string path);
+    int fd;
+    int line_number = 0;
+    string line;
+    string command;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", path});
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      line_number++;
+      line = strip_comment(line);
+      if (count_fields(line) == 0) continue;
+      void'($sscanf(line, "%s", command));
+      if (command == "end") break;
+      run_command(line_number, line);
+    end
+    $fclose(fd);
+  endtask
+
+  // End-of-case checks
+  task automatic final_checks();
+    int mismatches;
+    for (int i = 0; i < num_strip_checks; i++) begin
+      if (strip_frame_bytes[i] != 0) check_frame_complete(i);
+      if (strip_frames_checked[i] == 0) strip_error(i, "no output written");
+    end
+`ifdef ASW_TB_MV
+    if (sink.open_strips() != 0)
+      fail($sformatf("%0d stream strips not finished", sink.open_strips()));
+`endif
+    mem.compare_expect({case_dir, "/expect.txt"}, mismatches);
+    if (mismatches != 0) $display("asw_tb: expect.txt: %0d words differ", mismatches);
+  endtask
+
+  // Case runner
+  initial begin
+    int load_errors;
+    errors = 0;
+    assertion_errors = 0;
+    max_cycles = 0;
+    finished = 1'b0;
+    num_strip_checks = 0;
+    current_command = "reset";
+    rst_n <= 1'b0;
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      case_dir  = "";
+      case_name = "(no +case)";
+      fail("no +case=DIR given");
+      finish_test();
+    end
+    case_name = base_name(case_dir);
+
+    // The port assertions below check RREADY and BREADY
+    mem.set_ready_check(1'b0);
+    read_config({case_dir, "/config.txt"});
+    if (max_cycles == 0) fail("config.txt gives no max_cycles");
+    mem.load_memory({case_dir, "/memory.txt"}, load_errors);
+    if (load_errors != 0) $display("asw_tb: memory.txt: %0d lines not loaded", load_errors);
+
+    // The first command runs in the first cycle after reset
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    run_program({case_dir, "/program.txt"});
+    current_command = "end of program";
+    final_checks();
+    finish_test();
+  end
+
+  // Port assertions
+`ifndef SYNTHESIS
+  logic [ 58:0] aw_payload;
+  logic [288:0] w_payload;
+  logic [ 58:0] ar_payload;
+  logic [131:0] stream_payload;
+  logic [ 35:0] header_payload;
+
+  assign aw_payload = {awid, awaddr, awlen, awsize, awburst};
+  assign w_payload = {wdata, wstrb, wlast};
+  assign ar_payload = {arid, araddr, arlen, arsize, arburst};
+  assign stream_payload = {tdata, tuser, tlast, tdest};
+  assign header_payload = {hdr_channel, hdr_strip, hdr_lines, hdr_width, hdr_error};
+
+  property held_until_ready(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !(awvalid || wvalid || arvalid || bready || rready || pready || irq || tvalid ||
+        grant_ready || hdr_valid))
+  else begin
+    assertion_errors++;
+    $error("in reset: AW %0d W %0d AR %0d B %0d R %0d PREADY %0d IRQ %0d stream %0d", $sampled(
+                                                                                          awvalid),
+           $sampled(wvalid), $sampled(arvalid), $sampled(bready), $sampled(rready),
+           $sampled(pready), $sampled(irq), $sampled(tvalid || grant_ready || hdr_valid));
+  end
+
+  a_ready_high :
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> pready && rready && bready)
+  else begin
+    assertion_errors++;
+    $error("outside reset: PREADY %0d, RREADY %0d, BREADY %0d", $sampled(pready), $sampled(rready),
+           $sampled(bready));
+  end
+
+  a_aw_hold :
+  assert property (held_until_ready(awvalid, awready, aw_payload))
+  else begin
+    assertion_errors++;
+    $error("AW channel changed before AWREADY");
+  end
+
+  a_w_hold :
+  assert property (held_until_ready(wvalid, wready, w_payload))
+  else begin
+    assertion_errors++;
+    $error("W channel changed before WREADY");
+  end
+
+  a_ar_hold :
+  assert property (held_until_ready(arvalid, arready, ar_payload))
+  else begin
+    assertion_errors++;
+    $error("AR channel changed before ARREADY");
+  end
+
+  a_grant_hold :
+  assert property (held_until_ready(grant_valid, grant_ready, grant_channel))
+  else begin
+    assertion_errors++;
+    $error("stream sink changed its grant before GRANT_READY");
+  end
+
+  a_stream_hold :
+  assert property (held_until_ready(tvalid, tready, stream_payload))
+  else begin
+    assertion_errors++;
+    $error("stream beat changed before TREADY");
+  end
+
+  a_header_hold :
+  assert property (held_until_ready(hdr_valid, hdr_ready, header_payload))
+  else begin
+    assertion_errors++;
+    $error("strip header changed before it was accepted");
+  end
+
+  a_known_outputs :
+  assert property (@(posedge clk) rst_n |-> !$isunknown(
+      {awvalid, wvalid, arvalid, bready, rready, pready, irq, tvalid, grant_ready, hdr_valid}
+  ))
+  else begin
+    assertion_errors++;
+    $error("a valid, ready or o_irq output is unknown outside reset");
+  end
+`endif
+
+endmodule
