@@ -37,28 +37,31 @@ def candidate_lines(path):
     in_assertions = False
     in_comment = False
     with open(path) as handle:
-        for number, text in enumerate(handle, 1):
-            stripped = text.strip()
-            if stripped.startswith("`ifndef SYNTHESIS"):
-                in_assertions = True
-            if in_assertions:
-                if stripped.startswith("`endif"):
-                    in_assertions = False
-                continue
-            if "/*" in stripped:
-                in_comment = "*/" not in stripped
-                continue
-            if in_comment:
-                in_comment = "*/" not in stripped
-                continue
-            if (not stripped or stripped.startswith("//") or stripped.startswith(("input", "output",
-                    "localparam", "parameter", "logic", "typedef", "import", "module", "`"))):
-                continue
-            if "assert" in stripped or "$" in stripped or "rst_n" in stripped:
-                continue
-            code = stripped.split("//", 1)[0]
-            if any(re.search(pattern, code) for pattern, _ in OPERATORS):
-                lines.append((number, text.rstrip("\n")))
+        all_lines = handle.read().split("\n")
+    for number, text in enumerate(all_lines, 1):
+        stripped = text.strip()
+        if stripped.startswith("`ifndef SYNTHESIS"):
+            in_assertions = True
+        if in_assertions:
+            if stripped.startswith("`endif"):
+                in_assertions = False
+            continue
+        if "/*" in stripped:
+            in_comment = "*/" not in stripped
+            continue
+        if in_comment:
+            in_comment = "*/" not in stripped
+            continue
+        if (not stripped or stripped.startswith("//") or stripped.startswith(("input", "output",
+                "localparam", "parameter", "logic", "typedef", "import", "module", "`"))):
+            continue
+        if "assert" in stripped or "$" in stripped or "rst_n" in stripped:
+            continue
+        code = stripped.split("//", 1)[0]
+        if sum(1 for other in all_lines if other.strip() == stripped) > 1:
+            continue
+        if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+            lines.append((number, text.rstrip("\n")))
     return lines
 
 

@@ -50,10 +50,12 @@ def main():
         with open(target) as handle:
             lines = handle.read().split("\n")
         hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(hits) != 1:
-            print(f"ERROR {row['id']} {row['path']}: line {'gone' if not hits else 'not unique'}")
+        if not hits:
+            print(f"ERROR    {row['id']} {row['path']}: line gone")
             errors += 1
             continue
+        if len(hits) > 1:
+            print(f"NOTE     {row['id']}: the line stands {len(hits)} times, the first is mutated")
         indent = lines[hits[0]][: len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
         lines[hits[0]] = indent + row["new"]
         with open(target, "w") as handle:
@@ -74,7 +76,8 @@ def main():
                 print(f"SURVIVED {row['id']} {row['path']}: {row['old']} -> {row['new']}")
         else:
             errors += 1
-            print(f"ERROR    {row['id']} no kill: {result.stdout.strip().splitlines()[-1:] }")
+            tail = (result.stdout + result.stderr).strip().splitlines()[-3:]
+            print(f"ERROR    {row['id']} no kill: {' | '.join(tail)}")
     print(f"mutants: {killed} passed, {survived + errors} failed")
     sys.exit(1 if survived or errors or not rows else 0)
 
