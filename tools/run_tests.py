@@ -78,6 +78,7 @@ def build_key(test):
 
 def verilator_build(name, top, files, defines, build, log):
     obj = os.path.join(build, "verilator", name)
+    os.makedirs(obj, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
            "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
            "-j", "4", "--top-module", top, "-Mdir", obj, "-o", "sim"]
@@ -108,7 +109,8 @@ def simulate(test, args, exe=None):
         plus += test["plusargs"]
     if args.sim == "poppy":
         cmd = ["poppy", "sim", "--top", top, "--seed", str(args.seed),
-               "--timescale", "1ns/1ps", "--cache", os.path.join(build, "poppy_cache")]
+               "--timescale", "1ns/1ps", "--stop-after-errors", "20",
+               "--cache", os.path.join(build, "poppy_cache")]
         if args.random_state:
             cmd += ["--two-state=random:%d" % args.seed, "--two-state-module", args.random_state]
         cmd += defines + file_args(files) + plus
@@ -116,10 +118,14 @@ def simulate(test, args, exe=None):
     else:
         status = run([exe] + plus + [f"+verilator+seed+{args.seed}",
                                      "+verilator+rand+reset+2"], log, args.timeout)
-    with open(log) as handle:
-        text = handle.read()
-    passed = re.search(r"^TEST PASSED: ", text, re.M) is not None
-    failed = re.search(r"^TEST FAILED: ", text, re.M) is not None
+    passed = failed = False
+    perf = []
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            passed = passed or line.startswith("TEST PASSED: ")
+            failed = failed or line.startswith("TEST FAILED: ")
+            if line.startswith("PERF "):
+                perf.append(line.strip())
     if status == "timeout":
         verdict, why = "ERROR", "wall-clock time-out"
     elif status == 0 and passed and not failed:
@@ -128,9 +134,8 @@ def simulate(test, args, exe=None):
         verdict, why = "FAIL", f"exit {status}"
     else:
         verdict, why = "FAIL", f"exit {status}, no verdict line"
-    for line in text.splitlines():
-        if line.startswith("PERF "):
-            why += (" " if why else "") + line
+    for line in perf:
+        why += (" " if why else "") + line
     return test["name"], verdict, why, time.time() - start
 
 

@@ -17,6 +17,10 @@ verilator-test:
 throughput-run:
 	$(RUN_TESTS) --sim verilator --list dv/tests/throughput.txt --jobs 1 --timeout 7200
 
+# Long runs outside CI
+long-run:
+	$(RUN_TESTS) --sim verilator --list dv/tests/long.txt --jobs 2 --timeout 7200
+
 # Structural check of both shipped builds: no latch, loop, undriven or
 # multiply driven net
 elab-run:
@@ -35,4 +39,4 @@ synth-run:
 	mkdir -p build/synth
 	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_TOP) build/synth
 
-.PHONY: sim-test verilator-test throughput-run elab-run mutants-run synth-run
+.PHONY: sim-test verilator-test throughput-run long-run elab-run mutants-run synth-run
