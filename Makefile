@@ -4,7 +4,7 @@ SYNTH_TOP ?= asw_flow_top
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test model-test elab mutants throughput synth clean
+.PHONY: all ci lint lint-verilator lint-slang test model-test elab mutants throughput long synth clean
 
 all: lint test elab
 
@@ -35,6 +35,8 @@ elab: elab-run
 mutants: mutants-run
 
 throughput: throughput-run
+
+long: long-run
 
 synth: synth-run
 
