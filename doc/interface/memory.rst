@@ -1,0 +1,128 @@
+The AXI engine (``asw_axi_engine``) turns the requests of the units' memory ports into AXI bursts. Every request goes through the same three steps. Arbitration grants at most one read and one write a cycle, the window check tests the granted burst against its context's windows, and the issue step places it on AR or AW and records its tag in the tracker. Responses are matched to the oldest outstanding transaction of their ID and completed to the port of the ID's stream. Reads and writes are arbitrated separately, so a read and a write can be granted in the same cycle.
+
+Each port buffers up to two requests and serves them in order, so a request that cannot be granted holds back the requests behind it on the same port. The ports become ready in the second cycle after reset is released.
+
+Bursts
+------
+
+A request asks for ``len + 1`` beats of 32 bytes (1 to 8) at a 32-byte aligned address, and the burst must not cross a 256-byte boundary. It is issued unchanged as an INCR burst (``AxADDR`` the request address, ``AxLEN`` equal to ``len``, ``AxSIZE`` 5). A request that breaks the alignment or the boundary rule is treated as lying outside every window.
+
+Window check
+------------
+
+Window ``w`` of a context covers the 256-byte blocks from ``WINDOW_BASE[39:8]`` to ``WINDOW_LIMIT[39:8]`` inclusive, so its byte range is ``base & ~0xFF`` to ``limit | 0xFF``. A read is issued only if its whole burst lies inside one window of its context whose read enable is set, and a write only if it lies inside one whose write enable is set. Because a burst stays inside one 256-byte block, the test is ``base[39:8] <= addr[39:8] <= limit[39:8]``. Windows may overlap. A window whose base lies above its limit covers nothing.
+
+For example, a window with base 0x1_0000_0000 and limit 0x1_0000_3F00 covers 0x1_0000_0000 to 0x1_0000_3FFF. An 8-beat read at 0x1_0000_3F00 passes, and a 1-beat read at 0x1_0000_4000 misses.
+
+A request that misses is never issued. It faults its context with cause ``WINDOW_RD`` or ``WINDOW_WR`` and the request address as the fault address, and it completes with status ``CPL_ERROR``. The check uses the active copy of the windows at the time of the check, one cycle or more after the grant.
+
+Limits
+------
+
+The engine counts a transaction from its grant until its last ``R`` beat or its ``B`` response has been matched, or until the issue step drops it. On AXI this means that the transactions between the address handshake and the last ``R`` beat or the ``B`` response never exceed any of these limits.
+
+=====================  ===============================================  ===================================
+Limit                  Counts                                           Value
+=====================  ===============================================  ===================================
+``QUOTA[5:0]``         reads of the context                             0 to 32, above 32 acts as 32
+``QUOTA[20:16]``       writes of the context                            0 to 16, above 16 acts as 16
+global reads           all reads                                        32
+global writes          all writes                                       16
+``BE_CAP[5:0]``        reads granted as best effort, all contexts       0 to 32, above 32 acts as 32
+``BE_CAP[20:16]``      writes granted as best effort, all contexts      0 to 16, above 16 acts as 16
+=====================  ===============================================  ===================================
+
+A quota of 0 blocks its context in that direction, and a cap of 0 blocks all best-effort traffic in that direction. A transaction is best effort when its context has ``CLASS[0]`` clear and ``i_boost`` low at its grant, and it keeps that class until it completes, so the caps keep slots free for the deadline class. A change of quota, class or cap applies to later grants only. A lowered quota therefore holds new requests until enough outstanding transactions have completed. A slot freed by a response can be granted again four cycles after the response's handshake, and a grant and a release of the same counter in one cycle both count.
+
+Token bucket
+------------
+
+Each context has one token bucket for reads and writes together. Its count ``T`` is a signed number of 1/256 bytes, and its cap is ``CAP = BUCKET_DEPTH · 256``. The bucket applies while ``CLASS[1]`` is set and ``i_boost`` is low. Every cycle the engine computes
+
+``T <= min(T + BUCKET_RATE, CAP) - 256 · B``
+
+where ``B`` is the number of bytes granted to the context in the cycle before, ``32 · (len + 1)`` for each read and write burst, counted while the bucket applies. A request passes the bucket test when ``T >= 0``. Because the test sees a grant's charge two cycles later, a context can take one more read and one more write after its count has gone negative, and ``T`` never falls below ``-4 · 65536``.
+
+====================  ===========================================================================
+Case                  Behaviour
+====================  ===========================================================================
+bucket disabled       ``T`` is held at ``CAP`` each cycle, so an enabled bucket starts full
+boost                 no test and no charge, and ``T`` keeps filling at the rate
+zero rate             ``T`` only falls, and once it is negative the context gets no grant until
+                      the rate is raised, the bucket is disabled or the context is boosted
+full bucket           rate beyond ``CAP`` is lost
+zero depth            ``T`` never exceeds 0, so every burst waits until ``T`` has climbed back to 0
+block reset           ``T`` is 0
+====================  ===========================================================================
+
+A request that is dropped by the window check or by a stop keeps its charge. For example, with ``BUCKET_RATE`` 0x0100 (one byte a cycle) a context that keeps requesting 256-byte reads gets one every 256 cycles on average once its bucket is empty.
+
+While the bucket is enabled and the context is not boosted, the bytes of its bursts that complete the ``AR`` or ``AW`` handshake in any ``N`` consecutive cycles are at most ``BUCKET_DEPTH + N · BUCKET_RATE / 256 + 4096``. The last term covers the overdraw above, the charge delay, and the bursts that were granted before the interval and are still in the issue queues. Verification can rely on this bound.
+
+Arbitration
+-----------
+
+In each direction the engine grants one request a cycle, chosen in this order:
+
+#. A request of a stopped context. It checks no limit and is dropped (see `Stop and drain`_).
+#. A deadline-class request (``CLASS[0]`` set or ``i_boost`` high) that passes its quota, the global limit and its bucket. Ports take turns, starting after the port granted last in this class.
+#. A best-effort request that passes its quota, the best-effort cap, the global limit and its bucket, chosen by deficit round robin among contexts. Among the ports that hold such a request of the chosen context, ports take turns.
+
+Requests that wait in the same cycle, from two ports of one context or from different contexts, are granted one after the other in this order, and the order among equals is free.
+
+The deficit round robin is charged in bytes across all ports of a context, so equal-weight contexts get equal bandwidth whichever units they use. Each direction keeps its own pointer ``P`` and its own deficit ``D`` for every context. The credit of context ``c`` is ``DRR_QUANTUM · max(WEIGHT, 1)`` bytes.
+
+* The pointer stays on ``P`` while ``P`` has a best-effort request that passes its limits and ``D[P] > 0``. Each grant subtracts ``32 · (len + 1)`` from ``D[P]``.
+* Otherwise the pointer moves to the next context in increasing order, wrapping around and taking ``P`` itself last, that has such a request. If the deficit of the new context is 0 or less, its credit is added. A move costs two cycles without a best-effort grant in that direction.
+* The deficit test sees a grant one cycle late, so ``D`` can fall to -511. A deficit is kept while its context is idle, and it is at most one credit.
+* Deadline-class and stopped-context requests are not charged.
+
+A change of ``DRR_QUANTUM`` or ``WEIGHT`` reaches the credit within sixteen cycles. The arbitration order is not specified to the cycle. The requirement on it is that equal-weight best-effort contexts that keep requests waiting get within 10% of each other's bytes over 1,000,000 cycles.
+
+Eligibility
+-----------
+
+``o_rd_eligible[c]`` is high when a read request of context ``c`` at the head of a port would pass its quota, the best-effort cap if ``c`` is best effort, the global read limit and its bucket, or when ``c`` is stopped. ``o_wr_eligible[c]`` says the same for writes. Both are registered and lag the engine's own state by one or two cycles. They do not include other ports' competing requests. A unit that serves several contexts (the command processor and the strip writer) presents a request of a context only while its flag is high, so that no ineligible context waits at the head of its port and blocks the others. A request presented this way can still wait for arbitration or for a slot that another port took in the same cycle.
+
+Responses and completions
+-------------------------
+
+A read beat is delivered to the port of its ID's stream three cycles after its ``R`` handshake, with the context and tag of the oldest outstanding read of that ID. The engine counts the beats itself and sets ``last`` on beat ``len``. A write completion is delivered three cycles after its ``B`` handshake in the same way. The status of a beat or write completion is chosen in this order:
+
+#. ``CPL_DISCARD`` if its context is stopped in the cycle the response is matched.
+#. ``CPL_ERROR`` if the response is SLVERR or DECERR. The first such response of a context that is not stopped faults it with cause ``RESP_RD`` or ``RESP_WR`` and the start address of the burst. The context then counts as stopped, so the rest of its beats and responses are discarded.
+#. ``CPL_OK`` otherwise, EXOKAY included.
+
+A request that is never issued completes without going to AXI. A read completes with a single beat, ``last`` set and data undefined. It is delivered when its port receives no ``R`` beat in that cycle, so the beats of issued reads are never delayed or lost. Units must therefore match beats by tag: beats of reads with different IDs can interleave on one port, and the single beat of a dropped read can arrive between the beats of another read. A write completes with one completion once all its ``len + 1`` beats have been taken. Its status is ``CPL_ERROR`` after a window miss and ``CPL_DISCARD`` for a stopped context.
+
+Write data
+----------
+
+Write beats go out on ``W`` in the order of the grants, one burst at a time and never interleaved. The engine takes the beats of a write that it never issues from the port in the same order and drops them. ``WSTRB`` is the beat's strobe and ``WLAST`` is set on beat ``len``. A port's beats are taken only once its write has been granted and reached the head of the write queue, and ``W`` does not wait for the ``AW`` handshake of its burst.
+
+Stop and drain
+--------------
+
+A context is stopped while ``i_stop[c]`` is high. After a fault of its own, detected in the engine, it also counts as stopped from the next cycle until ``i_stop[c]`` has been seen high.
+
+* A request of a stopped context is never issued. It is granted ahead of all others, is not window-checked, raises no fault, and completes with ``CPL_DISCARD``.
+* A request accepted in or after the cycle in which ``i_stop[c]`` rises is never issued. One accepted earlier may have been issued already.
+* Transactions already issued complete on AXI, and their completions carry ``CPL_DISCARD`` from the cycle in which the stop is seen.
+* ``o_ctx_idle[c]`` is high when every request of ``c`` that the engine has accepted has completed and no fault of ``c`` waits to be reported. It is registered.
+
+``i_stop[c]`` must stay high until ``o_ctx_idle[c]`` is high, because a completion that is delivered after the context restarts would reach the new job. The order between a dropped request's completion and the completions of earlier requests of its context is free. A request that meets a stop in the same cycle at the issue step is dropped.
+
+Faults and protocol errors
+--------------------------
+
+``o_fault_valid`` is high for one cycle with ``o_fault`` (context, cause, address), normally in the cycle after the fault was detected. A context reports at most one fault until ``i_stop[c]`` has been high. If one context has several faults in one cycle, only the first in the order ``WINDOW_RD``, ``WINDOW_WR``, ``RESP_RD``, ``RESP_WR`` is reported. Faults of different contexts are reported one a cycle, lowest context first.
+
+``o_protocol_error`` is high for one cycle after each of these events, which the engine otherwise ignores (an ``R`` and a ``B`` event in the same cycle give one pulse):
+
+* an ``R`` beat or ``B`` response whose ID has no outstanding transaction (the response is dropped),
+* an ``R`` beat whose ``RLAST`` disagrees with the engine's own beat count.
+
+Byte counters
+-------------
+
+``o_ctx_bytes[c]`` counts ``32 · (len + 1)`` bytes for every read and write burst of context ``c`` that the engine issues, whatever its class. It wraps at 2^32 and is cleared by block reset only. A burst is counted no later than the cycle after its address handshake. Dropped requests are not counted.

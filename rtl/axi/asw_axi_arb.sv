@@ -1,0 +1,228 @@
+// Request arbiter for one direction of the AXI engine.
+//
+// Each cycle it grants at most one port head: requests of stopped contexts first, then
+// deadline-class requests by rotation over the ports, then best-effort requests by deficit
+// round robin over contexts. Deficit updates are applied one cycle after the decision, so
+// the adders stay out of the grant path.
+module asw_axi_arb
+  import asw_pkg::*;
+  import asw_axi_pkg::*;
+  import asw_axi_engine_pkg::*;
+#(
+    parameter int NUM_PORTS = 8
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic     [NUM_PORTS-1:0]               i_head_valid,
+    input  mem_req_t [NUM_PORTS-1:0]               i_head,
+    input  logic     [  NUM_CTX-1:0]               i_ctx_stopped,
+    input  logic     [  NUM_CTX-1:0]               i_ctx_deadline,
+    input  logic     [  NUM_CTX-1:0]               i_ctx_ok,
+    input  logic     [  NUM_CTX-1:0][CREDIT_W-1:0] i_credit,
+    input  logic                                   i_enable,
+    output logic                                   o_grant_valid,
+    output logic     [NUM_PORTS-1:0]               o_grant_pop,
+    output grant_t                                 o_grant
+);
+
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+
+  // Heads padded to eight ports, so that a port index never reads past the array
+  mem_req_t [7:0] head_padded;
+
+  always_comb begin
+    head_padded = '0;
+    for (int p = 0; p < NUM_PORTS; p++) head_padded[p] = i_head[p];
+  end
+
+  // Requests by class
+  logic [7:0] drain_request;
+  logic [7:0] deadline_request;
+  logic [7:0] best_effort_port;
+  logic [7:0] best_effort_ready;
+  logic [7:0] pointer_port;
+
+  always_comb begin
+    drain_request     = '0;
+    deadline_request  = '0;
+    best_effort_port  = '0;
+    best_effort_ready = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_head_valid[p]) begin
+        drain_request[p] = i_ctx_stopped[i_head[p].ctx];
+        deadline_request[p] = !i_ctx_stopped[i_head[p].ctx] && i_ctx_deadline[i_head[p].ctx] &&
+            i_ctx_ok[i_head[p].ctx];
+        best_effort_port[p] = !i_ctx_stopped[i_head[p].ctx] &&
+            !i_ctx_deadline[i_head[p].ctx] && i_ctx_ok[i_head[p].ctx];
+      end
+      if (best_effort_port[p]) best_effort_ready[i_head[p].ctx] = 1'b1;
+    end
+  end
+
+  // Rotation pointers
+  logic     [        2:0] drain_start_r;
+  logic     [        2:0] deadline_start_r;
+  logic     [        2:0] port_start_r;
+
+  // Deficit round robin state
+  ctx_t                   pointer_r;
+  deficit_t [NUM_CTX-1:0] deficit_r;
+  logic                   settle_r;
+  logic                   update_valid_r;
+  ctx_t                   update_ctx_r;
+  logic                   update_credit_r;
+  bytes_t                 update_charge_r;
+
+  logic                   pointer_positive;
+  logic                   stay;
+  logic                   move;
+  logic     [        3:0] next_pick;
+  ctx_t                   next_ctx;
+
+  // Sign flags first, so that only one bit is selected by the pointer and the next context
+  logic     [NUM_CTX-1:0] positive;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++)
+    positive[c] = !deficit_r[c][DEFICIT_W-1] && deficit_r[c] != '0;
+  end
+
+  assign pointer_positive = positive[pointer_r];
+  assign stay = !settle_r && best_effort_ready[pointer_r] && pointer_positive;
+  assign next_pick = rotate_pick(best_effort_ready, pointer_r + 1'b1);
+  assign move = !settle_r && next_pick[3] && !stay;
+  assign next_ctx = next_pick[2:0];
+
+  always_comb begin
+    pointer_port = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pointer_port[p] = best_effort_port[p] && i_head[p].ctx == pointer_r;
+    end
+  end
+
+  // Grant choice
+  logic        [3:0] drain_pick;
+  logic        [3:0] deadline_pick;
+  logic        [3:0] best_effort_pick;
+  logic              grant_any;
+  port_t             grant_port;
+  grant_kind_e       grant_kind;
+
+  assign drain_pick = rotate_pick(drain_request, drain_start_r);
+  assign deadline_pick = rotate_pick(deadline_request, deadline_start_r);
+  assign best_effort_pick = rotate_pick(pointer_port, port_start_r);
+
+  always_comb begin
+    grant_any  = 1'b1;
+    grant_port = '0;
+    grant_kind = GRANT_DRAIN;
+    if (drain_pick[3]) begin
+      grant_port = drain_pick[2:0];
+    end else if (deadline_pick[3]) begin
+      grant_port = deadline_pick[2:0];
+      grant_kind = GRANT_DEADLINE;
+    end else if (stay && best_effort_pick[3]) begin
+      grant_port = best_effort_pick[2:0];
+      grant_kind = GRANT_BEST_EFFORT;
+    end else begin
+      grant_any = 1'b0;
+    end
+  end
+
+  assign o_grant_valid = i_enable && grant_any;
+  assign o_grant.port  = grant_port;
+  assign o_grant.req   = head_padded[grant_port];
+  assign o_grant.kind  = grant_kind;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) o_grant_pop[p] = o_grant_valid && grant_port == port_t'(p);
+  end
+
+  // Pointer updates
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_start_r    <= '0;
+      deadline_start_r <= '0;
+      port_start_r     <= '0;
+    end else if (o_grant_valid) begin
+      case (grant_kind)
+        GRANT_DRAIN:    drain_start_r <= grant_port + 1'b1;
+        GRANT_DEADLINE: deadline_start_r <= grant_port + 1'b1;
+        default:        port_start_r <= grant_port + 1'b1;
+      endcase
+    end
+  end
+
+  // Deficit decision
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pointer_r       <= '0;
+      settle_r        <= 1'b0;
+      update_valid_r  <= 1'b0;
+      update_ctx_r    <= '0;
+      update_credit_r <= 1'b0;
+      update_charge_r <= '0;
+    end else begin
+      settle_r <= move;
+      if (o_grant_valid && grant_kind == GRANT_BEST_EFFORT) begin
+        update_valid_r  <= 1'b1;
+        update_ctx_r    <= pointer_r;
+        update_credit_r <= 1'b0;
+        update_charge_r <= burst_bytes(head_padded[grant_port].len);
+      end else if (move) begin
+        pointer_r       <= next_ctx;
+        update_valid_r  <= !positive[next_ctx];
+        update_ctx_r    <= next_ctx;
+        update_credit_r <= 1'b1;
+        update_charge_r <= '0;
+      end else begin
+        update_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Deficit update, one adder per context so that no deficit is selected before the add
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deficit_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (update_valid_r && update_ctx_r == ctx_t'(c)) begin
+          deficit_r[c] <= split_add(
+              deficit_r[c],
+              update_credit_r ? deficit_t'({2'b00, i_credit[c]}) : -deficit_t'(update_charge_r)
+          );
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Checks
+  a_pop_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant_pop));
+
+  a_grant_has_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid |-> i_head_valid[o_grant.port]);
+
+  a_drain_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid && |drain_request |-> o_grant.kind == GRANT_DRAIN);
+
+  a_best_effort_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid && o_grant.kind == GRANT_BEST_EFFORT |->
+      i_ctx_ok[o_grant.req.ctx] && !i_ctx_deadline[o_grant.req.ctx] &&
+      !i_ctx_stopped[o_grant.req.ctx]);
+
+  a_deadline_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid && o_grant.kind == GRANT_DEADLINE |->
+      i_ctx_ok[o_grant.req.ctx] && i_ctx_deadline[o_grant.req.ctx]);
+
+  a_deficit_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_r[pointer_r] > -deficit_t'(512));
+`endif
+
+endmodule

@@ -1,0 +1,141 @@
+// Per-context byte counters and idle flags of the AXI engine.
+//
+// Every accepted request stays open until its completion reaches the port, and a context is
+// idle when none is open and no fault of it waits to be reported. Byte counts are taken from
+// the issue events one cycle later, to keep the adders off the issue path.
+module asw_axi_ctx_count
+  import asw_pkg::*;
+  import asw_axi_pkg::*;
+  import asw_axi_engine_pkg::*;
+(
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    // Requests accepted at the ports
+    input  logic [NUM_RD_STREAMS-1:0]                   i_rd_accept,
+    input  ctx_t [NUM_RD_STREAMS-1:0]                   i_rd_accept_ctx,
+    input  logic [NUM_WR_STREAMS-1:0]                   i_wr_accept,
+    input  ctx_t [NUM_WR_STREAMS-1:0]                   i_wr_accept_ctx,
+    // Completions delivered to the ports
+    input  logic [NUM_RD_STREAMS-1:0]                   i_rd_done,
+    input  ctx_t [NUM_RD_STREAMS-1:0]                   i_rd_done_ctx,
+    input  logic [NUM_WR_STREAMS-1:0]                   i_wr_done,
+    input  ctx_t [NUM_WR_STREAMS-1:0]                   i_wr_done_ctx,
+    input  logic [       NUM_CTX-1:0]                   i_fault_pending_nxt,
+    // Bursts issued
+    input  logic                                        i_rd_issue,
+    input  ctx_t                                        i_rd_issue_ctx,
+    input  logic [         LEN_W-1:0]                   i_rd_issue_len,
+    input  logic                                        i_wr_issue,
+    input  ctx_t                                        i_wr_issue_ctx,
+    input  logic [         LEN_W-1:0]                   i_wr_issue_len,
+    output logic [       NUM_CTX-1:0]                   o_ctx_idle,
+    output logic [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] o_ctx_bytes
+);
+
+  typedef logic [OPEN_W-1:0] open_t;
+
+  // Open requests
+  open_t [NUM_CTX-1:0] rd_open_r;
+  open_t [NUM_CTX-1:0] wr_open_r;
+  open_t [NUM_CTX-1:0] rd_open_nxt;
+  open_t [NUM_CTX-1:0] wr_open_nxt;
+
+  typedef logic [3:0] port_count_t;
+
+  port_count_t [NUM_CTX-1:0] rd_in;
+  port_count_t [NUM_CTX-1:0] rd_out;
+  port_count_t [NUM_CTX-1:0] wr_in;
+  port_count_t [NUM_CTX-1:0] wr_out;
+
+  always_comb begin
+    logic [NUM_RD_STREAMS-1:0] rd_in_mask;
+    logic [NUM_RD_STREAMS-1:0] rd_out_mask;
+    logic [NUM_WR_STREAMS-1:0] wr_in_mask;
+    logic [NUM_WR_STREAMS-1:0] wr_out_mask;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int p = 0; p < NUM_RD_STREAMS; p++) begin
+        rd_in_mask[p]  = i_rd_accept[p] && i_rd_accept_ctx[p] == ctx_t'(c);
+        rd_out_mask[p] = i_rd_done[p] && i_rd_done_ctx[p] == ctx_t'(c);
+      end
+      for (int p = 0; p < NUM_WR_STREAMS; p++) begin
+        wr_in_mask[p]  = i_wr_accept[p] && i_wr_accept_ctx[p] == ctx_t'(c);
+        wr_out_mask[p] = i_wr_done[p] && i_wr_done_ctx[p] == ctx_t'(c);
+      end
+      rd_in[c] = port_count_t'($countones(rd_in_mask));
+      rd_out[c] = port_count_t'($countones(rd_out_mask));
+      wr_in[c] = port_count_t'($countones(wr_in_mask));
+      wr_out[c] = port_count_t'($countones(wr_out_mask));
+      rd_open_nxt[c] = rd_open_r[c] + open_t'(rd_in[c]) - open_t'(rd_out[c]);
+      wr_open_nxt[c] = wr_open_r[c] + open_t'(wr_in[c]) - open_t'(wr_out[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_open_r  <= '0;
+      wr_open_r  <= '0;
+      o_ctx_idle <= '0;
+    end else begin
+      rd_open_r <= rd_open_nxt;
+      wr_open_r <= wr_open_nxt;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        o_ctx_idle[c] <= rd_open_nxt[c] == '0 && wr_open_nxt[c] == '0 && !i_fault_pending_nxt[c];
+      end
+    end
+  end
+
+  // Issue events, registered
+  logic             rd_issue_r;
+  ctx_t             rd_issue_ctx_r;
+  logic [LEN_W-1:0] rd_issue_len_r;
+  logic             wr_issue_r;
+  ctx_t             wr_issue_ctx_r;
+  logic [LEN_W-1:0] wr_issue_len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_issue_r     <= 1'b0;
+      rd_issue_ctx_r <= '0;
+      rd_issue_len_r <= '0;
+      wr_issue_r     <= 1'b0;
+      wr_issue_ctx_r <= '0;
+      wr_issue_len_r <= '0;
+    end else begin
+      rd_issue_r     <= i_rd_issue;
+      rd_issue_ctx_r <= i_rd_issue_ctx;
+      rd_issue_len_r <= i_rd_issue_len;
+      wr_issue_r     <= i_wr_issue;
+      wr_issue_ctx_r <= i_wr_issue_ctx;
+      wr_issue_len_r <= i_wr_issue_len;
+    end
+  end
+
+  // Byte counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ctx_bytes <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        o_ctx_bytes[c] <= o_ctx_bytes[c]
+            + ((rd_issue_r && rd_issue_ctx_r == ctx_t'(c)) ?
+               BYTE_COUNT_W'(burst_bytes(rd_issue_len_r)) : '0) +
+            ((wr_issue_r && wr_issue_ctx_r == ctx_t'(c)) ?
+             BYTE_COUNT_W'(burst_bytes(wr_issue_len_r)) : '0);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // No completion without an open request
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_checks
+    a_read_completion_was_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        {1'b0, rd_open_r[c]} + (OPEN_W + 1)'(rd_in[c]) >= (OPEN_W + 1)'(rd_out[c]));
+
+    a_write_completion_was_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        {1'b0, wr_open_r[c]} + (OPEN_W + 1)'(wr_in[c]) >= (OPEN_W + 1)'(wr_out[c]));
+  end
+`endif
+
+endmodule
