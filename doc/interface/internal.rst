@@ -15,7 +15,7 @@ Signal                   Dir    Meaning
 ``wr_cpl_valid``         e→u    write completion ``wr_cpl_t``, no ready
 =======================  =====  ====================================================================
 
-Every accepted request gets exactly one completion. A read completes with len+1 beats, the last with ``last`` set, or with a single beat with ``last`` set and status ``CPL_ERROR`` or ``CPL_DISCARD`` if it was never issued. A write completes with one ``wr_cpl``. Completions carry the request's tag, and completions of one context on one port return in request order. The order between a never-issued request's completion and earlier completions of the same context is free. A unit must have room for a whole burst before it requests it, because completions cannot be held back, and for a write it must hold the whole burst so that its beats follow without gaps. The engine takes the beats of an accepted write even if it never issues it. Status ``CPL_DISCARD`` marks completions of a stopping context, whose data must be dropped. ``CPL_ERROR`` marks an error response or a window fault.
+Every accepted request gets exactly one completion. A read completes with len+1 beats, the last with ``last`` set, or with a single beat with ``last`` set and status ``CPL_ERROR`` or ``CPL_DISCARD`` if it was never issued. A write completes with one ``wr_cpl``. Completions carry the request's tag, and completions of one context on one port return in request order. Read beats of different requests may interleave on one port, so a unit matches beats to requests by tag. Completions arrive three cycles after their AXI response. The order between a never-issued request's completion and earlier completions of the same context is free. A unit must have room for a whole burst before it requests it, because completions cannot be held back, and for a write it must hold the whole burst so that its beats follow without gaps. The engine takes the beats of an accepted write even if it never issues it. Status ``CPL_DISCARD`` marks completions of a stopping context, whose data must be dropped. ``CPL_ERROR`` marks an error response or a window fault.
 
 Segments
 --------
@@ -32,7 +32,7 @@ Signal                  Dir    Meaning
 ``complete_valid``      u→s    ``seg_complete_t``: the segment's writes have all been acknowledged
 ======================  =====  ===================================================================
 
-A unit honours ``preempt`` only once the running segment has made progress (for the warp unit, one row segment), so every start moves its job forward, and the scheduler drops ``preempt`` in the cycle after it sees the release. For the warp unit the release comes from the warp pipeline and the completion from the strip writer. For the other units both come from the unit. Completions of one context on one unit arrive in the order in which its segments were finished, and completions of different contexts may pass each other. A suspended segment is completed only after it has been resumed and finished. A stopped or failed segment is released with ``SEG_STOPPED`` or ``SEG_ERROR`` and is never completed. One cycle before each start the scheduler pulses ``cfg_load`` for the context, so that the register block can load its active copy, and the unit samples the active copy in the cycle of the start handshake.
+A unit honours ``preempt`` only once the running segment has made progress (for the warp unit, one row segment), so every start moves its job forward, and the scheduler drops ``preempt`` in the cycle after it sees the release. For the warp unit the release comes from the warp pipeline and the completion from the strip writer. For the other units both come from the unit. Completions of one context on one unit arrive in the order in which its segments were finished, and completions of different contexts may pass each other. A suspended segment is completed only after it has been resumed and finished. A segment released ``SEG_STOPPED`` or ``SEG_ERROR`` is never completed. The warp pipeline delivers every beat of a strip that it released ``SEG_DONE``, also when its context is stopped. Every strip whose last beat reaches the strip writer is completed exactly once, in order per context, once every burst requested for it has completed: ``SEG_ERROR`` if a burst completed ``CPL_ERROR`` or ``CPL_DISCARD``, otherwise ``SEG_STOPPED`` if pixels were dropped because ``stop`` was high, otherwise ``SEG_DONE``. While ``stop`` of a context is high the writer drops its pixels and requests no new burst for them, and bursts already requested complete normally. No beat of a context reaches the strip writer after its ``stop`` has fallen. One cycle before each start the scheduler pulses ``cfg_load`` for the context, so that the register block can load its active copy, and the unit samples the active copy in the cycle of the start handshake.
 
 Jobs and contexts
 -----------------
@@ -71,7 +71,8 @@ Module              Ports beyond clock and reset
 ``asw_warp``        segment port, ``i_warp_job``, ``i_ctx_cfg``, ``i_stop``, tile cache port (requester),
                     read port (stream 2), pixel port (source)
 ``asw_tc``          tile cache port (server), ``i_stop``, read port (stream 1)
-``asw_out_strip``   pixel port (sink), ``i_warp_job``, ``i_stop``, write port (stream 1), segment completion
+``asw_out_strip``   pixel port (sink), ``i_warp_job``, ``i_stop``, ``i_wr_eligible``, write port (stream 1),
+                    segment completion
 ==================  ===========================================================================================
 
 Arrays indexed by context, unit or stream are packed arrays on the ports, index 0 at the least significant end. Port names follow the signal names above with ``i_`` or ``o_`` and, on a unit with several ports, a prefix (``i_tc_rsp_valid``).

@@ -9,78 +9,78 @@ module asw_core
   import asw_axi_pkg::*;
   import asw_seg_pkg::*;
 #(
-  parameter int VARIANT = VARIANT_FLOW
+    parameter int VARIANT = VARIANT_FLOW
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // APB4 completer
-  input  logic                  i_psel,
-  input  logic                  i_penable,
-  input  logic                  i_pwrite,
-  input  logic [15:0]           i_paddr,
-  input  logic [31:0]           i_pwdata,
-  input  logic [3:0]            i_pstrb,
-  input  logic [2:0]            i_pprot,
-  output logic [31:0]           o_prdata,
-  output logic                  o_pready,
-  output logic                  o_pslverr,
+    // APB4 completer
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [15:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic [31:0] o_prdata,
+    output logic        o_pready,
+    output logic        o_pslverr,
 
-  // AXI4 manager
-  output logic                  o_awvalid,
-  input  logic                  i_awready,
-  output logic [AXI_ID_W-1:0]   o_awid,
-  output logic [ADDR_W-1:0]     o_awaddr,
-  output logic [AXI_LEN_W-1:0]  o_awlen,
-  output logic [2:0]            o_awsize,
-  output logic [1:0]            o_awburst,
-  output logic [3:0]            o_awcache,
-  output logic [2:0]            o_awprot,
-  output logic                  o_wvalid,
-  input  logic                  i_wready,
-  output logic [AXI_DATA_W-1:0] o_wdata,
-  output logic [AXI_STRB_W-1:0] o_wstrb,
-  output logic                  o_wlast,
-  input  logic                  i_bvalid,
-  output logic                  o_bready,
-  input  logic [AXI_ID_W-1:0]   i_bid,
-  input  logic [1:0]            i_bresp,
-  output logic                  o_arvalid,
-  input  logic                  i_arready,
-  output logic [AXI_ID_W-1:0]   o_arid,
-  output logic [ADDR_W-1:0]     o_araddr,
-  output logic [AXI_LEN_W-1:0]  o_arlen,
-  output logic [2:0]            o_arsize,
-  output logic [1:0]            o_arburst,
-  output logic [3:0]            o_arcache,
-  output logic [2:0]            o_arprot,
-  input  logic                  i_rvalid,
-  output logic                  o_rready,
-  input  logic [AXI_ID_W-1:0]   i_rid,
-  input  logic [AXI_DATA_W-1:0] i_rdata,
-  input  logic [1:0]            i_rresp,
-  input  logic                  i_rlast,
+    // AXI4 manager
+    output logic                  o_awvalid,
+    input  logic                  i_awready,
+    output logic [  AXI_ID_W-1:0] o_awid,
+    output logic [    ADDR_W-1:0] o_awaddr,
+    output logic [ AXI_LEN_W-1:0] o_awlen,
+    output logic [           2:0] o_awsize,
+    output logic [           1:0] o_awburst,
+    output logic [           3:0] o_awcache,
+    output logic [           2:0] o_awprot,
+    output logic                  o_wvalid,
+    input  logic                  i_wready,
+    output logic [AXI_DATA_W-1:0] o_wdata,
+    output logic [AXI_STRB_W-1:0] o_wstrb,
+    output logic                  o_wlast,
+    input  logic                  i_bvalid,
+    output logic                  o_bready,
+    input  logic [  AXI_ID_W-1:0] i_bid,
+    input  logic [           1:0] i_bresp,
+    output logic                  o_arvalid,
+    input  logic                  i_arready,
+    output logic [  AXI_ID_W-1:0] o_arid,
+    output logic [    ADDR_W-1:0] o_araddr,
+    output logic [ AXI_LEN_W-1:0] o_arlen,
+    output logic [           2:0] o_arsize,
+    output logic [           1:0] o_arburst,
+    output logic [           3:0] o_arcache,
+    output logic [           2:0] o_arprot,
+    input  logic                  i_rvalid,
+    output logic                  o_rready,
+    input  logic [  AXI_ID_W-1:0] i_rid,
+    input  logic [AXI_DATA_W-1:0] i_rdata,
+    input  logic [           1:0] i_rresp,
+    input  logic                  i_rlast,
 
-  input  logic [TIME_W-1:0]     i_time,
-  output logic                  o_irq,
+    input  logic [TIME_W-1:0] i_time,
+    output logic              o_irq,
 
-  // Display stream (ASW_MV)
-  output logic                  o_tvalid,
-  input  logic                  i_tready,
-  output logic [127:0]          o_tdata,
-  output logic                  o_tuser,
-  output logic                  o_tlast,
-  output logic [1:0]            o_tdest,
-  input  logic                  i_grant_valid,
-  output logic                  o_grant_ready,
-  input  logic [1:0]            i_grant_channel,
-  output logic                  o_hdr_valid,
-  input  logic                  i_hdr_ready,
-  output logic [1:0]            o_hdr_channel,
-  output logic [15:0]           o_hdr_strip,
-  output logic [4:0]            o_hdr_lines,
-  output logic [11:0]           o_hdr_width,
-  output logic                  o_hdr_error
+    // Display stream (ASW_MV)
+    output logic         o_tvalid,
+    input  logic         i_tready,
+    output logic [127:0] o_tdata,
+    output logic         o_tuser,
+    output logic         o_tlast,
+    output logic [  1:0] o_tdest,
+    input  logic         i_grant_valid,
+    output logic         o_grant_ready,
+    input  logic [  1:0] i_grant_channel,
+    output logic         o_hdr_valid,
+    input  logic         i_hdr_ready,
+    output logic [  1:0] o_hdr_channel,
+    output logic [ 15:0] o_hdr_strip,
+    output logic [  4:0] o_hdr_lines,
+    output logic [ 11:0] o_hdr_width,
+    output logic         o_hdr_error
 );
 
   // Units carried by this build
@@ -88,300 +88,301 @@ module asw_core
   localparam int STREAM_CHANNELS = 4;
 
   // Memory ports
-  logic     [NUM_RD_STREAMS-1:0] rd_req_valid;
-  logic     [NUM_RD_STREAMS-1:0] rd_req_ready;
-  mem_req_t [NUM_RD_STREAMS-1:0] rd_req;
-  logic     [NUM_RD_STREAMS-1:0] rd_cpl_valid;
-  rd_cpl_t  [NUM_RD_STREAMS-1:0] rd_cpl;
-  logic     [NUM_WR_STREAMS-1:0] wr_req_valid;
-  logic     [NUM_WR_STREAMS-1:0] wr_req_ready;
-  mem_req_t [NUM_WR_STREAMS-1:0] wr_req;
-  logic     [NUM_WR_STREAMS-1:0] wr_beat_valid;
-  logic     [NUM_WR_STREAMS-1:0] wr_beat_ready;
-  wr_beat_t [NUM_WR_STREAMS-1:0] wr_beat;
-  logic     [NUM_WR_STREAMS-1:0] wr_cpl_valid;
-  wr_cpl_t  [NUM_WR_STREAMS-1:0] wr_cpl;
+  logic          [NUM_RD_STREAMS-1:0]                   rd_req_valid;
+  logic          [NUM_RD_STREAMS-1:0]                   rd_req_ready;
+  mem_req_t      [NUM_RD_STREAMS-1:0]                   rd_req;
+  logic          [NUM_RD_STREAMS-1:0]                   rd_cpl_valid;
+  rd_cpl_t       [NUM_RD_STREAMS-1:0]                   rd_cpl;
+  logic          [NUM_WR_STREAMS-1:0]                   wr_req_valid;
+  logic          [NUM_WR_STREAMS-1:0]                   wr_req_ready;
+  mem_req_t      [NUM_WR_STREAMS-1:0]                   wr_req;
+  logic          [NUM_WR_STREAMS-1:0]                   wr_beat_valid;
+  logic          [NUM_WR_STREAMS-1:0]                   wr_beat_ready;
+  wr_beat_t      [NUM_WR_STREAMS-1:0]                   wr_beat;
+  logic          [NUM_WR_STREAMS-1:0]                   wr_cpl_valid;
+  wr_cpl_t       [NUM_WR_STREAMS-1:0]                   wr_cpl;
 
   // Context state
-  ctx_cfg_t [NUM_CTX-1:0]        ctx_cfg;
-  logic     [NUM_CTX-1:0]        ctx_stop;
-  logic     [NUM_CTX-1:0]        ctx_idle;
-  logic     [NUM_CTX-1:0]        rd_eligible;
-  logic     [NUM_CTX-1:0]        wr_eligible;
-  logic     [NUM_CTX-1:0]        cfg_load;
-  logic     [NUM_CTX-1:0]        boost;
-  logic     [NUM_CTX-1:0]        unit_busy;
-  logic     [NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
-  logic                          fault_valid;
-  fault_t                        fault;
-  logic                          protocol_error;
-  logic     [5:0]                be_read_cap;
-  logic     [4:0]                be_write_cap;
-  logic     [23:0]               drr_quantum;
-  logic     [31:0]               stream_watchdog;
+  ctx_cfg_t      [       NUM_CTX-1:0]                   ctx_cfg;
+  logic          [       NUM_CTX-1:0]                   ctx_stop;
+  logic          [       NUM_CTX-1:0]                   ctx_idle;
+  logic          [       NUM_CTX-1:0]                   rd_eligible;
+  logic          [       NUM_CTX-1:0]                   wr_eligible;
+  logic          [       NUM_CTX-1:0]                   cfg_load;
+  logic          [       NUM_CTX-1:0]                   boost;
+  logic          [       NUM_CTX-1:0]                   unit_busy;
+  logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
+  logic                                                 fault_valid;
+  fault_t                                               fault;
+  logic                                                 protocol_error;
+  logic          [               5:0]                   be_read_cap;
+  logic          [               4:0]                   be_write_cap;
+  logic          [              23:0]                   drr_quantum;
+  logic          [              31:0]                   stream_watchdog;
 
   // Jobs
-  job_info_t    [NUM_UNITS-1:0][NUM_CTX-1:0] job_info;
-  warp_job_t    [NUM_CTX-1:0]  warp_job;
-  scatter_job_t [NUM_CTX-1:0]  scatter_job;
-  pyramid_job_t [NUM_CTX-1:0]  pyramid_job;
-  flow_job_t    [NUM_CTX-1:0]  flow_job;
-  logic                        job_done_valid;
-  job_done_t                   job_done;
-  logic                        miss_valid;
-  ctx_t                        miss_ctx;
+  job_info_t     [     NUM_UNITS-1:0][     NUM_CTX-1:0] job_info;
+  warp_job_t     [       NUM_CTX-1:0]                   warp_job;
+  scatter_job_t  [       NUM_CTX-1:0]                   scatter_job;
+  pyramid_job_t  [       NUM_CTX-1:0]                   pyramid_job;
+  flow_job_t     [       NUM_CTX-1:0]                   flow_job;
+  logic                                                 job_done_valid;
+  job_done_t                                            job_done;
+  logic                                                 miss_valid;
+  ctx_t                                                 miss_ctx;
 
   // Segment ports
-  logic          [NUM_UNITS-1:0] start_valid;
-  logic          [NUM_UNITS-1:0] start_ready;
-  seg_start_t    [NUM_UNITS-1:0] start;
-  logic          [NUM_UNITS-1:0] preempt;
-  logic          [NUM_UNITS-1:0] release_valid;
-  seg_release_t  [NUM_UNITS-1:0] release_info;
-  logic          [NUM_UNITS-1:0] complete_valid;
-  seg_complete_t [NUM_UNITS-1:0] complete;
+  logic          [     NUM_UNITS-1:0]                   start_valid;
+  logic          [     NUM_UNITS-1:0]                   start_ready;
+  seg_start_t    [     NUM_UNITS-1:0]                   start;
+  logic          [     NUM_UNITS-1:0]                   preempt;
+  logic          [     NUM_UNITS-1:0]                   release_valid;
+  seg_release_t  [     NUM_UNITS-1:0]                   release_info;
+  logic          [     NUM_UNITS-1:0]                   complete_valid;
+  seg_complete_t [     NUM_UNITS-1:0]                   complete;
 
   // Warp to tile cache and strip writer
-  logic                  tc_invalidate_valid;
-  ctx_t                  tc_invalidate_ctx;
-  logic                  tc_req_valid;
-  logic                  tc_req_ready;
-  tc_req_t               tc_req;
-  logic [TC_USER_W-1:0]  tc_req_user;
-  logic                  tc_rsp_valid;
-  logic                  tc_rsp_ready;
-  tc_texels_t            tc_rsp_texels;
-  logic [TC_USER_W-1:0]  tc_rsp_user;
-  logic                  pix_valid;
-  logic                  pix_ready;
-  pixel_beat_t           pix;
+  logic                                                 tc_invalidate_valid;
+  ctx_t                                                 tc_invalidate_ctx;
+  logic                                                 tc_req_valid;
+  logic                                                 tc_req_ready;
+  tc_req_t                                              tc_req;
+  logic          [     TC_USER_W-1:0]                   tc_req_user;
+  logic                                                 tc_rsp_valid;
+  logic                                                 tc_rsp_ready;
+  tc_texels_t                                           tc_rsp_texels;
+  logic          [     TC_USER_W-1:0]                   tc_rsp_user;
+  logic                                                 pix_valid;
+  logic                                                 pix_ready;
+  pixel_beat_t                                          pix;
 
   // Registers and command processor
   asw_cmd #(
-    .VARIANT      (VARIANT),
-    .UNITS_PRESENT(UNITS_PRESENT)
+      .VARIANT      (VARIANT),
+      .UNITS_PRESENT(UNITS_PRESENT)
   ) u_cmd (
-    .i_clk                  (i_clk),
-    .i_rst_n                (i_rst_n),
-    .i_psel                 (i_psel),
-    .i_penable              (i_penable),
-    .i_pwrite               (i_pwrite),
-    .i_paddr                (i_paddr),
-    .i_pwdata               (i_pwdata),
-    .i_pstrb                (i_pstrb),
-    .i_pprot                (i_pprot),
-    .o_prdata               (o_prdata),
-    .o_pready               (o_pready),
-    .o_pslverr              (o_pslverr),
-    .o_irq                  (o_irq),
-    .o_rd_req_valid         (rd_req_valid[RS_CMD]),
-    .i_rd_req_ready         (rd_req_ready[RS_CMD]),
-    .o_rd_req               (rd_req[RS_CMD]),
-    .i_rd_cpl_valid         (rd_cpl_valid[RS_CMD]),
-    .i_rd_cpl               (rd_cpl[RS_CMD]),
-    .o_wr_req_valid         (wr_req_valid[WS_CMD]),
-    .i_wr_req_ready         (wr_req_ready[WS_CMD]),
-    .o_wr_req               (wr_req[WS_CMD]),
-    .o_wr_beat_valid        (wr_beat_valid[WS_CMD]),
-    .i_wr_beat_ready        (wr_beat_ready[WS_CMD]),
-    .o_wr_beat              (wr_beat[WS_CMD]),
-    .i_wr_cpl_valid         (wr_cpl_valid[WS_CMD]),
-    .i_wr_cpl               (wr_cpl[WS_CMD]),
-    .i_rd_eligible          (rd_eligible),
-    .i_wr_eligible          (wr_eligible),
-    .i_fault_valid          (fault_valid),
-    .i_fault                (fault),
-    .i_ctx_idle             (ctx_idle),
-    .i_protocol_error       (protocol_error),
-    .o_ctx_cfg              (ctx_cfg),
-    .o_stop                 (ctx_stop),
-    .o_be_read_cap          (be_read_cap),
-    .o_be_write_cap         (be_write_cap),
-    .o_drr_quantum          (drr_quantum),
-    .o_stream_watchdog      (stream_watchdog),
-    .i_cfg_load             (cfg_load),
-    .o_job_info             (job_info),
-    .o_warp_job             (warp_job),
-    .o_scatter_job          (scatter_job),
-    .o_pyramid_job          (pyramid_job),
-    .o_flow_job             (flow_job),
-    .i_job_done_valid       (job_done_valid),
-    .i_job_done             (job_done),
-    .i_unit_busy            (unit_busy),
-    .i_miss_valid           (miss_valid),
-    .i_miss_ctx             (miss_ctx),
-    .i_stream_watchdog_event(1'b0)
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_psel                 (i_psel),
+      .i_penable              (i_penable),
+      .i_pwrite               (i_pwrite),
+      .i_paddr                (i_paddr),
+      .i_pwdata               (i_pwdata),
+      .i_pstrb                (i_pstrb),
+      .i_pprot                (i_pprot),
+      .o_prdata               (o_prdata),
+      .o_pready               (o_pready),
+      .o_pslverr              (o_pslverr),
+      .o_irq                  (o_irq),
+      .o_rd_req_valid         (rd_req_valid[RS_CMD]),
+      .i_rd_req_ready         (rd_req_ready[RS_CMD]),
+      .o_rd_req               (rd_req[RS_CMD]),
+      .i_rd_cpl_valid         (rd_cpl_valid[RS_CMD]),
+      .i_rd_cpl               (rd_cpl[RS_CMD]),
+      .o_wr_req_valid         (wr_req_valid[WS_CMD]),
+      .i_wr_req_ready         (wr_req_ready[WS_CMD]),
+      .o_wr_req               (wr_req[WS_CMD]),
+      .o_wr_beat_valid        (wr_beat_valid[WS_CMD]),
+      .i_wr_beat_ready        (wr_beat_ready[WS_CMD]),
+      .o_wr_beat              (wr_beat[WS_CMD]),
+      .i_wr_cpl_valid         (wr_cpl_valid[WS_CMD]),
+      .i_wr_cpl               (wr_cpl[WS_CMD]),
+      .i_rd_eligible          (rd_eligible),
+      .i_wr_eligible          (wr_eligible),
+      .i_fault_valid          (fault_valid),
+      .i_fault                (fault),
+      .i_ctx_idle             (ctx_idle),
+      .i_protocol_error       (protocol_error),
+      .o_ctx_cfg              (ctx_cfg),
+      .o_stop                 (ctx_stop),
+      .o_be_read_cap          (be_read_cap),
+      .o_be_write_cap         (be_write_cap),
+      .o_drr_quantum          (drr_quantum),
+      .o_stream_watchdog      (stream_watchdog),
+      .i_cfg_load             (cfg_load),
+      .o_job_info             (job_info),
+      .o_warp_job             (warp_job),
+      .o_scatter_job          (scatter_job),
+      .o_pyramid_job          (pyramid_job),
+      .o_flow_job             (flow_job),
+      .i_job_done_valid       (job_done_valid),
+      .i_job_done             (job_done),
+      .i_unit_busy            (unit_busy),
+      .i_miss_valid           (miss_valid),
+      .i_miss_ctx             (miss_ctx),
+      .i_stream_watchdog_event(1'b0)
   );
 
   // Memory interface
   asw_axi_engine u_axi (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_rd_req_valid  (rd_req_valid),
-    .o_rd_req_ready  (rd_req_ready),
-    .i_rd_req        (rd_req),
-    .o_rd_cpl_valid  (rd_cpl_valid),
-    .o_rd_cpl        (rd_cpl),
-    .i_wr_req_valid  (wr_req_valid),
-    .o_wr_req_ready  (wr_req_ready),
-    .i_wr_req        (wr_req),
-    .i_wr_beat_valid (wr_beat_valid),
-    .o_wr_beat_ready (wr_beat_ready),
-    .i_wr_beat       (wr_beat),
-    .o_wr_cpl_valid  (wr_cpl_valid),
-    .o_wr_cpl        (wr_cpl),
-    .i_ctx_cfg       (ctx_cfg),
-    .i_be_read_cap   (be_read_cap),
-    .i_be_write_cap  (be_write_cap),
-    .i_drr_quantum   (drr_quantum),
-    .i_boost         (boost),
-    .i_stop          (ctx_stop),
-    .o_rd_eligible   (rd_eligible),
-    .o_wr_eligible   (wr_eligible),
-    .o_ctx_idle      (ctx_idle),
-    .o_fault_valid   (fault_valid),
-    .o_fault         (fault),
-    .o_protocol_error(protocol_error),
-    .o_ctx_bytes     (ctx_bytes),
-    .o_awvalid       (o_awvalid),
-    .i_awready       (i_awready),
-    .o_awid          (o_awid),
-    .o_awaddr        (o_awaddr),
-    .o_awlen         (o_awlen),
-    .o_awsize        (o_awsize),
-    .o_awburst       (o_awburst),
-    .o_awcache       (o_awcache),
-    .o_awprot        (o_awprot),
-    .o_wvalid        (o_wvalid),
-    .i_wready        (i_wready),
-    .o_wdata         (o_wdata),
-    .o_wstrb         (o_wstrb),
-    .o_wlast         (o_wlast),
-    .i_bvalid        (i_bvalid),
-    .o_bready        (o_bready),
-    .i_bid           (i_bid),
-    .i_bresp         (i_bresp),
-    .o_arvalid       (o_arvalid),
-    .i_arready       (i_arready),
-    .o_arid          (o_arid),
-    .o_araddr        (o_araddr),
-    .o_arlen         (o_arlen),
-    .o_arsize        (o_arsize),
-    .o_arburst       (o_arburst),
-    .o_arcache       (o_arcache),
-    .o_arprot        (o_arprot),
-    .i_rvalid        (i_rvalid),
-    .o_rready        (o_rready),
-    .i_rid           (i_rid),
-    .i_rdata         (i_rdata),
-    .i_rresp         (i_rresp),
-    .i_rlast         (i_rlast)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rd_req_valid  (rd_req_valid),
+      .o_rd_req_ready  (rd_req_ready),
+      .i_rd_req        (rd_req),
+      .o_rd_cpl_valid  (rd_cpl_valid),
+      .o_rd_cpl        (rd_cpl),
+      .i_wr_req_valid  (wr_req_valid),
+      .o_wr_req_ready  (wr_req_ready),
+      .i_wr_req        (wr_req),
+      .i_wr_beat_valid (wr_beat_valid),
+      .o_wr_beat_ready (wr_beat_ready),
+      .i_wr_beat       (wr_beat),
+      .o_wr_cpl_valid  (wr_cpl_valid),
+      .o_wr_cpl        (wr_cpl),
+      .i_ctx_cfg       (ctx_cfg),
+      .i_be_read_cap   (be_read_cap),
+      .i_be_write_cap  (be_write_cap),
+      .i_drr_quantum   (drr_quantum),
+      .i_boost         (boost),
+      .i_stop          (ctx_stop),
+      .o_rd_eligible   (rd_eligible),
+      .o_wr_eligible   (wr_eligible),
+      .o_ctx_idle      (ctx_idle),
+      .o_fault_valid   (fault_valid),
+      .o_fault         (fault),
+      .o_protocol_error(protocol_error),
+      .o_ctx_bytes     (ctx_bytes),
+      .o_awvalid       (o_awvalid),
+      .i_awready       (i_awready),
+      .o_awid          (o_awid),
+      .o_awaddr        (o_awaddr),
+      .o_awlen         (o_awlen),
+      .o_awsize        (o_awsize),
+      .o_awburst       (o_awburst),
+      .o_awcache       (o_awcache),
+      .o_awprot        (o_awprot),
+      .o_wvalid        (o_wvalid),
+      .i_wready        (i_wready),
+      .o_wdata         (o_wdata),
+      .o_wstrb         (o_wstrb),
+      .o_wlast         (o_wlast),
+      .i_bvalid        (i_bvalid),
+      .o_bready        (o_bready),
+      .i_bid           (i_bid),
+      .i_bresp         (i_bresp),
+      .o_arvalid       (o_arvalid),
+      .i_arready       (i_arready),
+      .o_arid          (o_arid),
+      .o_araddr        (o_araddr),
+      .o_arlen         (o_arlen),
+      .o_arsize        (o_arsize),
+      .o_arburst       (o_arburst),
+      .o_arcache       (o_arcache),
+      .o_arprot        (o_arprot),
+      .i_rvalid        (i_rvalid),
+      .o_rready        (o_rready),
+      .i_rid           (i_rid),
+      .i_rdata         (i_rdata),
+      .i_rresp         (i_rresp),
+      .i_rlast         (i_rlast)
   );
 
   // Segment scheduler
   asw_sched #(
-    .VARIANT(VARIANT)
+      .VARIANT(VARIANT)
   ) u_sched (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_time          (i_time),
-    .i_job_info      (job_info),
-    .i_ctx_cfg       (ctx_cfg),
-    .i_drr_quantum   (drr_quantum),
-    .i_stop          (ctx_stop),
-    .i_ctx_bytes     (ctx_bytes),
-    .o_cfg_load      (cfg_load),
-    .o_start_valid   (start_valid),
-    .i_start_ready   (start_ready),
-    .o_start         (start),
-    .o_preempt       (preempt),
-    .i_release_valid (release_valid),
-    .i_release       (release_info),
-    .i_complete_valid(complete_valid),
-    .i_complete      (complete),
-    .o_boost         (boost),
-    .o_job_done_valid(job_done_valid),
-    .o_job_done      (job_done),
-    .o_miss_valid    (miss_valid),
-    .o_miss_ctx      (miss_ctx),
-    .o_unit_busy     (unit_busy),
-    .i_stream_grant  ({STREAM_CHANNELS{1'b0}})
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_time          (i_time),
+      .i_job_info      (job_info),
+      .i_ctx_cfg       (ctx_cfg),
+      .i_drr_quantum   (drr_quantum),
+      .i_stop          (ctx_stop),
+      .i_ctx_bytes     (ctx_bytes),
+      .o_cfg_load      (cfg_load),
+      .o_start_valid   (start_valid),
+      .i_start_ready   (start_ready),
+      .o_start         (start),
+      .o_preempt       (preempt),
+      .i_release_valid (release_valid),
+      .i_release       (release_info),
+      .i_complete_valid(complete_valid),
+      .i_complete      (complete),
+      .o_boost         (boost),
+      .o_job_done_valid(job_done_valid),
+      .o_job_done      (job_done),
+      .o_miss_valid    (miss_valid),
+      .o_miss_ctx      (miss_ctx),
+      .o_unit_busy     (unit_busy),
+      .i_stream_grant  ({STREAM_CHANNELS{1'b0}})
   );
 
   // Warp pipeline
   asw_warp u_warp (
-    .i_clk                (i_clk),
-    .i_rst_n              (i_rst_n),
-    .i_start_valid        (start_valid[UNIT_WARP]),
-    .o_start_ready        (start_ready[UNIT_WARP]),
-    .i_start              (start[UNIT_WARP]),
-    .i_preempt            (preempt[UNIT_WARP]),
-    .o_release_valid      (release_valid[UNIT_WARP]),
-    .o_release            (release_info[UNIT_WARP]),
-    .i_warp_job           (warp_job),
-    .i_ctx_cfg            (ctx_cfg),
-    .i_stop               (ctx_stop),
-    .o_tc_invalidate_valid(tc_invalidate_valid),
-    .o_tc_invalidate_ctx  (tc_invalidate_ctx),
-    .o_tc_req_valid       (tc_req_valid),
-    .i_tc_req_ready       (tc_req_ready),
-    .o_tc_req             (tc_req),
-    .o_tc_req_user        (tc_req_user),
-    .i_tc_rsp_valid       (tc_rsp_valid),
-    .o_tc_rsp_ready       (tc_rsp_ready),
-    .i_tc_rsp_texels      (tc_rsp_texels),
-    .i_tc_rsp_user        (tc_rsp_user),
-    .o_rd_req_valid       (rd_req_valid[RS_VECTOR]),
-    .i_rd_req_ready       (rd_req_ready[RS_VECTOR]),
-    .o_rd_req             (rd_req[RS_VECTOR]),
-    .i_rd_cpl_valid       (rd_cpl_valid[RS_VECTOR]),
-    .i_rd_cpl             (rd_cpl[RS_VECTOR]),
-    .o_pix_valid          (pix_valid),
-    .i_pix_ready          (pix_ready),
-    .o_pix                (pix)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_start_valid        (start_valid[UNIT_WARP]),
+      .o_start_ready        (start_ready[UNIT_WARP]),
+      .i_start              (start[UNIT_WARP]),
+      .i_preempt            (preempt[UNIT_WARP]),
+      .o_release_valid      (release_valid[UNIT_WARP]),
+      .o_release            (release_info[UNIT_WARP]),
+      .i_warp_job           (warp_job),
+      .i_ctx_cfg            (ctx_cfg),
+      .i_stop               (ctx_stop),
+      .o_tc_invalidate_valid(tc_invalidate_valid),
+      .o_tc_invalidate_ctx  (tc_invalidate_ctx),
+      .o_tc_req_valid       (tc_req_valid),
+      .i_tc_req_ready       (tc_req_ready),
+      .o_tc_req             (tc_req),
+      .o_tc_req_user        (tc_req_user),
+      .i_tc_rsp_valid       (tc_rsp_valid),
+      .o_tc_rsp_ready       (tc_rsp_ready),
+      .i_tc_rsp_texels      (tc_rsp_texels),
+      .i_tc_rsp_user        (tc_rsp_user),
+      .o_rd_req_valid       (rd_req_valid[RS_VECTOR]),
+      .i_rd_req_ready       (rd_req_ready[RS_VECTOR]),
+      .o_rd_req             (rd_req[RS_VECTOR]),
+      .i_rd_cpl_valid       (rd_cpl_valid[RS_VECTOR]),
+      .i_rd_cpl             (rd_cpl[RS_VECTOR]),
+      .o_pix_valid          (pix_valid),
+      .i_pix_ready          (pix_ready),
+      .o_pix                (pix)
   );
 
   // Tile cache
   asw_tc u_tc (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_invalidate_valid(tc_invalidate_valid),
-    .i_invalidate_ctx  (tc_invalidate_ctx),
-    .i_stop            (ctx_stop),
-    .i_req_valid       (tc_req_valid),
-    .o_req_ready       (tc_req_ready),
-    .i_req             (tc_req),
-    .i_req_user        (tc_req_user),
-    .o_rsp_valid       (tc_rsp_valid),
-    .i_rsp_ready       (tc_rsp_ready),
-    .o_rsp_texels      (tc_rsp_texels),
-    .o_rsp_user        (tc_rsp_user),
-    .o_rd_req_valid    (rd_req_valid[RS_TEXEL]),
-    .i_rd_req_ready    (rd_req_ready[RS_TEXEL]),
-    .o_rd_req          (rd_req[RS_TEXEL]),
-    .i_rd_cpl_valid    (rd_cpl_valid[RS_TEXEL]),
-    .i_rd_cpl          (rd_cpl[RS_TEXEL])
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_invalidate_valid(tc_invalidate_valid),
+      .i_invalidate_ctx  (tc_invalidate_ctx),
+      .i_stop            (ctx_stop),
+      .i_req_valid       (tc_req_valid),
+      .o_req_ready       (tc_req_ready),
+      .i_req             (tc_req),
+      .i_req_user        (tc_req_user),
+      .o_rsp_valid       (tc_rsp_valid),
+      .i_rsp_ready       (tc_rsp_ready),
+      .o_rsp_texels      (tc_rsp_texels),
+      .o_rsp_user        (tc_rsp_user),
+      .o_rd_req_valid    (rd_req_valid[RS_TEXEL]),
+      .i_rd_req_ready    (rd_req_ready[RS_TEXEL]),
+      .o_rd_req          (rd_req[RS_TEXEL]),
+      .i_rd_cpl_valid    (rd_cpl_valid[RS_TEXEL]),
+      .i_rd_cpl          (rd_cpl[RS_TEXEL])
   );
 
   // Strip writer
   asw_out_strip u_out (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_pixel_valid    (pix_valid),
-    .o_pixel_ready    (pix_ready),
-    .i_pixel          (pix),
-    .i_warp_job       (warp_job),
-    .i_stop           (ctx_stop),
-    .o_wr_req_valid   (wr_req_valid[WS_OUTPUT]),
-    .i_wr_req_ready   (wr_req_ready[WS_OUTPUT]),
-    .o_wr_req         (wr_req[WS_OUTPUT]),
-    .o_wr_beat_valid  (wr_beat_valid[WS_OUTPUT]),
-    .i_wr_beat_ready  (wr_beat_ready[WS_OUTPUT]),
-    .o_wr_beat        (wr_beat[WS_OUTPUT]),
-    .i_wr_cpl_valid   (wr_cpl_valid[WS_OUTPUT]),
-    .i_wr_cpl         (wr_cpl[WS_OUTPUT]),
-    .o_complete_valid (complete_valid[UNIT_WARP]),
-    .o_complete       (complete[UNIT_WARP])
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_pixel_valid   (pix_valid),
+      .o_pixel_ready   (pix_ready),
+      .i_pixel         (pix),
+      .i_wr_eligible   (wr_eligible),
+      .i_warp_job      (warp_job),
+      .i_stop          (ctx_stop),
+      .o_wr_req_valid  (wr_req_valid[WS_OUTPUT]),
+      .i_wr_req_ready  (wr_req_ready[WS_OUTPUT]),
+      .o_wr_req        (wr_req[WS_OUTPUT]),
+      .o_wr_beat_valid (wr_beat_valid[WS_OUTPUT]),
+      .i_wr_beat_ready (wr_beat_ready[WS_OUTPUT]),
+      .o_wr_beat       (wr_beat[WS_OUTPUT]),
+      .i_wr_cpl_valid  (wr_cpl_valid[WS_OUTPUT]),
+      .i_wr_cpl        (wr_cpl[WS_OUTPUT]),
+      .o_complete_valid(complete_valid[UNIT_WARP]),
+      .o_complete      (complete[UNIT_WARP])
   );
 
   // Units not carried yet: pyramid, flow and scatter segment ports
@@ -423,17 +424,17 @@ module asw_core
                            i_hdr_ready};
 
   // Stream path not carried yet: idle outputs
-  assign o_tvalid      = 1'b0;
-  assign o_tdata       = '0;
-  assign o_tuser       = 1'b0;
-  assign o_tlast       = 1'b0;
-  assign o_tdest       = '0;
+  assign o_tvalid = 1'b0;
+  assign o_tdata = '0;
+  assign o_tuser = 1'b0;
+  assign o_tlast = 1'b0;
+  assign o_tdest = '0;
   assign o_grant_ready = 1'b0;
-  assign o_hdr_valid   = 1'b0;
+  assign o_hdr_valid = 1'b0;
   assign o_hdr_channel = '0;
-  assign o_hdr_strip   = '0;
-  assign o_hdr_lines   = '0;
-  assign o_hdr_width   = '0;
-  assign o_hdr_error   = 1'b0;
+  assign o_hdr_strip = '0;
+  assign o_hdr_lines = '0;
+  assign o_hdr_width = '0;
+  assign o_hdr_error = 1'b0;
 
 endmodule

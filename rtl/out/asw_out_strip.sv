@@ -1,15 +1,16 @@
 // Strip writer. We collect each row segment of pixel beats in one of
-// NUM_BUFFERS 256-byte buffers, compute its linear address, request one write
-// burst for it and then stream its beats from the buffer RAM. Each request
-// takes a tag slot that remembers the context, the strip and whether the burst
-// ends the strip, and the completion of a strip's last burst completes the
-// strip, because the completions of one context return in request order.
+// NUM_BUFFERS 256-byte buffers, compute its linear address and append the
+// buffer to its context's list. A round robin among the contexts whose write
+// eligibility is high takes the head of a list into one write burst, streamed
+// from the buffer RAM. The tracker completes each strip once every segment of
+// it has been acknowledged or dropped.
 module asw_out_strip
   import asw_pkg::*;
   import asw_axi_pkg::*;
   import asw_seg_pkg::*;
 #(
-    parameter int NUM_BUFFERS = 8
+    parameter int NUM_BUFFERS = 8,
+    parameter int NUM_STRIPS  = 4
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -21,6 +22,7 @@ module asw_out_strip
     input  warp_job_t     [NUM_CTX-1:0] i_warp_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [NUM_CTX-1:0] i_stop,
+    input  logic          [NUM_CTX-1:0] i_wr_eligible,
     output logic                        o_wr_req_valid,
     input  logic                        i_wr_req_ready,
     output mem_req_t                    o_wr_req,
@@ -35,6 +37,7 @@ module asw_out_strip
 
   localparam int PIXEL_BYTES = 4;
   localparam int SEGMENT_BEATS = SEGMENT_PIXELS / LANES;
+  localparam int SEGMENT_X_W = $clog2(SEGMENT_PIXELS);
   localparam int WORD_PIXELS = BEAT_BYTES / PIXEL_BYTES;
   localparam int BUFFER_WORDS = MAX_BEATS;
   localparam int BUFFER_W = $clog2(NUM_BUFFERS);
@@ -49,22 +52,23 @@ module asw_out_strip
   localparam int PRODUCT_W = COORD_W + PITCH_HALF_W;
   localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int RECORD_W = $clog2(NUM_STRIPS);
+  // Segments of one strip between their close and their acknowledgement
+  localparam int STRIP_COUNT_W = $clog2(NUM_BUFFERS + NUM_SLOTS + 1);
 
   typedef logic [BUFFER_W-1:0] buffer_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [SEGMENT_COUNT_W-1:0] segment_count_t;
-  typedef logic [SEG_INDEX_W-1:0] strip_t;
+  typedef logic [RECORD_W-1:0] record_t;
 
-  // Closed segment on its way to a request
+  // Closed segment waiting in its context's list
   typedef struct packed {
-    buffer_t          buffer;
     ctx_t             ctx;
     addr_t            addr;
     logic [LEN_W-1:0] len;
-    strip_t           strip;
-    logic             strip_last;
-  } request_entry_t;
+    record_t          record;
+  } segment_entry_t;
 
   typedef struct packed {
     buffer_t          buffer;
@@ -72,9 +76,8 @@ module asw_out_strip
   } beat_job_t;
 
   typedef struct packed {
-    ctx_t   ctx;
-    strip_t strip;
-    logic   strip_last;
+    ctx_t    ctx;
+    record_t record;
   } slot_entry_t;
 
   function automatic buffer_t lowest_buffer(logic [NUM_BUFFERS-1:0] mask);
@@ -106,16 +109,19 @@ module asw_out_strip
   ctx_t                                   fill_ctx_r;
   // Read only by the checks
   /* verilator lint_off UNUSEDSIGNAL */
-  strip_t                                 fill_strip_r;
+  seg_index_t                             fill_strip_r;
   /* verilator lint_on UNUSEDSIGNAL */
   coord_t                                 fill_x_r;
   coord_t                                 fill_y_r;
   logic           [            LANES-1:0] half_lanes_r;
   logic           [           HALF_W-1:0] half_pixels_r;
+  logic                                   pixel_room;
+  record_t                                pixel_record;
   logic                                   accept;
   logic                                   abandon;
   logic                                   continuing;
   logic                                   beat_keep;
+  logic                                   beat_drop;
   logic                                   first_beat;
   logic                                   close;
   segment_count_t                         beat_index;
@@ -125,18 +131,25 @@ module asw_out_strip
   logic           [            RAM_W-1:0] ram_write_data;
   logic           [$clog2(RAM_WORDS)-1:0] ram_write_address;
 
-  assign accept            = i_pixel_valid && o_pixel_ready;
-  assign abandon           = fill_active_r && i_stop[fill_ctx_r];
-  assign continuing        = fill_active_r && !abandon;
-  assign beat_keep         = accept && !i_stop[i_pixel.ctx];
-  assign first_beat        = beat_keep && !continuing;
-  assign close             = beat_keep && i_pixel.segment_last;
-  assign beat_index        = continuing ? fill_count_r : '0;
-  assign segment_x         = continuing ? fill_x_r : i_pixel.x;
-  assign segment_y         = continuing ? fill_y_r : i_pixel.y;
+  assign accept = i_pixel_valid && o_pixel_ready;
+  assign abandon = fill_active_r && i_stop[fill_ctx_r];
+
+  // A beat at a block start always opens a new segment. A partial segment can
+  // only be left open by beats that reach us after their context was reset,
+  // and joining them to the next segment would misplace that segment.
+  assign continuing = fill_active_r && !abandon && i_pixel.ctx == fill_ctx_r
+      && i_pixel.x[SEGMENT_X_W-1:0] != '0;
+
+  assign beat_keep = accept && !i_stop[i_pixel.ctx];
+  assign beat_drop = accept && i_stop[i_pixel.ctx];
+  assign first_beat = beat_keep && !continuing;
+  assign close = beat_keep && i_pixel.segment_last;
+  assign beat_index = continuing ? fill_count_r : '0;
+  assign segment_x = continuing ? fill_x_r : i_pixel.x;
+  assign segment_y = continuing ? fill_y_r : i_pixel.y;
 
   // A word is written with its second beat, or alone at the end of an odd segment
-  assign ram_write         = beat_keep && (beat_index[0] || i_pixel.segment_last);
+  assign ram_write = beat_keep && (beat_index[0] || i_pixel.segment_last);
   assign ram_write_address = {fill_buffer_r, word_t'(beat_index >> 1)};
 
   always_comb begin
@@ -185,13 +198,48 @@ module asw_out_strip
     end
   end
 
+  // Strip records
+  logic    segment_drop;
+  ctx_t    segment_drop_ctx;
+  record_t segment_drop_record;
+  logic    burst_done_valid_r;
+  ctx_t    burst_done_ctx_r;
+  record_t burst_done_record_r;
+  logic    burst_failed_r;
+  logic    complete_valid;
+
+  asw_out_tracker #(
+      .NUM_STRIPS(NUM_STRIPS),
+      .COUNT_W   (STRIP_COUNT_W)
+  ) u_tracker (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_stop               (i_stop),
+      .i_pixel_ctx          (i_pixel.ctx),
+      .o_pixel_room         (pixel_room),
+      .o_pixel_record       (pixel_record),
+      .i_pixel_accept       (accept),
+      .i_pixel_drop         (beat_drop),
+      .i_segment_close      (close),
+      .i_strip_last         (i_pixel.strip_last),
+      .i_strip              (i_pixel.strip),
+      .i_segment_drop_valid (segment_drop),
+      .i_segment_drop_ctx   (segment_drop_ctx),
+      .i_segment_drop_record(segment_drop_record),
+      .i_burst_done_valid   (burst_done_valid_r),
+      .i_burst_done_ctx     (burst_done_ctx_r),
+      .i_burst_done_record  (burst_done_record_r),
+      .i_burst_failed       (burst_failed_r),
+      .o_complete_valid     (complete_valid),
+      .o_complete           (o_complete)
+  );
+
   // Job fields of the closed segment
   logic                addr1_valid_r;
   buffer_t             addr1_buffer_r;
   ctx_t                addr1_ctx_r;
   logic    [LEN_W-1:0] addr1_len_r;
-  strip_t              addr1_strip_r;
-  logic                addr1_strip_last_r;
+  record_t             addr1_record_r;
   coord_t              addr1_x_r;
   coord_t              addr1_y_r;
   addr_t               addr1_base_r;
@@ -207,15 +255,14 @@ module asw_out_strip
 
   always_ff @(posedge i_clk) begin
     if (close) begin
-      addr1_buffer_r     <= fill_buffer_r;
-      addr1_ctx_r        <= i_pixel.ctx;
-      addr1_len_r        <= LEN_W'(beat_index >> 1);
-      addr1_strip_r      <= i_pixel.strip;
-      addr1_strip_last_r <= i_pixel.strip_last;
-      addr1_x_r          <= segment_x;
-      addr1_y_r          <= segment_y;
-      addr1_base_r       <= i_warp_job[i_pixel.ctx].out_base;
-      addr1_pitch_r      <= i_warp_job[i_pixel.ctx].out_pitch;
+      addr1_buffer_r <= fill_buffer_r;
+      addr1_ctx_r    <= i_pixel.ctx;
+      addr1_len_r    <= LEN_W'(beat_index >> 1);
+      addr1_record_r <= pixel_record;
+      addr1_x_r      <= segment_x;
+      addr1_y_r      <= segment_y;
+      addr1_base_r   <= i_warp_job[i_pixel.ctx].out_base;
+      addr1_pitch_r  <= i_warp_job[i_pixel.ctx].out_pitch;
     end
   end
 
@@ -224,8 +271,7 @@ module asw_out_strip
   buffer_t                 addr2_buffer_r;
   ctx_t                    addr2_ctx_r;
   logic    [    LEN_W-1:0] addr2_len_r;
-  strip_t                  addr2_strip_r;
-  logic                    addr2_strip_last_r;
+  record_t                 addr2_record_r;
   coord_t                  addr2_x_r;
   addr_t                   addr2_base_r;
   logic    [PRODUCT_W-1:0] addr2_low_r;
@@ -241,15 +287,14 @@ module asw_out_strip
 
   always_ff @(posedge i_clk) begin
     if (addr1_valid_r) begin
-      addr2_buffer_r     <= addr1_buffer_r;
-      addr2_ctx_r        <= addr1_ctx_r;
-      addr2_len_r        <= addr1_len_r;
-      addr2_strip_r      <= addr1_strip_r;
-      addr2_strip_last_r <= addr1_strip_last_r;
-      addr2_x_r          <= addr1_x_r;
-      addr2_base_r       <= addr1_base_r;
-      addr2_low_r        <= PRODUCT_W'(addr1_y_r) * PRODUCT_W'(addr1_pitch_r[PITCH_HALF_W-1:0]);
-      addr2_high_r       <= PRODUCT_W'(addr1_y_r) * PRODUCT_W'(addr1_pitch_r[31:PITCH_HALF_W]);
+      addr2_buffer_r <= addr1_buffer_r;
+      addr2_ctx_r    <= addr1_ctx_r;
+      addr2_len_r    <= addr1_len_r;
+      addr2_record_r <= addr1_record_r;
+      addr2_x_r      <= addr1_x_r;
+      addr2_base_r   <= addr1_base_r;
+      addr2_low_r    <= PRODUCT_W'(addr1_y_r) * PRODUCT_W'(addr1_pitch_r[PITCH_HALF_W-1:0]);
+      addr2_high_r   <= PRODUCT_W'(addr1_y_r) * PRODUCT_W'(addr1_pitch_r[31:PITCH_HALF_W]);
     end
   end
 
@@ -258,8 +303,7 @@ module asw_out_strip
   buffer_t               addr3_buffer_r;
   ctx_t                  addr3_ctx_r;
   logic    [  LEN_W-1:0] addr3_len_r;
-  strip_t                addr3_strip_r;
-  logic                  addr3_strip_last_r;
+  record_t               addr3_record_r;
   addr_t                 addr3_column_r;
   addr_t                 addr3_row_r;
   logic    [PRODUCT_W:0] row_high;
@@ -277,88 +321,120 @@ module asw_out_strip
 
   always_ff @(posedge i_clk) begin
     if (addr2_valid_r) begin
-      addr3_buffer_r     <= addr2_buffer_r;
-      addr3_ctx_r        <= addr2_ctx_r;
-      addr3_len_r        <= addr2_len_r;
-      addr3_strip_r      <= addr2_strip_r;
-      addr3_strip_last_r <= addr2_strip_last_r;
-      addr3_column_r     <= addr2_base_r + ADDR_W'({addr2_x_r, 2'b00});
-      addr3_row_r        <= ADDR_W'({row_high, addr2_low_r[PITCH_HALF_W-1:0]});
+      addr3_buffer_r <= addr2_buffer_r;
+      addr3_ctx_r    <= addr2_ctx_r;
+      addr3_len_r    <= addr2_len_r;
+      addr3_record_r <= addr2_record_r;
+      addr3_column_r <= addr2_base_r + ADDR_W'({addr2_x_r, 2'b00});
+      addr3_row_r    <= ADDR_W'({row_high, addr2_low_r[PITCH_HALF_W-1:0]});
     end
   end
 
-  // Burst address
-  logic           addr4_valid_r;
-  request_entry_t addr4_entry_r;
+  // Burst address, stored with the buffer as it joins its list
+  logic           append;
+  buffer_t        append_buffer;
+  ctx_t           append_ctx;
+  segment_entry_t entry_r       [NUM_BUFFERS];
+
+  assign append        = addr3_valid_r;
+  assign append_buffer = addr3_buffer_r;
+  assign append_ctx    = addr3_ctx_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      addr4_valid_r <= 1'b0;
-    end else begin
-      addr4_valid_r <= addr3_valid_r;
+    if (append) begin
+      entry_r[append_buffer] <= '{
+          ctx: addr3_ctx_r,
+          addr: addr3_column_r + addr3_row_r,
+          len: addr3_len_r,
+          record: addr3_record_r
+      };
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (addr3_valid_r) begin
-      addr4_entry_r.buffer     <= addr3_buffer_r;
-      addr4_entry_r.ctx        <= addr3_ctx_r;
-      addr4_entry_r.addr       <= addr3_column_r + addr3_row_r;
-      addr4_entry_r.len        <= addr3_len_r;
-      addr4_entry_r.strip      <= addr3_strip_r;
-      addr4_entry_r.strip_last <= addr3_strip_last_r;
-    end
-  end
-
-  // Request queue, dropping segments of stopped contexts
-  // The queues hold one entry a buffer at most, so their fill levels are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic           [$clog2(NUM_BUFFERS+1)-1:0] queue_count;
-  logic           [$clog2(NUM_BUFFERS+1)-1:0] job_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                       addr4_drop;
-  // Read only by the checks
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                       queue_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                       queue_valid;
-  request_entry_t                             queue_head;
-  logic                                       request_free;
-  logic                                       head_drop;
-  logic                                       load;
-  logic                                       request_valid_r;
-  mem_req_t                                   request_r;
-  buffer_t                                    request_buffer_r;
-  logic                                       request_accept;
-
-  assign addr4_drop = addr4_valid_r && i_stop[addr4_entry_r.ctx];
-
-  asw_fifo #(
-      .WIDTH($bits(request_entry_t)),
-      .DEPTH(NUM_BUFFERS)
-  ) u_request_queue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (1'b0),
-      .i_in_valid (addr4_valid_r && !addr4_drop),
-      .o_in_ready (queue_in_ready),
-      .i_in_data  (addr4_entry_r),
-      .o_out_valid(queue_valid),
-      .i_out_ready(head_drop || load),
-      .o_out_data (queue_head),
-      .o_count    (queue_count)
-  );
-
-  // Request register and tag slots
-  logic        [NUM_SLOTS-1:0] slot_free_r;
-  slot_entry_t                 slot_table_r    [NUM_SLOTS];
-  slot_t                       next_slot;
-  slot_t                       completion_slot;
+  // Buffer lists, one per context in close order
+  logic           [  NUM_CTX-1:0] list_valid_r;
+  buffer_t                        list_head_r      [    NUM_CTX];
+  buffer_t                        list_tail_r      [    NUM_CTX];
+  buffer_t                        list_next_r      [NUM_BUFFERS];
+  logic           [  NUM_CTX-1:0] candidate;
+  logic           [  NUM_CTX-1:0] pick_grant;
+  ctx_t                           pick_ctx;
+  logic                           pick;
+  buffer_t                        pick_buffer;
+  segment_entry_t                 pick_entry;
+  logic                           load;
+  logic                           request_valid_r;
+  mem_req_t                       request_r;
+  buffer_t                        request_buffer_r;
+  logic                           request_accept;
+  logic                           request_free;
+  logic           [NUM_SLOTS-1:0] slot_free_r;
 
   assign request_accept = o_wr_req_valid && i_wr_req_ready;
   assign request_free = !request_valid_r || request_accept;
-  assign head_drop = queue_valid && request_free && i_stop[queue_head.ctx];
-  assign load = queue_valid && request_free && !i_stop[queue_head.ctx] && slot_free_r != '0;
+
+  // A stopped context's segments are dropped from the head of its list, and
+  // another context's head is requested only while its eligibility is high
+  assign candidate = list_valid_r
+      & (i_stop | (i_wr_eligible & {NUM_CTX{request_free && slot_free_r != '0}}));
+
+  asw_rr_arb #(
+      .N(NUM_CTX)
+  ) u_pick_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_request    (candidate),
+      .i_advance    (1'b1),
+      .o_grant      (pick_grant),
+      .o_grant_index(pick_ctx)
+  );
+
+  assign pick = candidate != '0;
+  assign pick_buffer = list_head_r[pick_ctx];
+  assign pick_entry = entry_r[pick_buffer];
+  assign load = pick && !i_stop[pick_ctx];
+  assign segment_drop = pick && i_stop[pick_ctx];
+  assign segment_drop_ctx = pick_ctx;
+  assign segment_drop_record = pick_entry.record;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_valid_r <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (append && append_ctx == CTX_W'(ctx)) begin
+          list_valid_r[ctx] <= 1'b1;
+        end else if (pick_grant[ctx] && list_head_r[ctx] == list_tail_r[ctx]) begin
+          list_valid_r[ctx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (append && append_ctx == CTX_W'(ctx)) begin
+        list_tail_r[ctx] <= append_buffer;
+        if (!list_valid_r[ctx] || (pick_grant[ctx] && list_head_r[ctx] == list_tail_r[ctx])) begin
+          list_head_r[ctx] <= append_buffer;
+        end else if (pick_grant[ctx]) begin
+          list_head_r[ctx] <= list_next_r[list_head_r[ctx]];
+        end
+      end else if (pick_grant[ctx]) begin
+        list_head_r[ctx] <= list_next_r[list_head_r[ctx]];
+      end
+    end
+    if (append && list_valid_r[append_ctx]) begin
+      list_next_r[list_tail_r[append_ctx]] <= append_buffer;
+    end
+  end
+
+  // Request register and tag slots
+  slot_entry_t slot_table_r     [NUM_SLOTS];
+  slot_t       next_slot;
+  slot_t       completion_slot;
+  slot_entry_t completion_entry;
+
   assign next_slot = lowest_slot(slot_free_r);
 
   always_ff @(posedge i_clk) begin
@@ -372,21 +448,18 @@ module asw_out_strip
   always_ff @(posedge i_clk) begin
     if (load) begin
       request_r <= '{
-          ctx: queue_head.ctx,
-          addr: queue_head.addr,
-          len: queue_head.len,
+          ctx: pick_entry.ctx,
+          addr: pick_entry.addr,
+          len: pick_entry.len,
           tag: TAG_W'(next_slot)
       };
-      request_buffer_r <= queue_head.buffer;
-      slot_table_r[next_slot] <= '{
-          ctx: queue_head.ctx,
-          strip: queue_head.strip,
-          strip_last: queue_head.strip_last
-      };
+      request_buffer_r <= pick_buffer;
+      slot_table_r[next_slot] <= '{ctx: pick_entry.ctx, record: pick_entry.record};
     end
   end
 
-  assign completion_slot = slot_t'(i_wr_cpl.tag);
+  assign completion_slot  = slot_t'(i_wr_cpl.tag);
+  assign completion_entry = slot_table_r[completion_slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -402,29 +475,44 @@ module asw_out_strip
     end
   end
 
+  // Completions reach the tracker one cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_done_valid_r <= 1'b0;
+    end else begin
+      burst_done_valid_r <= i_wr_cpl_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_cpl_valid) begin
+      burst_done_ctx_r    <= completion_entry.ctx;
+      burst_done_record_r <= completion_entry.record;
+      burst_failed_r      <= i_wr_cpl.status != CPL_OK;
+    end
+  end
+
   assign o_wr_req_valid = request_valid_r && i_rst_n;
   assign o_wr_req = request_r;
 
   // Beat sender, reading ahead into a three-entry queue while it has room
-  // Read only by the checks
+  // The queues hold one entry a buffer at most, so their fill levels are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        job_in_ready;
+  logic      [$clog2(NUM_BUFFERS+1)-1:0] job_count;
+  logic                                  job_in_ready;
+  logic                                  beat_queue_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        job_valid;
-  beat_job_t                   job_head;
-  word_t                       read_word_r;
-  logic                        ram_read;
-  logic                        read_last;
-  logic                        in_flight_r;
-  logic                        in_flight_last_r;
-  logic      [      RAM_W-1:0] ram_read_data;
-  // Read only by the checks
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                        beat_queue_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      [OUT_COUNT_W-1:0] beat_queue_count;
-  wr_beat_t                    beat_in;
-  beat_job_t                   job_in;
+  logic                                  job_valid;
+  beat_job_t                             job_head;
+  word_t                                 read_word_r;
+  logic                                  ram_read;
+  logic                                  read_last;
+  logic                                  in_flight_r;
+  logic                                  in_flight_last_r;
+  logic      [                RAM_W-1:0] ram_read_data;
+  logic      [          OUT_COUNT_W-1:0] beat_queue_count;
+  wr_beat_t                              beat_in;
+  beat_job_t                             job_in;
 
   assign job_in = '{buffer: request_buffer_r, len: request_r.len};
 
@@ -502,8 +590,7 @@ module asw_out_strip
   // Buffers return from a dropped segment or after their last read
   always_comb begin
     buffer_release = '0;
-    if (addr4_drop) buffer_release[addr4_entry_r.buffer] = 1'b1;
-    if (head_drop) buffer_release[queue_head.buffer] = 1'b1;
+    if (segment_drop) buffer_release[pick_buffer] = 1'b1;
     if (ram_read && read_last) buffer_release[job_head.buffer] = 1'b1;
   end
 
@@ -515,65 +602,20 @@ module asw_out_strip
     end
   end
 
-  // Strip completion
-  logic          [NUM_CTX-1:0] poisoned_r;
-  logic          [NUM_CTX-1:0] stop_r;
-  slot_entry_t                 completion_entry;
-  logic                        complete_valid_r;
-  seg_complete_t               complete_r;
-
-  assign completion_entry = slot_table_r[completion_slot];
-
-  // An error or discard completion means the context is faulting, so we
-  // complete none of its strips until its stop bit falls with its reset.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      poisoned_r <= '0;
-      stop_r     <= '0;
-    end else begin
-      stop_r <= i_stop;
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (i_wr_cpl_valid && i_wr_cpl.ctx == CTX_W'(ctx) && i_wr_cpl.status != CPL_OK) begin
-          poisoned_r[ctx] <= 1'b1;
-        end else if (stop_r[ctx] && !i_stop[ctx]) begin
-          poisoned_r[ctx] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      complete_valid_r <= 1'b0;
-    end else begin
-      complete_valid_r <= i_wr_cpl_valid && i_wr_cpl.status == CPL_OK
-          && completion_entry.strip_last && !i_stop[completion_entry.ctx]
-          && !poisoned_r[completion_entry.ctx];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    complete_r <= '{ctx: completion_entry.ctx, index: completion_entry.strip, status: SEG_DONE};
-  end
-
-  assign o_pixel_ready    = fill_valid_r && i_rst_n;
-  assign o_complete_valid = complete_valid_r && i_rst_n;
-  assign o_complete       = complete_r;
+  // The record room is looked up with the beat's context, so it only gates a valid beat
+  assign o_pixel_ready    = fill_valid_r && (pixel_room || !i_pixel_valid) && i_rst_n;
+  assign o_complete_valid = complete_valid && i_rst_n;
 
 `ifndef SYNTHESIS
-  // Request order per context, for the completion order check
-  localparam int SEQ_W = 8;
-
-  logic    [SEQ_W-1:0] request_seq_r      [    NUM_CTX];
-  logic    [SEQ_W-1:0] completion_seq_r   [    NUM_CTX];
-  logic    [SEQ_W-1:0] slot_seq_r         [  NUM_SLOTS];
-  coord_t              buffer_x_r         [NUM_BUFFERS];
-  ctx_t                buffer_ctx_r       [NUM_BUFFERS];
-  buffer_t             in_flight_buffer_r;
-  word_t               in_flight_word_r;
-  int                  beats_owed_r;
-  int                  beat_pixels_used;
-  int                  word_pixels_used;
+  // Shadow state for the checks
+  coord_t                    buffer_x_r         [NUM_BUFFERS];
+  ctx_t                      buffer_ctx_r       [NUM_BUFFERS];
+  logic    [NUM_BUFFERS-1:0] listed_r;
+  buffer_t                   in_flight_buffer_r;
+  word_t                     in_flight_word_r;
+  int                        beats_owed_r;
+  int                        beat_pixels_used;
+  int                        word_pixels_used;
 
   // Pixels up to the last one marked valid
   always_comb begin
@@ -589,24 +631,18 @@ module asw_out_strip
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        request_seq_r[ctx]    <= '0;
-        completion_seq_r[ctx] <= '0;
-      end
       beats_owed_r <= 0;
+      listed_r     <= '0;
     end else begin
-      if (request_accept) begin
-        request_seq_r[o_wr_req.ctx] <= request_seq_r[o_wr_req.ctx] + 1'b1;
-        slot_seq_r[slot_t'(o_wr_req.tag)] <= request_seq_r[o_wr_req.ctx];
-      end
-      if (i_wr_cpl_valid) begin
-        completion_seq_r[i_wr_cpl.ctx] <= slot_seq_r[completion_slot] + 1'b1;
-      end
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (stop_r[ctx] && !i_stop[ctx]) completion_seq_r[ctx] <= request_seq_r[ctx];
-      end
       beats_owed_r <= beats_owed_r + (request_accept ? 32'(o_wr_req.len) + 1 : 0)
           - ((o_wr_beat_valid && i_wr_beat_ready) ? 1 : 0);
+      for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
+        if (append && append_buffer == BUFFER_W'(buffer)) begin
+          listed_r[buffer] <= 1'b1;
+        end else if (pick && pick_buffer == BUFFER_W'(buffer)) begin
+          listed_r[buffer] <= 1'b0;
+        end
+      end
     end
     if (first_beat) begin
       buffer_x_r[fill_buffer_r]   <= i_pixel.x;
@@ -633,8 +669,12 @@ module asw_out_strip
 
   a_segment_not_interleaved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_keep && continuing |-> i_pixel.ctx == fill_ctx_r && i_pixel.strip == fill_strip_r
+      beat_keep && continuing |-> i_pixel.strip == fill_strip_r
       && i_pixel.y == fill_y_r && 32'(i_pixel.x) == 32'(fill_x_r) + LANES * 32'(fill_count_r));
+
+  a_segment_not_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_beat |-> !fill_active_r || abandon);
 
   a_lanes_inside_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -642,22 +682,41 @@ module asw_out_strip
 
   a_strip_last_ends_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_keep && i_pixel.strip_last |-> i_pixel.segment_last);
+      accept && i_pixel.strip_last |-> i_pixel.segment_last);
 
-  // Buffers and queues
+  // Buffers and lists
   a_alloc_free_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (buffer_alloc & ~buffer_free_r) == '0);
 
   a_release_used_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (buffer_release & buffer_free_r) == '0);
 
+  a_release_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      segment_drop && ram_read && read_last |-> pick_buffer != job_head.buffer);
+
   a_fill_buffer_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_valid_r |-> !buffer_free_r[fill_buffer_r]);
 
-  a_request_queue_room :
+  a_append_unlisted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      addr4_valid_r && !addr4_drop |-> queue_in_ready);
+      append |-> !listed_r[append_buffer] && !buffer_free_r[append_buffer]);
+
+  a_pick_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick |-> listed_r[pick_buffer] && pick_entry.ctx == pick_ctx);
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_list_check
+    a_list_ends_listed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        list_valid_r[ctx] |-> listed_r[list_head_r[ctx]] && listed_r[list_tail_r[ctx]]
+        && entry_r[list_head_r[ctx]].ctx == CTX_W'(ctx));
+  end
+
+  a_load_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load |-> i_wr_eligible[pick_ctx] && request_free && slot_free_r[next_slot]);
 
   a_job_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) request_accept |-> job_in_ready);
@@ -699,10 +758,10 @@ module asw_out_strip
       i_wr_cpl_valid |-> !slot_free_r[completion_slot] && i_wr_cpl.tag < TAG_W'(NUM_SLOTS)
       && i_wr_cpl.ctx == completion_entry.ctx);
 
-  a_completion_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_cpl_valid && i_wr_cpl.status == CPL_OK && !poisoned_r[i_wr_cpl.ctx]
-      |-> slot_seq_r[completion_slot] == completion_seq_r[i_wr_cpl.ctx]);
+  // Reset
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !o_pixel_ready && !o_wr_req_valid && !o_wr_beat_valid && !o_complete_valid);
 
 `endif
 

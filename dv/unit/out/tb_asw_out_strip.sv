@@ -11,10 +11,12 @@ module tb_asw_out_strip;
   /* verilator lint_off UNUSEDSIGNAL */
 
   localparam int SEED = 21;
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 500000;
   localparam int PHASE_CYCLES = 100000;
-  localparam int STOP_GRACE_CYCLES = 4;
   localparam int STOP_AFTER_ERROR_CYCLES = 1000;
+  // The engine marks a response of a stopped context as discarded once the
+  // stop has been seen, which we take as three cycles after it rises
+  localparam int DISCARD_AFTER_STOP_CYCLES = 3;
   localparam string NAME = "asw_out_strip";
 
   typedef struct {
@@ -26,10 +28,18 @@ module tb_asw_out_strip;
     int          beats_seen;
     int          strip;
     bit          beats_done;
-    bit          strip_end;
     int          due;
     cpl_status_e status;
   } burst_t;
+
+  // A strip as the writer has seen it so far
+  typedef struct {
+    int epoch;
+    int strip;
+    bit closed;
+    bit dropped;
+    int kept;
+  } strip_seen_t;
 
   logic                        clk;
   logic                        rst_n;
@@ -38,6 +48,7 @@ module tb_asw_out_strip;
   pixel_beat_t                 pixel;
   warp_job_t     [NUM_CTX-1:0] warp_job;
   logic          [NUM_CTX-1:0] stop;
+  logic          [NUM_CTX-1:0] wr_eligible;
   logic                        req_valid;
   logic                        req_ready;
   mem_req_t                    req;
@@ -59,6 +70,7 @@ module tb_asw_out_strip;
       .i_pixel         (pixel),
       .i_warp_job      (warp_job),
       .i_stop          (stop),
+      .i_wr_eligible   (wr_eligible),
       .o_wr_req_valid  (req_valid),
       .i_wr_req_ready  (req_ready),
       .o_wr_req        (req),
@@ -72,47 +84,52 @@ module tb_asw_out_strip;
   );
 
   // Jobs
-  int          width                [NUM_CTX];
-  int          height               [NUM_CTX];
-  int          rows                 [NUM_CTX];
-  longint      pitch                [NUM_CTX];
-  int          epoch                [NUM_CTX];
-  bit          in_use               [NUM_CTX];
-  int          stop_cycle           [NUM_CTX];
-  int          error_cycle          [NUM_CTX];
-  int          next_strip           [NUM_CTX];
-  int          outstanding          [NUM_CTX];
-  int          stop_pending         [NUM_CTX];
+  int                        width                [NUM_CTX];
+  int                        height               [NUM_CTX];
+  int                        rows                 [NUM_CTX];
+  longint                    pitch                [NUM_CTX];
+  int                        epoch                [NUM_CTX];
+  bit                        in_use               [NUM_CTX];
+  int                        stop_cycle           [NUM_CTX];
+  int                        error_cycle          [NUM_CTX];
+  int                        next_strip           [NUM_CTX];
+  int                        outstanding          [NUM_CTX];
+  int                        stop_pending         [NUM_CTX];
+  int                        requests_seen        [NUM_CTX];
+  bit                        hold_ineligible      [NUM_CTX];
 
-  // Traffic
-  pixel_beat_t source               [      $];
-  burst_t      beat_bursts          [      $];
-  burst_t      pending              [      $];
-  int          returned_ok          [longint];
-  bit          completed            [longint];
-  int          writes               [longint];
-  int          errors;
-  int          cycle;
-  int          pixel_percent;
-  int          req_percent;
-  int          beat_percent;
-  int          latency_min;
-  int          latency_max;
-  int          max_outstanding;
-  int          beats_accepted;
-  int          completions_seen;
-  int          discards_sent;
-  int          errors_sent;
-  int          beats_dropped;
-  int          request_hold;
-  int          discard_delay;
-  bit          last_request_valid;
-  bit          last_request_taken;
-  int          strip_end_request    [NUM_CTX];
-  int          stopped_strip_ends;
-  int          poisoned_strip_ends;
-  int          error_burst_countdown[NUM_CTX];
-  bit          pixel_accepted;
+  // Traffic and expectations
+  pixel_beat_t               source               [      $];
+  burst_t                    beat_bursts          [      $];
+  burst_t                    pending              [      $];
+  strip_seen_t               strips               [NUM_CTX] [$];
+  int                        requested            [longint];
+  int                        acknowledged         [longint];
+  bit                        failed               [longint];
+  int                        writes               [longint];
+  int                        errors;
+  int                        cycle;
+  int                        pixel_percent;
+  int                        req_percent;
+  int                        beat_percent;
+  int                        eligible_percent;
+  int                        latency_min;
+  int                        latency_max;
+  int                        max_outstanding;
+  int                        beats_accepted;
+  int                        discards_sent;
+  int                        errors_sent;
+  int                        beats_dropped;
+  int                        beats_cut;
+  int                        request_hold;
+  int                        discard_delay;
+  int                        status_count         [      4];
+  int                        room_stalls;
+  bit                        last_request_valid;
+  bit                        last_request_taken;
+  logic        [NUM_CTX-1:0] eligible_before;
+  int                        error_burst_countdown[NUM_CTX];
+  bit                        pixel_accepted;
 
   function automatic logic [39:0] base_of(int c, int e);
     return 40'h80_0000_0000 | (40'(c) << 28) | (40'(e) << 22);
@@ -142,6 +159,21 @@ module tb_asw_out_strip;
 
   function automatic int strip_segments(int c, int s);
     return strip_rows(c, s) * column_blocks(c);
+  endfunction
+
+  function automatic int count_of(longint key, bit is_requested);
+    if (is_requested) return requested.exists(key) ? requested[key] : 0;
+    return acknowledged.exists(key) ? acknowledged[key] : 0;
+  endfunction
+
+  // Strips whose last beat the writer has taken and not yet completed
+  function automatic int completions_owed();
+    int owed;
+    owed = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int i = 0; i < strips[c].size(); i++) owed += strips[c][i].closed ? 1 : 0;
+    end
+    return owed;
   endfunction
 
   task automatic fail(string message);
@@ -229,6 +261,28 @@ module tb_asw_out_strip;
     end
   endtask
 
+  // Stop as the warp sees it: the first `issued` beats of the source are in
+  // its pipeline and still arrive, and the context's later beats are never
+  // issued. A presented beat counts as issued.
+  task automatic stop_context(int c, int issued);
+    if (pixel_valid && issued < 1) issued = 1;
+    for (int i = source.size() - 1; i >= issued; i--) begin
+      if (int'(source[i].ctx) == c) begin
+        source.delete(i);
+        beats_cut++;
+      end
+    end
+    stop[c] = 1'b1;
+  endtask
+
+  // Index of the first strip end of a context in the source, or -1
+  function automatic int strip_end_in_source(int c);
+    foreach (source[i]) begin
+      if (int'(source[i].ctx) == c && source[i].strip_last) return i;
+    end
+    return -1;
+  endfunction
+
   // Beat of a burst: address, strobes and every byte against the source image
   task automatic check_beat(inout burst_t burst, input wr_beat_t value);
     logic [39:0] beat_addr;
@@ -279,6 +333,7 @@ module tb_asw_out_strip;
   task automatic take_request();
     burst_t burst;
     longint offset;
+    longint key;
     int c;
     c = int'(req.ctx);
     burst.ctx = c;
@@ -288,19 +343,17 @@ module tb_asw_out_strip;
     burst.tag = int'(req.tag);
     burst.beats_seen = 0;
     burst.beats_done = 1'b0;
-    burst.strip_end = 1'b0;
     burst.due = 0;
     burst.status = CPL_OK;
     offset = longint'(req.addr) - longint'(base_of(c, epoch[c]));
+    requests_seen[c]++;
     if (!in_use[c] || offset < 0 || offset >= pitch[c] * height[c]) begin
       fail($sformatf("request ctx %0d address %h outside its surface", c, req.addr));
       burst.strip = -1;
     end else begin
       burst.strip = int'(offset / pitch[c]) / rows[c];
-      burst.strip_end =
-          int'(offset / pitch[c]) == burst.strip * rows[c] + strip_rows(c, burst.strip) - 1 &&
-          int'(offset % pitch[c]) / 4 == (column_blocks(c) - 1) * SEGMENT_PIXELS;
-      if (burst.strip_end) strip_end_request[c] = cycle;
+      key = strip_key(c, epoch[c], burst.strip);
+      requested[key] = count_of(key, 1'b1) + 1;
       if (req.addr[7:0] != 8'h00) fail($sformatf("request address %h not on a block", req.addr));
       if (int'(req.len) != (((width[c] - int'(offset % pitch[c]) / 4 < SEGMENT_PIXELS)
           ? width[c] - int'(offset % pitch[c]) / 4 : SEGMENT_PIXELS) + 7) / 8 - 1) begin
@@ -311,7 +364,7 @@ module tb_asw_out_strip;
       if (pending[i].tag == burst.tag)
         fail($sformatf("tag %0d reused while outstanding", burst.tag));
     end
-    if (stop[c]) begin
+    if (stop[c] || error_cycle[c] >= 0) begin
       burst.status = CPL_DISCARD;
       burst.due = cycle + $urandom_range(discard_delay);
     end else if (error_burst_countdown[c] > 0) begin
@@ -364,18 +417,15 @@ module tb_asw_out_strip;
 
   task automatic send_completion(burst_t burst);
     int c;
+    longint key;
     c = burst.ctx;
     outstanding[c]--;
-    if (burst.status == CPL_OK && burst.strip >= 0 && burst.epoch == epoch[c]) begin
-      if (returned_ok.exists(strip_key(c, burst.epoch, burst.strip))) begin
-        returned_ok[strip_key(c, burst.epoch, burst.strip)]++;
-      end else begin
-        returned_ok[strip_key(c, burst.epoch, burst.strip)] = 1;
-      end
+    if (burst.strip >= 0) begin
+      key = strip_key(c, burst.epoch, burst.strip);
+      acknowledged[key] = count_of(key, 1'b0) + 1;
+      if (burst.status != CPL_OK) failed[key] = 1'b1;
     end
     if (burst.status == CPL_DISCARD) discards_sent++;
-    if (burst.status == CPL_OK && burst.strip_end && stop[c]) stopped_strip_ends++;
-    if (burst.status == CPL_OK && burst.strip_end && error_cycle[c] >= 0) poisoned_strip_ends++;
     if (burst.status == CPL_ERROR) begin
       errors_sent++;
       error_cycle[c]  = cycle;
@@ -383,40 +433,83 @@ module tb_asw_out_strip;
     end
   endtask
 
+  // Beat taken by the writer, for the strip it belongs to
+  task automatic note_beat(pixel_beat_t value);
+    int c;
+    strip_seen_t entry;
+    c = int'(value.ctx);
+    if (strips[c].size() == 0 || strips[c][$].closed) begin
+      entry.epoch = epoch[c];
+      entry.strip = int'(value.strip);
+      entry.closed = 1'b0;
+      entry.dropped = 1'b0;
+      entry.kept = 0;
+      strips[c].push_back(entry);
+    end
+    if (stop[c]) begin
+      strips[c][$].dropped = 1'b1;
+      beats_dropped++;
+    end else if (value.segment_last) begin
+      strips[c][$].kept++;
+    end
+    if (value.strip_last) begin
+      strips[c][$].closed = 1'b1;
+      if (int'(value.strip) != strips[c][$].strip) fail("strip changed inside a strip");
+    end
+  endtask
+
+  // A strip completes in order once its bursts are acknowledged, with the
+  // status that its bursts and dropped pixels call for
   task automatic check_complete();
     int c;
-    int s;
     longint key;
-    c   = int'(complete.ctx);
-    s   = int'(complete.index);
-    key = strip_key(c, epoch[c], s);
-    completions_seen++;
-    if (complete.status != SEG_DONE) fail("completion status is not SEG_DONE");
-    if (stop_cycle[c] >= 0 && cycle > stop_cycle[c])
-      fail($sformatf("ctx %0d completed while stopped", c));
-    if (error_cycle[c] >= 0 && cycle > error_cycle[c])
-      fail($sformatf("ctx %0d completed after an error", c));
-    if (!in_use[c] || s >= strip_count(c)) begin
-      fail($sformatf("completion of unknown strip %0d of ctx %0d", s, c));
-    end else begin
-      if (completed.exists(key)) fail($sformatf("ctx %0d strip %0d completed twice", c, s));
-      if (s != next_strip[c])
-        fail($sformatf("ctx %0d strip %0d completed, expected %0d", c, s, next_strip[c]));
-      if (!returned_ok.exists(key) || returned_ok[key] != strip_segments(c, s)) begin
-        fail($sformatf(
-             "ctx %0d strip %0d completed with %0d of %0d bursts acknowledged",
-             c,
-             s,
-             returned_ok.exists(
-                 key
-             ) ? returned_ok[key] : 0,
-             strip_segments(
-                 c, s
-             )
-             ));
+    strip_seen_t entry;
+    seg_status_e expected;
+    c = int'(complete.ctx);
+    status_count[int'(complete.status)]++;
+    if (strips[c].size() == 0 || !strips[c][0].closed) begin
+      fail($sformatf("ctx %0d strip %0d completed before its last beat", c, complete.index));
+      return;
+    end
+    entry = strips[c].pop_front();
+    key   = strip_key(c, entry.epoch, entry.strip);
+    if (int'(complete.index) != entry.strip) begin
+      fail($sformatf("ctx %0d strip %0d completed, expected %0d", c, complete.index, entry.strip));
+    end
+    if (count_of(key, 1'b0) != count_of(key, 1'b1)) begin
+      fail($sformatf(
+           "ctx %0d strip %0d completed with %0d of %0d bursts acknowledged",
+           c,
+           entry.strip,
+           count_of(
+               key, 1'b0
+           ),
+           count_of(
+               key, 1'b1
+           )
+           ));
+    end
+    if (count_of(key, 1'b1) > entry.kept) fail("more bursts than segments");
+    if (failed.exists(key)) expected = SEG_ERROR;
+    else if (entry.dropped || count_of(key, 1'b1) < entry.kept) expected = SEG_STOPPED;
+    else expected = SEG_DONE;
+    if (complete.status != expected) begin
+      fail($sformatf(
+           "ctx %0d strip %0d status %s, expected %s",
+           c,
+           entry.strip,
+           complete.status.name(),
+           expected.name()
+           ));
+    end
+    if (expected == SEG_DONE && entry.epoch == epoch[c] && in_use[c]) begin
+      if (entry.kept != strip_segments(c, entry.strip)) begin
+        fail($sformatf("ctx %0d strip %0d done with %0d segments", c, entry.strip, entry.kept));
       end
-      completed[key] = 1'b1;
-      next_strip[c]  = s + 1;
+      if (entry.strip != next_strip[c]) begin
+        fail($sformatf("ctx %0d strip %0d done, expected %0d", c, entry.strip, next_strip[c]));
+      end
+      next_strip[c] = entry.strip + 1;
     end
   endtask
 
@@ -445,6 +538,7 @@ module tb_asw_out_strip;
       outstanding[c] = 0;
       stop_pending[c] = 0;
       error_burst_countdown[c] = 0;
+      strips[c].delete();
     end
   endtask
 
@@ -455,6 +549,7 @@ module tb_asw_out_strip;
     pixel = '0;
     warp_job = '0;
     stop = '0;
+    wr_eligible = '0;
     req_ready = 1'b0;
     beat_ready = 1'b0;
     cpl_valid = 1'b0;
@@ -464,21 +559,23 @@ module tb_asw_out_strip;
     pixel_percent = 80;
     req_percent = 70;
     beat_percent = 70;
+    eligible_percent = 100;
     latency_min = 5;
     latency_max = 120;
     max_outstanding = MAX_WRITES;
     beats_accepted = 0;
-    completions_seen = 0;
     discards_sent = 0;
     errors_sent = 0;
     beats_dropped = 0;
+    beats_cut = 0;
     request_hold = 0;
     discard_delay = 3;
+    room_stalls = 0;
     last_request_valid = 1'b0;
     last_request_taken = 1'b0;
-    stopped_strip_ends = 0;
-    poisoned_strip_ends = 0;
+    eligible_before = '0;
     pixel_accepted = 1'b0;
+    foreach (status_count[i]) status_count[i] = 0;
     foreach (width[c]) begin
       width[c] = 8;
       height[c] = 8;
@@ -491,8 +588,9 @@ module tb_asw_out_strip;
       next_strip[c] = 0;
       outstanding[c] = 0;
       stop_pending[c] = 0;
+      requests_seen[c] = 0;
+      hold_ineligible[c] = 1'b0;
       error_burst_countdown[c] = 0;
-      strip_end_request[c] = -1;
     end
   end
 
@@ -514,6 +612,7 @@ module tb_asw_out_strip;
       if (cpl_valid) begin
         foreach (pending[i]) begin
           if (pending[i].tag == int'(cpl.tag)) begin
+            pending[i].status = cpl.status;
             send_completion(pending[i]);
             pending.delete(i);
             break;
@@ -533,18 +632,25 @@ module tb_asw_out_strip;
           end
         end
       end
-      if (req_valid && (!last_request_valid || last_request_taken) && stop_cycle[req.ctx] >= 0
-          && stop_cycle[req.ctx] < cycle) begin
-        fail($sformatf("new request of ctx %0d after its stop", req.ctx));
+      if (req_valid && (!last_request_valid || last_request_taken)) begin
+        if (stop_cycle[req.ctx] >= 0 && stop_cycle[req.ctx] < cycle) begin
+          fail($sformatf("new request of ctx %0d after its stop", req.ctx));
+        end
+        if (!eligible_before[req.ctx]) begin
+          fail($sformatf("new request of ctx %0d while it was not eligible", req.ctx));
+        end
       end
       last_request_valid = req_valid;
       last_request_taken = req_valid && req_ready;
       if (req_valid && req_ready) take_request();
+      if (pixel_valid && !pixel_ready && u_dut.fill_valid_r) room_stalls++;
       if (pixel_valid && pixel_ready) begin
         pixel_accepted = 1'b1;
         beats_accepted++;
+        note_beat(pixel);
       end
     end
+    eligible_before = wr_eligible;
   end
 
   // Stimulus between edges
@@ -560,27 +666,27 @@ module tb_asw_out_strip;
       stimulus_seeded = 1'b1;
     end
 
-    // Pixel source, which ends a stopped context's segments a few cycles after its stop
+    // Pixel source
     if (pixel_accepted) begin
       void'(source.pop_front());
       pixel_valid = 1'b0;
     end
-    if (!pixel_valid) begin
-      while (source.size() != 0 && stop[source[0].ctx] && stop_cycle[source[0].ctx] >= 0
-             && cycle > stop_cycle[source[0].ctx] + STOP_GRACE_CYCLES) begin
-        void'(source.pop_front());
-        beats_dropped++;
-      end
-      if (source.size() != 0 && $urandom_range(99) < pixel_percent) begin
-        pixel_valid = 1'b1;
-        pixel = source[0];
-      end
+    if (!pixel_valid && source.size() != 0 && $urandom_range(99) < pixel_percent) begin
+      pixel_valid = 1'b1;
+      pixel = source[0];
     end
 
-    // Write port
+    // Eligibility as the engine would register it
+    for (int c = 0; c < NUM_CTX; c++) begin
+      wr_eligible[c] = rst_n &&
+          (stop[c] || (!hold_ineligible[c] && $urandom_range(99) < eligible_percent));
+    end
+
+    // Write port, which holds an ineligible request at its head
     total_outstanding = 0;
     foreach (outstanding[c]) total_outstanding += outstanding[c];
-    req_ready  = rst_n && total_outstanding < max_outstanding && $urandom_range(99) < req_percent;
+    req_ready = rst_n && total_outstanding < max_outstanding && $urandom_range(99) < req_percent &&
+        (!req_valid || eligible_before[req.ctx]);
     beat_ready = rst_n && $urandom_range(99) < beat_percent;
     if (request_hold > 0) begin
       request_hold--;
@@ -590,6 +696,11 @@ module tb_asw_out_strip;
     if (rst_n) begin
       choice = choose_completion();
       if (choice >= 0) begin
+        if (pending[choice].status == CPL_OK && ((stop_cycle[pending[choice].ctx] >= 0
+            && cycle > stop_cycle[pending[choice].ctx] + DISCARD_AFTER_STOP_CYCLES)
+            || error_cycle[pending[choice].ctx] >= 0)) begin
+          pending[choice].status = CPL_DISCARD;
+        end
         cpl_valid = 1'b1;
         cpl = '{
             ctx: CTX_W'(pending[choice].ctx),
@@ -603,7 +714,7 @@ module tb_asw_out_strip;
     foreach (stop_pending[c]) begin
       if (stop_pending[c] > 0) begin
         stop_pending[c]--;
-        if (stop_pending[c] == 0) stop[c] = 1'b1;
+        if (stop_pending[c] == 0) stop_context(c, $urandom_range(40));
       end
     end
   end
@@ -620,18 +731,24 @@ module tb_asw_out_strip;
   task automatic wait_idle();
     int start;
     start = cycle;
-    while ((source.size() != 0 || pending.size() != 0 || beat_bursts.size() != 0)
-           && cycle - start < PHASE_CYCLES) begin
+    while ((source.size() != 0 || pending.size() != 0 || beat_bursts.size() != 0
+            || completions_owed() != 0) && cycle - start < PHASE_CYCLES) begin
       @(negedge clk);
     end
     if (cycle - start >= PHASE_CYCLES) fail("traffic did not drain");
     repeat (20) @(negedge clk);
+    if (completions_owed() != 0) fail("strips left without completion");
   endtask
 
-  // Context reset: the stop falls once nothing of the context is outstanding
+  // Context reset: the stop falls once nothing of the context is in flight,
+  // and a strip that never delivered its last beat is forgotten
   task automatic reset_context(int c);
-    while (outstanding[c] != 0) @(negedge clk);
+    while (outstanding[c] != 0 || completions_owed() != 0) @(negedge clk);
+    foreach (source[i]) begin
+      if (int'(source[i].ctx) == c) fail($sformatf("ctx %0d beats left at its reset", c));
+    end
     repeat (10) @(negedge clk);
+    if (strips[c].size() != 0 && !strips[c][$].closed) void'(strips[c].pop_back());
     stop[c] = 1'b0;
     stop_cycle[c] = -1;
     error_cycle[c] = -1;
@@ -644,6 +761,9 @@ module tb_asw_out_strip;
     int contexts[$];
     int start_cycle;
     int start_beats;
+    int strip_end;
+    int stopped_before;
+    int errored_before;
     real rate;
 
     void'($urandom(SEED));
@@ -669,7 +789,7 @@ module tb_asw_out_strip;
     wait_idle();
     check_job_done(0);
 
-    // Interleaved contexts with random backpressure and latency
+    // Interleaved contexts with random backpressure, latency and eligibility
     set_job(1, 130, 24, 8);
     set_job(2, 200, 16, 16);
     set_job(3, 8, 32, 8);
@@ -679,6 +799,7 @@ module tb_asw_out_strip;
     pixel_percent = 80;
     req_percent = 60;
     beat_percent = 70;
+    eligible_percent = 70;
     latency_min = 5;
     latency_max = 150;
     contexts = {1, 2, 3, 5};
@@ -686,24 +807,96 @@ module tb_asw_out_strip;
     wait_idle();
     foreach (contexts[i]) check_job_done(contexts[i]);
 
-    // Stop in mid-segment after a strip's last burst was requested. A request
-    // that was already waiting is discarded late, so the strip end is
-    // acknowledged while the context is stopped and before any discard.
+    // Two-row strips at a long latency fill the strip records of one context
+    epoch[3]++;
+    set_job(3, 8, 64, 2);
+    eligible_percent = 100;
+    latency_min = 250;
+    latency_max = 300;
+    contexts = {3};
+    add_jobs(contexts);
+    wait_idle();
+    check_job_done(3);
+    if (room_stalls == 0) fail("the strip records never filled");
+    latency_min = 5;
+    latency_max = 150;
+
+    // An ineligible context with segments waiting does not hold up another
+    epoch[4]++;
+    epoch[6]++;
+    set_job(4, 64, 8, 8);
+    set_job(6, 256, 16, 8);
+    hold_ineligible[4] = 1'b1;
+    for (int t = 0; t < 3; t++) add_segment(4, 0, t);
+    contexts = {6};
+    add_jobs(contexts);
+    for (int t = 3; t < strip_segments(4, 0); t++) add_segment(4, 0, t);
+    start_cycle = cycle;
+    while (next_strip[6] != strip_count(6) && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
+    if (next_strip[6] != strip_count(6)) fail("the eligible context was held up");
+    if (requests_seen[4] != 0) fail("a request of the ineligible context");
+    hold_ineligible[4] = 1'b0;
+    wait_idle();
+    check_job_done(4);
+    check_job_done(6);
+
+    // Stop after a strip's last beat was issued while none of its bursts is
+    // outstanding, so the strip completes SEG_STOPPED
     epoch[2]++;
+    set_job(2, 200, 32, 8);
+    contexts = {2};
+    add_jobs(contexts);
+    latency_min = 2;
+    latency_max = 5;
+    stopped_before = status_count[SEG_STOPPED];
+    start_cycle = cycle;
+    do begin
+      @(negedge clk);
+      strip_end = strip_end_in_source(2);
+    end while (!(strip_end >= 12 && strip_end < 40 && outstanding[2] == 0 &&
+                 !(req_valid && int'(req.ctx) == 2)) && cycle - start_cycle < PHASE_CYCLES);
+    stop_context(2, strip_end + 1);
+    wait_idle();
+    if (status_count[SEG_STOPPED] == stopped_before) fail("no strip completed SEG_STOPPED");
+    reset_context(2);
+
+    // Stop while a whole strip waits unrequested in the list of an ineligible
+    // context, so the strip completes SEG_STOPPED with no pixel dropped at the port
+    epoch[7]++;
+    set_job(7, 64, 8, 8);
+    hold_ineligible[7] = 1'b1;
+    contexts = {7};
+    add_jobs(contexts);
+    stopped_before = status_count[SEG_STOPPED];
+    while (source.size() != 0) @(negedge clk);
+    repeat (10) @(negedge clk);
+    stop_context(7, 0);
+    hold_ineligible[7] = 1'b0;
+    wait_idle();
+    if (status_count[SEG_STOPPED] != stopped_before + 1 || requests_seen[7] != 0) begin
+      fail("the waiting strip of the stopped context did not complete SEG_STOPPED alone");
+    end
+    reset_context(7);
+
+    // Stop in mid-strip with bursts in flight at a long latency. The strips
+    // whose last beat was issued complete SEG_ERROR from their discards.
     set_job(2, 200, 32, 8);
     contexts = {2};
     add_jobs(contexts);
     latency_min = 300;
     latency_max = 400;
-    discard_delay = 600;
-    strip_end_request[2] = -1;
-    while (strip_end_request[2] < 0) @(negedge clk);
-    repeat ($urandom_range(8, 20)) @(negedge clk);
-    stop[2] = 1'b1;
+    errored_before = status_count[SEG_ERROR];
+    start_cycle = cycle;
+    do begin
+      @(negedge clk);
+      strip_end = strip_end_in_source(2);
+    end while (!(strip_end >= 0 && strip_end < 20 && outstanding[2] > 2) &&
+               cycle - start_cycle < PHASE_CYCLES);
+    stop_context(2, strip_end + 1 + $urandom_range(30));
     wait_idle();
-    discard_delay = 3;
-    latency_min   = 5;
-    latency_max   = 150;
+    if (status_count[SEG_ERROR] == errored_before) fail("no strip completed SEG_ERROR");
+    latency_min = 5;
+    latency_max = 150;
 
     // Stop while a request of the context waits to be taken
     epoch[3]++;
@@ -714,13 +907,12 @@ module tb_asw_out_strip;
     request_hold = 1000;
     while (!(req_valid && req.ctx == 3'd3)) @(negedge clk);
     repeat (60) @(negedge clk);
-    stop[3] = 1'b1;
+    stop_context(3, $urandom_range(40));
     request_hold = 3;
     wait_idle();
     if (discards_sent == 0) fail("no request was waiting at the stop");
 
-    // An error completion for the last burst of a strip while another context
-    // runs, with the stop well after it
+    // An error completion while another context runs, with the stop well after it
     epoch[1]++;
     epoch[5]++;
     set_job(1, 130, 24, 8);
@@ -732,6 +924,7 @@ module tb_asw_out_strip;
     check_job_done(1);
     while (stop_pending[5] > 0) @(negedge clk);
     if (!stop[5]) fail("the error completion was never sent");
+    wait_idle();
 
     // The contexts are reset and run again
     reset_context(2);
@@ -741,6 +934,7 @@ module tb_asw_out_strip;
     set_job(3, 40, 16, 8);
     set_job(5, 16, 16, 16);
     contexts = {2, 3, 5};
+    eligible_percent = 70;
     add_jobs(contexts);
     wait_idle();
     check_job_done(2);
@@ -772,12 +966,14 @@ module tb_asw_out_strip;
     check_job_done(1);
     check_job_done(3);
 
-    $display("%0d strip completions, %0d discard and %0d error completions sent, %0d beats dropped",
-             completions_seen, discards_sent, errors_sent, beats_dropped);
-    $display("%0d strip ends acknowledged after a stop and %0d after an error", stopped_strip_ends,
-             poisoned_strip_ends);
-    if (completions_seen == 0 || discards_sent == 0 || errors_sent == 0 || beats_dropped == 0
-        || stopped_strip_ends == 0 || poisoned_strip_ends == 0) begin
+    $display("completions: %0d done, %0d stopped, %0d error", status_count[SEG_DONE],
+             status_count[SEG_STOPPED], status_count[SEG_ERROR]);
+    $display("%0d discard and %0d error completions sent, %0d beats dropped, %0d never issued",
+             discards_sent, errors_sent, beats_dropped, beats_cut);
+    $display("%0d cycles with the pixel port held by a full strip record ring", room_stalls);
+    if (status_count[SEG_SUSPENDED] != 0) fail("a completion with status SEG_SUSPENDED");
+    if (status_count[SEG_DONE] == 0 || discards_sent == 0 || errors_sent == 0
+        || beats_dropped == 0 || beats_cut == 0) begin
       fail("a stop or error case did not happen");
     end
     if (errors == 0) begin
