@@ -295,7 +295,7 @@ def to_stream(pixels: np.ndarray, fmt: int) -> np.ndarray:
 
 
 def strip_deadline(deadline: int, interval: int, strip: int) -> int:
-    """Deadline of warp strip k, modulo 2^64."""
+    """Deadline of a warp strip of a job, modulo 2^64."""
     return (deadline + strip * (interval & 0xFFFF_FFFF)) & TIME_MASK
 
 

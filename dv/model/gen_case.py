@@ -23,6 +23,7 @@ FAR_DEADLINE = 1 << 40
 FAR_INTERVAL = 1 << 20
 PAD_CANARY = 0x5A00_0000
 HOLE_CANARY = 0xA500_0000
+OUTSIDE_OFFSET = 0x0200_0000
 
 
 class Allocator:
@@ -683,6 +684,379 @@ class Case:
         program.read(base + model.CTX_RING_TAIL, 0)
         program.read(base + model.CTX_CONTROL, 0)
         self.max_cycles = 20_000
+
+    # Paced scenarios
+
+    def worst_latency(self) -> int:
+        memory = self.params.get("memory", {})
+        return memory.get("fixed_latency") or memory.get("latency", [20, 80])[1]
+
+    def outside_windows(self, context: Context) -> int:
+        """Output base that no window of the context covers, 1 MiB aligned."""
+        base = context.region + OUTSIDE_OFFSET
+        assert context.out_span <= 1 << 20
+        for window in context.windows:
+            assert base + context.out_span <= window.base or base > window.limit
+        return base
+
+    def eye_plan(self, eyes: list[Context], others: list[Context]) -> dict:
+        """Deadlines of periodic eye frames, from a strip allowance and the specified blocking term.
+
+        Eye e's strip s is due at its doorbell plus lead, e strip allowances and s intervals, so
+        the eyes alternate strip by strip. lead covers the descriptor fetch, the blocking term
+        for the smallest best-effort quota and one strip."""
+        spec = self.params.get("eyes", {})
+        latency = self.worst_latency()
+        eye = eyes[0]
+        assert all((c.width, c.height, c.strip_rows) == (eye.width, eye.height, eye.strip_rows) for c in eyes)
+        quota = min([min(c.params.get("quota", [16, 8])) for c in others] or [16])
+        strip = int(eye.width * eye.strip_rows / spec.get("pixels_per_clock", 2.0)) + 2 * latency + 200
+        interval = len(eyes) * strip
+        blocking = model.blocking_term(quota, latency)
+        lead = latency + 100 + blocking + strip
+        strips = -(-eye.height // eye.strip_rows)
+        last = lead + (len(eyes) - 1) * strip + (strips - 1) * interval
+        check = last + latency + 400
+        return {"strip": strip, "interval": interval, "blocking": blocking, "lead": lead, "check": check,
+                "period": spec.get("period", check + 100 + 8 * len(eyes))}
+
+    def scenario_isolation(self):
+        """Eyes submit periodic frames with per-strip deadlines while best-effort contexts flood,
+        stall on their bucket, wait behind an ineligible descriptor fetch or fault; an optional
+        window measures the best-effort contexts' bytes."""
+        params = self.params
+        program = self.program
+        eyes = [c for c in self.contexts if c.params.get("role") == "eye"]
+        others = [c for c in self.contexts if c.params.get("role") != "eye"]
+        roles = {c.ctx: c.params.get("role", "flood") for c in others}
+        measure = params.get("measure")
+        aborted = set(measure.get("abort", [])) if measure else set()
+        frames = params.get("eyes", {}).get("frames", 0) if eyes else 0
+        for eye in eyes:
+            assert frames < (1 << eye.ring_log2)
+
+        # Best-effort jobs
+        for context in others:
+            count = context.params.get("jobs", 1)
+            assert count < (1 << context.ring_log2)
+            for index in range(count):
+                if roles[context.ctx] == "blocked" and index == 0:
+                    # A fence value that nothing signals
+                    context.job(wait=True, wait_value=1)
+                elif roles[context.ctx] == "fault" and index == count - 1:
+                    context.job(out_base=self.outside_windows(context))
+                else:
+                    context.job()
+            if roles[context.ctx] == "blocked":
+                context.untouched = True
+                for run in context.runs:
+                    run.writes_output = False
+            writes = sum(run.writes_output for run in context.runs)
+            if writes == 1 and context.ctx not in aborted:
+                self.strip_checked.add(context.ctx)
+
+        eye_mask = sum(1 << eye.ctx for eye in eyes if eye.irq)
+        prologue(program, self.variant, eye_mask)
+        for context in self.contexts:
+            model.program_context(program, context.setup())
+        program.comment("best-effort doorbells")
+        for context in others:
+            model.program_doorbell(program, context.ctx, len(context.runs))
+
+        plan = self.eye_plan(eyes, others) if eyes else {}
+        if plan:
+            program.comment("eye frames every {period} cycles, strips due from {lead} cycles after the doorbell "
+                            "every {interval}, blocking term {blocking}".format(**plan))
+        begin = program.cycle + params.get("settle", 2000)
+        events = []
+        for frame in range(frames):
+            events.append((begin + frame * plan["period"], 1, "frame", frame))
+            events.append((begin + frame * plan["period"] + plan["check"], 2, "check", frame))
+        if "release_frame" in params:
+            events.append((begin + params["release_frame"] * plan["period"] - 20, 0, "release", 0))
+        if measure:
+            opened = begin + measure.get("start_after", 0)
+            events.append((opened, 0, "bytes_start", 0))
+            events.append((opened + measure["window"], 0, "bytes_within", 0))
+            if aborted:
+                events.append((opened + measure["window"], 0, "abort", 0))
+                events.append((opened + measure["window"] + 20_000, 0, "stopped", 0))
+
+        for time, _, action, frame in sorted(events, key=lambda event: event[:2]):
+            program.wait_until(time)
+            if action == "frame":
+                program.comment(f"eye frame {frame}")
+                for index, eye in enumerate(eyes):
+                    eye.job(deadline=program.cycle + plan["lead"] + index * plan["strip"],
+                            interval=plan["interval"])
+                    model.program_doorbell(program, eye.ctx, frame + 1)
+            elif action == "check":
+                program.comment(f"eye frame {frame} complete and signalled")
+                for eye in eyes:
+                    program.read(ctx_reg(eye.ctx, model.CTX_FENCE), frame + 1)
+                if eye_mask:
+                    program.read(model.REG_IRQ_STATUS, eye_mask, eye_mask)
+                    for eye in eyes:
+                        if eye.irq:
+                            program.read(ctx_reg(eye.ctx, model.CTX_EVENT), model.EVENT_FENCE,
+                                         model.EVENT_FENCE | model.EVENT_MISS)
+                            program.write(ctx_reg(eye.ctx, model.CTX_EVENT), model.EVENT_FENCE)
+                    program.read(model.REG_IRQ_STATUS, 0, eye_mask)
+                for eye in eyes:
+                    program.frame(eye.ctx)
+            elif action == "release":
+                program.comment("bucket off for the stalled contexts, loaded when the next eye frame "
+                                "makes them suspend and resume")
+                for context in others:
+                    if roles[context.ctx] == "overlay":
+                        program.write(ctx_reg(context.ctx, model.CTX_CLASS), 0)
+                        model.program_commit(program, context.ctx)
+                        program.read(ctx_reg(context.ctx, model.CTX_STATUS), model.STATUS_COMMIT_PENDING,
+                                     model.STATUS_COMMIT_PENDING)
+            elif action == "bytes_start":
+                program.comment("measurement window opens")
+                program.bytes_start()
+            elif action == "bytes_within":
+                program.comment(f"bytes over {measure['window']} cycles")
+                program.bytes_within(measure.get("percent", 10), measure["contexts"])
+            elif action == "abort":
+                for ctx in sorted(aborted):
+                    program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
+            elif action == "stopped":
+                for ctx in sorted(aborted):
+                    program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3)
+                    program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+
+        # Completion
+        budget = self.budget()
+        program.comment("completion")
+        for context in others:
+            role = roles[context.ctx]
+            ctx = context.ctx
+            if role == "blocked":
+                program.read(ctx_reg(ctx, model.CTX_RING_HEAD), 1)
+                program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
+                self.stopped_checks(context, model.FAULT_NONE, None)
+                program.read(ctx_reg(ctx, model.CTX_RING_HEAD), 1)
+                context.add_expected(self.expect, 0)
+            elif role == "fault":
+                bad = context.runs[-1].job.out_base
+                program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
+                program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_WINDOW_WR, 0xF)
+                program.read(ctx_reg(ctx, model.CTX_FAULT_ADDR_LO), bad & 0xFFFF_FFFF, 0xFFF0_0000)
+                program.read(ctx_reg(ctx, model.CTX_FAULT_ADDR_HI), bad >> 32, 0xFF)
+                program.read(ctx_reg(ctx, model.CTX_FENCE), len(context.runs) - 1)
+                program.read(ctx_reg(ctx, model.CTX_EVENT), model.EVENT_FAULT | model.EVENT_STOPPED,
+                             model.EVENT_FAULT | model.EVENT_STOPPED)
+                context.add_expected(self.expect, None)
+            elif ctx in aborted:
+                program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
+                program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+                context.add_expected(self.expect, None)
+            else:
+                model.program_wait_fence(program, ctx, len(context.runs), budget)
+                context.add_expected(self.expect, len(context.runs))
+        model.program_wait_idle(program, budget)
+        for eye in eyes:
+            program.read(ctx_reg(eye.ctx, model.CTX_MISS_COUNT), 0)
+            program.read(ctx_reg(eye.ctx, model.CTX_EVENT), 0, model.EVENT_MISS | model.EVENT_FAULT)
+            program.read(ctx_reg(eye.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+            eye.add_expected(self.expect, frames)
+            self.strip_checked.add(eye.ctx)
+        for context in others:
+            if roles[context.ctx] in ("overlay", "flood") and context.ctx not in aborted:
+                program.read(ctx_reg(context.ctx, model.CTX_STATUS), 0, model.STATUS_JOBS)
+                program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+                program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), 0)
+            if roles[context.ctx] == "overlay":
+                program.read(ctx_reg(context.ctx, model.CTX_STATUS), 0, model.STATUS_COMMIT_PENDING)
+        end = max([time for time, *_ in events] or [begin])
+        self.max_cycles = end + 3 * budget
+
+    def scenario_suspend_commit(self):
+        """A best-effort strip 0 that needs far longer than the commit delay, even at four pixels
+        a clock, is suspended by an eye job. A new homography committed while it waits is loaded
+        at its resume, so the rest of strip 0 keeps the old matrix and the later strips take the
+        new one. A commit landing at any time before strip 1 starts gives the same frame."""
+        program = self.program
+        eye = next(c for c in self.contexts if c.params.get("role") == "eye")
+        suspended = next(c for c in self.contexts if c.params.get("role") != "eye")
+        second = make_pose(self.params["second_pose"], self.rng, suspended.width, suspended.height)
+        settle = self.params.get("settle", 1500)
+        commit_after = self.params["commit_after"]
+        assert settle + commit_after + 100 < suspended.width * suspended.strip_rows // 4
+        run = suspended.job()
+        strips = run.job.strips
+        run.expected = model.warp_frame(
+            suspended.texels, suspended.fmt, None if suspended.zero_field else suspended.field, None,
+            suspended.strip_rows, [suspended.homography] + [second] * (strips - 1))
+        budget = self.budget()
+
+        prologue(program, self.variant)
+        for context in (eye, suspended):
+            model.program_context(program, context.setup())
+        model.program_doorbell(program, suspended.ctx, 1)
+        program.wait(settle)
+        program.comment("eye job, which suspends best-effort strip 0 at a row segment end")
+        eye.job()
+        model.program_doorbell(program, eye.ctx, 1)
+        program.wait(commit_after)
+        program.comment("new homography committed while strip 0 is suspended")
+        model.program_homography(program, suspended.ctx, second)
+        model.program_commit(program, suspended.ctx)
+        program.read(ctx_reg(suspended.ctx, model.CTX_STATUS), model.STATUS_COMMIT_PENDING | model.STATE_RUN,
+                     model.STATUS_COMMIT_PENDING | 3)
+        model.program_wait_fence(program, eye.ctx, 1, budget)
+        program.comment("the resume after the eye job has loaded the commit")
+        program.wait(50)
+        program.read(ctx_reg(suspended.ctx, model.CTX_STATUS), 0, model.STATUS_COMMIT_PENDING)
+        program.frame(eye.ctx)
+        program.comment("second eye job, which may suspend a strip with the new snapshot")
+        eye.job()
+        model.program_doorbell(program, eye.ctx, 2)
+        finish(program, [eye, suspended], {eye.ctx: 2, suspended.ctx: 1}, budget)
+        eye.add_expected(self.expect, 2)
+        suspended.add_expected(self.expect, 1)
+        self.strip_checked.update((eye.ctx, suspended.ctx))
+        self.max_cycles = 3 * budget
+
+    def scenario_dependent(self):
+        """Three warp jobs in a chain, each reading the previous output as its tiled source,
+        under a memory that serves reads ahead of unacknowledged writes."""
+        program = self.program
+        first, second = self.contexts
+        spec = self.params["chain"]
+        middle_width, middle_height = spec["middle"]
+
+        # Job A: first context's own source to its output, which job B reads as tiles
+        run_a = first.job()
+        middle_pitch = middle_width * 4
+        assert middle_pitch % 256 == 0
+        middle_span = middle_height * middle_pitch
+        middle_base = first.allocator.take(middle_span)
+        texels_b = model.linear_as_tiled(run_a.expected, middle_width, middle_height)
+        pose_b = first.homography
+        middle = model.warp_frame(texels_b, first.fmt, None, pose_b, first.strip_rows)
+        job_b = model.WarpJob(
+            width=middle_width, height=middle_height, fmt=first.fmt, strip_rows=first.strip_rows,
+            src_base=first.out_base, src_pitch=middle_width // 8 * 256,
+            field_base=first.field_base, field_pitch=first.field_pitch,
+            out_base=middle_base, out_pitch=middle_pitch, zero_field=True, wait=True, wait_value=1,
+            deadline=FAR_DEADLINE, strip_interval=FAR_INTERVAL)
+        first.runs.append(JobRun(job_b, pose_b, middle, 0, False))
+        first.untouched = True
+        first.windows = [
+            model.Window(first.ring_base, first.field_base + first.field_span - 1, True, False),
+            model.Window(first.fence_addr, first.out_base + first.out_span - 1, True, True),
+            model.Window(middle_base, middle_base + middle_span - 1, False, True),
+        ]
+
+        # Job C: second context reads job B's output as tiles
+        texels_c = model.linear_as_tiled(middle, second.width, second.height)
+        last = model.warp_frame(texels_c, second.fmt, None, second.homography, second.strip_rows)
+        job_c = model.WarpJob(
+            width=second.width, height=second.height, fmt=second.fmt, strip_rows=second.strip_rows,
+            src_base=middle_base, src_pitch=second.width // 8 * 256,
+            field_base=second.field_base, field_pitch=second.field_pitch,
+            out_base=second.out_base, out_pitch=second.out_pitch, zero_field=True,
+            deadline=FAR_DEADLINE, strip_interval=FAR_INTERVAL)
+        second.runs.append(JobRun(job_c, second.homography, last, 0))
+        second.untouched = True
+        second.windows = [
+            model.Window(second.ring_base, second.ring_base + max(256, (1 << second.ring_log2) * 128) - 1,
+                         True, False),
+            model.Window(middle_base, middle_base + middle_span - 1, True, False),
+            model.Window(second.fence_addr, second.out_base + second.out_span - 1, False, True),
+        ]
+        budget = self.budget() + model.warp_cycles(middle_width, middle_height)
+
+        prologue(program, self.variant)
+        start(program, [first, second], {first.ctx: 2, second.ctx: 0})
+        program.comment("job B waits for job A's fence, and job C starts once software sees job B's")
+        model.program_wait_fence(program, first.ctx, 2, budget)
+        model.program_doorbell(program, second.ctx, 1)
+        finish(program, [first, second], {first.ctx: 2, second.ctx: 1}, budget)
+
+        canary = np.uint32(HOLE_CANARY) | np.arange(middle_span // 4, dtype=np.uint32) & np.uint32(0xFFFFF)
+        self.memory.add(middle_base, canary)
+        self.expect.add(middle_base, middle.reshape(-1))
+        first.add_expected(self.expect, 2)
+        second.add_expected(self.expect, 1)
+        self.strip_checked.update((first.ctx, second.ctx))
+        self.config_extra.append(f"strip_check {first.ctx} {middle_base:x} {middle_pitch:x} {middle_width:x} "
+                                 f"{middle_height:x} {first.strip_rows:x}")
+        self.max_cycles = 3 * budget
+
+    def scenario_tie(self):
+        """Equal deadlines behind a running strip go to the lower context number, equal deadlines
+        at a strip boundary go to the holder, and a deadline just below 2^64 is earlier than
+        a far one and already late."""
+        program = self.program
+        blocker, low, holder, wrapped, far = (self.context(ctx) for ctx in self.params["roles"])
+        tie = FAR_DEADLINE
+        later = 2 * FAR_DEADLINE
+        wrap = (1 << 64) - self.params.get("wrap_before", 1000)
+        budget = self.budget()
+        settle = self.params.get("settle", 1000)
+
+        def fence(context, value):
+            model.program_wait_fence(program, context.ctx, value, budget)
+
+        prologue(program, self.variant)
+        for context in self.contexts:
+            model.program_context(program, context.setup())
+
+        program.comment("equal deadlines behind the blocker's strip: the lower context number first")
+        blocker.job(deadline=FAR_DEADLINE // 2, interval=0)
+        holder.job(deadline=tie, interval=0)
+        low.job(deadline=tie, interval=0)
+        model.program_doorbell(program, blocker.ctx, 1)
+        program.wait(settle)
+        model.program_doorbell(program, holder.ctx, 1)
+        model.program_doorbell(program, low.ctx, 1)
+        fence(low, 1)
+        program.read(ctx_reg(holder.ctx, model.CTX_FENCE), 0)
+        fence(holder, 1)
+        fence(blocker, 1)
+
+        program.comment("equal deadlines at a strip boundary: the holder keeps the unit")
+        for context in (holder, low, blocker):
+            program.frame(context.ctx)
+        holder.job(deadline=later - FAR_INTERVAL, interval=FAR_INTERVAL)
+        low.job(deadline=later, interval=0)
+        model.program_doorbell(program, holder.ctx, 2)
+        program.wait(self.params.get("holder_lead", 400))
+        model.program_doorbell(program, low.ctx, 2)
+        fence(holder, 2)
+        program.read(ctx_reg(low.ctx, model.CTX_FENCE), 1)
+        fence(low, 2)
+
+        program.comment("a deadline just below 2^64 is earlier than a far one, and its first strip is late")
+        blocker.job(deadline=FAR_DEADLINE // 2, interval=0)
+        far.job(deadline=tie, interval=0)
+        wrapped.job(deadline=wrap, interval=FAR_INTERVAL)
+        assert wrapped.runs[0].job.strips == 2
+        # The watchdog ends the case before the second strip's deadline after the wrap
+        assert model.is_late(0, wrap) and not model.is_late(4 * budget, wrap + FAR_INTERVAL)
+        model.program_doorbell(program, blocker.ctx, 2)
+        program.wait(settle)
+        model.program_doorbell(program, far.ctx, 1)
+        model.program_doorbell(program, wrapped.ctx, 1)
+        fence(wrapped, 1)
+        program.read(ctx_reg(far.ctx, model.CTX_FENCE), 0)
+        fence(far, 1)
+        fence(blocker, 2)
+
+        model.program_wait_idle(program, budget)
+        for context in self.contexts:
+            misses = 1 if context is wrapped else 0
+            program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), misses)
+            program.read(ctx_reg(context.ctx, model.CTX_EVENT), model.EVENT_MISS if misses else 0,
+                         model.EVENT_MISS | model.EVENT_FAULT)
+            program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+            context.add_expected(self.expect, len(context.runs))
+            self.strip_checked.add(context.ctx)
+        self.max_cycles = 4 * budget
 
     # Output
 

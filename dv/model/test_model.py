@@ -349,3 +349,76 @@ def test_float_reference_identity():
     texels = random_texels(rng, 64, 72)
     reference, _, _ = model.float_warp(texels, 0, None, model.IDENTITY)
     assert np.array_equal(np.floor(reference + 0.5), model.unpack_channels(texels, 0))
+
+
+# Deadlines, choice and blocking term
+
+
+def test_strip_deadline_wraps():
+    assert model.strip_deadline(1000, 250, 3) == 1750
+    assert model.strip_deadline((1 << 64) - 1000, 1 << 20, 1) == (1 << 20) - 1000
+    # The interval is an unsigned 32-bit word
+    assert model.strip_deadline(0, 0xFFFF_FFFF, 2) == 2 * 0xFFFF_FFFF
+
+
+def test_signed_deadline_order():
+    # The specification's example: 2^64 - 16 is earlier than 16
+    assert model.earlier((1 << 64) - 16, 16)
+    assert not model.earlier(16, (1 << 64) - 16)
+    assert model.is_late(0, (1 << 64) - 16)
+    assert not model.is_late(1000, 1000)
+    assert model.is_late(1001, 1000)
+    assert not model.is_late(5000, (1 << 64) - 1000 + (1 << 20))
+
+
+def test_deadline_choice():
+    assert model.deadline_choice({2: 1000, 5: 1000}, holder=5) == 5
+    assert model.deadline_choice({2: 1000, 5: 1000}, holder=7) == 2
+    assert model.deadline_choice({5: 1000, 2: 1000}, holder=None) == 2
+    assert model.deadline_choice({0: 16, 2: (1 << 64) - 16}, holder=0) == 2
+    assert model.deadline_choice({1: 1 << 40, 6: (1 << 64) - 1000, 3: 1 << 41}, holder=1) == 6
+
+
+def test_blocking_term_table():
+    # Rows of the blocking term table for q = 1 and L = 200, and the stream strip at a read quota of 8
+    for bursts, cycles, expected in ((22, 300, 4716), (780, 8640, 164_656), (1120, 13_000, 237_016),
+                                     (250, 6500, 56_516), (13, 300, 2916)):
+        assert model.blocking_term(1, 200, bursts, cycles) == expected
+    assert model.blocking_term(8, 200, 780, 8640) == 28_256
+    with pytest.raises(AssertionError):
+        model.blocking_term(0, 200)
+
+
+# Surfaces shared between jobs
+
+
+def test_linear_output_as_tiled_source():
+    rng = np.random.default_rng(11)
+    linear = random_texels(rng, 64, 256)
+    texels = model.linear_as_tiled(linear, 128, 128)
+    # The tiled words of the reinterpreted texels are the linear surface's bytes in order
+    assert np.array_equal(model.tiled_words(texels, model.tiled_pitch(128)), linear.reshape(-1))
+    assert np.array_equal(model.linear_words(linear, 1024), linear.reshape(-1))
+    assert texels[0, 8] == linear[0, 64] and texels[1, 0] == linear[0, 8] and texels[8, 0] == linear[4, 0]
+
+
+# Program timing
+
+
+def test_program_cycles():
+    program = model.Program()
+    assert program.cycle == model.PROGRAM_START_CYCLE
+    program.write(0x114, 1)
+    program.read(0x124, 0)
+    program.wait(100)
+    program.frame(0)
+    program.bytes_start()
+    assert program.cycle == model.PROGRAM_START_CYCLE + 2 * model.APB_CYCLES + 100
+    program.wait_until(program.cycle + 50)
+    assert program.lines[-1] == "wait 50"
+    program.bytes_within(10, [2, 3, 4])
+    assert program.lines[-1] == "bytes_within 10 2 3 4"
+    program.poll(0x124, 1, 1, 100)
+    assert program.cycle is None
+    with pytest.raises(AssertionError):
+        program.wait_until(1000)
