@@ -114,7 +114,7 @@ def main():
     if os.path.exists(args.table):
         with open(args.table) as handle:
             existing = [line.rstrip("\n").split("\t") for line in handle if not line.startswith(("id\t", "#"))]
-    next_id = len(existing) + 1
+    next_id = max([int(r[0][1:]) for r in existing] + [0]) + 1
     for kind, wanted in (("control", args.control), ("data", args.data)):
         taken = 0
         for path, number, text in shuffled(pools[kind], args.seed + len(existing)):
