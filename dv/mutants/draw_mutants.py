@@ -55,6 +55,9 @@ def candidate_lines(path):
         if (not stripped or stripped.startswith("//") or stripped.startswith(("input", "output",
                 "localparam", "parameter", "logic", "typedef", "import", "module", "`"))):
             continue
+        # loop bounds past an array end only add passes that simulation ignores
+        if stripped.startswith("for ") or stripped.startswith("for("):
+            continue
         if "assert" in stripped or "$" in stripped or "rst_n" in stripped:
             continue
         code = stripped.split("//", 1)[0]
