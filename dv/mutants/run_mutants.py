@@ -39,7 +39,22 @@ def main():
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
     killed = survived = errors = 0
+
+    # A mutant counts only against a test that passes on the design as it is
+    baseline = {}
+    for test in sorted({r["test"] for r in rows}):
+        command = shlex.split(args.runner) + ["--build", os.path.join(root, "build", "mutants", "baseline"),
+                                              "--only", test]
+        result = subprocess.run(command, cwd=root, capture_output=True, text=True)
+        baseline[test] = any(l.startswith("PASS ") for l in result.stdout.splitlines())
+        if not baseline[test]:
+            print(f"ERROR    baseline: {test} does not pass without a mutant")
+
     for row in rows:
+        if not baseline[row["test"]]:
+            errors += 1
+            print(f"ERROR    {row['id']} not run: its test fails without a mutant")
+            continue
         work = os.path.join(root, "build", "mutants", row["id"])
         shutil.rmtree(work, ignore_errors=True)
         os.makedirs(work)

@@ -114,6 +114,7 @@ module asw_axi_mem #(
   bit raw_hazard = 1'b0;
   bit window_check = 1'b1;
   bit ready_check = 1'b1;
+  bit reset_cycles_done = 1'b0;
   bit expect_errors = 1'b0;
 
   addr_t region_lo[MAX_ERROR_REGIONS];
@@ -825,8 +826,10 @@ module asw_axi_mem #(
       cycle++;
       if (!i_rst_n) begin
         drop_all();
+        reset_cycles_done = 1'b0;
       end else begin
         step();
+        reset_cycles_done = 1'b1;
       end
     end
   end
@@ -837,8 +840,9 @@ module asw_axi_mem #(
     bit b_free;
 
     check_stability();
-    if (ready_check && (!i_rready || !i_bready)) begin
-      if (!ready_low_reported) report("RREADY or BREADY low outside reset");
+    // The readies are registered, so they rise in the second cycle after reset
+    if (ready_check && reset_cycles_done && (!i_rready || !i_bready)) begin
+      if (!ready_low_reported) report("RREADY or BREADY low from the second cycle after reset");
       ready_low_reported = 1'b1;
     end else begin
       ready_low_reported = 1'b0;
