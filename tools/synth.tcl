@@ -41,5 +41,6 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 synthesize -effort low
 report_results > $out/results.txt
 report_checks -group_count 20 > $out/worst_paths.txt
+report_estimate > $out/estimate.txt
 report_cell_usage > $out/cells.txt
 write_netlist $out/$top.v
