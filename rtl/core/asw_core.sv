@@ -152,6 +152,7 @@ module asw_core
   logic                                                 tc_rsp_ready;
   tc_texels_t                                           tc_rsp_texels;
   logic          [     TC_USER_W-1:0]                   tc_rsp_user;
+  logic          [       NUM_CTX-1:0]                   warp_ctx_busy;
   logic                                                 pix_valid;
   logic                                                 pix_ready;
   pixel_beat_t                                          pix;
@@ -207,7 +208,7 @@ module asw_core
       .o_flow_job             (flow_job),
       .i_job_done_valid       (job_done_valid),
       .i_job_done             (job_done),
-      .i_unit_busy            (unit_busy),
+      .i_unit_busy            (unit_busy | warp_ctx_busy),
       .i_miss_valid           (miss_valid),
       .i_miss_ctx             (miss_ctx),
       .i_stream_watchdog_event(1'b0)
@@ -305,6 +306,7 @@ module asw_core
       .o_miss_valid    (miss_valid),
       .o_miss_ctx      (miss_ctx),
       .o_unit_busy     (unit_busy),
+      .i_ctx_draining  (warp_ctx_busy),
       .i_stream_grant  ({STREAM_CHANNELS{1'b0}})
   );
 
@@ -338,7 +340,8 @@ module asw_core
       .i_rd_cpl             (rd_cpl[RS_VECTOR]),
       .o_pix_valid          (pix_valid),
       .i_pix_ready          (pix_ready),
-      .o_pix                (pix)
+      .o_pix                (pix),
+      .o_ctx_busy           (warp_ctx_busy)
   );
 
   // Tile cache

@@ -31,6 +31,7 @@ module asw_sched_unit
     input  seg_release_t                                  i_release,
     input  logic                                          i_complete_valid,
     input  seg_complete_t                                 i_complete,
+    input  logic          [NUM_CTX-1:0]                   i_ctx_draining,
     output logic          [NUM_CTX-1:0]                   o_boost,
     output logic          [NUM_CTX-1:0]                   o_done_request,
     output logic          [NUM_CTX-1:0]                   o_done_error,
@@ -80,6 +81,7 @@ module asw_sched_unit
   logic       [FREE_COUNT_W-1:0]                    free_count_r;
   logic                                             preempt_r;
   logic                                             boost_r;
+  logic       [     NUM_CTX-1:0]                    drain_boost_r;
   logic       [  TREE_DEPTH-1:0][      NUM_CTX-1:0] dl_history_r;
   logic       [     NUM_CTX-1:0]                    dl_candidates_r;
   logic       [     NUM_CTX-1:0]                    dl_steady;
@@ -351,6 +353,21 @@ module asw_sched_unit
     end
   end
 
+  // The warp pipeline is in order, so the beats that a best-effort context
+  // left in it hold up a waiting deadline strip. We boost such a context while
+  // deadline work waits and keep the boost until its beats have drained or it
+  // starts again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_boost_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        drain_boost_r[c] <= IS_WARP && i_ctx_draining[c] && !i_deadline_class[c] &&
+            (deadline_waits || drain_boost_r[c]) && !(accept && (start_ctx == CTX_W'(c)));
+      end
+    end
+  end
+
   // Job bookkeeping
   logic [NUM_CTX-1:0] job_end;
   logic [NUM_CTX-1:0] displaced;
@@ -495,6 +512,9 @@ module asw_sched_unit
     if (boost_r && i_rst_n) begin
       o_boost[run_ctx_r] = 1'b1;
     end
+    if (i_rst_n) begin
+      o_boost = o_boost | drain_boost_r;
+    end
     for (int c = 0; c < NUM_CTX; c++) begin
       o_busy[c] = open_r[c] || done_pending_r[c] ||
           ((choice_r || offer_r) && (start_ctx == CTX_W'(c)));
@@ -511,6 +531,11 @@ module asw_sched_unit
   // Progress counters for the bounds below
   logic [7:0] deadline_wait_r;
   logic [7:0] boost_wait_r;
+  logic [NUM_CTX-1:0] draining_q;
+
+  always_ff @(posedge i_clk) begin
+    draining_q <= i_ctx_draining;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -563,6 +588,10 @@ module asw_sched_unit
   a_boost_best_effort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       boost_r |-> running_r && run_best_effort_r);
+
+  a_drain_boost_draining :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (drain_boost_r & ~draining_q) == '0 && (IS_WARP || drain_boost_r == '0));
 
   a_start_has_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -18,6 +18,7 @@ module asw_warp
     input  logic                         i_preempt,
     output logic                         o_release_valid,
     output seg_release_t                 o_release,
+    output logic         [  NUM_CTX-1:0] o_ctx_busy,
     // Jobs and contexts
     input  warp_job_t    [  NUM_CTX-1:0] i_warp_job,
     input  ctx_cfg_t     [  NUM_CTX-1:0] i_ctx_cfg,
@@ -93,7 +94,8 @@ module asw_warp
       .i_run_point       (run_point),
       .i_issue           (issue),
       .i_retire          (retire),
-      .i_retire_slot     (retire_slot)
+      .i_retire_slot     (retire_slot),
+      .o_ctx_busy        (o_ctx_busy)
   );
 
   assign o_tc_invalidate_valid = invalidate_valid;
@@ -291,7 +293,8 @@ module asw_warp
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n ##1 !i_rst_n |-> !o_pix_valid && !o_tc_req_valid && !o_rd_req_valid
-      && !o_release_valid && !o_tc_invalidate_valid && !o_start_ready && !o_tc_rsp_ready);
+      && !o_release_valid && !o_tc_invalidate_valid && !o_start_ready && !o_tc_rsp_ready
+      && o_ctx_busy == '0);
 
   a_request_ctx_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,7 +3,8 @@
 // works out the strip geometry and start point before the homography setup and
 // the walk take over. We release the unit as soon as the walk stops issuing, so
 // the next strip starts while the last one drains. A slot stays busy until its
-// last beat has left the pixel port.
+// last beat has left the pixel port, and a context counts as busy while any
+// slot of it holds a beat.
 module asw_warp_ctrl
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -36,7 +37,8 @@ module asw_warp_ctrl
     input  seg_index_t                        i_run_point,
     input  logic                              i_issue,
     input  logic                              i_retire,
-    input  slot_t                             i_retire_slot
+    input  slot_t                             i_retire_slot,
+    output logic         [       NUM_CTX-1:0] o_ctx_busy
 );
 
   localparam int INFLIGHT_W = 12;
@@ -70,6 +72,9 @@ module asw_warp_ctrl
   h_coeff_t     [             H_COEFFS-1:0]                 coeff_r;
   slot_info_t   [            NUM_SLOTS-1:0]                 slot_info_r;
   logic         [            NUM_SLOTS-1:0][INFLIGHT_W-1:0] inflight_r;
+  logic         [            NUM_SLOTS-1:0][INFLIGHT_W-1:0] inflight_nxt;
+  logic         [              NUM_CTX-1:0]                 ctx_busy_nxt;
+  logic         [              NUM_CTX-1:0]                 ctx_busy_r;
   logic         [              NUM_CTX-1:0]                 stop_seen_r;
   logic         [              NUM_CTX-1:0]                 invalidate_pending_r;
   logic                                                     invalidate_valid_r;
@@ -247,15 +252,25 @@ module asw_warp_ctrl
     end
   end
 
-  // Beats in flight per slot
+  // Beats in flight per slot and per context
+  always_comb begin
+    ctx_busy_nxt = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      inflight_nxt[s] = inflight_r[s] + INFLIGHT_W'(i_issue && slot_r == slot_t'(s))
+          - INFLIGHT_W'(i_retire && i_retire_slot == slot_t'(s));
+      if (inflight_nxt[s] != '0) begin
+        ctx_busy_nxt[slot_info_r[s].ctx] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_r <= '0;
+      ctx_busy_r <= '0;
     end else begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        inflight_r[s] <= inflight_r[s] + INFLIGHT_W'(i_issue && slot_r == slot_t'(s))
-            - INFLIGHT_W'(i_retire && i_retire_slot == slot_t'(s));
-      end
+      inflight_r <= inflight_nxt;
+      ctx_busy_r <= ctx_busy_nxt;
     end
   end
 
@@ -301,6 +316,7 @@ module asw_warp_ctrl
   assign o_setup_row        = ROW_IN_STRIP_W'(remainder_r);
   assign o_run_start        = run_start_r;
   assign o_stop_run         = state_r == ST_RUN && stop_now;
+  assign o_ctx_busy         = ctx_busy_r;
 
   logic [BLOCK_COL_W-1:0] last_block_less_one;
 
@@ -351,6 +367,12 @@ module asw_warp_ctrl
   a_inflight_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       inflight_r[0] != '1 && inflight_r[1] != '1);
+
+  // A slot changes context only while it is empty, so the busy flags follow the counts
+  a_busy_matches_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctx_busy_r == (((inflight_r[0] != '0) ? NUM_CTX'(1) << slot_info_r[0].ctx : '0)
+      | ((inflight_r[1] != '0) ? NUM_CTX'(1) << slot_info_r[1].ctx : '0)));
 
   a_run_end_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run_end |-> state_r == ST_RUN);

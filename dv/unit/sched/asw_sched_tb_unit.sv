@@ -20,7 +20,8 @@ module asw_sched_tb_unit
     output seg_complete_t                    complete,
     input  logic          [NUM_CTX-1:0]      stop,
     input  logic          [NUM_CTX-1:0]      stream_job,
-    output logic          [NUM_CTX-1:0][7:0] bytes_step
+    output logic          [NUM_CTX-1:0][7:0] bytes_step,
+    output logic          [NUM_CTX-1:0]      draining
 );
 
   // Knobs, written by the testbench before reset ends
@@ -33,6 +34,8 @@ module asw_sched_tb_unit
   int byte_rate = 32;
   int error_per_mille = 0;
   int stop_delay = 1;
+  int drain_min = 0;
+  int drain_max = 0;
 
   // Segment in progress
   bit running;
@@ -45,6 +48,10 @@ module asw_sched_tb_unit
   bit waiting;
   int ready_count;
   int errors;
+
+  // Cycles left until a released context's beats have drained
+  int drain_left[NUM_CTX];
+  bit released_now;
 
   // Suspended strips, one per context
   bit susp_valid[NUM_CTX];
@@ -69,6 +76,7 @@ module asw_sched_tb_unit
       release_valid <= 1'b0;
       complete_valid <= 1'b0;
       bytes_step <= '0;
+      draining <= '0;
       running = 0;
       waiting = 0;
       owed.delete();
@@ -77,9 +85,14 @@ module asw_sched_tb_unit
       errors = 0;
       for (int c = 0; c < NUM_CTX; c++) begin
         susp_valid[c] = 0;
+        drain_left[c] = 0;
       end
     end else begin
       now++;
+      released_now = 0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (drain_left[c] > 0) drain_left[c]--;
+      end
       release_valid <= 1'b0;
       complete_valid <= 1'b0;
       bytes_step <= '0;
@@ -94,8 +107,9 @@ module asw_sched_tb_unit
         row_cycle = 0;
         stop_count = 0;
         if (start.resume) begin
-          if (!susp_valid[start.ctx] || susp_index[start.ctx] != start.index ||
-              int'(start.resume_point) != susp_rows_done[start.ctx]) begin
+          // A resume offered just before a stop is still taken, after the stop dropped its record
+          if (!stop[start.ctx] && (!susp_valid[start.ctx] || susp_index[start.ctx] != start.index ||
+              int'(start.resume_point) != susp_rows_done[start.ctx])) begin
             $error("unit %0d: resume of ctx %0d index %0d at %0d does not match the suspension",
                    UNIT, start.ctx, start.index, start.resume_point);
             errors++;
@@ -134,6 +148,7 @@ module asw_sched_tb_unit
           release_info.status <= SEG_STOPPED;
           release_info.resume_point <= '0;
           running = 0;
+          released_now = 1;
         end else if (row_cycle >= row_cycles) begin
           row_cycle = 0;
           rows_done++;
@@ -142,6 +157,7 @@ module asw_sched_tb_unit
             release_info.ctx <= run_ctx;
             release_info.resume_point <= '0;
             running = 0;
+            released_now = 1;
             if ($urandom_range(999, 0) < error_per_mille) begin
               release_info.status <= SEG_ERROR;
             end else begin
@@ -156,12 +172,23 @@ module asw_sched_tb_unit
             release_info.status <= SEG_SUSPENDED;
             release_info.resume_point <= seg_index_t'(rows_done);
             running = 0;
+            released_now = 1;
             susp_valid[run_ctx] = 1;
             susp_index[run_ctx] = run_index;
             susp_rows_done[run_ctx] = rows_done;
             susp_rows_total[run_ctx] = rows_total;
           end
         end
+      end
+
+      // Beats in flight while a segment runs and for a while after its release
+      if (released_now && drain_max > 0) begin
+        int tail;
+        tail = $urandom_range(drain_max, drain_min);
+        if (tail > drain_left[run_ctx]) drain_left[run_ctx] = tail;
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        draining[c] <= (running && run_ctx == ctx_t'(c)) || drain_left[c] > 0;
       end
 
       // A stopped context's suspended strip is dropped by the scheduler

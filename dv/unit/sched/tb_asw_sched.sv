@@ -56,6 +56,11 @@ module tb_asw_sched;
   logic          [    CTXS-1:0]                unit_busy;
   logic          [   UNITS-1:0][CTXS-1:0]      stream_job;
   logic          [   UNITS-1:0][CTXS-1:0][7:0] bytes_step;
+  logic          [   UNITS-1:0][CTXS-1:0]      stub_draining;
+  logic          [    CTXS-1:0]                drain_force;
+  logic          [    CTXS-1:0]                ctx_draining;
+
+  assign ctx_draining = stub_draining[UNIT_WARP] | drain_force;
 
   asw_sched #(
       .VARIANT(VARIANT_MV)
@@ -77,6 +82,7 @@ module tb_asw_sched;
       .i_release       (release_info),
       .i_complete_valid(complete_valid),
       .i_complete      (complete),
+      .i_ctx_draining  (ctx_draining),
       .o_boost         (boost),
       .o_job_done_valid(job_done_valid),
       .o_job_done      (job_done),
@@ -108,7 +114,8 @@ module tb_asw_sched;
         .complete      (complete[u]),
         .stop          (stop),
         .stream_job    (stream_job[u]),
-        .bytes_step    (bytes_step[u])
+        .bytes_step    (bytes_step[u]),
+        .draining      (stub_draining[u])
     );
   end
 
@@ -181,6 +188,8 @@ module tb_asw_sched;
   longint done_count[UNITS][CTXS];
   longint worst_block[UNITS];
   longint block_since[UNITS];
+  bit m_hold[CTXS];
+  longint hold_cycles;
   int errors;
 
   task automatic fail(string message);
@@ -550,17 +559,28 @@ module tb_asw_sched;
       end
     end
 
-    // Boost belongs to a running best-effort segment
+    // Boost belongs to a running best-effort segment, or to a best-effort
+    // context whose warp beats drain while deadline work waits or since it did
     for (int c = 0; c < CTXS; c++) begin
-      if (boost[c]) begin
-        bit owner;
-        owner = 0;
-        for (int u = 0; u < UNITS; u++) begin
-          owner |= (m_running[u] || m_release_at[u] == cycle) && m_run_ctx[u] == ctx_t'(c) &&
-              m_run_be[u];
-        end
-        if (!owner) fail($sformatf("boost of ctx %0d without a best-effort segment", c));
+      bit owner;
+      owner = 0;
+      for (int u = 0; u < UNITS; u++) begin
+        owner |= (m_running[u] || m_release_at[u] == cycle) && m_run_ctx[u] == ctx_t'(c) &&
+            m_run_be[u];
       end
+      if (boost[c] && !owner && !m_hold[c]) begin
+        fail($sformatf("boost of ctx %0d without a best-effort segment", c));
+      end
+      if (m_hold[c] && !boost[c]) fail($sformatf("boost of ctx %0d dropped while it drains", c));
+      if (m_hold[c] && !owner) hold_cycles++;
+    end
+    for (int c = 0; c < CTXS; c++) begin
+      int warp;
+      bit restart;
+      warp = int'(UNIT_WARP);
+      restart = start_valid[warp] && start_ready[warp] && start[warp].ctx == ctx_t'(c);
+      m_hold[c] = ctx_draining[c] && !is_deadline(c) && (hist_dl[1][warp] != '0 || m_hold[c]) &&
+          !restart;
     end
 
     // Job reports
@@ -827,6 +847,92 @@ module tb_asw_sched;
     wait_done(warp, 6, 1, 2000);
   endtask
 
+  // Boost of a best-effort context while its beats drain from the warp pipeline
+  task automatic scenario_drain();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int warp;
+    longint done_before[CTXS];
+    warp = int'(UNIT_WARP);
+    for (int c = 0; c < CTXS; c++) done_before[c] = done_count[warp][c];
+
+    // A suspended strip keeps its boost past the deadline strip's start, until it runs again
+    drain_force[4] = 1'b1;
+    offer_job(warp, 4, now_time, 0, 2, 0, 0);
+    wait_start(warp, 4, 40, at);
+    wait_cycles(55);
+    offer_job(warp, 0, now_time + 100_000, 0, 1, 0, 0);
+    expect_boost(4, warp, 4);
+    wait_release(warp, 4, 40, status, released);
+    if (status != SEG_SUSPENDED) fail("best-effort strip was not suspended");
+    if (preempt[warp]) fail("preempt held after the release");
+    wait_start(warp, 0, 20, at);
+    repeat (100) begin
+      if (!boost[4]) fail("boost dropped while the suspended strip drains");
+      @(posedge clk);
+    end
+    wait_start(warp, 4, 2000, at);
+    if (boost[4]) fail("boost kept after the context started again");
+    drain_force[4] = 1'b0;
+    wait_done(warp, 0, int'(done_before[0]) + 1, 2000);
+    wait_done(warp, 4, int'(done_before[4]) + 1, 4000);
+
+    // A strip that finishes while a deadline strip waits keeps its boost until drained
+    setup_stub(warp, 1, 1, 60, 0, 16, 0);
+    drain_force[5] = 1'b1;
+    offer_job(warp, 5, now_time, 0, 1, 0, 0);
+    wait_start(warp, 5, 40, at);
+    wait_cycles(20);
+    offer_job(warp, 1, now_time + 50_000, 0, 1, 0, 0);
+    expect_boost(5, warp, 4);
+    wait_release(warp, 5, 80, status, released);
+    if (status != SEG_DONE) fail("one-row strip was not finished");
+    wait_start(warp, 1, 30, at);
+    wait_cycles(50);
+    if (!boost[5]) fail("boost dropped while the finished strip drains");
+    drain_force[5] = 1'b0;
+    wait_cycles(2);
+    if (boost[5]) fail("boost kept after the drain");
+    wait_done(warp, 1, int'(done_before[1]) + 1, 2000);
+    wait_done(warp, 5, int'(done_before[5]) + 1, 2000);
+
+    // A deadline strip that arrives while a finished best-effort strip drains boosts it
+    drain_force[6] = 1'b1;
+    offer_job(warp, 6, now_time, 0, 1, 0, 0);
+    wait_start(warp, 6, 40, at);
+    wait_release(warp, 6, 100, status, released);
+    wait_cycles(5);
+    if (boost[6]) fail("boost without deadline work waiting");
+    offer_job(warp, 2, now_time + 50_000, 0, 1, 0, 0);
+    wait_cycles(4);
+    if (!boost[6]) fail("draining best-effort context not boosted for a waiting deadline strip");
+    wait_start(warp, 2, 30, at);
+    wait_cycles(20);
+    if (!boost[6]) fail("boost dropped while the finished strip drains");
+    drain_force[6] = 1'b0;
+    wait_cycles(2);
+    if (boost[6]) fail("boost kept after the drain");
+    wait_done(warp, 2, int'(done_before[2]) + 1, 2000);
+    wait_done(warp, 6, int'(done_before[6]) + 1, 2000);
+
+    // Nothing in flight at the release, and a deadline context that drains, get no boost
+    setup_stub(warp, 40, 40, 10, 0, 16, 0);
+    drain_force[1] = 1'b1;
+    offer_job(warp, 7, now_time, 0, 1, 0, 0);
+    wait_start(warp, 7, 40, at);
+    wait_cycles(55);
+    offer_job(warp, 0, now_time + 100_000, 0, 1, 0, 0);
+    expect_boost(7, warp, 4);
+    wait_release(warp, 7, 40, status, released);
+    if (boost[7]) fail("boost held after the release with nothing in flight");
+    wait_done(warp, 0, int'(done_before[0]) + 2, 2000);
+    wait_done(warp, 7, int'(done_before[7]) + 1, 4000);
+    if (boost[1]) fail("boost of a deadline context");
+    drain_force[1] = 1'b0;
+    if (hold_cycles == 0) fail("no boost held for a drain");
+  endtask
+
   // Scatter jobs: lock, displacement and restart
   task automatic scenario_scatter();
     longint at;
@@ -992,6 +1098,10 @@ module tb_asw_sched;
   task automatic setup_test();
     setup_defaults();
     for (int u = 0; u < UNITS; u++) setup_stub(u, 1, 8, 8, 2, 32, 0);
+    if (test_name inside {"edf", "stop", "reset", "random"}) begin
+      g_stub[UNIT_WARP].u_stub.drain_min = 0;
+      g_stub[UNIT_WARP].u_stub.drain_max = 300;
+    end
     case (test_name)
       "edf": begin
         // Deadlines in coarse steps for ties, and a time base that wraps
@@ -1035,7 +1145,7 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_PYR), 4, 40, 8, 2, 32, 0);
         gap_max = 3000;
       end
-      "inherit", "scatter", "late": begin
+      "inherit", "scatter", "late", "drain": begin
         // Small quantum, so that only the lock keeps a best-effort scatter job
         run_cycles  = 0;
         max_cycles  = 60_000;
@@ -1097,6 +1207,7 @@ module tb_asw_sched;
       busy_mismatch[c] = 0;
     end
     for (int h = 0; h < 3; h++) stop_recent[h] = '0;
+    for (int c = 0; c < CTXS; c++) m_hold[c] = 0;
     for (int ch = 0; ch < CHANNELS; ch++) grant_count[ch] = 0;
     for (int h = 0; h < HIST; h++) begin
       for (int u = 0; u < UNITS; u++) begin
@@ -1192,6 +1303,8 @@ module tb_asw_sched;
     errors = 0;
     generating = 0;
     stop = '0;
+    drain_force = '0;
+    hold_cycles = 0;
     stream_grant = '0;
     job_info = '0;
     prev_cfg_load = '0;
@@ -1208,7 +1321,11 @@ module tb_asw_sched;
     @(posedge clk);
 
     case (test_name)
-      "sched_inherit": scenario_inherit();
+      "sched_inherit": begin
+        scenario_inherit();
+        scenario_drain();
+      end
+      "sched_drain": scenario_drain();
       "sched_scatter": scenario_scatter();
       "sched_late": scenario_late();
       "sched_reset": begin
@@ -1258,6 +1375,7 @@ module tb_asw_sched;
              displacements, resets);
     $display("%s: worst deadline wait behind other work %0d %0d %0d %0d cycles", test_name,
              worst_block[0], worst_block[1], worst_block[2], worst_block[3]);
+    $display("%s: %0d cycles of boost held for a drain", test_name, hold_cycles);
     for (int c = 0; c < CTXS; c++) begin
       if (expected_miss[c] != 0) $display("%s: ctx %0d misses %0d", test_name, c, expected_miss[c]);
     end

@@ -52,6 +52,7 @@ module tb_asw_warp;
   logic                         preempt;
   logic                         release_valid;
   seg_release_t                 release_info;
+  logic         [  NUM_CTX-1:0] ctx_busy;
   warp_job_t    [  NUM_CTX-1:0] warp_job;
   ctx_cfg_t     [  NUM_CTX-1:0] ctx_cfg;
   logic         [  NUM_CTX-1:0] stop;
@@ -83,6 +84,7 @@ module tb_asw_warp;
       .i_preempt            (preempt),
       .o_release_valid      (release_valid),
       .o_release            (release_info),
+      .o_ctx_busy           (ctx_busy),
       .i_warp_job           (warp_job),
       .i_ctx_cfg            (ctx_cfg),
       .i_stop               (stop),
@@ -299,12 +301,19 @@ module tb_asw_warp;
     return run.released && !run.stopped && run.next_segment >= run.end_segment;
   endfunction
 
+  // A stopped run also ends where a beat of another context or strip arrives
+  function automatic bit run_passed(run_t run);
+    if (run_finished(run)) return 1'b1;
+    return run.stopped && run.released && (int'(pix.ctx) != run.job.ctx
+        || int'(pix.strip) != run.job.strip);
+  endfunction
+
   // Pixel port checker
   initial
     forever begin
       @(posedge clk);
       if (rst_n && pix_valid && pix_ready) begin
-        while (runs.size() > 0 && run_finished(runs[0])) void'(runs.pop_front());
+        while (runs.size() > 0 && run_passed(runs[0])) void'(runs.pop_front());
         if (runs.size() == 0) begin
           fail($sformatf("unexpected beat x=%0d y=%0d", pix.x, pix.y));
         end else begin
@@ -547,6 +556,156 @@ module tb_asw_warp;
       if (rst_n && release_valid) release_queue.push_back(release_info);
     end
 
+  // Context busy flags against our own count of beats in flight. A run's beat
+  // count is known once it is released done or suspended. A stopped run has
+  // drained once its flag is low after the release, and no beat of it may follow.
+  typedef struct {
+    int width;
+    int height;
+    int strip_rows;
+    int strip;
+    int first;
+    int total;
+    int delivered;
+    bit released;
+    bit stopped;
+  } busy_run_t;
+
+  busy_run_t busy_runs      [NUM_CTX] [$];
+  int        busy_active    [NUM_CTX];
+  longint    busy_tc_seen   [NUM_CTX];
+  longint    busy_delivered [NUM_CTX];
+  int        busy_reads     [NUM_CTX];
+  longint    drain_cycles;
+  int        drained_runs;
+  int        stopped_drains;
+
+  function automatic int run_beats(busy_run_t run, int last);
+    int top;
+    int rows;
+    int beats;
+    top   = run.strip * run.strip_rows;
+    rows  = (run.height - top < run.strip_rows) ? run.height - top : run.strip_rows;
+    beats = 0;
+    for (int segment = run.first; segment < last; segment++) begin
+      if (segment / rows == (run.width + 63) / 64 - 1) beats += (((run.width - 1) % 64) + 4) / 4;
+      else beats += 16;
+    end
+    return beats;
+  endfunction
+
+  function automatic int run_segments(busy_run_t run);
+    int top;
+    top = run.strip * run.strip_rows;
+    return ((run.width + 63) / 64) * ((run.height - top < run.strip_rows) ? run.height - top
+        : run.strip_rows);
+  endfunction
+
+  function automatic bit busy_run_open(busy_run_t run);
+    return !run.released || run.total < 0 || run.delivered < run.total;
+  endfunction
+
+  initial
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+          busy_runs[c].delete();
+          busy_active[c]    = 0;
+          busy_tc_seen[c]   = 0;
+          busy_delivered[c] = 0;
+          busy_reads[c]     = 0;
+        end
+      end else begin
+        // Checks of the flags as they stand after the previous edge
+        for (int c = 0; c < NUM_CTX; c++) begin
+          bit must;
+          bit may;
+          must = busy_tc_seen[c] > busy_delivered[c] || busy_reads[c] != 0;
+          may  = busy_active[c] != 0;
+          foreach (busy_runs[c][i]) begin
+            if (busy_runs[c][i].released && busy_runs[c][i].total > busy_runs[c][i].delivered) begin
+              must = 1'b1;
+            end
+            if (busy_run_open(busy_runs[c][i])) may = 1'b1;
+          end
+          if (must && !ctx_busy[c]) begin
+            fail($sformatf("busy flag of context %0d low with beats in flight", c));
+          end
+          if (ctx_busy[c] && !may) begin
+            fail($sformatf("busy flag of context %0d high with nothing in flight", c));
+          end
+          if (ctx_busy[c] && busy_active[c] == 0) drain_cycles++;
+          if (!ctx_busy[c] && busy_active[c] == 0) begin
+            foreach (busy_runs[c][i]) begin
+              if (busy_runs[c][i].stopped && busy_runs[c][i].total < 0) begin
+                busy_runs[c][i].total = busy_runs[c][i].delivered;
+                if (busy_runs[c][i].delivered != 0) stopped_drains++;
+              end
+            end
+          end
+        end
+
+        // Events of this edge
+        if (start_valid && start_ready) begin
+          busy_run_t run;
+          run.width      = int'(warp_job[start.ctx].width);
+          run.height     = int'(warp_job[start.ctx].height);
+          run.strip_rows = int'(warp_job[start.ctx].strip_rows);
+          run.strip      = int'(start.index);
+          run.first      = start.resume ? int'(start.resume_point) : 0;
+          run.total      = -1;
+          run.delivered  = 0;
+          run.released   = 1'b0;
+          run.stopped    = 1'b0;
+          busy_runs[start.ctx].push_back(run);
+          busy_active[start.ctx]++;
+        end
+        if (release_valid) begin
+          ctx_t c;
+          c = release_info.ctx;
+          for (int i = busy_runs[c].size() - 1; i >= 0; i--) begin
+            if (!busy_runs[c][i].released) begin
+              busy_runs[c][i].released = 1'b1;
+              if (release_info.status == SEG_DONE) begin
+                busy_runs[c][i].total = run_beats(busy_runs[c][i], run_segments(busy_runs[c][i]));
+              end else if (release_info.status == SEG_SUSPENDED) begin
+                busy_runs[c][i].total = run_beats(busy_runs[c][i], int'(release_info.resume_point));
+              end else begin
+                busy_runs[c][i].stopped = 1'b1;
+              end
+              busy_active[c]--;
+              break;
+            end
+          end
+        end
+        if (tc_req_valid && tc_req_ready) busy_tc_seen[tc_req.ctx]++;
+        if (rd_req_valid && rd_req_ready) busy_reads[rd_req.ctx]++;
+        if (rd_cpl_valid && rd_cpl.last) busy_reads[rd_cpl.ctx]--;
+        if (pix_valid && pix_ready) begin
+          int c;
+          bit taken;
+          c     = int'(pix.ctx);
+          taken = 1'b0;
+          busy_delivered[c]++;
+          foreach (busy_runs[c][i]) begin
+            if (!taken && busy_run_open(busy_runs[c][i])) begin
+              busy_runs[c][i].delivered++;
+              taken = 1'b1;
+            end
+          end
+          if (!taken) fail($sformatf("beat of context %0d after its busy flag fell", c));
+        end
+        for (int c = 0; c < NUM_CTX; c++) begin
+          while (busy_runs[c].size() > 0) begin
+            if (busy_run_open(busy_runs[c][0])) break;
+            void'(busy_runs[c].pop_front());
+            drained_runs++;
+          end
+        end
+      end
+    end
+
   // Jobs
   function automatic job_view_t make_job(int ctx, int width, int height, int strip_rows, int format,
                                          bit zero_field, int coeff[9], int vector_range);
@@ -721,6 +880,7 @@ module tb_asw_warp;
       fail($sformatf("invalidates missing for contexts %b", invalidate_expected));
       invalidate_expected = '0;
     end
+    if (ctx_busy != '0) fail($sformatf("busy flags %b left high after the drain", ctx_busy));
   endtask
 
   // Homographies
@@ -1062,6 +1222,7 @@ module tb_asw_warp;
     if (start_ready || pix_valid || tc_req_valid || rd_req_valid || tc_rsp_ready) begin
       fail("valid or ready output high in reset");
     end
+    if (ctx_busy != '0) fail("busy flags high in reset");
     runs.delete();
     release_queue.delete();
     invalidate_expected = '0;
@@ -1070,6 +1231,50 @@ module tb_asw_warp;
     run_strip(job, 0, 1'b0, 0, -1, -1);
     if (strip_status != SEG_DONE) fail("strip after reset not done");
     drain();
+  endtask
+
+  // Beats left in the pipeline by a suspend, a finished strip and a stop. The
+  // slow tile cache keeps the released beats in flight while the next strip runs.
+  task automatic phase_drain();
+    int        coeff    [9];
+    job_view_t overlay;
+    job_view_t eye;
+    job_view_t finished;
+    $display("phase drain");
+    tc_latency_min = 150;
+    tc_latency_max = 250;
+    rotation_coeff(192, 32, 5.0, 10.0, coeff);
+    overlay = make_job(5, 192, 32, 32, 0, 1'b1, coeff, 0);
+    rotation_coeff(128, 32, 5.0, 10.0, coeff);
+    eye = make_job(2, 128, 32, 16, 1, 1'b0, coeff, 512);
+    identity_coeff(coeff);
+    finished = make_job(3, 136, 16, 16, 0, 1'b1, coeff, 0);
+    present_job(overlay);
+    present_job(eye);
+    present_job(finished);
+    @(posedge clk);
+
+    // Suspend with beats in flight, another context's strip behind them, then the resume
+    run_strip(overlay, 0, 1'b0, 0, int'($urandom_range(200, 80)), -1);
+    if (strip_status != SEG_SUSPENDED) fail("overlay strip not suspended");
+    if (!ctx_busy[overlay.ctx]) fail("no beats in flight at the suspend");
+    run_strip(eye, 0, 1'b0, 0, -1, -1);
+    if (!ctx_busy[overlay.ctx] && !ctx_busy[eye.ctx]) fail("pipeline empty behind the suspend");
+    run_strip(overlay, 0, 1'b1, strip_point, -1, -1);
+    if (strip_status != SEG_DONE) fail("resumed overlay strip not done");
+
+    // A context stopped while its finished strip drains, and another stopped while it runs
+    run_strip(finished, 0, 1'b0, 0, -1, -1);
+    if (strip_status != SEG_DONE) fail("strip before the stop not done");
+    if (!ctx_busy[finished.ctx]) fail("finished strip drained before the stop");
+    stop[finished.ctx] <= 1'b1;
+    invalidate_expected[finished.ctx] = 1'b1;
+    run_strip(eye, 1, 1'b0, 0, -1, int'($urandom_range(150, 60)));
+    drain();
+    stop <= '0;
+    tc_latency_min = 2;
+    tc_latency_max = 40;
+    @(posedge clk);
   endtask
 
   // Throughput with nothing stalling but the read latency
@@ -1131,6 +1336,9 @@ module tb_asw_warp;
     miss_waits          = 0;
     evictions           = 0;
     no_free_line        = 0;
+    drain_cycles        = 0;
+    drained_runs        = 0;
+    stopped_drains      = 0;
     rst_n               = 1'b0;
     start_valid         = 1'b0;
     start               = '0;
@@ -1154,6 +1362,7 @@ module tb_asw_warp;
     phase_random(4, 96, 40, 1'b1);
     phase_suspend();
     phase_stop();
+    phase_drain();
     phase_reset();
     phase_throughput();
 
@@ -1163,9 +1372,13 @@ module tb_asw_warp;
              evictions, split_passes);
     $display("vector cache: %0d cycles waiting for a fill, %0d cycles without a free line",
              miss_waits, no_free_line);
+    $display("busy flags: %0d runs drained, %0d cycles draining after a release", drained_runs,
+             drain_cycles);
+    $display("busy flags: %0d stopped runs drained with beats", stopped_drains);
     if (split_passes == 0 || miss_waits == 0 || evictions == 0 || no_free_line == 0) begin
       fail("vector cache paths not reached");
     end
+    if (drain_cycles == 0 || stopped_drains == 0) fail("busy flag drain paths not reached");
     if (errors == 0 && checked_pixels > 0) begin
       $display("TEST PASSED: %s", TEST_NAME);
       $finish;
