@@ -67,12 +67,12 @@ Module              Ports beyond clock and reset
                     ``o_protocol_error``, ``o_ctx_bytes``, AXI4 manager
 ``asw_sched``       ``i_time``, ``i_job_info``, ``i_ctx_cfg``, ``i_drr_quantum``, ``i_stop``, ``i_ctx_bytes``,
                     ``o_cfg_load``, segment ports ``[NUM_UNITS]``, ``o_boost``, ``o_job_done_valid``/``o_job_done``,
-                    ``o_miss_valid``/``o_miss_ctx``, ``o_unit_busy``
+                    ``o_miss_valid``/``o_miss_ctx``, ``o_unit_busy``, ``i_ctx_draining``, ``i_stream_grant``
 ``asw_warp``        segment port, ``i_warp_job``, ``i_ctx_cfg``, ``i_stop``, tile cache port (requester),
-                    read port (stream 2), pixel port (source)
+                    read port (stream 2), pixel port (source), ``o_ctx_busy``
 ``asw_tc``          tile cache port (server), ``i_stop``, read port (stream 1)
 ``asw_out_strip``   pixel port (sink), ``i_warp_job``, ``i_stop``, ``i_wr_eligible``, write port (stream 1),
-                    segment completion
+                    segment completion, ``o_ctx_pending``
 ==================  ===========================================================================================
 
 Arrays indexed by context, unit or stream are packed arrays on the ports, index 0 at the least significant end. Port names follow the signal names above with ``i_`` or ``o_`` and, on a unit with several ports, a prefix (``i_tc_rsp_valid``).

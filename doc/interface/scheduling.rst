@@ -56,7 +56,7 @@ Preemption and priority inheritance
 
 Deadline segments are never preempted. A deadline segment that finds its unit busy with another deadline segment waits for the end of that segment.
 
-While a best-effort segment runs and a deadline candidate waits for the same unit, ``o_preempt`` of the unit and ``o_boost`` of the running context are raised 2 cycles after the deadline candidate appears. Both stay high until that segment is released, even if the deadline candidate goes away. While ``o_boost`` is high, the AXI engine serves the context as deadline class and lets it bypass its token bucket, but its quotas still hold. The running segment then goes on to its next preemption point.
+While a best-effort segment runs and a deadline candidate waits for the same unit, ``o_preempt`` of the unit and ``o_boost`` of the running context are raised 2 cycles after the deadline candidate appears. ``o_preempt`` stays high until that segment is released, even if the deadline candidate goes away. On the warp unit the boost lasts longer, because the pipeline is in order and the leftovers of the released context sit ahead of the deadline strip's own work: while a deadline candidate waits for the warp unit, every best-effort context whose ``i_ctx_draining`` bit is high is boosted, and its boost stays until that bit falls or the context starts again on the warp unit. ``i_ctx_draining`` is high while the context has beats in the warp pipeline or the tile cache, segments in the strip writer, or transactions in the AXI engine. While ``o_boost`` is high, the AXI engine serves the context as deadline class and lets it bypass its token bucket, but its quotas still hold. The running segment then goes on to its next preemption point.
 
 ==========================  ==============================================================================
 Segment                     Preemption point
@@ -81,12 +81,12 @@ The wait of a deadline segment for a unit that best-effort work holds is at most
 
 ``B = 24 + C + ceil(N / q) · L``
 
-cycles, where ``q`` is the smaller of the best-effort context's read and write quotas, ``L`` the worst memory latency in cycles, ``N`` the bursts that the unit issues on the way to its next preemption point, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. The bound needs ``q`` of at least 1, because a quota of 0 stops the context's traffic and its segment never reaches its point. The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``q = 1`` and ``L = 200``.
+cycles, where ``q`` is the smaller of the best-effort context's read and write quotas, ``L`` the worst memory latency in cycles, ``N`` the bursts that the context still has to move on the way to its next preemption point and out of the unit's queues, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. The bound needs ``q`` of at least 1, because a quota of 0 stops the context's traffic and its segment never reaches its point. The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``q = 1`` and ``L = 200``. For the warp, N counts the fills of the row segment in progress and of about 37 row segments held in the pipeline's queues, and the strip writer's 8 bursts. These figures are estimates from the queue depths, not measurements, and B bounds the delay of the deadline strip's output as well as its start.
 
 ==========================  ========  ========  ==============
 Segment held                ``N``     ``C``     ``B`` (q=1)
 ==========================  ========  ========  ==============
-warp strip to memory        22        300       4,724
+warp strip to memory        132       600       27,024
 warp stream strip (16       780       8,640     164,664
 rows, 2160 wide)
 pyramid strip               1,120     13,000    237,024
@@ -158,6 +158,7 @@ Port                     Dir    Type                         Function
 ``i_stop``               in     8 bits                       context stopped
 ``i_ctx_bytes``          in     ``[8][32 bits]``             bytes moved per context, from the AXI engine
 ``i_stream_grant``       in     4 bits                       per channel, a grant is available
+``i_ctx_draining``       in     8 bits                       context has work left in the warp path or the AXI engine
 ``o_cfg_load``           out    8 bits                       load the active copy, one cycle before a start
 ``o_start_valid``        out    4 bits                       per unit
 ``i_start_ready``        in     4 bits
