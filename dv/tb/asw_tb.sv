@@ -325,10 +325,15 @@ module asw_tb;
   logic [31:0] irq_enable_shadow;
 
   // Messages stop after MAX_MESSAGES so that a flood cannot hide the final line
+  bit messages_capped = 1'b0;
+
   function automatic void fail(input string message);
     errors++;
     if (errors <= MAX_MESSAGES) $error("asw_tb: cycle %0d: %s", cycle, message);
-    if (errors == MAX_MESSAGES) $display("asw_tb: further errors are counted but not shown");
+    if (errors >= MAX_MESSAGES && !messages_capped) begin
+      messages_capped = 1'b1;
+      $display("asw_tb: further errors are counted but not shown");
+    end
   endfunction
 
   function automatic int total_errors();
@@ -514,7 +519,8 @@ module asw_tb;
   task automatic start_frame(input int ctx);
     for (int i = 0; i < num_strip_checks; i++) begin
       if (strip_ctx[i] != ctx) continue;
-      if (strip_frame_bytes[i] != 0) check_frame_complete(i);
+      // The program names the frame as done, so an empty frame is an error too
+      check_frame_complete(i);
       clear_frame(i);
     end
   endtask
