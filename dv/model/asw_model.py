@@ -104,9 +104,9 @@ A_MAX = (1 << 23) - 1
 
 # Time base and scheduling
 TIME_MASK = (1 << 64) - 1
-CHOICE_CYCLES = 16
-WARP_STRIP_BURSTS = 22
-WARP_STRIP_CYCLES = 300
+CHOICE_CYCLES = 24
+WARP_STRIP_BURSTS = 132
+WARP_STRIP_CYCLES = 600
 
 # Program timing: the first command runs in the first cycle after the testbench's initial reset,
 # and an APB access without wait states takes its setup and access cycles.

@@ -704,7 +704,8 @@ class Case:
 
         Eye e's strip s is due at its doorbell plus lead, e strip allowances and s intervals, so
         the eyes alternate strip by strip. lead covers the descriptor fetch, the blocking term
-        for the smallest best-effort quota and one strip."""
+        for the smallest best-effort quota, which bounds the delay of the strip's output as well
+        as its start, and the strip's own work."""
         spec = self.params.get("eyes", {})
         latency = self.worst_latency()
         eye = eyes[0]

@@ -381,10 +381,11 @@ def test_deadline_choice():
 
 def test_blocking_term_table():
     # Rows of the blocking term table for q = 1 and L = 200, and the stream strip at a read quota of 8
-    for bursts, cycles, expected in ((22, 300, 4716), (780, 8640, 164_656), (1120, 13_000, 237_016),
-                                     (250, 6500, 56_516), (13, 300, 2916)):
+    for bursts, cycles, expected in ((132, 600, 27_024), (780, 8640, 164_664), (1120, 13_000, 237_024),
+                                     (250, 6500, 56_524), (13, 300, 2924)):
         assert model.blocking_term(1, 200, bursts, cycles) == expected
-    assert model.blocking_term(8, 200, 780, 8640) == 28_256
+    assert model.blocking_term(1, 200) == 27_024
+    assert model.blocking_term(8, 200, 780, 8640) == 28_264
     with pytest.raises(AssertionError):
         model.blocking_term(0, 200)
 
@@ -422,3 +423,56 @@ def test_program_cycles():
     assert program.cycle is None
     with pytest.raises(AssertionError):
         program.wait_until(1000)
+
+
+# Paced case deadlines
+
+
+def doorbell_cycles(lines: list[str], address: int) -> list[int]:
+    """Replays the program's time and returns the cycles of the writes to one register."""
+    cycle = model.PROGRAM_START_CYCLE
+    found = []
+    for line in lines:
+        words = line.split()
+        if not words or words[0] == "#":
+            continue
+        if words[0] == "write" and int(words[1], 16) == address:
+            found.append(cycle)
+        if words[0] in ("write", "write_strb", "write_err", "read", "read_err"):
+            cycle += model.APB_CYCLES
+        elif words[0] == "wait":
+            cycle += int(words[1])
+        elif words[0] in ("poll", "wait_irq"):
+            break
+    return found
+
+
+def test_blocking_case_deadlines():
+    import json
+
+    import gen_case
+
+    params = json.loads((gen_case.CASE_DIR / "dr1_blocking.json").read_text())
+    case = gen_case.Case("dr1_blocking", params)
+    case.build()
+    eyes = [c for c in case.contexts if c.params.get("role") == "eye"]
+    overlay = next(c for c in case.contexts if c.params.get("role") == "overlay")
+
+    # B from the overlay's own quota and the case's worst latency, with the warp row of the table
+    quota = min(overlay.params["quota"])
+    latency = params["memory"]["latency"][1]
+    blocking = 24 + 600 + -(-132 // quota) * 200
+    assert (quota, latency, blocking) == (1, 200, 27_024)
+
+    # The eye strip's own work at 2 pixels a clock, and the descriptor fetch
+    allowance = eyes[0].width * eyes[0].strip_rows // 2 + 2 * latency + 200
+    lead = latency + 100 + blocking + allowance
+    assert (allowance, lead) == (1624, 28_948)
+
+    # Each eye's strips are due from its own doorbell
+    for index, eye in enumerate(eyes):
+        doorbells = doorbell_cycles(case.program.lines, model.ctx_reg(eye.ctx, model.CTX_RING_TAIL))
+        assert len(doorbells) == len(eye.runs) == params["eyes"]["frames"]
+        for run, cycle in zip(eye.runs, doorbells):
+            assert run.job.deadline == cycle + lead + index * allowance
+            assert run.job.strip_interval == 2 * allowance
