@@ -20,7 +20,7 @@ First review
      - A best-effort overlay warping 64-row, 2160-wide strips at a token rate of one byte a clock (or a read quota of 1) holds the warp unit for 0.5 M to 2.5 M cycles, while eye strips fall due every 35 k to 71 k cycles.
      - high
      - Best-effort warp strips are suspended at 64-pixel row segments, pyramid strips are 8 rows, scatter segments are source block rows, and a best-effort context holding a unit that a deadline segment waits for inherits deadline class and bypasses its bucket. The blocking term is stated in the scheduling specification.
-     - TBD
+     - ``dr1_blocking`` (top-level case, ``make test``) and the scheduler tests ``sched_inherit`` and ``sched_drain``
    * - DR-2
      - With a display FIFO of a few lines, the reorder buffer drains at scanout rate, so the warp unit is held for the whole frame and two eyes on one buffer each get half their strip rate.
      - high
@@ -40,7 +40,7 @@ First review
      - Rotating among units gives one best-effort context alone on the pyramid as much bandwidth as five sharing the warp, a fivefold spread, and whole strips are too coarse for 10% over 1,000,000 cycles.
      - high
      - Best-effort AXI arbitration is deficit round robin per context, in bytes, across all units, and best-effort warp work is preemptible at row segments.
-     - TBD
+     - ``dr5_fairness`` and ``axi_fairness`` over 1,000,000 cycles (``make long``), ``sr6_warp_drr`` (``make test``)
    * - DR-6
      - Two deadline flow jobs with interleaved deadlines switch at block rows, and the second overwrites the first one's line buffer and position.
      - high
@@ -50,32 +50,32 @@ First review
      - On a 128x128 frame, flow level 2 reads the level-3 field about 100 cycles after writing it under 200-cycle random latency, and AXI orders neither. Fences signalled before write responses have the same hazard.
      - high
      - A unit waits for every write response of a surface before reading it back, and a job completes and signals only after all its write responses.
-     - TBD
+     - ``dr7_raw_hazard`` and ``backpressure_reorder`` (``make test``)
    * - DR-8
      - The scatter of frame k+1 and the warp vector reads of frame k shared one stream number, so in-order responses went to the wrong unit.
      - medium
      - One stream number per requesting unit, eight for reads and five for writes.
-     - TBD
+     - one stream per unit in the ID map, checked by ``axi_engine``; the scatter is not built, so the overlapping-jobs case is not run
    * - DR-9
      - A blocking 8 KiB vector cache misses about 20 times a 32-row strip (3.2 pixels a clock) and about 49 times at 5 degrees (2.5 pixels a clock).
      - medium
      - The vector lookup is decoupled like the tile cache, with a run-ahead tag stage and a latency-covering FIFO, and holds at least 16 KiB.
-     - TBD
+     - ``full_eye_throughput`` (``make throughput``)
    * - DR-10
      - The solver's determinant (about 21x21 bits), its update terms and the warp's Newton-Raphson steps do not fit one 1.74 ns stage as single multiplies.
      - medium
      - Such multiplies are split into 16x16 partial products over several stages.
-     - TBD
+     - ``make synth``
    * - DR-11
      - A best-effort context with no tokens at the head of the command processor's single port delays the eyes' descriptor fetches and fence writes.
      - medium
      - The AXI engine exports each context's eligibility, and the command processor presents only eligible contexts.
-     - TBD
+     - ``dr11_eligibility`` (``make test``)
    * - DR-12
      - The bilinear vector lookup reads block row −1 on the first rows, row 270 on the last, and up to 17 blocks beyond the field at 5 degrees, which can fault an eye on its window check.
      - medium
      - Block coordinates are clamped to the field before the lookup.
-     - TBD
+     - ``dr12_field_clamp`` and ``vector_field_edge`` (``make test``)
 
 Second review
 =============
@@ -103,19 +103,19 @@ Second review
      - A best-effort stream strip suspended half written blocked the eye strip behind it, which in turn blocked the overlay from resuming.
      - high
      - A started stream strip is never suspended, and it keeps deadline class and the bucket bypass while a deadline strip waits.
-     - not built (stream path)
+     - not built (stream path); the scheduler's refusal to suspend a stream strip is checked by ``sched_inherit``
    * - SR-4
      - A segment start on another unit of the same context reloaded the active registers and changed the homography halfway through a warp strip.
      - high
      - Each unit takes its own copy of the fields it uses at its segment start and keeps it until the segment ends, across suspension too.
-     - TBD
+     - ``sr4_suspend_commit`` (``make test``); the other-unit path needs a second unit and is not run
    * - SR-5
      - Two best-effort full-eye scatter jobs switched by deficit round robin after every row restarted each other forever, and a deadline job displacing another had no way to keep its half-built ring.
      - high
      - A new scatter job is chosen only when the current one ends, except that a deadline job displaces a best-effort one, which restarts later.
-     - not built (scatter)
+     - not built (scatter); the scheduler's scatter lock is checked by ``sched_scatter``
    * - SR-6
      - Six equal-weight best-effort contexts sharing about 21 whole 32-row warp strips a million cycles got three or four strips each, a 33% spread.
      - medium
      - Deficit round robin also switches best-effort warp contexts at column-block ends, charging the bytes moved so far.
-     - TBD
+     - ``sr6_warp_drr`` (``make test``)
