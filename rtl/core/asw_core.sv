@@ -153,6 +153,7 @@ module asw_core
   tc_texels_t                                           tc_rsp_texels;
   logic          [     TC_USER_W-1:0]                   tc_rsp_user;
   logic          [       NUM_CTX-1:0]                   warp_ctx_busy;
+  logic          [       NUM_CTX-1:0]                   out_ctx_pending;
   logic                                                 pix_valid;
   logic                                                 pix_ready;
   pixel_beat_t                                          pix;
@@ -306,7 +307,7 @@ module asw_core
       .o_miss_valid    (miss_valid),
       .o_miss_ctx      (miss_ctx),
       .o_unit_busy     (unit_busy),
-      .i_ctx_draining  (warp_ctx_busy),
+      .i_ctx_draining  (warp_ctx_busy | out_ctx_pending | ~ctx_idle),
       .i_stream_grant  ({STREAM_CHANNELS{1'b0}})
   );
 
@@ -385,7 +386,8 @@ module asw_core
       .i_wr_cpl_valid  (wr_cpl_valid[WS_OUTPUT]),
       .i_wr_cpl        (wr_cpl[WS_OUTPUT]),
       .o_complete_valid(complete_valid[UNIT_WARP]),
-      .o_complete      (complete[UNIT_WARP])
+      .o_complete      (complete[UNIT_WARP]),
+      .o_ctx_pending   (out_ctx_pending)
   );
 
   // Units not carried yet: pyramid, flow and scatter segment ports

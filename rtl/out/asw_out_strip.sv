@@ -32,7 +32,8 @@ module asw_out_strip
     input  logic                        i_wr_cpl_valid,
     input  wr_cpl_t                     i_wr_cpl,
     output logic                        o_complete_valid,
-    output seg_complete_t               o_complete
+    output seg_complete_t               o_complete,
+    output logic          [NUM_CTX-1:0] o_ctx_pending
 );
 
   localparam int PIXEL_BYTES = 4;
@@ -53,6 +54,11 @@ module asw_out_strip
   localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int RECORD_W = $clog2(NUM_STRIPS);
+  // Bursts between their request and their last beat: one a buffer, and the
+  // beats of at most four finished reads. A power of two keeps the FIFO's
+  // read pointer inside its storage.
+  localparam int SENDER_DEPTH = 2 ** $clog2(NUM_BUFFERS + OUT_DEPTH + 1);
+  localparam int SENDER_COUNT_W = $clog2(SENDER_DEPTH + 1);
   // Segments of one strip between their close and their acknowledgement
   localparam int STRIP_COUNT_W = $clog2(NUM_BUFFERS + NUM_SLOTS + 1);
 
@@ -207,6 +213,7 @@ module asw_out_strip
   record_t burst_done_record_r;
   logic    burst_failed_r;
   logic    complete_valid;
+  logic    [NUM_CTX-1:0] tracker_held;
 
   asw_out_tracker #(
       .NUM_STRIPS(NUM_STRIPS),
@@ -231,7 +238,8 @@ module asw_out_strip
       .i_burst_done_record  (burst_done_record_r),
       .i_burst_failed       (burst_failed_r),
       .o_complete_valid     (complete_valid),
-      .o_complete           (o_complete)
+      .o_complete           (o_complete),
+      .o_ctx_held           (tracker_held)
   );
 
   // Job fields of the closed segment
@@ -587,6 +595,73 @@ module asw_out_strip
       .o_count    (beat_queue_count)
   );
 
+  // Contexts of the bursts from request to last beat. A discard completion
+  // can arrive before the beats of its burst have left.
+  typedef logic [SENDER_COUNT_W-1:0] sender_count_t;
+
+  logic                        beat_last_taken;
+  logic                        sender_ready;
+  logic                        sender_valid;
+  ctx_t                        sender_ctx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  sender_count_t               sender_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sender_count_t               sender_count_r  [NUM_CTX];
+  logic          [NUM_CTX-1:0] sender_held;
+
+  assign beat_last_taken = o_wr_beat_valid && i_wr_beat_ready && o_wr_beat.last;
+
+  asw_fifo #(
+      .WIDTH(CTX_W),
+      .DEPTH(SENDER_DEPTH)
+  ) u_sender_ctx (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (1'b0),
+      .i_in_valid (request_accept),
+      .o_in_ready (sender_ready),
+      .i_in_data  (request_r.ctx),
+      .o_out_valid(sender_valid),
+      .i_out_ready(beat_last_taken),
+      .o_out_data (sender_ctx),
+      .o_count    (sender_fill)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) sender_count_r[ctx] <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        sender_count_r[ctx] <= sender_count_r[ctx]
+            + sender_count_t'(request_accept && request_r.ctx == CTX_W'(ctx))
+            - sender_count_t'(beat_last_taken && sender_ctx == CTX_W'(ctx));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) sender_held[ctx] = sender_count_r[ctx] != '0;
+  end
+
+  // Pending contexts. Everything held in a cycle was held in the cycle before
+  // or arrived with a beat accepted then, so the registered bit is never late.
+  logic [NUM_CTX-1:0] fill_held;
+  logic [NUM_CTX-1:0] beat_arrival;
+  logic [NUM_CTX-1:0] ctx_held;
+  logic [NUM_CTX-1:0] ctx_pending_r;
+
+  assign fill_held    = fill_active_r ? NUM_CTX'(1) << fill_ctx_r : '0;
+  assign beat_arrival = accept ? NUM_CTX'(1) << i_pixel.ctx : '0;
+  assign ctx_held     = tracker_held | fill_held | sender_held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_pending_r <= '0;
+    end else begin
+      ctx_pending_r <= ctx_held | beat_arrival;
+    end
+  end
+
   // Buffers return from a dropped segment or after their last read
   always_comb begin
     buffer_release = '0;
@@ -605,6 +680,7 @@ module asw_out_strip
   // The record room is looked up with the beat's context, so it only gates a valid beat
   assign o_pixel_ready    = fill_valid_r && (pixel_room || !i_pixel_valid) && i_rst_n;
   assign o_complete_valid = complete_valid && i_rst_n;
+  assign o_ctx_pending    = ctx_pending_r & {NUM_CTX{i_rst_n}};
 
 `ifndef SYNTHESIS
   // Shadow state for the checks
@@ -758,10 +834,54 @@ module asw_out_strip
       i_wr_cpl_valid |-> !slot_free_r[completion_slot] && i_wr_cpl.tag < TAG_W'(NUM_SLOTS)
       && i_wr_cpl.ctx == completion_entry.ctx);
 
+  // Pending contexts, against the state they are derived from and against
+  // the lists, slots and address stages directly
+  logic [NUM_CTX-1:0] listed_ctx;
+  logic [NUM_CTX-1:0] slot_ctx;
+  logic [NUM_CTX-1:0] address_ctx;
+
+  always_comb begin
+    listed_ctx  = '0;
+    slot_ctx    = '0;
+    address_ctx = '0;
+    for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
+      if (listed_r[buffer]) listed_ctx[entry_r[buffer].ctx] = 1'b1;
+    end
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (!slot_free_r[slot]) slot_ctx[slot_table_r[slot].ctx] = 1'b1;
+    end
+    if (request_valid_r) slot_ctx[request_r.ctx] = 1'b1;
+    if (burst_done_valid_r) slot_ctx[burst_done_ctx_r] = 1'b1;
+    if (addr1_valid_r) address_ctx[addr1_ctx_r] = 1'b1;
+    if (addr2_valid_r) address_ctx[addr2_ctx_r] = 1'b1;
+    if (addr3_valid_r) address_ctx[addr3_ctx_r] = 1'b1;
+  end
+
+  a_pending_covers_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ctx_held & ~o_ctx_pending) == '0);
+
+  a_pending_covers_lists :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((listed_ctx | slot_ctx | address_ctx) & ~o_ctx_pending) == '0);
+
+  a_pending_covers_ports :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!o_complete_valid || o_ctx_pending[o_complete.ctx])
+      && (!i_wr_cpl_valid || o_ctx_pending[i_wr_cpl.ctx])
+      && (!o_wr_req_valid || o_ctx_pending[o_wr_req.ctx]));
+
+  a_sender_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_accept |-> sender_ready);
+
+  a_sender_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_last_taken |-> sender_valid && sender_count_r[sender_ctx] != '0);
+
   // Reset
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
-      !i_rst_n |-> !o_pixel_ready && !o_wr_req_valid && !o_wr_beat_valid && !o_complete_valid);
+      !i_rst_n |-> !o_pixel_ready && !o_wr_req_valid && !o_wr_beat_valid && !o_complete_valid
+      && o_ctx_pending == '0);
 
 `endif
 

@@ -30,7 +30,8 @@ module asw_out_tracker
     input  logic          [RECORD_W-1:0] i_burst_done_record,
     input  logic                         i_burst_failed,
     output logic                         o_complete_valid,
-    output seg_complete_t                o_complete
+    output seg_complete_t                o_complete,
+    output logic          [ NUM_CTX-1:0] o_ctx_held
 );
 
   typedef logic [RECORD_W-1:0] record_t;
@@ -207,16 +208,30 @@ module asw_out_tracker
   assign o_complete_valid = complete_valid_r;
   assign o_complete       = complete_r;
 
+  // Contexts with a segment not yet acknowledged or a strip not yet retired.
+  // The completion register needs no term of its own, because the strip was
+  // still closed in the cycle before it is sent.
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      o_ctx_held[ctx] = closed_r[ctx] != '0;
+      for (int record = 0; record < NUM_STRIPS; record++) begin
+        if (count_r[ctx][record] != '0) o_ctx_held[ctx] = 1'b1;
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   // Count bounds and record use
   logic count_underflow;
   logic count_overflow;
   logic hit_outside_ring;
+  logic closed_outside_ring;
 
   always_comb begin
-    count_underflow  = 1'b0;
-    count_overflow   = 1'b0;
-    hit_outside_ring = 1'b0;
+    count_underflow     = 1'b0;
+    count_overflow      = 1'b0;
+    hit_outside_ring    = 1'b0;
+    closed_outside_ring = 1'b0;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       for (int record = 0; record < NUM_STRIPS; record++) begin
         if (32'(drop_hit[ctx][record]) + 32'(done_hit[ctx][record])
@@ -230,6 +245,10 @@ module asw_out_tracker
             && pointer_t'(record_t'(RECORD_W'(record) - head_record[ctx])) >= occupancy[ctx]) begin
           hit_outside_ring = 1'b1;
         end
+        if (closed_r[ctx][record]
+            && pointer_t'(record_t'(RECORD_W'(record) - head_record[ctx])) >= occupancy[ctx]) begin
+          closed_outside_ring = 1'b1;
+        end
       end
     end
   end
@@ -242,6 +261,10 @@ module asw_out_tracker
 
   a_hit_inside_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !hit_outside_ring);
+
+  // A stale closed bit would hold o_ctx_held high for good
+  a_closed_inside_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !closed_outside_ring);
 
   a_accept_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pixel_accept |-> o_pixel_room);

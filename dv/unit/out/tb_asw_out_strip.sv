@@ -17,6 +17,14 @@ module tb_asw_out_strip;
   // The engine marks a response of a stopped context as discarded once the
   // stop has been seen, which we take as three cycles after it rises
   localparam int DISCARD_AFTER_STOP_CYCLES = 3;
+  // o_ctx_pending may stay high for at most two cycles after the last cycle in
+  // which the model knew of something held, so it is low from the third cycle
+  // after a context's last write completion, write beat or strip completion
+  localparam int PENDING_TAIL_CYCLES = 2;
+  // Segments of a stopped context that were closed but never requested leave
+  // without a port event. The writer drops one segment a pick, and a stopped
+  // context gets a pick at least every NUM_CTX cycles.
+  localparam int STOP_DROP_CYCLES = 8 * NUM_CTX + 8;
   localparam string NAME = "asw_out_strip";
 
   typedef struct {
@@ -59,6 +67,7 @@ module tb_asw_out_strip;
   wr_cpl_t                     cpl;
   logic                        complete_valid;
   seg_complete_t               complete;
+  logic          [NUM_CTX-1:0] ctx_pending;
 
   always #5 clk = ~clk;
 
@@ -80,7 +89,8 @@ module tb_asw_out_strip;
       .i_wr_cpl_valid  (cpl_valid),
       .i_wr_cpl        (cpl),
       .o_complete_valid(complete_valid),
-      .o_complete      (complete)
+      .o_complete      (complete),
+      .o_ctx_pending   (ctx_pending)
   );
 
   // Jobs
@@ -131,6 +141,13 @@ module tb_asw_out_strip;
   int                        error_burst_countdown[NUM_CTX];
   bit                        pixel_accepted;
 
+  // What the writer holds of each context, as seen at its ports
+  bit                        open_segment         [NUM_CTX];
+  int                        segments_waiting     [NUM_CTX];
+  int                        last_busy            [NUM_CTX];
+  int                        pending_tail_worst;
+  int                        pending_high_cycles;
+
   function automatic logic [39:0] base_of(int c, int e);
     return 40'h80_0000_0000 | (40'(c) << 28) | (40'(e) << 22);
   endfunction
@@ -174,6 +191,24 @@ module tb_asw_out_strip;
       for (int i = 0; i < strips[c].size(); i++) owed += strips[c][i].closed ? 1 : 0;
     end
     return owed;
+  endfunction
+
+  function automatic bit bursts_held(int c);
+    foreach (pending[i]) if (pending[i].ctx == c) return 1'b1;
+    foreach (beat_bursts[i]) if (beat_bursts[i].ctx == c) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit strip_owed(int c);
+    for (int i = 0; i < strips[c].size(); i++) if (strips[c][i].closed) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Something of the context is in the writer for certain. Segments of a
+  // stopped context that wait for a request may have been dropped unseen.
+  function automatic bit context_held(int c);
+    return open_segment[c] || (segments_waiting[c] > 0 && !stop[c])
+        || (req_valid && int'(req.ctx) == c) || bursts_held(c) || strip_owed(c);
   endfunction
 
   task automatic fail(string message);
@@ -347,6 +382,7 @@ module tb_asw_out_strip;
     burst.status = CPL_OK;
     offset = longint'(req.addr) - longint'(base_of(c, epoch[c]));
     requests_seen[c]++;
+    if (segments_waiting[c] > 0) segments_waiting[c]--;
     if (!in_use[c] || offset < 0 || offset >= pitch[c] * height[c]) begin
       fail($sformatf("request ctx %0d address %h outside its surface", c, req.addr));
       burst.strip = -1;
@@ -451,6 +487,10 @@ module tb_asw_out_strip;
       beats_dropped++;
     end else if (value.segment_last) begin
       strips[c][$].kept++;
+      open_segment[c] = 1'b0;
+      segments_waiting[c]++;
+    end else begin
+      open_segment[c] = 1'b1;
     end
     if (value.strip_last) begin
       strips[c][$].closed = 1'b1;
@@ -539,6 +579,8 @@ module tb_asw_out_strip;
       stop_pending[c] = 0;
       error_burst_countdown[c] = 0;
       strips[c].delete();
+      open_segment[c] = 1'b0;
+      segments_waiting[c] = 0;
     end
   endtask
 
@@ -591,8 +633,38 @@ module tb_asw_out_strip;
       requests_seen[c] = 0;
       hold_ineligible[c] = 1'b0;
       error_burst_countdown[c] = 0;
+      open_segment[c] = 1'b0;
+      segments_waiting[c] = 0;
+      last_busy[c] = 0;
     end
+    pending_tail_worst  = 0;
+    pending_high_cycles = 0;
   end
+
+  // The pending bit of every context: high whenever the model knows of
+  // something held, and low once nothing could have been held for more than
+  // PENDING_TAIL_CYCLES
+  task automatic check_pending();
+    bit held;
+    bit busy;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      held = context_held(c);
+      busy = held || (pixel_valid && pixel_ready && int'(pixel.ctx) == c)
+          || (stop[c] && segments_waiting[c] > 0 && cycle - stop_cycle[c] <= STOP_DROP_CYCLES);
+      if (ctx_pending[c]) pending_high_cycles++;
+      if (held && !ctx_pending[c])
+        fail($sformatf("ctx %0d pending low while the writer holds some of it", c));
+      if (busy) begin
+        last_busy[c] = cycle;
+      end else if (ctx_pending[c]) begin
+        if (cycle - last_busy[c] > pending_tail_worst) pending_tail_worst = cycle - last_busy[c];
+        if (cycle - last_busy[c] > PENDING_TAIL_CYCLES) begin
+          fail($sformatf(
+               "ctx %0d pending high %0d cycles after it held anything", c, cycle - last_busy[c]));
+        end
+      end
+    end
+  endtask
 
   // Port checks, the responder and the model at the clock edge
   burst_t head_burst;
@@ -604,10 +676,12 @@ module tb_asw_out_strip;
       if (cycle > 1 && (pixel_ready || req_valid || beat_valid || complete_valid)) begin
         fail("valid or ready output high in reset");
       end
+      if (cycle > 1 && ctx_pending != '0) fail("a pending bit high in reset");
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (stop[c] && stop_cycle[c] < 0) stop_cycle[c] = cycle;
       end
+      check_pending();
       if (complete_valid) check_complete();
       if (cpl_valid) begin
         foreach (pending[i]) begin
@@ -648,6 +722,9 @@ module tb_asw_out_strip;
         pixel_accepted = 1'b1;
         beats_accepted++;
         note_beat(pixel);
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (stop[c]) open_segment[c] = 1'b0;
       end
     end
     eligible_before = wr_eligible;
@@ -749,6 +826,7 @@ module tb_asw_out_strip;
     end
     repeat (10) @(negedge clk);
     if (strips[c].size() != 0 && !strips[c][$].closed) void'(strips[c].pop_back());
+    segments_waiting[c] = 0;
     stop[c] = 1'b0;
     stop_cycle[c] = -1;
     error_cycle[c] = -1;
@@ -764,6 +842,7 @@ module tb_asw_out_strip;
     int strip_end;
     int stopped_before;
     int errored_before;
+    int requests_before;
     real rate;
 
     void'($urandom(SEED));
@@ -839,6 +918,30 @@ module tb_asw_out_strip;
     wait_idle();
     check_job_done(4);
     check_job_done(6);
+
+    // Row segments of an open strip wait while their context is ineligible,
+    // as after a suspend. The pending bit stays high until their bursts have
+    // completed, then falls while the strip is still open.
+    epoch[4]++;
+    set_job(4, 256, 8, 8);
+    hold_ineligible[4] = 1'b1;
+    requests_before = requests_seen[4];
+    for (int t = 0; t < 5; t++) add_segment(4, 0, t);
+    while (source.size() != 0) @(negedge clk);
+    repeat (200) @(negedge clk);
+    if (!ctx_pending[4]) fail("ctx 4 pending low with segments waiting for eligibility");
+    hold_ineligible[4] = 1'b0;
+    start_cycle = cycle;
+    while (requests_seen[4] != requests_before + 5 && cycle - start_cycle < PHASE_CYCLES) begin
+      @(negedge clk);
+    end
+    while (bursts_held(4) && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
+    if (cycle - start_cycle >= PHASE_CYCLES) fail("the waiting segments of ctx 4 did not drain");
+    repeat (PENDING_TAIL_CYCLES + 1) @(negedge clk);
+    if (ctx_pending[4]) fail("ctx 4 pending high with only its open strip left");
+    for (int t = 5; t < strip_segments(4, 0); t++) add_segment(4, 0, t);
+    wait_idle();
+    check_job_done(4);
 
     // Stop after a strip's last beat was issued while none of its bursts is
     // outstanding, so the strip completes SEG_STOPPED
@@ -965,12 +1068,15 @@ module tb_asw_out_strip;
     wait_idle();
     check_job_done(1);
     check_job_done(3);
+    if (ctx_pending != '0) fail($sformatf("pending bits %b left at the end", ctx_pending));
 
     $display("completions: %0d done, %0d stopped, %0d error", status_count[SEG_DONE],
              status_count[SEG_STOPPED], status_count[SEG_ERROR]);
     $display("%0d discard and %0d error completions sent, %0d beats dropped, %0d never issued",
              discards_sent, errors_sent, beats_dropped, beats_cut);
     $display("%0d cycles with the pixel port held by a full strip record ring", room_stalls);
+    $display("%0d context-cycles pending, at most %0d cycles high after the last held cycle",
+             pending_high_cycles, pending_tail_worst);
     if (status_count[SEG_SUSPENDED] != 0) fail("a completion with status SEG_SUSPENDED");
     if (status_count[SEG_DONE] == 0 || discards_sent == 0 || errors_sent == 0
         || beats_dropped == 0 || beats_cut == 0) begin
