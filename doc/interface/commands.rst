@@ -15,7 +15,7 @@ State          Meaning and exit
 ``STOPPED``    Left only by ``RESET``, which gives ``IDLE``.
 =============  ==================================================================================
 
-A context is active when its state is ``RUN``, its ``ENABLE`` is set and the global ``CONTROL.ENABLE`` is set. Clearing either enable pauses the context: no descriptor read is started and no job is offered to the scheduler, but segments that have started run to their end, reads already issued are decoded, and signals and fence writes go on. Jobs left in their slots are offered again when the context is active again. A paused context that still holds jobs stays in ``RUN``, so ``RESET`` is refused, and software drops those jobs with ``ABORT`` first.
+A context is active when its state is ``RUN``, its ``ENABLE`` is set and the global ``CONTROL.ENABLE`` is set. Clearing either enable pauses the context: no descriptor read is started and no new job is offered to the scheduler. A job that has already been offered stays offered until it is reported done, because the scheduler takes an offer as fixed, so it can still start and run to its end. Reads already issued are decoded, and signals and fence writes go on. Jobs that were not offered yet are offered once the context is active again. A paused context that still holds jobs stays in ``RUN``, so ``RESET`` is refused, and software drops those jobs with ``ABORT`` first.
 
 ``STATUS`` bit 8 is set while the context has a descriptor read in flight or a descriptor waiting for decode, a job in a slot, a signal not yet retired, a fence write not yet acknowledged, or a unit that holds one of its segments. The global ``STATUS.IDLE`` is set when no context has any of these and every context has nothing outstanding on AXI.
 
@@ -24,7 +24,7 @@ Fetch and decode
 
 A context requests a descriptor read when it is active, ``RING_HEAD`` differs from ``RING_TAIL`` and it has no descriptor in flight or waiting for decode. The read is one request of four beats (len 3) at ``RING_BASE + RING_HEAD · 128`` on read stream 0. Only contexts whose ``rd_eligible`` bit from the AXI engine is high are presented. Among them the port is given round robin, and the priority moves past a context when its request is accepted. A request that has not been accepted is withdrawn, or replaced by another context's, when its context's eligibility drops or the context stops, so an ineligible context never holds the port. Fence writes on write stream 0 follow the same rules with ``wr_eligible``.
 
-When all four beats of a descriptor have arrived, it waits for the job slot of its type's unit. Descriptors whose slot is free are decoded one at a time, round robin among contexts, and a descriptor that faults (see `Malformed descriptors`_ below) does not wait for a slot. Decoding takes about twenty cycles. In the cycle in which the job is written into its slot, ``RING_HEAD`` advances by one modulo the ring size, and the next descriptor read of that context may be requested from the following cycle.
+When all four beats of a descriptor have arrived, it waits for the job slot of its type's unit. Descriptors whose slot is free are decoded one at a time, round robin among contexts. A descriptor whose type is unknown or not built does not wait for a slot, but one that fails another check of `Malformed descriptors`_ (below) faults only once its slot is free. Decoding takes about twenty cycles. In the cycle in which the job is written into its slot, ``RING_HEAD`` advances by one modulo the ring size, and the next descriptor read of that context can then be requested. Words 19 to 31 are read but not used, and bits that the descriptor tables do not list are ignored.
 
 ============================================================  ================================
 Item                                                          Value
@@ -39,7 +39,7 @@ Retired signals waiting for their fence write, per context    at most 2
 
 Because decode is in ring order, a descriptor whose slot is occupied holds back every descriptor behind it in its ring, also those for other units. A job must therefore not wait for a fence value that only a later descriptor of its own context signals when a descriptor for an occupied slot lies between them, because the context then never makes progress.
 
-Each slot offers its job to the scheduler as ``job_info_t`` with ``valid`` set while the context is active and the job's fence wait is met (or ``WAIT`` is clear). The wait is checked against ``FENCE`` every cycle and is met from at most two cycles after ``FENCE`` reaches the value. Once met, it stays met for that job. The decoded job and its ``job_info_t`` do not change until the slot is freed.
+Each slot offers its job to the scheduler as ``job_info_t``. ``valid`` rises once the context is active and the job's fence wait is met (or ``WAIT`` is clear), and then stays high until the job is reported done or the context stops. The wait is checked against ``FENCE`` every cycle and is met from at most two cycles after ``FENCE`` reaches the value. Once met, it stays met for that job. The decoded job and its ``job_info_t`` do not change until the slot is freed. ``valid`` falls in the cycle after the ``job_done`` report of the job, and the next job of that slot is offered no earlier than one decode later, so the scheduler never sees two jobs back to back without ``valid`` low between them.
 
 The ``num_segments`` field of ``job_info_t`` is computed during decode, without a divider:
 
@@ -59,7 +59,7 @@ Completion, signals and fence write-back
 
 The scheduler reports each finished job with ``job_done``, at most one a cycle, so two units that finish jobs of one context together are reported in two cycles, in an order the scheduler chooses. A job without ``SIGNAL`` frees its slot in the next cycle. A job with ``SIGNAL`` keeps its slot until its signal retires. Signals retire in ring order, at most one a cycle for each context: the oldest signalling job retires once it has finished, then ``FENCE`` increments, its slot is freed, and a fence write is queued with the new value. A retire waits while two fence writes of its context are already queued.
 
-The fence write is one request with len 0 at ``FENCE_ADDR`` (bits 39:5 for the 32-byte beat), and one beat with the value in the 32-bit lane ``FENCE_ADDR[4:2]`` and a strobe of four bytes there. Fence writes of a context are issued in retire order, one at a time. When a write completes with status OK and its descriptor had ``IRQ`` set, ``EVENT.FENCE`` is set in that cycle. The order seen by software is therefore: ``FENCE`` increments, waiting jobs become eligible, the value reaches memory, and then ``EVENT.FENCE`` and the interrupt follow.
+The fence write is one request with len 0 at ``FENCE_ADDR`` (bits 39:5 for the 32-byte beat), and one beat with the value in the 32-bit lane ``FENCE_ADDR[4:2]`` and a strobe of four bytes there. Fence writes of a context are issued in retire order, one at a time. When a write completes with status OK and its descriptor had ``IRQ`` set, ``EVENT.FENCE`` is set. The order seen by software is therefore: ``FENCE`` increments, waiting jobs become eligible, the value reaches memory, and then ``EVENT.FENCE`` and the interrupt follow.
 
 A job reported with ``error`` set frees its slot and its signal is dropped without incrementing ``FENCE``. Its context is stopping by then or soon after, because an error always comes with a fault.
 
@@ -89,7 +89,7 @@ Stopping
 
 When a context enters ``STOPPING``, its jobs in slots are dropped (``valid`` falls at once), the descriptor waiting for decode is dropped, retired signals whose fence write has not been requested are dropped, and ``stop`` rises for the scheduler, the units and the AXI engine. ``RING_HEAD`` then points at the first descriptor that was not decoded. ``FENCE`` keeps the value of the signals that retired before the stop. A descriptor read or fence write that is in flight completes through the AXI engine and is thrown away, and ``EVENT.FENCE`` is not set for it. The fence value may or may not have reached memory.
 
-The context becomes ``STOPPED``, and ``EVENT.STOPPED`` is set, in the first cycle in which all of these hold: the AXI engine reports the context idle (``ctx_idle``), the scheduler reports no unit busy for it (``unit_busy`` low), and the command processor has no descriptor read or fence write of the context outstanding. The scheduler must keep ``unit_busy`` high until it has sent every ``job_done`` of the context, because reports of a context that is stopping or stopped are ignored.
+The context becomes ``STOPPED``, and ``EVENT.STOPPED`` is set, in the first cycle at least four cycles after the stop in which all of these hold: the AXI engine reports the context idle (``ctx_idle``), the scheduler reports no unit busy for it (``unit_busy`` low), and the command processor has no descriptor read or fence write of the context outstanding. The scheduler must keep ``unit_busy`` high until it has sent every ``job_done`` of the context, because reports of a context that is stopping or stopped are ignored.
 
 The first fault since the last context reset or block reset, from the AXI engine or from decode, is recorded in ``FAULT_CAUSE`` and ``FAULT_ADDR``, and sets ``EVENT.FAULT``. Later faults are not recorded and set no event, but a fault that arrives while the context is stopping after an ``ABORT`` is recorded if it is the first. ``MISS_COUNT`` counts every ``miss`` report of the context and saturates at 0xFFFF_FFFF, and each report sets ``EVENT.MISS``.
 

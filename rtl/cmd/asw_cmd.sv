@@ -80,56 +80,56 @@ module asw_cmd
   localparam int RAM_ADDR_W = $clog2(NUM_CTX * DESC_BEATS);
 
   // Register block outputs
-  logic                                     global_enable;
-  addr_t        [  NUM_CTX-1:0]             ring_base;
-  logic         [  NUM_CTX-1:0][       3:0] ring_size;
-  ring_index_t  [  NUM_CTX-1:0]             ring_tail;
-  logic         [  NUM_CTX-1:0]             ctx_enable;
-  addr_t        [  NUM_CTX-1:0]             fence_addr;
-  logic         [  NUM_CTX-1:0]             abort;
-  logic         [  NUM_CTX-1:0]             ctx_reset;
+  logic                                       global_enable;
+  addr_t        [   NUM_CTX-1:0]              ring_base;
+  logic         [   NUM_CTX-1:0][        3:0] ring_size;
+  ring_index_t  [   NUM_CTX-1:0]              ring_tail;
+  logic         [   NUM_CTX-1:0]              ctx_enable;
+  addr_t        [   NUM_CTX-1:0]              fence_addr;
+  logic         [   NUM_CTX-1:0]              abort;
+  logic         [   NUM_CTX-1:0]              ctx_reset;
 
   // Context control
-  ctx_state_e   [  NUM_CTX-1:0]             ctx_state;
-  logic         [  NUM_CTX-1:0]             stop;
-  logic         [  NUM_CTX-1:0]             active;
-  fault_cause_e [  NUM_CTX-1:0]             fault_cause;
-  addr_t        [  NUM_CTX-1:0]             fault_addr;
-  logic         [  NUM_CTX-1:0][      31:0] miss_count;
-  logic         [  NUM_CTX-1:0][EVENT_W-1:0] ctrl_event;
-  logic         [  NUM_CTX-1:0][EVENT_W-1:0] event_set;
-  logic         [  NUM_CTX-1:0]             busy;
-  logic         [  NUM_CTX-1:0]             outstanding;
-  logic                                     block_idle;
+  ctx_state_e   [   NUM_CTX-1:0]              ctx_state;
+  logic         [   NUM_CTX-1:0]              stop;
+  logic         [   NUM_CTX-1:0]              active;
+  fault_cause_e [   NUM_CTX-1:0]              fault_cause;
+  addr_t        [   NUM_CTX-1:0]              fault_addr;
+  logic         [   NUM_CTX-1:0][       31:0] miss_count;
+  logic         [   NUM_CTX-1:0][EVENT_W-1:0] ctrl_event;
+  logic         [   NUM_CTX-1:0][EVENT_W-1:0] event_set;
+  logic         [   NUM_CTX-1:0]              busy;
+  logic         [   NUM_CTX-1:0]              outstanding;
+  logic                                       block_idle;
 
   // Fetch and decode
-  logic         [  NUM_CTX-1:0]             full;
-  logic         [  NUM_CTX-1:0][       3:0] staged_type;
-  addr_t        [  NUM_CTX-1:0]             desc_addr;
-  logic                                     ram_read_enable;
-  logic         [ RAM_ADDR_W-1:0]           ram_read_address;
-  beat_t                                    ram_read_data;
-  logic                                     decode_done;
-  ctx_t                                     decode_ctx;
-  logic                                     decode_commit;
-  decoded_t                                 decoded;
-  logic                                     decode_fault_valid;
-  fault_t                                   decode_fault;
-  ring_index_t  [  NUM_CTX-1:0]             ring_head;
-  logic         [  NUM_CTX-1:0]             fetch_work;
-  logic         [  NUM_CTX-1:0]             fetch_outstanding;
+  logic         [   NUM_CTX-1:0]              full;
+  logic         [   NUM_CTX-1:0][        3:0] staged_type;
+  addr_t        [   NUM_CTX-1:0]              desc_addr;
+  logic                                       ram_read_enable;
+  logic         [RAM_ADDR_W-1:0]              ram_read_address;
+  beat_t                                      ram_read_data;
+  logic                                       decode_done;
+  ctx_t                                       decode_ctx;
+  logic                                       decode_commit;
+  decoded_t                                   decoded;
+  logic                                       decode_fault_valid;
+  fault_t                                     decode_fault;
+  ring_index_t  [   NUM_CTX-1:0]              ring_head;
+  logic         [   NUM_CTX-1:0]              fetch_work;
+  logic         [   NUM_CTX-1:0]              fetch_outstanding;
 
   // Slots and fences
-  logic         [NUM_UNITS-1:0][ NUM_CTX-1:0] slot_free;
-  logic         [NUM_UNITS-1:0][ NUM_CTX-1:0] slot_finished;
-  logic         [NUM_UNITS-1:0][ NUM_CTX-1:0] slot_failed;
-  logic         [  NUM_CTX-1:0]             slot_work;
-  logic         [  NUM_CTX-1:0]             retire;
-  unit_e        [  NUM_CTX-1:0]             retire_unit;
-  logic         [  NUM_CTX-1:0][      31:0] fence;
-  logic         [  NUM_CTX-1:0]             fence_event;
-  logic         [  NUM_CTX-1:0]             fence_work;
-  logic         [  NUM_CTX-1:0]             fence_outstanding;
+  logic         [ NUM_UNITS-1:0][NUM_CTX-1:0] slot_free;
+  logic         [ NUM_UNITS-1:0][NUM_CTX-1:0] slot_finished;
+  logic         [ NUM_UNITS-1:0][NUM_CTX-1:0] slot_failed;
+  logic         [   NUM_CTX-1:0]              slot_work;
+  logic         [   NUM_CTX-1:0]              retire;
+  unit_e        [   NUM_CTX-1:0]              retire_unit;
+  logic         [   NUM_CTX-1:0][       31:0] fence;
+  logic         [   NUM_CTX-1:0]              fence_event;
+  logic         [   NUM_CTX-1:0]              fence_work;
+  logic         [   NUM_CTX-1:0]              fence_outstanding;
 
   asw_regs #(
       .VARIANT(VARIANT)
@@ -317,12 +317,17 @@ module asw_cmd
   assign o_stop = stop;
 
 `ifndef SYNTHESIS
-  // Jobs are offered only for running contexts
+  // Jobs are offered only while their context runs, and a new offer needs it active
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_checks
     for (genvar u = 0; u < NUM_UNITS; u++) begin : g_units
-      a_offer_active :
+      a_offer_running :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          o_job_info[u][c].valid |-> active[c] && !stop[c]);
+          o_job_info[u][c].valid |-> ctx_state[c] == CTX_RUN && !stop[c]);
+
+      a_new_offer_active :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+          o_job_info[u][c].valid
+      ) |-> active[c]);
     end
 
     a_no_fetch_when_stopped :

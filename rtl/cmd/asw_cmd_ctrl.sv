@@ -63,8 +63,7 @@ module asw_cmd_ctrl
       stop_request[c] = i_abort[c] || fault_hit[c];
       drained[c] = settle_r[c] == SETTLE_W'(STOP_SETTLE_CYCLES) && i_ctx_idle[c]
           && !i_unit_busy[c] && !i_outstanding[c];
-      record_fault[c] = fault_hit[c] && state_r[c] != CTX_STOPPED
-          && fault_cause_r[c] == FAULT_NONE;
+      record_fault[c] = fault_hit[c] && state_r[c] != CTX_STOPPED && fault_cause_r[c] == FAULT_NONE;
       miss_hit[c] = i_miss_valid && i_miss_ctx == CTX_W'(c);
     end
   end
@@ -129,7 +128,7 @@ module asw_cmd_ctrl
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      o_stop[c] = state_r[c] == CTX_STOPPING || state_r[c] == CTX_STOPPED;
+      o_stop[c]   = state_r[c] == CTX_STOPPING || state_r[c] == CTX_STOPPED;
       o_active[c] = state_r[c] == CTX_RUN && i_ctx_enable[c] && i_global_enable;
     end
   end
@@ -146,7 +145,9 @@ module asw_cmd_ctrl
     a_stopped_when_drained :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         state_r[c] == CTX_STOPPING && !i_ctx_reset[c] ##1 state_r[c] == CTX_STOPPED
-        |-> $past(drained[c]));
+        |-> $past(
+        drained[c]
+    ));
 
     a_stopped_left_by_reset :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -158,8 +159,11 @@ module asw_cmd_ctrl
 
     a_fault_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        fault_cause_r[c] != FAULT_NONE && !i_ctx_reset[c] |=> $stable(fault_cause_r[c])
-        && $stable(fault_addr_r[c]));
+        fault_cause_r[c] != FAULT_NONE && !i_ctx_reset[c] |=> $stable(
+        fault_cause_r[c]
+    ) && $stable(
+        fault_addr_r[c]
+    ));
 
     a_stop_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -26,9 +26,9 @@ module asw_cmd_decode
     input logic [NUM_UNITS-1:0][NUM_CTX-1:0] i_slot_free,
 
     // Staging RAM
-    output logic                  o_ram_read_enable,
-    output logic [RAM_ADDR_W-1:0] o_ram_read_address,
-    input  beat_t                 i_ram_read_data,
+    output logic                   o_ram_read_enable,
+    output logic  [RAM_ADDR_W-1:0] o_ram_read_address,
+    input  beat_t                  i_ram_read_data,
 
     // Outcome
     output logic     o_done,
@@ -63,61 +63,76 @@ module asw_cmd_decode
   localparam logic signed [9:0] PHASE_MAX = 10'sd256;
   localparam logic [6:0] STRIP_ROWS_MAX = 7'd64;
 
-  decode_state_e                                    state_r;
-  ctx_t                                             ctx_r;
-  logic              [                       1:0] step_r;
-  desc_words_t                                      words_r;
+  decode_state_e                              state_r;
+  ctx_t                                       ctx_r;
+  logic          [                       1:0] step_r;
+  desc_words_t                                words_r;
 
   // Check results
-  logic                                             type_bad_r;
-  logic                                             align_bad_r;
-  logic                                             size_bad_r;
-  fault_cause_e                                     cause_r;
-  seg_index_t                                       segments_r;
+  logic                                       type_bad_r;
+  logic                                       align_bad_r;
+  logic                                       size_bad_r;
+  fault_cause_e                               cause_r;
+  seg_index_t                                 segments_r;
 
   // Strip count division
-  logic              [              QUOTIENT_W-1:0] dividend_r;
-  logic              [               DIVISOR_W-1:0] divisor_r;
-  logic              [               DIVISOR_W-1:0] remainder_r;
-  logic              [              QUOTIENT_W-1:0] quotient_r;
-  logic              [$clog2(QUOTIENT_W+1)-1:0]     divide_count_r;
-  logic              [                 DIVISOR_W:0] remainder_shift;
-  logic                                             divide_take;
+  logic          [            QUOTIENT_W-1:0] dividend_r;
+  logic          [             DIVISOR_W-1:0] divisor_r;
+  logic          [             DIVISOR_W-1:0] remainder_r;
+  logic          [            QUOTIENT_W-1:0] quotient_r;
+  logic          [  $clog2(QUOTIENT_W+1)-1:0] divide_count_r;
+  logic          [               DIVISOR_W:0] remainder_shift;
+  logic                                       divide_take;
 
-  logic              [                 NUM_CTX-1:0] candidate;
-  logic              [                 NUM_CTX-1:0] grant;
-  ctx_t                                             grant_index;
-  logic                                             start;
-  logic                                             stopped;
+  logic          [               NUM_CTX-1:0] candidate;
+  logic          [               NUM_CTX-1:0] grant;
+  ctx_t                                       grant_index;
+  logic                                       start;
+  logic                                       stopped;
 
   // Decoded view of the captured words
-  logic              [                         3:0] job_type;
-  unit_e                                            unit;
-  logic                                             is_warp;
-  logic                                             is_scatter;
-  logic                                             is_pyramid;
-  logic                                             is_flow;
-  logic                                             type_bad;
-  logic                                             align_bad;
-  logic                                             size_bad;
-  logic              [                        11:0] width;
-  logic              [                        11:0] height;
-  logic              [                         8:0] blocks_wide;
-  logic              [                         8:0] blocks_high;
-  logic signed       [                         9:0] phase;
-  logic              [                         6:0] strip_rows;
-  logic              [                         9:0] width_blocks;
-  logic              [                        10:0] width_quads;
-  logic              [                         9:0] height_blocks;
-  logic              [                        19:0] tile_row_bytes;
-  logic              [                        19:0] block_row_bytes;
-  logic              [                        19:0] pixel_row_bytes;
-  logic              [                        19:0] flow_row_bytes;
-  logic              [                        19:0] scatter_row_bytes;
-  logic              [                        19:0] depth_row_bytes;
-  logic              [              QUOTIENT_W-1:0] strip_blocks;
-  seg_index_t                                       pyramid_segments;
-  seg_index_t                                       flow_segments;
+  logic          [                       3:0] job_type;
+  unit_e                                      unit;
+  logic                                       is_warp;
+  logic                                       is_scatter;
+  logic                                       is_pyramid;
+  logic                                       is_flow;
+  logic          [DECODED_WORDS-1:DW_SURFACE] misaligned;
+  logic                                       zero_field;
+  logic                                       to_stream;
+  logic                                       depth_enable;
+  logic                                       strip_rows_bad;
+  logic                                       warp_align_bad;
+  logic                                       warp_pitch_bad;
+  logic                                       warp_size_bad;
+  logic                                       scatter_align_bad;
+  logic                                       scatter_pitch_bad;
+  logic                                       scatter_size_bad;
+  logic                                       pyramid_align_bad;
+  logic                                       pyramid_size_bad;
+  logic                                       flow_align_bad;
+  logic                                       flow_size_bad;
+  logic                                       type_bad;
+  logic                                       align_bad;
+  logic                                       size_bad;
+  logic          [                      11:0] width;
+  logic          [                      11:0] height;
+  logic          [                       8:0] blocks_wide;
+  logic          [                       8:0] blocks_high;
+  logic signed   [                       9:0] phase;
+  logic          [                       6:0] strip_rows;
+  logic          [                       9:0] width_blocks;
+  logic          [                      10:0] width_quads;
+  logic          [                       9:0] height_blocks;
+  logic          [                      19:0] tile_row_bytes;
+  logic          [                      19:0] block_row_bytes;
+  logic          [                      19:0] pixel_row_bytes;
+  logic          [                      19:0] flow_row_bytes;
+  logic          [                      19:0] scatter_row_bytes;
+  logic          [                      19:0] depth_row_bytes;
+  logic          [            QUOTIENT_W-1:0] strip_blocks;
+  seg_index_t                                 pyramid_segments;
+  seg_index_t                                 flow_segments;
 
   function automatic logic type_allowed(logic [3:0] value);
     logic allowed;
@@ -156,8 +171,8 @@ module asw_cmd_decode
   // Selection of the next descriptor
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      candidate[c] = i_full[c] && !i_stop[c]
-          && (!type_allowed(i_type[c]) || i_slot_free[type_unit(i_type[c])][c]);
+      candidate[c] = i_full[c] && !i_stop[c] &&
+          (!type_allowed(i_type[c]) || i_slot_free[type_unit(i_type[c])][c]);
     end
   end
 
@@ -218,13 +233,70 @@ module asw_cmd_decode
 
   // Malformed-descriptor checks
   always_comb begin
-    logic zero_field;
-    logic to_stream;
-    logic depth_enable;
-    zero_field = words_r[DW_MODE][1];
-    to_stream = words_r[DW_MODE][2];
-    depth_enable = words_r[DW_MODE][16];
+    for (int w = DW_SURFACE; w < DECODED_WORDS; w++) misaligned[w] = low_byte_set(words_r[w][7:0]);
+  end
 
+  // Words 11 and 17 hold the upper bits of an address, which need no alignment
+  logic unused_high_words;
+  assign unused_high_words = misaligned[11] ^ misaligned[17];
+
+  assign zero_field = words_r[DW_MODE][1];
+  assign to_stream = words_r[DW_MODE][2];
+  assign depth_enable = words_r[DW_MODE][16];
+  assign strip_rows_bad = strip_rows == '0 || strip_rows[2:0] != '0
+      || strip_rows > STRIP_ROWS_MAX || (to_stream && strip_rows != 7'd8 && strip_rows != 7'd16);
+
+  // Warp
+  assign warp_align_bad = misaligned[10] || misaligned[12]
+      || (!zero_field && (misaligned[13] || misaligned[15]))
+      || (!to_stream && (misaligned[16] || misaligned[18]));
+  assign warp_pitch_bad = pitch_short(
+      words_r[12], tile_row_bytes
+  ) || (!zero_field && pitch_short(
+      words_r[15], block_row_bytes
+  )) || (!to_stream && pitch_short(
+      words_r[18], pixel_row_bytes
+  ));
+  assign warp_size_bad = outside(
+      width, WARP_MIN, WARP_MAX
+  ) || outside(
+      height, WARP_MIN, WARP_MAX
+  ) || strip_rows_bad || warp_pitch_bad;
+
+  // Scatter
+  assign scatter_align_bad = misaligned[10] || misaligned[12] || misaligned[16]
+      || misaligned[18] || (depth_enable && (misaligned[13] || misaligned[15]));
+  assign scatter_pitch_bad = pitch_short(
+      words_r[12], scatter_row_bytes
+  ) || pitch_short(
+      words_r[18], scatter_row_bytes
+  ) || (depth_enable && pitch_short(
+      words_r[15], depth_row_bytes
+  ));
+  assign scatter_size_bad = blocks_wide == '0 || blocks_wide > SCATTER_MAX
+      || blocks_high == '0 || blocks_high > SCATTER_MAX || phase < PHASE_MIN
+      || phase > PHASE_MAX || scatter_pitch_bad;
+
+  // Pyramid and flow
+  assign pyramid_align_bad = misaligned[10] || misaligned[12] || misaligned[13];
+  assign pyramid_size_bad = outside(
+      width, PYRAMID_MIN, PYRAMID_MAX
+  ) || outside(
+      height, PYRAMID_MIN, PYRAMID_MAX
+  ) || pitch_short(
+      words_r[12], tile_row_bytes
+  );
+  assign flow_align_bad = misaligned[10] || misaligned[12] || misaligned[14] || misaligned[16]
+      || misaligned[18];
+  assign flow_size_bad = outside(
+      width, FLOW_MIN, FLOW_MAX
+  ) || outside(
+      height, FLOW_MIN, FLOW_MAX
+  ) || pitch_short(
+      words_r[18], flow_row_bytes
+  );
+
+  always_comb begin
     type_bad = !type_allowed(job_type);
     if (is_warp && to_stream && (VARIANT == VARIANT_FLOW || !STREAM_PRESENT)) type_bad = 1'b1;
 
@@ -232,40 +304,20 @@ module asw_cmd_decode
     size_bad  = 1'b0;
     case (1'b1)
       is_warp: begin
-        align_bad = low_byte_set(words_r[10][7:0]) || low_byte_set(words_r[12][7:0])
-            || (!zero_field && (low_byte_set(words_r[13][7:0]) || low_byte_set(words_r[15][7:0])))
-            || (!to_stream && (low_byte_set(words_r[16][7:0]) || low_byte_set(words_r[18][7:0])));
-        size_bad = outside(width, WARP_MIN, WARP_MAX) || outside(height, WARP_MIN, WARP_MAX)
-            || strip_rows == '0 || strip_rows[2:0] != '0 || strip_rows > STRIP_ROWS_MAX
-            || (to_stream && strip_rows != 7'd8 && strip_rows != 7'd16)
-            || pitch_short(words_r[12], tile_row_bytes)
-            || (!zero_field && pitch_short(words_r[15], block_row_bytes))
-            || (!to_stream && pitch_short(words_r[18], pixel_row_bytes));
+        align_bad = warp_align_bad;
+        size_bad  = warp_size_bad;
       end
       is_scatter: begin
-        align_bad = low_byte_set(words_r[10][7:0]) || low_byte_set(words_r[12][7:0])
-            || low_byte_set(words_r[16][7:0]) || low_byte_set(words_r[18][7:0])
-            || (depth_enable && (low_byte_set(words_r[13][7:0]) || low_byte_set(words_r[15][7:0])));
-        size_bad = blocks_wide == '0 || blocks_wide > SCATTER_MAX
-            || blocks_high == '0 || blocks_high > SCATTER_MAX
-            || phase < PHASE_MIN || phase > PHASE_MAX
-            || pitch_short(words_r[12], scatter_row_bytes)
-            || pitch_short(words_r[18], scatter_row_bytes)
-            || (depth_enable && pitch_short(words_r[15], depth_row_bytes));
+        align_bad = scatter_align_bad;
+        size_bad  = scatter_size_bad;
       end
       is_pyramid: begin
-        align_bad = low_byte_set(words_r[10][7:0]) || low_byte_set(words_r[12][7:0])
-            || low_byte_set(words_r[13][7:0]);
-        size_bad = outside(width, PYRAMID_MIN, PYRAMID_MAX)
-            || outside(height, PYRAMID_MIN, PYRAMID_MAX)
-            || pitch_short(words_r[12], tile_row_bytes);
+        align_bad = pyramid_align_bad;
+        size_bad  = pyramid_size_bad;
       end
       is_flow: begin
-        align_bad = low_byte_set(words_r[10][7:0]) || low_byte_set(words_r[12][7:0])
-            || low_byte_set(words_r[14][7:0]) || low_byte_set(words_r[16][7:0])
-            || low_byte_set(words_r[18][7:0]);
-        size_bad = outside(width, FLOW_MIN, FLOW_MAX) || outside(height, FLOW_MIN, FLOW_MAX)
-            || pitch_short(words_r[18], flow_row_bytes);
+        align_bad = flow_align_bad;
+        size_bad  = flow_size_bad;
       end
       default: ;
     endcase
@@ -393,8 +445,7 @@ module asw_cmd_decode
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit && o_fault_valid));
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r != DEC_IDLE |-> !start);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != DEC_IDLE |-> !start);
 
   // A warp job with legal sizes gets ceil(height / strip rows) strips
   a_strip_count :

@@ -228,12 +228,13 @@ module asw_cmd_fence
 `ifndef SYNTHESIS
   // The beat follows its request before the next request is made
   a_beat_before_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_beat_valid |-> !o_wr_req_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_beat_valid |-> !o_wr_req_valid);
 
   a_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_beat_valid && !i_wr_beat_ready |=> o_wr_beat_valid && $stable(o_wr_beat));
+      o_wr_beat_valid && !i_wr_beat_ready |=> o_wr_beat_valid && $stable(
+      o_wr_beat
+  ));
 
   a_request_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -258,8 +259,11 @@ module asw_cmd_fence
 
     a_fence_steps_by_one :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_ctx_reset[c] |=> fence_r[c] == $past(fence_r[c])
-        || fence_r[c] == $past(fence_r[c]) + 32'd1);
+        !i_ctx_reset[c] |=> fence_r[c] == $past(
+        fence_r[c]
+    ) || fence_r[c] == $past(
+        fence_r[c]
+    ) + 32'd1);
   end
 `endif
 

@@ -7,7 +7,7 @@ module asw_cmd_fetch
   import asw_axi_pkg::*;
   import asw_cmd_pkg::*;
 #(
-    localparam int RAM_WORDS = NUM_CTX * DESC_BEATS,
+    localparam int RAM_WORDS  = NUM_CTX * DESC_BEATS,
     localparam int RAM_ADDR_W = $clog2(RAM_WORDS)
 ) (
     input logic i_clk,
@@ -29,12 +29,12 @@ module asw_cmd_fetch
     input  rd_cpl_t  i_rd_cpl,
 
     // Staged descriptors for the decoder
-    output logic [NUM_CTX-1:0]           o_full,
-    output logic [NUM_CTX-1:0][     3:0] o_type,
-    output addr_t [NUM_CTX-1:0]          o_desc_addr,
-    input  logic                         i_ram_read_enable,
-    input  logic [RAM_ADDR_W-1:0]        i_ram_read_address,
-    output beat_t                        o_ram_read_data,
+    output logic  [   NUM_CTX-1:0]      o_full,
+    output logic  [   NUM_CTX-1:0][3:0] o_type,
+    output addr_t [   NUM_CTX-1:0]      o_desc_addr,
+    input  logic                        i_ram_read_enable,
+    input  logic  [RAM_ADDR_W-1:0]      i_ram_read_address,
+    output beat_t                       o_ram_read_data,
 
     // Decode outcome: commit advances RING_HEAD, a fault holds it
     input logic i_decode_done,
@@ -46,23 +46,23 @@ module asw_cmd_fetch
     output logic        [NUM_CTX-1:0] o_outstanding
 );
 
-  fetch_state_e [NUM_CTX-1:0]                   state_r;
-  ring_index_t  [NUM_CTX-1:0]                   head_r;
-  addr_t        [NUM_CTX-1:0]                   address_r;
-  logic         [NUM_CTX-1:0][BEAT_INDEX_W-1:0] beat_r;
-  logic         [NUM_CTX-1:0]                   error_r;
-  logic         [NUM_CTX-1:0][             3:0] type_r;
+  fetch_state_e [   NUM_CTX-1:0]                   state_r;
+  ring_index_t  [   NUM_CTX-1:0]                   head_r;
+  addr_t        [   NUM_CTX-1:0]                   address_r;
+  logic         [   NUM_CTX-1:0][BEAT_INDEX_W-1:0] beat_r;
+  logic         [   NUM_CTX-1:0]                   error_r;
+  logic         [   NUM_CTX-1:0][             3:0] type_r;
 
-  logic         [NUM_CTX-1:0]                   want;
-  logic         [NUM_CTX-1:0]                   request;
-  logic         [NUM_CTX-1:0]                   grant;
-  ctx_t                                         grant_index;
-  logic                                         accept;
-  logic         [NUM_CTX-1:0]                   beat_hit;
-  logic                                         cpl_error;
-  logic                                         cpl_discard;
-  logic                                         ram_write;
-  logic         [RAM_ADDR_W-1:0]                ram_write_address;
+  logic         [   NUM_CTX-1:0]                   want;
+  logic         [   NUM_CTX-1:0]                   request;
+  logic         [   NUM_CTX-1:0]                   grant;
+  ctx_t                                            grant_index;
+  logic                                            accept;
+  logic         [   NUM_CTX-1:0]                   beat_hit;
+  logic                                            cpl_error;
+  logic                                            cpl_discard;
+  logic                                            ram_write;
+  logic         [RAM_ADDR_W-1:0]                   ram_write_address;
 
   function automatic logic [11:0] ring_mask(logic [3:0] size);
     logic [12:0] span;
@@ -73,8 +73,8 @@ module asw_cmd_fetch
   // Port request
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      want[c] = state_r[c] == FETCH_IDLE && i_active[c] && !i_stop[c]
-          && (head_r[c] & ring_mask(i_ring_size[c])) != i_ring_tail[c];
+      want[c] = state_r[c] == FETCH_IDLE && i_active[c] && !i_stop[c] &&
+          (head_r[c] & ring_mask(i_ring_size[c])) != i_ring_tail[c];
     end
   end
 
@@ -103,7 +103,7 @@ module asw_cmd_fetch
   end
 
   // Completion beats
-  assign cpl_error = i_rd_cpl.status == CPL_ERROR;
+  assign cpl_error   = i_rd_cpl.status == CPL_ERROR;
   assign cpl_discard = i_rd_cpl.status == CPL_DISCARD;
 
   always_comb begin
@@ -141,8 +141,11 @@ module asw_cmd_fetch
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         // Registered so that the request mux does not wait for the add
-        address_r[c] <= i_ring_base[c]
-            + (ADDR_W'(head_r[c] & ring_mask(i_ring_size[c])) << $clog2(DESC_BYTES));
+        address_r[c] <= i_ring_base[c] + (ADDR_W'(head_r[c] & ring_mask(
+            i_ring_size[c]
+        )) << $clog2(
+            DESC_BYTES
+        ));
 
         case (state_r[c])
           FETCH_IDLE: begin
@@ -228,8 +231,7 @@ module asw_cmd_fetch
       i_decode_done |-> state_r[i_decode_ctx] == FETCH_FULL);
 
   a_reset_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_ctx_reset & o_outstanding) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctx_reset & o_outstanding) == '0);
 `endif
 
 endmodule

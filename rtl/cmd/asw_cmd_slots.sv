@@ -1,7 +1,8 @@
 // Job slots, one for each context and unit.
 // A slot holds its decoded job from commit until the job is reported done, or, for a signalling
-// job, until its signal retires in ring order. The job is offered to the scheduler while its
-// context is active and its fence wait is met.
+// job, until its signal retires in ring order. The job is first offered to the scheduler once
+// its context is active and its fence wait is met, and stays offered until it is reported done or
+// its context stops, even if the context is paused in between.
 module asw_cmd_slots
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -40,6 +41,8 @@ module asw_cmd_slots
   logic         [NUM_UNITS-1:0][NUM_CTX-1:0]       occupied_r;
   logic         [NUM_UNITS-1:0][NUM_CTX-1:0]       wait_met_r;
   logic         [NUM_UNITS-1:0][NUM_CTX-1:0]       finished_r;
+  logic         [NUM_UNITS-1:0][NUM_CTX-1:0]       offered_r;
+  logic         [NUM_UNITS-1:0][NUM_CTX-1:0]       offer;
   logic         [NUM_UNITS-1:0][NUM_CTX-1:0]       failed_r;
   logic         [NUM_UNITS-1:0][NUM_CTX-1:0]       signal_r;
   logic         [NUM_UNITS-1:0][NUM_CTX-1:0][31:0] wait_value_r;
@@ -64,8 +67,7 @@ module asw_cmd_slots
     for (int u = 0; u < NUM_UNITS; u++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
         fence_reached[u][c] = !fence_behind(i_fence[c], wait_value_r[u][c]);
-        commit_hit[u][c] = i_commit && i_decoded.unit == unit_e'(u)
-            && i_decoded.ctx == CTX_W'(c);
+        commit_hit[u][c] = i_commit && i_decoded.unit == unit_e'(u) && i_decoded.ctx == CTX_W'(c);
         done_hit[u][c] = i_job_done_valid && i_job_done.unit == unit_e'(u)
             && i_job_done.ctx == CTX_W'(c) && occupied_r[u][c] && !finished_r[u][c];
         retire_hit[u][c] = i_retire[c] && i_retire_unit[c] == unit_e'(u);
@@ -91,6 +93,7 @@ module asw_cmd_slots
       occupied_r <= '0;
       wait_met_r <= '0;
       finished_r <= '0;
+      offered_r <= '0;
       failed_r <= '0;
       signal_r <= '0;
       wait_value_r <= '0;
@@ -102,6 +105,7 @@ module asw_cmd_slots
             occupied_r[u][c] <= 1'b1;
             wait_met_r[u][c] <= !i_decoded.wait_enable;
             finished_r[u][c] <= 1'b0;
+            offered_r[u][c] <= 1'b0;
             failed_r[u][c] <= 1'b0;
             signal_r[u][c] <= i_decoded.signal_enable;
             wait_value_r[u][c] <= i_decoded.wait_value;
@@ -109,6 +113,7 @@ module asw_cmd_slots
           end else begin
             // Once met, a wait stays met for that job
             if (occupied_r[u][c] && fence_reached[u][c]) wait_met_r[u][c] <= 1'b1;
+            if (offer[u][c]) offered_r[u][c] <= 1'b1;
 
             if (done_hit[u][c]) begin
               if (signal_r[u][c]) begin
@@ -151,13 +156,15 @@ module asw_cmd_slots
     end
   end
 
-  // Offers to the scheduler
+  // Offers to the scheduler. The scheduler takes an offered job as fixed until it reports it, so
+  // a pause stops new offers only.
   always_comb begin
     for (int u = 0; u < NUM_UNITS; u++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
+        offer[u][c] = occupied_r[u][c] && wait_met_r[u][c] && !finished_r[u][c] && !i_stop[c]
+            && (i_active[c] || offered_r[u][c]) && i_rst_n;
         o_job_info[u][c] = info_r[u][c];
-        o_job_info[u][c].valid = occupied_r[u][c] && wait_met_r[u][c] && !finished_r[u][c]
-            && i_active[c] && i_rst_n;
+        o_job_info[u][c].valid = offer[u][c];
         o_slot_free[u][c] = !occupied_r[u][c];
         o_slot_finished[u][c] = occupied_r[u][c] && finished_r[u][c];
         o_slot_failed[u][c] = failed_r[u][c];
@@ -194,10 +201,13 @@ module asw_cmd_slots
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           retire_hit[u][c] |-> occupied_r[u][c] && finished_r[u][c] && signal_r[u][c]);
 
-      a_job_stable :
+      // An offer holds until its report or a stop
+      a_offer_held :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           o_job_info[u][c].valid && !done_hit[u][c] && !i_stop[c]
-          |=> $stable(info_r[u][c]));
+          |=> $stable(
+          info_r[u][c]
+      ) && (o_job_info[u][c].valid || i_stop[c]));
     end
   end
 `endif

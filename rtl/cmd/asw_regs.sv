@@ -35,13 +35,13 @@ module asw_regs
     input  logic        i_block_idle,
 
     // Ring and control, per context
-    output addr_t       [NUM_CTX-1:0]        o_ring_base,
-    output logic        [NUM_CTX-1:0][  3:0] o_ring_size,
-    output ring_index_t [NUM_CTX-1:0]        o_ring_tail,
-    output logic        [NUM_CTX-1:0]        o_ctx_enable,
-    output addr_t       [NUM_CTX-1:0]        o_fence_addr,
-    output logic        [NUM_CTX-1:0]        o_abort,
-    output logic        [NUM_CTX-1:0]        o_ctx_reset,
+    output addr_t       [NUM_CTX-1:0]      o_ring_base,
+    output logic        [NUM_CTX-1:0][3:0] o_ring_size,
+    output ring_index_t [NUM_CTX-1:0]      o_ring_tail,
+    output logic        [NUM_CTX-1:0]      o_ctx_enable,
+    output addr_t       [NUM_CTX-1:0]      o_fence_addr,
+    output logic        [NUM_CTX-1:0]      o_abort,
+    output logic        [NUM_CTX-1:0]      o_ctx_reset,
 
     // Status from the command processor
     input ring_index_t  [NUM_CTX-1:0]              i_ring_head,
@@ -110,7 +110,9 @@ module asw_regs
     window = 2'((offset - CTX_WINDOW) / CTX_WINDOW_STRIDE);
     coeff  = 4'((offset - CTX_HOMOGRAPHY) >> 2);
     if (offset >= CTX_HOMOGRAPHY) begin
-      value = cfg.homography[coeff];
+      for (int i = 0; i < H_COEFFS; i++) begin
+        if (coeff == 4'(i)) value = cfg.homography[i];
+      end
     end else if (offset >= CTX_WINDOW) begin
       case (offset[3:2])
         2'd0: value = {cfg.windows[window].base[31:8], 8'h00};
@@ -152,13 +154,15 @@ module asw_regs
     window = 2'((offset - CTX_WINDOW) / CTX_WINDOW_STRIDE);
     coeff  = 4'((offset - CTX_HOMOGRAPHY) >> 2);
     if (offset >= CTX_HOMOGRAPHY) begin
-      next.homography[coeff] = value;
+      for (int i = 0; i < H_COEFFS; i++) begin
+        if (coeff == 4'(i)) next.homography[i] = value;
+      end
     end else if (offset >= CTX_WINDOW) begin
       case (offset[3:2])
         2'd0: next.windows[window].base[31:8] = value[31:8];
         2'd1: begin
-          next.windows[window].base[39:32] = value[7:0];
-          next.windows[window].read_enable = value[16];
+          next.windows[window].base[39:32]  = value[7:0];
+          next.windows[window].read_enable  = value[16];
           next.windows[window].write_enable = value[17];
         end
         2'd2: next.windows[window].limit[31:8] = value[31:8];
@@ -187,60 +191,60 @@ module asw_regs
   endfunction
 
   // Global registers
-  logic                                     global_enable_r;
-  logic        [                       1:0] irq_flags_r;
-  logic        [                IRQ_W-1:0] irq_enable_r;
-  logic        [                       5:0] be_read_cap_r;
-  logic        [                       4:0] be_write_cap_r;
-  logic        [                      23:0] drr_quantum_r;
-  logic        [                      31:0] stream_watchdog_r;
+  logic                                   global_enable_r;
+  logic        [        1:0]              irq_flags_r;
+  logic        [  IRQ_W-1:0]              irq_enable_r;
+  logic        [        5:0]              be_read_cap_r;
+  logic        [        4:0]              be_write_cap_r;
+  logic        [       23:0]              drr_quantum_r;
+  logic        [       31:0]              stream_watchdog_r;
 
   // Context registers
-  logic        [         NUM_CTX-1:0][31:8] ring_base_lo_r;
-  logic        [         NUM_CTX-1:0][ 7:0] ring_base_hi_r;
-  logic        [         NUM_CTX-1:0][ 3:0] ring_size_r;
-  ring_index_t [         NUM_CTX-1:0]       ring_tail_r;
-  logic        [         NUM_CTX-1:0]       enable_r;
-  logic        [NUM_CTX-1:0][EVENT_W-1:0]   event_r;
-  logic        [NUM_CTX-1:0][EVENT_W-1:0]   event_enable_r;
-  logic        [         NUM_CTX-1:0][31:2] fence_addr_lo_r;
-  logic        [         NUM_CTX-1:0][ 7:0] fence_addr_hi_r;
-  logic        [         NUM_CTX-1:0]       commit_r;
-  ctx_cfg_t    [         NUM_CTX-1:0]       shadow_r;
-  ctx_cfg_t    [         NUM_CTX-1:0]       active_r;
+  logic        [NUM_CTX-1:0][       31:8] ring_base_lo_r;
+  logic        [NUM_CTX-1:0][        7:0] ring_base_hi_r;
+  logic        [NUM_CTX-1:0][        3:0] ring_size_r;
+  ring_index_t [NUM_CTX-1:0]              ring_tail_r;
+  logic        [NUM_CTX-1:0]              enable_r;
+  logic        [NUM_CTX-1:0][EVENT_W-1:0] event_r;
+  logic        [NUM_CTX-1:0][EVENT_W-1:0] event_enable_r;
+  logic        [NUM_CTX-1:0][       31:2] fence_addr_lo_r;
+  logic        [NUM_CTX-1:0][        7:0] fence_addr_hi_r;
+  logic        [NUM_CTX-1:0]              commit_r;
+  ctx_cfg_t    [NUM_CTX-1:0]              shadow_r;
+  ctx_cfg_t    [NUM_CTX-1:0]              active_r;
 
   // APB phases
-  logic                                     pready_r;
-  logic        [                      31:0] read_data_r;
-  logic                                     error_r;
-  logic                                     access;
-  logic                                     capture;
-  logic                                     write;
+  logic                                   pready_r;
+  logic        [       31:0]              read_data_r;
+  logic                                   error_r;
+  logic                                   access;
+  logic                                   capture;
+  logic                                   write;
 
   // Address decode
-  logic        [                       7:0] block;
-  logic        [                       7:0] offset;
-  logic                                     is_global;
-  logic                                     is_ctx;
-  ctx_t                                     ctx;
-  logic        [         NUM_CTX-1:0]       ctx_select;
-  logic        [                      31:0] read_value;
-  logic                                     address_ok;
-  logic                                     read_only;
-  logic                                     ring_locked;
-  logic                                     reset_refused;
-  logic                                     access_error;
+  logic        [        7:0]              block;
+  logic        [        7:0]              offset;
+  logic                                   is_global;
+  logic                                   is_ctx;
+  ctx_t                                   ctx;
+  logic        [NUM_CTX-1:0]              ctx_select;
+  logic        [       31:0]              read_value;
+  logic                                   address_ok;
+  logic                                   read_only;
+  logic                                   ring_locked;
+  logic                                   reset_refused;
+  logic                                   access_error;
 
   // Per-register write strobes in the access phase
-  logic                                     write_global;
-  logic                                     write_ctx;
-  logic                                     write_shadow;
-  logic        [         NUM_CTX-1:0]       control_write;
-  logic        [         NUM_CTX-1:0]       commit_write;
-  logic        [         NUM_CTX-1:0]       load_active;
-  logic        [                IRQ_W-1:0] irq_status;
-  logic        [         NUM_CTX-1:0]       ctx_summary;
-  logic                                     irq_r;
+  logic                                   write_global;
+  logic                                   write_ctx;
+  logic                                   write_shadow;
+  logic        [NUM_CTX-1:0]              control_write;
+  logic        [NUM_CTX-1:0]              commit_write;
+  logic        [NUM_CTX-1:0]              load_active;
+  logic        [  IRQ_W-1:0]              irq_status;
+  logic        [NUM_CTX-1:0]              ctx_summary;
+  logic                                   irq_r;
 
   assign block = 8'(i_paddr / CTX_BLOCK);
   assign offset = {i_paddr[7:2], 2'b00};
@@ -270,7 +274,9 @@ module asw_regs
     reset_refused = 1'b0;
     if (is_global && offset <= GLOBAL_LAST) begin
       address_ok = 1'b1;
-      case ({8'd0, offset})
+      case ({
+        8'd0, offset
+      })
         REG_ID: begin
           read_value = ID_VALUE;
           read_only  = 1'b1;
@@ -375,8 +381,8 @@ module asw_regs
     end
   end
 
-  assign o_pready  = pready_r && i_rst_n;
-  assign o_prdata  = read_data_r;
+  assign o_pready = pready_r && i_rst_n;
+  assign o_prdata = read_data_r;
   assign o_pslverr = access && error_r;
 
   // Write strobes
@@ -549,8 +555,11 @@ module asw_regs
 
   a_address_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_psel && !i_penable |=> !i_psel || (i_paddr == $past(i_paddr)
-      && i_pwrite == $past(i_pwrite)));
+      i_psel && !i_penable |=> !i_psel || (i_paddr == $past(
+      i_paddr
+  ) && i_pwrite == $past(
+      i_pwrite
+  )));
 
   // A refused write changes nothing that software can see
   a_reset_only_when_allowed :
@@ -575,7 +584,9 @@ module asw_regs
 
     a_active_follows_shadow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        load_active[c] |=> active_r[c] == $past(shadow_r[c]));
+        load_active[c] |=> active_r[c] == $past(
+        shadow_r[c]
+    ));
   end
 `endif
 
