@@ -175,7 +175,7 @@ Offset    Name                   Access  Reset        Fields
 0x5C      ``FLOW_THRESHOLD``     RW      0            [15:0] minimum eigenvalue below which a flow window is singular
 0x60+16w  ``WINDOW_BASE_LO``     RW      0            [31:8] base of window w (0 to 3) bits 31:8
 0x64+16w  ``WINDOW_BASE_HI``     RW      0            [7:0] base bits 39:32, [16] read enable, [17] write enable
-0x68+16w  ``WINDOW_LIMIT_LO``    RW      0            [31:8] last 256-byte block of the window, bits 31:8 (bits 7:0 read as 0xFF)
+0x68+16w  ``WINDOW_LIMIT_LO``    RW      0x0000_00FF  [31:8] last 256-byte block of the window, bits 31:8 (bits 7:0 read as 0xFF)
 0x6C+16w  ``WINDOW_LIMIT_HI``    RW      0            [7:0] limit bits 39:32
 0xA0+4i   ``HOMOGRAPHY``         RW      see below    coefficient i (0 to 8) in the order h00 h01 h02 h10 h11 h12 h20 h21 h22
 ========  =====================  ======  ===========  ============================================================
