@@ -408,6 +408,8 @@ class Case:
     def stopped_checks(self, context: Context, cause: int, address: int | None):
         ctx = context.ctx
         self.program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, 20_000)
+        # a stopped context holds no job: its slots were emptied when it began to stop
+        self.program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 0x103)
         self.program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), cause, 0xF)
         if address is not None:
             self.program.read(ctx_reg(ctx, model.CTX_FAULT_ADDR_LO), address & 0xFFFF_FFFF, 0xFFFF_FF00)
