@@ -37,24 +37,28 @@ A footprint six half-tile rows tall would wrap: offsets 15 and 16 land on banks 
 Pipeline
 ========
 
-A hit takes eight cycles from the request handshake to the response.
+A hit takes thirteen cycles from the request handshake to the response.
 
 ==================  ==================  ====================================================================
 Stage               Module              Work
 ==================  ==================  ====================================================================
 input               ``asw_tc_front``    ``asw_skid``, so ``o_req_ready`` is a register
-decode              ``asw_tc_front``    tile coordinates, class and row offset ty·pitch (the multiply has
-                                        this stage to itself)
-pass                ``asw_tc_front``    tile addresses and pairwise tile and class compares, then one tag
-                                        pass a cycle
-tag                 ``asw_tc_tags``     compare the 16 ways of every class used, allocate misses, count the
-                                        pass as a use of its lines, push the pass
+decode              ``asw_tc_front``    tile coordinates and class, ty·pitch as two 9x12 partial products
+row                 ``asw_tc_front``    row offsets, the sum of the two partial products
+pass                ``asw_tc_front``    tile addresses (base + row offset + tx) and pairwise tile and class
+                                        compares, then one tag pass a cycle
+tag                 ``asw_tc_tags``     compare the 16 ways of every class used, allocate misses, mark the
+                                        pass as a use of its lines
+pass register       ``asw_tc_tags``     holds the tagged pass and pushes it into the request FIFO
 request FIFO        ``asw_fifo_ram``    256 passes (385 bits each)
-issue               ``asw_tc_data``     wait until every line of the pass is filled, read the banks in one or
-                                        two cycles, release the lines
+input register      ``asw_tc_data``     takes the FIFO head
+issue               ``asw_tc_data``     decode the pass, wait until every line of it is filled, issue one or
+                                        two bank cycles, release the lines
+access              ``asw_tc_bank``     each bank registers its row reads and fill write, then runs its RAMs
 gather              ``asw_tc_data``     pick the sixteen texels from the 64 row outputs and merge the passes
                                         of one request
-response            ``asw_tc_data``     four-entry ``asw_fifo``, which the issue stage never overfills
+response            ``asw_tc_data``     four-entry ``asw_fifo``, which the issue stage never overfills, then
+                                        ``asw_skid``, so the response port comes from registers
 ==================  ==================  ====================================================================
 
 The gather crossbar lets every texel come from any of 512 words (16 banks, 4 rows, 8 columns), and it is most of the logic of the cache.
@@ -75,14 +79,16 @@ In one pass every class has at most one line, so a bank can be asked for at most
 Stalls
 ------
 
-The tag stage stops only when a missing tile finds no line of its class without queued uses, when the pass would take the fills in flight past 32, or when the request FIFO is full. The issue stage waits for fills, for room in the response FIFO, and for a forced fill beat that needs a row it is about to read.
+The tag stage stops only when a missing tile finds no line of its class without queued uses, when the pass would take the fills in flight past 32, or when the pass register is full because the request FIFO is. The issue stage waits for fills, for room in the response FIFO, and for a forced fill beat that needs a row it is about to read.
 
 Misses and fills
 ================
 
-Every line has a count of queued uses. The tag stage adds one for every pass that refers to the line, and the issue stage takes it off when it issues the pass's last bank cycle. A line is replaced only when its count is zero, so a queued pass always finds the tile it was given. The victim is picked by round robin (``asw_rr_arb``) over the ways with no queued uses, preferring lines that hold no tile.
+Every line has a count of queued uses. The tag stage adds one for every pass that refers to the line, and the issue stage takes it off when it issues the pass's last bank cycle. A line is replaced only when its count is zero, so a queued pass always finds the tile it was given. The victim is picked by round robin (``asw_rr_arb``) over the ways with no queued uses, preferring lines that hold no tile. Both the use and the release reach the count a cycle late, through registers. A line counts as busy while its use is in that register, and a released line stays busy for one more cycle, which only delays its reuse.
 
-An allocated line is marked not filled and flagged for a fill. The fill port takes one flagged line a cycle, round robin over the classes, and the request's tag is the line number (class and way). Completions of one context return in request order with the beats of a burst together, so a beat counter per context gives each beat its tile row. Beats wait in a four-entry queue and are written when their row RAM is not being read. The issue stage gives way to the queue's head once three beats are waiting or the head has waited four cycles. A line is marked filled when its last beat is written.
+An allocated line is marked not filled and flagged for a fill. The fill port picks one flagged line a cycle, round robin over the classes, and reads its tag out into the read request in the next cycle. The picked line keeps its tag in between, because it has queued uses. The request's tag is the line number (class and way). Completions of one context return in request order with the beats of a burst together, so a beat counter per context gives each beat its tile row. Beats wait in a four-entry queue and are written when their row RAM is not being read. The issue stage gives way to the queue's head once three beats are waiting or the head has waited four cycles. A line is marked filled when its last beat is written.
+
+The write of a beat and the reads of a bank cycle are decided in the same cycle and registered together in the banks, so they reach the RAMs in the next cycle. The conflict check therefore still compares the reads and the write that meet at the RAM. A line is marked filled in the cycle after its last beat was decided, and a pass issued then reads the RAMs a cycle after the beat was written.
 
 Invalidation, stop and failed fills
 ===================================
@@ -92,6 +98,17 @@ Invalidation, stop and failed fills
 ``i_stop`` clears the context's lines in every cycle it is high. A pass of a stopped context touches no line and returns undefined texels, so the warp pipeline drains in order.
 
 A fill that completes with ``CPL_ERROR`` or ``CPL_DISCARD`` on any beat is marked filled and invalid. The passes waiting for it return undefined texels, and the next request for the tile fetches it again. The line stops hitting at most 22 cycles after the fill's last beat (one register, then at most four queued beats that each wait at most five cycles).
+
+Timing
+======
+
+The cache is pipelined for 575 MHz at the slow corner. A 32-bit sum takes most of a cycle, so every 32-bit carry chain has a stage of its own, and high fan-outs leave from registers. These stages were added for that reason:
+
+* The tile address is spread over the decode, row and pass stages (two 9x12 partial products, their sum, then base + row offset + tx).
+* The tagged pass is registered before it enters the request FIFO, because the write enable of the FIFO's register-file macros has a long setup and would otherwise follow the tag compare, the victim pick and the fill count.
+* Each bank registers its own copy of the fill beat. The beat queue then drives sixteen registers rather than the write data of all 64 row RAMs.
+* The data stage registers the FIFO head before the pass decode, and the response leaves through ``asw_skid``.
+* The fill port registers its pick before the tag is read out, and the counts of queued uses are updated from registers.
 
 Assertions
 ==========
@@ -117,6 +134,8 @@ Test          What it does
 ============  ===================================================================================
 hit_rate      warms a 40x40 region, then 2,000 window requests inside it must never stall
 general       two-bank-cycle passes, and arbitrary and minified footprints that need several passes
+address       pitches of 4,096 tiles and more, and bases just below a carry out of the low 12 bits of
+              the tile address, so that every part of the address sum is used
 full_class    24 tiles of class 0 at 300 cycles of latency; a 17th line of the class is filled only
               after one of the first 16 is free
 beat_queue    fills of class-0 tiles land while hits read the same bank rows, so beats must be forced
@@ -135,9 +154,9 @@ The walk covers 64-pixel column blocks of two 32-row strips 512 pixels wide, fou
 Run                                          Requests a clock
 ===========================================  ===============================
 hits inside a 16x16 window                   1.000 (no stall in 2,000)
-walk, read port ready always                 0.890 (3.56 pixels)
-walk, read port ready 80%                    0.890 (3.56 pixels)
-walk, response ready 80%                     0.760 (bounded by the ready)
+walk, read port ready always                 0.891 (3.56 pixels)
+walk, read port ready 80%                    0.891 (3.56 pixels)
+walk, response ready 80%                     0.761 (bounded by the ready)
 ===========================================  ===============================
 
 The warp's target is 3.4 pixels a clock over a full eye, which needs 0.85 requests a clock from the cache. The walk test fails below that rate with the response always ready. The walk is the cache's share of that target only, and the full-eye run belongs to the top-level tests.

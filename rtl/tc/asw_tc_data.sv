@@ -1,8 +1,10 @@
-// Tile cache data stage. The queued passes are taken in order. A pass is read
-// once every line it uses is filled: one bank cycle, or two when a bank holds both
-// the top half of its own class and the bottom half of the class three below.
-// The sixteen texels are picked from the bank rows one cycle later and gathered
-// until the last pass of the request, which goes to the response queue.
+// Tile cache data stage. The queued passes are registered, decoded and issued in
+// order once every line they use is filled: one bank cycle, or two when a bank
+// holds both the top half of its own class and the bottom half of the class three
+// below. The banks register the reads and fill writes of a cycle and access their
+// RAMs in the next. The sixteen texels are picked from the bank rows a cycle later
+// and gathered until the last pass of the request, which goes to the response
+// queue and out through a skid buffer.
 module asw_tc_data
   import asw_pkg::*;
   import asw_tc_pkg::*;
@@ -42,6 +44,10 @@ module asw_tc_data
     column_t  column;
   } texel_pos_t;
 
+  // Input register
+  logic                                         input_valid_r;
+  tc_pass_t                                     pass_r;
+
   // Pass decode
   logic        [NUM_CLASSES-1:0]                need_top;
   logic        [NUM_CLASSES-1:0]                need_bottom;
@@ -75,14 +81,23 @@ module asw_tc_data
   logic                                         out_room;
   logic                                         issue;
   logic                                         advance;
+  logic                                         issue_load;
   row_mask_t   [  NUM_BANKS-1:0]                rows_now;
   logic                                         beat_conflict;
 
   // Banks
   row_mask_t   [  NUM_BANKS-1:0]                read_rows;
   bank_addr_t  [  NUM_BANKS-1:0]                read_address;
+  logic        [  NUM_BANKS-1:0]                load_bank;
   logic        [  NUM_BANKS-1:0]                write_bank;
   texel_row_t  [  NUM_BANKS-1:0][HALF_ROWS-1:0] bank_rows;
+
+  // Access stage, while the banks hold the request
+  logic                                         access_valid_r;
+  texel_mask_t                                  access_mask_r;
+  texel_pos_t  [ NUM_TEXELS-1:0]                access_position_r;
+  logic        [  TC_USER_W-1:0]                access_user_r;
+  logic                                         access_final_r;
 
   // Gather stage
   logic                                         read_valid_r;
@@ -94,6 +109,27 @@ module asw_tc_data
   tc_texels_t                                   merged;
   logic        [OUT_COUNT_W-1:0]                out_count;
   logic                                         out_ready;
+  logic                                         out_valid;
+  logic                                         skid_ready;
+  tc_texels_t                                   out_texels;
+  logic        [  TC_USER_W-1:0]                out_user;
+
+  // Input register. It keeps the request FIFO's output mux out of the decode.
+  assign o_pass_ready = !input_valid_r || issue_load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      input_valid_r <= 1'b0;
+    end else if (o_pass_ready) begin
+      input_valid_r <= i_pass_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_pass_ready && i_pass_valid) begin
+      pass_r <= i_pass;
+    end
+  end
 
   // Pass decode
   always_comb begin
@@ -101,8 +137,8 @@ module asw_tc_data
     need_bottom = '0;
     for (int i = 0; i < NUM_TEXELS; i++) begin
       texel_loc_t loc;
-      loc = i_pass.texels[i];
-      reads[i] = i_pass.served[i] && i_pass.used[loc.tile_class];
+      loc = pass_r.texels[i];
+      reads[i] = pass_r.served[i] && pass_r.used[loc.tile_class];
       position[i].bank = bank_of(loc.tile_class, loc.half);
       position[i].row = loc.row;
       position[i].column = loc.column;
@@ -114,14 +150,14 @@ module asw_tc_data
       int below;
       below = (b + NUM_BANKS - BOTTOM_SKEW) % NUM_BANKS;
       conflict[b] = need_top[b] && need_bottom[below];
-      address_first[b] = need_top[b] ? {1'b0, i_pass.ways[b]} : {1'b1, i_pass.ways[below]};
-      address_second[b] = {1'b1, i_pass.ways[below]};
+      address_first[b] = need_top[b] ? {1'b0, pass_r.ways[b]} : {1'b1, pass_r.ways[below]};
+      address_second[b] = {1'b1, pass_r.ways[below]};
     end
 
     rows_first  = '0;
     rows_second = '0;
     for (int i = 0; i < NUM_TEXELS; i++) begin
-      late[i] = reads[i] && i_pass.texels[i].half && conflict[position[i].bank];
+      late[i] = reads[i] && pass_r.texels[i].half && conflict[position[i].bank];
       if (reads[i] && !late[i]) rows_first[position[i].bank][position[i].row] = 1'b1;
       if (late[i]) rows_second[position[i].bank][position[i].row] = 1'b1;
     end
@@ -137,21 +173,22 @@ module asw_tc_data
 
   assign finishing = second_r || !two_phase_r;
   assign final_read = finishing && last_r;
-  assign out_room = 32'(out_count) + 32'(read_valid_r && read_final_r) < OUT_DEPTH;
+  assign out_room = 32'(out_count) + 32'(access_valid_r && access_final_r)
+      + 32'(read_valid_r && read_final_r) < OUT_DEPTH;
   assign rows_now = second_r ? rows_second_r : rows_first_r;
   assign beat_conflict = i_beat_valid && rows_now[i_beat_bank][i_beat_row];
   assign issue = issue_valid_r && lines_ready && (!final_read || out_room)
       && !(beat_conflict && i_beat_force);
   assign advance = issue && finishing;
-  assign o_pass_ready = !issue_valid_r || advance;
+  assign issue_load = !issue_valid_r || advance;
   assign o_beat_write = i_beat_valid && !(issue && beat_conflict);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issue_valid_r <= 1'b0;
       second_r      <= 1'b0;
-    end else if (o_pass_ready) begin
-      issue_valid_r <= i_pass_valid;
+    end else if (issue_load) begin
+      issue_valid_r <= input_valid_r;
       second_r      <= 1'b0;
     end else if (issue) begin
       second_r <= 1'b1;
@@ -159,19 +196,19 @@ module asw_tc_data
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_pass_ready && i_pass_valid) begin
+    if (issue_load && input_valid_r) begin
       two_phase_r      <= conflict != '0;
       rows_first_r     <= rows_first;
       rows_second_r    <= rows_second;
       address_first_r  <= address_first;
       address_second_r <= address_second;
-      mask_first_r     <= i_pass.served & ~late;
+      mask_first_r     <= pass_r.served & ~late;
       mask_second_r    <= late;
       position_r       <= position;
-      used_r           <= i_pass.used;
-      ways_r           <= i_pass.ways;
-      user_r           <= i_pass.user;
-      last_r           <= i_pass.last;
+      used_r           <= pass_r.used;
+      ways_r           <= pass_r.ways;
+      user_r           <= pass_r.user;
+      last_r           <= pass_r.last;
     end
   end
 
@@ -184,6 +221,7 @@ module asw_tc_data
     for (int b = 0; b < NUM_BANKS; b++) begin
       read_rows[b] = issue ? rows_now[b] : '0;
       read_address[b] = second_r ? address_second_r[b] : address_first_r[b];
+      load_bank[b] = i_beat_valid && i_beat_bank == bank_t'(b);
       write_bank[b] = o_beat_write && i_beat_bank == bank_t'(b);
     end
   end
@@ -194,6 +232,7 @@ module asw_tc_data
         .i_rst_n        (i_rst_n),
         .i_read_rows    (read_rows[b]),
         .i_read_address (read_address[b]),
+        .i_write_load   (load_bank[b]),
         .i_write_valid  (write_bank[b]),
         .i_write_row    (i_beat_row),
         .i_write_address(i_beat_address),
@@ -202,21 +241,29 @@ module asw_tc_data
     );
   end
 
-  // Gather stage
+  // Access and gather stages
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_valid_r <= 1'b0;
+      access_valid_r <= 1'b0;
+      read_valid_r   <= 1'b0;
     end else begin
-      read_valid_r <= issue;
+      access_valid_r <= issue;
+      read_valid_r   <= access_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      read_mask_r     <= second_r ? mask_second_r : mask_first_r;
-      read_position_r <= position_r;
-      read_user_r     <= user_r;
-      read_final_r    <= final_read;
+      access_mask_r     <= second_r ? mask_second_r : mask_first_r;
+      access_position_r <= position_r;
+      access_user_r     <= user_r;
+      access_final_r    <= final_read;
+    end
+    if (access_valid_r) begin
+      read_mask_r     <= access_mask_r;
+      read_position_r <= access_position_r;
+      read_user_r     <= access_user_r;
+      read_final_r    <= access_final_r;
     end
   end
 
@@ -245,10 +292,24 @@ module asw_tc_data
       .i_in_valid (read_valid_r && read_final_r),
       .o_in_ready (out_ready),
       .i_in_data  ({merged, read_user_r}),
+      .o_out_valid(out_valid),
+      .i_out_ready(skid_ready),
+      .o_out_data ({out_texels, out_user}),
+      .o_count    (out_count)
+  );
+
+  // Registered response port
+  asw_skid #(
+      .WIDTH($bits(tc_texels_t) + TC_USER_W)
+  ) u_rsp_skid (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (out_valid),
+      .o_in_ready (skid_ready),
+      .i_in_data  ({out_texels, out_user}),
       .o_out_valid(o_rsp_valid),
       .i_out_ready(i_rsp_ready),
-      .o_out_data ({o_rsp_texels, o_rsp_user}),
-      .o_count    (out_count)
+      .o_out_data ({o_rsp_texels, o_rsp_user})
   );
 
 `ifndef SYNTHESIS

@@ -1,8 +1,10 @@
 // Tile cache front end. We decode the sixteen texels of a request into tiles,
-// form each tile's address (the row offset multiply has a stage of its own) and
-// compare the tiles pairwise. The request then stays in the pass stage, which
-// emits one tag pass a cycle: every class sends its first pending tile, so a
-// request takes as many passes as the most tiles that share one class.
+// form each tile's address and compare the tiles pairwise. The address takes
+// three stages with one carry chain each: ty x pitch as two 9x12 partial
+// products, their sum, then base + offset + tx.
+// The pass stage then emits one tag pass a cycle: every class sends its first
+// pending tile, so a request takes as many passes as the most tiles that share
+// one class.
 module asw_tc_front
   import asw_pkg::*;
   import asw_tc_pkg::*;
@@ -19,53 +21,79 @@ module asw_tc_front
     output tc_lookup_t                 o_lookup
 );
 
+  localparam int PITCH_LOW_W = PITCH_TILES_W / 2;
+  localparam int PITCH_HIGH_W = PITCH_TILES_W - PITCH_LOW_W;
+  localparam int PRODUCT_LOW_W = TILE_COORD_W + PITCH_LOW_W;
+  localparam int PRODUCT_HIGH_W = TILE_COORD_W + PITCH_HIGH_W;
+  localparam int UPPER_W = TILE_ADDR_W - PITCH_LOW_W;
+
   typedef logic [NUM_TEXELS-1:0] texel_mask_t;
+  typedef logic [PRODUCT_LOW_W-1:0] product_low_t;
+  typedef logic [PRODUCT_HIGH_W-1:0] product_high_t;
+  typedef logic [UPPER_W-1:0] upper_addr_t;
 
   // Input skid
-  logic                          skid_valid;
-  logic                          skid_ready;
-  tc_req_t                       skid_req;
-  logic        [  TC_USER_W-1:0] skid_user;
+  logic                             skid_valid;
+  logic                             skid_ready;
+  tc_req_t                          skid_req;
+  logic          [   TC_USER_W-1:0] skid_user;
 
   // Decode stage
-  tile_coord_t [ NUM_TEXELS-1:0] tile_x;
-  tile_coord_t [ NUM_TEXELS-1:0] tile_y;
-  texel_loc_t  [ NUM_TEXELS-1:0] texel_loc;
-  tile_addr_t  [      NUM_Y-1:0] row_offset;
+  tile_coord_t   [  NUM_TEXELS-1:0] tile_x;
+  tile_coord_t   [  NUM_TEXELS-1:0] tile_y;
+  texel_loc_t    [  NUM_TEXELS-1:0] texel_loc;
+  logic          [ PITCH_LOW_W-1:0] pitch_low;
+  logic          [PITCH_HIGH_W-1:0] pitch_high;
+  product_low_t  [       NUM_Y-1:0] product_low;
+  product_high_t [       NUM_Y-1:0] product_high;
 
-  logic                          tile_valid_r;
-  logic                          tile_ready;
-  ctx_t                          tile_ctx_r;
-  tile_addr_t                    tile_base_r;
-  tile_addr_t  [      NUM_Y-1:0] tile_row_offset_r;
-  tile_coord_t [ NUM_TEXELS-1:0] tile_x_r;
-  tile_coord_t [ NUM_TEXELS-1:0] tile_y_r;
-  texel_loc_t  [ NUM_TEXELS-1:0] tile_texels_r;
-  logic        [  TC_USER_W-1:0] tile_user_r;
+  logic                             tile_valid_r;
+  logic                             tile_ready;
+  ctx_t                             tile_ctx_r;
+  tile_addr_t                       tile_base_r;
+  product_low_t  [       NUM_Y-1:0] tile_product_low_r;
+  product_high_t [       NUM_Y-1:0] tile_product_high_r;
+  tile_coord_t   [  NUM_TEXELS-1:0] tile_x_r;
+  tile_coord_t   [  NUM_TEXELS-1:0] tile_y_r;
+  texel_loc_t    [  NUM_TEXELS-1:0] tile_texels_r;
+  logic          [   TC_USER_W-1:0] tile_user_r;
+
+  // Row offset stage
+  tile_addr_t    [       NUM_Y-1:0] row_offset;
+
+  logic                             row_valid_r;
+  logic                             row_ready;
+  ctx_t                             row_ctx_r;
+  tile_addr_t                       row_base_r;
+  tile_addr_t    [       NUM_Y-1:0] row_offset_r;
+  tile_coord_t   [  NUM_TEXELS-1:0] row_x_r;
+  tile_coord_t   [  NUM_TEXELS-1:0] row_y_r;
+  texel_loc_t    [  NUM_TEXELS-1:0] row_texels_r;
+  logic          [   TC_USER_W-1:0] row_user_r;
 
   // Address and pair stage
-  tile_addr_t  [ NUM_TEXELS-1:0] texel_addr;
-  texel_mask_t [ NUM_TEXELS-1:0] same_tile;
-  texel_mask_t [ NUM_TEXELS-1:0] earlier_same_class;
+  tile_addr_t    [  NUM_TEXELS-1:0] texel_addr;
+  texel_mask_t   [  NUM_TEXELS-1:0] same_tile;
+  texel_mask_t   [  NUM_TEXELS-1:0] earlier_same_class;
 
-  logic                          pass_valid_r;
-  logic                          pass_ready;
-  ctx_t                          pass_ctx_r;
-  tile_addr_t  [ NUM_TEXELS-1:0] pass_addr_r;
-  texel_mask_t [ NUM_TEXELS-1:0] pass_same_tile_r;
-  texel_mask_t [ NUM_TEXELS-1:0] pass_earlier_same_class_r;
-  texel_loc_t  [ NUM_TEXELS-1:0] pass_texels_r;
-  logic        [  TC_USER_W-1:0] pass_user_r;
-  texel_mask_t                   pending_r;
+  logic                             pass_valid_r;
+  logic                             pass_ready;
+  ctx_t                             pass_ctx_r;
+  tile_addr_t    [  NUM_TEXELS-1:0] pass_addr_r;
+  texel_mask_t   [  NUM_TEXELS-1:0] pass_same_tile_r;
+  texel_mask_t   [  NUM_TEXELS-1:0] pass_earlier_same_class_r;
+  texel_loc_t    [  NUM_TEXELS-1:0] pass_texels_r;
+  logic          [   TC_USER_W-1:0] pass_user_r;
+  texel_mask_t                      pending_r;
 
   // Pass selection
-  texel_mask_t                   lead;
-  texel_mask_t                   served;
-  logic        [NUM_CLASSES-1:0] used;
-  tile_addr_t  [NUM_CLASSES-1:0] class_addr;
-  logic                          stopped;
-  logic                          last_pass;
-  logic                          pass_fire;
+  texel_mask_t                      lead;
+  texel_mask_t                      served;
+  logic          [ NUM_CLASSES-1:0] used;
+  tile_addr_t    [ NUM_CLASSES-1:0] class_addr;
+  logic                             stopped;
+  logic                             last_pass;
+  logic                             pass_fire;
 
   asw_skid #(
       .WIDTH($bits(tc_req_t) + TC_USER_W)
@@ -80,7 +108,10 @@ module asw_tc_front
       .o_out_data ({skid_req, skid_user})
   );
 
-  // Texel decode and row offsets
+  // Texel decode and row offset partial products
+  assign pitch_low  = skid_req.src_pitch[32-PITCH_HIGH_W-1-:PITCH_LOW_W];
+  assign pitch_high = skid_req.src_pitch[31-:PITCH_HIGH_W];
+
   always_comb begin
     for (int i = 0; i < NUM_TEXELS; i++) begin
       texel_quad_t quad;
@@ -98,12 +129,14 @@ module asw_tc_front
     end
 
     for (int j = 0; j < NUM_Y; j++) begin
-      row_offset[j] = tile_addr_t'(tile_y[(j/2)*QUAD_TEXELS+(j%2)*2])
-          * tile_addr_t'(skid_req.src_pitch[31:32-PITCH_TILES_W]);
+      tile_coord_t row;
+      row = tile_y[(j/2)*QUAD_TEXELS+(j%2)*2];
+      product_low[j] = product_low_t'(row) * product_low_t'(pitch_low);
+      product_high[j] = product_high_t'(row) * product_high_t'(pitch_high);
     end
   end
 
-  assign tile_ready = !tile_valid_r || pass_ready;
+  assign tile_ready = !tile_valid_r || row_ready;
   assign skid_ready = tile_ready;
 
   always_ff @(posedge i_clk) begin
@@ -116,25 +149,64 @@ module asw_tc_front
 
   always_ff @(posedge i_clk) begin
     if (tile_ready && skid_valid) begin
-      tile_ctx_r        <= skid_req.ctx;
-      tile_base_r       <= skid_req.src_base[ADDR_W-1:ADDR_W-TILE_ADDR_W];
-      tile_row_offset_r <= row_offset;
-      tile_x_r          <= tile_x;
-      tile_y_r          <= tile_y;
-      tile_texels_r     <= texel_loc;
-      tile_user_r       <= skid_user;
+      tile_ctx_r          <= skid_req.ctx;
+      tile_base_r         <= skid_req.src_base[ADDR_W-1:ADDR_W-TILE_ADDR_W];
+      tile_product_low_r  <= product_low;
+      tile_product_high_r <= product_high;
+      tile_x_r            <= tile_x;
+      tile_y_r            <= tile_y;
+      tile_texels_r       <= texel_loc;
+      tile_user_r         <= skid_user;
     end
   end
 
-  // Tile addresses and pairwise compares
+  // Row offsets. The low PITCH_LOW_W bits come from the low product alone.
+  always_comb begin
+    for (int j = 0; j < NUM_Y; j++) begin
+      upper_addr_t upper;
+      upper = upper_addr_t'(tile_product_low_r[j][PRODUCT_LOW_W-1:PITCH_LOW_W])
+          + upper_addr_t'(tile_product_high_r[j]);
+      row_offset[j] = {upper, tile_product_low_r[j][PITCH_LOW_W-1:0]};
+    end
+  end
+
+  assign row_ready = !row_valid_r || pass_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_valid_r <= 1'b0;
+    end else if (row_ready) begin
+      row_valid_r <= tile_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (row_ready && tile_valid_r) begin
+      row_ctx_r    <= tile_ctx_r;
+      row_base_r   <= tile_base_r;
+      row_offset_r <= row_offset;
+      row_x_r      <= tile_x_r;
+      row_y_r      <= tile_y_r;
+      row_texels_r <= tile_texels_r;
+      row_user_r   <= tile_user_r;
+    end
+  end
+
+  // Tile addresses
   always_comb begin
     for (int i = 0; i < NUM_TEXELS; i++) begin
-      texel_addr[i] = tile_base_r + tile_row_offset_r[(i/QUAD_TEXELS)*2+(i%QUAD_TEXELS)/2]
-          + tile_addr_t'(tile_x_r[i]);
+      texel_addr[i] = row_base_r + row_offset_r[(i/QUAD_TEXELS)*2+(i%QUAD_TEXELS)/2]
+          + tile_addr_t'(row_x_r[i]);
+    end
+  end
+
+  // Pairwise compares
+  always_comb begin
+    for (int i = 0; i < NUM_TEXELS; i++) begin
       for (int j = 0; j < NUM_TEXELS; j++) begin
-        same_tile[i][j] = tile_x_r[i] == tile_x_r[j] && tile_y_r[i] == tile_y_r[j];
+        same_tile[i][j] = row_x_r[i] == row_x_r[j] && row_y_r[i] == row_y_r[j];
         earlier_same_class[i][j] = j < i
-            && tile_texels_r[i].tile_class == tile_texels_r[j].tile_class;
+            && row_texels_r[i].tile_class == row_texels_r[j].tile_class;
       end
     end
   end
@@ -146,7 +218,7 @@ module asw_tc_front
       pass_valid_r <= 1'b0;
       pending_r    <= '0;
     end else if (pass_ready) begin
-      pass_valid_r <= tile_valid_r;
+      pass_valid_r <= row_valid_r;
       pending_r    <= '1;
     end else if (pass_fire) begin
       pending_r <= pending_r & ~served;
@@ -154,13 +226,13 @@ module asw_tc_front
   end
 
   always_ff @(posedge i_clk) begin
-    if (pass_ready && tile_valid_r) begin
-      pass_ctx_r                <= tile_ctx_r;
+    if (pass_ready && row_valid_r) begin
+      pass_ctx_r                <= row_ctx_r;
       pass_addr_r               <= texel_addr;
       pass_same_tile_r          <= same_tile;
       pass_earlier_same_class_r <= earlier_same_class;
-      pass_texels_r             <= tile_texels_r;
-      pass_user_r               <= tile_user_r;
+      pass_texels_r             <= row_texels_r;
+      pass_user_r               <= row_user_r;
     end
   end
 

@@ -1,8 +1,9 @@
 // Tile cache tag stage. Each class keeps sixteen lines in flops with their tag
 // (context and tile address), a count of queued uses, a filled bit and a fill
 // request flag. A pass looks up its classes in one cycle, takes a line with no
-// queued uses for every miss, and is queued for the data stage at once, so hits
-// run ahead of the fills. The fill port issues the flagged lines one a cycle.
+// queued uses for every miss, and goes on through a register to the data stage's
+// queue without waiting for its fills, so hits run ahead of the misses. The fill
+// port issues the flagged lines one a cycle.
 module asw_tc_tags
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -58,12 +59,24 @@ module asw_tc_tags
   logic        [NUM_CLASSES-1:0]               no_room;
   way_t        [NUM_CLASSES-1:0]               use_way;
   fill_count_t                                 new_fills;
+  fill_count_t                                 fill_space;
   logic                                        fill_room;
+  logic                                        can_commit;
   logic                                        commit;
+
+  // Pass register
+  logic                                        pass_free;
+  logic                                        pass_valid_r;
+  tc_pass_t                                    pass_r;
 
   // Per-line events
   way_mask_t   [NUM_CLASSES-1:0]               alloc_line;
   way_mask_t   [NUM_CLASSES-1:0]               use_line;
+  way_mask_t   [NUM_CLASSES-1:0]               use_line_r;
+  way_mask_t   [NUM_CLASSES-1:0]               counted;
+  logic                                        release_valid_r;
+  logic        [NUM_CLASSES-1:0]               release_used_r;
+  way_t        [NUM_CLASSES-1:0]               release_ways_r;
   way_mask_t   [NUM_CLASSES-1:0]               release_line;
   way_mask_t   [NUM_CLASSES-1:0]               done_line;
   way_mask_t   [NUM_CLASSES-1:0]               drop_line;
@@ -76,6 +89,11 @@ module asw_tc_tags
   way_mask_t                                   issue_ways;
   way_t                                        issue_way;
   logic                                        issue_load;
+  logic                                        pick_valid_r;
+  class_t                                      pick_class_r;
+  way_t                                        pick_way_r;
+  logic                                        pick_free;
+  logic                                        request_load;
   logic                                        rd_req_valid_r;
   mem_req_t                                    rd_req_r;
 
@@ -104,7 +122,8 @@ module asw_tc_tags
       for (int w = 0; w < NUM_WAYS; w++) begin
         match[c][w] = line_valid_r[c][w] && line_ctx_r[c][w] == lookup_r.ctx
             && line_addr_r[c][w] == lookup_r.class_addr[c];
-        busy[c][w] = pending_r[c][w] != '0;
+        counted[c][w] = pending_r[c][w] != '0;
+        busy[c][w] = counted[c][w] || use_line_r[c][w];
       end
       hit[c] = match[c] != '0;
 
@@ -138,20 +157,42 @@ module asw_tc_tags
     end
   end
 
-  assign fill_room = 32'(fills_r) + 32'(new_fills) <= MAX_FILLS;
-  assign o_pass_valid = lookup_valid_r && no_room == '0 && fill_room;
-  assign commit = o_pass_valid && i_pass_ready;
+  assign fill_space = fill_count_t'(MAX_FILLS) - fills_r;
+  assign fill_room = new_fills <= fill_space;
+  assign can_commit = lookup_valid_r && no_room == '0 && fill_room;
+  assign commit = can_commit && pass_free;
 
-  always_comb begin
-    o_pass.user   = lookup_r.user;
-    o_pass.texels = lookup_r.texels;
-    o_pass.served = lookup_r.served;
-    o_pass.used   = need;
-    o_pass.ways   = use_way;
-    o_pass.last   = lookup_r.last;
+  // Pass register. The push into the request FIFO comes from here rather than
+  // from the hit and victim logic, because the FIFO macro's write enable has a
+  // long setup. The register holds one pass while the FIFO is full.
+  assign pass_free = !pass_valid_r || i_pass_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_valid_r <= 1'b0;
+    end else if (pass_free) begin
+      pass_valid_r <= commit;
+    end
   end
 
-  // Fill issue: round robin over classes, lowest flagged way inside the class
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      pass_r.user   <= lookup_r.user;
+      pass_r.texels <= lookup_r.texels;
+      pass_r.served <= lookup_r.served;
+      pass_r.used   <= need;
+      pass_r.ways   <= use_way;
+      pass_r.last   <= lookup_r.last;
+    end
+  end
+
+  assign o_pass_valid = pass_valid_r;
+  assign o_pass = pass_r;
+
+  // Fill issue: round robin over classes, lowest flagged way inside the class.
+  // The pick is registered before the tag is read out for the request, because
+  // arbitration and the 256-way tag mux do not fit one cycle together. The
+  // picked line keeps its tag meanwhile since it has queued uses.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       wanted_class[c] = line_wanted_r[c] != '0;
@@ -178,12 +219,29 @@ module asw_tc_tags
     end
   end
 
-  assign issue_load = wanted_class != '0 && (!rd_req_valid_r || i_rd_req_ready);
+  assign request_load = pick_valid_r && (!rd_req_valid_r || i_rd_req_ready);
+  assign pick_free = !pick_valid_r || request_load;
+  assign issue_load = wanted_class != '0 && pick_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else if (pick_free) begin
+      pick_valid_r <= issue_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_load) begin
+      pick_class_r <= issue_class;
+      pick_way_r   <= issue_way;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_req_valid_r <= 1'b0;
-    end else if (issue_load) begin
+    end else if (request_load) begin
       rd_req_valid_r <= 1'b1;
     end else if (i_rd_req_ready) begin
       rd_req_valid_r <= 1'b0;
@@ -191,24 +249,40 @@ module asw_tc_tags
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue_load) begin
-      rd_req_r.ctx  <= line_ctx_r[issue_class][issue_way];
-      rd_req_r.addr <= {line_addr_r[issue_class][issue_way], 8'h00};
+    if (request_load) begin
+      rd_req_r.ctx  <= line_ctx_r[pick_class_r][pick_way_r];
+      rd_req_r.addr <= {line_addr_r[pick_class_r][pick_way_r], 8'h00};
       rd_req_r.len  <= LEN_W'(FILL_BEATS - 1);
-      rd_req_r.tag  <= tag_t'({issue_class, issue_way});
+      rd_req_r.tag  <= tag_t'({pick_class_r, pick_way_r});
     end
   end
 
   assign o_rd_req_valid = rd_req_valid_r;
   assign o_rd_req = rd_req_r;
 
-  // Line events
+  // Line events. Releases are registered on the way in, so a line stays busy
+  // for a cycle after the data stage has finished with it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_valid_r <= 1'b0;
+    end else begin
+      release_valid_r <= i_release_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_release_valid) begin
+      release_used_r <= i_release_used;
+      release_ways_r <= i_release_ways;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       for (int w = 0; w < NUM_WAYS; w++) begin
         alloc_line[c][w] = commit && miss[c] && victim[c][w];
         use_line[c][w] = commit && need[c] && (match[c][w] || (miss[c] && victim[c][w]));
-        release_line[c][w] = i_release_valid && i_release_used[c] && i_release_ways[c] == way_t'(w);
+        release_line[c][w] = release_valid_r && release_used_r[c] && release_ways_r[c] == way_t'(w);
         done_line[c][w] = i_fill_done_valid && i_fill_done_line == line_t'({class_t'(c), way_t'(w)});
         drop_line[c][w] = (i_invalidate_valid && line_ctx_r[c][w] == i_invalidate_ctx)
             || i_stop[line_ctx_r[c][w]];
@@ -218,14 +292,18 @@ module asw_tc_tags
   end
 
   // Line state update. An allocation wins over an invalidate in the same cycle,
-  // because its fill is issued later and so already sees the new contents.
+  // because its fill is issued later and so already sees the new contents. Uses
+  // are counted a cycle after the commit, to keep the counters' adders off the
+  // lookup path, and busy covers them in between.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_valid_r  <= '0;
       line_filled_r <= '0;
       line_wanted_r <= '0;
       pending_r     <= '0;
+      use_line_r    <= '0;
     end else begin
+      use_line_r <= use_line;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         for (int w = 0; w < NUM_WAYS; w++) begin
           if (alloc_line[c][w]) begin
@@ -246,9 +324,9 @@ module asw_tc_tags
             line_wanted_r[c][w] <= 1'b0;
           end
 
-          if (use_line[c][w] && !release_line[c][w]) begin
+          if (use_line_r[c][w] && !release_line[c][w]) begin
             pending_r[c][w] <= pending_r[c][w] + 1'b1;
-          end else if (release_line[c][w] && !use_line[c][w]) begin
+          end else if (release_line[c][w] && !use_line_r[c][w]) begin
             pending_r[c][w] <= pending_r[c][w] - 1'b1;
           end
         end
@@ -294,10 +372,10 @@ module asw_tc_tags
   end
 
   a_pending_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_line & ~busy) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_line & ~counted) == '0);
 
   a_pending_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (use_line & pending_full) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (use_line_r & pending_full) == '0);
 
   a_no_replace_with_pending_uses :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_line & busy) == '0);
@@ -315,9 +393,19 @@ module asw_tc_tags
   a_tags_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_valid_r |-> !multiple_match);
 
+  a_picked_line_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> busy[pick_class_r][pick_way_r] && !line_filled_r[pick_class_r][pick_way_r]);
+
   a_issue_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_load |-> issue_class_grant[issue_class] && issue_ways != '0);
+
+  a_pass_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pass_valid && !i_pass_ready |=> o_pass_valid && $stable(
+      o_pass
+  ));
 
   a_rd_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -464,7 +464,7 @@ module tb_asw_tc;
       if (u_dut.u_data.i_beat_valid && u_dut.u_data.i_beat_force) forced_writes++;
       if (u_dut.u_tags.lookup_valid_r && u_dut.u_tags.no_room != '0) tag_wait_line++;
       else if (u_dut.u_tags.lookup_valid_r && !u_dut.u_tags.fill_room) tag_wait_fills++;
-      else if (u_dut.u_tags.o_pass_valid && !u_dut.u_tags.i_pass_ready) tag_wait_queue++;
+      else if (u_dut.u_tags.can_commit && !u_dut.u_tags.pass_free) tag_wait_queue++;
       if (u_dut.u_data.issue_valid_r && !u_dut.u_data.lines_ready) data_wait_fill++;
       else if (u_dut.u_data.issue_valid_r && u_dut.u_data.beat_conflict && u_dut.u_data.i_beat_force)
         data_wait_beat++;
@@ -487,6 +487,15 @@ module tb_asw_tc;
     s.width  = width;
     s.height = height;
     s.pitch  = ((width + 7) / 8 + extra_tiles) * 256;
+    return s;
+  endfunction
+
+  function automatic surface_t make_pitched_surface(addr_t base, int width, int height, int pitch);
+    surface_t s;
+    s.base   = base;
+    s.width  = width;
+    s.height = height;
+    s.pitch  = pitch;
     return s;
   endfunction
 
@@ -701,6 +710,8 @@ module tb_asw_tc;
   surface_t surface_a;
   surface_t surface_b;
   surface_t surface_c;
+  surface_t surface_d;
+  surface_t surface_e;
 
   task automatic test_hit_rate();
     int ox;
@@ -741,6 +752,17 @@ module tb_asw_tc;
     for (int n = 0; n < 3000; n++) begin
       if (n % 2 == 0) queue_request(kind_req(0, surface_a, mixed_kind()));
       else queue_request(kind_req(5, surface_b, mixed_kind()));
+    end
+    wait_idle();
+  endtask
+
+  // Pitches of 4096 tiles and more, and bases just below a carry out of the low
+  // twelve bits of the tile address
+  task automatic test_address();
+    set_modes(20, 300, 1'b0, 80, 80);
+    for (int n = 0; n < 2000; n++) begin
+      if (n % 2 == 0) queue_request(kind_req(2, surface_d, mixed_kind()));
+      else queue_request(kind_req(6, surface_e, mixed_kind()));
     end
     wait_idle();
   endtask
@@ -989,6 +1011,7 @@ module tb_asw_tc;
       "hit_rate": test_hit_rate();
       "random": test_random();
       "general": test_general();
+      "address": test_address();
       "walk": begin
         test_walk(100, 100);
         test_walk(80, 100);
@@ -1051,9 +1074,13 @@ module tb_asw_tc;
     surface_a = make_surface(40'h93_4000_0000, 256, 192, 2);
     surface_b = make_surface(40'h93_4006_0000, 512, 256, 0);
     surface_c = make_surface(40'hA0_0010_0000, 768, 384, 1);
+    surface_d = make_pitched_surface(40'h40_0FFF_F000, 128, 128, 32'h0ABC_DE00);
+    surface_e = make_pitched_surface(40'h20_0FFF_FF00, 128, 4096, 32'h07F0_1100);
     surfaces.push_back(surface_a);
     surfaces.push_back(surface_b);
     surfaces.push_back(surface_c);
+    surfaces.push_back(surface_d);
+    surfaces.push_back(surface_e);
 
     if ($value$plusargs("test=%s", test_name)) begin
       tests.push_back(test_name);
@@ -1062,6 +1089,7 @@ module tb_asw_tc;
       tests = '{
           "hit_rate",
           "general",
+          "address",
           "full_class",
           "beat_queue",
           "random",
