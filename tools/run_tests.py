@@ -124,7 +124,7 @@ def simulate(test, args, exe=None):
         for line in handle:
             passed = passed or line.startswith("TEST PASSED: ")
             failed = failed or line.startswith("TEST FAILED: ")
-            if line.startswith("PERF "):
+            if line.startswith(("PERF ", "BYTES ")):
                 perf.append(line.strip())
     if status == "timeout":
         verdict, why = "ERROR", "wall-clock time-out"
