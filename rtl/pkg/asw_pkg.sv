@@ -62,14 +62,14 @@ package asw_pkg;
   } ctx_state_e;
 
   typedef enum logic [3:0] {
-    FAULT_NONE      = 4'd0,
-    FAULT_WINDOW_RD = 4'd1,
-    FAULT_WINDOW_WR = 4'd2,
-    FAULT_RESP_RD   = 4'd3,
-    FAULT_RESP_WR   = 4'd4,
-    FAULT_DESC_TYPE = 4'd5,
+    FAULT_NONE       = 4'd0,
+    FAULT_WINDOW_RD  = 4'd1,
+    FAULT_WINDOW_WR  = 4'd2,
+    FAULT_RESP_RD    = 4'd3,
+    FAULT_RESP_WR    = 4'd4,
+    FAULT_DESC_TYPE  = 4'd5,
     FAULT_DESC_ALIGN = 4'd6,
-    FAULT_DESC_SIZE = 4'd7
+    FAULT_DESC_SIZE  = 4'd7
   } fault_cause_e;
 
   // Per-context event bits (CTX_EVENT, CTX_EVENT_EN)
@@ -100,17 +100,17 @@ package asw_pkg;
 
   // Shadowed per-context configuration (active copy)
   typedef struct packed {
-    logic                              deadline_class;
-    logic                              bucket_enable;
-    logic [7:0]                        weight;
-    logic [5:0]                        read_quota;
-    logic [4:0]                        write_quota;
-    logic [15:0]                       bucket_rate;
-    logic [23:0]                       bucket_depth;
-    addr_t                             save_base;
-    window_t [NUM_WINDOWS-1:0]         windows;
-    h_coeff_t [H_COEFFS-1:0]           homography;
-    logic [15:0]                       flow_threshold;
+    logic                      deadline_class;
+    logic                      bucket_enable;
+    logic [7:0]                weight;
+    logic [5:0]                read_quota;
+    logic [4:0]                write_quota;
+    logic [15:0]               bucket_rate;
+    logic [23:0]               bucket_depth;
+    addr_t                     save_base;
+    window_t [NUM_WINDOWS-1:0] windows;
+    h_coeff_t [H_COEFFS-1:0]   homography;
+    logic [15:0]               flow_threshold;
   } ctx_cfg_t;
 
   // Descriptor as fetched: word 0 at index 0, little-endian in memory
@@ -118,12 +118,12 @@ package asw_pkg;
 
   // Common descriptor header
   typedef struct packed {
-    job_type_e job_type;
-    logic      wait_enable;
-    logic      signal_enable;
-    logic      irq_enable;
+    job_type_e   job_type;
+    logic        wait_enable;
+    logic        signal_enable;
+    logic        irq_enable;
     logic [31:0] wait_value;
-    time_t     deadline;
+    time_t       deadline;
     logic [31:0] strip_interval;
   } job_header_t;
 
@@ -144,16 +144,16 @@ package asw_pkg;
   } warp_job_t;
 
   typedef struct packed {
-    logic [8:0]   blocks_wide;
-    logic [8:0]   blocks_high;
+    logic [8:0]        blocks_wide;
+    logic [8:0]        blocks_high;
     logic signed [9:0] phase;
-    logic         depth_enable;
-    addr_t        src_base;
-    logic [31:0]  src_pitch;
-    addr_t        depth_base;
-    logic [31:0]  depth_pitch;
-    addr_t        dst_base;
-    logic [31:0]  dst_pitch;
+    logic              depth_enable;
+    addr_t             src_base;
+    logic [31:0]       src_pitch;
+    addr_t             depth_base;
+    logic [31:0]       depth_pitch;
+    addr_t             dst_base;
+    logic [31:0]       dst_pitch;
   } scatter_job_t;
 
   typedef struct packed {
@@ -167,14 +167,14 @@ package asw_pkg;
   } pyramid_job_t;
 
   typedef struct packed {
-    coord_t       width;
-    coord_t       height;
-    logic [1:0]   top_level;
-    addr_t        new_pyramid_base;
-    addr_t        old_pyramid_base;
-    addr_t        scratch_base;
-    addr_t        field_base;
-    logic [31:0]  field_pitch;
+    coord_t      width;
+    coord_t      height;
+    logic [1:0]  top_level;
+    addr_t       new_pyramid_base;
+    addr_t       old_pyramid_base;
+    addr_t       scratch_base;
+    addr_t       field_base;
+    logic [31:0] field_pitch;
   } flow_job_t;
 
   // Descriptor word indices
@@ -248,10 +248,10 @@ package asw_pkg;
   } texel_quad_t;
 
   typedef struct packed {
-    ctx_t                     ctx;
-    addr_t                    src_base;
-    logic [31:0]              src_pitch;
-    texel_quad_t [LANES-1:0]  quads;
+    ctx_t                    ctx;
+    addr_t                   src_base;
+    logic [31:0]             src_pitch;
+    texel_quad_t [LANES-1:0] quads;
   } tc_req_t;
 
   // Lane l holds (x0,y0) (x1,y0) (x0,y1) (x1,y1) at 4l+0 to 4l+3
@@ -259,14 +259,14 @@ package asw_pkg;
 
   // Warp output, four horizontally adjacent pixels
   typedef struct packed {
-    ctx_t                     ctx;
-    logic [SEG_INDEX_W-1:0]   strip;
-    coord_t                   x;
-    coord_t                   y;
-    logic [LANES-1:0]         lane_valid;
-    logic [LANES-1:0][31:0]   pixels;
-    logic                     segment_last;
-    logic                     strip_last;
+    ctx_t                   ctx;
+    logic [SEG_INDEX_W-1:0] strip;
+    coord_t                 x;
+    coord_t                 y;
+    logic [LANES-1:0]       lane_valid;
+    logic [LANES-1:0][31:0] pixels;
+    logic                   segment_last;
+    logic                   strip_last;
   } pixel_beat_t;
 
 endpackage

@@ -456,7 +456,8 @@ module tb_asw_cmd
     job = expected_jobs[u][c].pop_front();
     running_job[u] = job;
     if (pause_watch[c]) begin
-      if (!pause_allowed[u][c]) fail($sformatf("ctx %0d unit %0d: new job offered while paused", c, u));
+      if (!pause_allowed[u][c])
+        fail($sformatf("ctx %0d unit %0d: new job offered while paused", c, u));
       pause_allowed[u][c] = 1'b0;
     end
     info = job_info[u][c];
