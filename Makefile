@@ -4,7 +4,7 @@ SYNTH_TOP ?= asw_flow_top
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test model-test elab mutants throughput long synth clean
+.PHONY: all ci lint lint-verilator lint-slang test model-test elab mutants mutant-proofs throughput long synth clean
 
 all: lint test elab
 
@@ -33,6 +33,12 @@ test: model-test sim-test verilator-test
 elab: elab-run
 
 mutants: mutants-run
+
+# Equivalence proofs of the surviving mutants listed in dv/mutants/proved.tsv (outside CI)
+mutant-proofs:
+	@set -e; grep -v '^#' dv/mutants/proved.tsv | while IFS='	' read -r id module; do \
+	  echo "prove $$id $$module"; python3 dv/mutants/prove_equivalent.py $$id $$module; \
+	done
 
 throughput: throughput-run
 

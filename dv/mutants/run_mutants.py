@@ -24,6 +24,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--runner", required=True)
     parser.add_argument("--waived", default="dv/mutants/waived.tsv")
+    parser.add_argument("--proved", default="dv/mutants/proved.tsv")
     parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
 
@@ -34,6 +35,13 @@ def main():
             if line.strip() and not line.startswith("#"):
                 ident, reason = line.rstrip("\n").split("\t", 1)
                 waived[ident] = reason
+
+    proved = {}
+    if os.path.exists(args.proved):
+        for line in open(args.proved):
+            if line.strip() and not line.startswith("#"):
+                ident, module = line.rstrip("\n").split("\t")[:2]
+                proved[ident] = module
 
     rows = load(args.table)
     if args.only:
@@ -84,7 +92,9 @@ def main():
             killed += 1
             print(f"KILLED   {row['id']} by {row['test']}")
         elif verdicts == ["PASS"]:
-            if row["id"] in waived:
+            if row["id"] in proved:
+                print(f"PROVED   {row['id']} survived and is proved equivalent ({proved[row['id']]}, make mutant-proofs)")
+            elif row["id"] in waived:
                 print(f"WAIVED   {row['id']} survived: {waived[row['id']]}")
             else:
                 survived += 1

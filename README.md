@@ -26,7 +26,21 @@ Anandpur-ASW is an asynchronous-spacewarp engine for a standalone mixed-reality 
       +-------------+   +------------+   +-----------+   +-------------+
 ```
 
-The specification is `doc/interface.rst`. The design review findings and their tests are in `doc/design_review.rst`, and the test plan in `dv/tests/README.rst`. Everything that names the simulator, synthesis, layout and equivalence tools lives in `tools/` (see `tools/README.rst`).
+## Features
+
+Built and tested in this release:
+
+- APB4 register block with per-context shadow registers, commit and load at segment start, W1C events and one level interrupt.
+- Command processor: eight descriptor rings with doorbells, fetch on read stream 0 limited to eligible contexts, descriptor checks that fault only their context, one job slot per context and unit, fence wait, in-order fence signals with write-back, abort, fault, drain and context reset.
+- AXI engine: eight read and five write request ports with `{context, stream}` IDs, four base/limit windows per context checked on every burst before issue, read and write quotas, global and best-effort caps, token buckets, deadline-first arbitration and per-context byte deficit round robin, eligibility export, drain on stop, error responses, protocol errors and byte counters.
+- Scheduler: earliest deadline first with the tie rules and 64-bit wrap, deficit round robin among best-effort work, suspension of best-effort warp strips at row segments, priority inheritance with bucket bypass, per-strip deadline check with a miss counter.
+- Tile cache: 64 KiB of 8x8 tiles in 16 skewed banks, four bilinear quads a clock inside a 16x16 window, hit under miss with 32 fills in flight.
+- Warp pipeline: exact homography by incremental sums, table-seeded Newton-Raphson reciprocal, decoupled vector-field cache with bilinear lookup and clamping, edge clamp, bilinear filter for RGBA8 and RGB10A2, four pixels a clock.
+- Strip writer: 256-byte bursts with strobes at the right edge, per-context order without head-of-line blocking, strip completion after the last write response.
+
+Specified but not built yet: the vector scatter, gradient unit, flow solver and pyramid builder (their job types fault with `DESC_TYPE`), and the ASW_MV stream path, whose outputs `asw_mv_top` drives idle (`o_tvalid`, `o_grant_ready` and `o_hdr_valid` low).
+
+The specification is `doc/interface.rst`, and software sees the block through the register header `include/asw_regs.h`. The design review findings and their tests are in `doc/design_review.rst`, and the test plan in `dv/tests/README.rst`. Everything that names the simulator, synthesis, layout and equivalence tools lives in `tools/` (see `tools/README.rst`).
 
 ## Test command
 
@@ -35,3 +49,32 @@ make ci
 ```
 
 This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators), `make elab` (structural check for latches, loops, undriven and multiply driven nets) and `make mutants`. `.ci/run` installs NumPy, SciPy and pytest and then runs it.
+
+## Measured results
+
+Each figure names the make target that measured it. Targets are the requirements' figures.
+
+| Figure | Target | Measured | Target run |
+| --- | --- | --- | --- |
+| Warp output over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% backpressure | at least 3.4 pixels a clock | 3.750 pixels a clock (1,244,236 cycles) | `make throughput` |
+| Eye strip deadlines missed with a best-effort overlay at token rate 1/256 byte and quota 1 (`dr1_blocking`) | none | none | `make test` |
+| Spread of bytes among six equal-weight best-effort warp contexts, 32-row strips (`sr6_warp_drr`, 134,000 cycles) | within 10% | SR6_SPREAD | `make test` |
+| Spread of bytes among equal-weight best-effort contexts over 1,000,000 cycles, eyes running, one context faulting (`dr5_fairness`) | within 10% | 3.3% (2,557,312 to 2,643,328 bytes among the five that do not fault) | `make long` |
+| Synthesis of `asw_flow_top` at the slow corner | 575 MHz | met with 1 ps to spare by the synthesis estimate of the layout: 655,607 cells, 101,948 registers, 187,346 µm² (second attempt; the first missed by 35 ps on a tile cache path, which was pipelined) | `make synth` |
+| Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
+
+Flow accuracy (mean endpoint error against the float64 model and against ground truth) is not measured, because the flow path is not built. Line and branch coverage, formal proofs and layout (`make pnr`) are not run yet: they join once every unit runs at the top level.
+
+## Known issues
+
+- The vector scatter, gradient unit, flow solver, pyramid builder and the ASW_MV stream path are specified but not built. Their job types fault with `DESC_TYPE`, and the stream outputs of `asw_mv_top` stay idle.
+- `make synth` meets 575 MHz only by the synthesis estimate, with 1 ps to spare, and no layout has been run, so the margin after placement and routing is unknown. The tile cache's tag commit signal drives about 13,000 loads and is the first place to look.
+- The strip writer shares its eight segment buffers among contexts. A context whose writes are not eligible can fill all of them while the warp keeps producing its pixels, and then holds up other contexts' pixels at the pixel port. Found by reasoning, not by a test.
+- A best-effort context with a quota of 0 that holds a unit blocks deadline work without bound, because its segment never reaches its preemption point. The specification requires a quota of at least 1.
+- The blocking-term figures in the scheduling specification are estimates from queue depths, not measurements. The blocking case uses the full-width figure on a 128-pixel overlay, so it would pass a blocking well above what that overlay needs.
+- The command processor decodes in ring order, so a descriptor waiting for an occupied job slot holds back its whole ring. A fence wait on a later descriptor of the same context can therefore deadlock that context (the specification states this).
+- The AXI engine keeps one holding register a read port for completions of dropped reads. A second dropped read on a port that receives a beat every cycle delays read issue until a gap comes.
+- The tile cache stalls a whole tag pass when any one of its tile classes has no free line, and no test covers the limit on how long a fill beat may wait.
+- Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock, and each strip start costs 39 cycles before its first beat.
+- The SR-4 case (commit through another unit's segment start) is tested only through a resumed warp strip, because no second unit is built.
+- There are no stream cases yet.
