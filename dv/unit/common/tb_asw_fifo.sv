@@ -1,16 +1,18 @@
-// Unit test of asw_fifo against a queue model
-module tb_asw_fifo;
+// Unit test of asw_fifo and asw_fifo_ram against a queue model
+module tb_asw_fifo #(
+    parameter bit    USE_RAM = 1'b0,
+    parameter int    WIDTH   = 16,
+    parameter int    DEPTH   = 5,
+    parameter int    SEED    = 11,
+    parameter string NAME    = "asw_fifo"
+);
 
   // The model and the stimulus are updated in order inside edge-triggered blocks
   /* verilator lint_off BLKSEQ */
 
-  localparam int WIDTH = 16;
-  localparam int DEPTH = 5;
   localparam int COUNT_W = $clog2(DEPTH + 1);
-  localparam int SEED = 11;
   localparam int CYCLES = 20000;
   localparam int WATCHDOG_CYCLES = 40000;
-  localparam string NAME = "asw_fifo";
 
   logic               clk;
   logic               rst_n;
@@ -25,21 +27,39 @@ module tb_asw_fifo;
 
   always #5 clk = ~clk;
 
-  asw_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_flush    (flush),
-      .i_in_valid (in_valid),
-      .o_in_ready (in_ready),
-      .i_in_data  (in_data),
-      .o_out_valid(out_valid),
-      .i_out_ready(out_ready),
-      .o_out_data (out_data),
-      .o_count    (count)
-  );
+  if (USE_RAM) begin : g_ram
+    asw_fifo_ram #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .i_clk      (clk),
+        .i_rst_n    (rst_n),
+        .i_flush    (flush),
+        .i_in_valid (in_valid),
+        .o_in_ready (in_ready),
+        .i_in_data  (in_data),
+        .o_out_valid(out_valid),
+        .i_out_ready(out_ready),
+        .o_out_data (out_data),
+        .o_count    (count)
+    );
+  end else begin : g_flops
+    asw_fifo #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .i_clk      (clk),
+        .i_rst_n    (rst_n),
+        .i_flush    (flush),
+        .i_in_valid (in_valid),
+        .o_in_ready (in_ready),
+        .i_in_data  (in_data),
+        .o_out_valid(out_valid),
+        .i_out_ready(out_ready),
+        .o_out_data (out_data),
+        .o_count    (count)
+    );
+  end
 
   logic [WIDTH-1:0] model[$];
   int errors;
@@ -82,7 +102,9 @@ module tb_asw_fifo;
       model.delete();
     end else begin
       if (32'(count) != model.size()) fail($sformatf("count %0d, model %0d", count, model.size()));
-      if (out_valid != (model.size() != 0)) fail("out_valid does not match the model");
+      // The RAM version shows a pushed word one or two cycles late, after its prefetch
+      if (USE_RAM ? (out_valid && model.size() == 0) : (out_valid != (model.size() != 0)))
+        fail("out_valid does not match the model");
       if (in_ready != (model.size() < DEPTH)) fail("in_ready does not match the model");
       if (out_valid && out_ready) begin
         if (model.size() == 0) fail("pop from an empty model");
@@ -111,11 +133,18 @@ module tb_asw_fifo;
     end
     if (!in_valid || accepted) begin
       in_valid = ($urandom_range(99) < valid_percent);
-      in_data  = WIDTH'($urandom);
+      in_data  = WIDTH'({$urandom, $urandom, $urandom});
     end
     out_ready = ($urandom_range(99) < ready_percent);
     flush = ($urandom_range(999) < flush_per_mille);
   end
+
+  task automatic check_throughput();
+    int start_pops;
+    start_pops = pops;
+    repeat (200) @(negedge clk);
+    if (pops - start_pops < 199) fail($sformatf("%0d pops in 200 cycles", pops - start_pops));
+  endtask
 
   // Watchdog
   always @(posedge clk) begin
@@ -138,9 +167,23 @@ module tb_asw_fifo;
       repeat (CYCLES / 10) @(negedge clk);
     end
 
+    // Full throughput from empty and from half full
+    flush_per_mille = 0;
+    valid_percent   = 100;
+    ready_percent   = 100;
+    repeat (20) @(negedge clk);
+    check_throughput();
+    valid_percent = 100;
+    ready_percent = 0;
+    repeat (DEPTH / 2) @(negedge clk);
+    valid_percent = 100;
+    ready_percent = 100;
+    check_throughput();
+    flush_per_mille = 3;
+
     // Reset in mid-traffic, then traffic from the first cycle after it
-    valid_percent = 80;
-    ready_percent = 50;
+    valid_percent   = 80;
+    ready_percent   = 50;
     @(negedge clk);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
