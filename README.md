@@ -48,7 +48,7 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators), `make elab` (structural check for latches, loops, undriven and multiply driven nets) and `make mutants`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. It took 9 minutes 36 seconds on an 8-core machine, most of it in the Verilator builds.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators), `make elab` (structural check for latches, loops, undriven and multiply driven nets) and `make mutants`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. Two runs took 9 minutes 36 seconds and 10 minutes 7 seconds on an 8-core machine, most of it in the Verilator builds.
 
 ## Measured results
 
