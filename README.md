@@ -56,7 +56,7 @@ Each figure names the make target that measured it. Targets are the requirements
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
-| Warp output over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% backpressure | at least 3.4 pixels a clock | 3.750 pixels a clock (1,244,236 cycles) | `make throughput` |
+| Warp output over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% backpressure | at least 3.4 pixels a clock | 3.757 pixels a clock (1,241,986 cycles) | `make throughput` |
 | Eye strip deadlines missed with a best-effort overlay at token rate 1/256 byte and quota 1 (`dr1_blocking`) | none | none | `make test` |
 | Spread of bytes among six equal-weight best-effort warp contexts, 32-row strips (`sr6_warp_drr`, 134,000 cycles) | within 10% | 5.6% (444,928 to 471,296 bytes) | `make test` |
 | Spread of bytes among equal-weight best-effort contexts over 1,000,000 cycles, eyes running, one context faulting (`dr5_fairness`) | within 10% | 3.3% (2,557,312 to 2,643,328 bytes among the five that do not fault) | `make long` |
