@@ -4,7 +4,6 @@ import argparse
 import concurrent.futures
 import hashlib
 import os
-import re
 import shlex
 import subprocess
 import sys
@@ -130,10 +129,8 @@ def simulate(test, args, exe=None):
         verdict, why = "ERROR", "wall-clock time-out"
     elif status == 0 and passed and not failed:
         verdict, why = "PASS", ""
-    elif failed or (status not in (0, None) and passed is False):
-        verdict, why = "FAIL", f"exit {status}"
     else:
-        verdict, why = "FAIL", f"exit {status}, no verdict line"
+        verdict, why = "FAIL", f"exit {status}" + ("" if passed or failed else ", no verdict line")
     for line in perf:
         why += (" " if why else "") + line
     return test["name"], verdict, why, time.time() - start
