@@ -70,9 +70,9 @@ def candidate_lines(path):
 
 def mutate(text):
     code, sep, comment = text.partition("//")
+    # a non-blocking assignment is not a comparison
+    search_from = code.index("<=") + 2 if re.match(r"\s*\w[\w\[\]\.:]*\s*<=", code) else 0
     for pattern, replacement in OPERATORS:
-        # a non-blocking assignment is not a comparison
-        search_from = code.index("<=") + 2 if re.match(r"\s*\w[\w\[\]\.:]*\s*<=", code) else 0
         match = re.search(pattern, code[search_from:])
         if match:
             start = search_from + match.start()

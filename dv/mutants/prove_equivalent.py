@@ -4,7 +4,7 @@ import os
 import subprocess
 import sys
 
-from run_mutants import load
+from run_mutants import apply_mutant, load
 
 PACKAGES = ["rtl/pkg/asw_pkg.sv", "rtl/pkg/asw_axi_pkg.sv", "rtl/pkg/asw_seg_pkg.sv"]
 
@@ -15,13 +15,11 @@ def main():
     row = next(r for r in load("dv/mutants/mutants.tsv") if r["id"] == ident)
     work = os.path.join(root, "build", "equivalence", ident)
     os.makedirs(work, exist_ok=True)
-    source = open(row["path"]).read().split("\n")
-    hits = [i for i, text in enumerate(source) if text.strip() == row["old"]]
-    if not hits:
-        sys.exit(f"{ident}: line gone")
+    with open(row["path"]) as handle:
+        source = handle.read().split("\n")
     mutated = list(source)
-    indent = source[hits[0]][: len(source[hits[0]]) - len(source[hits[0]].lstrip())]
-    mutated[hits[0]] = indent + row["new"]
+    if not apply_mutant(mutated, row):
+        sys.exit(f"{ident}: line gone")
     unit_packages = sorted(os.path.join(os.path.dirname(row["path"]), name)
                            for name in os.listdir(os.path.dirname(row["path"])) if name.endswith("_pkg.sv"))
     sections = []

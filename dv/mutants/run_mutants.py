@@ -19,6 +19,27 @@ def load(table):
     return rows
 
 
+def read_pairs(path):
+    """First column to the rest of the line, for the waived and proved lists."""
+    pairs = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, rest = line.rstrip("\n").split("\t", 1)
+                    pairs[ident] = rest
+    return pairs
+
+
+def apply_mutant(lines, row):
+    """Replace the mutant's line in place, keeping its indent; returns how often it stands."""
+    hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if hits:
+        line = lines[hits[0]]
+        lines[hits[0]] = line[: len(line) - len(line.lstrip())] + row["new"]
+    return len(hits)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -29,19 +50,8 @@ def main():
     args = parser.parse_args()
 
     root = os.getcwd()
-    waived = {}
-    if os.path.exists(args.waived):
-        for line in open(args.waived):
-            if line.strip() and not line.startswith("#"):
-                ident, reason = line.rstrip("\n").split("\t", 1)
-                waived[ident] = reason
-
-    proved = {}
-    if os.path.exists(args.proved):
-        for line in open(args.proved):
-            if line.strip() and not line.startswith("#"):
-                ident, module = line.rstrip("\n").split("\t")[:2]
-                proved[ident] = module
+    waived = read_pairs(args.waived)
+    proved = read_pairs(args.proved)
 
     rows = load(args.table)
     if args.only:
@@ -72,15 +82,13 @@ def main():
         target = os.path.join(work, row["path"])
         with open(target) as handle:
             lines = handle.read().split("\n")
-        hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        hits = apply_mutant(lines, row)
         if not hits:
             print(f"ERROR    {row['id']} {row['path']}: line gone")
             errors += 1
             continue
-        if len(hits) > 1:
-            print(f"NOTE     {row['id']}: the line stands {len(hits)} times, the first is mutated")
-        indent = lines[hits[0]][: len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
-        lines[hits[0]] = indent + row["new"]
+        if hits > 1:
+            print(f"NOTE     {row['id']}: the line stands {hits} times, the first is mutated")
         with open(target, "w") as handle:
             handle.write("\n".join(lines))
         command = shlex.split(args.runner) + ["--build", os.path.join(work, "build"),
