@@ -33,9 +33,11 @@ Flow runs from the top level of the job down to level 0. I is the pyramid of the
 
 The top level starts from zero. Level l - 1 starts from level l upsampled: fine block i takes the coarse blocks ``m = i >> 1`` and ``m - 1`` (i even) or ``m + 1`` (i odd) with weights 3/4 and 1/4, in both directions, and the result is doubled: ``d = (2 · Σ w·d_coarse + 8) >>> 4`` with the products' weights 9, 3, 3 and 1. Coarse indices are clamped to the coarse field.
 
-A level's field goes to the scratch area in the vector word format, in 1/32 level pixel. The level-0 field is written to the output field as ``-d`` (clamped to -2048 to 2047), which is the motion in 1/16 full-resolution pixel anchored to the newest frame, with the confidence ``min(λ >> 10, 255)`` in the flags byte.
+Level l of a flow job is ``W_l = ceil(W_{l-1} / 2)`` by ``H_l = ceil(H_{l-1} / 2)`` pixels, with ``W_0`` and ``H_0`` from the descriptor, and has ``BW_l = ceil(W_l / 4)`` by ``BH_l = ceil(H_l / 4)`` blocks. Its pixels are read from the pyramids of I and J at the offsets given under `Memory formats`_, so a flow job reads exactly the levels that a pyramid job of the same frame size writes.
+
+A level's field goes to the scratch area in the vector word format, in 1/32 level pixel, with the confidence ``min(λ >> 10, 255)`` in the flags byte. Levels 1 to 3 are stored back to back from the scratch base. Level l has a pitch of ``ceil(BW_l · 4 / 256) · 256`` bytes and takes its pitch times ``BH_l`` bytes, level 1 starting at the scratch base. Level 0 is not stored in the scratch area. The level-0 field is written to the output field as ``-d`` (clamped to -2048 to 2047), which is the motion in 1/16 full-resolution pixel anchored to the newest frame, with the confidence ``min(λ >> 10, 255)`` in the flags byte.
 
 Segments and saving
 -------------------
 
-A pyramid job has one segment for each strip of 8 output rows of each level built. A flow job has one segment for each block row of each level. A scatter job has one segment for each source block row, and its last segment also finishes the remaining destination rows. The flow unit saves its state to the context's save area whenever it leaves a context with its job unfinished, and restores it when the job resumes, keyed on the job's saved state and not on its class, so a resumed field is identical to an uninterrupted one.
+A pyramid job has one segment for each strip of 8 output rows of each level built. A flow job has one segment for each block row of each level. A scatter job has one segment for each source block row, and its last segment also finishes the remaining destination rows. The flow unit saves its state to the context's save area whenever it leaves a context with its job unfinished, and restores it when the job resumes, keyed on the job's saved state and not on its class, so a resumed field is identical to an uninterrupted one. The save area is the 256-byte block at ``SAVE_BASE``. The flow unit reads and writes nothing else there, its contents are the unit's own, and the context's windows must allow reading and writing it while the context runs flow jobs. A save is written, and its write response has returned, before the state is read back.

@@ -84,7 +84,15 @@ module asw_core
 );
 
   // Units carried by this build
-  localparam logic [NUM_UNITS-1:0] UNITS_PRESENT = NUM_UNITS'(1) << UNIT_WARP;
+  localparam bit HAS_FLOW_PATH = VARIANT == VARIANT_FLOW;
+  localparam bit HAS_PYRAMID = 1'b0;
+  localparam bit HAS_FLOW = 1'b0;
+  localparam bit HAS_SCATTER = 1'b0;
+  localparam logic [NUM_UNITS-1:0] UNITS_PRESENT =
+      (NUM_UNITS'(1) << UNIT_WARP) |
+      (NUM_UNITS'(HAS_PYRAMID && HAS_FLOW_PATH) << UNIT_PYR) |
+      (NUM_UNITS'(HAS_FLOW && HAS_FLOW_PATH) << UNIT_FLOW) |
+      (NUM_UNITS'(HAS_SCATTER) << UNIT_SCAT);
   localparam int STREAM_CHANNELS = 4;
 
   // Memory ports
@@ -390,45 +398,92 @@ module asw_core
       .o_ctx_pending   (out_ctx_pending)
   );
 
-  // Units not carried yet: pyramid, flow and scatter segment ports
-  for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_absent_unit
-    if (unit != UNIT_WARP) begin : g_tie
-      assign start_ready[unit]    = 1'b0;
-      assign release_valid[unit]  = 1'b0;
-      assign release_info[unit]   = '0;
-      assign complete_valid[unit] = 1'b0;
-      assign complete[unit]       = '0;
-    end
-  end
+  // Pyramid builder: not carried yet
+  assign start_ready[UNIT_PYR] = 1'b0;
+  assign release_valid[UNIT_PYR] = 1'b0;
+  assign release_info[UNIT_PYR] = '0;
+  assign complete_valid[UNIT_PYR] = 1'b0;
+  assign complete[UNIT_PYR] = '0;
+  assign rd_req_valid[RS_PYRAMID] = 1'b0;
+  assign rd_req[RS_PYRAMID] = '0;
+  assign wr_req_valid[WS_PYRAMID] = 1'b0;
+  assign wr_req[WS_PYRAMID] = '0;
+  assign wr_beat_valid[WS_PYRAMID] = 1'b0;
+  assign wr_beat[WS_PYRAMID] = '0;
 
-  // Their memory ports
-  for (genvar stream = RS_SCATTER; stream < NUM_RD_STREAMS; stream++) begin : g_idle_read
-    assign rd_req_valid[stream] = 1'b0;
-    assign rd_req[stream]       = '0;
-  end
+  logic unused_pyramid;
+  assign unused_pyramid = ^{pyramid_job,
+                            start_valid[UNIT_PYR],
+                            start[UNIT_PYR],
+                            preempt[UNIT_PYR],
+                            rd_req_ready[RS_PYRAMID],
+                            rd_cpl_valid[RS_PYRAMID],
+                            rd_cpl[RS_PYRAMID],
+                            wr_req_ready[WS_PYRAMID],
+                            wr_beat_ready[WS_PYRAMID],
+                            wr_cpl_valid[WS_PYRAMID],
+                            wr_cpl[WS_PYRAMID]};
 
-  for (genvar stream = WS_SCATTER; stream < NUM_WR_STREAMS; stream++) begin : g_idle_write
-    assign wr_req_valid[stream]  = 1'b0;
-    assign wr_req[stream]        = '0;
-    assign wr_beat_valid[stream] = 1'b0;
-    assign wr_beat[stream]       = '0;
-  end
+  // Gradient unit and flow solver: not carried yet
+  assign start_ready[UNIT_FLOW] = 1'b0;
+  assign release_valid[UNIT_FLOW] = 1'b0;
+  assign release_info[UNIT_FLOW] = '0;
+  assign complete_valid[UNIT_FLOW] = 1'b0;
+  assign complete[UNIT_FLOW] = '0;
+  assign rd_req_valid[RS_FLOW_FIELD:RS_FLOW_I] = '0;
+  assign rd_req[RS_FLOW_FIELD:RS_FLOW_I] = '0;
+  assign wr_req_valid[WS_FLOW] = 1'b0;
+  assign wr_req[WS_FLOW] = '0;
+  assign wr_beat_valid[WS_FLOW] = 1'b0;
+  assign wr_beat[WS_FLOW] = '0;
 
-  // Outputs meant for units and ports that this build does not carry yet
-  logic unused_absent;
-  assign unused_absent = ^{scatter_job,
-                           pyramid_job,
-                           flow_job,
-                           stream_watchdog,
-                           start_valid[UNIT_SCAT:UNIT_PYR],
-                           start[UNIT_SCAT:UNIT_PYR],
-                           preempt[UNIT_SCAT:UNIT_PYR],
+  logic unused_flow;
+  assign unused_flow = ^{flow_job,
+                         start_valid[UNIT_FLOW],
+                         start[UNIT_FLOW],
+                         preempt[UNIT_FLOW],
+                         rd_req_ready[RS_FLOW_FIELD:RS_FLOW_I],
+                         rd_cpl_valid[RS_FLOW_FIELD:RS_FLOW_I],
+                         rd_cpl[RS_FLOW_FIELD:RS_FLOW_I],
+                         wr_req_ready[WS_FLOW],
+                         wr_beat_ready[WS_FLOW],
+                         wr_cpl_valid[WS_FLOW],
+                         wr_cpl[WS_FLOW]};
+
+  // Vector scatter: not carried yet
+  assign start_ready[UNIT_SCAT] = 1'b0;
+  assign release_valid[UNIT_SCAT] = 1'b0;
+  assign release_info[UNIT_SCAT] = '0;
+  assign complete_valid[UNIT_SCAT] = 1'b0;
+  assign complete[UNIT_SCAT] = '0;
+  assign rd_req_valid[RS_SCATTER] = 1'b0;
+  assign rd_req[RS_SCATTER] = '0;
+  assign wr_req_valid[WS_SCATTER] = 1'b0;
+  assign wr_req[WS_SCATTER] = '0;
+  assign wr_beat_valid[WS_SCATTER] = 1'b0;
+  assign wr_beat[WS_SCATTER] = '0;
+
+  logic unused_scatter;
+  assign unused_scatter = ^{scatter_job,
+                            start_valid[UNIT_SCAT],
+                            start[UNIT_SCAT],
+                            preempt[UNIT_SCAT],
+                            rd_req_ready[RS_SCATTER],
+                            rd_cpl_valid[RS_SCATTER],
+                            rd_cpl[RS_SCATTER],
+                            wr_req_ready[WS_SCATTER],
+                            wr_beat_ready[WS_SCATTER],
+                            wr_cpl_valid[WS_SCATTER],
+                            wr_cpl[WS_SCATTER]};
+
+  // Stream path: not carried yet
+  logic unused_stream;
+  assign unused_stream = ^{stream_watchdog,
                            i_tready,
                            i_grant_valid,
                            i_grant_channel,
                            i_hdr_ready};
 
-  // Stream path not carried yet: idle outputs
   assign o_tvalid = 1'b0;
   assign o_tdata = '0;
   assign o_tuser = 1'b0;
