@@ -30,6 +30,7 @@ module asw_fifo #(
   logic               out_valid_r;
   logic               push;
   logic               pop;
+  logic   [WIDTH-1:0] read_data;
 
   function automatic ptr_t next_ptr(ptr_t ptr);
     return (32'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
@@ -72,22 +73,40 @@ module asw_fifo #(
   end
 
   // Storage
+  // The pointers are PTR_W bits wide, so at a depth that is not a power of two
+  // they can encode entries past the array. Every entry is selected by an
+  // explicit compare, so such a code writes nothing and reads zero.
   always_ff @(posedge i_clk) begin
-    if (push) begin
-      storage_r[write_ptr_r] <= i_in_data;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (push && write_ptr_r == ptr_t'(entry)) begin
+        storage_r[entry] <= i_in_data;
+      end
+    end
+  end
+
+  always_comb begin
+    read_data = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (read_ptr_r == ptr_t'(entry)) begin
+        read_data = storage_r[entry];
+      end
     end
   end
 
   // Outputs are gated so that they are low from the first cycle of reset
   assign o_in_ready  = in_ready_r && i_rst_n;
   assign o_out_valid = out_valid_r && i_rst_n;
-  assign o_out_data  = storage_r[read_ptr_r];
+  assign o_out_data  = read_data;
   assign o_count     = count_r;
 
 `ifndef SYNTHESIS
   // Checks
   a_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
+
+  a_pointers_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(read_ptr_r) < DEPTH && 32'(write_ptr_r) < DEPTH);
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> 32'(count_r) < DEPTH);

@@ -106,6 +106,7 @@ module tb_asw_fifo #(
       if (USE_RAM ? (out_valid && model.size() == 0) : (out_valid != (model.size() != 0)))
         fail("out_valid does not match the model");
       if (in_ready != (model.size() < DEPTH)) fail("in_ready does not match the model");
+      if (out_valid && $isunknown(out_data)) fail("unknown data at a valid output");
       if (out_valid && out_ready) begin
         if (model.size() == 0) fail("pop from an empty model");
         else if (out_data != model[0]) fail($sformatf("data %h, expected %h", out_data, model[0]));
