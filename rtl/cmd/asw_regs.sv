@@ -93,6 +93,10 @@ module asw_regs
     return 12'(span - 13'd1);
   endfunction
 
+  // Both strides are powers of two, so the decode takes address fields
+  localparam int WINDOW_SHIFT = $clog2(CTX_WINDOW_STRIDE);
+  localparam int BLOCK_SHIFT = $clog2(CTX_BLOCK);
+
   function automatic logic [3:0] clamp_ring_size(logic [3:0] value);
     logic [3:0] size;
     if (value < 4'(RING_LOG2_MIN)) size = 4'(RING_LOG2_MIN);
@@ -107,7 +111,7 @@ module asw_regs
     logic [ 1:0] window;
     logic [ 3:0] coeff;
     value  = '0;
-    window = 2'((offset - CTX_WINDOW) / CTX_WINDOW_STRIDE);
+    window = 2'((offset - CTX_WINDOW) >> WINDOW_SHIFT);
     coeff  = 4'((offset - CTX_HOMOGRAPHY) >> 2);
     if (offset >= CTX_HOMOGRAPHY) begin
       for (int i = 0; i < H_COEFFS; i++) begin
@@ -151,7 +155,7 @@ module asw_regs
     logic [ 3:0] coeff;
     next   = cfg;
     value  = merge(shadow_read(cfg, offset), data, strobe);
-    window = 2'((offset - CTX_WINDOW) / CTX_WINDOW_STRIDE);
+    window = 2'((offset - CTX_WINDOW) >> WINDOW_SHIFT);
     coeff  = 4'((offset - CTX_HOMOGRAPHY) >> 2);
     if (offset >= CTX_HOMOGRAPHY) begin
       for (int i = 0; i < H_COEFFS; i++) begin
@@ -246,7 +250,7 @@ module asw_regs
   logic        [NUM_CTX-1:0]              ctx_summary;
   logic                                   irq_r;
 
-  assign block = 8'(i_paddr / CTX_BLOCK);
+  assign block = i_paddr[BLOCK_SHIFT+:8];
   assign offset = {i_paddr[7:2], 2'b00};
   assign is_global = block == 8'd0;
   assign is_ctx = block >= 8'd1 && block <= 8'(NUM_CTX);
