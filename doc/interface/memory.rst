@@ -32,7 +32,7 @@ global writes          all writes                                       16
 ``BE_CAP[20:16]``      writes granted as best effort, all contexts      0 to 16, above 16 acts as 16
 =====================  ===============================================  ===================================
 
-A quota of 0 blocks its context in that direction, and a cap of 0 blocks all best-effort traffic in that direction. A transaction is best effort when its context has ``CLASS[0]`` clear and ``i_boost`` low at its grant, and it keeps that class until it completes, so the caps keep slots free for the deadline class. A change of quota, class or cap applies to later grants only. A lowered quota therefore holds new requests until enough outstanding transactions have completed. A slot freed by a response can be granted again four cycles after the response's handshake, and a grant and a release of the same counter in one cycle both count.
+A quota of 0 blocks its context in that direction, and a cap of 0 blocks all best-effort traffic in that direction. While ``i_boost[c]`` is high, context ``c`` is served with a read quota of at least 32 and a write quota of at least 16, the global limits, whatever ``QUOTA`` holds. A boosted context holds a unit that deadline work waits for, so its progress must not depend on its own registers. A quota of 0 or 1 therefore cannot stretch the blocking term (see `Blocking term`_). A transaction is best effort when its context has ``CLASS[0]`` clear and ``i_boost`` low at its grant, and it keeps that class until it completes, so the caps keep slots free for the deadline class. A change of quota, class, cap or boost applies to later grants only. A lowered quota therefore holds new requests until enough outstanding transactions have completed. A slot freed by a response can be granted again four cycles after the response's handshake, and a grant and a release of the same counter in one cycle both count.
 
 Token bucket
 ------------

@@ -56,7 +56,7 @@ Preemption and priority inheritance
 
 Deadline segments are never preempted. A deadline segment that finds its unit busy with another deadline segment waits for the end of that segment.
 
-While a best-effort segment runs and a deadline candidate waits for the same unit, ``o_preempt`` of the unit and ``o_boost`` of the running context are raised 2 cycles after the deadline candidate appears. ``o_preempt`` stays high until that segment is released, even if the deadline candidate goes away. On the warp unit the boost lasts longer, because the pipeline is in order and the leftovers of the released context sit ahead of the deadline strip's own work: while a deadline candidate waits for the warp unit, every best-effort context whose ``i_ctx_draining`` bit is high is boosted, and its boost stays until that bit falls or the context starts again on the warp unit. ``i_ctx_draining`` is high while the context has beats in the warp pipeline or the tile cache, segments in the strip writer, or transactions in the AXI engine. While ``o_boost`` is high, the AXI engine serves the context as deadline class and lets it bypass its token bucket, but its quotas still hold. The running segment then goes on to its next preemption point.
+While a best-effort segment runs and a deadline candidate waits for the same unit, ``o_preempt`` of the unit and ``o_boost`` of the running context are raised 2 cycles after the deadline candidate appears. ``o_preempt`` stays high until that segment is released, even if the deadline candidate goes away. On the warp unit the boost lasts longer, because the pipeline is in order and the leftovers of the released context sit ahead of the deadline strip's own work: while a deadline candidate waits for the warp unit, every best-effort context whose ``i_ctx_draining`` bit is high is boosted, and its boost stays until that bit falls or the context starts again on the warp unit. ``i_ctx_draining`` is high while the context has beats in the warp pipeline or the tile cache, segments in the strip writer, or transactions in the AXI engine. While ``o_boost`` is high, the AXI engine serves the context as deadline class, lets it bypass its token bucket and raises its quotas to at least the global limits (32 reads and 16 writes). The running segment then goes on to its next preemption point.
 
 ==========================  ==============================================================================
 Segment                     Preemption point
@@ -81,20 +81,22 @@ The wait of a deadline segment for a unit that best-effort work holds is at most
 
 ``B = 24 + C + ceil(N / q) · L``
 
-cycles, where ``q`` is the smaller of the best-effort context's read and write quotas, ``L`` the worst memory latency in cycles, ``N`` the bursts that the context still has to move on the way to its next preemption point and out of the unit's queues, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. The bound needs ``q`` of at least 1, because a quota of 0 stops the context's traffic and its segment never reaches its point. The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``q = 1`` and ``L = 200``. For the warp, N counts the fills of the row segment in progress and of about 37 row segments held in the pipeline's queues, and the strip writer's 8 bursts. These figures are estimates from the queue depths, not measurements, and B bounds the delay of the deadline strip's output as well as its start.
+cycles, where ``q`` is the smaller of the boosted context's read and write quotas, ``L`` the worst memory latency in cycles, ``N`` the bursts that the context still has to move on the way to its next preemption point and out of the unit's queues, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. Because a boosted context is served with quotas of at least 32 reads and 16 writes, ``q`` is 16 whatever the context's ``QUOTA`` register holds, and a best-effort quota of 0 or 1 does not lengthen the wait. The boosted context shares the global limits with the deadline contexts' own traffic, so the term assumes that it gets its share of slots in the rotation among deadline-class ports.
+
+The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``L = 200``. For the warp, N counts the fills of the row segment in progress and of about 37 row segments held in the pipeline's queues, and the strip writer's 8 bursts. These figures are estimates from the queue depths, not measurements, and B bounds the delay of the deadline strip's output as well as its start.
 
 ==========================  ========  ========  ==============
-Segment held                ``N``     ``C``     ``B`` (q=1)
+Segment held                ``N``     ``C``     ``B`` (q=16)
 ==========================  ========  ========  ==============
-warp strip to memory        132       600       27,024
-warp stream strip (16       780       8,640     164,664
+warp strip to memory        132       600       2,424
+warp stream strip (16       780       8,640     18,464
 rows, 2160 wide)
-pyramid strip               1,120     13,000    237,024
-flow block row              250       6,500     56,524
-scatter block row           13        300       2,924
+pyramid strip               1,120     13,000    27,024
+flow block row              250       6,500     9,724
+scatter block row           13        300       524
 ==========================  ========  ========  ==============
 
-A best-effort stream strip is therefore the longest block for the eyes. At a read quota of 8 it falls to 28,264 cycles, under the strip interval of 32-row eye strips at 120 Hz, and a context that streams best effort needs at least that quota. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job.
+The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles it is 76% of the 35,500-cycle interval of a 16-row eye strip at 120 Hz, and the stream strip at 18,464 cycles is 52% of it. The global limits were chosen as the boosted quotas because they are the largest that the engine can grant, so a boosted context is never held back by a quota while it finishes the work that a deadline segment waits for. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job.
 
 Scatter jobs
 ------------

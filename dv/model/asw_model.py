@@ -107,6 +107,8 @@ TIME_MASK = (1 << 64) - 1
 CHOICE_CYCLES = 24
 WARP_STRIP_BURSTS = 132
 WARP_STRIP_CYCLES = 600
+MAX_READS = 32
+MAX_WRITES = 16
 
 # Program timing: the first command runs in the first cycle after the testbench's initial reset,
 # and an APB access without wait states takes its setup and access cycles.
@@ -325,10 +327,19 @@ def deadline_choice(candidates: dict[int, int], holder: int | None) -> int:
     return best
 
 
-def blocking_term(quota: int, latency: int, bursts: int = WARP_STRIP_BURSTS,
+def boosted_quota(read_quota: int, write_quota: int) -> int:
+    """Smaller quota of a boosted context: its own, raised to the global limits."""
+    reads = max(min(read_quota, MAX_READS), MAX_READS)
+    writes = max(min(write_quota, MAX_WRITES), MAX_WRITES)
+    return min(reads, writes)
+
+
+def blocking_term(read_quota: int, write_quota: int, latency: int, bursts: int = WARP_STRIP_BURSTS,
                   cycles: int = WARP_STRIP_CYCLES) -> int:
-    """Longest wait of a deadline segment for a unit held by best-effort work, in cycles."""
-    assert quota >= 1, "a quota of 0 stops the context, so the bound does not hold"
+    """Longest wait of a deadline segment for a unit held by best-effort work, in cycles.
+
+    The best-effort context is boosted while it blocks, so its own quotas do not change the result."""
+    quota = boosted_quota(read_quota, write_quota)
     return CHOICE_CYCLES + cycles + -(-bursts // quota) * latency
 
 

@@ -706,16 +706,16 @@ class Case:
 
         Eye e's strip s is due at its doorbell plus lead, e strip allowances and s intervals, so
         the eyes alternate strip by strip. lead covers the descriptor fetch, the blocking term
-        for the smallest best-effort quota, which bounds the delay of the strip's output as well
+        of the best-effort contexts, which bounds the delay of the strip's output as well
         as its start, and the strip's own work."""
         spec = self.params.get("eyes", {})
         latency = self.worst_latency()
         eye = eyes[0]
         assert all((c.width, c.height, c.strip_rows) == (eye.width, eye.height, eye.strip_rows) for c in eyes)
-        quota = min([min(c.params.get("quota", [16, 8])) for c in others] or [16])
+        quotas = [c.params.get("quota", [16, 8]) for c in others] or [[16, 8]]
         strip = int(eye.width * eye.strip_rows / spec.get("pixels_per_clock", 2.0)) + 2 * latency + 200
         interval = len(eyes) * strip
-        blocking = model.blocking_term(quota, latency)
+        blocking = max(model.blocking_term(reads, writes, latency) for reads, writes in quotas)
         lead = latency + 100 + blocking + strip
         strips = -(-eye.height // eye.strip_rows)
         last = lead + (len(eyes) - 1) * strip + (strips - 1) * interval
@@ -1079,10 +1079,15 @@ class Case:
         for key in ("backpressure", "reorder", "interleave", "raw_hazard"):
             lines.append(f"{key} {memory.get(key, 0)}")
         lines += self.config_extra
+        # A best-effort context beside deadline work can be boosted, and the engine then serves it
+        # at the global limits. The memory cannot see the boost, so it checks the global limits.
+        boostable = any(c.deadline_class for c in self.contexts)
         for context in self.contexts:
             for index, window in enumerate(context.windows):
                 lines.append(f"window {context.ctx} {index} {window.base:x} {window.limit:x} {window.perm()}")
             quota = context.params.get("quota", [16, 8])
+            if boostable and not context.deadline_class:
+                quota = [model.MAX_READS, model.MAX_WRITES]
             lines.append(f"quota {context.ctx} {quota[0]} {quota[1]}")
         for context in self.contexts:
             if context.ctx in self.strip_checked and context.params.get("strip_check", True):

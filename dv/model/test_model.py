@@ -380,14 +380,13 @@ def test_deadline_choice():
 
 
 def test_blocking_term_table():
-    # Rows of the blocking term table for q = 1 and L = 200, and the stream strip at a read quota of 8
-    for bursts, cycles, expected in ((132, 600, 27_024), (780, 8640, 164_664), (1120, 13_000, 237_024),
-                                     (250, 6500, 56_524), (13, 300, 2924)):
-        assert model.blocking_term(1, 200, bursts, cycles) == expected
-    assert model.blocking_term(1, 200) == 27_024
-    assert model.blocking_term(8, 200, 780, 8640) == 28_264
-    with pytest.raises(AssertionError):
-        model.blocking_term(0, 200)
+    # Rows of the blocking term table for L = 200; a boosted context's own quotas do not matter
+    for bursts, cycles, expected in ((132, 600, 2424), (780, 8640, 18_464), (1120, 13_000, 27_024),
+                                     (250, 6500, 9724), (13, 300, 524)):
+        for reads, writes in ((0, 0), (1, 1), (1, 0), (8, 8), (32, 16), (63, 31)):
+            assert model.blocking_term(reads, writes, 200, bursts, cycles) == expected
+    assert model.blocking_term(1, 1, 200) == 2424
+    assert model.boosted_quota(0, 0) == 16
 
 
 # Surfaces shared between jobs
@@ -458,16 +457,16 @@ def test_blocking_case_deadlines():
     eyes = [c for c in case.contexts if c.params.get("role") == "eye"]
     overlay = next(c for c in case.contexts if c.params.get("role") == "overlay")
 
-    # B from the overlay's own quota and the case's worst latency, with the warp row of the table
+    # B at the boosted quota of 16, whatever the overlay's own, with the warp row of the table
     quota = min(overlay.params["quota"])
     latency = params["memory"]["latency"][1]
-    blocking = 24 + 600 + -(-132 // quota) * 200
-    assert (quota, latency, blocking) == (1, 200, 27_024)
+    blocking = 24 + 600 + -(-132 // 16) * 200
+    assert (quota, latency, blocking) == (1, 200, 2424)
 
     # The eye strip's own work at 2 pixels a clock, and the descriptor fetch
     allowance = eyes[0].width * eyes[0].strip_rows // 2 + 2 * latency + 200
     lead = latency + 100 + blocking + allowance
-    assert (allowance, lead) == (1624, 28_948)
+    assert (allowance, lead) == (1624, 4348)
 
     # Each eye's strips are due from its own doorbell
     for index, eye in enumerate(eyes):

@@ -19,6 +19,10 @@ package asw_axi_engine_pkg;
   localparam int WR_COUNT_W = 5;
   localparam int WQ_DEPTH = 8;
 
+  // A boosted context is served with at least these quotas, whatever its own registers hold
+  localparam int BOOST_READ_QUOTA = MAX_READS;
+  localparam int BOOST_WRITE_QUOTA = MAX_WRITES;
+
   typedef logic [PORT_W-1:0] port_t;
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [BYTES_W-1:0] bytes_t;

@@ -250,6 +250,24 @@ module asw_axi_limits
     return result;
   endfunction
 
+  // Boosted quotas. A boosted context holds a unit that deadline work waits for, so its own
+  // quota, which may be 0, is raised to the global limits until the boost falls.
+  wide_count_t [NUM_CTX-1:0] read_quota;
+  wide_count_t [NUM_CTX-1:0] write_quota;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      read_quota[c]  = wide_count_t'(i_ctx_cfg[c].read_quota);
+      write_quota[c] = wide_count_t'(i_ctx_cfg[c].write_quota);
+      if (i_boost[c] && read_quota[c] < wide_count_t'(BOOST_READ_QUOTA)) begin
+        read_quota[c] = wide_count_t'(BOOST_READ_QUOTA);
+      end
+      if (i_boost[c] && write_quota[c] < wide_count_t'(BOOST_WRITE_QUOTA)) begin
+        write_quota[c] = wide_count_t'(BOOST_WRITE_QUOTA);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_global_r <= '0;
@@ -277,12 +295,12 @@ module asw_axi_limits
         rd_quota_r[c] <= below(
             wide_count_t'(rd_count_r[c]) +
                                wide_count_t'(rd_pending_r && rd_pending_ctx_r == ctx_t'(c)),
-            wide_count_t'(i_ctx_cfg[c].read_quota)
+            read_quota[c]
         );
         wr_quota_r[c] <= below(
             wide_count_t'(wr_count_r[c]) +
                                wide_count_t'(wr_pending_r && wr_pending_ctx_r == ctx_t'(c)),
-            wide_count_t'(i_ctx_cfg[c].write_quota)
+            write_quota[c]
         );
       end
     end

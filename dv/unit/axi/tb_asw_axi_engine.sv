@@ -341,6 +341,8 @@ module tb_asw_axi_engine #(
   longint bucket_floor[NUM_CTX];
   longint bucket_start[NUM_CTX];
   bit windows_dirty;
+  // Contexts that may be boosted in this phase, so the memory checks them at the global limits
+  bit [NUM_CTX-1:0] boost_quota;
 
   typedef struct packed {
     logic [39:0] lo;
@@ -1242,6 +1244,7 @@ module tb_asw_axi_engine #(
     be_write_cap = 5'd12;
     drr_quantum = 24'h1000;
     boost = '0;
+    boost_quota = '0;
     for (int p = 0; p < rd_ports; p++) begin
       rd_port_mask[p] = '0;
       rd_rate[p] = 0;
@@ -1276,8 +1279,10 @@ module tb_asw_axi_engine #(
                            cfg[c].windows[w].read_enable, cfg[c].windows[w].write_enable);
         end
       end
-      u_mem.set_quota(c, int'(cfg[c].read_quota) > 32 ? 32 : int'(cfg[c].read_quota),
-                      int'(cfg[c].write_quota) > 16 ? 16 : int'(cfg[c].write_quota));
+      if (boost_quota[c]) u_mem.set_quota(c, 32, 16);
+      else
+        u_mem.set_quota(c, int'(cfg[c].read_quota) > 32 ? 32 : int'(cfg[c].read_quota),
+                        int'(cfg[c].write_quota) > 16 ? 16 : int'(cfg[c].write_quota));
     end
   endtask
 
@@ -1372,6 +1377,7 @@ module tb_asw_axi_engine #(
     cfg[6].write_quota = 5'd2;
     miss_per_mille[6] = 8;
     abort_per_100k[2] = 40;
+    boost_quota[3] = 1'b1;
     windows_dirty = 1'b1;
     add_error_region(read_base(4) + 64'h4000, read_base(4) + 64'h40ff, 1'b1, 1'b0);
     add_error_region(write_base(3) + 64'h2000, write_base(3) + 64'h20ff, 1'b0, 1'b1);
@@ -1412,6 +1418,7 @@ module tb_asw_axi_engine #(
   // Quotas, global limits and best-effort caps at their edges
   task automatic test_limits();
     longint unsigned uid;
+    longint unsigned bytes_mark;
     start_phase("limits");
     u_mem.set_fixed_latency(200);
     full_bursts = 1'b1;
@@ -1516,6 +1523,59 @@ module tb_asw_axi_engine #(
     wait_cycles(2000);
     drain("limits quota 1", 8000);
     if (reads_out_max[4] != 1) fail($sformatf("limits: quota 1 gave %0d", reads_out_max[4]));
+
+    // A boosted best-effort context is served at the global limits at quota 0 and 1
+    cfg[4].deadline_class = 1'b0;
+    cfg[4].read_quota = 6'd0;
+    cfg[4].write_quota = 5'd0;
+    be_read_cap = 6'd24;
+    boost_quota[4] = 1'b1;
+    windows_dirty = 1'b1;
+    wr_port_mask[3] = 8'b0001_0000;
+    wr_port_mask[4] = 8'b0001_0000;
+    wr_rate[3] = 100;
+    wr_rate[4] = 100;
+    reads_out_max[4] = 0;
+    writes_out_max[4] = 0;
+    traffic_on = 1'b1;
+    wait_cycles(1000);
+    if (reads_out_max[4] != 0 || writes_out_max[4] != 0) fail("limits: quota 0 passed unboosted");
+    boost[4] = 1'b1;
+    wait_cycles(2000);
+    $display("limits: boosted at quota 0, %0d reads and %0d writes outstanding at most",
+             reads_out_max[4], writes_out_max[4]);
+    if (reads_out_max[4] != 32 || writes_out_max[4] != 16) begin
+      fail($sformatf(
+           "limits: boosted at quota 0 reached %0d reads %0d writes",
+           reads_out_max[4],
+           writes_out_max[4]
+           ));
+    end
+    boost[4] = 1'b0;
+    wait_cycles(1000);
+    bytes_mark = bytes_seen[4];
+    wait_cycles(1000);
+    if (bytes_seen[4] != bytes_mark) fail("limits: quota 0 issued after the boost fell");
+
+    cfg[4].read_quota = 6'd1;
+    cfg[4].write_quota = 5'd1;
+    windows_dirty = 1'b1;
+    wait_cycles(1000);
+    reads_out_max[4] = 0;
+    writes_out_max[4] = 0;
+    boost[4] = 1'b1;
+    wait_cycles(2000);
+    $display("limits: boosted at quota 1, %0d reads and %0d writes outstanding at most",
+             reads_out_max[4], writes_out_max[4]);
+    if (reads_out_max[4] != 32 || writes_out_max[4] != 16) begin
+      fail($sformatf(
+           "limits: boosted at quota 1 reached %0d reads %0d writes",
+           reads_out_max[4],
+           writes_out_max[4]
+           ));
+    end
+    boost[4] = 1'b0;
+    drain("limits boosted quota 1", 20000);
   endtask
 
   // Token buckets at zero rate, full, with boost, and under the rate bound
@@ -1531,6 +1591,8 @@ module tb_asw_axi_engine #(
     cfg[2].bucket_enable = 1'b1;
     cfg[2].bucket_rate = 16'h0000;
     cfg[2].bucket_depth = 24'h000400;
+    boost_quota[2] = 1'b1;
+    windows_dirty = 1'b1;
     rd_port_mask[1] = 8'b0000_0100;
     rd_port_mask[2] = 8'b0000_0100;
     wr_port_mask[1] = 8'b0000_0100;
