@@ -85,7 +85,7 @@ module asw_core
 
   // Units carried by this build
   localparam bit HAS_FLOW_PATH = VARIANT == VARIANT_FLOW;
-  localparam bit HAS_PYRAMID = 1'b0;
+  localparam bit HAS_PYRAMID = 1'b1;
   localparam bit HAS_FLOW = 1'b0;
   localparam bit HAS_SCATTER = 1'b0;
   localparam logic [NUM_UNITS-1:0] UNITS_PRESENT =
@@ -398,31 +398,61 @@ module asw_core
       .o_ctx_pending   (out_ctx_pending)
   );
 
-  // Pyramid builder: not carried yet
-  assign start_ready[UNIT_PYR] = 1'b0;
-  assign release_valid[UNIT_PYR] = 1'b0;
-  assign release_info[UNIT_PYR] = '0;
-  assign complete_valid[UNIT_PYR] = 1'b0;
-  assign complete[UNIT_PYR] = '0;
-  assign rd_req_valid[RS_PYRAMID] = 1'b0;
-  assign rd_req[RS_PYRAMID] = '0;
-  assign wr_req_valid[WS_PYRAMID] = 1'b0;
-  assign wr_req[WS_PYRAMID] = '0;
-  assign wr_beat_valid[WS_PYRAMID] = 1'b0;
-  assign wr_beat[WS_PYRAMID] = '0;
+  // Pyramid builder
+  if (HAS_PYRAMID && HAS_FLOW_PATH) begin : g_pyramid
+    asw_pyr u_pyr (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_start_valid   (start_valid[UNIT_PYR]),
+        .o_start_ready   (start_ready[UNIT_PYR]),
+        .i_start         (start[UNIT_PYR]),
+        .i_preempt       (preempt[UNIT_PYR]),
+        .o_release_valid (release_valid[UNIT_PYR]),
+        .o_release       (release_info[UNIT_PYR]),
+        .o_complete_valid(complete_valid[UNIT_PYR]),
+        .o_complete      (complete[UNIT_PYR]),
+        .i_pyramid_job   (pyramid_job),
+        .i_stop          (ctx_stop),
+        .o_rd_req_valid  (rd_req_valid[RS_PYRAMID]),
+        .i_rd_req_ready  (rd_req_ready[RS_PYRAMID]),
+        .o_rd_req        (rd_req[RS_PYRAMID]),
+        .i_rd_cpl_valid  (rd_cpl_valid[RS_PYRAMID]),
+        .i_rd_cpl        (rd_cpl[RS_PYRAMID]),
+        .o_wr_req_valid  (wr_req_valid[WS_PYRAMID]),
+        .i_wr_req_ready  (wr_req_ready[WS_PYRAMID]),
+        .o_wr_req        (wr_req[WS_PYRAMID]),
+        .o_wr_beat_valid (wr_beat_valid[WS_PYRAMID]),
+        .i_wr_beat_ready (wr_beat_ready[WS_PYRAMID]),
+        .o_wr_beat       (wr_beat[WS_PYRAMID]),
+        .i_wr_cpl_valid  (wr_cpl_valid[WS_PYRAMID]),
+        .i_wr_cpl        (wr_cpl[WS_PYRAMID])
+    );
+  end else begin : g_no_pyramid
+    assign start_ready[UNIT_PYR] = 1'b0;
+    assign release_valid[UNIT_PYR] = 1'b0;
+    assign release_info[UNIT_PYR] = '0;
+    assign complete_valid[UNIT_PYR] = 1'b0;
+    assign complete[UNIT_PYR] = '0;
+    assign rd_req_valid[RS_PYRAMID] = 1'b0;
+    assign rd_req[RS_PYRAMID] = '0;
+    assign wr_req_valid[WS_PYRAMID] = 1'b0;
+    assign wr_req[WS_PYRAMID] = '0;
+    assign wr_beat_valid[WS_PYRAMID] = 1'b0;
+    assign wr_beat[WS_PYRAMID] = '0;
 
-  logic unused_pyramid;
-  assign unused_pyramid = ^{pyramid_job,
-                            start_valid[UNIT_PYR],
-                            start[UNIT_PYR],
-                            preempt[UNIT_PYR],
-                            rd_req_ready[RS_PYRAMID],
-                            rd_cpl_valid[RS_PYRAMID],
-                            rd_cpl[RS_PYRAMID],
-                            wr_req_ready[WS_PYRAMID],
-                            wr_beat_ready[WS_PYRAMID],
-                            wr_cpl_valid[WS_PYRAMID],
-                            wr_cpl[WS_PYRAMID]};
+    logic unused_pyramid;
+    assign unused_pyramid = ^{pyramid_job,
+                              start_valid[UNIT_PYR],
+                              start[UNIT_PYR],
+                              preempt[UNIT_PYR],
+                              rd_req_ready[RS_PYRAMID],
+                              rd_cpl_valid[RS_PYRAMID],
+                              rd_cpl[RS_PYRAMID],
+                              wr_req_ready[WS_PYRAMID],
+                              wr_beat_ready[WS_PYRAMID],
+                              wr_cpl_valid[WS_PYRAMID],
+                              wr_cpl[WS_PYRAMID]};
+  end
 
   // Gradient unit and flow solver: not carried yet
   assign start_ready[UNIT_FLOW] = 1'b0;
@@ -478,11 +508,7 @@ module asw_core
 
   // Stream path: not carried yet
   logic unused_stream;
-  assign unused_stream = ^{stream_watchdog,
-                           i_tready,
-                           i_grant_valid,
-                           i_grant_channel,
-                           i_hdr_ready};
+  assign unused_stream = ^{stream_watchdog, i_tready, i_grant_valid, i_grant_channel, i_hdr_ready};
 
   assign o_tvalid = 1'b0;
   assign o_tdata = '0;

@@ -1,0 +1,753 @@
+// Unit test of the pyramid builder against the specification's formulas
+module tb_asw_pyr;
+
+  import asw_pkg::*;
+  import asw_axi_pkg::*;
+  import asw_seg_pkg::*;
+
+  // The models update their queues in order inside edge-triggered blocks
+  /* verilator lint_off BLKSEQ */
+
+  localparam int WATCHDOG_CYCLES = 4_000_000;
+  localparam int MAX_LEVELS = 4;
+  localparam longint unsigned SOURCE_REGION = 64'h10_0000_0000;
+  localparam longint unsigned PYRAMID_REGION = 64'h20_0000_0000;
+  localparam longint unsigned CTX_STRIDE = 64'h1_0000_0000;
+
+  logic clk;
+  logic rst_n;
+
+  logic start_valid;
+  logic start_ready;
+  seg_start_t start;
+  logic preempt;
+  logic release_valid;
+  seg_release_t release_info;
+  logic complete_valid;
+  seg_complete_t complete;
+  pyramid_job_t [NUM_CTX-1:0] jobs;
+  logic [NUM_CTX-1:0] stop;
+
+  logic rd_req_valid;
+  logic rd_req_ready;
+  mem_req_t rd_req;
+  logic rd_cpl_valid;
+  rd_cpl_t rd_cpl;
+  logic wr_req_valid;
+  logic wr_req_ready;
+  mem_req_t wr_req;
+  logic wr_beat_valid;
+  logic wr_beat_ready;
+  wr_beat_t wr_beat;
+  logic wr_cpl_valid;
+  wr_cpl_t wr_cpl;
+
+  always #5 clk = ~clk;
+
+  asw_pyr u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_start_valid   (start_valid),
+      .o_start_ready   (start_ready),
+      .i_start         (start),
+      .i_preempt       (preempt),
+      .o_release_valid (release_valid),
+      .o_release       (release_info),
+      .o_complete_valid(complete_valid),
+      .o_complete      (complete),
+      .i_pyramid_job   (jobs),
+      .i_stop          (stop),
+      .o_rd_req_valid  (rd_req_valid),
+      .i_rd_req_ready  (rd_req_ready),
+      .o_rd_req        (rd_req),
+      .i_rd_cpl_valid  (rd_cpl_valid),
+      .i_rd_cpl        (rd_cpl),
+      .o_wr_req_valid  (wr_req_valid),
+      .i_wr_req_ready  (wr_req_ready),
+      .o_wr_req        (wr_req),
+      .o_wr_beat_valid (wr_beat_valid),
+      .i_wr_beat_ready (wr_beat_ready),
+      .o_wr_beat       (wr_beat),
+      .i_wr_cpl_valid  (wr_cpl_valid),
+      .i_wr_cpl        (wr_cpl)
+  );
+
+  int errors;
+  longint cycle;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 50) $display("ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference pyramid from the specification's formulas
+
+  typedef struct {
+    int width;
+    int height;
+    int fmt;
+    int last_level;
+    longint unsigned src_base;
+    longint unsigned src_pitch;
+    longint unsigned pyramid_base;
+    int level_width[MAX_LEVELS];
+    int level_height[MAX_LEVELS];
+    longint unsigned level_base[MAX_LEVELS];
+    longint unsigned level_pitch[MAX_LEVELS];
+    int segments;
+  } job_model_t;
+
+  job_model_t model[NUM_CTX];
+  byte unsigned expected[longint unsigned];
+  int writes_seen[longint unsigned];
+
+  function automatic int ceil_div(int value, int divisor);
+    return (value + divisor - 1) / divisor;
+  endfunction
+
+  function automatic int clamp(int value, int low, int high);
+    return value < low ? low : value > high ? high : value;
+  endfunction
+
+  function automatic int luma_of(int unsigned texel, int fmt);
+    int red;
+    int green;
+    int blue;
+    if (fmt == 1) begin
+      red   = texel & 'h3ff;
+      green = (texel >> 10) & 'h3ff;
+      blue  = (texel >> 20) & 'h3ff;
+      return (77 * red + 150 * green + 29 * blue + 512) >> 10;
+    end
+    red   = texel & 'hff;
+    green = (texel >> 8) & 'hff;
+    blue  = (texel >> 16) & 'hff;
+    return (77 * red + 150 * green + 29 * blue + 128) >> 8;
+  endfunction
+
+  // Memory of the port models
+  byte unsigned mem[longint unsigned];
+
+  function automatic byte unsigned mem_byte(longint unsigned addr);
+    if (mem.exists(addr)) return mem[addr];
+    return 8'(addr * 37 + 11);
+  endfunction
+
+  // Source frame, luma and every level, with the level layout of the specification
+  task automatic make_job(int ctx, int width, int height, int fmt, int last_level, int seed);
+    job_model_t job;
+    int kernel[5] = '{1, 4, 6, 4, 1};
+    int image[];
+    int next[];
+    int in_width;
+    int in_height;
+    longint unsigned offset;
+    void'($urandom(seed));
+    job.width = width;
+    job.height = height;
+    job.fmt = fmt;
+    job.last_level = last_level;
+    job.src_base = SOURCE_REGION + longint'(ctx) * CTX_STRIDE +
+        64'h100 * longint'($urandom_range(15));
+    job.src_pitch = 64'(ceil_div(width, 8) * 256 + 256 * $urandom_range(2));
+    job.pyramid_base = PYRAMID_REGION + longint'(ctx) * CTX_STRIDE + 64'h100 * longint'($urandom_range(
+        15));
+
+    // Source tiles and full-resolution luma
+    image = new[width * height];
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        int unsigned texel;
+        longint unsigned addr;
+        texel = $urandom;
+        // Smooth areas beside noise, so rounding is seen on both
+        if (((x / 16) + (y / 16)) % 3 == 0)
+          texel = (fmt == 1) ? (x * 8 + y * 8192 + 40 * 1048576) : (x * 2 + y * 512);
+        image[y*width+x] = luma_of(texel, fmt);
+        addr = job.src_base + longint'(y / 8) * job.src_pitch + longint'(x / 8) * 256 +
+            longint'(((y % 8) * 8 + x % 8) * 4);
+        for (int b = 0; b < 4; b++) mem[addr+b] = 8'(texel >> (8 * b));
+      end
+    end
+
+    // Levels
+    in_width = width;
+    in_height = height;
+    offset = 0;
+    job.segments = 0;
+    for (int level = 0; level <= last_level; level++) begin
+      int out_width;
+      int out_height;
+      out_width = ceil_div(in_width, 2);
+      out_height = ceil_div(in_height, 2);
+      job.level_width[level] = out_width;
+      job.level_height[level] = out_height;
+      job.level_pitch[level] = 64'(ceil_div(ceil_div(out_width, 8) * 64, 256) * 256);
+      job.level_base[level] = job.pyramid_base + offset;
+      offset += job.level_pitch[level] * 64'(ceil_div(out_height, 8));
+      job.segments += ceil_div(out_height, 8);
+      next = new[out_width * out_height];
+      for (int i = 0; i < out_height; i++) begin
+        for (int j = 0; j < out_width; j++) begin
+          int sum;
+          longint unsigned addr;
+          sum = 0;
+          for (int a = 0; a < 5; a++) begin
+            for (int b = 0; b < 5; b++) begin
+              sum += kernel[a] * kernel[b] *
+                  image[clamp(2*i+a-2, 0, in_height-1)*in_width+clamp(2*j+b-2, 0, in_width-1)];
+            end
+          end
+          next[i*out_width+j] = (sum + 128) >> 8;
+          addr = job.level_base[level] + longint'(i / 8) * job.level_pitch[level] +
+              longint'(j / 8) * 64 + longint'((i % 8) * 8 + j % 8);
+          expected[addr] = 8'(next[i*out_width+j]);
+        end
+      end
+      image = next;
+      in_width = out_width;
+      in_height = out_height;
+    end
+    model[ctx]             = job;
+
+    jobs[ctx].width        = coord_t'(width);
+    jobs[ctx].height       = coord_t'(height);
+    jobs[ctx].format       = texel_format_e'(fmt);
+    jobs[ctx].last_level   = 2'(last_level);
+    jobs[ctx].src_base     = addr_t'(job.src_base);
+    jobs[ctx].src_pitch    = 32'(job.src_pitch);
+    jobs[ctx].pyramid_base = addr_t'(job.pyramid_base);
+  endtask
+
+  function automatic bit in_levels(int ctx, longint unsigned addr, int levels);
+    job_model_t job = model[ctx];
+    longint unsigned end_addr;
+    end_addr = job.level_base[levels-1] +
+        job.level_pitch[levels-1] * 64'(ceil_div(job.level_height[levels-1], 8));
+    return addr >= job.pyramid_base && addr < end_addr;
+  endfunction
+
+  function automatic bit in_source(int ctx, longint unsigned addr);
+    job_model_t job = model[ctx];
+    return addr >= job.src_base && addr < job.src_base + job.src_pitch * 64'(ceil_div(
+        job.height, 8
+    ));
+  endfunction
+
+  // Compare every pixel of the levels built, and count the writes of each byte
+  task automatic check_job(int ctx, string name, bit once);
+    job_model_t job = model[ctx];
+    int mismatches = 0;
+    for (int level = 0; level <= job.last_level; level++) begin
+      for (int i = 0; i < job.level_height[level]; i++) begin
+        for (int j = 0; j < job.level_width[level]; j++) begin
+          longint unsigned addr;
+          addr = job.level_base[level] + longint'(i / 8) * job.level_pitch[level] +
+              longint'(j / 8) * 64 + longint'((i % 8) * 8 + j % 8);
+          if (mem_byte(addr) != expected[addr]) begin
+            mismatches++;
+            if (mismatches <= 10)
+              fail($sformatf(
+                   "%s: ctx %0d level %0d pixel (%0d, %0d) is %0d, expected %0d",
+                   name,
+                   ctx,
+                   level,
+                   j,
+                   i,
+                   mem_byte(
+                       addr
+                   ),
+                   expected[addr]
+                   ));
+          end
+          if (once && (!writes_seen.exists(addr) || writes_seen[addr] != 1))
+            fail($sformatf(
+                 "%s: level %0d pixel (%0d, %0d) written %0d times",
+                 name,
+                 level,
+                 j,
+                 i,
+                 writes_seen.exists(
+                     addr
+                 ) ? writes_seen[addr] : 0
+                 ));
+        end
+      end
+    end
+    if (mismatches > 0) fail($sformatf("%s: %0d pixels differ", name, mismatches));
+    else
+      $display(
+          "%s: ctx %0d, %0dx%0d, %0d levels match",
+          name,
+          ctx,
+          job.width,
+          job.height,
+          job.last_level + 1
+      );
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Memory port models, in the manner of the AXI engine's ports
+
+  typedef struct {
+    mem_req_t req;
+    longint due;
+    int beat;
+    cpl_status_e status;
+  } read_t;
+
+  typedef struct {
+    mem_req_t req;
+    int beat;
+    cpl_status_e status;
+  } write_t;
+
+  typedef struct {
+    wr_cpl_t cpl;
+    longint due;
+    longint unsigned block;
+  } write_cpl_t;
+
+  read_t reads[$];
+  write_t writes[$];
+  write_cpl_t write_cpls[$];
+  int pending_blocks[longint unsigned];
+  int latency_low = 20;
+  int latency_high = 80;
+  int backpressure = 0;
+  int max_reads = MAX_READS;
+  int max_writes = MAX_WRITES;
+  int error_after = -1;
+  logic [NUM_CTX-1:0] faulted;
+  int running_ctx;
+  int levels_allowed;
+  longint reads_accepted;
+
+  function automatic longint pick_latency();
+    return longint'($urandom_range(latency_high, latency_low));
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      reads.delete();
+      writes.delete();
+      write_cpls.delete();
+      pending_blocks.delete();
+      rd_req_ready  <= 1'b0;
+      wr_req_ready  <= 1'b0;
+      wr_beat_ready <= 1'b0;
+      rd_cpl_valid  <= 1'b0;
+      wr_cpl_valid  <= 1'b0;
+      if (start_ready || rd_req_valid || wr_req_valid || wr_beat_valid || release_valid ||
+          complete_valid) begin
+        if (cycle > 2) fail("valid or ready output high in reset");
+      end
+    end else begin
+      // Read requests
+      if (rd_req_valid && rd_req_ready) begin
+        automatic read_t r;
+        automatic longint unsigned addr = longint'(rd_req.addr);
+        r.req = rd_req;
+        r.beat = 0;
+        r.due = cycle + pick_latency();
+        r.status = CPL_OK;
+        reads_accepted++;
+        if (addr[4:0] != 0 || int'(addr[7:5]) + int'(rd_req.len) > 7)
+          fail($sformatf("read %h len %0d breaks the burst rules", addr, rd_req.len));
+        if (int'(rd_req.ctx) != running_ctx)
+          fail($sformatf("read of context %0d while %0d runs", rd_req.ctx, running_ctx));
+        else if (!in_source(running_ctx, addr) && !in_levels(running_ctx, addr, levels_allowed))
+          fail($sformatf("read %h outside the job's surfaces", addr));
+        for (longint unsigned a = addr; a < addr + 32 * (longint'(rd_req.len) + 1); a += 64) begin
+          if (pending_blocks.exists(a >> 6) && pending_blocks[a>>6] > 0)
+            fail($sformatf("read %h before the write of that tile was acknowledged", addr));
+        end
+        if (stop[rd_req.ctx] || faulted[rd_req.ctx]) begin
+          r.status = CPL_DISCARD;
+          r.req.len = '0;
+          r.due = cycle + 1;
+        end else if (error_after == 0) begin
+          r.status = CPL_ERROR;
+        end
+        if (error_after >= 0) error_after--;
+        reads.push_back(r);
+      end
+
+      // Read beats, in request order, one a cycle
+      rd_cpl_valid <= 1'b0;
+      if (reads.size() > 0 && reads[0].due <= cycle) begin
+        automatic read_t r = reads[0];
+        automatic beat_t data;
+        automatic longint unsigned addr = longint'(r.req.addr) + 32 * longint'(r.beat);
+        for (int b = 0; b < 32; b++) data[8*b+:8] = mem_byte(addr + 64'(b));
+        if (r.status == CPL_ERROR) faulted[r.req.ctx] = 1'b1;
+        rd_cpl_valid <= 1'b1;
+        rd_cpl.ctx <= r.req.ctx;
+        rd_cpl.tag <= r.req.tag;
+        rd_cpl.data <= data;
+        rd_cpl.last <= r.beat == int'(r.req.len);
+        rd_cpl.status <= (r.status == CPL_OK && (stop[r.req.ctx] || faulted[r.req.ctx])) ?
+            CPL_DISCARD : r.status;
+        if (r.beat == int'(r.req.len)) void'(reads.pop_front());
+        else reads[0].beat++;
+      end
+
+      // Write requests and beats
+      if (wr_req_valid && wr_req_ready) begin
+        automatic write_t w;
+        automatic longint unsigned addr = longint'(wr_req.addr);
+        w.req = wr_req;
+        w.beat = 0;
+        w.status = (stop[wr_req.ctx] || faulted[wr_req.ctx]) ? CPL_DISCARD : CPL_OK;
+        if (wr_req.len != 3'd1 || addr[5:0] != 0)
+          fail($sformatf("write %h len %0d is not one 64-byte tile", addr, wr_req.len));
+        if (int'(wr_req.ctx) != running_ctx)
+          fail($sformatf("write of context %0d while %0d runs", wr_req.ctx, running_ctx));
+        else if (!in_levels(running_ctx, addr, levels_allowed))
+          fail($sformatf("write %h outside the levels of the job", addr));
+        writes.push_back(w);
+        if (w.status == CPL_OK) begin
+          if (!pending_blocks.exists(addr >> 6)) pending_blocks[addr>>6] = 0;
+          pending_blocks[addr>>6]++;
+        end
+      end
+      if (wr_beat_valid && wr_beat_ready) begin
+        if (writes.size() == 0) begin
+          fail("write beat without a request");
+        end else begin
+          automatic
+          longint unsigned
+          addr = longint'(writes[0].req.addr) + 32 * longint'(writes[0].beat);
+          if (wr_beat.last != (writes[0].beat == int'(writes[0].req.len)))
+            fail("write last misplaced");
+          if (writes[0].status == CPL_OK && !stop[writes[0].req.ctx]) begin
+            for (int b = 0; b < 32; b++) begin
+              if (wr_beat.strobe[b]) begin
+                automatic longint unsigned byte_addr = addr + 64'(b);
+                if (!expected.exists(byte_addr))
+                  fail($sformatf("write of byte %h, which is no pixel of a level", byte_addr));
+                mem[byte_addr] = wr_beat.data[8*b+:8];
+                if (!writes_seen.exists(byte_addr)) writes_seen[byte_addr] = 0;
+                writes_seen[byte_addr]++;
+              end
+            end
+          end
+          if (writes[0].beat == int'(writes[0].req.len)) begin
+            automatic write_cpl_t c;
+            c.cpl.ctx = writes[0].req.ctx;
+            c.cpl.tag = writes[0].req.tag;
+            c.cpl.status = writes[0].status;
+            c.due = cycle + pick_latency();
+            c.block = (writes[0].status == CPL_OK) ? longint'(writes[0].req.addr) >> 6 : 0;
+            write_cpls.push_back(c);
+            void'(writes.pop_front());
+          end else begin
+            writes[0].beat++;
+          end
+        end
+      end
+
+      // Write completions in order
+      wr_cpl_valid <= 1'b0;
+      if (write_cpls.size() > 0 && write_cpls[0].due <= cycle) begin
+        automatic write_cpl_t c = write_cpls.pop_front();
+        wr_cpl_valid <= 1'b1;
+        wr_cpl <= c.cpl;
+        if (c.cpl.status == CPL_OK) pending_blocks[c.block]--;
+      end
+
+      rd_req_ready <= reads.size() < max_reads && $urandom_range(99) >= backpressure;
+      wr_req_ready <= writes.size() + write_cpls.size() < max_writes && $urandom_range(
+          99
+      ) >= backpressure;
+      wr_beat_ready <= $urandom_range(99) >= backpressure;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Segment port
+
+  seg_release_t releases[$];
+  seg_complete_t completes[$];
+  longint release_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (release_valid) begin
+        releases.push_back(release_info);
+        release_cycle = cycle;
+      end
+      if (complete_valid) begin
+        completes.push_back(complete);
+        if (!release_valid) fail("completion without its release");
+      end
+    end
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Offer one start and wait until it is taken
+  task automatic offer(int ctx, int index);
+    start_valid = 1'b1;
+    start.ctx = ctx_t'(ctx);
+    start.index = seg_index_t'(index);
+    start.resume = 1'b0;
+    start.resume_point = '0;
+    running_ctx = ctx;
+    do @(posedge clk); while (!start_ready);
+    @(negedge clk);
+    start_valid = 1'b0;
+  endtask
+
+  task automatic wait_release(string name, output seg_release_t result);
+    int waited = 0;
+    while (releases.size() == 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 200000) begin
+        fail($sformatf("%s: no release", name));
+        result = '0;
+        return;
+      end
+    end
+    result = releases.pop_front();
+  endtask
+
+  // Run segments first to last of a job, one after the other
+  task automatic run_segments(int ctx, int first, int last, string name);
+    for (int index = first; index <= last; index++) begin
+      seg_release_t result;
+      offer(ctx, index);
+      wait_release(name, result);
+      if (result.status != SEG_DONE || int'(result.ctx) != ctx)
+        fail($sformatf("%s: segment %0d released with status %0d", name, index, result.status));
+      if (completes.size() != 1) begin
+        fail($sformatf("%s: segment %0d has %0d completions", name, index, completes.size()));
+      end else begin
+        seg_complete_t done = completes.pop_front();
+        if (int'(done.index) != index || int'(done.ctx) != ctx || done.status != SEG_DONE)
+          fail($sformatf("%s: completion of segment %0d names %0d", name, index, done.index));
+      end
+      completes.delete();
+    end
+  endtask
+
+  task automatic run_job(int ctx, string name);
+    levels_allowed = model[ctx].last_level + 1;
+    run_segments(ctx, 0, model[ctx].segments - 1, name);
+    check_job(ctx, name, 1'b1);
+  endtask
+
+  task automatic fresh(int ctx);
+    writes_seen.delete();
+    expected.delete();
+    mem.delete();
+    faulted = '0;
+  endtask
+
+  task automatic block_reset(int cycles);
+    rst_n = 1'b0;
+    start_valid = 1'b0;
+    wait_cycles(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_formats();
+    latency_low  = 20;
+    latency_high = 80;
+    backpressure = 20;
+    fresh(1);
+    make_job(1, 64, 40, 0, 3, 101);
+    run_job(1, "formats rgba8");
+    fresh(3);
+    make_job(3, 37, 29, 1, 3, 102);
+    run_job(3, "formats rgb10a2");
+  endtask
+
+  task automatic test_sizes();
+    int sizes[5][3] = '{'{16, 16, 3}, '{130, 72, 2}, '{200, 136, 3}, '{24, 200, 1}, '{71, 17, 0}};
+    latency_low  = 1;
+    latency_high = 60;
+    backpressure = 30;
+    for (int n = 0; n < 5; n++) begin
+      fresh(n);
+      make_job(n, sizes[n][0], sizes[n][1], n % 2, sizes[n][2], 200 + n);
+      run_job(n, $sformatf("sizes %0dx%0d", sizes[n][0], sizes[n][1]));
+    end
+  endtask
+
+  // First pass under a fixed 200-cycle latency, without backpressure
+  task automatic test_perf();
+    longint first;
+    int strips;
+    real rate;
+    latency_low  = 200;
+    latency_high = 200;
+    backpressure = 0;
+    fresh(0);
+    make_job(0, 512, 256, 0, 3, 300);
+    levels_allowed = 4;
+    strips = (256 + 15) / 16;
+    first = cycle;
+    run_segments(0, 0, strips - 1, "perf level 0");
+    rate = real'(512 * 256) / real'(release_cycle - first);
+    $display("PERF pyramid_first_pass %.2f pixels/clock (%0d cycles, 512x256 RGBA8, latency 200)",
+             rate, release_cycle - first);
+    run_segments(0, strips, model[0].segments - 1, "perf levels 1-3");
+    check_job(0, "perf", 1'b1);
+    if (rate < 4.0) fail($sformatf("first pass at %.2f pixels a clock, below 4", rate));
+  endtask
+
+  // Two contexts take turns strip by strip
+  task automatic test_contexts();
+    int next[2] = '{0, 0};
+    int ctxs[2] = '{2, 5};
+    latency_low  = 10;
+    latency_high = 120;
+    backpressure = 10;
+    fresh(0);
+    make_job(2, 96, 64, 0, 3, 400);
+    make_job(5, 50, 90, 1, 2, 401);
+    while (next[0] < model[2].segments || next[1] < model[5].segments) begin
+      for (int n = 0; n < 2; n++) begin
+        if (next[n] < model[ctxs[n]].segments) begin
+          levels_allowed = model[ctxs[n]].last_level + 1;
+          run_segments(ctxs[n], next[n], next[n], "contexts");
+          next[n]++;
+        end
+      end
+    end
+    check_job(2, "contexts", 1'b1);
+    check_job(5, "contexts", 1'b1);
+  endtask
+
+  // Stop in mid-strip and at the start, then the whole job again
+  task automatic test_abort();
+    seg_release_t result;
+    latency_low  = 100;
+    latency_high = 200;
+    backpressure = 10;
+    fresh(4);
+    make_job(4, 128, 96, 0, 3, 500);
+    levels_allowed = 4;
+    run_segments(4, 0, 1, "abort first strips");
+    for (int delay = 0; delay < 3; delay++) begin
+      offer(4, 2);
+      wait_cycles(delay * 150 + 1);
+      stop[4] = 1'b1;
+      wait_release("abort", result);
+      if (result.status != SEG_STOPPED) fail($sformatf("abort: release status %0d", result.status));
+      wait_cycles(3);
+      if (completes.size() != 0) fail("abort: a stopped segment was completed");
+      if (reads.size() != 0 || writes.size() != 0 || write_cpls.size() != 0)
+        fail("abort: released with requests outstanding");
+      if (rd_req_valid || wr_req_valid || wr_beat_valid) fail("abort: requests after the release");
+      wait_cycles(20);
+      stop[4] = 1'b0;
+    end
+    writes_seen.delete();
+    run_job(4, "abort rerun");
+  endtask
+
+  // A read error ends the strip with SEG_ERROR once everything has drained
+  task automatic test_error();
+    seg_release_t result;
+    latency_low  = 30;
+    latency_high = 90;
+    backpressure = 0;
+    fresh(6);
+    make_job(6, 64, 64, 1, 2, 600);
+    levels_allowed = 3;
+    error_after = 12;
+    offer(6, 0);
+    wait_release("error", result);
+    if (result.status != SEG_ERROR) fail($sformatf("error: release status %0d", result.status));
+    if (reads.size() != 0 || writes.size() != 0 || write_cpls.size() != 0)
+      fail("error: released with requests outstanding");
+    wait_cycles(3);
+    if (completes.size() != 0) fail("error: a failed segment was completed");
+    error_after = -1;
+    stop[6] = 1'b1;
+    wait_cycles(10);
+    stop[6] = 1'b0;
+    faulted = '0;
+    writes_seen.delete();
+    run_job(6, "error rerun");
+  endtask
+
+  // Block reset with reads in flight, and a start in the first cycle after it
+  task automatic test_reset();
+    latency_low  = 50;
+    latency_high = 150;
+    backpressure = 0;
+    fresh(7);
+    make_job(7, 80, 48, 0, 3, 700);
+    levels_allowed = 4;
+    run_segments(7, 0, 0, "reset first strip");
+    offer(7, 1);
+    wait_cycles(120);
+    if (reads.size() == 0) fail("reset: no reads in flight at the reset");
+    block_reset(3);
+    releases.delete();
+    completes.delete();
+    writes_seen.delete();
+    run_job(7, "reset rerun");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("ERROR watchdog expired at cycle %0d", cycle);
+      $display("TEST FAILED: pyramid");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  initial begin
+    string test;
+    clk = 1'b0;
+    rst_n = 1'b0;
+    errors = 0;
+    cycle = 0;
+    start_valid = 1'b0;
+    start = '0;
+    preempt = 1'b0;
+    stop = '0;
+    jobs = '0;
+    faulted = '0;
+    running_ctx = 0;
+    levels_allowed = 0;
+    reads_accepted = 0;
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    if (test == "all" || test == "formats") test_formats();
+    if (test == "all" || test == "sizes") test_sizes();
+    if (test == "all" || test == "contexts") test_contexts();
+    if (test == "all" || test == "abort") test_abort();
+    if (test == "all" || test == "error") test_error();
+    if (test == "all" || test == "reset") test_reset();
+    if (test == "all" || test == "perf") test_perf();
+
+    wait_cycles(10);
+    if (errors == 0) begin
+      $display("TEST PASSED: pyramid %s", test);
+      $finish;
+    end else begin
+      $display("TEST FAILED: pyramid %s (%0d errors)", test, errors);
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+endmodule

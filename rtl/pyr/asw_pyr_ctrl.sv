@@ -1,0 +1,328 @@
+// Segment control of the pyramid builder. A start names a strip by its index
+// over all levels of the job, so we first walk the levels to find the level,
+// the strip and the level's offset in the pyramid surface, then work out the
+// rows and tile-row addresses that the strip reads. The datapath runs the strip
+// and we release and complete it together once its last write is acknowledged.
+module asw_pyr_ctrl
+  import asw_pkg::*;
+  import asw_seg_pkg::*;
+  import asw_pyr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Segment port
+    input  logic          i_start_valid,
+    output logic          o_start_ready,
+    // A strip is never suspended, so the resume fields are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  seg_start_t    i_start,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          o_release_valid,
+    output seg_release_t  o_release,
+    output logic          o_complete_valid,
+    output seg_complete_t o_complete,
+
+    input pyramid_job_t [NUM_CTX-1:0] i_pyramid_job,
+    input logic         [NUM_CTX-1:0] i_stop,
+
+    // Datapath
+    output logic   o_strip_start,
+    output logic   o_strip_active,
+    output logic   o_abort,
+    output strip_t o_strip,
+    input  logic   i_strip_done,
+    input  logic   i_error,
+    input  logic   i_drained
+);
+
+  localparam int OFFSET_W = 16;
+  localparam int BLOCKS_W = 7;
+  localparam int STRIPS_W = 9;
+  localparam int PRODUCT_W = BLOCKS_W + STRIPS_W;
+  localparam int MULTIPLY_STEPS = STRIPS_W;
+
+  typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic [BLOCKS_W-1:0] blocks_t;
+  typedef logic [STRIPS_W-1:0] strips_t;
+
+  typedef enum logic [2:0] {
+    CTRL_IDLE     = 3'd0,
+    CTRL_LOCATE   = 3'd1,
+    CTRL_FIELDS   = 3'd2,
+    CTRL_MULTIPLY = 3'd3,
+    CTRL_ROWS     = 3'd4,
+    CTRL_RUN      = 3'd5,
+    CTRL_ABORT    = 3'd6
+  } ctrl_state_e;
+
+  // Level geometry, rounded up at every halving
+  function automatic coord_t halve(coord_t size, int level);
+    logic [COORD_W:0] rounded;
+    rounded = (COORD_W + 1)'(size) + (COORD_W + 1)'((1 << (level + 1)) - 1);
+    return coord_t'(rounded >> (level + 1));
+  endfunction
+
+  function automatic strips_t level_strips(coord_t height, int level);
+    logic [COORD_W:0] rounded;
+    rounded = (COORD_W + 1)'(height) + (COORD_W + 1)'((1 << (level + 4)) - 1);
+    return strips_t'(rounded >> (level + 4));
+  endfunction
+
+  // Pitch of a level in 256-byte units, four 64-byte tiles to a unit
+  function automatic blocks_t level_blocks(coord_t width, int level);
+    logic [COORD_W:0] rounded;
+    rounded = (COORD_W + 1)'(width) + (COORD_W + 1)'((1 << (level + 6)) - 1);
+    return blocks_t'(rounded >> (level + 6));
+  endfunction
+
+  ctrl_state_e                  state_r;
+  ctx_t                         ctx_r;
+  seg_index_t                   index_r;
+  pyramid_job_t                 job_r;
+  seg_status_e                  status_r;
+
+  logic         [  LEVEL_W-1:0] level_r;
+  seg_index_t                   remain_r;
+  offset_t                      offset_r;
+  offset_t                      prev_offset_r;
+
+  coord_t       [          3:0] width_at;
+  coord_t       [          3:0] height_at;
+  strips_t      [          3:0] strips_at;
+  blocks_t      [          3:0] blocks_at;
+
+  strip_t                       strip_r;
+  logic         [   ADDR_W-1:0] in_base_r;
+  logic         [   ADDR_W-1:0] in_pitch_r;
+  logic         [   ADDR_W-1:0] product_r;
+  strips_t                      multiplier_r;
+  logic         [          3:0] step_r;
+  logic         [          1:0] row_step_r;
+
+  logic                         start;
+  logic                         strip_start_r;
+  logic                         stopped;
+  logic                         located;
+  strips_t                      strips_here;
+  logic         [PRODUCT_W-1:0] level_units;
+
+  always_comb begin
+    for (int level = 0; level < 4; level++) begin
+      width_at[level]  = halve(job_r.width, level);
+      height_at[level] = halve(job_r.height, level);
+      strips_at[level] = level_strips(job_r.height, level);
+      blocks_at[level] = level_blocks(job_r.width, level);
+    end
+  end
+
+  assign start = i_start_valid && o_start_ready;
+  assign stopped = state_r != CTRL_IDLE && i_stop[ctx_r];
+  assign strips_here = strips_at[level_r];
+  assign located = seg_index_t'(strips_here) > remain_r || level_r == job_r.last_level;
+  assign level_units = PRODUCT_W'(blocks_at[level_r]) * PRODUCT_W'(strips_here);
+
+  // Strip geometry at the located level
+  coord_t            in_width;
+  coord_t            in_height;
+  coord_t            out_height;
+  strips_t           strip;
+  row_t              strip_top;
+  row_t              first_row;
+  row_t              last_row_wanted;
+  row_t              last_row;
+  logic    [ROW_W:0] rows_left;
+  row_t              first_tile_row;
+  blocks_t           in_blocks;
+
+  assign in_width = (level_r == '0) ? job_r.width : width_at[level_r-1'b1];
+  assign in_height = (level_r == '0) ? job_r.height : height_at[level_r-1'b1];
+  assign out_height = height_at[level_r];
+  assign strip = strips_t'(remain_r);
+  assign strip_top = row_t'(strip) << 4;
+  assign first_row = (strip == '0) ? '0 : strip_top - row_t'(2);
+  assign last_row_wanted = strip_top + row_t'(2 * STRIP_ROWS);
+  assign last_row = (last_row_wanted > row_t'(in_height) - 1'b1) ? row_t'(in_height) - 1'b1 :
+      last_row_wanted;
+  assign rows_left = (ROW_W + 1)'(out_height) - ((ROW_W + 1)'(strip) << 3);
+  assign first_tile_row = first_row >> 3;
+  assign in_blocks = (level_r == '0) ? '0 : blocks_at[level_r-1'b1];
+
+  // Segment state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r          <= CTRL_IDLE;
+      ctx_r            <= '0;
+      index_r          <= '0;
+      job_r            <= '0;
+      status_r         <= SEG_DONE;
+      level_r          <= '0;
+      remain_r         <= '0;
+      offset_r         <= '0;
+      prev_offset_r    <= '0;
+      strip_r          <= '0;
+      in_base_r        <= '0;
+      in_pitch_r       <= '0;
+      product_r        <= '0;
+      multiplier_r     <= '0;
+      step_r           <= '0;
+      row_step_r       <= '0;
+      o_release_valid  <= 1'b0;
+      o_release        <= '0;
+      o_complete_valid <= 1'b0;
+      o_complete       <= '0;
+    end else begin
+      o_release_valid  <= 1'b0;
+      o_complete_valid <= 1'b0;
+
+      case (state_r)
+        CTRL_IDLE: begin
+          if (start) begin
+            ctx_r         <= i_start.ctx;
+            index_r       <= i_start.index;
+            job_r         <= i_pyramid_job[i_start.ctx];
+            status_r      <= SEG_DONE;
+            level_r       <= '0;
+            remain_r      <= i_start.index;
+            offset_r      <= '0;
+            prev_offset_r <= '0;
+            state_r       <= CTRL_LOCATE;
+          end
+        end
+
+        // One level a cycle, adding up the sizes of the levels passed
+        CTRL_LOCATE: begin
+          if (located) begin
+            state_r <= CTRL_FIELDS;
+          end else begin
+            remain_r      <= remain_r - seg_index_t'(strips_here);
+            prev_offset_r <= offset_r;
+            offset_r      <= offset_r + offset_t'(level_units);
+            level_r       <= level_r + 1'b1;
+          end
+        end
+
+        CTRL_FIELDS: begin
+          strip_r.ctx <= ctx_r;
+          strip_r.colour <= level_r == '0;
+          strip_r.format <= job_r.format;
+          strip_r.in_width <= in_width;
+          strip_r.in_columns <= column_t'(((COORD_W + 1)'(in_width) + 13'd7) >> 3);
+          strip_r.out_width <= width_at[level_r];
+          strip_r.out_rows <= (rows_left > (ROW_W + 1)'(STRIP_ROWS)) ? 4'(STRIP_ROWS) :
+              4'(rows_left);
+          strip_r.first_row <= first_row;
+          strip_r.last_row <= last_row;
+          strip_r.top_extra <= (strip == '0) ? 2'd2 : 2'd0;
+          strip_r.tile_rows <= 2'((last_row >> 3) - first_tile_row);
+          strip_r.out_row_addr <= job_r.pyramid_base +
+              (ADDR_W'(offset_r + offset_t'(PRODUCT_W'(strip) * PRODUCT_W'(blocks_at[level_r]))) << 8);
+          if (level_r == '0) begin
+            in_base_r  <= job_r.src_base;
+            in_pitch_r <= ADDR_W'(job_r.src_pitch);
+          end else begin
+            in_base_r  <= job_r.pyramid_base + (ADDR_W'(prev_offset_r) << 8);
+            in_pitch_r <= ADDR_W'(in_blocks) << 8;
+          end
+          multiplier_r <= strips_t'(first_tile_row);
+          product_r    <= '0;
+          step_r       <= '0;
+          state_r      <= CTRL_MULTIPLY;
+        end
+
+        // Base of the first tile row, by shift and add over the nine bits of the tile row
+        CTRL_MULTIPLY: begin
+          product_r <= (product_r << 1) + (multiplier_r[STRIPS_W-1] ? in_pitch_r : '0);
+          multiplier_r <= multiplier_r << 1;
+          step_r <= step_r + 1'b1;
+          if (step_r == 4'(MULTIPLY_STEPS - 1)) begin
+            state_r    <= CTRL_ROWS;
+            row_step_r <= '0;
+          end
+        end
+
+        CTRL_ROWS: begin
+          row_step_r <= row_step_r + 1'b1;
+          if (row_step_r == '0) begin
+            strip_r.in_row_addr[0] <= in_base_r + product_r;
+          end else begin
+            strip_r.in_row_addr[row_step_r] <= strip_r.in_row_addr[row_step_r-1'b1] + in_pitch_r;
+          end
+          if (row_step_r == 2'd3) state_r <= CTRL_RUN;
+        end
+
+        CTRL_RUN: begin
+          if (stopped) begin
+            status_r <= SEG_STOPPED;
+            state_r  <= CTRL_ABORT;
+          end else if (i_error && !strip_start_r) begin
+            status_r <= SEG_ERROR;
+            state_r  <= CTRL_ABORT;
+          end else if (i_strip_done && !strip_start_r) begin
+            o_release_valid        <= 1'b1;
+            o_release.ctx          <= ctx_r;
+            o_release.status       <= SEG_DONE;
+            o_release.resume_point <= '0;
+            o_complete_valid       <= 1'b1;
+            o_complete.ctx         <= ctx_r;
+            o_complete.index       <= index_r;
+            o_complete.status      <= SEG_DONE;
+            state_r                <= CTRL_IDLE;
+          end
+        end
+
+        // Nothing new is requested, and we wait for every request to complete
+        CTRL_ABORT: begin
+          if (i_drained) begin
+            o_release_valid        <= 1'b1;
+            o_release.ctx          <= ctx_r;
+            o_release.status       <= status_r;
+            o_release.resume_point <= '0;
+            state_r                <= CTRL_IDLE;
+          end
+        end
+
+        default: state_r <= CTRL_IDLE;
+      endcase
+
+      // A stop during set-up ends the segment at once
+      if (stopped && state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS}) begin
+        status_r <= SEG_STOPPED;
+        state_r  <= CTRL_ABORT;
+      end
+    end
+  end
+
+  // The datapath starts in the first cycle of CTRL_RUN
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strip_start_r <= 1'b0;
+    end else begin
+      strip_start_r <= state_r == CTRL_ROWS && row_step_r == 2'd3 && !stopped;
+    end
+  end
+
+  assign o_start_ready  = state_r == CTRL_IDLE && i_rst_n;
+  assign o_strip_start  = strip_start_r;
+  assign o_strip_active = state_r == CTRL_RUN;
+  assign o_abort        = state_r == CTRL_ABORT;
+  assign o_strip        = strip_r;
+
+`ifndef SYNTHESIS
+  // Checks
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> state_r == CTRL_IDLE);
+
+  a_release_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid);
+
+  a_complete_with_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_complete_valid |-> o_release_valid && o_release.status == SEG_DONE);
+
+  a_strip_has_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_strip_active |-> o_strip.first_row <= o_strip.last_row && o_strip.out_rows != '0);
+`endif
+
+endmodule
