@@ -4,11 +4,11 @@ SYNTH_TOP ?= asw_flow_top
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test model-test elab mutants mutant-proofs throughput long synth clean
+.PHONY: all ci lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab mutants mutant-proofs throughput long synth clean
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab mutants flow-accuracy
 
 lint: lint-verilator lint-slang
 
@@ -29,6 +29,14 @@ model-test:
 	python3 -m pytest -q dv/model
 
 test: model-test sim-test verilator-test
+
+# Flow error targets on 256x256 and 512x512 frames
+flow-accuracy:
+	python3 dv/model/flow_accuracy.py
+
+# The same targets on full-eye frames (outside CI)
+flow-accuracy-full:
+	python3 dv/model/flow_accuracy.py --size 2160 --textures 4
 
 elab: elab-run
 

@@ -119,7 +119,8 @@ def luma(texels: np.ndarray, fmt: int) -> np.ndarray:
     green = (source >> bits) & mask
     blue = (source >> (2 * bits)) & mask
     red_w, green_w, blue_w = LUMA_WEIGHTS
-    return (red_w * red + green_w * green + blue_w * blue + rounding) >> shift
+    # Near-white RGB10A2 gives 256, so we saturate to keep luma in 8 bits.
+    return np.minimum((red_w * red + green_w * green + blue_w * blue + rounding) >> shift, 255)
 
 
 def reduce(image: np.ndarray) -> np.ndarray:
@@ -438,3 +439,143 @@ def pyramid_segments(height: int, last_level: int) -> int:
 
 def flow_segments(height0: int, top_level: int) -> int:
     return sum(-(-height0 // (1 << (level + 2))) for level in range(top_level + 1))
+
+
+# float64 reference of the same pyramid and algorithm
+
+
+def float_luma(texels: np.ndarray, fmt: int) -> np.ndarray:
+    source = np.asarray(texels, dtype=np.int64)
+    bits = 8 if fmt == model.FMT_RGBA8 else 10
+    mask = (1 << bits) - 1
+    channels = [(source >> (index * bits)) & mask for index in range(3)]
+    total = sum(weight * channel.astype(np.float64) for weight, channel in zip(LUMA_WEIGHTS, channels))
+    return np.minimum(total / (1 << bits), 255.0)
+
+
+def float_reduce(image: np.ndarray) -> np.ndarray:
+    height, width = image.shape
+    out_rows = np.arange(half_up(height))
+    out_columns = np.arange(half_up(width))
+    total = np.zeros((len(out_rows), len(out_columns)))
+    for b, weight_y in enumerate(KERNEL):
+        rows = np.clip(2 * out_rows + b - 2, 0, height - 1)
+        for a, weight_x in enumerate(KERNEL):
+            columns = np.clip(2 * out_columns + a - 2, 0, width - 1)
+            total += weight_x * weight_y * image[rows][:, columns]
+    return total / 256.0
+
+
+def float_pyramid(texels: np.ndarray, fmt: int, last_level: int = LEVELS - 1) -> list[np.ndarray]:
+    levels = [float_reduce(float_luma(texels, fmt))]
+    for _ in range(last_level):
+        levels.append(float_reduce(levels[-1]))
+    return levels
+
+
+def float_bilinear(image: np.ndarray, x, y) -> np.ndarray:
+    x0 = np.floor(x)
+    y0 = np.floor(y)
+    fx = x - x0
+    fy = y - y0
+    x0 = x0.astype(np.int64)
+    y0 = y0.astype(np.int64)
+    return ((1 - fx) * (1 - fy) * sample(image, x0, y0) + fx * (1 - fy) * sample(image, x0 + 1, y0)
+            + (1 - fx) * fy * sample(image, x0, y0 + 1) + fx * fy * sample(image, x0 + 1, y0 + 1))
+
+
+def float_flow(newest: list[np.ndarray], older: list[np.ndarray], top_level: int, threshold: float):
+    """Level-0 flow in level-0 pixels, (dx, dy) with J(x + d) matching I(x), without rounding.
+
+    Central differences are halved here, so G is a quarter of the fixed-point G and the
+    singular test compares λ with 4 · FLOW_THRESHOLD."""
+    limit = VECTOR_MAX / 32.0
+    dx = dy = None
+    for level in range(top_level, -1, -1):
+        image = np.asarray(newest[level], dtype=np.float64)
+        previous = np.asarray(older[level], dtype=np.float64)
+        height, width = image.shape
+        blocks_wide, blocks_high = blocks(width, height)
+        xs, ys = window_coordinates(blocks_wide, blocks_high)
+        if dx is None:
+            dx = np.zeros((blocks_high, blocks_wide))
+            dy = np.zeros_like(dx)
+        else:
+            dx, dy = float_upsample(dx, dy, blocks_wide, blocks_high)
+        ix = (sample(image, xs + 1, ys) - sample(image, xs - 1, ys)) / 2
+        iy = (sample(image, xs, ys + 1) - sample(image, xs, ys - 1)) / 2
+        gxx = (ix * ix).sum(axis=(2, 3))
+        gxy = (ix * iy).sum(axis=(2, 3))
+        gyy = (iy * iy).sum(axis=(2, 3))
+        det = gxx * gyy - gxy * gxy
+        lam = (gxx + gyy - np.sqrt((gxx - gyy) ** 2 + 4 * gxy * gxy)) / 2
+        singular = (det <= 1e-9 * np.maximum(gxx + gyy, 1) ** 2) | (lam < 4 * threshold)
+        safe = np.where(singular, 1.0, det)
+        base = sample(image, xs, ys)
+        for _ in range(ITERATIONS):
+            it = float_bilinear(previous, xs + dx[:, :, None, None], ys + dy[:, :, None, None]) - base
+            bx = (ix * it).sum(axis=(2, 3))
+            by = (iy * it).sum(axis=(2, 3))
+            step_x = -(gyy * bx - gxy * by) / safe
+            step_y = -(gxx * by - gxy * bx) / safe
+            dx = np.where(singular, dx, np.clip(dx + step_x, -limit - 1 / 32, limit))
+            dy = np.where(singular, dy, np.clip(dy + step_y, -limit - 1 / 32, limit))
+    return dx, dy
+
+
+def float_upsample(dx, dy, blocks_wide: int, blocks_high: int):
+    def taps(count: int, coarse: int):
+        index = np.arange(count)
+        near = index >> 1
+        far = np.where(index % 2 == 0, near - 1, near + 1)
+        return np.clip(near, 0, coarse - 1), np.clip(far, 0, coarse - 1)
+
+    rows_near, rows_far = taps(blocks_high, dx.shape[0])
+    columns_near, columns_far = taps(blocks_wide, dx.shape[1])
+    limit = VECTOR_MAX / 32.0
+    out = []
+    for component in (dx, dy):
+        total = (9 * component[rows_near][:, columns_near] + 3 * component[rows_near][:, columns_far]
+                 + 3 * component[rows_far][:, columns_near] + component[rows_far][:, columns_far])
+        out.append(np.clip(total / 8, -limit - 1 / 32, limit))
+    return out[0], out[1]
+
+
+# Synthetic textures
+
+
+def texture_frame(params: dict, width: int, height: int, shift=(0.0, 0.0), fmt: int = model.FMT_RGBA8):
+    """Colour frame of a sum of sinusoids, sampled at pixel (x, y) as the texture at (x, y) - shift."""
+    y, x = np.meshgrid(np.arange(height, dtype=np.float64), np.arange(width, dtype=np.float64), indexing="ij")
+    x = x - shift[0]
+    y = y - shift[1]
+    bits = 8 if fmt == model.FMT_RGBA8 else 10
+    top = (1 << bits) - 1
+    words = np.zeros((height, width), dtype=np.int64)
+    for channel in range(3):
+        value = np.full((height, width), 0.5)
+        for fx, fy, amplitude, phase in params["waves"][channel]:
+            value += amplitude * np.cos(2 * np.pi * (fx * x + fy * y) + phase)
+        words |= np.clip(np.round(value * top), 0, top).astype(np.int64) << (channel * bits)
+    words |= (3 if fmt == model.FMT_RGB10A2 else 255) << (3 * bits)
+    return words.astype(np.uint32)
+
+
+def random_texture(rng: np.random.Generator, waves: int = 32, shortest: float = 8.0, longest: float = 256.0,
+                   exponent: float = 0.5, contrast: float = 0.2) -> dict:
+    """Random waves with wavelengths between shortest and longest full-resolution pixels,
+    amplitudes growing with the wavelength to the given exponent, and a standard deviation of
+    contrast times the channel's range before clipping."""
+    base = []
+    for _ in range(waves):
+        wavelength = np.exp(rng.uniform(np.log(shortest), np.log(longest)))
+        angle = rng.uniform(0, np.pi)
+        base.append((np.cos(angle) / wavelength, np.sin(angle) / wavelength,
+                     rng.uniform(0.3, 1.0) * wavelength ** exponent, rng.uniform(0, 2 * np.pi)))
+    channels = []
+    for _ in range(3):
+        channel = [(fx, fy, amplitude * rng.uniform(0.8, 1.2), phase + rng.uniform(-0.3, 0.3))
+                   for fx, fy, amplitude, phase in base]
+        scale = contrast / np.sqrt(sum(amplitude ** 2 for _, _, amplitude, _ in channel) / 2)
+        channels.append([(fx, fy, amplitude * scale, phase) for fx, fy, amplitude, phase in channel])
+    return {"waves": channels}
