@@ -12,6 +12,7 @@ from pathlib import Path
 import numpy as np
 
 import asw_model as model
+import cases_flow
 from asw_model import ctx_reg
 
 CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
@@ -1064,7 +1065,8 @@ class Case:
     # Output
 
     def build(self):
-        getattr(self, "scenario_" + self.params.get("scenario", "run"))()
+        scenario = self.params.get("scenario", "run")
+        (getattr(self, "scenario_" + scenario, None) or cases_flow.SCENARIOS[scenario].__get__(self))()
         for context in self.contexts:
             if context.runs:
                 context.add_memory(self.memory)
