@@ -1,0 +1,201 @@
+"""Bit-exact model of the vector scatter: splat, collision rule, hole fill and destination words."""
+
+from __future__ import annotations
+
+import dataclasses
+
+import numpy as np
+
+import asw_model as model
+
+PHASE_MIN = -256
+PHASE_MAX = 256
+ROW_REACH = 16
+FILL_REACH = 4
+FLAG_FILLED = 0x40
+FLAG_EMPTY = 0x80
+EMPTY_WORD = FLAG_EMPTY << 24
+
+# Readings of the hole-fill rule for two neighbours at equal depth
+TIE_LEFT = "left"
+TIE_MOTION = "motion"
+
+
+@dataclasses.dataclass
+class Grid:
+    """Destination entries after every splat, before hole fill (rows x columns each)."""
+    sx: np.ndarray
+    sy: np.ndarray
+    depth: np.ndarray
+    valid: np.ndarray
+    source: np.ndarray
+
+    @property
+    def motion(self) -> np.ndarray:
+        return np.abs(self.sx) + np.abs(self.sy)
+
+
+def scale(vector, phase: int):
+    return (np.asarray(vector, dtype=np.int64) * phase + 128) >> 8
+
+
+def destination(scaled, block_index):
+    centre = 128 * np.asarray(block_index, dtype=np.int64) + 64 + scaled
+    return centre >> 7
+
+
+def splat(field: np.ndarray, phase: int, depth: np.ndarray | None = None) -> Grid:
+    """Forward splat of a source field of words; depth None means depth disabled."""
+    assert PHASE_MIN <= phase <= PHASE_MAX
+    rows, columns = field.shape
+    vx, vy = model.unpack_field(field)
+    sx = scale(vx, phase)
+    sy = scale(vy, phase)
+    by, bx = np.meshgrid(np.arange(rows), np.arange(columns), indexing="ij")
+    dx = destination(sx, bx)
+    dy = destination(sy, by)
+    inside = (dx >= 0) & (dx < columns) & (dy >= 0) & (dy < rows)
+    weight = np.zeros((rows, columns), dtype=np.int64) if depth is None else depth.astype(np.int64)
+
+    # Winner per entry: nearest, then fastest, then first in source raster order
+    order = np.arange(rows * columns)[inside.reshape(-1)]
+    target = (dy * columns + dx).reshape(-1)[order]
+    motion = (np.abs(sx) + np.abs(sy)).reshape(-1)[order]
+    key = np.lexsort((order, -motion, weight.reshape(-1)[order], target))
+    _, first = np.unique(target[key], return_index=True)
+    winners = order[key[first]]
+    places = target[key[first]]
+
+    grid = Grid(sx=np.zeros(rows * columns, dtype=np.int64), sy=np.zeros(rows * columns, dtype=np.int64),
+                depth=np.zeros(rows * columns, dtype=np.int64), valid=np.zeros(rows * columns, dtype=bool),
+                source=np.full(rows * columns, -1, dtype=np.int64))
+    grid.sx[places] = sx.reshape(-1)[winners]
+    grid.sy[places] = sy.reshape(-1)[winners]
+    grid.depth[places] = weight.reshape(-1)[winners]
+    grid.valid[places] = True
+    grid.source[places] = winners
+    for name in ("sx", "sy", "depth", "valid", "source"):
+        setattr(grid, name, getattr(grid, name).reshape(rows, columns))
+    return grid
+
+
+def fill(grid: Grid, depth_enabled: bool, tie: str = TIE_LEFT):
+    """Hole fill of every row; returns sx, sy and flags per entry."""
+    rows, columns = grid.valid.shape
+    column = np.broadcast_to(np.arange(columns), (rows, columns))
+
+    # Nearest valid entry on each side, from the row before filling
+    left = np.maximum.accumulate(np.where(grid.valid, column, -1), axis=1)
+    right = np.minimum.accumulate(np.where(grid.valid, column, columns)[:, ::-1], axis=1)[:, ::-1]
+    run = right - left - 1
+    has_left = left >= 0
+    has_right = right < columns
+    hole = ~grid.valid & (run <= FILL_REACH) & (has_left | has_right)
+
+    row = np.broadcast_to(np.arange(rows)[:, None], (rows, columns))
+    left_at = (row, np.clip(left, 0, columns - 1))
+    right_at = (row, np.clip(right, 0, columns - 1))
+    motion = grid.motion
+    if depth_enabled:
+        take_right = grid.depth[right_at] > grid.depth[left_at]
+        if tie == TIE_MOTION:
+            take_right |= (grid.depth[right_at] == grid.depth[left_at]) & (motion[right_at] < motion[left_at])
+    else:
+        take_right = motion[right_at] < motion[left_at]
+    take_right = np.where(has_left & has_right, take_right, has_right)
+    source = tuple(np.where(take_right, r, l) for r, l in zip(right_at, left_at))
+
+    sx = np.where(grid.valid, grid.sx, np.where(hole, grid.sx[source], 0))
+    sy = np.where(grid.valid, grid.sy, np.where(hole, grid.sy[source], 0))
+    flags = np.where(grid.valid, 0, np.where(hole, FLAG_FILLED, FLAG_EMPTY))
+    return sx, sy, flags
+
+
+def pack(sx, sy, flags) -> np.ndarray:
+    """Destination words. A scaled component of 2048 does not fit 12 bits and wraps."""
+    sx = np.asarray(sx, dtype=np.int64)
+    sy = np.asarray(sy, dtype=np.int64)
+    words = (sx & 0xFFF) | ((sy & 0xFFF) << 12) | (np.asarray(flags, dtype=np.int64) << 24)
+    return words.astype(np.uint32)
+
+
+def scatter(field: np.ndarray, phase: int, depth: np.ndarray | None = None, tie: str = TIE_LEFT) -> np.ndarray:
+    """Destination field words (rows x columns) of one scatter job."""
+    grid = splat(field, phase, depth)
+    return pack(*fill(grid, depth is not None, tie))
+
+
+def overflows(field: np.ndarray, phase: int) -> bool:
+    """True when a scaled component reaches 2048, which the destination word cannot hold."""
+    vx, vy = model.unpack_field(field)
+    return bool(np.any(scale(vx, phase) > 2047) or np.any(scale(vy, phase) > 2047))
+
+
+def tie_matters(field: np.ndarray, phase: int, depth: np.ndarray | None) -> bool:
+    """True when the two readings of the equal-depth fill rule give different words."""
+    if depth is None:
+        return False
+    return not np.array_equal(scatter(field, phase, depth, TIE_LEFT), scatter(field, phase, depth, TIE_MOTION))
+
+
+# Memory images
+
+
+def depth_words(depth: np.ndarray, pitch: int) -> np.ndarray:
+    """Depth surface words: two 16-bit depths a word, the lower address in the low half."""
+    rows, columns = depth.shape
+    halves = np.zeros((rows, pitch // 2), dtype=np.uint32)
+    halves[:, :columns] = depth
+    words = halves[:, 0::2] | (halves[:, 1::2] << 16)
+    return words.reshape(-1)[: ((rows - 1) * pitch + model.round_up(columns * 2, model.ALIGN)) // 4]
+
+
+def field_span(columns: int, rows: int, pitch: int, bytes_per_entry: int = 4) -> int:
+    """Bytes from the base to the end of the 256-byte block holding the last entry."""
+    return (rows - 1) * pitch + model.round_up(columns * bytes_per_entry, model.ALIGN)
+
+
+def scatter_cycles(columns: int, rows: int, latency: int = 80, quota: int = 8) -> int:
+    """Generous cycle budget of one scatter job, for polls and the watchdog."""
+    bursts = 3 * -(-columns * 4 // 256)
+    per_row = 8 * columns + 4 * latency * -(-bursts // max(quota, 1))
+    return 20_000 + rows * per_row
+
+
+# Descriptor
+
+
+@dataclasses.dataclass
+class ScatterJob:
+    columns: int
+    rows: int
+    phase: int
+    src_base: int
+    src_pitch: int
+    dst_base: int
+    dst_pitch: int
+    depth_base: int = 0
+    depth_pitch: int = 0
+    depth_enable: bool = False
+    wait: bool = False
+    wait_value: int = 0
+    signal: bool = True
+    irq: bool = False
+    deadline: int = 0
+    job_type: int = 3
+
+    def words(self) -> list[int]:
+        words = [0] * model.DESC_WORDS
+        words[0] = self.job_type | (self.wait << 4) | (self.signal << 5) | (self.irq << 6)
+        words[1] = self.wait_value & 0xFFFF_FFFF
+        words[2] = self.deadline & 0xFFFF_FFFF
+        words[3] = (self.deadline >> 32) & 0xFFFF_FFFF
+        words[8] = self.columns | (self.rows << 16)
+        words[9] = (self.phase & 0x3FF) | (self.depth_enable << 16)
+        words[10], words[11] = self.src_base & 0xFFFF_FFFF, self.src_base >> 32
+        words[12] = self.src_pitch
+        words[13], words[14] = self.depth_base & 0xFFFF_FFFF, self.depth_base >> 32
+        words[15] = self.depth_pitch
+        words[16], words[17] = self.dst_base & 0xFFFF_FFFF, self.dst_base >> 32
+        words[18] = self.dst_pitch
+        return words

@@ -1,0 +1,317 @@
+"""Self-tests of the scatter model: a scalar re-implementation and hand-worked examples."""
+
+import numpy as np
+import pytest
+
+import asw_model as model
+import asw_scatter_model as scatter
+
+EMPTY = scatter.EMPTY_WORD
+
+
+def signed12(value: int) -> int:
+    value &= 0xFFF
+    return value - 0x1000 if value & 0x800 else value
+
+
+def scalar_scatter(words, phase, depth=None, tie=scatter.TIE_LEFT):
+    """One splat at a time in source raster order, then one row at a time, on Python integers."""
+    rows, columns = words.shape
+    grid = [[None] * columns for _ in range(rows)]
+    for by in range(rows):
+        for bx in range(columns):
+            word = int(words[by, bx])
+            sx = (signed12(word) * phase + 128) >> 8
+            sy = (signed12(word >> 12) * phase + 128) >> 8
+            dx = (128 * bx + 64 + sx) >> 7
+            dy = (128 * by + 64 + sy) >> 7
+            if not (0 <= dx < columns and 0 <= dy < rows):
+                continue
+            near = 0 if depth is None else int(depth[by, bx])
+            old = grid[dy][dx]
+            if old is None:
+                grid[dy][dx] = (sx, sy, near)
+                continue
+            motion = abs(sx) + abs(sy)
+            old_motion = abs(old[0]) + abs(old[1])
+            if depth is not None and near < old[2]:
+                grid[dy][dx] = (sx, sy, near)
+            elif (depth is None or near == old[2]) and motion > old_motion:
+                grid[dy][dx] = (sx, sy, near)
+
+    out = np.zeros((rows, columns), dtype=np.uint32)
+    for dy in range(rows):
+        before = list(grid[dy])
+        entries = []
+        index = 0
+        while index < columns:
+            if before[index] is not None:
+                sx, sy, _ = before[index]
+                entries.append((sx, sy, 0))
+                index += 1
+                continue
+            end = index
+            while end < columns and before[end] is None:
+                end += 1
+            left = before[index - 1] if index > 0 else None
+            right = before[end] if end < columns else None
+            pick = None
+            if end - index <= scatter.FILL_REACH and (left or right):
+                if left is None or right is None:
+                    pick = left or right
+                elif depth is not None:
+                    if right[2] > left[2]:
+                        pick = right
+                    elif right[2] == left[2] and tie == scatter.TIE_MOTION:
+                        pick = right if abs(right[0]) + abs(right[1]) < abs(left[0]) + abs(left[1]) else left
+                    else:
+                        pick = left
+                else:
+                    pick = right if abs(right[0]) + abs(right[1]) < abs(left[0]) + abs(left[1]) else left
+            for _ in range(index, end):
+                entries.append((pick[0], pick[1], 0x40) if pick else (0, 0, 0x80))
+            index = end
+        for dx, (sx, sy, flags) in enumerate(entries):
+            out[dy, dx] = (sx & 0xFFF) | ((sy & 0xFFF) << 12) | (flags << 24)
+    return out
+
+
+def field(vectors, flags=0):
+    """Field words from a rows x columns x 2 list of (vx, vy) in 1/16 pixel."""
+    array = np.asarray(vectors, dtype=np.int64)
+    return model.pack_field(array[..., 0], array[..., 1], np.full(array.shape[:2], flags))
+
+
+def word(sx, sy, flags=0):
+    return int(scatter.pack(sx, sy, flags))
+
+
+# Scalar against vectorised
+
+
+@pytest.mark.parametrize("seed", range(40))
+def test_scalar_matches_vectorised(seed):
+    rng = np.random.default_rng(seed)
+    rows, columns = rng.integers(1, 24, 2)
+    reach = int(rng.choice([16, 200, 2047]))
+    vectors = rng.integers(-reach, reach + 1, (rows, columns, 2))
+    if seed % 4 == 0:
+        # Few distinct magnitudes, so equal splats are frequent
+        vectors = rng.choice([-128, -64, 0, 64, 128], (rows, columns, 2))
+    words = field(vectors, 0xA5)
+    phase = int(rng.choice([-256, -255, -128, -1, 0, 1, 77, 128, 200, 255, 256]))
+    depth = None if seed % 3 == 0 else rng.integers(0, 4 if seed % 2 else 1 << 16, (rows, columns))
+    for tie in (scatter.TIE_LEFT, scatter.TIE_MOTION):
+        np.testing.assert_array_equal(scatter.scatter(words, phase, depth, tie),
+                                      scalar_scatter(words, phase, depth, tie))
+
+
+def test_scalar_matches_on_eye_rows():
+    rng = np.random.default_rng(7)
+    vectors = rng.integers(-2047, 2048, (40, 270, 2))
+    words = field(vectors)
+    depth = rng.integers(0, 1 << 16, (40, 270))
+    np.testing.assert_array_equal(scatter.scatter(words, 181, depth), scalar_scatter(words, 181, depth))
+    np.testing.assert_array_equal(scatter.scatter(words, -97), scalar_scatter(words, -97))
+
+
+# Phase scaling and destination block
+
+
+def test_scale_rounds_half_up():
+    assert scatter.scale(17, 128) == 9
+    assert scatter.scale(-17, 128) == -8
+    assert scatter.scale(1, 128) == 1
+    assert scatter.scale(-1, 128) == 0
+    assert scatter.scale(-3, 128) == -1
+    assert scatter.scale(2047, 256) == 2047
+    assert scatter.scale(-2048, 256) == -2048
+    assert scatter.scale(-2048, -256) == 2048
+    assert scatter.scale(1000, 0) == 0
+
+
+def test_destination_block_edges():
+    assert scatter.destination(63, 2) == 2
+    assert scatter.destination(64, 2) == 3
+    assert scatter.destination(-64, 2) == 2
+    assert scatter.destination(-65, 2) == 1
+    assert scatter.destination(-65, 0) == -1
+
+
+def test_phase_zero_keeps_blocks_in_place():
+    rng = np.random.default_rng(3)
+    words = model.pack_field(rng.integers(-2047, 2048, (5, 6)), rng.integers(-2047, 2048, (5, 6)), 0xFF)
+    np.testing.assert_array_equal(scatter.scatter(words, 0), np.zeros((5, 6), dtype=np.uint32))
+
+
+def test_phase_full_and_negative():
+    # One block moves right by 8 pixels at phase 256 and left by 4 pixels at phase -128
+    words = field([[[0, 0], [128, 0], [0, 0], [0, 0]]])
+    out = scatter.scatter(words, 256)
+    assert out.tolist() == [[0, word(0, 0, 0x40), word(128, 0), 0]]
+    out = scatter.scatter(words, -128)
+    assert out.tolist() == [[0, word(-64, 0), 0, 0]]
+
+
+def test_splat_outside_field_is_dropped():
+    words = field([[[-16 * 5, 0], [0, 0], [0, 0]],
+                   [[0, 0], [0, 0], [0, 16 * 9]]])
+    grid = scatter.splat(words, 256)
+    assert grid.valid.tolist() == [[False, True, True], [True, True, False]]
+    assert grid.source[0, 1] == 1 and grid.source[1, 0] == 3
+
+
+# Collisions
+
+
+def test_depth_nearer_wins_over_faster():
+    words = field([[[0, 0], [-128, 0]]])
+    depth = np.array([[5, 9]])
+    # Block 1's own entry is an edge run of one and takes the only neighbour
+    assert scatter.scatter(words, 256, depth).tolist() == [[word(0, 0), word(0, 0, 0x40)]]
+    depth = np.array([[9, 5]])
+    assert scatter.scatter(words, 256, depth).tolist() == [[word(-128, 0), word(-128, 0, 0x40)]]
+
+
+def test_equal_depth_faster_wins():
+    words = field([[[16, 0], [-128, 0]]])
+    depth = np.array([[7, 7]])
+    assert scatter.scatter(words, 256, depth)[0, 0] == word(-128, 0)
+
+
+def test_without_depth_faster_wins_whatever_depth():
+    words = field([[[16, 0], [-128, 0]]])
+    assert scatter.scatter(words, 256)[0, 0] == word(-128, 0)
+    words = field([[[-16, 0], [-100, 0]]])
+    assert scatter.scatter(words, 256).tolist() == [[word(-100, 0), word(-100, 0, 0x40)]]
+
+
+def test_equal_splats_first_in_raster_order_wins():
+    # Blocks 0 and 2 of row 0 both land on block 1 with |sx| + |sy| = 64
+    words = field([[[64, 0], [0, 0], [-64, 0]]])
+    grid = scatter.splat(words, 256)
+    assert grid.source[0, 1] == 0 and grid.sx[0, 1] == 64
+    # Row 0 lands on row 1 and beats row 2's equal splat, though row 2's block is further left
+    words = field([[[0, 0], [0, 64], [0, 0]],
+                   [[0, 0], [0, 0], [0, 0]],
+                   [[64, -64], [0, 0], [0, 0]]])
+    grid = scatter.splat(words, 256, np.zeros((3, 3), dtype=np.int64))
+    assert grid.sy[1, 1] == 64 and grid.source[1, 1] == 1
+
+
+def test_full_tie_keeps_first_with_depth():
+    words = field([[[64, 0], [0, 0], [-64, 0]]])
+    depth = np.array([[3, 1, 3]])
+    # The middle block is nearer and stays; the two equal splats lose to it
+    assert scatter.scatter(words, 256, depth)[0, 1] == word(0, 0)
+    depth = np.array([[3, 8, 3]])
+    assert scatter.scatter(words, 256, depth)[0, 1] == word(64, 0)
+
+
+# Hole fill
+
+
+def row_of(entries):
+    """Field of one row where each entry is a vector (vx, vy) staying in place at phase 256, or None."""
+    vectors = [[0, 0] if entry is None else list(entry) for entry in entries]
+    words = field([vectors])
+    return words
+
+
+def test_runs_of_one_to_four_are_filled_and_five_stay_empty():
+    for length in range(1, 7):
+        entries = [(1, 1)] + [None] * length + [(2, 2)]
+        grid = scatter.splat(row_of([(1, 1)] + [(0, 0)] * length + [(2, 2)]), 256)
+        grid.valid[0, 1:1 + length] = False
+        sx, sy, flags = scatter.fill(grid, False)
+        expected = 0x40 if length <= 4 else 0x80
+        assert flags[0, 1:1 + length].tolist() == [expected] * length, entries
+
+
+def test_background_neighbour_without_depth_is_slower():
+    grid = scatter.splat(row_of([(5, 0), (0, 0), (0, 0), (3, 0)]), 256)
+    grid.valid[0, 1:3] = False
+    sx, _, flags = scatter.fill(grid, False)
+    assert sx[0].tolist() == [5, 3, 3, 3] and flags[0].tolist() == [0, 0x40, 0x40, 0]
+    grid.sx[0, 3] = -5
+    sx, _, _ = scatter.fill(grid, False)
+    assert sx[0, 1] == 5, "equal motion takes the left neighbour"
+
+
+def test_background_neighbour_with_depth_is_farther():
+    grid = scatter.splat(row_of([(1, 0), (0, 0), (9, 0)]), 256, np.array([[10, 0, 20]]))
+    grid.valid[0, 1] = False
+    sx, _, _ = scatter.fill(grid, True)
+    assert sx[0, 1] == 9, "larger depth wins even though it moves more"
+    grid.depth[0, 2] = 5
+    sx, _, _ = scatter.fill(grid, True)
+    assert sx[0, 1] == 1
+
+
+def test_equal_depth_neighbours_under_both_readings():
+    grid = scatter.splat(row_of([(9, 0), (0, 0), (1, 0)]), 256, np.array([[4, 0, 4]]))
+    grid.valid[0, 1] = False
+    assert scatter.fill(grid, True, scatter.TIE_LEFT)[0][0, 1] == 9
+    assert scatter.fill(grid, True, scatter.TIE_MOTION)[0][0, 1] == 1
+
+
+def test_edge_runs_take_their_only_neighbour():
+    grid = scatter.splat(row_of([(0, 0)] * 4 + [(7, 3)] + [(0, 0)] * 3 + [(4, 4)] + [(0, 0)] * 5), 256)
+    grid.valid[0, [0, 1, 2, 3, 5, 6, 7, 9, 10, 11, 12, 13]] = False
+    sx, sy, flags = scatter.fill(grid, False)
+    assert flags[0].tolist() == [0x40] * 4 + [0] + [0x40] * 3 + [0] + [0x80] * 5
+    assert sx[0, :4].tolist() == [7] * 4 and sy[0, :4].tolist() == [3] * 4
+    assert sx[0, 5:8].tolist() == [4] * 3, "the interior run takes the slower right neighbour"
+    assert sx[0, 9:].tolist() == [0] * 5
+
+
+def test_fills_use_the_row_before_filling():
+    # Two runs share the middle entry, and a filled entry never serves as a neighbour
+    grid = scatter.splat(row_of([(8, 0), (0, 0), (2, 0), (0, 0), (0, 0), (6, 0)]), 256)
+    grid.valid[0, [1, 3, 4]] = False
+    sx, _, flags = scatter.fill(grid, False)
+    assert sx[0].tolist() == [8, 2, 2, 2, 2, 6]
+    assert flags[0].tolist() == [0, 0x40, 0, 0x40, 0x40, 0]
+
+
+def test_row_without_valid_entry_stays_empty():
+    # Every block of a 3x3 field moves down by one block row, so row 0 is empty
+    words = field([[[0, 128]] * 3] * 3, 0x11)
+    out = scatter.scatter(words, 256)
+    assert out[0].tolist() == [EMPTY] * 3
+    assert out[1:].tolist() == [[word(0, 128)] * 3] * 2
+
+
+def test_empty_word_and_flags():
+    assert EMPTY == 0x8000_0000
+    assert word(-1, 1, 0x40) == 0x4000_1FFF
+
+
+def test_wrapped_component_is_flagged():
+    words = np.array([[0x800]], dtype=np.uint32)
+    assert scatter.overflows(words, -256)
+    assert not scatter.overflows(words, 256)
+
+
+# Memory images and descriptor
+
+
+def test_depth_words_little_endian_halves():
+    depth = np.array([[0x1111, 0x2222, 0x3333]])
+    words = scatter.depth_words(depth, 256)
+    assert words[:2].tolist() == [0x2222_1111, 0x0000_3333]
+    assert len(words) == 64
+
+
+def test_descriptor_fields():
+    job = scatter.ScatterJob(columns=270, rows=16, phase=-256, src_base=0x1_0000_0100, src_pitch=0x500,
+                             dst_base=0x2000, dst_pitch=0x500, depth_base=0x3000, depth_pitch=0x300,
+                             depth_enable=True, wait=True, wait_value=2, deadline=(5 << 32) | 9)
+    words = job.words()
+    assert words[0] == 3 | 0x10 | 0x20
+    assert words[1] == 2 and words[2] == 9 and words[3] == 5
+    assert words[8] == 270 | (16 << 16)
+    assert words[9] == 0x300 | (1 << 16)
+    assert words[10:13] == [0x100, 1, 0x500]
+    assert words[13:16] == [0x3000, 0, 0x300]
+    assert words[16:19] == [0x2000, 0, 0x500]
