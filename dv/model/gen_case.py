@@ -13,6 +13,7 @@ import numpy as np
 
 import asw_model as model
 from asw_model import ctx_reg
+from cases_scatter import ScatterScenarios
 
 CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
@@ -321,7 +322,7 @@ def finish(program: model.Program, contexts: list[Context], fences: dict[int, in
 # Scenarios
 
 
-class Case:
+class Case(ScatterScenarios):
     def __init__(self, name: str, params: dict):
         self.name = name
         self.params = params

@@ -315,3 +315,30 @@ def test_descriptor_fields():
     assert words[10:13] == [0x100, 1, 0x500]
     assert words[13:16] == [0x3000, 0, 0x300]
     assert words[16:19] == [0x2000, 0, 0x500]
+
+
+# Top-level cases
+
+
+def scatter_cases():
+    import json
+
+    import gen_case
+
+    for name in gen_case.case_names(ci_only=True):
+        params = json.loads((gen_case.CASE_DIR / f"{name}.json").read_text())
+        if "scatter_contexts" in params:
+            yield name, params
+
+
+@pytest.mark.parametrize("name,params", list(scatter_cases()), ids=lambda value: value if isinstance(value, str) else "")
+def test_scatter_case_builds(name, params):
+    import gen_case
+
+    case = gen_case.Case(name, params)
+    case.build()
+    for context in case.scatter_list:
+        for run in context.runs:
+            depth = context.depth if run.job.depth_enable else None
+            np.testing.assert_array_equal(run.expected, scalar_scatter(context.field, run.job.phase, depth))
+            assert np.any(run.expected >> 24 == 0), "a destination without a single splat checks little"
