@@ -161,7 +161,7 @@ class ScatterContext:
             src_base=self.src_base, src_pitch=self.src_pitch,
             dst_base=self.dst_bases[destination], dst_pitch=self.dst_pitch,
             depth_base=self.depth_base if depth else 0, depth_pitch=self.depth_pitch if depth else 0,
-            depth_enable=depth, deadline=FAR_DEADLINE if self.deadline_class else 0)
+            depth_enable=depth, deadline=FAR_DEADLINE)
         for key, value in fields.items():
             assert hasattr(job, key), key
             setattr(job, key, value)
