@@ -138,6 +138,13 @@ def test_destination_block_edges():
     assert scatter.destination(-65, 0) == -1
 
 
+def test_splats_land_within_the_row_reach():
+    # Every component and phase, so a row is final once the source row ROW_REACH below it is done
+    vector, phase = np.meshgrid(np.arange(-2048, 2048), np.arange(-256, 257), indexing="ij")
+    moved = scatter.destination(scatter.scale(vector, phase), 0)
+    assert moved.min() == -scatter.ROW_REACH and moved.max() == scatter.ROW_REACH
+
+
 def test_phase_zero_keeps_blocks_in_place():
     rng = np.random.default_rng(3)
     words = model.pack_field(rng.integers(-2047, 2048, (5, 6)), rng.integers(-2047, 2048, (5, 6)), 0xFF)
