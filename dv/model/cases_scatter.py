@@ -64,8 +64,7 @@ def source_field(spec: dict, rng: np.random.Generator, columns: int, rows: int, 
     raise ValueError(f"unknown scatter field kind {kind}")
 
 
-def source_depth(spec: dict | None, rng: np.random.Generator, columns: int, rows: int,
-                 field: np.ndarray) -> np.ndarray | None:
+def source_depth(spec: dict | None, rng: np.random.Generator, columns: int, rows: int) -> np.ndarray | None:
     if spec is None:
         return None
     kind = spec.get("kind", "unique")
@@ -124,7 +123,7 @@ class ScatterContext:
         self.src_pitch = model.round_up(self.columns * 4, model.ALIGN) + pad
         self.depth_pitch = model.round_up(self.columns * 2, model.ALIGN) + pad
         self.field = source_field(source.get("field", {}), rng, self.columns, self.rows, gen)
-        self.depth = source_depth(source.get("depth"), rng, self.columns, self.rows, self.field)
+        self.depth = source_depth(source.get("depth"), rng, self.columns, self.rows)
         self.src_span = scatter.field_span(self.columns, self.rows, self.src_pitch)
         self.src_base = allocator.take(self.src_span)
         self.depth_span = 0

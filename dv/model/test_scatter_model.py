@@ -218,21 +218,18 @@ def test_full_tie_keeps_first_with_depth():
 # Hole fill
 
 
-def row_of(entries):
-    """Field of one row where each entry is a vector (vx, vy) staying in place at phase 256, or None."""
-    vectors = [[0, 0] if entry is None else list(entry) for entry in entries]
-    words = field([vectors])
-    return words
+def row_of(vectors):
+    """One-row field of small vectors (vx, vy) that keep every block in place at phase 256."""
+    return field([[list(vector) for vector in vectors]])
 
 
 def test_runs_of_one_to_four_are_filled_and_five_stay_empty():
     for length in range(1, 7):
-        entries = [(1, 1)] + [None] * length + [(2, 2)]
         grid = scatter.splat(row_of([(1, 1)] + [(0, 0)] * length + [(2, 2)]), 256)
         grid.valid[0, 1:1 + length] = False
-        sx, sy, flags = scatter.fill(grid, False)
+        _, _, flags = scatter.fill(grid, False)
         expected = 0x40 if length <= 4 else 0x80
-        assert flags[0, 1:1 + length].tolist() == [expected] * length, entries
+        assert flags[0, 1:1 + length].tolist() == [expected] * length, f"run of {length}"
 
 
 def test_background_neighbour_without_depth_is_slower():
