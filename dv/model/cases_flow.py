@@ -8,6 +8,7 @@ import numpy as np
 
 import asw_flow_model as flow
 import asw_model as model
+import asw_scatter_model as scatter
 from asw_model import ctx_reg
 
 JOB_PYRAMID = 1
@@ -15,6 +16,7 @@ JOB_FLOW = 2
 REGION = 0x0400_0000
 GUARD = 0x1000
 FAR_DEADLINE = 1 << 40
+FAR_INTERVAL = 1 << 20
 OUTPUT_CANARY = 0xC300_0000
 SCRATCH_CANARY = 0x3C00_0000
 LUMA_CANARY = 0xA5
@@ -164,9 +166,12 @@ class FlowContext:
         self.control_end = layout.next
         layout.gap()
         self.inputs_base = layout.next
-        self.jobs: list[Common] = []
+        self.jobs: list = []
+        self.levels: dict[int, tuple[int, list[np.ndarray]]] = {}
+        self.fields: dict[int, np.ndarray] = {}
         self.layout = layout
-        self.pending_outputs: list[tuple] = []
+        self.homography = model.IDENTITY
+        self.strip_check = None
         self.expected: list[tuple[int, np.ndarray, np.ndarray | None]] = []
         self.initial: list[tuple[int, np.ndarray]] = []
 
@@ -187,15 +192,22 @@ class FlowContext:
     def place_inputs(self, spec: dict) -> dict:
         if "same_as" in spec:
             return self.inputs[spec["same_as"]]
+        if spec["kind"] in ("scatter", "warp") or "from_pyramids" in spec:
+            return {}
         fmt = model.FORMAT_NAMES[spec.get("format", "rgba8")]
         width, height = spec["frame"]
-        newest, older = make_frames(spec.get("scene", {}), width, height, fmt, self.rng)
+        if "pair_of" in spec:
+            # The other frame of an earlier pyramid job's scene
+            newest, older = self.inputs[spec["pair_of"]]["frames"]
+        else:
+            newest, older = make_frames(spec.get("scene", {}), width, height, fmt, self.rng)
         if spec["kind"] == "pyramid":
+            frame = older if spec.get("take") == "older" else newest
             pitch = model.tiled_pitch(width)
-            words = model.tiled_words(newest, pitch, self.rng)
+            words = model.tiled_words(frame, pitch, self.rng)
             base = self.layout.take(len(words) * 4)
             self.initial.append((base, words))
-            return {"fmt": fmt, "frame": newest, "src_base": base, "src_pitch": pitch}
+            return {"fmt": fmt, "frame": frame, "frames": (newest, older), "src_base": base, "src_pitch": pitch}
         levels = {}
         for name, frame in (("newest", newest), ("older", older)):
             luma = flow.pyramid(frame, fmt)
@@ -220,16 +232,27 @@ class FlowContext:
             self.initial.append((base, np.where(masks != 0, np.uint32(LUMA_CANARY * 0x0101_0101), 0)
                                  .astype(np.uint32)))
             self.expected.append((base, words, masks))
-            assert base + len(words) * 4 <= base + flow.pyramid_span(width0, height0, last_level)
+            self.levels[len(self.jobs)] = (base, levels)
             return PyramidJob(width=width, height=height, fmt=inputs["fmt"], last_level=last_level,
                               src_base=inputs["src_base"], src_pitch=inputs["src_pitch"], pyramid_base=base,
                               **common)
 
-        width, height = spec["frame"]
+        if spec["kind"] == "scatter":
+            return self.place_scatter(spec, common)
+        if spec["kind"] == "warp":
+            return self.place_warp(spec, common)
+
+        if "from_pyramids" in spec:
+            newest_job, older_job = spec["from_pyramids"]
+            newest_base, newest = self.levels[newest_job]
+            older_base, older = self.levels[older_job]
+            width, height = self.jobs[newest_job].width, self.jobs[newest_job].height
+        else:
+            width, height = spec["frame"]
+            newest_base, newest = inputs["levels"]["newest"]
+            older_base, older = inputs["levels"]["older"]
         width0, height0 = flow.half_up(width), flow.half_up(height)
         top = spec.get("top_level", 3)
-        newest_base, newest = inputs["levels"]["newest"]
-        older_base, older = inputs["levels"]["older"]
         result = flow.flow(newest, older, top, self.threshold)
         self.check_scene(spec, result)
 
@@ -246,9 +269,45 @@ class FlowContext:
         out_base = self.layout.take(out_span)
         self.initial.append((out_base, OUTPUT_CANARY | (self.ctx << 20) | np.arange(out_span // 4, dtype=np.uint32)))
         self.expect_rows(out_base, out_pitch, result.output)
-        self.results = getattr(self, "results", []) + [result]
+        self.fields[len(self.jobs)] = result.output
         return FlowJob(width=width0, height=height0, top_level=top, newest_base=newest_base, older_base=older_base,
                        scratch_base=scratch_base, out_base=out_base, out_pitch=out_pitch, **common)
+
+    def place_scatter(self, spec: dict, common: dict) -> scatter.ScatterJob:
+        source_index = spec["source"]
+        source = self.jobs[source_index]
+        field = self.fields[source_index]
+        rows, columns = field.shape
+        pitch = flow.field_pitch(columns)
+        span = scatter.field_span(columns, rows, pitch)
+        base = self.layout.take(span)
+        self.initial.append((base, OUTPUT_CANARY | (self.ctx << 20) | np.arange(span // 4, dtype=np.uint32)))
+        destination = scatter.scatter(field, spec["phase"])
+        self.expect_rows(base, pitch, destination)
+        self.fields[len(self.jobs)] = destination
+        return scatter.ScatterJob(columns=columns, rows=rows, phase=spec["phase"], src_base=source.out_base,
+                                  src_pitch=source.out_pitch, dst_base=base, dst_pitch=pitch, **common)
+
+    def place_warp(self, spec: dict, common: dict) -> model.WarpJob:
+        import gen_case
+
+        colour = self.inputs[spec["colour_of"]]
+        field_index = spec["field"]
+        field_job = self.jobs[field_index]
+        height, width = colour["frame"].shape
+        self.homography = gen_case.make_pose(self.params["pose"], self.rng, width, height)
+        strip_rows = spec.get("strip_rows", 16)
+        pitch = model.linear_pitch(width)
+        span = model.linear_span(width, height, pitch)
+        base = self.layout.take(span)
+        self.initial.append((base, OUTPUT_CANARY | (self.ctx << 20) | np.arange(span // 4, dtype=np.uint32)))
+        pixels = model.warp_frame(colour["frame"], colour["fmt"], self.fields[field_index], self.homography, strip_rows)
+        self.expect_rows(base, pitch, pixels)
+        self.strip_check = f"strip_check {self.ctx} {base:x} {pitch:x} {width:x} {height:x} {strip_rows:x}"
+        return model.WarpJob(width=width, height=height, fmt=colour["fmt"], strip_rows=strip_rows,
+                             src_base=colour["src_base"], src_pitch=colour["src_pitch"], field_base=field_job.dst_base,
+                             field_pitch=field_job.dst_pitch, out_base=base, out_pitch=pitch,
+                             strip_interval=FAR_INTERVAL, **common)
 
     def expect_rows(self, base: int, pitch: int, field: np.ndarray):
         for row, words in enumerate(field):
@@ -290,7 +349,8 @@ class FlowContext:
         program.write(ctx_reg(self.ctx, model.CTX_FLOW_THRESHOLD), self.threshold)
         model.program_context(program, model.ContextSetup(
             ctx=self.ctx, ring_base=self.ring_base, ring_log2=self.ring_log2, fence_addr=self.fence_addr,
-            windows=self.windows(), deadline_class=self.deadline_class, weight=self.params.get("weight", 1),
+            windows=self.windows(), homography=self.homography, deadline_class=self.deadline_class,
+            weight=self.params.get("weight", 1),
             read_quota=self.quota[0], write_quota=self.quota[1]))
 
     def add_memory(self, memory: model.MemoryImage):
@@ -308,16 +368,23 @@ class FlowContext:
         lines = [f"window {self.ctx} {index} {window.base:x} {window.limit:x} {window.perm()}"
                  for index, window in enumerate(self.windows())]
         lines.append(f"quota {self.ctx} {self.quota[0]} {self.quota[1]}")
+        if self.strip_check:
+            lines.append(self.strip_check)
         return lines
 
     def budget(self) -> int:
-        """Generous cycle budget of all jobs: 24 clocks a block iteration, one a full-resolution pixel."""
+        """Generous cycle budget of all jobs: 24 clocks a block iteration, one a full-resolution
+        pyramid pixel, and the warp and scatter models' own budgets."""
         total = 20_000
         for job in self.jobs:
             if isinstance(job, FlowJob):
                 total += 24 * job.block_iterations()
-            else:
+            elif isinstance(job, PyramidJob):
                 total += job.width * job.height
+            elif isinstance(job, scatter.ScatterJob):
+                total += scatter.scatter_cycles(job.columns, job.rows)
+            else:
+                total += model.warp_cycles(job.width, job.height)
         return total
 
 
