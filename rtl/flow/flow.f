@@ -1,0 +1,7 @@
+rtl/flow/asw_flow_delay.sv
+rtl/flow/asw_flow_mul.sv
+rtl/flow/asw_flow_isqrt.sv
+rtl/flow/asw_flow_solve.sv
+rtl/flow/asw_flow_field.sv
+rtl/flow/asw_flow_write.sv
+rtl/flow/asw_flow.sv
