@@ -1,0 +1,4 @@
+-f rtl/pkg.f
+-f rtl/common/common.f
+-f rtl/grad/grad.f
+dv/unit/grad/tb_asw_grad.sv
