@@ -22,8 +22,9 @@ def read_list(path):
             words = line.split()
             if words[0] == "unit":
                 tests.append({"kind": "unit", "name": words[1], "top": words[2],
-                              "files": [w for w in words[3:] if not w.startswith("+")],
-                              "plusargs": [w for w in words[3:] if w.startswith("+")]})
+                              "files": [w for w in words[3:] if not w.startswith(("+", "gen="))],
+                              "plusargs": [w for w in words[3:] if w.startswith("+")],
+                              "gen": [w[4:] for w in words[3:] if w.startswith("gen=")]})
             elif words[0] == "case":
                 tests.append({"kind": "case", "name": words[1], "variant": words[2]})
             else:
@@ -106,6 +107,12 @@ def simulate(test, args, exe=None):
     else:
         files, top, defines = test["files"], test["top"], []
         plus += test["plusargs"]
+        for script in test["gen"]:
+            case_dir = os.path.join(build, "cases", test["name"])
+            status = run([sys.executable, script, case_dir], log, 600)
+            if status != 0:
+                return test["name"], "ERROR", "case generation failed", time.time() - start
+            plus.append(f"+case={case_dir}")
     if args.sim == "poppy":
         cmd = ["poppy", "sim", "--top", top, "--seed", str(args.seed),
                "--timescale", "1ns/1ps", "--stop-after-errors", "20",
