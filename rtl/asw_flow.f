@@ -6,5 +6,7 @@
 -f rtl/tc/tc.f
 -f rtl/warp/warp.f
 -f rtl/out/out.f
+-f rtl/grad/grad.f
+-f rtl/flow/flow.f
 rtl/core/asw_core.sv
 rtl/core/asw_flow_top.sv

@@ -86,7 +86,7 @@ module asw_core
   // Units carried by this build
   localparam bit HAS_FLOW_PATH = VARIANT == VARIANT_FLOW;
   localparam bit HAS_PYRAMID = 1'b0;
-  localparam bit HAS_FLOW = 1'b0;
+  localparam bit HAS_FLOW = 1'b1;
   localparam bit HAS_SCATTER = 1'b0;
   localparam logic [NUM_UNITS-1:0] UNITS_PRESENT =
       (NUM_UNITS'(1) << UNIT_WARP) |
@@ -119,6 +119,7 @@ module asw_core
   logic          [       NUM_CTX-1:0]                   cfg_load;
   logic          [       NUM_CTX-1:0]                   boost;
   logic          [       NUM_CTX-1:0]                   unit_busy;
+  logic          [       NUM_CTX-1:0]                   flow_ctx_busy;
   logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
   logic                                                 fault_valid;
   fault_t                                               fault;
@@ -217,7 +218,7 @@ module asw_core
       .o_flow_job             (flow_job),
       .i_job_done_valid       (job_done_valid),
       .i_job_done             (job_done),
-      .i_unit_busy            (unit_busy | warp_ctx_busy),
+      .i_unit_busy            (unit_busy | warp_ctx_busy | flow_ctx_busy),
       .i_miss_valid           (miss_valid),
       .i_miss_ctx             (miss_ctx),
       .i_stream_watchdog_event(1'b0)
@@ -315,7 +316,7 @@ module asw_core
       .o_miss_valid    (miss_valid),
       .o_miss_ctx      (miss_ctx),
       .o_unit_busy     (unit_busy),
-      .i_ctx_draining  (warp_ctx_busy | out_ctx_pending | ~ctx_idle),
+      .i_ctx_draining  (warp_ctx_busy | out_ctx_pending | flow_ctx_busy | ~ctx_idle),
       .i_stream_grant  ({STREAM_CHANNELS{1'b0}})
   );
 
@@ -424,31 +425,102 @@ module asw_core
                             wr_cpl_valid[WS_PYRAMID],
                             wr_cpl[WS_PYRAMID]};
 
-  // Gradient unit and flow solver: not carried yet
-  assign start_ready[UNIT_FLOW] = 1'b0;
-  assign release_valid[UNIT_FLOW] = 1'b0;
-  assign release_info[UNIT_FLOW] = '0;
-  assign complete_valid[UNIT_FLOW] = 1'b0;
-  assign complete[UNIT_FLOW] = '0;
-  assign rd_req_valid[RS_FLOW_FIELD:RS_FLOW_I] = '0;
-  assign rd_req[RS_FLOW_FIELD:RS_FLOW_I] = '0;
-  assign wr_req_valid[WS_FLOW] = 1'b0;
-  assign wr_req[WS_FLOW] = '0;
-  assign wr_beat_valid[WS_FLOW] = 1'b0;
-  assign wr_beat[WS_FLOW] = '0;
+  // Gradient unit and flow solver
+  if (HAS_FLOW && HAS_FLOW_PATH) begin : g_flow
+    logic         grad_cmd_valid;
+    logic         grad_cmd_ready;
+    asw_flow_pkg::grad_cmd_t grad_cmd;
+    logic         grad_result_valid;
+    logic         grad_result_ready;
+    asw_flow_pkg::grad_result_t grad_result;
+    logic         grad_idle;
 
-  logic unused_flow;
-  assign unused_flow = ^{flow_job,
-                         start_valid[UNIT_FLOW],
-                         start[UNIT_FLOW],
-                         preempt[UNIT_FLOW],
-                         rd_req_ready[RS_FLOW_FIELD:RS_FLOW_I],
-                         rd_cpl_valid[RS_FLOW_FIELD:RS_FLOW_I],
-                         rd_cpl[RS_FLOW_FIELD:RS_FLOW_I],
-                         wr_req_ready[WS_FLOW],
-                         wr_beat_ready[WS_FLOW],
-                         wr_cpl_valid[WS_FLOW],
-                         wr_cpl[WS_FLOW]};
+    asw_flow u_flow (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_start_valid      (start_valid[UNIT_FLOW]),
+        .o_start_ready      (start_ready[UNIT_FLOW]),
+        .i_start            (start[UNIT_FLOW]),
+        .i_preempt          (preempt[UNIT_FLOW]),
+        .o_release_valid    (release_valid[UNIT_FLOW]),
+        .o_release          (release_info[UNIT_FLOW]),
+        .o_complete_valid   (complete_valid[UNIT_FLOW]),
+        .o_complete         (complete[UNIT_FLOW]),
+        .i_flow_job         (flow_job),
+        .i_ctx_cfg          (ctx_cfg),
+        .i_stop             (ctx_stop),
+        .o_grad_cmd_valid   (grad_cmd_valid),
+        .i_grad_cmd_ready   (grad_cmd_ready),
+        .o_grad_cmd         (grad_cmd),
+        .i_grad_result_valid(grad_result_valid),
+        .o_grad_result_ready(grad_result_ready),
+        .i_grad_result      (grad_result),
+        .i_grad_idle        (grad_idle),
+        .o_rd_req_valid     (rd_req_valid[RS_FLOW_FIELD]),
+        .i_rd_req_ready     (rd_req_ready[RS_FLOW_FIELD]),
+        .o_rd_req           (rd_req[RS_FLOW_FIELD]),
+        .i_rd_cpl_valid     (rd_cpl_valid[RS_FLOW_FIELD]),
+        .i_rd_cpl           (rd_cpl[RS_FLOW_FIELD]),
+        .o_wr_req_valid     (wr_req_valid[WS_FLOW]),
+        .i_wr_req_ready     (wr_req_ready[WS_FLOW]),
+        .o_wr_req           (wr_req[WS_FLOW]),
+        .o_wr_beat_valid    (wr_beat_valid[WS_FLOW]),
+        .i_wr_beat_ready    (wr_beat_ready[WS_FLOW]),
+        .o_wr_beat          (wr_beat[WS_FLOW]),
+        .i_wr_cpl_valid     (wr_cpl_valid[WS_FLOW]),
+        .i_wr_cpl           (wr_cpl[WS_FLOW]),
+        .o_ctx_busy         (flow_ctx_busy)
+    );
+
+    asw_grad u_grad (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_cmd_valid         (grad_cmd_valid),
+        .o_cmd_ready         (grad_cmd_ready),
+        .i_cmd               (grad_cmd),
+        .o_result_valid      (grad_result_valid),
+        .i_result_ready      (grad_result_ready),
+        .o_result            (grad_result),
+        .i_stop              (ctx_stop),
+        .o_idle              (grad_idle),
+        .o_irow_rd_req_valid (rd_req_valid[RS_FLOW_I]),
+        .i_irow_rd_req_ready (rd_req_ready[RS_FLOW_I]),
+        .o_irow_rd_req       (rd_req[RS_FLOW_I]),
+        .i_irow_rd_cpl_valid (rd_cpl_valid[RS_FLOW_I]),
+        .i_irow_rd_cpl       (rd_cpl[RS_FLOW_I]),
+        .o_jtile_rd_req_valid(rd_req_valid[RS_FLOW_J]),
+        .i_jtile_rd_req_ready(rd_req_ready[RS_FLOW_J]),
+        .o_jtile_rd_req      (rd_req[RS_FLOW_J]),
+        .i_jtile_rd_cpl_valid(rd_cpl_valid[RS_FLOW_J]),
+        .i_jtile_rd_cpl      (rd_cpl[RS_FLOW_J])
+    );
+  end else begin : g_no_flow
+    assign start_ready[UNIT_FLOW] = 1'b0;
+    assign release_valid[UNIT_FLOW] = 1'b0;
+    assign release_info[UNIT_FLOW] = '0;
+    assign complete_valid[UNIT_FLOW] = 1'b0;
+    assign complete[UNIT_FLOW] = '0;
+    assign rd_req_valid[RS_FLOW_FIELD:RS_FLOW_I] = '0;
+    assign rd_req[RS_FLOW_FIELD:RS_FLOW_I] = '0;
+    assign wr_req_valid[WS_FLOW] = 1'b0;
+    assign wr_req[WS_FLOW] = '0;
+    assign wr_beat_valid[WS_FLOW] = 1'b0;
+    assign wr_beat[WS_FLOW] = '0;
+    assign flow_ctx_busy = '0;
+
+    logic unused_flow;
+    assign unused_flow = ^{flow_job,
+                           start_valid[UNIT_FLOW],
+                           start[UNIT_FLOW],
+                           preempt[UNIT_FLOW],
+                           rd_req_ready[RS_FLOW_FIELD:RS_FLOW_I],
+                           rd_cpl_valid[RS_FLOW_FIELD:RS_FLOW_I],
+                           rd_cpl[RS_FLOW_FIELD:RS_FLOW_I],
+                           wr_req_ready[WS_FLOW],
+                           wr_beat_ready[WS_FLOW],
+                           wr_cpl_valid[WS_FLOW],
+                           wr_cpl[WS_FLOW]};
+  end
 
   // Vector scatter: not carried yet
   assign start_ready[UNIT_SCAT] = 1'b0;

@@ -362,12 +362,12 @@ module asw_flow_solve
       .o_data(a_neg)
   );
 
-  // Signed product and the rounded step. The negation comes before the
-  // shift, so a step rounds toward minus infinity on both axes.
+  // Signed product, rounded before the negation so that a zero mismatch
+  // gives a zero step
   logic signed [AR_W:0] px_r;
   logic signed [AR_W:0] py_r;
-  logic signed [AR_W:0] px_negated;
-  logic signed [AR_W:0] py_negated;
+  logic signed [Q_W-1:0] px_round;
+  logic signed [Q_W-1:0] py_round;
   logic signed [Q_W-1:0] step_x_r;
   logic signed [Q_W-1:0] step_y_r;
 
@@ -376,12 +376,12 @@ module asw_flow_solve
     py_r <= a_neg[1] ? -$signed((AR_W + 1)'(ay_r)) : $signed((AR_W + 1)'(ay_r));
   end
 
-  assign px_negated = -(px_r + (AR_W + 1)'(1 << 23));
-  assign py_negated = -(py_r + (AR_W + 1)'(1 << 23));
+  assign px_round = Q_W'((px_r + (AR_W + 1)'(1 << 23)) >>> 24);
+  assign py_round = Q_W'((py_r + (AR_W + 1)'(1 << 23)) >>> 24);
 
   always_ff @(posedge i_clk) begin
-    step_x_r <= Q_W'(px_negated >>> 24);
-    step_y_r <= Q_W'(py_negated >>> 24);
+    step_x_r <= -px_round;
+    step_y_r <= -py_round;
   end
 
   // d + step, clamped

@@ -75,7 +75,7 @@ module tb_asw_flow_solve;
     longint a;
     a = (k >= 4) ? (n >>> (k - 4)) : (n <<< (4 - k));
     a = clamp(a, -(64'sd1 <<< 23), (64'sd1 <<< 23) - 1);
-    return (-(a * r + (64'sd1 <<< 23))) >>> 24;
+    return -((a * r + (64'sd1 <<< 23)) >>> 24);
   endfunction
 
   function automatic void model(input case_t c, output longint ox, output longint oy,

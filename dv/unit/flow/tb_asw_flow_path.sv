@@ -1,0 +1,508 @@
+// Flow unit and gradient unit against the flow model, on a port-level memory
+module tb_asw_flow_path;
+
+  import asw_pkg::*;
+  import asw_axi_pkg::*;
+  import asw_seg_pkg::*;
+  import asw_flow_pkg::*;
+
+  // The memory model and the checks update their state in order inside edge blocks
+  /* verilator lint_off BLKSEQ */
+
+  localparam string NAME = "tb_asw_flow_path";
+  localparam int MEMORY_WORDS = 1 << 14;
+  localparam int JOBS = 2;
+  localparam int READ_PORTS = 3;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+  string scenario;
+  string case_dir;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Unit ports
+  logic                          start_valid;
+  logic                          start_ready;
+  seg_start_t                    start;
+  logic                          release_valid;
+  seg_release_t                  release_info;
+  logic                          complete_valid;
+  seg_complete_t                 complete;
+  flow_job_t     [NUM_CTX-1:0]   flow_job;
+  ctx_cfg_t      [NUM_CTX-1:0]   ctx_cfg;
+  logic          [NUM_CTX-1:0]   stop;
+  logic                          grad_cmd_valid;
+  logic                          grad_cmd_ready;
+  grad_cmd_t                     grad_cmd;
+  logic                          grad_result_valid;
+  logic                          grad_result_ready;
+  grad_result_t                  grad_result;
+  logic                          grad_idle;
+  logic          [READ_PORTS-1:0] rd_req_valid;
+  logic          [READ_PORTS-1:0] rd_req_ready;
+  mem_req_t      [READ_PORTS-1:0] rd_req;
+  logic          [READ_PORTS-1:0] rd_cpl_valid;
+  rd_cpl_t       [READ_PORTS-1:0] rd_cpl;
+  logic                          wr_req_valid;
+  logic                          wr_req_ready;
+  mem_req_t                      wr_req;
+  logic                          wr_beat_valid;
+  logic                          wr_beat_ready;
+  wr_beat_t                      wr_beat;
+  logic                          wr_cpl_valid;
+  wr_cpl_t                       wr_cpl;
+  logic          [NUM_CTX-1:0]   ctx_busy;
+
+  asw_flow u_flow (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_start_valid      (start_valid),
+      .o_start_ready      (start_ready),
+      .i_start            (start),
+      .i_preempt          (1'b0),
+      .o_release_valid    (release_valid),
+      .o_release          (release_info),
+      .o_complete_valid   (complete_valid),
+      .o_complete         (complete),
+      .i_flow_job         (flow_job),
+      .i_ctx_cfg          (ctx_cfg),
+      .i_stop             (stop),
+      .o_grad_cmd_valid   (grad_cmd_valid),
+      .i_grad_cmd_ready   (grad_cmd_ready),
+      .o_grad_cmd         (grad_cmd),
+      .i_grad_result_valid(grad_result_valid),
+      .o_grad_result_ready(grad_result_ready),
+      .i_grad_result      (grad_result),
+      .i_grad_idle        (grad_idle),
+      .o_rd_req_valid     (rd_req_valid[2]),
+      .i_rd_req_ready     (rd_req_ready[2]),
+      .o_rd_req           (rd_req[2]),
+      .i_rd_cpl_valid     (rd_cpl_valid[2]),
+      .i_rd_cpl           (rd_cpl[2]),
+      .o_wr_req_valid     (wr_req_valid),
+      .i_wr_req_ready     (wr_req_ready),
+      .o_wr_req           (wr_req),
+      .o_wr_beat_valid    (wr_beat_valid),
+      .i_wr_beat_ready    (wr_beat_ready),
+      .o_wr_beat          (wr_beat),
+      .i_wr_cpl_valid     (wr_cpl_valid),
+      .i_wr_cpl           (wr_cpl),
+      .o_ctx_busy         (ctx_busy)
+  );
+
+  asw_grad u_grad (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_cmd_valid         (grad_cmd_valid),
+      .o_cmd_ready         (grad_cmd_ready),
+      .i_cmd               (grad_cmd),
+      .o_result_valid      (grad_result_valid),
+      .i_result_ready      (grad_result_ready),
+      .o_result            (grad_result),
+      .i_stop              (stop),
+      .o_idle              (grad_idle),
+      .o_irow_rd_req_valid (rd_req_valid[0]),
+      .i_irow_rd_req_ready (rd_req_ready[0]),
+      .o_irow_rd_req       (rd_req[0]),
+      .i_irow_rd_cpl_valid (rd_cpl_valid[0]),
+      .i_irow_rd_cpl       (rd_cpl[0]),
+      .o_jtile_rd_req_valid(rd_req_valid[1]),
+      .i_jtile_rd_req_ready(rd_req_ready[1]),
+      .o_jtile_rd_req      (rd_req[1]),
+      .i_jtile_rd_cpl_valid(rd_cpl_valid[1]),
+      .i_jtile_rd_cpl      (rd_cpl[1])
+  );
+
+  // Memory, jobs and expected words
+  logic [31:0] memory[MEMORY_WORDS];
+  logic [31:0] expected[int];
+  int job_ctx[JOBS];
+  int job_segments[JOBS];
+  longint save_base[JOBS];
+  int latency_max;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors < 30) $display("ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic load_case();
+    int file;
+    int ctx;
+    int width;
+    int height;
+    int top;
+    int threshold;
+    longint i_base;
+    longint j_base;
+    longint scratch;
+    longint field;
+    longint pitch;
+    longint save;
+    int segments;
+    int index;
+    logic [31:0] word;
+    foreach (memory[i]) memory[i] = '0;
+    $readmemh({case_dir, "/memory.hex"}, memory);
+    file = $fopen({case_dir, "/expected.txt"}, "r");
+    if (file == 0) $fatal(1, "no expected.txt in %s", case_dir);
+    while ($fscanf(file, "%h %h", index, word) == 2) expected[index] = word;
+    $fclose(file);
+    file = $fopen({case_dir, "/jobs.txt"}, "r");
+    if (file == 0) $fatal(1, "no jobs.txt in %s", case_dir);
+    flow_job = '0;
+    ctx_cfg = '0;
+    for (int job = 0; job < JOBS; job++) begin
+      if ($fscanf(file, "%d %d %d %d %d %h %h %h %h %h %h %d", ctx, width, height, top, threshold,
+                  i_base, j_base, scratch, field, pitch, save, segments) != 12)
+        $fatal(1, "jobs.txt: unparsed line %0d", job);
+      job_ctx[job] = ctx;
+      job_segments[job] = segments;
+      save_base[job] = save;
+      flow_job[ctx].width = COORD_W'(width);
+      flow_job[ctx].height = COORD_W'(height);
+      flow_job[ctx].top_level = 2'(top);
+      flow_job[ctx].new_pyramid_base = ADDR_W'(i_base);
+      flow_job[ctx].old_pyramid_base = ADDR_W'(j_base);
+      flow_job[ctx].scratch_base = ADDR_W'(scratch);
+      flow_job[ctx].field_base = ADDR_W'(field);
+      flow_job[ctx].field_pitch = 32'(pitch);
+      ctx_cfg[ctx].save_base = ADDR_W'(save);
+      ctx_cfg[ctx].flow_threshold = 16'(threshold);
+    end
+    $fclose(file);
+  endtask
+
+  // Read ports: in-order bursts after a random latency
+  typedef struct {
+    mem_req_t req;
+    longint   due;
+    bit       discard;
+    int       beat;
+  } read_t;
+
+  read_t reads[READ_PORTS][$];
+  longint last_due[READ_PORTS];
+
+  always @(posedge clk) begin
+    read_t entry;
+    if (!rst_n) begin
+      foreach (reads[p]) reads[p].delete();
+      rd_cpl_valid <= '0;
+    end else begin
+      for (int p = 0; p < READ_PORTS; p++) begin
+        if (rd_req_valid[p] && rd_req_ready[p]) begin
+          entry.req = rd_req[p];
+          entry.discard = stop[rd_req[p].ctx];
+          entry.due = cycle + 4 + $urandom_range(latency_max);
+          if (entry.due < last_due[p]) entry.due = last_due[p];
+          last_due[p] = entry.due;
+          entry.beat = 0;
+          if (rd_req[p].addr[4:0] != '0 || rd_req[p].addr[7:5] + 8'(rd_req[p].len) > 8'd7)
+            fail($sformatf("port %0d read %h len %0d breaks a burst rule", p, rd_req[p].addr,
+                           rd_req[p].len));
+          reads[p].push_back(entry);
+        end
+        rd_cpl_valid[p] <= 1'b0;
+        if (reads[p].size() != 0 && reads[p][0].due <= cycle) begin
+          entry = reads[p][0];
+          rd_cpl_valid[p] <= 1'b1;
+          rd_cpl[p].ctx <= entry.req.ctx;
+          rd_cpl[p].tag <= entry.req.tag;
+          for (int w = 0; w < 8; w++) begin
+            rd_cpl[p].data[w*32+:32] <= memory[((entry.req.addr >> 2) + 8 * entry.beat + w) % MEMORY_WORDS];
+          end
+          rd_cpl[p].status <= (entry.discard || stop[entry.req.ctx]) ? CPL_DISCARD : CPL_OK;
+          rd_cpl[p].last <= entry.discard || entry.beat == int'(entry.req.len);
+          if (entry.discard || entry.beat == int'(entry.req.len)) begin
+            void'(reads[p].pop_front());
+          end else begin
+            reads[p][0].beat++;
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int p = 0; p < READ_PORTS; p++) rd_req_ready[p] = rst_n && $urandom_range(99) < 80;
+    wr_req_ready = rst_n && $urandom_range(99) < 80;
+    wr_beat_ready = rst_n && $urandom_range(99) < 80;
+  end
+
+  // Write port: writes reach memory with their completion, after a random latency
+  typedef struct {
+    mem_req_t req;
+    bit       discard;
+    int       beats;
+    logic [8*256-1:0] data;
+    logic [8*32-1:0]  strobe;
+    longint   due;
+  } write_t;
+
+  write_t writes[$];
+  write_t done_writes[$];
+  longint write_last_due;
+  int save_writes;
+
+  function automatic bit allowed_word(int ctx, int index);
+    for (int job = 0; job < JOBS; job++) begin
+      if (job_ctx[job] == ctx && index >= int'(save_base[job] >> 2)
+          && index < int'(save_base[job] >> 2) + 64)
+        return 1'b1;
+    end
+    return expected.exists(index);
+  endfunction
+
+  always @(posedge clk) begin
+    write_t entry;
+    if (!rst_n) begin
+      writes.delete();
+      done_writes.delete();
+      wr_cpl_valid <= 1'b0;
+    end else begin
+      if (wr_req_valid && wr_req_ready) begin
+        entry.req = wr_req;
+        entry.discard = stop[wr_req.ctx];
+        entry.beats = 0;
+        entry.data = '0;
+        entry.strobe = '0;
+        writes.push_back(entry);
+      end
+      if (wr_beat_valid && wr_beat_ready) begin
+        if (writes.size() == 0) begin
+          fail("write beat without a request");
+        end else begin
+          writes[0].data[writes[0].beats*256+:256] = wr_beat.data;
+          writes[0].strobe[writes[0].beats*32+:32] = wr_beat.strobe;
+          if (wr_beat.last != (writes[0].beats == int'(writes[0].req.len)))
+            fail("write beat last flag out of place");
+          writes[0].beats++;
+          if (writes[0].beats == int'(writes[0].req.len) + 1) begin
+            entry = writes.pop_front();
+            entry.due = cycle + 4 + $urandom_range(latency_max);
+            if (entry.due < write_last_due) entry.due = write_last_due;
+            write_last_due = entry.due;
+            done_writes.push_back(entry);
+          end
+        end
+      end
+      wr_cpl_valid <= 1'b0;
+      if (done_writes.size() != 0 && done_writes[0].due <= cycle) begin
+        entry = done_writes.pop_front();
+        if (stop[entry.req.ctx]) entry.discard = 1'b1;
+        for (int w = 0; w < 64; w++) begin
+          int index;
+          index = int'(entry.req.addr >> 2) + w;
+          if (entry.strobe[w*4+:4] != '0) begin
+            if (!expected.exists(index)) save_writes++;
+            if (entry.strobe[w*4+:4] != 4'hF) fail("partial word strobe");
+            if (!allowed_word(int'(entry.req.ctx), index))
+              fail($sformatf("context %0d writes word %h outside its field, scratch and save area",
+                             entry.req.ctx, index));
+            if (!entry.discard) memory[index%MEMORY_WORDS] = entry.strobe[w*4+:4] != '0
+                ? entry.data[w*32+:32] : memory[index%MEMORY_WORDS];
+          end
+        end
+        wr_cpl_valid <= 1'b1;
+        wr_cpl.ctx <= entry.req.ctx;
+        wr_cpl.tag <= entry.req.tag;
+        wr_cpl.status <= entry.discard ? CPL_DISCARD : CPL_OK;
+      end
+    end
+  end
+
+  // Segment bookkeeping
+  seg_index_t released[NUM_CTX][$];
+  int completions[NUM_CTX];
+  seg_status_e last_release;
+  bit release_seen;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      if (cycle > 1 && (start_ready || release_valid || complete_valid || grad_cmd_valid
+          || |rd_req_valid || wr_req_valid || wr_beat_valid))
+        fail("valid or ready output high in reset");
+      foreach (released[c]) released[c].delete();
+    end else begin
+      if (release_valid) begin
+        last_release = release_info.status;
+        release_seen = 1'b1;
+        if (release_info.status == SEG_DONE) released[release_info.ctx].push_back(start.index);
+      end
+      if (complete_valid) begin
+        if (released[complete.ctx].size() == 0) begin
+          fail($sformatf("completion of context %0d without a released segment", complete.ctx));
+        end else begin
+          if (complete.index != released[complete.ctx][0])
+            fail($sformatf("completion of segment %0d, expected %0d", complete.index,
+                           released[complete.ctx][0]));
+          if (complete.status != SEG_DONE)
+            fail($sformatf("segment %0d completed with status %0d", complete.index, complete.status));
+          void'(released[complete.ctx].pop_front());
+          completions[complete.ctx]++;
+        end
+      end
+    end
+  end
+
+  // One segment through the start handshake to its release
+  task automatic run_segment(int ctx, int index, seg_status_e expect_status);
+    @(negedge clk);
+    start_valid = 1'b1;
+    start.ctx = ctx_t'(ctx);
+    start.index = seg_index_t'(index);
+    start.resume = 1'b0;
+    start.resume_point = '0;
+    release_seen = 1'b0;
+    do @(posedge clk); while (!start_ready);
+    @(negedge clk);
+    start_valid = 1'b0;
+    while (!release_seen) @(negedge clk);
+    if (last_release != expect_status)
+      fail($sformatf("context %0d segment %0d released with status %0d", ctx, index, last_release));
+  endtask
+
+  task automatic wait_completions(int ctx, int count);
+    while (completions[ctx] < count) @(negedge clk);
+  endtask
+
+  task automatic check_job(int job);
+    int mismatches;
+    mismatches = 0;
+    foreach (expected[index]) begin
+      if (int'(index) >= JOB_BASE(job) && int'(index) < JOB_BASE(job + 1)
+          && memory[index] !== expected[index]) begin
+        mismatches++;
+        if (mismatches <= 8)
+          fail($sformatf("job %0d word %h: %h, expected %h", job, index, memory[index],
+                         expected[index]));
+      end
+    end
+    $display("job %0d checked, %0d words differ", job, mismatches);
+  endtask
+
+  function automatic int JOB_BASE(int job);
+    return job * 'h2000;
+  endfunction
+
+  task automatic clear_fields();
+    foreach (expected[index]) memory[index] = 32'hDEAD_BEEF;
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("ERROR watchdog expired at cycle %0d", cycle);
+      $display("TEST FAILED: %s %s", NAME, scenario);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  initial begin
+    int seed;
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    start_valid = 1'b0;
+    start = '0;
+    stop = '0;
+    latency_max = 200;
+    completions = '{default: 0};
+    foreach (last_due[p]) last_due[p] = 0;
+    write_last_due = 0;
+    save_writes = 0;
+    if (!$value$plusargs("test=%s", scenario)) scenario = "plain";
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case directory");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    load_case();
+    clear_fields();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (scenario)
+      "plain": begin
+        for (int job = 0; job < JOBS; job++) begin
+          for (int s = 0; s < job_segments[job]; s++) run_segment(job_ctx[job], s, SEG_DONE);
+          wait_completions(job_ctx[job], job_segments[job]);
+          check_job(job);
+        end
+      end
+      "switch": begin
+        // Segments alternate between the two jobs, so every start switches context
+        for (int s = 0; s < job_segments[0] || s < job_segments[1]; s++) begin
+          for (int job = 0; job < JOBS; job++) begin
+            if (s < job_segments[job]) run_segment(job_ctx[job], s, SEG_DONE);
+          end
+        end
+        for (int job = 0; job < JOBS; job++) begin
+          wait_completions(job_ctx[job], job_segments[job]);
+          check_job(job);
+        end
+        if (save_writes == 0) fail("no save area was written");
+        $display("%0d save area words written", save_writes);
+      end
+      "stop": begin
+        // Stop the first job's context in mid-segment with reads in flight
+        for (int s = 0; s < 5; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        fork
+          run_segment(job_ctx[0], 5, SEG_STOPPED);
+          begin
+            repeat (300) @(negedge clk);
+            stop[job_ctx[0]] = 1'b1;
+          end
+        join
+        while (ctx_busy[job_ctx[0]] || !grad_idle) @(negedge clk);
+        repeat (400) @(negedge clk);
+        stop[job_ctx[0]] = 1'b0;
+        completions[job_ctx[0]] = 0;
+        released[job_ctx[0]].delete();
+        for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
+        clear_fields();
+        for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        for (int job = 0; job < JOBS; job++) wait_completions(job_ctx[job], job_segments[job]);
+        check_job(0);
+      end
+      "reset": begin
+        // Block reset in mid-traffic, then a start in the first cycle after it
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        fork
+          run_segment(job_ctx[0], 3, SEG_DONE);
+        join_none
+        repeat (500) @(negedge clk);
+        disable fork;
+        start_valid = 1'b0;
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        completions = '{default: 0};
+        clear_fields();
+        rst_n = 1'b1;
+        for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        wait_completions(job_ctx[0], job_segments[0]);
+        check_job(0);
+      end
+      default: fail({"unknown scenario ", scenario});
+    endcase
+
+    repeat (20) @(negedge clk);
+    if (errors == 0) begin
+      $display("TEST PASSED: %s %s", NAME, scenario);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s %s", NAME, scenario);
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+endmodule
