@@ -427,13 +427,13 @@ module asw_core
 
   // Gradient unit and flow solver
   if (HAS_FLOW && HAS_FLOW_PATH) begin : g_flow
-    logic         grad_cmd_valid;
-    logic         grad_cmd_ready;
-    asw_flow_pkg::grad_cmd_t grad_cmd;
-    logic         grad_result_valid;
-    logic         grad_result_ready;
+    logic                       grad_cmd_valid;
+    logic                       grad_cmd_ready;
+    asw_flow_pkg::grad_cmd_t    grad_cmd;
+    logic                       grad_result_valid;
+    logic                       grad_result_ready;
     asw_flow_pkg::grad_result_t grad_result;
-    logic         grad_idle;
+    logic                       grad_idle;
 
     asw_flow u_flow (
         .i_clk              (i_clk),

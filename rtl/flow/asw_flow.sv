@@ -97,16 +97,16 @@ module asw_flow
     burst_count_t mark;
   } record_t;
 
-  state_e state_r;
-  state_e state_nxt;
+  state_e            state_r;
+  state_e            state_nxt;
 
   // Segment snapshot
-  ctx_t        seg_ctx_r;
-  seg_index_t  seg_index_r;
-  flow_job_t   job_r;
-  logic [15:0] threshold_r;
-  addr_t       save_base_r;
-  logic        start_accept;
+  ctx_t              seg_ctx_r;
+  seg_index_t        seg_index_r;
+  flow_job_t         job_r;
+  logic       [15:0] threshold_r;
+  addr_t             save_base_r;
+  logic              start_accept;
 
   assign start_accept = i_start_valid && o_start_ready;
 
@@ -128,17 +128,17 @@ module asw_flow
   end
 
   // Level geometry: sizes, pitches and offsets of all four levels
-  level_dim_t   [FLOW_LEVELS-1:0] width_r;
-  level_dim_t   [FLOW_LEVELS-1:0] height_r;
+  level_dim_t [FLOW_LEVELS-1:0] width_r;
+  level_dim_t [FLOW_LEVELS-1:0] height_r;
   block_index_t [FLOW_LEVELS-1:0] blocks_wide_r;
   block_index_t [FLOW_LEVELS-1:0] blocks_high_r;
-  logic [FLOW_LEVELS-1:0][5:0]   pyramid_pitch_r;
-  logic [FLOW_LEVELS-1:0][8:0]   pyramid_rows_r;
-  logic [FLOW_LEVELS-1:0][2:0]   scratch_pitch_r;
-  logic [FLOW_LEVELS-1:0][15:0]  pyramid_size_r;
-  logic [FLOW_LEVELS-1:0][11:0]  scratch_size_r;
-  logic [FLOW_LEVELS-1:0][17:0]  pyramid_offset_r;
-  logic [FLOW_LEVELS-1:0][12:0]  scratch_offset_r;
+  logic [FLOW_LEVELS-1:0][5:0] pyramid_pitch_r;
+  logic [FLOW_LEVELS-1:0][8:0] pyramid_rows_r;
+  logic [FLOW_LEVELS-1:0][2:0] scratch_pitch_r;
+  logic [FLOW_LEVELS-1:0][15:0] pyramid_size_r;
+  logic [FLOW_LEVELS-1:0][11:0] scratch_size_r;
+  logic [FLOW_LEVELS-1:0][17:0] pyramid_offset_r;
+  logic [FLOW_LEVELS-1:0][12:0] scratch_offset_r;
 
   always_ff @(posedge i_clk) begin
     width_r[0]  <= level_dim_t'(job_r.width);
@@ -168,16 +168,16 @@ module asw_flow
   end
 
   // Row position and the addresses that follow from it
-  logic [1:0]   level_r;
-  block_index_t row_r;
-  logic         invalidate_r;
-  logic [1:0]   coarse_level;
-  block_index_t coarse_high;
-  block_index_t coarse_middle;
-  block_index_t coarse_other;
+  logic         [1:0] level_r;
+  block_index_t       row_r;
+  logic               invalidate_r;
+  logic         [1:0] coarse_level;
+  block_index_t       coarse_high;
+  block_index_t       coarse_middle;
+  block_index_t       coarse_other;
 
-  assign coarse_level = level_r + 1'b1;
-  assign coarse_high = blocks_high_r[coarse_level];
+  assign coarse_level  = level_r + 1'b1;
+  assign coarse_high   = blocks_high_r[coarse_level];
   assign coarse_middle = row_r >> 1;
   always_comb begin
     if (!row_r[0]) begin
@@ -187,17 +187,17 @@ module asw_flow
     end
   end
 
-  addr_t        i_base_r;
-  addr_t        j_base_r;
-  logic [31:0]  field_pitch_r;
-  block_index_t row_product_r;
-  logic [40:0]  field_offset;
-  logic [12:0]  scratch_row_r;
-  logic [12:0]  coarse_a_row_r;
-  logic [12:0]  coarse_b_row_r;
-  addr_t        out_base_r;
-  addr_t        coarse_a_addr_r;
-  addr_t        coarse_b_addr_r;
+  addr_t               i_base_r;
+  addr_t               j_base_r;
+  logic         [31:0] field_pitch_r;
+  block_index_t        row_product_r;
+  logic         [40:0] field_offset;
+  logic         [12:0] scratch_row_r;
+  logic         [12:0] coarse_a_row_r;
+  logic         [12:0] coarse_b_row_r;
+  addr_t               out_base_r;
+  addr_t               coarse_a_addr_r;
+  addr_t               coarse_b_addr_r;
 
   asw_flow_mul #(
       .A_W(32),
@@ -226,15 +226,15 @@ module asw_flow
   end
 
   // Position held between segments, and the per-context saved flags
-  logic         held_valid_r;
-  ctx_t         held_ctx_r;
-  seg_index_t   held_index_r;
-  logic [1:0]   held_level_r;
-  block_index_t held_row_r;
-  addr_t        held_save_base_r;
-  logic [NUM_CTX-1:0] saved_r;
-  logic         last_row;
-  logic         last_segment;
+  logic                       held_valid_r;
+  ctx_t                       held_ctx_r;
+  seg_index_t                 held_index_r;
+  logic         [        1:0] held_level_r;
+  block_index_t               held_row_r;
+  addr_t                      held_save_base_r;
+  logic         [NUM_CTX-1:0] saved_r;
+  logic                       last_row;
+  logic                       last_segment;
 
   assign last_row = row_r + 1'b1 >= blocks_high_r[level_r];
   assign last_segment = last_row && level_r == '0;
@@ -256,17 +256,17 @@ module asw_flow
       && restore_beat[63:32] == 32'(seg_index_r);
 
   // Sweep counters
-  block_index_t row_blocks;
-  issue_t       row_iterations;
-  issue_t       issue_count_r;
-  block_index_t issue_column_r;
-  logic [1:0]   issue_sweep_r;
-  issue_t       out_count_r;
-  issue_t       in_flight;
-  logic         issue;
-  logic         final_sweep_room;
-  logic [BEAT_COUNT_W-1:0] beat_free;
-  logic [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
+  block_index_t                           row_blocks;
+  issue_t                                 row_iterations;
+  issue_t                                 issue_count_r;
+  block_index_t                           issue_column_r;
+  logic         [                    1:0] issue_sweep_r;
+  issue_t                                 out_count_r;
+  issue_t                                 in_flight;
+  logic                                   issue;
+  logic                                   final_sweep_room;
+  logic         [       BEAT_COUNT_W-1:0] beat_free;
+  logic         [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
 
   assign row_blocks = blocks_wide_r[level_r];
   assign row_iterations = issue_t'(row_blocks) * issue_t'(SWEEPS);
@@ -281,9 +281,9 @@ module asw_flow
       && final_sweep_room;
 
   // Issue stage 1: read the block's vector; stage 2: command and side queue
-  logic         issue_s1_r;
-  block_index_t issue_column_s1_r;
-  logic [1:0]   issue_sweep_s1_r;
+  logic               issue_s1_r;
+  block_index_t       issue_column_s1_r;
+  logic         [1:0] issue_sweep_s1_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -299,21 +299,21 @@ module asw_flow
   end
 
   // Row vector RAM
-  logic                  row_write;
-  logic [ROW_ADDR_W-1:0] row_write_addr;
-  logic [VEC_PAIR_W-1:0] row_write_data;
-  logic [VEC_PAIR_W-1:0] row_read_data;
-  logic                  field_vec_valid;
-  block_index_t          field_vec_index;
-  flow_vec_t             field_vec_x;
-  flow_vec_t             field_vec_y;
-  logic                  solve_valid;
-  flow_vec_t             solve_x;
-  flow_vec_t             solve_y;
-  logic [7:0]            solve_confidence;
-  logic                  solve_singular;
-  logic [GRAD_USER_W-1:0] solve_user;
-  logic                  solve_take;
+  logic                           row_write;
+  logic         [ ROW_ADDR_W-1:0] row_write_addr;
+  logic         [ VEC_PAIR_W-1:0] row_write_data;
+  logic         [ VEC_PAIR_W-1:0] row_read_data;
+  logic                           field_vec_valid;
+  block_index_t                   field_vec_index;
+  flow_vec_t                      field_vec_x;
+  flow_vec_t                      field_vec_y;
+  logic                           solve_valid;
+  flow_vec_t                      solve_x;
+  flow_vec_t                      solve_y;
+  logic         [            7:0] solve_confidence;
+  logic                           solve_singular;
+  logic         [GRAD_USER_W-1:0] solve_user;
+  logic                           solve_take;
 
   assign solve_take = solve_valid && state_r == S_SWEEP;
 
@@ -389,11 +389,11 @@ module asw_flow
   );
 
   // Vectors that went out with each command, waiting for its result
-  logic                  side_valid;
-  logic [VEC_PAIR_W-1:0] side_vector;
-  logic                  side_in_ready;
+  logic                            side_valid;
+  logic [          VEC_PAIR_W-1:0] side_vector;
+  logic                            side_in_ready;
   logic [$clog2(SIDE_DEPTH+1)-1:0] side_count;
-  logic                  result_take;
+  logic                            result_take;
 
   assign result_take = i_grad_result_valid && o_grad_result_ready;
 
@@ -452,17 +452,18 @@ module asw_flow
   logic        word_valid;
   logic [31:0] word;
 
-  assign word_valid = solve_take
-      && solve_user[BLOCK_INDEX_W+1:BLOCK_INDEX_W] == 2'(SWEEPS - 1);
-  assign word = (level_r == '0)
-      ? {solve_confidence, negate(solve_y), negate(solve_x)}
-      : {solve_confidence, solve_y, solve_x};
+  assign word_valid = solve_take && solve_user[BLOCK_INDEX_W+1:BLOCK_INDEX_W] == 2'(SWEEPS - 1);
+  assign word = (level_r == '0) ? {solve_confidence, negate(
+      solve_y
+  ), negate(
+      solve_x
+  )} : {solve_confidence, solve_y, solve_x};
 
   // Field reads and upsampling
-  logic  field_fetch;
-  logic  field_restore;
-  logic  field_busy;
-  logic  field_error;
+  logic field_fetch;
+  logic field_restore;
+  logic field_busy;
+  logic field_error;
   logic [NUM_CTX-1:0] field_ctx_busy;
 
   assign field_fetch = state_r == S_ROW && cmd_in_ready
@@ -498,12 +499,12 @@ module asw_flow
   );
 
   // Writes
-  burst_count_t closed;
-  burst_count_t completed;
-  logic         write_cpl_valid;
-  logic         write_cpl_error;
-  logic         write_idle;
-  logic [NUM_CTX-1:0] write_ctx_busy;
+  burst_count_t               closed;
+  burst_count_t               completed;
+  logic                       write_cpl_valid;
+  logic                       write_cpl_error;
+  logic                       write_idle;
+  logic         [NUM_CTX-1:0] write_ctx_busy;
 
   asw_flow_write #(
       .BEAT_DEPTH(BEAT_DEPTH)
@@ -549,9 +550,9 @@ module asw_flow
   burst_count_t record_left;
 
   assign record_push = state_r == S_RELEASE;
-  assign record_in = '{ctx: seg_ctx_r, index: seg_index_r, mark: closed};
+  assign record_in   = '{ctx: seg_ctx_r, index: seg_index_r, mark: closed};
   assign record_left = record_head.mark - completed;
-  assign record_pop = record_valid && (record_left == '0 || record_left[BURST_COUNT_W-1]);
+  assign record_pop  = record_valid && (record_left == '0 || record_left[BURST_COUNT_W-1]);
 
   asw_fifo #(
       .WIDTH($bits(record_t)),
@@ -598,13 +599,13 @@ module asw_flow
   end
 
   // Segment control
-  logic        pipeline_empty;
-  logic        switch_ready;
-  logic        segment_stopped;
-  logic        release_now;
-  seg_status_e release_status;
-  logic        geometry_done;
-  logic [3:0]  geometry_count_r;
+  logic              pipeline_empty;
+  logic              switch_ready;
+  logic              segment_stopped;
+  logic              release_now;
+  seg_status_e       release_status;
+  logic              geometry_done;
+  logic        [3:0] geometry_count_r;
 
   assign pipeline_empty = solve_in_flight_r == '0 && side_count == '0 && cmd_count == '0
       && !issue_s1_r;
@@ -640,7 +641,7 @@ module asw_flow
               ? S_SAVE : S_LOAD;
         end
       end
-      S_SAVE: state_nxt = S_SAVE_WAIT;
+      S_SAVE:  state_nxt = S_SAVE_WAIT;
       S_SAVE_WAIT: begin
         if (write_idle && record_count == '0) state_nxt = S_LOAD;
       end
@@ -693,7 +694,7 @@ module asw_flow
       end
       S_RELEASE: begin
         release_now = 1'b1;
-        state_nxt = S_IDLE;
+        state_nxt   = S_IDLE;
       end
       S_STOP_DRAIN: begin
         if (!field_busy && i_grad_idle && solve_in_flight_r == '0 && cmd_count == '0
@@ -732,7 +733,7 @@ module asw_flow
       end
       if (state_r == S_RELEASE) begin
         held_valid_r <= !last_segment;
-        held_ctx_r <= seg_ctx_r;
+        held_ctx_r   <= seg_ctx_r;
       end
       if (release_now && release_status != SEG_DONE && held_ctx_r == seg_ctx_r) begin
         held_valid_r <= 1'b0;
@@ -752,10 +753,10 @@ module asw_flow
       held_save_base_r <= save_base_r;
       if (!last_row) begin
         held_level_r <= level_r;
-        held_row_r <= row_r + 1'b1;
+        held_row_r   <= row_r + 1'b1;
       end else begin
         held_level_r <= level_r - 1'b1;
-        held_row_r <= '0;
+        held_row_r   <= '0;
       end
     end
     if (state_r == S_CHECK) begin
@@ -773,7 +774,7 @@ module asw_flow
     end
     if (state_r == S_RESTORE_WAIT && restore_valid) begin
       level_r <= restore_beat[81:80];
-      row_r <= restore_beat[72:64];
+      row_r   <= restore_beat[72:64];
     end
   end
 
@@ -797,7 +798,7 @@ module asw_flow
         issue_count_r <= issue_count_r + 1'b1;
         if (issue_column_r + 1'b1 == row_blocks) begin
           issue_column_r <= '0;
-          issue_sweep_r <= issue_sweep_r + 1'b1;
+          issue_sweep_r  <= issue_sweep_r + 1'b1;
         end else begin
           issue_column_r <= issue_column_r + 1'b1;
         end

@@ -91,15 +91,15 @@ module asw_flow_field
   end
 
   // Read requests: bursts of row A, then of row B
-  logic                      requesting_r;
-  logic                      request_row_r;
-  logic [               1:0] request_burst_r;
-  logic [               1:0] last_burst;
-  block_index_t              burst_words;
-  logic [OUTSTANDING_W-1:0]  outstanding_r;
-  logic                      req_accept;
-  logic                      last_request;
-  logic                      cpl_last;
+  logic                             requesting_r;
+  logic                             request_row_r;
+  logic         [              1:0] request_burst_r;
+  logic         [              1:0] last_burst;
+  block_index_t                     burst_words;
+  logic         [OUTSTANDING_W-1:0] outstanding_r;
+  logic                             req_accept;
+  logic                             last_request;
+  logic                             cpl_last;
 
   assign last_burst = 2'((coarse_words_r - 1'b1) >> 6);
   assign burst_words = (request_burst_r == last_burst)
@@ -156,12 +156,12 @@ module asw_flow_field
   end
 
   // Completions: beats by tag into the buffer, the save block to its register
-  logic [2*MAX_BURSTS-1:0][2:0] beat_count_r;
-  logic [              2:0]     tag_slot;
-  logic                         restore_beat;
-  logic                         buffer_write;
-  logic [BUFFER_ADDR_W-1:0]     buffer_write_addr;
-  logic                         error_r;
+  logic [ 2*MAX_BURSTS-1:0][2:0] beat_count_r;
+  logic [              2:0]      tag_slot;
+  logic                          restore_beat;
+  logic                          buffer_write;
+  logic [BUFFER_ADDR_W-1:0]      buffer_write_addr;
+  logic                          error_r;
 
   assign tag_slot = i_rd_cpl.tag[2:0];
   assign restore_beat = i_rd_cpl_valid && i_rd_cpl.tag == RESTORE_TAG;
@@ -195,9 +195,9 @@ module asw_flow_field
   end
 
   // Coarse row buffer: row in the top address bit, beat index below
-  logic                     buffer_read;
-  logic [BUFFER_ADDR_W-1:0] buffer_read_addr;
-  beat_t                    buffer_data;
+  logic                      buffer_read;
+  logic  [BUFFER_ADDR_W-1:0] buffer_read_addr;
+  beat_t                     buffer_data;
 
   asw_ram_1r1w #(
       .WORDS(BUFFER_WORDS),
@@ -214,21 +214,21 @@ module asw_flow_field
   );
 
   // Walk over the coarse columns
-  walk_e        walk_r;
-  walk_e        walk_nxt;
-  block_index_t column_r;
-  block_index_t fine_r;
-  block_index_t read_column;
-  logic [2:0]   word_select_r;
-  logic [2*FLOW_VEC_W-1:0] read_word;
-  logic [2*FLOW_VEC_W-1:0] left_a_r;
-  logic [2*FLOW_VEC_W-1:0] left_b_r;
-  logic [2*FLOW_VEC_W-1:0] centre_a_r;
-  logic [2*FLOW_VEC_W-1:0] centre_b_r;
-  logic [2*FLOW_VEC_W-1:0] right_a_r;
-  logic [2*FLOW_VEC_W-1:0] right_b_r;
-  logic                    fill_done;
-  logic                    more_columns;
+  walk_e                           walk_r;
+  walk_e                           walk_nxt;
+  block_index_t                    column_r;
+  block_index_t                    fine_r;
+  block_index_t                    read_column;
+  logic         [             2:0] word_select_r;
+  logic         [2*FLOW_VEC_W-1:0] read_word;
+  logic         [2*FLOW_VEC_W-1:0] left_a_r;
+  logic         [2*FLOW_VEC_W-1:0] left_b_r;
+  logic         [2*FLOW_VEC_W-1:0] centre_a_r;
+  logic         [2*FLOW_VEC_W-1:0] centre_b_r;
+  logic         [2*FLOW_VEC_W-1:0] right_a_r;
+  logic         [2*FLOW_VEC_W-1:0] right_b_r;
+  logic                            fill_done;
+  logic                            more_columns;
 
   assign fill_done = !requesting_r && outstanding_r == '0;
   assign read_column = (column_r + 1'b1 < coarse_words_r) ? column_r + 1'b1 : column_r;
@@ -270,8 +270,9 @@ module asw_flow_field
       WALK_D: begin
         if (more_columns) begin
           buffer_read = 1'b1;
-          buffer_read_addr = {1'b0, 5'((read_column + 1'b1 < coarse_words_r
-              ? read_column + 1'b1 : read_column) >> 3)};
+          buffer_read_addr = {
+            1'b0, 5'((read_column + 1'b1 < coarse_words_r ? read_column + 1'b1 : read_column) >> 3)
+          };
           walk_nxt = WALK_B;
         end else begin
           walk_nxt = WALK_IDLE;
@@ -302,10 +303,15 @@ module asw_flow_field
   function automatic logic [2*FLOW_VEC_W-1:0] upsample_pair(
       logic [2*FLOW_VEC_W-1:0] am, logic [2*FLOW_VEC_W-1:0] an, logic [2*FLOW_VEC_W-1:0] bm,
       logic [2*FLOW_VEC_W-1:0] bn);
-    return {upsample(am[2*FLOW_VEC_W-1:FLOW_VEC_W], an[2*FLOW_VEC_W-1:FLOW_VEC_W],
-                     bm[2*FLOW_VEC_W-1:FLOW_VEC_W], bn[2*FLOW_VEC_W-1:FLOW_VEC_W]),
-            upsample(am[FLOW_VEC_W-1:0], an[FLOW_VEC_W-1:0], bm[FLOW_VEC_W-1:0],
-                     bn[FLOW_VEC_W-1:0])};
+    return {
+      upsample(
+          am[2*FLOW_VEC_W-1:FLOW_VEC_W],
+          an[2*FLOW_VEC_W-1:FLOW_VEC_W],
+          bm[2*FLOW_VEC_W-1:FLOW_VEC_W],
+          bn[2*FLOW_VEC_W-1:FLOW_VEC_W]
+      ),
+      upsample(am[FLOW_VEC_W-1:0], an[FLOW_VEC_W-1:0], bm[FLOW_VEC_W-1:0], bn[FLOW_VEC_W-1:0])
+    };
   endfunction
 
   logic [2*FLOW_VEC_W-1:0] vec_r;
@@ -315,7 +321,7 @@ module asw_flow_field
       walk_r      <= WALK_IDLE;
       o_vec_valid <= 1'b0;
     end else begin
-      walk_r      <= walk_nxt;
+      walk_r <= walk_nxt;
       o_vec_valid <= (walk_r == WALK_ZERO)
           || (walk_r == WALK_C)
           || (walk_r == WALK_D && fine_r < fine_words_r);
@@ -379,12 +385,10 @@ module asw_flow_field
 
 `ifndef SYNTHESIS
   a_no_overlap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_fetch || i_restore) |-> !o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_fetch || i_restore) |-> !o_busy);
 
   a_outstanding_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cpl_last |-> outstanding_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_last |-> outstanding_r != '0);
 `endif
 
 endmodule

@@ -21,11 +21,11 @@ module asw_flow_isqrt #(
   typedef logic [ROOT_W-1:0] root_t;
   typedef logic [REM_W-1:0] rem_t;
 
-  logic    [ROOT_W:0] valid_r;
-  padded_t            value_r  [ROOT_W+1];
-  root_t              root_r   [ROOT_W+1];
-  rem_t               rem_r    [ROOT_W+1];
-  logic    [USER_W-1:0] user_r [ROOT_W+1];
+  logic    [  ROOT_W:0] valid_r;
+  padded_t              value_r [ROOT_W+1];
+  root_t                root_r  [ROOT_W+1];
+  rem_t                 rem_r   [ROOT_W+1];
+  logic    [USER_W-1:0] user_r  [ROOT_W+1];
 
   // Stage 0 holds the operand
   always_ff @(posedge i_clk) begin
@@ -45,8 +45,8 @@ module asw_flow_isqrt #(
 
   // Each stage brings down two operand bits and decides one root bit
   for (genvar stage = 0; stage < ROOT_W; stage++) begin : g_stage
-    rem_t         shifted;
-    rem_t         trial;
+    rem_t           shifted;
+    rem_t           trial;
     logic [REM_W:0] difference;
 
     assign shifted = {rem_r[stage][REM_W-3:0], value_r[stage][PADDED_W-1-:2]};

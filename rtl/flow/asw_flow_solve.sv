@@ -7,19 +7,19 @@ module asw_flow_solve
   import asw_flow_pkg::*;
   import asw_recip_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_valid,
-    input  grad_result_t           i_result,
-    input  flow_vec_t              i_vx,
-    input  flow_vec_t              i_vy,
-    input  logic            [15:0] i_threshold,
-    output logic                   o_valid,
-    output flow_vec_t              o_vx,
-    output flow_vec_t              o_vy,
-    output logic            [ 7:0] o_confidence,
-    output logic                   o_singular,
-    output logic [GRAD_USER_W-1:0] o_user
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_valid,
+    input  grad_result_t                   i_result,
+    input  flow_vec_t                      i_vx,
+    input  flow_vec_t                      i_vy,
+    input  logic         [           15:0] i_threshold,
+    output logic                           o_valid,
+    output flow_vec_t                      o_vx,
+    output flow_vec_t                      o_vy,
+    output logic         [            7:0] o_confidence,
+    output logic                           o_singular,
+    output logic         [GRAD_USER_W-1:0] o_user
 );
 
   // Operand and product widths
@@ -71,9 +71,9 @@ module asw_flow_solve
   end
 
   // Input register (stage 0)
-  grad_result_t            result_s0_r;
-  logic         [15:0]     threshold_s0_r;
-  logic [VEC_PAIR_W-1:0]   vector_s0_r;
+  grad_result_t                  result_s0_r;
+  logic         [          15:0] threshold_s0_r;
+  logic         [VEC_PAIR_W-1:0] vector_s0_r;
 
   always_ff @(posedge i_clk) begin
     result_s0_r    <= i_result;
@@ -82,31 +82,31 @@ module asw_flow_solve
   end
 
   // Magnitudes and signs (stage 1)
-  logic [G_DIAG_W-1:0] gxx_s1_r;
-  logic [G_DIAG_W-1:0] gyy_s1_r;
-  mag_t                gxy_mag_s1_r;
-  mag_t                diff_mag_s1_r;
-  bmag_t               bx_mag_s1_r;
-  bmag_t               by_mag_s1_r;
-  logic [   SUM_W-1:0] gsum_s1_r;
-  logic                gxy_neg_s1_r;
-  logic                bx_neg_s1_r;
-  logic                by_neg_s1_r;
-  logic signed [SUM_W-1:0] diff;
+  logic        [G_DIAG_W-1:0] gxx_s1_r;
+  logic        [G_DIAG_W-1:0] gyy_s1_r;
+  mag_t                       gxy_mag_s1_r;
+  mag_t                       diff_mag_s1_r;
+  bmag_t                      bx_mag_s1_r;
+  bmag_t                      by_mag_s1_r;
+  logic        [   SUM_W-1:0] gsum_s1_r;
+  logic                       gxy_neg_s1_r;
+  logic                       bx_neg_s1_r;
+  logic                       by_neg_s1_r;
+  logic signed [   SUM_W-1:0] diff;
 
   assign diff = $signed({1'b0, result_s0_r.gxx}) - $signed({1'b0, result_s0_r.gyy});
 
   always_ff @(posedge i_clk) begin
-    gxx_s1_r      <= result_s0_r.gxx;
-    gyy_s1_r      <= result_s0_r.gyy;
+    gxx_s1_r <= result_s0_r.gxx;
+    gyy_s1_r <= result_s0_r.gyy;
     gxy_mag_s1_r  <= result_s0_r.gxy[G_CROSS_W-1] ? mag_t'(-result_s0_r.gxy) : mag_t'(result_s0_r.gxy);
     diff_mag_s1_r <= diff[SUM_W-1] ? mag_t'(-diff) : mag_t'(diff);
-    bx_mag_s1_r   <= result_s0_r.bx[B_SUM_W-1] ? bmag_t'(-result_s0_r.bx) : bmag_t'(result_s0_r.bx);
-    by_mag_s1_r   <= result_s0_r.by[B_SUM_W-1] ? bmag_t'(-result_s0_r.by) : bmag_t'(result_s0_r.by);
-    gsum_s1_r     <= SUM_W'(result_s0_r.gxx) + SUM_W'(result_s0_r.gyy);
-    gxy_neg_s1_r  <= result_s0_r.gxy[G_CROSS_W-1];
-    bx_neg_s1_r   <= result_s0_r.bx[B_SUM_W-1];
-    by_neg_s1_r   <= result_s0_r.by[B_SUM_W-1];
+    bx_mag_s1_r <= result_s0_r.bx[B_SUM_W-1] ? bmag_t'(-result_s0_r.bx) : bmag_t'(result_s0_r.bx);
+    by_mag_s1_r <= result_s0_r.by[B_SUM_W-1] ? bmag_t'(-result_s0_r.by) : bmag_t'(result_s0_r.by);
+    gsum_s1_r <= SUM_W'(result_s0_r.gxx) + SUM_W'(result_s0_r.gyy);
+    gxy_neg_s1_r <= result_s0_r.gxy[G_CROSS_W-1];
+    bx_neg_s1_r <= result_s0_r.bx[B_SUM_W-1];
+    by_neg_s1_r <= result_s0_r.by[B_SUM_W-1];
   end
 
   // Products (stages 2 to 4)
@@ -364,8 +364,8 @@ module asw_flow_solve
 
   // Signed product, rounded before the negation so that a zero mismatch
   // gives a zero step
-  logic signed [AR_W:0] px_r;
-  logic signed [AR_W:0] py_r;
+  logic signed [ AR_W:0] px_r;
+  logic signed [ AR_W:0] py_r;
   logic signed [Q_W-1:0] px_round;
   logic signed [Q_W-1:0] py_round;
   logic signed [Q_W-1:0] step_x_r;
@@ -483,8 +483,7 @@ module asw_flow_solve
   );
 
   always_ff @(posedge i_clk) begin
-    singular_r <= !det_positive_late
-        || lambda_r < $signed(LAMBDA_W'({threshold_lambda, 4'b0000}));
+    singular_r <= !det_positive_late || lambda_r < $signed(LAMBDA_W'({threshold_lambda, 4'b0000}));
     if (lambda_r[LAMBDA_W-1]) begin
       confidence_r <= '0;
     end else if ((lambda_r >>> 10) > 255) begin
@@ -541,12 +540,10 @@ module asw_flow_solve
 
 `ifndef SYNTHESIS
   a_recip_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      recip_valid == valid_r[STAGE_RECIP]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_valid == valid_r[STAGE_RECIP]);
 
   a_root_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      root_valid == valid_r[STAGE_ROOT]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) root_valid == valid_r[STAGE_ROOT]);
 `endif
 
 endmodule

@@ -14,12 +14,12 @@ module asw_flow_write
     input logic i_rst_n,
 
     // Row of field words
-    input logic                     i_row_open,
-    input ctx_t                     i_row_ctx,
-    input addr_t                    i_row_base,
-    input logic [BLOCK_INDEX_W-1:0] i_row_words,
-    input logic                     i_word_valid,
-    input logic [             31:0] i_word,
+    input logic                      i_row_open,
+    input ctx_t                      i_row_ctx,
+    input addr_t                     i_row_base,
+    input logic  [BLOCK_INDEX_W-1:0] i_row_words,
+    input logic                      i_word_valid,
+    input logic  [             31:0] i_word,
 
     // Save block
     input logic  i_save_valid,
@@ -57,18 +57,18 @@ module asw_flow_write
 
   // Beat assembly
   logic  [WORDS_PER_BEAT-1:0][31:0] words_r;
-  logic  [   BLOCK_INDEX_W-1:0]     word_index_r;
-  logic  [   BLOCK_INDEX_W-1:0]     row_words_r;
+  logic  [ BLOCK_INDEX_W-1:0]       word_index_r;
+  logic  [ BLOCK_INDEX_W-1:0]       row_words_r;
   addr_t                            row_base_r;
   ctx_t                             row_ctx_r;
-  logic  [               LEN_W-1:0] burst_beats_r;
+  logic  [         LEN_W-1:0]       burst_beats_r;
   logic                             row_last_word;
   logic                             beat_full;
   logic                             burst_full;
   logic  [               2:0]       word_slot;
   logic                             field_beat;
-  logic  [AXI_DATA_W-1:0]           field_data;
-  logic  [AXI_STRB_W-1:0]           field_strobe;
+  logic  [    AXI_DATA_W-1:0]       field_data;
+  logic  [    AXI_STRB_W-1:0]       field_strobe;
 
   assign word_slot = word_index_r[2:0];
   assign row_last_word = word_index_r == row_words_r - 1'b1;
@@ -81,11 +81,11 @@ module asw_flow_write
     field_strobe = '0;
     for (int slot = 0; slot < WORDS_PER_BEAT; slot++) begin
       if (3'(slot) < word_slot) begin
-        field_data[slot*32+:32]  = words_r[slot];
+        field_data[slot*32+:32] = words_r[slot];
         field_strobe[slot*4+:4] = 4'hF;
       end
     end
-    field_data[word_slot*32+:32]  = i_word;
+    field_data[word_slot*32+:32] = i_word;
     field_strobe[word_slot*4+:4] = 4'hF;
   end
 
@@ -118,12 +118,12 @@ module asw_flow_write
   end
 
   // Beat queue
-  logic             beat_push;
-  logic [BEAT_W-1:0] beat_in;
-  logic             beat_in_ready;
-  logic             beat_out_valid;
-  logic             beat_out_ready;
-  logic [BEAT_W-1:0] beat_out;
+  logic                    beat_push;
+  logic [      BEAT_W-1:0] beat_in;
+  logic                    beat_in_ready;
+  logic                    beat_out_valid;
+  logic                    beat_out_ready;
+  logic [      BEAT_W-1:0] beat_out;
   logic [BEAT_COUNT_W-1:0] beat_count;
 
   assign beat_push = field_beat || i_save_valid;
@@ -147,11 +147,11 @@ module asw_flow_write
   );
 
   // Burst requests, queued once their last beat is in
-  logic     req_push;
-  mem_req_t req_in;
-  logic     req_in_ready;
-  logic [$clog2(REQ_DEPTH+1)-1:0] req_count;
-  logic     burst_close;
+  logic                               req_push;
+  mem_req_t                           req_in;
+  logic                               req_in_ready;
+  logic     [$clog2(REQ_DEPTH+1)-1:0] req_count;
+  logic                               burst_close;
 
   assign burst_close = i_word_valid && (burst_full || row_last_word);
   assign req_push = burst_close || i_save_valid;

@@ -28,37 +28,37 @@ module tb_asw_flow_path;
   end
 
   // Unit ports
-  logic                          start_valid;
-  logic                          start_ready;
-  seg_start_t                    start;
-  logic                          release_valid;
-  seg_release_t                  release_info;
-  logic                          complete_valid;
-  seg_complete_t                 complete;
-  flow_job_t     [NUM_CTX-1:0]   flow_job;
-  ctx_cfg_t      [NUM_CTX-1:0]   ctx_cfg;
-  logic          [NUM_CTX-1:0]   stop;
-  logic                          grad_cmd_valid;
-  logic                          grad_cmd_ready;
-  grad_cmd_t                     grad_cmd;
-  logic                          grad_result_valid;
-  logic                          grad_result_ready;
-  grad_result_t                  grad_result;
-  logic                          grad_idle;
+  logic                           start_valid;
+  logic                           start_ready;
+  seg_start_t                     start;
+  logic                           release_valid;
+  seg_release_t                   release_info;
+  logic                           complete_valid;
+  seg_complete_t                  complete;
+  flow_job_t     [   NUM_CTX-1:0] flow_job;
+  ctx_cfg_t      [   NUM_CTX-1:0] ctx_cfg;
+  logic          [   NUM_CTX-1:0] stop;
+  logic                           grad_cmd_valid;
+  logic                           grad_cmd_ready;
+  grad_cmd_t                      grad_cmd;
+  logic                           grad_result_valid;
+  logic                           grad_result_ready;
+  grad_result_t                   grad_result;
+  logic                           grad_idle;
   logic          [READ_PORTS-1:0] rd_req_valid;
   logic          [READ_PORTS-1:0] rd_req_ready;
   mem_req_t      [READ_PORTS-1:0] rd_req;
   logic          [READ_PORTS-1:0] rd_cpl_valid;
   rd_cpl_t       [READ_PORTS-1:0] rd_cpl;
-  logic                          wr_req_valid;
-  logic                          wr_req_ready;
-  mem_req_t                      wr_req;
-  logic                          wr_beat_valid;
-  logic                          wr_beat_ready;
-  wr_beat_t                      wr_beat;
-  logic                          wr_cpl_valid;
-  wr_cpl_t                       wr_cpl;
-  logic          [NUM_CTX-1:0]   ctx_busy;
+  logic                           wr_req_valid;
+  logic                           wr_req_ready;
+  mem_req_t                       wr_req;
+  logic                           wr_beat_valid;
+  logic                           wr_beat_ready;
+  wr_beat_t                       wr_beat;
+  logic                           wr_cpl_valid;
+  wr_cpl_t                        wr_cpl;
+  logic          [   NUM_CTX-1:0] ctx_busy;
 
   asw_flow u_flow (
       .i_clk              (clk),
@@ -158,10 +158,24 @@ module tb_asw_flow_path;
     file = $fopen({case_dir, "/jobs.txt"}, "r");
     if (file == 0) $fatal(1, "no jobs.txt in %s", case_dir);
     flow_job = '0;
-    ctx_cfg = '0;
+    ctx_cfg  = '0;
     for (int job = 0; job < JOBS; job++) begin
-      if ($fscanf(file, "%d %d %d %d %d %h %h %h %h %h %h %d", ctx, width, height, top, threshold,
-                  i_base, j_base, scratch, field, pitch, save, segments) != 12)
+      if ($fscanf(
+              file,
+              "%d %d %d %d %d %h %h %h %h %h %h %d",
+              ctx,
+              width,
+              height,
+              top,
+              threshold,
+              i_base,
+              j_base,
+              scratch,
+              field,
+              pitch,
+              save,
+              segments
+          ) != 12)
         $fatal(1, "jobs.txt: unparsed line %0d", job);
       job_ctx[job] = ctx;
       job_segments[job] = segments;
@@ -204,23 +218,23 @@ module tb_asw_flow_path;
           entry.due = cycle + 4 + $urandom_range(latency_max);
           if (entry.due < last_due[p]) entry.due = last_due[p];
           last_due[p] = entry.due;
-          entry.beat = 0;
+          entry.beat  = 0;
           if (rd_req[p].addr[4:0] != '0 || rd_req[p].addr[7:5] + 8'(rd_req[p].len) > 8'd7)
-            fail($sformatf("port %0d read %h len %0d breaks a burst rule", p, rd_req[p].addr,
-                           rd_req[p].len));
+            fail($sformatf(
+                 "port %0d read %h len %0d breaks a burst rule", p, rd_req[p].addr, rd_req[p].len));
           reads[p].push_back(entry);
         end
         rd_cpl_valid[p] <= 1'b0;
         if (reads[p].size() != 0 && reads[p][0].due <= cycle) begin
           entry = reads[p][0];
           rd_cpl_valid[p] <= 1'b1;
-          rd_cpl[p].ctx <= entry.req.ctx;
-          rd_cpl[p].tag <= entry.req.tag;
+          rd_cpl[p].ctx   <= entry.req.ctx;
+          rd_cpl[p].tag   <= entry.req.tag;
           for (int w = 0; w < 8; w++) begin
-            rd_cpl[p].data[w*32+:32] <= memory[((entry.req.addr >> 2) + 8 * entry.beat + w) % MEMORY_WORDS];
+            rd_cpl[p].data[w*32+:32] <= memory[((entry.req.addr>>2)+8*entry.beat+w)%MEMORY_WORDS];
           end
           rd_cpl[p].status <= (entry.discard || stop[entry.req.ctx]) ? CPL_DISCARD : CPL_OK;
-          rd_cpl[p].last <= entry.discard || entry.beat == int'(entry.req.len);
+          rd_cpl[p].last   <= entry.discard || entry.beat == int'(entry.req.len);
           if (entry.discard || entry.beat == int'(entry.req.len)) begin
             void'(reads[p].pop_front());
           end else begin
@@ -233,18 +247,18 @@ module tb_asw_flow_path;
 
   always @(negedge clk) begin
     for (int p = 0; p < READ_PORTS; p++) rd_req_ready[p] = rst_n && $urandom_range(99) < 80;
-    wr_req_ready = rst_n && $urandom_range(99) < 80;
+    wr_req_ready  = rst_n && $urandom_range(99) < 80;
     wr_beat_ready = rst_n && $urandom_range(99) < 80;
   end
 
   // Write port: writes reach memory with their completion, after a random latency
   typedef struct {
-    mem_req_t req;
-    bit       discard;
-    int       beats;
+    mem_req_t         req;
+    bit               discard;
+    int               beats;
     logic [8*256-1:0] data;
     logic [8*32-1:0]  strobe;
-    longint   due;
+    longint           due;
   } write_t;
 
   write_t writes[$];
@@ -305,9 +319,13 @@ module tb_asw_flow_path;
             if (!expected.exists(index)) save_writes++;
             if (entry.strobe[w*4+:4] != 4'hF) fail("partial word strobe");
             if (!allowed_word(int'(entry.req.ctx), index))
-              fail($sformatf("context %0d writes word %h outside its field, scratch and save area",
-                             entry.req.ctx, index));
-            if (!entry.discard) memory[index%MEMORY_WORDS] = entry.strobe[w*4+:4] != '0
+              fail($sformatf(
+                   "context %0d writes word %h outside its field, scratch and save area",
+                   entry.req.ctx,
+                   index
+                   ));
+            if (!entry.discard)
+              memory[index%MEMORY_WORDS] = entry.strobe[w*4+:4] != '0
                 ? entry.data[w*32+:32] : memory[index%MEMORY_WORDS];
           end
         end
@@ -343,10 +361,13 @@ module tb_asw_flow_path;
           fail($sformatf("completion of context %0d without a released segment", complete.ctx));
         end else begin
           if (complete.index != released[complete.ctx][0])
-            fail($sformatf("completion of segment %0d, expected %0d", complete.index,
-                           released[complete.ctx][0]));
+            fail(
+                $sformatf(
+                "completion of segment %0d, expected %0d", complete.index, released[complete.ctx][0]
+                ));
           if (complete.status != SEG_DONE)
-            fail($sformatf("segment %0d completed with status %0d", complete.index, complete.status));
+            fail($sformatf("segment %0d completed with status %0d", complete.index, complete.status
+                 ));
           void'(released[complete.ctx].pop_front());
           completions[complete.ctx]++;
         end
@@ -379,12 +400,15 @@ module tb_asw_flow_path;
     int mismatches;
     mismatches = 0;
     foreach (expected[index]) begin
-      if (int'(index) >= JOB_BASE(job) && int'(index) < JOB_BASE(job + 1)
-          && memory[index] !== expected[index]) begin
+      if (int'(index) >= JOB_BASE(
+              job
+          ) && int'(index) < JOB_BASE(
+              job + 1
+          ) && memory[index] !== expected[index]) begin
         mismatches++;
         if (mismatches <= 8)
-          fail($sformatf("job %0d word %h: %h, expected %h", job, index, memory[index],
-                         expected[index]));
+          fail($sformatf(
+               "job %0d word %h: %h, expected %h", job, index, memory[index], expected[index]));
       end
     end
     $display("job %0d checked, %0d words differ", job, mismatches);

@@ -26,19 +26,19 @@ module tb_asw_flow_solve;
     string  kind;
   } case_t;
 
-  logic                   clk;
-  logic                   rst_n;
-  logic                   in_valid;
-  grad_result_t           result;
-  flow_vec_t              vx;
-  flow_vec_t              vy;
-  logic            [15:0] threshold;
-  logic                   out_valid;
-  flow_vec_t              out_vx;
-  flow_vec_t              out_vy;
-  logic            [ 7:0] out_confidence;
-  logic                   out_singular;
-  logic [GRAD_USER_W-1:0] out_user;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           in_valid;
+  grad_result_t                   result;
+  flow_vec_t                      vx;
+  flow_vec_t                      vy;
+  logic         [           15:0] threshold;
+  logic                           out_valid;
+  flow_vec_t                      out_vx;
+  flow_vec_t                      out_vy;
+  logic         [            7:0] out_confidence;
+  logic                           out_singular;
+  logic         [GRAD_USER_W-1:0] out_user;
 
   always #5 clk = ~clk;
 
@@ -86,8 +86,7 @@ module tb_asw_flow_solve;
     longint r;
     int k;
     det = c.gxx * c.gyy - c.gxy * c.gxy;
-    lambda = (c.gxx + c.gyy
-        - isqrt((c.gxx - c.gyy) * (c.gxx - c.gyy) + 4 * c.gxy * c.gxy)) >>> 1;
+    lambda = (c.gxx + c.gyy - isqrt((c.gxx - c.gyy) * (c.gxx - c.gyy) + 4 * c.gxy * c.gxy)) >>> 1;
     singular = det <= 0 || lambda < 16 * c.threshold;
     confidence = lambda < 0 ? 0 : clamp(lambda >>> 10, 0, 255);
     ox = c.vx;
@@ -116,8 +115,8 @@ module tb_asw_flow_solve;
       c.gxx += ix[p] * ix[p];
       c.gxy += ix[p] * iy[p];
       c.gyy += iy[p] * iy[p];
-      c.bx  += ix[p] * it[p];
-      c.by  += iy[p] * it[p];
+      c.bx += ix[p] * it[p];
+      c.by += iy[p] * it[p];
     end
     return c;
   endfunction
@@ -127,7 +126,9 @@ module tb_asw_flow_solve;
   endfunction
 
   function automatic longint random_vector();
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: return -2048;
       1: return 2047;
       2: return random_int(-2048, -1900);
@@ -137,7 +138,9 @@ module tb_asw_flow_solve;
   endfunction
 
   function automatic longint random_threshold();
-    case ($urandom_range(4))
+    case ($urandom_range(
+        4
+    ))
       0: return 0;
       1: return $urandom_range(16);
       2: return $urandom_range(1024);
@@ -155,7 +158,7 @@ module tb_asw_flow_solve;
     int ratio_num;
     int ratio_den;
     case_t c;
-    range_g = (kind == 3) ? 3 : (($urandom_range(3) == 0) ? 255 : random_int(1, 255));
+    range_g   = (kind == 3) ? 3 : (($urandom_range(3) == 0) ? 255 : random_int(1, 255));
     ratio_num = random_int(-4, 4);
     ratio_den = random_int(1, 4);
     for (int p = 0; p < WINDOW; p++) begin
@@ -245,9 +248,26 @@ module tb_asw_flow_solve;
               || int'(out_user) != c.user) begin
             fail($sformatf(
                  "%s G %0d %0d %0d b %0d %0d d %0d %0d thr %0d: got %0d %0d conf %0d sing %0d user %0d, expected %0d %0d conf %0d sing %0d user %0d",
-                 c.kind, c.gxx, c.gxy, c.gyy, c.bx, c.by, c.vx, c.vy, c.threshold, out_vx,
-                 out_vy, out_confidence, out_singular, out_user, ox, oy, confidence, singular,
-                 c.user));
+                 c.kind,
+                 c.gxx,
+                 c.gxy,
+                 c.gyy,
+                 c.bx,
+                 c.by,
+                 c.vx,
+                 c.vy,
+                 c.threshold,
+                 out_vx,
+                 out_vy,
+                 out_confidence,
+                 out_singular,
+                 out_user,
+                 ox,
+                 oy,
+                 confidence,
+                 singular,
+                 c.user
+                 ));
           end
         end
       end
@@ -260,7 +280,7 @@ module tb_asw_flow_solve;
 
   initial begin
     stimulus_seeded = 1'b0;
-    valid_percent = 85;
+    valid_percent   = 85;
   end
 
   always @(negedge clk) begin
