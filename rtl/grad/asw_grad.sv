@@ -9,36 +9,36 @@ module asw_grad
   import asw_flow_pkg::*;
   import asw_grad_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_cmd_valid,
-    output logic                     o_cmd_ready,
-    input  grad_cmd_t                i_cmd,
-    output logic                     o_result_valid,
-    input  logic                     i_result_ready,
-    output grad_result_t             o_result,
-    input  logic       [NUM_CTX-1:0] i_stop,
-    output logic                     o_idle,
-    output logic                     o_irow_rd_req_valid,
-    input  logic                     i_irow_rd_req_ready,
-    output mem_req_t                 o_irow_rd_req,
-    input  logic                     i_irow_rd_cpl_valid,
-    input  rd_cpl_t                  i_irow_rd_cpl,
-    output logic                     o_jtile_rd_req_valid,
-    input  logic                     i_jtile_rd_req_ready,
-    output mem_req_t                 o_jtile_rd_req,
-    input  logic                     i_jtile_rd_cpl_valid,
-    input  rd_cpl_t                  i_jtile_rd_cpl
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_cmd_valid,
+    output logic                       o_cmd_ready,
+    input  grad_cmd_t                  i_cmd,
+    output logic                       o_result_valid,
+    input  logic                       i_result_ready,
+    output grad_result_t               o_result,
+    input  logic         [NUM_CTX-1:0] i_stop,
+    output logic                       o_idle,
+    output logic                       o_irow_rd_req_valid,
+    input  logic                       i_irow_rd_req_ready,
+    output mem_req_t                   o_irow_rd_req,
+    input  logic                       i_irow_rd_cpl_valid,
+    input  rd_cpl_t                    i_irow_rd_cpl,
+    output logic                       o_jtile_rd_req_valid,
+    input  logic                       i_jtile_rd_req_ready,
+    output mem_req_t                   o_jtile_rd_req,
+    input  logic                       i_jtile_rd_cpl_valid,
+    input  rd_cpl_t                    i_jtile_rd_cpl
 );
 
   localparam int CMD_FIFO_DEPTH = 4;
   localparam int BLOCK_FIFO_DEPTH = 64;
 
   // Command FIFO
-  logic      cmd_valid;
-  logic      cmd_pop;
-  grad_cmd_t cmd;
-  logic [$clog2(CMD_FIFO_DEPTH+1)-1:0] cmd_count;
+  logic                                     cmd_valid;
+  logic                                     cmd_pop;
+  grad_cmd_t                                cmd;
+  logic      [$clog2(CMD_FIFO_DEPTH+1)-1:0] cmd_count;
 
   asw_fifo #(
       .WIDTH($bits(grad_cmd_t)),
@@ -57,21 +57,21 @@ module asw_grad
   );
 
   // Front
-  logic       flush;
-  logic       load_valid;
-  logic       load_ready;
-  tile_row_t  load_tile_row;
-  ctx_t       load_ctx;
-  addr_t      load_base;
-  logic [7:0] load_pitch_high;
-  level_dim_t load_width;
-  logic       use_valid;
-  slot_t      use_slot_low;
-  slot_t      use_slot_high;
-  logic       entry_valid;
-  logic       entry_ready;
-  j_entry_t   entry;
-  logic       front_busy;
+  logic             flush;
+  logic             load_valid;
+  logic             load_ready;
+  tile_row_t        load_tile_row;
+  ctx_t             load_ctx;
+  addr_t            load_base;
+  logic       [7:0] load_pitch_high;
+  level_dim_t       load_width;
+  logic             use_valid;
+  slot_t            use_slot_low;
+  slot_t            use_slot_high;
+  logic             entry_valid;
+  logic             entry_ready;
+  j_entry_t         entry;
+  logic             front_busy;
 
   asw_grad_front u_front (
       .i_clk            (i_clk),
@@ -98,15 +98,15 @@ module asw_grad
   );
 
   // I line buffer loader
-  logic                   irelease_valid;
-  slot_t                  irelease_slot_low;
-  slot_t                  irelease_slot_high;
-  logic [    I_SLOTS-1:0] slot_loading;
-  logic                   ifill_valid;
-  logic                   ifill_bank;
-  logic [   I_WORD_W-1:0] ifill_word;
-  beat_t                  ifill_data;
-  logic                   iload_busy;
+  logic                 irelease_valid;
+  slot_t                irelease_slot_low;
+  slot_t                irelease_slot_high;
+  logic  [ I_SLOTS-1:0] slot_loading;
+  logic                 ifill_valid;
+  logic                 ifill_bank;
+  logic  [I_WORD_W-1:0] ifill_word;
+  beat_t                ifill_data;
+  logic                 iload_busy;
 
   asw_grad_iload u_iload (
       .i_clk              (i_clk),
@@ -143,12 +143,12 @@ module asw_grad
   logic                       looked_ready;
   block_t                     looked_up;
   logic                       jrelease_valid;
-  logic  [1:0][1:0]           jrelease_need;
-  line_t [1:0][1:0]           jrelease_lines;
-  logic  [J_LINES-1:0]        line_busy;
+  logic   [         1:0][1:0] jrelease_need;
+  line_t  [         1:0][1:0] jrelease_lines;
+  logic   [ J_LINES-1:0]      line_busy;
   logic                       jfill_valid;
   logic                       jfill_bank;
-  logic  [J_WORD_W-1:0]       jfill_word;
+  logic   [J_WORD_W-1:0]      jfill_word;
   beat_t                      jfill_data;
   logic                       jtag_busy;
 
@@ -178,10 +178,10 @@ module asw_grad
   );
 
   // Block FIFO over the read latency
-  logic                                  block_valid;
-  logic                                  block_pop;
-  block_t                                block;
-  logic [$clog2(BLOCK_FIFO_DEPTH+1)-1:0] block_count;
+  logic                                    block_valid;
+  logic                                    block_pop;
+  block_t                                  block;
+  logic   [$clog2(BLOCK_FIFO_DEPTH+1)-1:0] block_count;
 
   asw_fifo_ram #(
       .WIDTH($bits(block_t)),
@@ -253,10 +253,10 @@ module asw_grad
   );
 
   // Results of a stopped context leave without a handshake
-  assign result_drop    = i_stop[sums_result.ctx];
+  assign result_drop = i_stop[sums_result.ctx];
   assign o_result_valid = sums_valid && !result_drop;
-  assign o_result       = sums_result.result;
-  assign sums_ready     = i_result_ready || result_drop;
+  assign o_result = sums_result.result;
+  assign sums_ready = i_result_ready || result_drop;
 
   assign o_idle = i_rst_n && !cmd_valid && cmd_count == '0 && !front_busy && !iload_busy &&
       !jtag_busy && !block_valid && block_count == '0 && !gather_busy && !sums_busy;
@@ -270,16 +270,22 @@ module asw_grad
   a_result_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result_valid && !i_result_ready && !i_stop[sums_result.ctx] |=>
-      o_result_valid && $stable(o_result) || i_stop[sums_result.ctx]);
+      o_result_valid && $stable(
+      o_result
+  ) || i_stop[sums_result.ctx]);
 
   a_irow_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_irow_rd_req_valid && !i_irow_rd_req_ready |=> o_irow_rd_req_valid && $stable(o_irow_rd_req));
+      o_irow_rd_req_valid && !i_irow_rd_req_ready |=> o_irow_rd_req_valid && $stable(
+      o_irow_rd_req
+  ));
 
   a_jtile_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_jtile_rd_req_valid && !i_jtile_rd_req_ready |=>
-      o_jtile_rd_req_valid && $stable(o_jtile_rd_req));
+      o_jtile_rd_req_valid && $stable(
+      o_jtile_rd_req
+  ));
 `endif
 
 endmodule

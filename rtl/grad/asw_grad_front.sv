@@ -7,27 +7,27 @@ module asw_grad_front
   import asw_flow_pkg::*;
   import asw_grad_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_cmd_valid,
-    output logic                          o_cmd_pop,
-    input  grad_cmd_t                     i_cmd,
-    input  logic      [      NUM_CTX-1:0] i_stop,
-    output logic                          o_flush,
-    output logic                          o_load_valid,
-    input  logic                          i_load_ready,
-    output tile_row_t                     o_load_tile_row,
-    output ctx_t                          o_load_ctx,
-    output addr_t                         o_load_base,
-    output logic      [              7:0] o_load_pitch_high,
-    output logic      [LEVEL_DIM_W-1:0]   o_load_width,
-    output logic                          o_use_valid,
-    output slot_t                         o_use_slot_low,
-    output slot_t                         o_use_slot_high,
-    output logic                          o_entry_valid,
-    input  logic                          i_entry_ready,
-    output j_entry_t                      o_entry,
-    output logic                          o_busy
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_cmd_valid,
+    output logic                        o_cmd_pop,
+    input  grad_cmd_t                   i_cmd,
+    input  logic      [    NUM_CTX-1:0] i_stop,
+    output logic                        o_flush,
+    output logic                        o_load_valid,
+    input  logic                        i_load_ready,
+    output tile_row_t                   o_load_tile_row,
+    output ctx_t                        o_load_ctx,
+    output addr_t                       o_load_base,
+    output logic      [            7:0] o_load_pitch_high,
+    output logic      [LEVEL_DIM_W-1:0] o_load_width,
+    output logic                        o_use_valid,
+    output slot_t                       o_use_slot_low,
+    output slot_t                       o_use_slot_high,
+    output logic                        o_entry_valid,
+    input  logic                        i_entry_ready,
+    output j_entry_t                    o_entry,
+    output logic                        o_busy
 );
 
   typedef logic signed [COORD_S_W-1:0] coord_s_t;
@@ -49,64 +49,67 @@ module asw_grad_front
     return level_dim_t'(value);
   endfunction
 
-  row_state_e                             state_r;
-  grad_cmd_t                              row_cmd_r;
-  logic                                   row_drop_r;
+  row_state_e                                     state_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The block fields of a latched row command are not used
+  grad_cmd_t                                      row_cmd_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           row_drop_r;
 
   // Row state
-  ctx_t                                   row_ctx_r;
-  level_dim_t                             row_width_r;
-  level_dim_t                             row_height_r;
-  block_index_t                           row_index_r;
-  tile_row_t                              tile_low_r;
-  tile_row_t                              tile_high_r;
-  slot_t                                  slot_low_r;
-  slot_t                                  slot_high_r;
-  pick_t          [I_SPAN-1:0]            i_rows_r;
-  logic           [ READS-1:0]            i_read_enable_r;
-  logic           [ READS-1:0]            i_read_half_r;
-  logic           [ READS-1:0][I_WORD_W-1:0] i_read_base_r;
-  logic                                   j_mark_r;
+  ctx_t                                           row_ctx_r;
+  level_dim_t                                     row_width_r;
+  level_dim_t                                     row_height_r;
+  block_index_t                                   row_index_r;
+  tile_row_t                                      tile_low_r;
+  tile_row_t                                      tile_high_r;
+  slot_t                                          slot_low_r;
+  slot_t                                          slot_high_r;
+  pick_t        [       I_SPAN-1:0]               i_rows_r;
+  logic         [        READS-1:0]               i_read_enable_r;
+  logic         [        READS-1:0]               i_read_half_r;
+  logic         [        READS-1:0][I_WORD_W-1:0] i_read_base_r;
+  logic                                           j_mark_r;
 
   // Surfaces held by the line buffer and the J cache
-  logic                                   i_surface_valid_r;
-  ctx_t                                   i_surface_ctx_r;
-  addr_t                                  i_surface_base_r;
-  logic           [LEVEL_PITCH_W-1:0]     i_surface_pitch_r;
-  level_dim_t                             i_surface_width_r;
-  logic                                   j_surface_valid_r;
-  ctx_t                                   j_surface_ctx_r;
-  addr_t                                  j_surface_base_r;
-  logic           [LEVEL_PITCH_W-1:0]     j_surface_pitch_r;
+  logic                                           i_surface_valid_r;
+  ctx_t                                           i_surface_ctx_r;
+  addr_t                                          i_surface_base_r;
+  logic         [LEVEL_PITCH_W-1:0]               i_surface_pitch_r;
+  level_dim_t                                     i_surface_width_r;
+  logic                                           j_surface_valid_r;
+  ctx_t                                           j_surface_ctx_r;
+  addr_t                                          j_surface_base_r;
+  logic         [LEVEL_PITCH_W-1:0]               j_surface_pitch_r;
 
   // Output register
-  logic                                   entry_valid_r;
-  j_entry_t                               entry_r;
+  logic                                           entry_valid_r;
+  j_entry_t                                       entry_r;
 
-  logic                                   head_is_row;
-  logic                                   head_drop;
-  logic                                   entry_free;
-  logic                                   take_block;
-  logic                                   take_row;
-  logic                                   mark_push;
-  j_entry_t                               block_entry;
+  logic                                           head_is_row;
+  logic                                           head_drop;
+  logic                                           entry_free;
+  logic                                           take_block;
+  logic                                           take_row;
+  logic                                           mark_push;
+  j_entry_t                                       block_entry;
 
   assign head_is_row = i_cmd.row;
-  assign head_drop   = row_drop_r || i_stop[row_ctx_r];
-  assign entry_free  = !entry_valid_r || i_entry_ready;
-  assign take_row    = state_r == ROW_IDLE && i_cmd_valid && head_is_row;
+  assign head_drop = row_drop_r || i_stop[row_ctx_r];
+  assign entry_free = !entry_valid_r || i_entry_ready;
+  assign take_row = state_r == ROW_IDLE && i_cmd_valid && head_is_row;
   assign take_block  = state_r == ROW_IDLE && i_cmd_valid && !head_is_row && (head_drop || entry_free);
-  assign mark_push   = state_r == ROW_MARK && entry_free;
-  assign o_cmd_pop   = take_row || take_block;
+  assign mark_push = state_r == ROW_MARK && entry_free;
+  assign o_cmd_pop = take_row || take_block;
 
   // Row geometry from the latched row command
-  level_dim_t                             geo_rows      [I_SPAN];
-  half_t                                  geo_half_low;
-  half_t                                  geo_half_high;
-  tile_row_t                              geo_tile_low;
-  tile_row_t                              geo_tile_high;
-  logic                                   geo_i_same;
-  logic                                   geo_j_same;
+  level_dim_t geo_rows      [I_SPAN];
+  half_t      geo_half_low;
+  half_t      geo_half_high;
+  tile_row_t  geo_tile_low;
+  tile_row_t  geo_tile_high;
+  logic       geo_i_same;
+  logic       geo_j_same;
 
   always_comb begin
     coord_s_t top;
@@ -114,9 +117,9 @@ module asw_grad_front
     for (int a = 0; a < I_SPAN; a++) begin
       geo_rows[a] = clamp_coord(top + coord_s_t'(a), row_cmd_r.height);
     end
-    geo_half_low  = half_t'(geo_rows[0] >> 2);
+    geo_half_low = half_t'(geo_rows[0] >> 2);
     geo_half_high = half_t'(geo_rows[I_SPAN-1] >> 2);
-    geo_tile_low  = tile_row_t'(geo_rows[0] >> 3);
+    geo_tile_low = tile_row_t'(geo_rows[0] >> 3);
     geo_tile_high = tile_row_t'(geo_rows[I_SPAN-1] >> 3);
     geo_i_same = i_surface_valid_r && !row_cmd_r.invalidate && i_surface_ctx_r == row_cmd_r.ctx &&
         i_surface_base_r == row_cmd_r.i_base && i_surface_pitch_r == row_cmd_r.pitch &&
@@ -190,9 +193,10 @@ module asw_grad_front
         half_t half;
         half = geo_half_low + half_t'(k);
         i_read_enable_r[k] <= half <= geo_half_high;
-        i_read_half_r[k]   <= half[0];
-        i_read_base_r[k]   <= slot_base(tile_row_t'(half >> 1) == geo_tile_low ?
-                                        slot_of(geo_tile_low) : slot_of(geo_tile_high));
+        i_read_half_r[k] <= half[0];
+        i_read_base_r[k] <= slot_base(
+            tile_row_t'(half >> 1) == geo_tile_low ? slot_of(geo_tile_low) : slot_of(geo_tile_high)
+        );
       end
       i_surface_ctx_r   <= row_cmd_r.ctx;
       i_surface_base_r  <= row_cmd_r.i_base;
@@ -215,9 +219,9 @@ module asw_grad_front
 
   // Block geometry
   always_comb begin
-    coord_s_t  i_left;
-    coord_s_t  j_left;
-    coord_s_t  j_top;
+    coord_s_t i_left;
+    coord_s_t j_left;
+    coord_s_t j_top;
     level_dim_t i_cols[I_SPAN];
     level_dim_t j_cols[J_SPAN];
     level_dim_t j_rows[J_SPAN];
@@ -231,39 +235,39 @@ module asw_grad_front
 
     i_left = coord_s_t'({i_cmd.block_col, 2'b00}) - coord_s_t'(1);
     j_left = coord_s_t'({i_cmd.block_col, 2'b00}) + (coord_s_t'(i_cmd.vx) >>> FRAC_W);
-    j_top = coord_s_t'({row_index_r, 2'b00}) + (coord_s_t'(i_cmd.vy) >>> FRAC_W);
+    j_top  = coord_s_t'({row_index_r, 2'b00}) + (coord_s_t'(i_cmd.vy) >>> FRAC_W);
     for (int b = 0; b < I_SPAN; b++) i_cols[b] = clamp_coord(i_left + coord_s_t'(b), row_width_r);
     for (int b = 0; b < J_SPAN; b++) begin
       j_cols[b] = clamp_coord(j_left + coord_s_t'(b), row_width_r);
       j_rows[b] = clamp_coord(j_top + coord_s_t'(b), row_height_r);
     end
-    i_tile_low  = i_cols[0][LEVEL_DIM_W-1:3];
-    j_tile_low  = j_cols[0][LEVEL_DIM_W-1:3];
-    j_tile_high = j_cols[J_SPAN-1][LEVEL_DIM_W-1:3];
-    j_row_low   = tile_row_t'(j_rows[0] >> 3);
-    j_row_high  = tile_row_t'(j_rows[J_SPAN-1] >> 3);
-    j_half_low  = half_t'(j_rows[0] >> 2);
-    j_half_high = half_t'(j_rows[J_SPAN-1] >> 2);
+    i_tile_low                  = i_cols[0][LEVEL_DIM_W-1:3];
+    j_tile_low                  = j_cols[0][LEVEL_DIM_W-1:3];
+    j_tile_high                 = j_cols[J_SPAN-1][LEVEL_DIM_W-1:3];
+    j_row_low                   = tile_row_t'(j_rows[0] >> 3);
+    j_row_high                  = tile_row_t'(j_rows[J_SPAN-1] >> 3);
+    j_half_low                  = half_t'(j_rows[0] >> 2);
+    j_half_high                 = half_t'(j_rows[J_SPAN-1] >> 2);
 
-    block_entry              = '0;
-    block_entry.pair_low     = pair_t'(j_tile_low >> 1);
-    block_entry.tile_row_low = j_row_low;
-    block_entry.block.ctx    = row_ctx_r;
-    block_entry.block.user   = i_cmd.user;
-    block_entry.block.fx     = i_cmd.vx[FRAC_W-1:0];
-    block_entry.block.fy     = i_cmd.vy[FRAC_W-1:0];
+    block_entry                 = '0;
+    block_entry.pair_low        = pair_t'(j_tile_low >> 1);
+    block_entry.tile_row_low    = j_row_low;
+    block_entry.block.ctx       = row_ctx_r;
+    block_entry.block.user      = i_cmd.user;
+    block_entry.block.fx        = i_cmd.vx[FRAC_W-1:0];
+    block_entry.block.fy        = i_cmd.vy[FRAC_W-1:0];
     block_entry.block.slot_low  = slot_low_r;
     block_entry.block.slot_high = slot_high_r;
-    block_entry.block.i_rows = i_rows_r;
+    block_entry.block.i_rows    = i_rows_r;
 
     // I words: bank b holds the tile of x parity b, tile i_tile_low or the one after it
     for (int b = 0; b < BANKS; b++) begin
-      logic [LEVEL_DIM_W-4:0] tile;
-      tile = i_tile_low + 8'(i_tile_low[0] != b[0]);
+      pair_t pair;
+      pair = pair_t'((i_tile_low + 8'(i_tile_low[0] != b[0])) >> 1);
       for (int k = 0; k < READS; k++) begin
         block_entry.block.i_reads[k][b].enable = i_read_enable_r[k];
         block_entry.block.i_reads[k][b].word =
-            i_read_base_r[k] + I_WORD_W'({tile[LEVEL_DIM_W-4:1], i_read_half_r[k]});
+            i_read_base_r[k] + I_WORD_W'({pair, i_read_half_r[k]});
       end
     end
     for (int b = 0; b < I_SPAN; b++) block_entry.block.i_cols[b] = i_cols[b][3:0];
@@ -280,7 +284,7 @@ module asw_grad_front
       half = j_half_low + half_t'(k);
       block_entry.block.j_reads[k].enable = half <= j_half_high;
       block_entry.block.j_reads[k].y_high = tile_row_t'(half >> 1) != j_row_low;
-      block_entry.block.j_reads[k].half   = half[0];
+      block_entry.block.j_reads[k].half = half[0];
     end
     for (int b = 0; b < J_SPAN; b++) begin
       block_entry.block.j_cols[b] = j_cols[b][3:0];
@@ -324,7 +328,9 @@ module asw_grad_front
   // Checks
   a_entry_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_entry_valid && !i_entry_ready |=> o_entry_valid && $stable(o_entry));
+      o_entry_valid && !i_entry_ready |=> o_entry_valid && $stable(
+      o_entry
+  ));
 
   a_load_only_in_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,51 +9,54 @@ module asw_grad_gather
   import asw_flow_pkg::*;
   import asw_grad_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_block_valid,
-    output logic                             o_block_pop,
-    input  block_t                           i_block,
-    input  logic     [      J_LINES-1:0]     i_line_busy,
-    input  logic     [      I_SLOTS-1:0]     i_slot_loading,
-    input  logic                             i_ifill_valid,
-    input  logic                             i_ifill_bank,
-    input  logic     [     I_WORD_W-1:0]     i_ifill_word,
-    input  beat_t                            i_ifill_data,
-    input  logic                             i_jfill_valid,
-    input  logic                             i_jfill_bank,
-    input  logic     [     J_WORD_W-1:0]     i_jfill_word,
-    input  beat_t                            i_jfill_data,
-    output logic                             o_window_valid,
-    input  logic                             i_window_ready,
-    output pixel_window_t                          o_window,
-    output logic                             o_jrelease_valid,
-    output logic     [            1:0][1:0]  o_jrelease_need,
-    output line_t    [            1:0][1:0]  o_jrelease_lines,
-    output logic                             o_irelease_valid,
-    output slot_t                            o_irelease_slot_low,
-    output slot_t                            o_irelease_slot_high,
-    output logic                             o_busy
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_block_valid,
+    output logic                              o_block_pop,
+    input  block_t                            i_block,
+    input  logic          [ J_LINES-1:0]      i_line_busy,
+    input  logic          [ I_SLOTS-1:0]      i_slot_loading,
+    input  logic                              i_ifill_valid,
+    input  logic                              i_ifill_bank,
+    input  logic          [I_WORD_W-1:0]      i_ifill_word,
+    input  beat_t                             i_ifill_data,
+    input  logic                              i_jfill_valid,
+    input  logic                              i_jfill_bank,
+    input  logic          [J_WORD_W-1:0]      i_jfill_word,
+    input  beat_t                             i_jfill_data,
+    output logic                              o_window_valid,
+    input  logic                              i_window_ready,
+    output pixel_window_t                     o_window,
+    output logic                              o_jrelease_valid,
+    output logic          [         1:0][1:0] o_jrelease_need,
+    output line_t         [         1:0][1:0] o_jrelease_lines,
+    output logic                              o_irelease_valid,
+    output slot_t                             o_irelease_slot_low,
+    output slot_t                             o_irelease_slot_high,
+    output logic                              o_busy
 );
 
   typedef logic [1:0] step_t;
 
-  logic                        active_r;
-  block_t                      block_r;
-  step_t                       i_step_r;
-  step_t                       j_step_r;
-  logic                        i_capture_r;
-  step_t                       i_capture_step_r;
-  logic                        j_capture_r;
-  step_t                       j_capture_step_r;
-  logic                        window_valid_r;
-  pixel_window_t                     window_r;
+  logic          active_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Payload and weights go to the window straight from the FIFO head
+  block_t        block_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  step_t         i_step_r;
+  step_t         j_step_r;
+  logic          i_capture_r;
+  step_t         i_capture_step_r;
+  logic          j_capture_r;
+  step_t         j_capture_step_r;
+  logic          window_valid_r;
+  pixel_window_t window_r;
 
   // Start once the block's data is in place and the window register is free
-  logic                        lines_ready;
-  logic                        slots_ready;
-  logic                        start;
-  logic                        done;
+  logic          lines_ready;
+  logic          slots_ready;
+  logic          start;
+  logic          done;
 
   always_comb begin
     lines_ready = 1'b1;
@@ -70,17 +73,17 @@ module asw_grad_gather
   assign o_block_pop = start;
 
   // Reads, one half-tile row of both banks a cycle in each store
-  logic                        i_read;
-  logic                        i_skip;
-  logic                        j_read;
-  logic                        j_skip;
-  logic [BANKS-1:0]            j_bank_read;
+  logic             i_read;
+  logic             i_skip;
+  logic             j_read;
+  logic             j_skip;
+  logic [BANKS-1:0] j_bank_read;
 
   assign i_skip = active_r && i_step_r != 2'd3 && !block_r.i_reads[i_step_r][0].enable;
   assign i_read = active_r && i_step_r != 2'd3 && !i_skip && !i_ifill_valid;
   assign j_skip = active_r && j_step_r != 2'd3 && !block_r.j_reads[j_step_r].enable;
   assign j_read = active_r && j_step_r != 2'd3 && !j_skip && !i_jfill_valid;
-  assign done = active_r && i_step_r == 2'd3 && j_step_r == 2'd3 && !i_capture_r && !j_capture_r;
+  assign done   = active_r && i_step_r == 2'd3 && j_step_r == 2'd3 && !i_capture_r && !j_capture_r;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) j_bank_read[b] = j_read && block_r.j_bank_enable[b];
@@ -143,15 +146,15 @@ module asw_grad_gather
         .WORDS(J_WORDS),
         .WIDTH(HALF_W)
     ) u_j_ram (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_enable    (j_write_here || j_bank_read[b]),
-        .i_write     (j_write_here),
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_enable(j_write_here || j_bank_read[b]),
+        .i_write(j_write_here),
         .i_address   (j_write_here ? i_jfill_word :
                           {block_r.j_lines[block_r.j_reads[j_step_r].y_high][block_r.j_bank_x_high[b]],
                            block_r.j_reads[j_step_r].half}),
         .i_write_data(i_jfill_data),
-        .o_read_data (j_data[b])
+        .o_read_data(j_data[b])
     );
   end
 
@@ -173,7 +176,8 @@ module asw_grad_gather
       for (int a = 0; a < I_SPAN; a++) begin
         if (block_r.i_rows[a][3:2] == i_capture_step_r) begin
           for (int b = 0; b < I_SPAN; b++) begin
-            window_r.i_pixels[a][b] <= pick_pixel(i_data, block_r.i_rows[a][1:0], block_r.i_cols[b]);
+            window_r.i_pixels[a][b] <=
+                pick_pixel(i_data, block_r.i_rows[a][1:0], block_r.i_cols[b]);
           end
         end
       end
@@ -182,15 +186,16 @@ module asw_grad_gather
       for (int a = 0; a < J_SPAN; a++) begin
         if (block_r.j_rows[a][3:2] == j_capture_step_r) begin
           for (int b = 0; b < J_SPAN; b++) begin
-            window_r.j_pixels[a][b] <= pick_pixel(j_data, block_r.j_rows[a][1:0], block_r.j_cols[b]);
+            window_r.j_pixels[a][b] <=
+                pick_pixel(j_data, block_r.j_rows[a][1:0], block_r.j_cols[b]);
           end
         end
       end
     end
   end
 
-  assign o_window_valid = window_valid_r;
-  assign o_window       = window_r;
+  assign o_window_valid       = window_valid_r;
+  assign o_window             = window_r;
 
   // Lines and slots are released once every read has been captured
   assign o_jrelease_valid     = done;
@@ -205,7 +210,9 @@ module asw_grad_gather
   // Checks
   a_window_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_window_valid && !i_window_ready |=> o_window_valid && $stable(o_window));
+      o_window_valid && !i_window_ready |=> o_window_valid && $stable(
+      o_window
+  ));
 
   a_lines_stay_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

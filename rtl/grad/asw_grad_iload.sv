@@ -8,33 +8,36 @@ module asw_grad_iload
   import asw_flow_pkg::*;
   import asw_grad_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_flush,
-    input  logic                         i_load_valid,
-    output logic                         o_load_ready,
-    input  tile_row_t                    i_load_tile_row,
-    input  ctx_t                         i_load_ctx,
-    input  addr_t                        i_load_base,
-    input  logic       [            7:0] i_load_pitch_high,
-    input  level_dim_t                   i_load_width,
-    input  logic                         i_use_valid,
-    input  slot_t                        i_use_slot_low,
-    input  slot_t                        i_use_slot_high,
-    input  logic                         i_release_valid,
-    input  slot_t                        i_release_slot_low,
-    input  slot_t                        i_release_slot_high,
-    output logic       [    I_SLOTS-1:0] o_slot_loading,
-    output logic                         o_rd_req_valid,
-    input  logic                         i_rd_req_ready,
-    output mem_req_t                     o_rd_req,
-    input  logic                         i_rd_cpl_valid,
-    input  rd_cpl_t                      i_rd_cpl,
-    output logic                         o_fill_valid,
-    output logic                         o_fill_bank,
-    output logic       [   I_WORD_W-1:0] o_fill_word,
-    output beat_t                        o_fill_data,
-    output logic                         o_busy
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_flush,
+    input  logic                      i_load_valid,
+    output logic                      o_load_ready,
+    input  tile_row_t                 i_load_tile_row,
+    input  ctx_t                      i_load_ctx,
+    input  addr_t                     i_load_base,
+    input  logic       [         7:0] i_load_pitch_high,
+    input  level_dim_t                i_load_width,
+    input  logic                      i_use_valid,
+    input  slot_t                     i_use_slot_low,
+    input  slot_t                     i_use_slot_high,
+    input  logic                      i_release_valid,
+    input  slot_t                     i_release_slot_low,
+    input  slot_t                     i_release_slot_high,
+    output logic       [ I_SLOTS-1:0] o_slot_loading,
+    output logic                      o_rd_req_valid,
+    input  logic                      i_rd_req_ready,
+    output mem_req_t                  o_rd_req,
+    input  logic                      i_rd_cpl_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The tag names slot and burst, so the completion context is not needed
+    input  rd_cpl_t                   i_rd_cpl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      o_fill_valid,
+    output logic                      o_fill_bank,
+    output logic       [I_WORD_W-1:0] o_fill_word,
+    output beat_t                     o_fill_data,
+    output logic                      o_busy
 );
 
   localparam int BEATS_W = 9;
@@ -51,36 +54,36 @@ module asw_grad_iload
   } issue_state_e;
 
   // Slot state
-  logic         [I_SLOTS-1:0]                                  valid_r;
-  tile_row_t    [I_SLOTS-1:0]                                  tile_row_r;
-  logic         [I_SLOTS-1:0][    I_USERS_W-1:0]               users_r;
-  beats_t       [I_SLOTS-1:0]                                  beats_left_r;
-  beats_t       [I_SLOTS-1:0]                                  total_r;
-  logic         [I_SLOTS-1:0][   ROW_BURSTS-1:0][BEAT_IN_BURST_W-1:0] beat_r;
+  logic         [I_SLOTS-1:0]                                      valid_r;
+  tile_row_t    [I_SLOTS-1:0]                                      tile_row_r;
+  logic         [I_SLOTS-1:0][ I_USERS_W-1:0]                      users_r;
+  beats_t       [I_SLOTS-1:0]                                      beats_left_r;
+  beats_t       [I_SLOTS-1:0]                                      total_r;
+  logic         [I_SLOTS-1:0][ROW_BURSTS-1:0][BEAT_IN_BURST_W-1:0] beat_r;
 
   // Issue state
-  issue_state_e                                                issue_state_r;
-  slot_t                                                       issue_slot_r;
-  ctx_t                                                        issue_ctx_r;
-  tile_row_t                                                   issue_tile_row_r;
-  logic         [          7:0]                                issue_pitch_high_r;
-  addr_t                                                       issue_base_r;
-  logic         [         15:0]                                issue_offset_r;
-  addr_t                                                       issue_address_r;
-  burst_t                                                      issue_burst_r;
-  beats_t                                                      issue_beats_left_r;
-  logic                                                        req_valid_r;
-  mem_req_t                                                    req_r;
+  issue_state_e                                                    issue_state_r;
+  slot_t                                                           issue_slot_r;
+  ctx_t                                                            issue_ctx_r;
+  tile_row_t                                                       issue_tile_row_r;
+  logic         [        7:0]                                      issue_pitch_high_r;
+  addr_t                                                           issue_base_r;
+  logic         [       15:0]                                      issue_offset_r;
+  addr_t                                                           issue_address_r;
+  burst_t                                                          issue_burst_r;
+  beats_t                                                          issue_beats_left_r;
+  logic                                                            req_valid_r;
+  mem_req_t                                                        req_r;
 
-  slot_t                                                       load_slot;
-  logic                                                        load_hit;
-  logic                                                        load_start;
-  beats_t                                                      load_beats;
-  logic                                                        req_free;
-  logic                                                        issue_now;
+  slot_t                                                           load_slot;
+  logic                                                            load_hit;
+  logic                                                            load_start;
+  beats_t                                                          load_beats;
+  logic                                                            req_free;
+  logic                                                            issue_now;
 
-  assign load_slot  = slot_of(i_load_tile_row);
-  assign load_hit   = valid_r[load_slot] && tile_row_r[load_slot] == i_load_tile_row;
+  assign load_slot = slot_of(i_load_tile_row);
+  assign load_hit = valid_r[load_slot] && tile_row_r[load_slot] == i_load_tile_row;
   assign load_start = i_load_valid && !load_hit && users_r[load_slot] == '0 &&
       beats_left_r[load_slot] == '0 && issue_state_r == ISSUE_IDLE;
   assign o_load_ready = i_load_valid && (load_hit || load_start);
@@ -88,7 +91,7 @@ module asw_grad_iload
   // Two beats a tile across the width
   assign load_beats = beats_t'({(i_load_width + 11'd7) >> 3, 1'b0});
 
-  assign req_free  = !req_valid_r || i_rd_req_ready;
+  assign req_free = !req_valid_r || i_rd_req_ready;
   assign issue_now = issue_state_r == ISSUE_BURSTS && req_free;
 
   // Issue
@@ -127,13 +130,13 @@ module asw_grad_iload
       issue_address_r <= issue_base_r + addr_t'({issue_offset_r, 8'h00});
     end
     if (issue_now) begin
-      req_r.ctx  <= issue_ctx_r;
+      req_r.ctx <= issue_ctx_r;
       req_r.addr <= issue_address_r;
       req_r.len  <= issue_beats_left_r >= beats_t'(MAX_BEATS) ? LEN_W'(MAX_BEATS - 1) :
                                                                  LEN_W'(issue_beats_left_r - 1'b1);
-      req_r.tag  <= {issue_slot_r, issue_burst_r};
-      issue_address_r    <= issue_address_r + addr_t'(BURST_BYTES);
-      issue_burst_r      <= issue_burst_r + 1'b1;
+      req_r.tag <= {issue_slot_r, issue_burst_r};
+      issue_address_r <= issue_address_r + addr_t'(BURST_BYTES);
+      issue_burst_r <= issue_burst_r + 1'b1;
       issue_beats_left_r <= issue_beats_left_r >= beats_t'(MAX_BEATS) ?
           issue_beats_left_r - beats_t'(MAX_BEATS) : '0;
     end
@@ -143,10 +146,10 @@ module asw_grad_iload
   assign o_rd_req       = req_r;
 
   // Completions: the tag names slot and burst, beats of one burst arrive in order
-  slot_t                       cpl_slot;
-  burst_t                      cpl_burst;
+  slot_t                        cpl_slot;
+  burst_t                       cpl_burst;
   logic   [BEAT_IN_BURST_W-1:0] cpl_beat;
-  logic   [BEATS_W-1:0]        cpl_index;
+  logic   [        BEATS_W-1:0] cpl_index;
 
   assign cpl_slot  = i_rd_cpl.tag[BURST_W+:SLOT_W];
   assign cpl_burst = i_rd_cpl.tag[BURST_W-1:0];
@@ -154,9 +157,9 @@ module asw_grad_iload
   assign cpl_index = {cpl_burst, cpl_beat};
 
   // A burst may end early with a single error or discard beat
-  beats_t                      burst_rest;
-  beats_t                      burst_beats;
-  beats_t                      cpl_done;
+  beats_t burst_rest;
+  beats_t burst_beats;
+  beats_t cpl_done;
 
   assign burst_rest  = total_r[cpl_slot] - beats_t'({cpl_burst, 3'b000});
   assign burst_beats = burst_rest > beats_t'(MAX_BEATS) ? beats_t'(MAX_BEATS) : burst_rest;
@@ -178,7 +181,7 @@ module asw_grad_iload
       for (int s = 0; s < I_SLOTS; s++) begin
         logic add;
         logic remove;
-        add    = i_use_valid && (i_use_slot_low == slot_t'(s) || i_use_slot_high == slot_t'(s));
+        add = i_use_valid && (i_use_slot_low == slot_t'(s) || i_use_slot_high == slot_t'(s));
         remove = i_release_valid &&
             (i_release_slot_low == slot_t'(s) || i_release_slot_high == slot_t'(s));
         users_r[s] <= users_r[s] + I_USERS_W'(add) - I_USERS_W'(remove);
@@ -208,7 +211,9 @@ module asw_grad_iload
   // Checks
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(o_rd_req));
+      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req
+  ));
 
   a_beat_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -219,8 +224,7 @@ module asw_grad_iload
       i_rd_cpl_valid |-> 32'(cpl_burst) < ROW_BURSTS);
 
   a_no_reload_in_use :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_start |-> users_r[load_slot] == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_start |-> users_r[load_slot] == '0);
 `endif
 
 endmodule

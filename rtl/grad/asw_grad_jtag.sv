@@ -8,28 +8,31 @@ module asw_grad_jtag
   import asw_axi_pkg::*;
   import asw_grad_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic                                     i_entry_valid,
-    output logic                                     o_entry_ready,
-    input  j_entry_t                                 i_entry,
-    output logic                                     o_block_valid,
-    input  logic                                     i_block_ready,
-    output block_t                                   o_block,
-    input  logic                                     i_release_valid,
-    input  logic     [            1:0][         1:0] i_release_need,
-    input  line_t    [            1:0][         1:0] i_release_lines,
-    output logic     [      J_LINES-1:0]             o_line_busy,
-    output logic                                     o_fill_valid,
-    output logic                                     o_fill_bank,
-    output logic     [     J_WORD_W-1:0]             o_fill_word,
-    output beat_t                                    o_fill_data,
-    output logic                                     o_rd_req_valid,
-    input  logic                                     i_rd_req_ready,
-    output mem_req_t                                 o_rd_req,
-    input  logic                                     i_rd_cpl_valid,
-    input  rd_cpl_t                                  i_rd_cpl,
-    output logic                                     o_busy
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_entry_valid,
+    output logic                         o_entry_ready,
+    input  j_entry_t                     i_entry,
+    output logic                         o_block_valid,
+    input  logic                         i_block_ready,
+    output block_t                       o_block,
+    input  logic                         i_release_valid,
+    input  logic     [         1:0][1:0] i_release_need,
+    input  line_t    [         1:0][1:0] i_release_lines,
+    output logic     [ J_LINES-1:0]      o_line_busy,
+    output logic                         o_fill_valid,
+    output logic                         o_fill_bank,
+    output logic     [J_WORD_W-1:0]      o_fill_word,
+    output beat_t                        o_fill_data,
+    output logic                         o_rd_req_valid,
+    input  logic                         i_rd_req_ready,
+    output mem_req_t                     o_rd_req,
+    input  logic                         i_rd_cpl_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The tag alone names the line, so the completion context is not needed
+    input  rd_cpl_t                      i_rd_cpl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                         o_busy
 );
 
   localparam int ENTRY_FIFO_DEPTH = 2;
@@ -52,9 +55,9 @@ module asw_grad_jtag
   } fill_req_t;
 
   // Entry FIFO in front of the lookup
-  logic                               head_valid;
-  logic                               head_pop;
-  j_entry_t                           head;
+  logic                                      head_valid;
+  logic                                      head_pop;
+  j_entry_t                                  head;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the FIFO's own ready is used
   logic     [$clog2(ENTRY_FIFO_DEPTH+1)-1:0] head_count;
@@ -77,17 +80,17 @@ module asw_grad_jtag
   );
 
   // Line state
-  tag_key_t   [J_LINES-1:0]                  tag_r;
-  logic       [J_LINES-1:0]                  valid_r;
-  logic       [J_LINES-1:0]                  busy_r;
-  logic       [J_LINES-1:0][J_PENDING_W-1:0] pending_r;
-  logic       [J_LINES-1:0][            1:0] beat_r;
-  way_t       [J_CLASSES-1:0]                pointer_r;
+  tag_key_t [  J_LINES-1:0]                  tag_r;
+  logic     [  J_LINES-1:0]                  valid_r;
+  logic     [  J_LINES-1:0]                  busy_r;
+  logic     [  J_LINES-1:0][J_PENDING_W-1:0] pending_r;
+  logic     [  J_LINES-1:0][            1:0] beat_r;
+  way_t     [J_CLASSES-1:0]                  pointer_r;
 
   // Surface of the lines
   ctx_t                                      surface_ctx_r;
   addr_t                                     surface_base_r;
-  logic       [            7:0]              surface_pitch_high_r;
+  logic     [          7:0]                  surface_pitch_high_r;
 
   // Current pass
   logic                                      pass_valid_r;
@@ -98,29 +101,29 @@ module asw_grad_jtag
   assign pass_block = pass_valid_r && !pass_r.surface;
 
   // Lookup, one tile pair in each class
-  logic       [J_CLASSES-1:0]                need;
-  logic       [J_CLASSES-1:0]                y_select;
-  logic       [J_CLASSES-1:0]                x_select;
-  tag_key_t   [J_CLASSES-1:0]                key;
-  set_t       [J_CLASSES-1:0]                set;
-  logic       [J_CLASSES-1:0][J_WAYS-1:0]    match;
-  logic       [J_CLASSES-1:0]                hit;
-  way_t       [J_CLASSES-1:0]                hit_way;
-  logic       [J_CLASSES-1:0]                miss;
-  logic       [J_CLASSES-1:0][J_WAYS-1:0]    free;
-  logic       [J_CLASSES-1:0]                victim_found;
-  way_t       [J_CLASSES-1:0]                victim;
+  logic     [J_CLASSES-1:0]             need;
+  logic     [J_CLASSES-1:0]             y_select;
+  logic     [J_CLASSES-1:0]             x_select;
+  tag_key_t [J_CLASSES-1:0]             key;
+  set_t     [J_CLASSES-1:0]             set;
+  logic     [J_CLASSES-1:0][J_WAYS-1:0] match;
+  logic     [J_CLASSES-1:0]             hit;
+  way_t     [J_CLASSES-1:0]             hit_way;
+  logic     [J_CLASSES-1:0]             miss;
+  logic     [J_CLASSES-1:0][J_WAYS-1:0] free;
+  logic     [J_CLASSES-1:0]             victim_found;
+  way_t     [J_CLASSES-1:0]             victim;
 
-  function automatic line_t line_of(int class_index, set_t set_index, way_t way);
-    return {2'(class_index), set_index, way};
+  function automatic line_t line_of(logic [1:0] class_index, set_t set_index, way_t way);
+    return {class_index, set_index, way};
   endfunction
 
   always_comb begin
     for (int c = 0; c < J_CLASSES; c++) begin
-      pair_t     pair;
-      tile_row_t tile_row;
-      logic [J_WAYS-1:0] unused;
-      logic [J_WAYS-1:0] after_pointer;
+      pair_t                  pair;
+      tile_row_t              tile_row;
+      logic      [J_WAYS-1:0] unused;
+      logic      [J_WAYS-1:0] after_pointer;
       y_select[c] = c[1] ^ pass_r.tile_row_low[0];
       x_select[c] = c[0] ^ pass_r.pair_low[0];
       pair        = pass_r.pair_low + pair_t'(x_select[c]);
@@ -131,14 +134,14 @@ module asw_grad_jtag
       hit_way[c]  = '0;
       for (int w = 0; w < J_WAYS; w++) begin
         line_t line;
-        line        = line_of(c, set[c], way_t'(w));
+        line        = line_of(2'(c), set[c], way_t'(w));
         match[c][w] = valid_r[line] && tag_r[line] == key[c];
         free[c][w]  = !busy_r[line] && pending_r[line] == '0 && !match[c][w];
         if (match[c][w]) hit_way[c] = way_t'(w);
         unused[w] = free[c][w] && !valid_r[line];
       end
-      hit[c]  = |match[c];
-      miss[c] = need[c] && !hit[c];
+      hit[c]          = |match[c];
+      miss[c]         = need[c] && !hit[c];
 
       // Victim: an unused way, else the next free way from the pointer
       after_pointer   = free[c] & ({J_WAYS{1'b1}} << pointer_r[c]);
@@ -151,12 +154,12 @@ module asw_grad_jtag
   end
 
   // One allocation a cycle, lowest class first
-  logic                   any_miss;
-  logic [            1:0] alloc_class;
-  logic [REQ_COUNT_W-1:0] credits_r;
-  logic                   alloc;
-  logic                   push;
-  line_t                  alloc_line;
+  logic                    any_miss;
+  logic  [            1:0] alloc_class;
+  logic  [REQ_COUNT_W-1:0] credits_r;
+  logic                    alloc;
+  logic                    push;
+  line_t                   alloc_line;
 
   always_comb begin
     any_miss    = |miss;
@@ -165,7 +168,7 @@ module asw_grad_jtag
   end
 
   assign alloc         = any_miss && victim_found[alloc_class] && credits_r != '0;
-  assign alloc_line    = line_of(int'(alloc_class), set[alloc_class], victim[alloc_class]);
+  assign alloc_line    = line_of(alloc_class, set[alloc_class], victim[alloc_class]);
   assign o_block_valid = pass_block && !any_miss;
   assign push          = o_block_valid && i_block_ready;
   assign pass_done     = push || (pass_valid_r && pass_r.surface);
@@ -191,7 +194,7 @@ module asw_grad_jtag
   always_comb begin
     o_block = pass_r.block;
     for (int c = 0; c < J_CLASSES; c++) begin
-      o_block.j_lines[y_select[c]][x_select[c]] = line_of(c, set[c], hit_way[c]);
+      o_block.j_lines[y_select[c]][x_select[c]] = line_of(2'(c), set[c], hit_way[c]);
     end
   end
 
@@ -221,7 +224,7 @@ module asw_grad_jtag
         increment = 1'b0;
         decrement = '0;
         for (int c = 0; c < J_CLASSES; c++) begin
-          if (push && need[c] && line_of(c, set[c], hit_way[c]) == line_t'(n)) increment = 1'b1;
+          if (push && need[c] && line_of(2'(c), set[c], hit_way[c]) == line_t'(n)) increment = 1'b1;
         end
         for (int y = 0; y < 2; y++) begin
           for (int x = 0; x < 2; x++) begin
@@ -260,13 +263,16 @@ module asw_grad_jtag
   assign o_line_busy = busy_r;
 
   // Pair address base + tile row * pitch + pair * 128, the product in its own stage
-  logic                    req_m0_valid_r;
-  fill_req_t               req_m0_r;
-  logic                    req_m1_valid_r;
-  fill_req_t               req_m1_r;
-  logic     [OFFSET_W-1:0] offset_m1_r;
-  logic                    req_m2_valid_r;
-  mem_req_t                req_m2_r;
+  logic                     req_m0_valid_r;
+  fill_req_t                req_m0_r;
+  logic                     req_m1_valid_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Pitch, pair and tile row have been used by the offset stage
+  fill_req_t                req_m1_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [OFFSET_W-1:0] offset_m1_r;
+  logic                     req_m2_valid_r;
+  mem_req_t                 req_m2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -281,19 +287,19 @@ module asw_grad_jtag
   end
 
   always_ff @(posedge i_clk) begin
-    req_m0_r.ctx        <= surface_ctx_r;
-    req_m0_r.base       <= surface_base_r;
+    req_m0_r.ctx <= surface_ctx_r;
+    req_m0_r.base <= surface_base_r;
     req_m0_r.pitch_high <= surface_pitch_high_r;
-    req_m0_r.pair       <= key[alloc_class][TAG_KEY_W-1:TILE_ROW_W];
-    req_m0_r.tile_row   <= key[alloc_class][TILE_ROW_W-1:0];
-    req_m0_r.line       <= alloc_line;
-    req_m1_r            <= req_m0_r;
+    req_m0_r.pair <= key[alloc_class][TAG_KEY_W-1:TILE_ROW_W];
+    req_m0_r.tile_row <= key[alloc_class][TILE_ROW_W-1:0];
+    req_m0_r.line <= alloc_line;
+    req_m1_r <= req_m0_r;
     offset_m1_r         <= OFFSET_W'({16'(req_m0_r.tile_row) * 16'(req_m0_r.pitch_high), 8'h00}) +
         OFFSET_W'({req_m0_r.pair, 7'h00});
-    req_m2_r.ctx        <= req_m1_r.ctx;
-    req_m2_r.addr       <= req_m1_r.base + addr_t'(offset_m1_r);
-    req_m2_r.len        <= LEN_W'(J_FILL_BEATS - 1);
-    req_m2_r.tag        <= req_m1_r.line;
+    req_m2_r.ctx <= req_m1_r.ctx;
+    req_m2_r.addr <= req_m1_r.base + addr_t'(offset_m1_r);
+    req_m2_r.len <= LEN_W'(J_FILL_BEATS - 1);
+    req_m2_r.tag <= req_m1_r.line;
   end
 
   // Request FIFO, room reserved at allocation

@@ -57,45 +57,45 @@ package asw_grad_pkg;
 
   // One half-tile read a bank: word address and enable
   typedef struct packed {
-    logic                  enable;
-    logic [I_WORD_W-1:0]   word;
+    logic                enable;
+    logic [I_WORD_W-1:0] word;
   } i_read_t;
 
   typedef struct packed {
-    logic       enable;
-    logic       y_high;
-    logic       half;
+    logic enable;
+    logic y_high;
+    logic half;
   } j_read_t;
 
   // A block on its way from the front to the data stage
   typedef struct packed {
-    ctx_t                                    ctx;
-    logic [GRAD_USER_W-1:0]                  user;
-    logic [FRAC_W-1:0]                       fx;
-    logic [FRAC_W-1:0]                       fy;
-    slot_t                                   slot_low;
-    slot_t                                   slot_high;
-    i_read_t [READS-1:0][BANKS-1:0]          i_reads;
-    pick_t [I_SPAN-1:0]                      i_rows;
-    pick_t [I_SPAN-1:0]                      i_cols;
-    j_read_t [READS-1:0]                     j_reads;
-    logic [BANKS-1:0]                        j_bank_enable;
-    logic [BANKS-1:0]                        j_bank_x_high;
-    pick_t [J_SPAN-1:0]                      j_rows;
-    pick_t [J_SPAN-1:0]                      j_cols;
-    logic [1:0][1:0]                         j_need;
-    line_t [1:0][1:0]                        j_lines;
+    ctx_t                           ctx;
+    logic [GRAD_USER_W-1:0]         user;
+    logic [FRAC_W-1:0]              fx;
+    logic [FRAC_W-1:0]              fy;
+    slot_t                          slot_low;
+    slot_t                          slot_high;
+    i_read_t [READS-1:0][BANKS-1:0] i_reads;
+    pick_t [I_SPAN-1:0]             i_rows;
+    pick_t [I_SPAN-1:0]             i_cols;
+    j_read_t [READS-1:0]            j_reads;
+    logic [BANKS-1:0]               j_bank_enable;
+    logic [BANKS-1:0]               j_bank_x_high;
+    pick_t [J_SPAN-1:0]             j_rows;
+    pick_t [J_SPAN-1:0]             j_cols;
+    logic [1:0][1:0]                j_need;
+    line_t [1:0][1:0]               j_lines;
   } block_t;
 
   // Entry into the J tag stage: a block or a surface change
   typedef struct packed {
-    logic      surface;
-    ctx_t      surface_ctx;
-    addr_t     j_base;
+    logic       surface;
+    ctx_t       surface_ctx;
+    addr_t      j_base;
     logic [7:0] pitch_high;
-    pair_t     pair_low;
-    tile_row_t tile_row_low;
-    block_t    block;
+    pair_t      pair_low;
+    tile_row_t  tile_row_low;
+    block_t     block;
   } j_entry_t;
 
   // Gathered window

@@ -12,7 +12,7 @@ module asw_grad_sums
     input  logic          i_rst_n,
     input  logic          i_window_valid,
     output logic          o_window_ready,
-    input  pixel_window_t       i_window,
+    input  pixel_window_t i_window,
     output logic          o_result_valid,
     input  logic          i_result_ready,
     output result_entry_t o_result,
@@ -39,9 +39,9 @@ module asw_grad_sums
   typedef logic [2:0] row_t;
 
   typedef struct packed {
-    logic              first;
-    logic              last;
-    ctx_t              ctx;
+    logic                   first;
+    logic                   last;
+    ctx_t                   ctx;
     logic [GRAD_USER_W-1:0] user;
   } tag_t;
 
@@ -76,8 +76,8 @@ module asw_grad_sums
   // Stage 1: the row's taps
   logic                         s1_valid_r;
   tag_t                         s1_tag_r;
-  logic [FRAC_W-1:0]            s1_fx_r;
-  logic [FRAC_W-1:0]            s1_fy_r;
+  logic  [FRAC_W-1:0]           s1_fx_r;
+  logic  [FRAC_W-1:0]           s1_fy_r;
   luma_t [WINDOW-1:0]           s1_left_r;
   luma_t [WINDOW-1:0]           s1_right_r;
   luma_t [WINDOW-1:0]           s1_up_r;
@@ -110,13 +110,13 @@ module asw_grad_sums
   end
 
   // Stage 2: differences and horizontal taps
-  logic                          s2_valid_r;
-  tag_t                          s2_tag_r;
-  logic [FRAC_W-1:0]             s2_fy_r;
-  diff_t [WINDOW-1:0]            s2_ix_r;
-  diff_t [WINDOW-1:0]            s2_iy_r;
-  luma_t [WINDOW-1:0]            s2_centre_r;
-  tap_t  [WINDOW-1:0][1:0]       s2_tap_r;
+  logic                    s2_valid_r;
+  tag_t                    s2_tag_r;
+  logic  [FRAC_W-1:0]      s2_fy_r;
+  diff_t [WINDOW-1:0]      s2_ix_r;
+  diff_t [WINDOW-1:0]      s2_iy_r;
+  luma_t [WINDOW-1:0]      s2_centre_r;
+  tap_t  [WINDOW-1:0][1:0] s2_tap_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s2_valid_r <= 1'b0;
@@ -184,8 +184,8 @@ module asw_grad_sums
   end
 
   // Stage 5: products
-  logic                                 s5_valid_r;
-  tag_t                                 s5_tag_r;
+  logic                   s5_valid_r;
+  tag_t                   s5_tag_r;
   square_t   [WINDOW-1:0] s5_xx_r;
   square_t   [WINDOW-1:0] s5_xy_r;
   square_t   [WINDOW-1:0] s5_yy_r;
@@ -211,9 +211,12 @@ module asw_grad_sums
   // Stage 6: lane sums
   logic     s6_valid_r;
   tag_t     s6_tag_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The row sums share one width, and the tensor sums need fewer bits
   row_sum_t s6_xx_r;
   row_sum_t s6_xy_r;
   row_sum_t s6_yy_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   row_sum_t s6_xt_r;
   row_sum_t s6_yt_r;
 
@@ -278,10 +281,10 @@ module asw_grad_sums
   end
 
   // Result FIFO, room reserved when a window starts
-  logic                      fifo_ready;
-  logic [RESULT_COUNT_W-1:0] fifo_count;
-  logic                      result_pop;
-  result_entry_t             result_entry;
+  logic                               fifo_ready;
+  logic          [RESULT_COUNT_W-1:0] fifo_count;
+  logic                               result_pop;
+  result_entry_t                      result_entry;
 
   assign result_entry.result = sum_r;
   assign result_entry.ctx    = result_ctx_r;

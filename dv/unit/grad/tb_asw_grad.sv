@@ -112,7 +112,7 @@ module tb_asw_grad;
     next_base += level.pitch * ((height + 7) / 8) + 256 * $urandom_range(0, 4);
     level.i_pixels = new[width * height];
     level.j_pixels = new[width * height];
-    style   = $urandom_range(0, 2);
+    style = $urandom_range(0, 2);
     shift_x = $urandom_range(0, 6) - 3;
     shift_y = $urandom_range(0, 6) - 3;
     for (int y = 0; y < height; y++) begin
@@ -121,7 +121,8 @@ module tb_asw_grad;
         case (style)
           0: value = $urandom_range(0, 255);
           1: value = (x * 7 + y * 13 + (x * y) % 29) % 256 + $urandom_range(0, 8);
-          default: value = (x / 3 % 2 == y / 5 % 2) ? 230 + $urandom_range(0, 25) : $urandom_range(0, 20);
+          default:
+          value = (x / 3 % 2 == y / 5 % 2) ? 230 + $urandom_range(0, 25) : $urandom_range(0, 20);
         endcase
         level.i_pixels[y*width+x] = byte'(value);
       end
@@ -186,10 +187,12 @@ module tb_asw_grad;
         int iy;
         int jw;
         int it;
-        w  = levels[index].width;
-        h  = levels[index].height;
-        ix = pixel(levels[index].i_pixels, w, h, x + 1, y) - pixel(levels[index].i_pixels, w, h, x - 1, y);
-        iy = pixel(levels[index].i_pixels, w, h, x, y + 1) - pixel(levels[index].i_pixels, w, h, x, y - 1);
+        w = levels[index].width;
+        h = levels[index].height;
+        ix = pixel(levels[index].i_pixels, w, h, x + 1, y) -
+            pixel(levels[index].i_pixels, w, h, x - 1, y);
+        iy = pixel(levels[index].i_pixels, w, h, x, y + 1) -
+            pixel(levels[index].i_pixels, w, h, x, y - 1);
         jw = (32 - fx) * (32 - fy) * pixel(levels[index].j_pixels, w, h, x + nx, y + ny) +
             fx * (32 - fy) * pixel(levels[index].j_pixels, w, h, x + nx + 1, y + ny) +
             (32 - fx) * fy * pixel(levels[index].j_pixels, w, h, x + nx, y + ny + 1) +
@@ -198,15 +201,15 @@ module tb_asw_grad;
         gxx += ix * ix;
         gxy += ix * iy;
         gyy += iy * iy;
-        bx  += ix * it;
-        by  += iy * it;
+        bx += ix * it;
+        by += iy * it;
       end
     end
-    expected.gxx = G_DIAG_W'(gxx);
-    expected.gxy = G_CROSS_W'(gxy);
-    expected.gyy = G_DIAG_W'(gyy);
-    expected.bx  = B_SUM_W'(bx);
-    expected.by  = B_SUM_W'(by);
+    expected.gxx  = G_DIAG_W'(gxx);
+    expected.gxy  = G_CROSS_W'(gxy);
+    expected.gyy  = G_DIAG_W'(gyy);
+    expected.bx   = B_SUM_W'(bx);
+    expected.by   = B_SUM_W'(by);
     expected.user = '0;
     return expected;
   endfunction
@@ -218,14 +221,14 @@ module tb_asw_grad;
     bit           may_drop;
   } expected_t;
 
-  grad_cmd_t       commands[$];
-  expected_t       expected[$];
-  logic [15:0]     sequence_number;
-  int              cmd_percent;
-  int              result_percent;
-  int              current_level;
-  int              current_row;
-  ctx_t            current_ctx;
+  grad_cmd_t        commands        [$];
+  expected_t        expected        [$];
+  logic      [15:0] sequence_number;
+  int               cmd_percent;
+  int               result_percent;
+  int               current_level;
+  int               current_row;
+  ctx_t             current_ctx;
 
   function automatic void queue_row(int index, int row, bit invalidate);
     grad_cmd_t command;
@@ -268,7 +271,14 @@ module tb_asw_grad;
     case (kind)
       0: return $urandom_range(0, 255) - 128;
       1: return $urandom_range(0, 4095) - 2048;
-      2: return ($urandom_range(0, 1) != 0) ? 2047 - $urandom_range(0, 40) : -2048 + $urandom_range(0, 40);
+      2:
+      return ($urandom_range(
+          0, 1
+      ) != 0) ? 2047 - $urandom_range(
+          0, 40
+      ) : -2048 + $urandom_range(
+          0, 40
+      );
       default: return $urandom_range(0, 63) - 32;
     endcase
   endfunction
@@ -332,14 +342,37 @@ module tb_asw_grad;
         if (expected.size() == 0) begin
           fail($sformatf("unexpected result with payload %0d", result.user));
         end else begin
-          if (stop[expected[0].ctx]) fail($sformatf("result %0d of a stopped context", result.user));
+          if (stop[expected[0].ctx])
+            fail($sformatf("result %0d of a stopped context", result.user));
           if (result !== expected[0].result) begin
-            fail($sformatf("result %0d: got gxx %0d gxy %0d gyy %0d bx %0d by %0d user %0d, expected gxx %0d gxy %0d gyy %0d bx %0d by %0d user %0d",
-                           checked, result.gxx, $signed(result.gxy), result.gyy, $signed(result.bx),
-                           $signed(result.by), result.user, expected[0].result.gxx,
-                           $signed(expected[0].result.gxy), expected[0].result.gyy,
-                           $signed(expected[0].result.bx), $signed(expected[0].result.by),
-                           expected[0].result.user));
+            fail($sformatf(
+                 "result %0d: got gxx %0d gxy %0d gyy %0d bx %0d by %0d user %0d, expected gxx %0d gxy %0d gyy %0d bx %0d by %0d user %0d",
+                 checked,
+                 result.gxx,
+                 $signed(
+                     result.gxy
+                 ),
+                 result.gyy,
+                 $signed(
+                     result.bx
+                 ),
+                 $signed(
+                     result.by
+                 ),
+                 result.user,
+                 expected[0].result.gxx,
+                 $signed(
+                     expected[0].result.gxy
+                 ),
+                 expected[0].result.gyy,
+                 $signed(
+                     expected[0].result.bx
+                 ),
+                 $signed(
+                     expected[0].result.by
+                 ),
+                 expected[0].result.user
+                 ));
           end
           void'(expected.pop_front());
           checked++;
@@ -359,12 +392,12 @@ module tb_asw_grad;
     bit     never_issued;
   } read_t;
 
-  read_t  reads[PORTS][$];
-  int     ready_percent;
-  int     latency_min;
-  int     latency_max;
-  int     requests[PORTS];
-  int     outstanding_peak[PORTS];
+  read_t reads           [PORTS] [$];
+  int    ready_percent;
+  int    latency_min;
+  int    latency_max;
+  int    requests        [PORTS];
+  int    outstanding_peak[PORTS];
 
   function automatic bit oldest_of_context(int port, int index);
     for (int k = 0; k < index; k++) begin
@@ -383,15 +416,16 @@ module tb_asw_grad;
         int candidates[$];
         if (req_valid[p] && req_ready[p]) begin
           read_t entry;
-          entry.ctx     = req[p].ctx;
+          entry.ctx = req[p].ctx;
           entry.address = longint'(req[p].addr);
-          entry.beats   = int'(req[p].len) + 1;
-          entry.sent    = 0;
-          entry.tag     = req[p].tag;
+          entry.beats = int'(req[p].len) + 1;
+          entry.sent = 0;
+          entry.tag = req[p].tag;
           entry.never_issued = stop[req[p].ctx];
-          entry.due     = cycle + (entry.never_issued ? 2 : $urandom_range(latency_min, latency_max));
+          entry.due = cycle + (entry.never_issued ? 2 : $urandom_range(latency_min, latency_max));
           if (req[p].addr[4:0] != 5'd0) fail("read address not 32-byte aligned");
-          if ((req[p].addr & 40'hff) + 40'(entry.beats * 32) > 40'h100) fail("read crosses 256 bytes");
+          if ((req[p].addr & 40'hff) + 40'(entry.beats * 32) > 40'h100)
+            fail("read crosses 256 bytes");
           reads[p].push_back(entry);
           requests[p]++;
           if (reads[p].size() > outstanding_peak[p]) outstanding_peak[p] = reads[p].size();
@@ -404,9 +438,9 @@ module tb_asw_grad;
           if (reads[p][k].due <= cycle && oldest_of_context(p, k)) candidates.push_back(k);
         end
         if (candidates.size() > 0) begin
-          int     k;
+          int      k;
           rd_cpl_t beat;
-          k = candidates[$urandom_range(0, candidates.size() - 1)];
+          k = candidates[$urandom_range(0, candidates.size()-1)];
           beat.ctx = reads[p][k].ctx;
           beat.tag = reads[p][k].tag;
           for (int n = 0; n < BEAT_BYTES; n++) begin
@@ -486,12 +520,26 @@ module tb_asw_grad;
     for (int n = 0; n < 24; n++) begin
       int index;
       index = ($urandom_range(0, 1) != 0) ? first : second;
-      queue_sweep(index, $urandom_range(0, (levels[index].height + 3) / 4 - 1), n < 2, $urandom_range(1, 2),
-                  $urandom_range(0, 3));
+      queue_sweep(index, $urandom_range(0, (levels[index].height + 3) / 4 - 1), n < 2,
+                  $urandom_range(1, 2), $urandom_range(0, 3));
     end
     wait_drained();
     $display("jumps: done, %0d results checked", checked);
   endtask
+
+  function automatic int reads_of(int port, ctx_t ctx);
+    int count;
+    count = 0;
+    foreach (reads[port][k]) if (reads[port][k].ctx == ctx) count++;
+    return count;
+  endfunction
+
+  function automatic int pending_of(ctx_t ctx);
+    int count;
+    count = 0;
+    foreach (expected[k]) if (expected[k].ctx == ctx) count++;
+    return count;
+  endfunction
 
   task automatic phase_stop();
     int victim;
@@ -499,12 +547,21 @@ module tb_asw_grad;
     int start_count;
     victim = make_level(96, 32, 3'd5);
     other  = make_level(40, 24, 3'd6);
-    for (int row = 0; row < 4; row++) queue_sweep(victim, row, row == 0, 2, 1);
+    for (int row = 0; row < 8; row++) queue_sweep(victim, row, row == 0, 2, 1);
     for (int row = 0; row < 6; row++) queue_sweep(other, row, row == 0, 1, 0);
     start_count = checked;
     while (checked < 20 + start_count) @(posedge clk);
-    while (reads[PORT_J].size() == 0 && reads[PORT_I].size() == 0) @(posedge clk);
-    $display("stop: raised with %0d I and %0d J reads in flight", reads[PORT_I].size(), reads[PORT_J].size());
+    while (reads_of(
+        PORT_J, 3'd5
+    ) + reads_of(
+        PORT_I, 3'd5
+    ) == 0 && pending_of(
+        3'd5
+    ) > 0)
+      @(posedge clk);
+    if (pending_of(3'd5) == 0) fail("the stopped context had no result left");
+    $display("stop: raised with %0d I and %0d J reads of the context in flight", reads_of(
+             PORT_I, 3'd5), reads_of(PORT_J, 3'd5));
     stop[5] <= 1'b1;
     foreach (expected[k]) if (expected[k].ctx == 3'd5) expected[k].may_drop = 1'b1;
     @(posedge clk);
@@ -558,9 +615,10 @@ module tb_asw_grad;
     rate = real'(checked - start_count) / real'(end_cycle - start_cycle);
     $display("PERF grad_unit cycles=%0d blocks=%0d blocks_per_clock=%.4f target=%.4f",
              end_cycle - start_cycle, checked - start_count, rate, TARGET_RATE);
-    $display("J reads %0d, I reads %0d, peak outstanding J %0d I %0d", requests[PORT_J], requests[PORT_I],
-             outstanding_peak[PORT_J], outstanding_peak[PORT_I]);
-    if (rate < TARGET_RATE) fail($sformatf("%.4f block iterations a clock, below one every 8", rate));
+    $display("J reads %0d, I reads %0d, peak outstanding J %0d I %0d", requests[PORT_J],
+             requests[PORT_I], outstanding_peak[PORT_J], outstanding_peak[PORT_I]);
+    if (rate < TARGET_RATE)
+      fail($sformatf("%.4f block iterations a clock, below one every 8", rate));
     wait_drained();
   endtask
 
@@ -570,19 +628,19 @@ module tb_asw_grad;
     if (!$value$plusargs("seed=%d", seed)) seed = DEFAULT_SEED;
     if (!$value$plusargs("test=%s", test)) test = "random";
     void'($urandom(seed));
-    cycle           = 0;
-    last_progress   = 0;
-    errors          = 0;
-    checked         = 0;
-    dropped         = 0;
-    next_base       = 40'h10_0000;
-    sequence_number = '0;
-    stop            = '0;
-    rst_n           = 1'b0;
-    cmd             = '0;
+    cycle               = 0;
+    last_progress       = 0;
+    errors              = 0;
+    checked             = 0;
+    dropped             = 0;
+    next_base           = 40'h10_0000;
+    sequence_number     = '0;
+    stop                = '0;
+    rst_n               = 1'b0;
+    cmd                 = '0;
     present_after_reset = 1'b0;
-    requests        = '{default: 0};
-    outstanding_peak = '{default: 0};
+    requests            = '{default: 0};
+    outstanding_peak    = '{default: 0};
     set_traffic(70, 70, 80, 1, 250);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
