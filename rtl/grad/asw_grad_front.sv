@@ -137,6 +137,9 @@ module asw_grad_front
       j_surface_valid_r <= 1'b0;
       j_mark_r          <= 1'b0;
     end else begin
+      // A stop drops the rest of the open row, also once the stop has fallen
+      if (i_stop[row_ctx_r]) row_drop_r <= 1'b1;
+
       case (state_r)
         ROW_IDLE: begin
           if (take_row) begin
@@ -167,8 +170,6 @@ module asw_grad_front
         default: state_r <= ROW_IDLE;
       endcase
 
-      // A stop in the middle of the set-up drops the rest of the row
-      if (state_r != ROW_IDLE && i_stop[row_ctx_r]) row_drop_r <= 1'b1;
     end
   end
 

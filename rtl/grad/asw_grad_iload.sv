@@ -219,6 +219,10 @@ module asw_grad_iload
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_cpl_valid |-> beats_left_r[cpl_slot] != '0);
 
+  a_slot_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_cpl_valid |-> 32'(cpl_slot) < I_SLOTS);
+
   a_burst_in_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_cpl_valid |-> 32'(cpl_burst) < ROW_BURSTS);

@@ -512,6 +512,19 @@ module tb_asw_grad;
     end
   endtask
 
+  // Vectors over the whole range scatter the patches over the level and force evictions
+  task automatic phase_thrash();
+    int index;
+    index = make_level(1080, 64, 3'd4);
+    for (int row = 0; row < 4; row++) queue_sweep(index, row * 4, row == 0, 1, 1);
+    wait_drained();
+    set_traffic(100, 100, 30, 150, 260);
+    index = make_level(520, 260, 3'd4);
+    for (int row = 20; row < 26; row++) queue_sweep(index, row, row == 20, 1, 1);
+    wait_drained();
+    $display("thrash: done, %0d results checked, %0d J reads", checked, requests[PORT_J]);
+  endtask
+
   task automatic phase_jumps();
     int first;
     int second;
@@ -652,6 +665,7 @@ module tb_asw_grad;
       phase_sizes();
       set_traffic(100, 100, 100, 150, 260);
       phase_jumps();
+      phase_thrash();
       set_traffic(80, 60, 70, 1, 250);
       phase_stop();
       phase_reset();
