@@ -8,13 +8,14 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 import asw_flow_model as flow  # noqa: E402
 
-MEMORY_BYTES = 1 << 16
-JOB_SPAN = 0x8000
+MEMORY_BYTES = 1 << 18
+JOB_SPAN = 0x10000
 
 # (context, level-0 width, height, top level, threshold, shift x, shift y, seed)
 JOBS = [
     (2, 44, 36, 2, 4, 2.3, -1.6, 11),
     (5, 40, 28, 1, 0, -3.4, 0.8, 12),
+    (6, 512, 16, 1, 2, 1.7, 0.6, 13),
 ]
 
 
@@ -47,10 +48,14 @@ def main():
     params = []
     for number, (ctx, width, height, top, threshold, shift_x, shift_y, seed) in enumerate(JOBS):
         base = number * JOB_SPAN
-        i_base, j_base = base, base + 0x2000
-        scratch_base, field_base, save_base = base + 0x4000, base + 0x6000, base + 0x7F00
         blocks_wide, blocks_high = flow.blocks(width, height)
         pitch = flow.field_pitch(blocks_wide)
+        pyramid_bytes = flow.model.round_up(flow.pyramid_span(width, height), 0x1000)
+        i_base, j_base = base, base + pyramid_bytes
+        scratch_base = j_base + pyramid_bytes
+        field_base = scratch_base + flow.model.round_up(flow.scratch_span(width, height), 0x1000)
+        save_base = base + JOB_SPAN - 0x100
+        assert field_base + pitch * blocks_high <= save_base
 
         newest = pyramid_levels(smooth_image(np.random.default_rng(seed), height, width))
         older = pyramid_levels(smooth_image(np.random.default_rng(seed), height, width, -shift_x,

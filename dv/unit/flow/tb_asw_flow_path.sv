@@ -10,8 +10,8 @@ module tb_asw_flow_path;
   /* verilator lint_off BLKSEQ */
 
   localparam string NAME = "tb_asw_flow_path";
-  localparam int MEMORY_WORDS = 1 << 14;
-  localparam int JOBS = 2;
+  localparam int MEMORY_WORDS = 1 << 16;
+  localparam int JOBS = 3;
   localparam int READ_PORTS = 3;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
 
@@ -127,6 +127,7 @@ module tb_asw_flow_path;
   int job_segments[JOBS];
   longint save_base[JOBS];
   int latency_max;
+  int latency_fixed;
 
   task automatic fail(string message);
     errors++;
@@ -215,7 +216,7 @@ module tb_asw_flow_path;
         if (rd_req_valid[p] && rd_req_ready[p]) begin
           entry.req = rd_req[p];
           entry.discard = stop[rd_req[p].ctx];
-          entry.due = cycle + 4 + $urandom_range(latency_max);
+          entry.due = cycle + latency_fixed + $urandom_range(latency_max);
           if (entry.due < last_due[p]) entry.due = last_due[p];
           last_due[p] = entry.due;
           entry.beat  = 0;
@@ -301,7 +302,7 @@ module tb_asw_flow_path;
           writes[0].beats++;
           if (writes[0].beats == int'(writes[0].req.len) + 1) begin
             entry = writes.pop_front();
-            entry.due = cycle + 4 + $urandom_range(latency_max);
+            entry.due = cycle + latency_fixed + $urandom_range(latency_max);
             if (entry.due < write_last_due) entry.due = write_last_due;
             write_last_due = entry.due;
             done_writes.push_back(entry);
@@ -415,7 +416,7 @@ module tb_asw_flow_path;
   endtask
 
   function automatic int JOB_BASE(int job);
-    return job * 'h2000;
+    return job * 'h4000;
   endfunction
 
   task automatic clear_fields();
@@ -440,6 +441,7 @@ module tb_asw_flow_path;
     start = '0;
     stop = '0;
     latency_max = 200;
+    latency_fixed = 4;
     completions = '{default: 0};
     foreach (last_due[p]) last_due[p] = 0;
     write_last_due = 0;
@@ -455,7 +457,7 @@ module tb_asw_flow_path;
 
     case (scenario)
       "plain": begin
-        for (int job = 0; job < JOBS; job++) begin
+        for (int job = 0; job < 2; job++) begin
           for (int s = 0; s < job_segments[job]; s++) run_segment(job_ctx[job], s, SEG_DONE);
           wait_completions(job_ctx[job], job_segments[job]);
           check_job(job);
@@ -464,11 +466,11 @@ module tb_asw_flow_path;
       "switch": begin
         // Segments alternate between the two jobs, so every start switches context
         for (int s = 0; s < job_segments[0] || s < job_segments[1]; s++) begin
-          for (int job = 0; job < JOBS; job++) begin
+          for (int job = 0; job < 2; job++) begin
             if (s < job_segments[job]) run_segment(job_ctx[job], s, SEG_DONE);
           end
         end
-        for (int job = 0; job < JOBS; job++) begin
+        for (int job = 0; job < 2; job++) begin
           wait_completions(job_ctx[job], job_segments[job]);
           check_job(job);
         end
@@ -481,7 +483,12 @@ module tb_asw_flow_path;
         fork
           run_segment(job_ctx[0], 5, SEG_STOPPED);
           begin
-            repeat (300) @(negedge clk);
+            // Wait for the segment to start and its row reads to be on their way
+            do @(negedge clk); while (!(start_valid && start_ready));
+            do @(negedge clk); while (reads[0].size() == 0 && reads[2].size() == 0);
+            repeat (5) @(negedge clk);
+            if (reads[0].size() + reads[1].size() + reads[2].size() == 0)
+              fail("no read in flight at the stop");
             stop[job_ctx[0]] = 1'b1;
           end
         join
@@ -493,7 +500,7 @@ module tb_asw_flow_path;
         for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
         clear_fields();
         for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
-        for (int job = 0; job < JOBS; job++) wait_completions(job_ctx[job], job_segments[job]);
+        for (int job = 0; job < 2; job++) wait_completions(job_ctx[job], job_segments[job]);
         check_job(0);
       end
       "reset": begin
@@ -513,6 +520,27 @@ module tb_asw_flow_path;
         for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
         wait_completions(job_ctx[0], job_segments[0]);
         check_job(0);
+      end
+      "perf": begin
+        // Level-0 rows 128 blocks wide under a fixed 200-cycle latency
+        longint first;
+        int iterations;
+        int level0_rows;
+        latency_max   = 0;
+        latency_fixed = 200;
+        level0_rows   = (int'(flow_job[job_ctx[2]].height) + 3) / 4;
+        for (int s = 0; s < job_segments[2]; s++) begin
+          if (s == job_segments[2] - level0_rows) first = cycle;
+          run_segment(job_ctx[2], s, SEG_DONE);
+        end
+        iterations = 3 * ((int'(flow_job[job_ctx[2]].width) + 3) / 4) * level0_rows;
+        $display(
+            "PERF flow level 0: %0d block iterations in %0d cycles, %.4f a clock (target 0.125)",
+            iterations, cycle - first, real'(iterations) / real'(cycle - first));
+        if (real'(iterations) / real'(cycle - first) < 0.125)
+          fail("fewer than one block iteration every 8 clocks at level 0");
+        wait_completions(job_ctx[2], job_segments[2]);
+        check_job(2);
       end
       default: fail({"unknown scenario ", scenario});
     endcase
