@@ -12,7 +12,9 @@ from pathlib import Path
 import numpy as np
 
 import asw_model as model
+import cases_flow
 from asw_model import ctx_reg
+from cases_scatter import ScatterScenarios
 
 CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
@@ -321,7 +323,7 @@ def finish(program: model.Program, contexts: list[Context], fences: dict[int, in
 # Scenarios
 
 
-class Case:
+class Case(ScatterScenarios):
     def __init__(self, name: str, params: dict):
         self.name = name
         self.params = params
@@ -1064,7 +1066,8 @@ class Case:
     # Output
 
     def build(self):
-        getattr(self, "scenario_" + self.params.get("scenario", "run"))()
+        scenario = self.params.get("scenario", "run")
+        (getattr(self, "scenario_" + scenario, None) or cases_flow.SCENARIOS[scenario].__get__(self))()
         for context in self.contexts:
             if context.runs:
                 context.add_memory(self.memory)
