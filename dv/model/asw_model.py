@@ -334,6 +334,14 @@ def boosted_quota(read_quota: int, write_quota: int) -> int:
     return min(reads, writes)
 
 
+def memory_quota(quota: list[int], deadline_class: bool, boostable: bool) -> list[int]:
+    """Quotas that the memory model checks. A best-effort context beside deadline work can be
+    boosted, and the engine then serves it at the global limits; the memory cannot see the boost."""
+    if boostable and not deadline_class:
+        return [MAX_READS, MAX_WRITES]
+    return list(quota)
+
+
 def blocking_term(read_quota: int, write_quota: int, latency: int, bursts: int = WARP_STRIP_BURSTS,
                   cycles: int = WARP_STRIP_CYCLES) -> int:
     """Longest wait of a deadline segment for a unit held by best-effort work, in cycles.

@@ -364,10 +364,11 @@ class FlowContext:
         if fence is not None:
             expect.add(self.fence_addr, [fence])
 
-    def config(self) -> list[str]:
+    def config(self, boostable: bool) -> list[str]:
         lines = [f"window {self.ctx} {index} {window.base:x} {window.limit:x} {window.perm()}"
                  for index, window in enumerate(self.windows())]
-        lines.append(f"quota {self.ctx} {self.quota[0]} {self.quota[1]}")
+        quota = model.memory_quota(self.quota, self.deadline_class, boostable)
+        lines.append(f"quota {self.ctx} {quota[0]} {quota[1]}")
         if self.strip_check:
             lines.append(self.strip_check)
         return lines
@@ -486,7 +487,7 @@ def scenario_flow_steps(case):
         program.read(ctx_reg(ctx, model.CTX_MISS_COUNT), 0)
         context.add_memory(case.memory)
         context.add_expected(case.expect, signalled[ctx])
-        case.config_extra += context.config()
+        case.config_extra += context.config(any(c.deadline_class for c in contexts.values()))
     case.max_cycles = case.params.get("max_cycles", 3 * budget)
 
 

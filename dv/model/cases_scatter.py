@@ -225,10 +225,10 @@ class ScatterContext:
             deadline_class=self.deadline_class, weight=self.params.get("weight", 1),
             read_quota=quota[0], write_quota=quota[1])
 
-    def config_lines(self) -> list[str]:
+    def config_lines(self, boostable: bool) -> list[str]:
         lines = [f"window {self.ctx} {index} {window.base:x} {window.limit:x} {window.perm()}"
                  for index, window in enumerate(self.windows())]
-        quota = self.params.get("quota", [16, 8])
+        quota = model.memory_quota(self.params.get("quota", [16, 8]), self.deadline_class, boostable)
         lines.append(f"quota {self.ctx} {quota[0]} {quota[1]}")
         if self.warp is not None and self.warp.runs:
             lines.append(self.warp.strip_check())
@@ -328,7 +328,7 @@ class ScatterScenarios:
     def scatter_output(self):
         for context in self.scatter_list:
             context.add_memory(self.memory)
-            self.config_extra += context.config_lines()
+            self.config_extra += context.config_lines(any(c.deadline_class for c in self.scatter_list))
 
     def scenario_scatter(self):
         """Every context runs its scatter jobs in ring order."""

@@ -1082,15 +1082,11 @@ class Case(ScatterScenarios):
         for key in ("backpressure", "reorder", "interleave", "raw_hazard"):
             lines.append(f"{key} {memory.get(key, 0)}")
         lines += self.config_extra
-        # A best-effort context beside deadline work can be boosted, and the engine then serves it
-        # at the global limits. The memory cannot see the boost, so it checks the global limits.
         boostable = any(c.deadline_class for c in self.contexts)
         for context in self.contexts:
             for index, window in enumerate(context.windows):
                 lines.append(f"window {context.ctx} {index} {window.base:x} {window.limit:x} {window.perm()}")
-            quota = context.params.get("quota", [16, 8])
-            if boostable and not context.deadline_class:
-                quota = [model.MAX_READS, model.MAX_WRITES]
+            quota = model.memory_quota(context.params.get("quota", [16, 8]), context.deadline_class, boostable)
             lines.append(f"quota {context.ctx} {quota[0]} {quota[1]}")
         for context in self.contexts:
             if context.ctx in self.strip_checked and context.params.get("strip_check", True):

@@ -102,6 +102,8 @@ module asw_pyr_ctrl
 
   logic                         start;
   logic                         strip_start_r;
+  // The scheduler counts a segment as owed from its release, so the completion follows a cycle later
+  logic                         complete_due_r;
   logic                         stopped;
   logic                         located;
   strips_t                      strips_here;
@@ -171,9 +173,11 @@ module asw_pyr_ctrl
       o_release        <= '0;
       o_complete_valid <= 1'b0;
       o_complete       <= '0;
+      complete_due_r   <= 1'b0;
     end else begin
       o_release_valid  <= 1'b0;
-      o_complete_valid <= 1'b0;
+      complete_due_r   <= 1'b0;
+      o_complete_valid <= complete_due_r;
 
       case (state_r)
         CTRL_IDLE: begin
@@ -263,7 +267,7 @@ module asw_pyr_ctrl
             o_release.ctx          <= ctx_r;
             o_release.status       <= SEG_DONE;
             o_release.resume_point <= '0;
-            o_complete_valid       <= 1'b1;
+            complete_due_r         <= 1'b1;
             o_complete.ctx         <= ctx_r;
             o_complete.index       <= index_r;
             o_complete.status      <= SEG_DONE;
@@ -316,9 +320,12 @@ module asw_pyr_ctrl
   a_release_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid);
 
-  a_complete_with_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_complete_valid |-> o_release_valid && o_release.status == SEG_DONE);
+  a_complete_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_complete_valid |-> $past(
+      o_release_valid
+  ) && $past(
+      o_release.status
+  ) == SEG_DONE);
 
   a_strip_has_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

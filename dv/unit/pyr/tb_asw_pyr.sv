@@ -481,7 +481,7 @@ module tb_asw_pyr;
       end
       if (complete_valid) begin
         completes.push_back(complete);
-        if (!release_valid) fail("completion without its release");
+        if (release_cycle != cycle - 1) fail("completion not in the cycle after its release");
       end
     end
   end
@@ -523,6 +523,7 @@ module tb_asw_pyr;
       seg_release_t result;
       offer(ctx, index);
       wait_release(name, result);
+      wait_cycles(2);
       if (result.status != SEG_DONE || int'(result.ctx) != ctx)
         fail($sformatf("%s: segment %0d released with status %0d", name, index, result.status));
       if (completes.size() != 1) begin
