@@ -345,3 +345,35 @@ def test_level_words_round_trip():
     for image, place in zip(levels, flow.pyramid_layout(45, 37)):
         assert np.array_equal(flow.read_level(words, place), image)
     assert (masks.view(np.uint8) == 0xFF).sum() == sum(image.size for image in levels)
+
+
+# Cases
+
+
+def flow_case_names():
+    import json
+
+    import gen_case
+
+    names = []
+    for path in sorted(gen_case.CASE_DIR.glob("*.json")):
+        params = json.loads(path.read_text())
+        if params.get("scenario") == "flow_steps" and params.get("ci", True):
+            names.append(path.stem)
+    return names
+
+
+@pytest.mark.parametrize("name", flow_case_names())
+def test_flow_case_builds(name):
+    import json
+
+    import gen_case
+
+    case = gen_case.Case(name, json.loads((gen_case.CASE_DIR / f"{name}.json").read_text()))
+    case.build()
+    windows = [line.split() for line in case.config_extra if line.startswith("window")]
+    for context in case.flow_contexts:
+        # The save area lies in a read-write window of its context
+        assert any(int(w[1]) == context.ctx and int(w[3], 16) <= context.save_base
+                   and context.save_base + flow.SAVE_BYTES - 1 <= int(w[4], 16) and w[5] == "rw" for w in windows)
+    assert case.max_cycles > 0
