@@ -428,6 +428,8 @@ def scenario_flow_steps(case):
             program.wait(args[0])
         elif action == "fence":
             model.program_wait_fence(program, args[0], args[1], budget)
+        elif action == "fence_is":
+            program.read(ctx_reg(args[0], model.CTX_FENCE), args[1])
         elif action == "class":
             ctx, name = args
             program.comment(f"context {ctx} made {name} class while its job may be saved")
