@@ -104,6 +104,10 @@ def make_frames(scene: dict, width: int, height: int, fmt: int, rng: np.random.G
     if kind == "noise":
         frame = rng.integers(0, 1 << 32, (height, width), dtype=np.uint64).astype(np.uint32)
         return frame, frame
+    if kind == "unrelated":
+        # Two textures with nothing in common, which drive vectors into their clamps
+        return (flow.texture_frame(flow.random_texture(rng), width, height, fmt=fmt),
+                flow.texture_frame(flow.random_texture(rng), width, height, fmt=fmt))
     texture = flow.random_texture(rng)
     shift = tuple(scene.get("shift", (0.0, 0.0)))
     older = flow.texture_frame(texture, width, height, fmt=fmt)
@@ -316,6 +320,11 @@ class FlowContext:
     def check_scene(self, spec: dict, result: flow.FlowResult):
         """The model's own reading of the scene: an object's blocks in the newest frame carry its motion."""
         scene = spec.get("scene", {})
+        if scene.get("check_clamps"):
+            # The case must reach the upsampling clamp and a level-0 vector of -2048
+            starts = [np.abs(np.stack(level.start)).max() for level in result.levels.values()]
+            level0 = result.levels[0]
+            assert max(starts) >= 2047 and min(level0.dx.min(), level0.dy.min()) == -2048, starts
         if scene.get("kind") != "object" or not scene.get("check_edge"):
             return
         size = scene["size"]
