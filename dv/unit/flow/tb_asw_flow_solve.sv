@@ -24,6 +24,11 @@ module tb_asw_flow_solve;
     longint threshold;
     int     user;
     string  kind;
+    bit     has_expected;
+    longint expected_x;
+    longint expected_y;
+    longint expected_confidence;
+    bit     expected_singular;
   } case_t;
 
   logic                           clk;
@@ -196,6 +201,7 @@ module tb_asw_flow_solve;
   int cycle;
   int checked;
   int singular_count;
+  int model_checked;
   int clamped_count;
   int next_user;
 
@@ -211,6 +217,7 @@ module tb_asw_flow_solve;
     cycle = 0;
     checked = 0;
     singular_count = 0;
+    model_checked = 0;
     clamped_count = 0;
     next_user = 0;
   end
@@ -239,6 +246,23 @@ module tb_asw_flow_solve;
         end else begin
           c = expected.pop_front();
           model(c, ox, oy, confidence, singular);
+          if (c.has_expected) begin
+            if (c.expected_x != ox || c.expected_y != oy || c.expected_confidence != confidence
+                || c.expected_singular != singular)
+              fail($sformatf(
+                   "%s: the formulas here give %0d %0d conf %0d sing %0d",
+                   c.kind,
+                   ox,
+                   oy,
+                   confidence,
+                   singular
+                   ));
+            ox = c.expected_x;
+            oy = c.expected_y;
+            confidence = c.expected_confidence;
+            singular = c.expected_singular;
+            model_checked++;
+          end
           checked++;
           if (singular) singular_count++;
           if (!singular && (ox == -2048 || ox == 2047 || oy == -2048 || oy == 2047))
@@ -318,6 +342,37 @@ module tb_asw_flow_solve;
     end
   end
 
+  // Vectors from the flow model: inputs, then the new vector, confidence and singular flag
+  string case_dir;
+
+  task automatic load_vectors(string path);
+    int file;
+    case_t c;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    c.kind = "model";
+    c.has_expected = 1'b1;
+    while ($fscanf(
+        file,
+        "%d %d %d %d %d %d %d %d %d %d %d %d",
+        c.gxx,
+        c.gxy,
+        c.gyy,
+        c.bx,
+        c.by,
+        c.vx,
+        c.vy,
+        c.threshold,
+        c.expected_x,
+        c.expected_y,
+        c.expected_confidence,
+        c.expected_singular
+    ) == 12) begin
+      inputs.push_back(c);
+    end
+    $fclose(file);
+  endtask
+
   task automatic drain();
     wait (inputs.size() == 0);
     while (expected.size() != 0) @(negedge clk);
@@ -330,29 +385,63 @@ module tb_asw_flow_solve;
     void'($urandom(SEED));
 
     // Directed: all zero, a diagonal G, the largest sums
-    c = '{0, 0, 0, 0, 0, 100, -100, 0, 0, "zero"};
+    c = '{0, 0, 0, 0, 0, 100, -100, 0, 0, "zero", 0, 0, 0, 0, 0};
     inputs.push_back(c);
-    c = '{65536, 0, 65536, 4096, -4096, 0, 0, 0, 0, "diagonal"};
+    c = '{65536, 0, 65536, 4096, -4096, 0, 0, 0, 0, "diagonal", 0, 0, 0, 0, 0};
     inputs.push_back(c);
-    c = '{1625625, 1625625, 1625625, 6502500, 6502500, 2047, -2048, 0, 0, "full rank one"};
+    c = '{
+        1625625,
+        1625625,
+        1625625,
+        6502500,
+        6502500,
+        2047,
+        -2048,
+        0,
+        0,
+        "full rank one",
+        0,
+        0,
+        0,
+        0,
+        0
+    };
     inputs.push_back(c);
-    c = '{1625625, -1625625, 1625625, -6502500, 6502500, -2048, 2047, 0, 0, "full anti"};
+    c = '{
+        1625625,
+        -1625625,
+        1625625,
+        -6502500,
+        6502500,
+        -2048,
+        2047,
+        0,
+        0,
+        "full anti",
+        0,
+        0,
+        0,
+        0,
+        0
+    };
     inputs.push_back(c);
-    c = '{1, 0, 1, 6502500, -6502500, 2047, -2048, 0, 0, "tiny det large b"};
+    c = '{1, 0, 1, 6502500, -6502500, 2047, -2048, 0, 0, "tiny det large b", 0, 0, 0, 0, 0};
     inputs.push_back(c);
-    c = '{2, 1, 1, -6502500, 6502500, -2048, 2047, 0, 0, "det one"};
+    c = '{2, 1, 1, -6502500, 6502500, -2048, 2047, 0, 0, "det one", 0, 0, 0, 0, 0};
     inputs.push_back(c);
     for (int kind = 0; kind <= 4; kind++) begin
       for (int i = 0; i < WINDOWS_PER_KIND; i++) inputs.push_back(make_case(kind));
     end
+    if ($value$plusargs("case=%s", case_dir)) load_vectors({case_dir, "/vectors.txt"});
     total = inputs.size();
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     drain();
     if (checked != total) fail($sformatf("%0d of %0d results checked", checked, total));
-    $display("checked %0d windows, %0d singular, %0d clamped", checked, singular_count,
-             clamped_count);
+    $display("checked %0d windows, %0d singular, %0d clamped, %0d from the flow model", checked,
+             singular_count, clamped_count, model_checked);
+    if (case_dir != "" && model_checked == 0) fail("no vector from the flow model was checked");
     if (singular_count < WINDOWS_PER_KIND || clamped_count < 100)
       fail("too few singular or clamped windows");
 
