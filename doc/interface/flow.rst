@@ -28,10 +28,10 @@ Flow runs from the top level of the job down to level 0. I is the pyramid of the
 * Confidence: ``λ = (Gxx + Gyy - isqrt((Gxx - Gyy)² + 4·Gxy²)) >> 1``, where isqrt is the integer square root rounded down. The window is singular when ``det = Gxx·Gyy - Gxy²`` is zero or ``λ < 16 · FLOW_THRESHOLD``, and a singular block keeps its starting vector for the whole level.
 * Temporal difference, each iteration: with ``n = d >>> 5`` and ``f = d & 31`` per axis, ``Jw(x, y)`` is the bilinear sum ``(32 - fx)(32 - fy)·J(x + nx, y + ny) + fx(32 - fy)·J(x + nx + 1, y + ny) + (32 - fx)fy·J(x + nx, y + ny + 1) + fx·fy·J(x + nx + 1, y + ny + 1)``, and ``It = ((Jw + 128) >> 8) - 4·I(x, y)``.
 * Mismatch: ``bx = Σ Ix·It`` and ``by = Σ Iy·It`` over the window.
-* Update: with ``Nx = Gyy·bx - Gxy·by`` and ``Ny = Gxx·by - Gxy·bx``, the step is ``Δ = -(A·R + 2^23) >>> 24`` per axis, where k is the index of det's leading one, R is the reciprocal (as under `Reciprocal`_) of the mantissa M, which is det shifted so that its leading one is bit 23, and ``A = clamp(N >>> (k - 4), -2^23, 2^23 - 1)`` (a left shift by 4 - k when k is below 4). Then ``d = clamp(d + Δ, -2048, 2047)``.
+* Update: with ``Nx = Gyy·bx - Gxy·by`` and ``Ny = Gxx·by - Gxy·bx``, the step is ``Δ = -((A·R + 2^23) >>> 24)`` per axis (rounded before the negation, so a zero mismatch gives a zero step), where k is the index of det's leading one, R is the reciprocal (as under `Reciprocal`_) of the mantissa M, which is det shifted so that its leading one is bit 23, and ``A = clamp(N >>> (k - 4), -2^23, 2^23 - 1)`` (a left shift by 4 - k when k is below 4). Then ``d = clamp(d + Δ, -2048, 2047)``.
 * Three iterations per level, each using the vector left by the one before.
 
-The top level starts from zero. Level l - 1 starts from level l upsampled: fine block i takes the coarse blocks ``m = i >> 1`` and ``m - 1`` (i even) or ``m + 1`` (i odd) with weights 3/4 and 1/4, in both directions, and the result is doubled: ``d = (2 · Σ w·d_coarse + 8) >>> 4`` with the products' weights 9, 3, 3 and 1. Coarse indices are clamped to the coarse field.
+The top level starts from zero. Level l - 1 starts from level l upsampled: fine block i takes the coarse blocks ``m = i >> 1`` and ``m - 1`` (i even) or ``m + 1`` (i odd) with weights 3/4 and 1/4, in both directions, and the result is doubled: ``d = clamp((2 · Σ w·d_coarse + 8) >>> 4, -2048, 2047)`` with the products' weights 9, 3, 3 and 1. Coarse indices are clamped to the coarse field.
 
 Level l of a flow job is ``W_l = ceil(W_{l-1} / 2)`` by ``H_l = ceil(H_{l-1} / 2)`` pixels, with ``W_0`` and ``H_0`` from the descriptor, and has ``BW_l = ceil(W_l / 4)`` by ``BH_l = ceil(H_l / 4)`` blocks. Its pixels are read from the pyramids of I and J at the offsets given under `Memory formats`_, so a flow job reads exactly the levels that a pyramid job of the same frame size writes.
 

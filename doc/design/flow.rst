@@ -1,0 +1,99 @@
+===========
+Flow solver
+===========
+
+The flow solver (``asw_flow``) runs the flow jobs of ASW_FLOW one segment at a time. A segment is one block row of one level, and segments are numbered from the top level down, so a job of level-0 height 1080 with top level 3 has 507 of them. For each row we open the row on the gradient unit (``asw_grad``), load the row's start vectors, and sweep the row three times, one sweep per iteration. The last sweep's vectors are written out: to the scratch area for levels 1 to 3, and negated into the output field for level 0. The arithmetic follows the Flow section of the interface specification, and nothing here changes it.
+
+=====================  ======================================================================
+Module                 Job
+=====================  ======================================================================
+``asw_flow``           segment control, level geometry, save and restore, command issue,
+                       row vector RAM
+``asw_flow_field``     coarse field reads, upsampling, save block read (read stream 7)
+``asw_flow_solve``     the 2x2 solve, one block a clock, 34 stages
+``asw_flow_write``     field and save writes (write stream 4), completion counts
+``asw_flow_mul``       unsigned multiply from 16x16 partial products, three stages
+``asw_flow_isqrt``     integer square root, one result bit a stage
+``asw_flow_delay``     delay line for values that ride beside the solver
+=====================  ======================================================================
+
+A row
+=====
+
+Take level 1 of a 540x540 level 0: the level is 270x270 pixels, so a row has 68 blocks. When the start handshake for row 10 arrives, we send the row command to the gradient unit, which starts loading the I rows. At the same time ``asw_flow_field`` reads the two coarse rows that row 10 needs from the level-2 field in the scratch area (rows 5 and 4, because row 10 is even) into a buffer of 64 beats, one row in each half. It then walks the coarse columns once, one column every three cycles, and emits the 68 upsampled start vectors into the row RAM (512 x 24 bits). At the top level the walk emits zeros and nothing is read.
+
+The sweeps then issue 204 block commands, column by column and sweep by sweep. Each command carries the block's current vector from the row RAM, and the same vector goes into a side FIFO, because the result that comes back carries only the block column and sweep in its payload. A command for block i of sweep s needs the result of block i of sweep s-1 in the row RAM. Results come back in command order, so this holds exactly when fewer than a row's width of commands are in flight, and that is the issue condition. On short rows (the top levels, and the 2-block rows of small frames) the row therefore waits for the gradient unit and solver latency on every sweep. Wide rows keep up to 63 commands in flight, which covers a 200-cycle read latency.
+
+The row is released with ``SEG_DONE`` once its last result has gone to the writer, and completed once every burst of it has been acknowledged. Completions are matched to rows by counting bursts: each released row records how many bursts had been closed by then, and completes when the write completion count reaches that mark. Write errors and discards seen in the meantime make the completion ``SEG_ERROR``.
+
+Solver
+======
+
+``asw_flow_solve`` is a free-running pipeline of 34 stages without stalls, so the unit always takes a gradient result. It works on magnitudes and signs, which keeps every multiply unsigned.
+
+=========  ==========================================================================
+Stage      Work
+=========  ==========================================================================
+0          input register
+1          magnitudes of Gxy, bx, by and Gxx - Gyy, the sum Gxx + Gyy
+2 to 4     seven multiplies of up to 22x24 bits, each from four 16x16 partial products
+5          det, the discriminant (Gxx - Gyy)² + 4·Gxy², signed update terms
+6          Nx, Ny, leading one k of det
+7          mantissa M of det, N shifted by k - 4
+8 to 18    A clamped; reciprocal R of M in our own ``asw_recip``
+19 to 21   A·R for both axes
+22 to 25  signed product, rounding, negation, d + Δ, clamp
+6 to 30    isqrt of the discriminant, one bit a stage
+31 to 33   λ, the threshold test and confidence, the output vector
+=========  ==========================================================================
+
+A window whose det is not positive or whose λ is below 16·``FLOW_THRESHOLD`` leaves with the vector it came in with. Because G depends only on I, such a window is singular in every sweep and keeps the level's start vector. An all-zero det still passes through the reciprocal with bit 23 forced, and its result is dropped.
+
+Level geometry
+==============
+
+At every start the unit computes the sizes, pyramid pitches and offsets, scratch pitches and offsets of all four levels from the descriptor over ten cycles, then the row's addresses. All of it comes from small multiplies (a pitch of at most 34 units of 256 bytes times at most 135 tile rows). Only the output row address needs a wide one, the row times the 32-bit field pitch, which goes through ``asw_flow_mul``.
+
+Before the first row of a level below the top is fetched, we wait until every write of the unit has been acknowledged, so the coarser level is read back only after its last write response (DR-7).
+
+Save and restore
+================
+
+The unit holds the position of the last job it ran: context, next segment index, level and row. A start that continues that job (same context, the expected index) goes straight on. Any other start first waits until the unit has drained its writes and reads. Then, if the held job is unfinished and its context is not stopped, its position is written as one 32-byte beat to the held context's save area and the write response is awaited, and that context's saved flag is set. A start with index 0 begins a new job from the top level. A start with a later index restores from its own save area when its context's saved flag is set, and releases ``SEG_ERROR`` otherwise. The flag, not the class, decides, so a best-effort job that becomes deadline class resumes in the same way (DR-6).
+
+=======  ===========================================
+Word     Save block contents
+=======  ===========================================
+0        0x464C4F57
+1        next segment index
+2        [8:0] block row, [17:16] level
+3 to 7   zero
+=======  ===========================================
+
+A restored block whose first two words do not match the start releases ``SEG_ERROR``. Nothing else crosses a segment boundary. The row's start vectors come from the field in memory and the gradient unit reloads its I rows for every row, so a resumed field is bit-identical to an uninterrupted one. The first row after a new job or a restore sets ``invalidate`` on its row command, because another context may have filled the J cache in between.
+
+Stop and errors
+===============
+
+When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle. The unit then flushes its command FIFO, takes and drops every result, and waits until the gradient unit is idle, the solver is empty and its own reads have completed, before it takes another start. Bursts that were already closed are still requested and complete as discards, because the engine never issues a request of a stopped context. The held position and saved flag of a stopped context are dropped. ``o_ctx_busy`` is high for a context while the unit has a segment, a read, a write or a gradient command of it, and the core adds it to the command processor's unit-busy input and the scheduler's draining input, so a context cannot leave ``STOPPING`` while flow work of it is still on its way.
+
+A read completion with an error or discard during the row fetch or the restore releases the segment ``SEG_ERROR``.
+
+Measured
+========
+
+The flow path testbench (``tb_asw_flow_path``) runs ``asw_flow`` and ``asw_grad`` on a port-level memory whose writes land only with their completion, so a read that overtakes an unacknowledged write sees old data. The figure below was measured by ``make test`` (test ``flow_perf``).
+
+==================================================  ==========  ==============================
+Figure                                              Target      Measured
+==================================================  ==========  ==============================
+block iterations a clock at level 0, rows of 128    0.125       0.137 (1,536 in 11,176 cycles)
+blocks, fixed 200-cycle read latency
+==================================================  ==========  ==============================
+
+Limits
+======
+
+* A row releases only after its last result has come back, so the gradient unit's pipeline drains at every row end. Rows of up to 270 blocks amortise this, and the short rows of the top levels spend most of their time waiting for the latency of three sweeps.
+* The solver has not been synthesized. Its widest add is the 34-bit final sum of a partial-product multiply and its widest shift is N by up to 40 bits in one stage.
+* The upsampled start vector is clamped to the 12-bit vector range, as the flow model does. The specification gives the doubled sum without a clamp, and an unclamped vector would not fit the field word.
