@@ -503,11 +503,26 @@ module tb_asw_grad;
     int sizes[][2] = '{'{8, 8}, '{13, 9}, '{37, 21}, '{64, 40}, '{1080, 12}, '{75, 33}, '{9, 50}};
     foreach (sizes[s]) begin
       int index;
-      index = make_level(sizes[s][0], sizes[s][1], ctx_t'($urandom_range(0, NUM_CTX - 1)));
+      int i_reads;
+      int bursts;
+      i_reads = requests[PORT_I];
+      index   = make_level(sizes[s][0], sizes[s][1], ctx_t'($urandom_range(0, NUM_CTX - 1)));
       for (int row = 0; row < (sizes[s][1] + 3) / 4; row++) begin
         queue_sweep(index, row, row == 0, $urandom_range(1, 3), $urandom_range(0, 3));
       end
       wait_drained();
+
+      // A sweep of the rows in order loads every tile row of I exactly once
+      bursts = ((sizes[s][1] + 7) / 8) * ((2 * ((sizes[s][0] + 7) / 8) + 7) / 8);
+      if (requests[PORT_I] - i_reads != bursts) begin
+        fail($sformatf(
+             "%0dx%0d: %0d I bursts read for %0d in the level",
+             sizes[s][0],
+             sizes[s][1],
+             requests[PORT_I] - i_reads,
+             bursts
+             ));
+      end
       $display("sizes: %0dx%0d done, %0d results checked", sizes[s][0], sizes[s][1], checked);
     end
   endtask
