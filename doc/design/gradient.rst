@@ -83,8 +83,9 @@ Stage  Work
 3      vertical J taps ``(32 - fy)·H0 + fy·H1``, which gives ``Jw``
 4      ``It = ((Jw + 128) >> 8) - 4·I``
 5      the five products of each lane (at most 9 by 12 bits)
-6      the five lane sums
-7      accumulate over the five rows
+6      lanes added in pairs
+7      the five lane sums
+8      accumulate over the five rows
 =====  ==================================================================================
 
 Taking the horizontal taps first gives the same integer as the four-term sum of the specification, because every step is exact. A window starts only when the four-entry result FIFO has room for its result.

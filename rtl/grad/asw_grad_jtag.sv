@@ -94,11 +94,42 @@ module asw_grad_jtag
 
   // Current pass
   logic                                      pass_valid_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Pair and tile row are used through the keys
   j_entry_t                                  pass_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                      pass_block;
   logic                                      pass_done;
 
   assign pass_block = pass_valid_r && !pass_r.surface;
+
+  // Keys of the four lookups, formed as the entry enters the pass register
+  typedef struct packed {
+    logic [J_CLASSES-1:0]     need;
+    logic [J_CLASSES-1:0]     y_select;
+    logic [J_CLASSES-1:0]     x_select;
+    tag_key_t [J_CLASSES-1:0] key;
+    set_t [J_CLASSES-1:0]     set;
+  } lookup_t;
+
+  function automatic lookup_t lookup_of(pair_t pair_low, tile_row_t tile_row_low,
+                                        logic [1:0][1:0] j_need);
+    lookup_t lookup;
+    for (int c = 0; c < J_CLASSES; c++) begin
+      pair_t     pair;
+      tile_row_t tile_row;
+      lookup.y_select[c] = c[1] ^ tile_row_low[0];
+      lookup.x_select[c] = c[0] ^ pair_low[0];
+      pair               = pair_low + pair_t'(lookup.x_select[c]);
+      tile_row           = tile_row_low + tile_row_t'(lookup.y_select[c]);
+      lookup.key[c]      = {pair, tile_row};
+      lookup.set[c]      = pair[J_SET_W:1];
+      lookup.need[c]     = j_need[lookup.y_select[c]][lookup.x_select[c]];
+    end
+    return lookup;
+  endfunction
+
+  lookup_t                              lookup_r;
 
   // Lookup, one tile pair in each class
   logic     [J_CLASSES-1:0]             need;
@@ -119,19 +150,15 @@ module asw_grad_jtag
   endfunction
 
   always_comb begin
+    y_select = lookup_r.y_select;
+    x_select = lookup_r.x_select;
+    key      = lookup_r.key;
+    set      = lookup_r.set;
+    need     = pass_block ? lookup_r.need : '0;
     for (int c = 0; c < J_CLASSES; c++) begin
-      pair_t                  pair;
-      tile_row_t              tile_row;
-      logic      [J_WAYS-1:0] unused;
-      logic      [J_WAYS-1:0] after_pointer;
-      y_select[c] = c[1] ^ pass_r.tile_row_low[0];
-      x_select[c] = c[0] ^ pass_r.pair_low[0];
-      pair        = pass_r.pair_low + pair_t'(x_select[c]);
-      tile_row    = pass_r.tile_row_low + tile_row_t'(y_select[c]);
-      key[c]      = {pair, tile_row};
-      set[c]      = pair[J_SET_W:1];
-      need[c]     = pass_block && pass_r.block.j_need[y_select[c]][x_select[c]];
-      hit_way[c]  = '0;
+      logic [J_WAYS-1:0] unused;
+      logic [J_WAYS-1:0] after_pointer;
+      hit_way[c] = '0;
       for (int w = 0; w < J_WAYS; w++) begin
         line_t line;
         line        = line_of(2'(c), set[c], way_t'(w));
@@ -183,7 +210,10 @@ module asw_grad_jtag
   end
 
   always_ff @(posedge i_clk) begin
-    if (head_pop) pass_r <= head;
+    if (head_pop) begin
+      pass_r   <= head;
+      lookup_r <= lookup_of(head.pair_low, head.tile_row_low, head.block.j_need);
+    end
     if (pass_valid_r && pass_r.surface) begin
       surface_ctx_r        <= pass_r.surface_ctx;
       surface_base_r       <= pass_r.j_base;

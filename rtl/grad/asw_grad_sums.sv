@@ -208,7 +208,38 @@ module asw_grad_sums
     end
   end
 
-  // Stage 6: lane sums
+  // Stage 6: lanes added in pairs
+  logic            part_valid_r;
+  tag_t            part_tag_r;
+  square_t   [2:0] part_xx_r;
+  square_t   [2:0] part_xy_r;
+  square_t   [2:0] part_yy_r;
+  mismatch_t [2:0] part_xt_r;
+  mismatch_t [2:0] part_yt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) part_valid_r <= 1'b0;
+    else part_valid_r <= s5_valid_r;
+  end
+
+  // A pair still fits the lane width, because two squares stay below 2^17 and two mismatches below 2^20
+  always_ff @(posedge i_clk) begin
+    part_tag_r <= s5_tag_r;
+    for (int p = 0; p < 2; p++) begin
+      part_xx_r[p] <= s5_xx_r[2*p] + s5_xx_r[2*p+1];
+      part_xy_r[p] <= s5_xy_r[2*p] + s5_xy_r[2*p+1];
+      part_yy_r[p] <= s5_yy_r[2*p] + s5_yy_r[2*p+1];
+      part_xt_r[p] <= s5_xt_r[2*p] + s5_xt_r[2*p+1];
+      part_yt_r[p] <= s5_yt_r[2*p] + s5_yt_r[2*p+1];
+    end
+    part_xx_r[2] <= s5_xx_r[WINDOW-1];
+    part_xy_r[2] <= s5_xy_r[WINDOW-1];
+    part_yy_r[2] <= s5_yy_r[WINDOW-1];
+    part_xt_r[2] <= s5_xt_r[WINDOW-1];
+    part_yt_r[2] <= s5_yt_r[WINDOW-1];
+  end
+
+  // Stage 7: lane sums
   logic     s6_valid_r;
   tag_t     s6_tag_r;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -222,7 +253,7 @@ module asw_grad_sums
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s6_valid_r <= 1'b0;
-    else s6_valid_r <= s5_valid_r;
+    else s6_valid_r <= part_valid_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -236,14 +267,14 @@ module asw_grad_sums
     yy = '0;
     xt = '0;
     yt = '0;
-    for (int c = 0; c < WINDOW; c++) begin
-      xx = xx + row_sum_t'(s5_xx_r[c]);
-      xy = xy + row_sum_t'(s5_xy_r[c]);
-      yy = yy + row_sum_t'(s5_yy_r[c]);
-      xt = xt + row_sum_t'(s5_xt_r[c]);
-      yt = yt + row_sum_t'(s5_yt_r[c]);
+    for (int p = 0; p < 3; p++) begin
+      xx = xx + row_sum_t'(part_xx_r[p]);
+      xy = xy + row_sum_t'(part_xy_r[p]);
+      yy = yy + row_sum_t'(part_yy_r[p]);
+      xt = xt + row_sum_t'(part_xt_r[p]);
+      yt = yt + row_sum_t'(part_yt_r[p]);
     end
-    s6_tag_r <= s5_tag_r;
+    s6_tag_r <= part_tag_r;
     s6_xx_r  <= xx;
     s6_xy_r  <= xy;
     s6_yy_r  <= yy;
@@ -251,7 +282,7 @@ module asw_grad_sums
     s6_yt_r  <= yt;
   end
 
-  // Stage 7: accumulate over the window rows
+  // Stage 8: accumulate over the window rows
   grad_result_t sum_r;
   ctx_t         result_ctx_r;
 
@@ -312,7 +343,7 @@ module asw_grad_sums
   end
 
   assign o_busy = running_r || s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r ||
-      s5_valid_r || s6_valid_r || result_push_r || fifo_count != '0;
+      s5_valid_r || part_valid_r || s6_valid_r || result_push_r || fifo_count != '0;
 
 `ifndef SYNTHESIS
   // Checks
