@@ -45,12 +45,12 @@ First review
      - Two deadline flow jobs with interleaved deadlines switch at block rows, and the second overwrites the first one's line buffer and position.
      - high
      - The flow unit saves and restores its state on every context switch, keyed on the job's saved flag. Flow deadlines are per job and ties keep the running job.
-     - not built (flow path)
+     - ``dr6_flow_interleave`` and the unit test ``flow_switch`` (``make test``)
    * - DR-7
      - On a 128x128 frame, flow level 2 reads the level-3 field about 100 cycles after writing it under 200-cycle random latency, and AXI orders neither. Fences signalled before write responses have the same hazard.
      - high
      - A unit waits for every write response of a surface before reading it back, and a job completes and signals only after all its write responses.
-     - ``dr7_raw_hazard`` and ``backpressure_reorder`` (``make test``)
+     - ``dr7_raw_hazard``, ``dr7_flow_raw_hazard`` and ``backpressure_reorder`` (``make test``)
    * - DR-8
      - The scatter of frame k+1 and the warp vector reads of frame k shared one stream number, so in-order responses went to the wrong unit.
      - medium
@@ -93,7 +93,7 @@ Second review
      - Flow measured motion from the older frame, so vectors sat at the objects' old positions while the warp resampled the newer frame. An object moving 32 pixels tore at its leading edge at phase 0.5, and tests with uniform motion could not see it.
      - high
      - Vectors are anchored to the newest frame. Flow takes I as the newest frame and writes the negated solution, and application fields follow the same rule.
-     - not built (flow path)
+     - ``flow_leading_edge`` checks the flow field of a moving object, leading edge included (``make test``). The planned chain of flow, scatter and warp at phase 0.5 on that field is not run yet.
    * - SR-2
      - An overlay strip waiting for its full display channel held the single reorder buffer, so the eyes' strips waited although their channels had room.
      - high
