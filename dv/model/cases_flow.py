@@ -103,6 +103,10 @@ def make_frames(scene: dict, width: int, height: int, fmt: int, rng: np.random.G
     kind = scene.get("kind", "texture")
     if kind == "noise":
         frame = rng.integers(0, 1 << 32, (height, width), dtype=np.uint64).astype(np.uint32)
+        if "white" in scene:
+            # Full-scale texels, whose RGB10A2 luma is 256 before saturation
+            left, top, right, bottom = scene["white"]
+            frame[top:bottom, left:right] = 0xFFFF_FFFF
         return frame, frame
     if kind == "unrelated":
         # Two textures with nothing in common, which drive vectors into their clamps
