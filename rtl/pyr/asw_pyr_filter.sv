@@ -211,6 +211,12 @@ module asw_pyr_filter
 
 `ifndef SYNTHESIS
   // Checks
+  a_window_follows_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_valid_r |-> $past(vrow_valid_r));
+
+  a_taps_follow_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> $past(window_valid_r));
+
   a_window_inside_strip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       window_valid_r |-> window_column_r < i_strip.in_columns);
