@@ -584,6 +584,29 @@ module tb_asw_pyr;
     end
   endtask
 
+  // The largest width and height, and random sizes, formats and level counts
+  task automatic test_extremes();
+    latency_low  = 1;
+    latency_high = 100;
+    backpressure = 15;
+    fresh(0);
+    make_job(0, 2160, 24, 0, 3, 800);
+    run_job(0, "extremes 2160x24");
+    fresh(1);
+    make_job(1, 20, 2160, 1, 3, 801);
+    run_job(1, "extremes 20x2160");
+    for (int n = 0; n < 8; n++) begin
+      int width;
+      int height;
+      void'($urandom(900 + n));
+      width  = $urandom_range(16, 300);
+      height = $urandom_range(16, 160);
+      fresh(n);
+      make_job(n, width, height, n % 2, $urandom_range(3), 900 + n);
+      run_job(n, $sformatf("extremes random %0dx%0d", width, height));
+    end
+  endtask
+
   // First pass under a fixed 200-cycle latency, without backpressure
   task automatic test_perf();
     longint first;
@@ -737,6 +760,7 @@ module tb_asw_pyr;
     if (test == "all" || test == "abort") test_abort();
     if (test == "all" || test == "error") test_error();
     if (test == "all" || test == "reset") test_reset();
+    if (test == "all" || test == "extremes") test_extremes();
     if (test == "all" || test == "perf") test_perf();
 
     wait_cycles(10);
