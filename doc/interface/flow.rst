@@ -16,7 +16,7 @@ With at most 128 pixels of motion a splat lands within 16 block rows of its sour
 Pyramid
 -------
 
-The first pass converts colour to 8-bit luma, ``Y = (77·R + 150·G + 29·B + 128) >> 8`` for RGBA8 and ``Y = (77·R + 150·G + 29·B + 512) >> 10`` for RGB10A2. Each pass then filters with the binomial kernel (1, 4, 6, 4, 1) in both directions and keeps every second sample: output (i, j) is ``(Σ k[a]·k[b]·in(2i + a - 2, 2j + b - 2) + 128) >> 8`` over a and b from 0 to 4, with the input clamped at the frame edges. Level 0 is made from the full-resolution frame, so it has half its size rounded up. A pass runs in strips of 8 output rows and re-reads the two input rows above and below each strip, so the result does not depend on the strips.
+The first pass converts colour to 8-bit luma, ``Y = (77·R + 150·G + 29·B + 128) >> 8`` for RGBA8 and ``Y = (77·R + 150·G + 29·B + 512) >> 10`` for RGB10A2. The RGB10A2 formula gives 256 for full-scale white (and for colours near it), and Y is then held at 255. Each pass then filters with the binomial kernel (1, 4, 6, 4, 1) in both directions and keeps every second sample: output (i, j) is ``(Σ k[a]·k[b]·in(2i + a - 2, 2j + b - 2) + 128) >> 8`` over a and b from 0 to 4, with the input clamped at the frame edges. Level 0 is made from the full-resolution frame, so it has half its size rounded up. A pass runs in strips of 8 output rows and re-reads the two input rows above and below each strip, so the result does not depend on the strips.
 
 Flow
 ----

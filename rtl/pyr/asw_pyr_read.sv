@@ -56,6 +56,7 @@ module asw_pyr_read
       logic [ 9:0] green;
       logic [ 9:0] blue;
       logic [19:0] sum;
+      logic [ 9:0] luma;
       texel = beat[32*lane+:30];
       if (format == FMT_RGB10A2) begin
         red   = texel[9:0];
@@ -67,8 +68,10 @@ module asw_pyr_read
         blue  = {2'b00, texel[23:16]};
       end
       sum = 20'd77 * 20'(red) + 20'd150 * 20'(green) + 20'd29 * 20'(blue);
-      if (format == FMT_RGB10A2) row[lane] = 8'((sum + 20'd512) >> 10);
-      else row[lane] = 8'((sum + 20'd128) >> 8);
+      if (format == FMT_RGB10A2) luma = 10'((sum + 20'd512) >> 10);
+      else luma = 10'((sum + 20'd128) >> 8);
+      // Full-scale RGB10A2 white gives 256, which is held at 255
+      row[lane] = (luma > 10'd255) ? 8'hFF : luma[7:0];
     end
     return row;
   endfunction

@@ -118,7 +118,8 @@ module tb_asw_pyr;
       red   = texel & 'h3ff;
       green = (texel >> 10) & 'h3ff;
       blue  = (texel >> 20) & 'h3ff;
-      return (77 * red + 150 * green + 29 * blue + 512) >> 10;
+      return ((77 * red + 150 * green + 29 * blue + 512) >> 10) > 255 ? 255 :
+          (77 * red + 150 * green + 29 * blue + 512) >> 10;
     end
     red   = texel & 'hff;
     green = (texel >> 8) & 'hff;
@@ -164,6 +165,8 @@ module tb_asw_pyr;
         // Smooth areas beside noise, so rounding is seen on both
         if (((x / 16) + (y / 16)) % 3 == 0)
           texel = (fmt == 1) ? (x * 8 + y * 8192 + 40 * 1048576) : (x * 2 + y * 512);
+        // Full-scale white, where RGB10A2 luma reaches 256 and is held at 255
+        if (((x / 16) + (y / 16)) % 5 == 1) texel = 32'hffff_ffff;
         image[y*width+x] = luma_of(texel, fmt);
         addr = job.src_base + longint'(y / 8) * job.src_pitch + longint'(x / 8) * 256 +
             longint'(((y % 8) * 8 + x % 8) * 4);
