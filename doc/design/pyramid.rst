@@ -35,7 +35,7 @@ Four output pixels leave the filter a cycle, so two strip columns fill one 8x8 o
 Segments, errors and reset
 ==========================
 
-A strip is released and completed in the same cycle, once its last write response has returned. The next strip therefore never reads a level whose writes are outstanding, which is the read-after-write rule for surfaces. A stop of the running context, seen at any point after the start, ends the segment. The planner requests nothing more, a request already presented is kept until it is taken, the beats of a write already requested are sent, and the unit waits until every read and write has completed before it releases the segment ``SEG_STOPPED``. A completion with ``CPL_ERROR`` or ``CPL_DISCARD`` ends it in the same way with ``SEG_ERROR``, unless the stop came first. Neither is completed. A block reset clears all control state and every valid and ready output is low while it is asserted.
+A strip is released once its last write beat has left, so the next strip can start while its write responses are on their way, and it is completed once they have all returned. The writes of a strip carry its slot (0 or 1) in the low tag bit, and the write side counts the outstanding writes and any error response of each slot. At most one released strip waits for its responses. The next strip takes the other slot, and it cannot be released before the waiting strip has been completed, so completions keep the order of the releases. A strip of level 1 and up reads the level below, so it waits in set-up until the released strip has been completed, which is the read-after-write rule for surfaces. The completion status is ``SEG_ERROR`` if a response of the strip was ``CPL_ERROR`` or ``CPL_DISCARD``. A stop of the running context, seen at any point after the start, ends the segment. The planner requests nothing more, a request already presented is kept until it is taken, the beats of a write already requested are sent, and the unit waits until every read and every write of the strip has completed before it releases the segment ``SEG_STOPPED``. A completion with ``CPL_ERROR`` or ``CPL_DISCARD`` ends it in the same way with ``SEG_ERROR``, unless the stop came first. Neither is completed. A block reset clears all control state and every valid and ready output is low while it is asserted.
 
 RAMs and flops
 ==============
@@ -59,16 +59,35 @@ A full-width strip of level 0 is a read-latency problem. At 32 outstanding reads
 ==================================================  ================  =========================================
 Figure                                              Value             Measured by
 ==================================================  ================  =========================================
-first pass, 512x256 RGBA8, latency 200, no          4.04 pixels a     ``make sim-test TESTS=pyr_perf``
+first pass, 512x256 RGBA8, latency 200, no          4.46 pixels a     ``make sim-test TESTS=pyr_perf``
 backpressure, 32 reads and 16 writes outstanding    clock
 ==================================================  ================  =========================================
 
-The requirement is four full-resolution pixels a clock. At 512 pixels wide each strip also pays the read latency once at its start and the write latency once at its end, about 420 cycles of its 2,030. A full-eye strip is about 6,750 cycles of reads, so the same overhead weighs less there, but no full-eye run has been made.
+The requirement is four full-resolution pixels a clock. The figure is taken from the first start to the completion of the last level-0 strip. At 512 pixels wide each strip also pays the read latency once at its start, about 220 cycles of its 1,840. A full-eye strip is about 6,750 cycles of reads, so the same overhead weighs less there, but no full-eye run has been made.
 
 A level-0 strip of a 2160-wide frame moves 1,080 read bursts and 135 write bursts and feeds for about 5,150 cycles. That is more bursts than the 1,120 of the blocking term's pyramid row but fewer cycles than its 13,000, and at the boosted quota of 16 the wait is about 20,400 cycles, under the 27,024 of the table.
+
+Unit tests
+==========
+
+The unit testbench (``dv/unit/pyr``) computes every level from the formulas of the specification in its own code, serves the read and write ports with models that behave like the AXI engine's ports, and compares every pixel of every level built. It also checks that every byte written is a pixel of a level and is written once, that no read touches a tile whose write has not been acknowledged, and that every segment released ``SEG_DONE`` is completed once, in order and after its release.
+
+=================  ===================================================================================
+Test               What it runs
+=================  ===================================================================================
+``pyr_formats``    64x40 RGBA8 and 37x29 RGB10A2, four levels, full-scale white areas
+``pyr_sizes``      16x16, 130x72, 200x136, 24x200 and 71x17, with 30% backpressure
+``pyr_contexts``   two contexts with different jobs taking turns strip by strip
+``pyr_abort``      a stop at the start and in mid-strip of a 128x96 job, then the whole job again
+``pyr_error``      an error response on a read, ``SEG_ERROR`` after the drain, then the whole job again
+``pyr_reset``      block reset with reads in flight, a start in the first cycle after it
+``pyr_extremes``   2160x24, 20x2160 and eight random sizes
+``pyr_perf``       512x256 RGBA8 at a fixed latency of 200 cycles, prints the first pass as a PERF line
+=================  ===================================================================================
 
 Known limits
 ============
 
-* A strip is released only after its writes are acknowledged, so the write latency is paid once a strip even where the next strip reads nothing of the level being written.
+* Every strip of level 1 and up waits for the write responses of the strip before it, also where it reads none of that strip's rows, so the write latency is paid once a strip above level 0.
+* The next strip's reads start only with its own start, so the read latency is paid once a strip.
 * The unit's own tests run it against port models that behave like the AXI engine's ports. The same strips at the top level run only in the cases of the test plan.

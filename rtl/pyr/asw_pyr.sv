@@ -48,9 +48,11 @@ module asw_pyr
   logic                   strip_active;
   logic                   abort;
   logic                   read_error;
-  logic                   write_error;
   logic                   reads_idle;
-  logic                   write_idle;
+  logic                   write_flushed;
+  logic                   slot;
+  logic      [       1:0] slot_idle;
+  logic      [       1:0] slot_error;
   logic                   feed_done;
   logic                   filter_busy;
   logic                   tile_room;
@@ -67,8 +69,8 @@ module asw_pyr
   logic                   drained;
 
   // Control
-  assign strip_done = feed_done && !filter_busy && reads_idle && write_idle;
-  assign drained = reads_idle && write_idle;
+  assign strip_done = feed_done && !filter_busy && reads_idle && write_flushed;
+  assign drained = reads_idle && write_flushed && slot_idle[slot];
 
   asw_pyr_ctrl u_ctrl (
       .i_clk           (i_clk),
@@ -86,9 +88,12 @@ module asw_pyr
       .o_strip_active  (strip_active),
       .o_abort         (abort),
       .o_strip         (strip),
+      .o_slot          (slot),
       .i_strip_done    (strip_done),
-      .i_error         (read_error || write_error),
-      .i_drained       (drained)
+      .i_error         (read_error || slot_error[slot]),
+      .i_drained       (drained),
+      .i_slot_idle     (slot_idle),
+      .i_slot_error    (slot_error)
   );
 
   // Reads and feed
@@ -135,6 +140,7 @@ module asw_pyr
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_ctx          (strip.ctx),
+      .i_slot         (slot),
       .i_strip_start  (strip_start),
       .i_abort        (abort),
       .i_tile_valid   (tile_valid),
@@ -148,8 +154,9 @@ module asw_pyr
       .o_wr_beat      (o_wr_beat),
       .i_wr_cpl_valid (i_wr_cpl_valid),
       .i_wr_cpl       (i_wr_cpl),
-      .o_idle         (write_idle),
-      .o_error        (write_error)
+      .o_flushed      (write_flushed),
+      .o_slot_idle    (slot_idle),
+      .o_slot_error   (slot_error)
   );
 
 `ifndef SYNTHESIS

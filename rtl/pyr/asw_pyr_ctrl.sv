@@ -1,8 +1,9 @@
 // Segment control of the pyramid builder. A start names a strip by its index
 // over all levels of the job, so we first walk the levels to find the level,
 // the strip and the level's offset in the pyramid surface, then work out the
-// rows and tile-row addresses that the strip reads. The datapath runs the strip
-// and we release and complete it together once its last write is acknowledged.
+// rows and tile-row addresses that the strip reads. A strip is released once its
+// last write has left and completed once its writes are acknowledged, so the
+// write latency of one strip overlaps the next.
 module asw_pyr_ctrl
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -31,9 +32,14 @@ module asw_pyr_ctrl
     output logic   o_strip_active,
     output logic   o_abort,
     output strip_t o_strip,
+    output logic   o_slot,
     input  logic   i_strip_done,
     input  logic   i_error,
-    input  logic   i_drained
+    input  logic   i_drained,
+
+    // Write responses by slot, one slot a strip
+    input logic [1:0] i_slot_idle,
+    input logic [1:0] i_slot_error
 );
 
   localparam int OFFSET_W = 16;
@@ -102,8 +108,11 @@ module asw_pyr_ctrl
 
   logic                         start;
   logic                         strip_start_r;
-  // The scheduler counts a segment as owed from its release, so the completion follows a cycle later
-  logic                         complete_due_r;
+  // The strip released and waiting for its write responses
+  logic                         pending_r;
+  logic                         pending_slot_r;
+  logic                         slot_r;
+  logic                         level_ready;
   logic                         stopped;
   logic                         located;
   strips_t                      strips_here;
@@ -173,11 +182,20 @@ module asw_pyr_ctrl
       o_release        <= '0;
       o_complete_valid <= 1'b0;
       o_complete       <= '0;
-      complete_due_r   <= 1'b0;
+      pending_r        <= 1'b0;
+      pending_slot_r   <= 1'b0;
+      slot_r           <= 1'b0;
     end else begin
       o_release_valid  <= 1'b0;
-      complete_due_r   <= 1'b0;
-      o_complete_valid <= complete_due_r;
+      o_complete_valid <= 1'b0;
+
+      // Completion of the released strip. The scheduler counts a segment as owed from its
+      // release, and pending_r rises with the release, so the completion is a cycle later at least.
+      if (pending_r && i_slot_idle[pending_slot_r]) begin
+        pending_r         <= 1'b0;
+        o_complete_valid  <= 1'b1;
+        o_complete.status <= i_slot_error[pending_slot_r] ? SEG_ERROR : SEG_DONE;
+      end
 
       case (state_r)
         CTRL_IDLE: begin
@@ -195,9 +213,10 @@ module asw_pyr_ctrl
         end
 
         // One level a cycle, adding up the sizes of the levels passed
+        // A strip of level 1 and up reads the level below, so it waits for its write responses
         CTRL_LOCATE: begin
           if (located) begin
-            state_r <= CTRL_FIELDS;
+            if (level_ready) state_r <= CTRL_FIELDS;
           end else begin
             remain_r      <= remain_r - seg_index_t'(strips_here);
             prev_offset_r <= offset_r;
@@ -252,7 +271,10 @@ module asw_pyr_ctrl
           end else begin
             strip_r.in_row_addr[row_step_r] <= strip_r.in_row_addr[row_step_r-1'b1] + in_pitch_r;
           end
-          if (row_step_r == 2'd3) state_r <= CTRL_RUN;
+          if (row_step_r == 2'd3) begin
+            state_r <= CTRL_RUN;
+            slot_r  <= pending_r ? !pending_slot_r : slot_r;
+          end
         end
 
         CTRL_RUN: begin
@@ -262,15 +284,15 @@ module asw_pyr_ctrl
           end else if (i_error && !strip_start_r) begin
             status_r <= SEG_ERROR;
             state_r  <= CTRL_ABORT;
-          end else if (i_strip_done && !strip_start_r) begin
+          end else if (i_strip_done && !strip_start_r && !pending_r) begin
             o_release_valid        <= 1'b1;
             o_release.ctx          <= ctx_r;
             o_release.status       <= SEG_DONE;
             o_release.resume_point <= '0;
-            complete_due_r         <= 1'b1;
+            pending_r              <= 1'b1;
+            pending_slot_r         <= slot_r;
             o_complete.ctx         <= ctx_r;
             o_complete.index       <= index_r;
-            o_complete.status      <= SEG_DONE;
             state_r                <= CTRL_IDLE;
           end
         end
@@ -311,6 +333,8 @@ module asw_pyr_ctrl
   assign o_strip_active = state_r == CTRL_RUN;
   assign o_abort        = state_r == CTRL_ABORT;
   assign o_strip        = strip_r;
+  assign o_slot         = slot_r;
+  assign level_ready    = level_r == '0 || !pending_r;
 
 `ifndef SYNTHESIS
   // Checks
@@ -320,12 +344,12 @@ module asw_pyr_ctrl
   a_release_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid);
 
-  a_complete_after_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_complete_valid |-> $past(
-      o_release_valid
-  ) && $past(
-      o_release.status
-  ) == SEG_DONE);
+  a_complete_after_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_complete_valid |-> !pending_r);
+
+  a_strip_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_strip_start |-> !(pending_r && pending_slot_r == slot_r) && i_slot_idle[slot_r]);
 
   a_strip_has_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,6 +8,7 @@ module asw_pyr_write
     input logic i_rst_n,
 
     input ctx_t i_ctx,
+    input logic i_slot,
     input logic i_strip_start,
     input logic i_abort,
 
@@ -28,8 +29,9 @@ module asw_pyr_write
     input  wr_cpl_t  i_wr_cpl,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic o_idle,
-    output logic o_error
+    output logic       o_flushed,
+    output logic [1:0] o_slot_idle,
+    output logic [1:0] o_slot_error
 );
 
   localparam int OUTSTANDING_W = 6;
@@ -41,22 +43,21 @@ module asw_pyr_write
     WRITE_HIGH    = 2'd3
   } write_state_e;
 
-  write_state_e                     state_r;
-  logic         [OUTSTANDING_W-1:0] outstanding_r;
-  logic                             error_r;
-  tag_t                             tag_r;
+  write_state_e                                       state_r;
+  logic         [             1:0][OUTSTANDING_W-1:0] outstanding_r;
+  logic         [             1:0]                    error_r;
 
-  logic                             tile_valid;
-  out_tile_t                        tile;
-  logic                             tile_pop;
+  logic                                               tile_valid;
+  out_tile_t                                          tile;
+  logic                                               tile_pop;
   // Read only by the checks, because a column starts only with room for its tile
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                             tile_in_ready;
+  logic                                               tile_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [ TILE_COUNT_W-1:0] tile_count;
+  logic         [TILE_COUNT_W-1:0]                    tile_count;
 
-  logic                             req_accept;
-  logic                             beat_accept;
+  logic                                               req_accept;
+  logic                                               beat_accept;
 
   asw_fifo #(
       .WIDTH($bits(out_tile_t)),
@@ -85,8 +86,7 @@ module asw_pyr_write
     if (!i_rst_n) begin
       state_r       <= WRITE_IDLE;
       outstanding_r <= '0;
-      error_r       <= 1'b0;
-      tag_r         <= '0;
+      error_r       <= '0;
     end else begin
       case (state_r)
         WRITE_IDLE: begin
@@ -94,10 +94,7 @@ module asw_pyr_write
         end
         // A presented request is kept until taken, even after an abort
         WRITE_REQUEST: begin
-          if (req_accept) begin
-            state_r <= WRITE_LOW;
-            tag_r   <= tag_r + 1'b1;
-          end
+          if (req_accept) state_r <= WRITE_LOW;
         end
         WRITE_LOW: begin
           if (beat_accept) state_r <= WRITE_HIGH;
@@ -107,10 +104,17 @@ module asw_pyr_write
         end
       endcase
 
-      outstanding_r <= outstanding_r + OUTSTANDING_W'(req_accept) - OUTSTANDING_W'(i_wr_cpl_valid);
-
-      if (i_strip_start) error_r <= 1'b0;
-      else if (i_wr_cpl_valid && i_wr_cpl.status != CPL_OK) error_r <= 1'b1;
+      // The tag's low bit names the strip's slot
+      for (int slot = 0; slot < 2; slot++) begin
+        outstanding_r[slot] <= outstanding_r[slot] +
+            OUTSTANDING_W'(req_accept && i_slot == 1'(slot)) -
+            OUTSTANDING_W'(i_wr_cpl_valid && i_wr_cpl.tag[0] == 1'(slot));
+        if (i_strip_start && i_slot == 1'(slot)) begin
+          error_r[slot] <= 1'b0;
+        end else if (i_wr_cpl_valid && i_wr_cpl.tag[0] == 1'(slot) && i_wr_cpl.status != CPL_OK) begin
+          error_r[slot] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -118,7 +122,7 @@ module asw_pyr_write
   assign o_wr_req.ctx = i_ctx;
   assign o_wr_req.addr = tile.addr;
   assign o_wr_req.len = LEN_W'(1);
-  assign o_wr_req.tag = tag_r;
+  assign o_wr_req.tag = tag_t'(i_slot);
 
   assign o_wr_beat_valid = (state_r == WRITE_LOW || state_r == WRITE_HIGH) && i_rst_n;
   assign o_wr_beat.data = (state_r == WRITE_HIGH) ? tile.data[511:256] : tile.data[255:0];
@@ -126,8 +130,12 @@ module asw_pyr_write
   assign o_wr_beat.last = state_r == WRITE_HIGH;
 
   assign o_tile_room = 32'(tile_count) <= TILE_FIFO_DEPTH - 2;
-  assign o_idle = state_r == WRITE_IDLE && !tile_valid && outstanding_r == '0;
-  assign o_error = error_r;
+  assign o_flushed = state_r == WRITE_IDLE && !tile_valid;
+  assign o_slot_error = error_r;
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) o_slot_idle[slot] = outstanding_r[slot] == '0;
+  end
 
 `ifndef SYNTHESIS
   // Checks
@@ -135,7 +143,8 @@ module asw_pyr_write
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tile_valid |-> tile_in_ready);
 
   a_no_completion_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_cpl_valid |-> outstanding_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_cpl_valid |-> outstanding_r[i_wr_cpl.tag[0]] != '0);
 
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -473,18 +473,43 @@ module tb_asw_pyr;
   // Segment port
 
   seg_release_t releases[$];
-  seg_complete_t completes[$];
+  // Segments released SEG_DONE and not completed yet, in release order
+  seg_complete_t owed[$];
+  int running_index;
   longint release_cycle;
+  longint complete_cycle;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      owed.delete();
+    end else begin
+      // A completion is checked before a release of the same cycle is counted
+      if (complete_valid) begin
+        complete_cycle = cycle;
+        if (owed.size() == 0) begin
+          fail($sformatf(
+               "completion of ctx %0d segment %0d that is not owed", complete.ctx, complete.index));
+        end else begin
+          automatic seg_complete_t due = owed.pop_front();
+          if (complete.ctx != due.ctx || complete.index != due.index)
+            fail($sformatf(
+                 "completion of segment %0d, segment %0d was owed first", complete.index, due.index
+                 ));
+          if (complete.status != SEG_DONE && !stop[complete.ctx] && !faulted[complete.ctx])
+            fail($sformatf("segment %0d completed with status %0d", complete.index, complete.status
+                 ));
+        end
+      end
       if (release_valid) begin
         releases.push_back(release_info);
         release_cycle = cycle;
-      end
-      if (complete_valid) begin
-        completes.push_back(complete);
-        if (release_cycle != cycle - 1) fail("completion not in the cycle after its release");
+        if (release_info.status == SEG_DONE) begin
+          automatic seg_complete_t due;
+          due.ctx = ctx_t'(running_ctx);
+          due.index = seg_index_t'(running_index);
+          due.status = SEG_DONE;
+          owed.push_back(due);
+        end
       end
     end
   end
@@ -501,6 +526,7 @@ module tb_asw_pyr;
     start.resume = 1'b0;
     start.resume_point = '0;
     running_ctx = ctx;
+    running_index = index;
     do @(posedge clk); while (!start_ready);
     @(negedge clk);
     start_valid = 1'b0;
@@ -526,23 +552,29 @@ module tb_asw_pyr;
       seg_release_t result;
       offer(ctx, index);
       wait_release(name, result);
-      wait_cycles(2);
       if (result.status != SEG_DONE || int'(result.ctx) != ctx)
         fail($sformatf("%s: segment %0d released with status %0d", name, index, result.status));
-      if (completes.size() != 1) begin
-        fail($sformatf("%s: segment %0d has %0d completions", name, index, completes.size()));
-      end else begin
-        seg_complete_t done = completes.pop_front();
-        if (int'(done.index) != index || int'(done.ctx) != ctx || done.status != SEG_DONE)
-          fail($sformatf("%s: completion of segment %0d names %0d", name, index, done.index));
+    end
+  endtask
+
+  // Every segment released SEG_DONE is completed once its writes are acknowledged
+  task automatic wait_completions(string name);
+    int waited = 0;
+    while (owed.size() != 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 100000) begin
+        fail($sformatf("%s: %0d segments never completed", name, owed.size()));
+        owed.delete();
+        return;
       end
-      completes.delete();
     end
   endtask
 
   task automatic run_job(int ctx, string name);
     levels_allowed = model[ctx].last_level + 1;
     run_segments(ctx, 0, model[ctx].segments - 1, name);
+    wait_completions(name);
     check_job(ctx, name, 1'b1);
   endtask
 
@@ -624,10 +656,12 @@ module tb_asw_pyr;
     strips = (256 + 15) / 16;
     first = cycle;
     run_segments(0, 0, strips - 1, "perf level 0");
-    rate = real'(512 * 256) / real'(release_cycle - first);
+    wait_completions("perf level 0");
+    rate = real'(512 * 256) / real'(complete_cycle - first);
     $display("PERF pyramid_first_pass %.2f pixels/clock (%0d cycles, 512x256 RGBA8, latency 200)",
-             rate, release_cycle - first);
+             rate, complete_cycle - first);
     run_segments(0, strips, model[0].segments - 1, "perf levels 1-3");
+    wait_completions("perf levels 1-3");
     check_job(0, "perf", 1'b1);
     if (rate < 4.0) fail($sformatf("first pass at %.2f pixels a clock, below 4", rate));
   endtask
@@ -651,6 +685,7 @@ module tb_asw_pyr;
         end
       end
     end
+    wait_completions("contexts");
     check_job(2, "contexts", 1'b1);
     check_job(5, "contexts", 1'b1);
   endtask
@@ -672,9 +707,9 @@ module tb_asw_pyr;
       wait_release("abort", result);
       if (result.status != SEG_STOPPED) fail($sformatf("abort: release status %0d", result.status));
       wait_cycles(3);
-      if (completes.size() != 0) fail("abort: a stopped segment was completed");
-      if (reads.size() != 0 || writes.size() != 0 || write_cpls.size() != 0)
-        fail("abort: released with requests outstanding");
+      // Write responses of the strip released before may still be on their way
+      if (reads.size() != 0 || writes.size() != 0)
+        fail("abort: released with reads or write beats outstanding");
       if (rd_req_valid || wr_req_valid || wr_beat_valid) fail("abort: requests after the release");
       wait_cycles(20);
       stop[4] = 1'b0;
@@ -698,8 +733,8 @@ module tb_asw_pyr;
     if (result.status != SEG_ERROR) fail($sformatf("error: release status %0d", result.status));
     if (reads.size() != 0 || writes.size() != 0 || write_cpls.size() != 0)
       fail("error: released with requests outstanding");
+    wait_completions("error");
     wait_cycles(3);
-    if (completes.size() != 0) fail("error: a failed segment was completed");
     error_after = -1;
     stop[6] = 1'b1;
     wait_cycles(10);
@@ -723,7 +758,6 @@ module tb_asw_pyr;
     if (reads.size() == 0) fail("reset: no reads in flight at the reset");
     block_reset(3);
     releases.delete();
-    completes.delete();
     writes_seen.delete();
     run_job(7, "reset rerun");
   endtask
