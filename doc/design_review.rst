@@ -119,3 +119,23 @@ Second review
      - medium
      - Deficit round robin also switches best-effort warp contexts at column-block ends, charging the bytes moved so far.
      - ``sr6_warp_drr`` (``make test``)
+
+Finding from the landed design
+==============================
+
+This finding came from reading the specification's blocking term against the landed AXI engine. It changes the architecture, and it has not been through a review of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LF-1
+     - A boosted best-effort context kept its own quotas. At a quota of 0 its segment never reached its preemption point and the deadline segment waited without bound, and a best-effort stream strip at a quota of 1 blocked for about 164,000 cycles, several times the 35,500-cycle interval of a 16-row eye strip at 120 Hz.
+     - high
+     - While boosted, a context is served with quotas of at least the global limits (32 reads, 16 writes), so the blocking term no longer depends on its registers. The longest term is now the pyramid strip at 27,024 cycles.
+     - ``axi_engine`` limits phase (boosted at quota 0 and 1), ``dr1_blocking`` with the deadlines recomputed (``make test``)
