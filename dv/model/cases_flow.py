@@ -377,10 +377,12 @@ class FlowContext:
         if fence is not None:
             expect.add(self.fence_addr, [fence])
 
-    def config(self) -> list[str]:
+    def config(self, boosted: bool) -> list[str]:
         lines = [f"window {self.ctx} {index} {window.base:x} {window.limit:x} {window.perm()}"
                  for index, window in enumerate(self.windows())]
-        lines.append(f"quota {self.ctx} {self.quota[0]} {self.quota[1]}")
+        # A boosted context is served at the global limits whatever its QUOTA holds
+        quota = (32, 16) if boosted and not self.deadline_class else self.quota
+        lines.append(f"quota {self.ctx} {quota[0]} {quota[1]}")
         if self.strip_check:
             lines.append(self.strip_check)
         return lines
@@ -501,7 +503,7 @@ def scenario_flow_steps(case):
         program.read(ctx_reg(ctx, model.CTX_MISS_COUNT), 0)
         context.add_memory(case.memory)
         context.add_expected(case.expect, signalled[ctx])
-        case.config_extra += context.config()
+        case.config_extra += context.config(any(other.deadline_class for other in contexts.values()))
     case.max_cycles = case.params.get("max_cycles", 3 * budget)
 
 
