@@ -3,6 +3,7 @@
 from __future__ import annotations
 
 import dataclasses
+import math
 
 import numpy as np
 
@@ -74,11 +75,6 @@ def pyramid_layout(width0: int, height0: int) -> list[LevelPlace]:
         places.append(place)
         offset += place.size
     return places
-
-
-def pyramid_span(width0: int, height0: int, last_level: int = LEVELS - 1) -> int:
-    place = pyramid_layout(width0, height0)[last_level]
-    return place.offset + place.size
 
 
 def field_pitch(blocks_wide: int) -> int:
@@ -246,7 +242,7 @@ def solve_block(gxx: int, gxy: int, gyy: int, bx: int, by: int, d: tuple[int, in
     λ, the singular flag and the intermediates, for the solver's unit-test vectors."""
     dx, dy = d
     det = gxx * gyy - gxy * gxy
-    lam = (gxx + gyy - _isqrt((gxx - gyy) ** 2 + 4 * gxy * gxy)) >> 1
+    lam = (gxx + gyy - math.isqrt((gxx - gyy) ** 2 + 4 * gxy * gxy)) >> 1
     result = {"det": det, "lambda": lam, "singular": det == 0 or lam < 16 * threshold,
               "confidence": min(lam >> 10, 255)}
     if det <= 0:
@@ -269,11 +265,6 @@ def solve_block(gxx: int, gxy: int, gyy: int, bx: int, by: int, d: tuple[int, in
     else:
         result.update(d=tuple(min(max(v + s, VECTOR_MIN), VECTOR_MAX) for v, s in zip((dx, dy), steps)))
     return result
-
-
-def _isqrt(value: int) -> int:
-    import math
-    return math.isqrt(value)
 
 
 # Gradient unit
@@ -414,14 +405,6 @@ def flow(newest: list[np.ndarray], older: list[np.ndarray], top_level: int, thre
     output = pack_vectors(np.clip(-level0.dx, VECTOR_MIN, VECTOR_MAX), np.clip(-level0.dy, VECTOR_MIN, VECTOR_MAX),
                           level0.confidence())
     return FlowResult(results, output)
-
-
-def output_words(field: np.ndarray, pitch: int) -> np.ndarray:
-    """Output field rows at the descriptor's pitch; the padding words are left zero."""
-    rows, columns = field.shape
-    words = np.zeros((rows, pitch // 4), dtype=np.uint32)
-    words[:, :columns] = field
-    return words.reshape(-1)[: ((rows - 1) * pitch + columns * 4) // 4]
 
 
 def output_vectors(field: np.ndarray) -> tuple[np.ndarray, np.ndarray]:

@@ -61,9 +61,6 @@ class PyramidJob(Common):
         words[13], words[14] = self.pyramid_base & 0xFFFF_FFFF, self.pyramid_base >> 32
         return words
 
-    def segments(self) -> int:
-        return flow.pyramid_segments(self.height, self.last_level)
-
 
 @dataclasses.dataclass
 class FlowJob(Common):

@@ -279,10 +279,16 @@ def test_upsample_uniform_and_clamp():
 
 
 def test_output_negated_and_clamped():
-    levels = [np.zeros((8, 8), dtype=np.int64)]
-    result = flow.flow(levels, levels, 0, 0)
-    result.levels[0].dx[:] = -2048
-    assert np.all(flow.pack_vectors(np.clip(2048, -2048, 2047), 0, 0) & 0xFFF == 2047)
+    # Unrelated textures drive level-0 vectors to -2048, whose negation is clamped to 2047
+    rng = np.random.default_rng(1)
+    newest = flow.texture_frame(flow.random_texture(rng), 256, 256)
+    older = flow.texture_frame(flow.random_texture(rng), 256, 256)
+    result = flow.flow(flow.pyramid(newest, 0), flow.pyramid(older, 0), 3, 0)
+    vx, vy = model.unpack_field(result.output)
+    level0 = result.levels[0]
+    assert np.any(level0.dx == -2048) and np.any(level0.dy == -2048)
+    assert np.array_equal(vx, np.minimum(-level0.dx, 2047)) and np.array_equal(vy, np.minimum(-level0.dy, 2047))
+    assert np.array_equal(result.output >> 24, np.minimum(level0.lam >> 10, 255))
 
 
 # Pyramid
