@@ -85,6 +85,8 @@ Module              Ports beyond clock and reset
 ``asw_grad``        ``i_cmd_valid``/``o_cmd_ready``/``i_cmd`` (``grad_cmd_t``), ``o_result_valid``/
                     ``i_result_ready``/``o_result`` (``grad_result_t``), ``i_stop``, ``o_idle``, read port
                     (stream 5, prefix ``irow``), read port (stream 6, prefix ``jtile``)
+``asw_pyr``         segment port with release and completion, ``i_pyramid_job``, ``i_stop``, read port
+                    (stream 4), write port (stream 3)
 ==================  ===========================================================================================
 
 Arrays indexed by context, unit or stream are packed arrays on the ports, index 0 at the least significant end. Port names follow the signal names above with ``i_`` or ``o_`` and, on a unit with several ports, a prefix (``i_tc_rsp_valid``).
