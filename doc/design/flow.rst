@@ -95,5 +95,5 @@ Limits
 ======
 
 * A row releases only after its last result has come back, so the gradient unit's pipeline drains at every row end. Rows of up to 270 blocks amortise this, and the short rows of the top levels spend most of their time waiting for the latency of three sweeps.
-* The solver has not been synthesized. Its widest add is the 34-bit final sum of a partial-product multiply and its widest shift is N by up to 40 bits in one stage.
+* The solver has not been through ``make synth``. Each stage holds at most one 16x16 partial product or one add, but the widest adds are 45 to 50 bits (det, the discriminant, Nx and Ny, the signed A·R and its rounding), and N is shifted by up to 40 bits in one stage.
 * The upsampled start vector is clamped to the 12-bit vector range, as the flow model does. The specification gives the doubled sum without a clamp, and an unclamped vector would not fit the field word.

@@ -80,5 +80,5 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 - Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock, and each strip start costs 39 cycles before its first beat.
 - The SR-4 case (commit through another unit's segment start) is tested only through a resumed warp strip, because no second unit is built.
 - There are no stream cases yet.
-- The flow solver has not been through `make synth`. Its stages were sized by hand to one multiply of at most 16x16 or one add of at most 34 bits, with one 48-bit shift in a stage.
+- The flow solver has not been through `make synth`. Each stage holds at most one 16x16 partial product or one add, but the widest adds are 45 to 50 bits (det, the discriminant, Nx and Ny, the signed A·R and its rounding) and N is shifted by up to 40 bits in one stage.
 - The flow unit drains the gradient unit and solver at the end of every block row before it takes the next start, so the short rows of the top levels run at the latency of three sweeps rather than at the gradient unit's rate.
