@@ -98,6 +98,8 @@ module asw_flow
   } record_t;
 
   state_e            state_r;
+  logic              release_valid_r;
+  logic              complete_valid_r;
   state_e            state_nxt;
 
   // Segment snapshot
@@ -579,14 +581,14 @@ module asw_flow
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_error_r <= 1'b0;
-      o_complete_valid <= 1'b0;
+      complete_valid_r <= 1'b0;
     end else begin
       if (record_pop || clear_write_error) begin
         write_error_r <= write_cpl_valid && write_cpl_error;
       end else if (write_cpl_valid && write_cpl_error) begin
         write_error_r <= 1'b1;
       end
-      o_complete_valid <= record_pop;
+      complete_valid_r <= record_pop;
     end
   end
 
@@ -721,11 +723,11 @@ module asw_flow
       held_valid_r <= 1'b0;
       held_ctx_r <= '0;
       saved_r <= '0;
-      o_release_valid <= 1'b0;
+      release_valid_r <= 1'b0;
       geometry_count_r <= '0;
     end else begin
       state_r <= state_nxt;
-      o_release_valid <= release_now;
+      release_valid_r <= release_now;
       geometry_count_r <= (state_r == S_GEOMETRY) ? geometry_count_r + 1'b1 : '0;
 
       if ((state_r == S_SAVE_WAIT || state_r == S_DRAIN_SWITCH) && state_nxt == S_LOAD) begin
@@ -809,6 +811,8 @@ module asw_flow
     end
   end
 
+  assign o_release_valid = release_valid_r && i_rst_n;
+  assign o_complete_valid = complete_valid_r && i_rst_n;
   assign o_start_ready = state_r == S_IDLE && 32'(record_count) < RECORD_DEPTH - 1 && i_rst_n;
   assign o_ctx_busy = field_ctx_busy | write_ctx_busy
       | ((state_r != S_IDLE || !pipeline_empty || !i_grad_idle)
