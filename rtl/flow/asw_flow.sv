@@ -282,7 +282,7 @@ module asw_flow
       && 32'(cmd_count) <= CMD_DEPTH - 2
       && final_sweep_room;
 
-  // Issue stage 1: read the block's vector; stage 2: command and side queue
+  // Block issue, with the command one cycle later
   logic               issue_s1_r;
   block_index_t       issue_column_s1_r;
   logic         [1:0] issue_sweep_s1_r;
@@ -445,7 +445,7 @@ module asw_flow
     end
   end
 
-  // Field words of the last sweep; level 0 is negated into the output field
+  // Field words of the last sweep, negated at level 0
   function automatic flow_vec_t negate(flow_vec_t value);
     return (value == flow_vec_t'(-(1 << (FLOW_VEC_W - 1)))) ? flow_vec_t'((1 << (FLOW_VEC_W - 1)) - 1)
         : -value;

@@ -46,7 +46,7 @@ module asw_flow_mul #(
     high_high_s2_r <= high_high_r;
   end
 
-  // Final sum; the low half of low_low passes straight through
+  // Final sum above the low half
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2*WORD_W-1:0] product_r;
   /* verilator lint_on UNUSEDSIGNAL */
