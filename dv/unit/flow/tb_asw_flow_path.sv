@@ -509,15 +509,30 @@ module tb_asw_flow_path;
         fork
           run_segment(job_ctx[0], 3, SEG_DONE);
         join_none
-        repeat (500) @(negedge clk);
+        do @(negedge clk); while (reads[0].size() + reads[1].size() + reads[2].size() == 0);
+        repeat (20) @(negedge clk);
+        if (reads[0].size() + reads[1].size() + reads[2].size() + writes.size() == 0)
+          fail("nothing in flight at the reset");
         disable fork;
         start_valid = 1'b0;
         rst_n = 1'b0;
         repeat (3) @(negedge clk);
         completions = '{default: 0};
         clear_fields();
+
+        // Segment 0 is offered in the first cycle after reset and must be taken there
+        start_valid = 1'b1;
+        start.ctx = ctx_t'(job_ctx[0]);
+        start.index = '0;
+        release_seen = 1'b0;
         rst_n = 1'b1;
-        for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        @(posedge clk);
+        if (!start_ready) fail("start not taken in the first cycle after reset");
+        while (!start_ready) @(posedge clk);
+        @(negedge clk);
+        start_valid = 1'b0;
+        while (!release_seen) @(negedge clk);
+        for (int s = 1; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
         wait_completions(job_ctx[0], job_segments[0]);
         check_job(0);
       end
