@@ -1415,6 +1415,23 @@ module tb_asw_axi_engine #(
              ok_beats, ok_writes, faults_total, reads_total_max, writes_total_max);
   endtask
 
+  // A boosted context reaches the global limits whatever its own quotas
+  task automatic boosted_limits(int ctx, string label);
+    reads_out_max[ctx] = 0;
+    writes_out_max[ctx] = 0;
+    boost[ctx] = 1'b1;
+    wait_cycles(2000);
+    $display("limits: boosted at %s, %0d reads and %0d writes outstanding at most", label,
+             reads_out_max[ctx], writes_out_max[ctx]);
+    if (reads_out_max[ctx] != 32 || writes_out_max[ctx] != 16)
+      fail($sformatf(
+           "limits: boosted at %s reached %0d reads %0d writes",
+           label,
+           reads_out_max[ctx],
+           writes_out_max[ctx]
+           ));
+  endtask
+
   // Quotas, global limits and best-effort caps at their edges
   task automatic test_limits();
     longint unsigned uid;
@@ -1540,17 +1557,7 @@ module tb_asw_axi_engine #(
     traffic_on = 1'b1;
     wait_cycles(1000);
     if (reads_out_max[4] != 0 || writes_out_max[4] != 0) fail("limits: quota 0 passed unboosted");
-    boost[4] = 1'b1;
-    wait_cycles(2000);
-    $display("limits: boosted at quota 0, %0d reads and %0d writes outstanding at most",
-             reads_out_max[4], writes_out_max[4]);
-    if (reads_out_max[4] != 32 || writes_out_max[4] != 16) begin
-      fail($sformatf(
-           "limits: boosted at quota 0 reached %0d reads %0d writes",
-           reads_out_max[4],
-           writes_out_max[4]
-           ));
-    end
+    boosted_limits(4, "quota 0");
     boost[4] = 1'b0;
     wait_cycles(1000);
     bytes_mark = bytes_seen[4];
@@ -1561,19 +1568,7 @@ module tb_asw_axi_engine #(
     cfg[4].write_quota = 5'd1;
     windows_dirty = 1'b1;
     wait_cycles(1000);
-    reads_out_max[4] = 0;
-    writes_out_max[4] = 0;
-    boost[4] = 1'b1;
-    wait_cycles(2000);
-    $display("limits: boosted at quota 1, %0d reads and %0d writes outstanding at most",
-             reads_out_max[4], writes_out_max[4]);
-    if (reads_out_max[4] != 32 || writes_out_max[4] != 16) begin
-      fail($sformatf(
-           "limits: boosted at quota 1 reached %0d reads %0d writes",
-           reads_out_max[4],
-           writes_out_max[4]
-           ));
-    end
+    boosted_limits(4, "quota 1");
     boost[4] = 1'b0;
     drain("limits boosted quota 1", 20000);
   endtask
