@@ -24,7 +24,7 @@ module asw_pyr_write
     input  logic     i_wr_beat_ready,
     output wr_beat_t o_wr_beat,
     input  logic     i_wr_cpl_valid,
-    // One context at a time, so only the status is needed
+    // Responses are told apart by the slot bit of the tag, so the context is not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input  wr_cpl_t  i_wr_cpl,
     /* verilator lint_on UNUSEDSIGNAL */
