@@ -108,6 +108,8 @@ module asw_pyr_ctrl
 
   logic                         start;
   logic                         strip_start_r;
+  logic                         release_valid_r;
+  logic                         complete_valid_r;
   // The strip released and waiting for its write responses
   logic                         pending_r;
   logic                         pending_slot_r;
@@ -178,22 +180,22 @@ module asw_pyr_ctrl
       multiplier_r     <= '0;
       step_r           <= '0;
       row_step_r       <= '0;
-      o_release_valid  <= 1'b0;
+      release_valid_r  <= 1'b0;
       o_release        <= '0;
-      o_complete_valid <= 1'b0;
+      complete_valid_r <= 1'b0;
       o_complete       <= '0;
       pending_r        <= 1'b0;
       pending_slot_r   <= 1'b0;
       slot_r           <= 1'b0;
     end else begin
-      o_release_valid  <= 1'b0;
-      o_complete_valid <= 1'b0;
+      release_valid_r  <= 1'b0;
+      complete_valid_r <= 1'b0;
 
       // Completion of the released strip. The scheduler counts a segment as owed from its
       // release, and pending_r rises with the release, so the completion is a cycle later at least.
       if (pending_r && i_slot_idle[pending_slot_r]) begin
         pending_r         <= 1'b0;
-        o_complete_valid  <= 1'b1;
+        complete_valid_r  <= 1'b1;
         o_complete.status <= i_slot_error[pending_slot_r] ? SEG_ERROR : SEG_DONE;
       end
 
@@ -285,7 +287,7 @@ module asw_pyr_ctrl
             status_r <= SEG_ERROR;
             state_r  <= CTRL_ABORT;
           end else if (i_strip_done && !strip_start_r && !pending_r) begin
-            o_release_valid        <= 1'b1;
+            release_valid_r        <= 1'b1;
             o_release.ctx          <= ctx_r;
             o_release.status       <= SEG_DONE;
             o_release.resume_point <= '0;
@@ -300,7 +302,7 @@ module asw_pyr_ctrl
         // Nothing new is requested, and we wait for every request to complete
         CTRL_ABORT: begin
           if (i_drained) begin
-            o_release_valid        <= 1'b1;
+            release_valid_r        <= 1'b1;
             o_release.ctx          <= ctx_r;
             o_release.status       <= status_r;
             o_release.resume_point <= '0;
@@ -328,13 +330,15 @@ module asw_pyr_ctrl
     end
   end
 
-  assign o_start_ready  = state_r == CTRL_IDLE && i_rst_n;
-  assign o_strip_start  = strip_start_r;
-  assign o_strip_active = state_r == CTRL_RUN;
-  assign o_abort        = state_r == CTRL_ABORT;
-  assign o_strip        = strip_r;
-  assign o_slot         = slot_r;
-  assign level_ready    = level_r == '0 || !pending_r;
+  assign o_start_ready    = state_r == CTRL_IDLE && i_rst_n;
+  assign o_release_valid  = release_valid_r && i_rst_n;
+  assign o_complete_valid = complete_valid_r && i_rst_n;
+  assign o_strip_start    = strip_start_r;
+  assign o_strip_active   = state_r == CTRL_RUN;
+  assign o_abort          = state_r == CTRL_ABORT;
+  assign o_strip          = strip_r;
+  assign o_slot           = slot_r;
+  assign level_ready      = level_r == '0 || !pending_r;
 
 `ifndef SYNTHESIS
   // Checks
