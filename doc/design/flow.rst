@@ -82,14 +82,17 @@ A read completion with an error or discard during the row fetch or the restore r
 Measured
 ========
 
-The flow path testbench (``tb_asw_flow_path``) runs ``asw_flow`` and ``asw_grad`` on a port-level memory whose writes land only with their completion, so a read that overtakes an unacknowledged write sees old data. The figure below was measured by ``make test`` (test ``flow_perf``).
+The flow path testbench (``tb_asw_flow_path``) runs ``asw_flow`` and ``asw_grad`` on a port-level memory whose writes land only with their completion, so a read that overtakes an unacknowledged write sees old data. The top-level case ``flow_full_eye`` runs a whole job through the block from doorbell to fence.
 
-==================================================  ==========  ==============================
-Figure                                              Target      Measured
-==================================================  ==========  ==============================
-block iterations a clock at level 0, rows of 128    0.125       0.137 (1,536 in 11,176 cycles)
-blocks, fixed 200-cycle read latency
-==================================================  ==========  ==============================
+==============================================  ==========  ==================================  ===================
+Figure                                          Target      Measured                            Target run
+==============================================  ==========  ==================================  ===================
+block iterations a clock at level 0, rows of    0.125       0.137 (1,536 in 11,176 cycles)      ``make test``
+128 blocks, fixed 200-cycle read latency                                                        (``flow_perf``)
+block iterations a clock over a full-eye job,   0.125       0.134 (290,715 in 2,171,020         ``make throughput``
+1080x1080 at level 0, four levels, 100 to                   cycles)                             (``flow_full_eye``)
+200-cycle latency
+==============================================  ==========  ==================================  ===================
 
 Limits
 ======
