@@ -8,7 +8,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 import asw_flow_model as flow  # noqa: E402
 
-MEMORY_BYTES = 1 << 18
+MEMORY_BYTES = 1 << 19
 JOB_SPAN = 0x10000
 
 # (context, level-0 width, height, top level, threshold, shift x, shift y, seed)
@@ -16,6 +16,7 @@ JOBS = [
     (2, 44, 36, 2, 4, 2.3, -1.6, 11),
     (5, 40, 28, 1, 0, -3.4, 0.8, 12),
     (6, 512, 16, 1, 2, 1.7, 0.6, 13),
+    (7, 8, 9, 3, 1, 0.9, -0.4, 14),
 ]
 
 

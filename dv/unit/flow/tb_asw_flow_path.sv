@@ -10,8 +10,8 @@ module tb_asw_flow_path;
   /* verilator lint_off BLKSEQ */
 
   localparam string NAME = "tb_asw_flow_path";
-  localparam int MEMORY_WORDS = 1 << 16;
-  localparam int JOBS = 3;
+  localparam int MEMORY_WORDS = 1 << 17;
+  localparam int JOBS = 4;
   localparam int READ_PORTS = 3;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
 
@@ -457,7 +457,9 @@ module tb_asw_flow_path;
 
     case (scenario)
       "plain": begin
-        for (int job = 0; job < 2; job++) begin
+        // Jobs 0 and 1, then the smallest frame, whose upper levels are one block wide
+        for (int job = 0; job < JOBS; job++) begin
+          if (job == 2) continue;
           for (int s = 0; s < job_segments[job]; s++) run_segment(job_ctx[job], s, SEG_DONE);
           wait_completions(job_ctx[job], job_segments[job]);
           check_job(job);
