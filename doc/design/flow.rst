@@ -40,9 +40,9 @@ Stage      Work
 5          det, the discriminant (Gxx - Gyy)² + 4·Gxy², signed update terms
 6          Nx, Ny, leading one k of det
 7          mantissa M of det, N shifted by k - 4
-8 to 18    A clamped; reciprocal R of M in our own ``asw_recip``
+8 to 18    A clamped, and the reciprocal R of M in the unit's own ``asw_recip``
 19 to 21   A·R for both axes
-22 to 25  signed product, rounding, negation, d + Δ, clamp
+22 to 25   signed product, rounding, negation, d + Δ, clamp
 6 to 30    isqrt of the discriminant, one bit a stage
 31 to 33   λ, the threshold test and confidence, the output vector
 =========  ==========================================================================
