@@ -266,6 +266,7 @@ module tb_asw_flow_path;
   write_t done_writes[$];
   longint write_last_due;
   int save_writes;
+  int save_requests;
 
   function automatic bit allowed_word(int ctx, int index);
     for (int job = 0; job < JOBS; job++) begin
@@ -284,6 +285,9 @@ module tb_asw_flow_path;
       wr_cpl_valid <= 1'b0;
     end else begin
       if (wr_req_valid && wr_req_ready) begin
+        for (int job = 0; job < JOBS; job++) begin
+          if (wr_req.addr == ADDR_W'(save_base[job])) save_requests++;
+        end
         entry.req = wr_req;
         entry.discard = stop[wr_req.ctx];
         entry.beats = 0;
@@ -446,6 +450,7 @@ module tb_asw_flow_path;
     foreach (last_due[p]) last_due[p] = 0;
     write_last_due = 0;
     save_writes = 0;
+    save_requests = 0;
     if (!$value$plusargs("test=%s", scenario)) scenario = "plain";
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case directory");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -478,6 +483,32 @@ module tb_asw_flow_path;
         end
         if (save_writes == 0) fail("no save area was written");
         $display("%0d save area words written", save_writes);
+      end
+      "stop_switch": begin
+        // The second job's context is stopped while its start is saving the first job
+        int saves;
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        saves = save_requests;
+        fork
+          run_segment(job_ctx[1], 0, SEG_STOPPED);
+          begin
+            while (save_requests == saves) @(negedge clk);
+            stop[job_ctx[1]] = 1'b1;
+          end
+        join
+        while (ctx_busy[job_ctx[1]] || !grad_idle) @(negedge clk);
+        repeat (100) @(negedge clk);
+        stop[job_ctx[1]] = 1'b0;
+        completions[job_ctx[1]] = 0;
+        released[job_ctx[1]].delete();
+
+        // The first job resumes from its save area, and the second runs from the start
+        for (int s = 3; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
+        for (int job = 0; job < 2; job++) begin
+          wait_completions(job_ctx[job], job_segments[job]);
+          check_job(job);
+        end
       end
       "stop": begin
         // Stop the first job's context in mid-segment with reads in flight
