@@ -128,6 +128,9 @@ module tb_asw_flow_path;
   longint save_base[JOBS];
   int latency_max;
   int latency_fixed;
+  bit error_reads;
+  longint error_low;
+  longint error_high;
 
   task automatic fail(string message);
     errors++;
@@ -234,8 +237,10 @@ module tb_asw_flow_path;
           for (int w = 0; w < 8; w++) begin
             rd_cpl[p].data[w*32+:32] <= memory[((entry.req.addr>>2)+8*entry.beat+w)%MEMORY_WORDS];
           end
-          rd_cpl[p].status <= (entry.discard || stop[entry.req.ctx]) ? CPL_DISCARD : CPL_OK;
-          rd_cpl[p].last   <= entry.discard || entry.beat == int'(entry.req.len);
+          rd_cpl[p].status <= (entry.discard || stop[entry.req.ctx]) ? CPL_DISCARD
+              : (p == 2 && error_reads && entry.req.addr >= ADDR_W'(error_low)
+                 && entry.req.addr < ADDR_W'(error_high)) ? CPL_ERROR : CPL_OK;
+          rd_cpl[p].last <= entry.discard || entry.beat == int'(entry.req.len);
           if (entry.discard || entry.beat == int'(entry.req.len)) begin
             void'(reads[p].pop_front());
           end else begin
@@ -446,6 +451,7 @@ module tb_asw_flow_path;
     stop = '0;
     latency_max = 200;
     latency_fixed = 4;
+    error_reads = 1'b0;
     completions = '{default: 0};
     foreach (last_due[p]) last_due[p] = 0;
     write_last_due = 0;
@@ -509,6 +515,27 @@ module tb_asw_flow_path;
           wait_completions(job_ctx[job], job_segments[job]);
           check_job(job);
         end
+      end
+      "read_error": begin
+        // Field reads of the first job's scratch area answer with errors: its first row
+        // below the top level ends SEG_ERROR, then the context is stopped as a fault would
+        error_low   = longint'(flow_job[job_ctx[0]].scratch_base);
+        error_high  = longint'(flow_job[job_ctx[0]].field_base);
+        error_reads = 1'b1;
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        run_segment(job_ctx[0], 3, SEG_ERROR);
+        stop[job_ctx[0]] = 1'b1;
+        while (ctx_busy[job_ctx[0]] || !grad_idle) @(negedge clk);
+        repeat (100) @(negedge clk);
+        stop[job_ctx[0]] = 1'b0;
+        error_reads = 1'b0;
+        wait_completions(job_ctx[0], 3);
+        completions[job_ctx[0]] = 0;
+        released[job_ctx[0]].delete();
+        clear_fields();
+        for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        wait_completions(job_ctx[0], job_segments[0]);
+        check_job(0);
       end
       "stop": begin
         // Stop the first job's context in mid-segment with reads in flight
