@@ -238,7 +238,6 @@ module asw_grad
   logic          sums_ready;
   result_entry_t sums_result;
   logic          sums_busy;
-  logic          result_drop;
 
   asw_grad_sums u_sums (
       .i_clk         (i_clk),
@@ -252,14 +251,40 @@ module asw_grad
       .o_busy        (sums_busy)
   );
 
-  // Results of a stopped context leave without a handshake
-  assign result_drop = i_stop[sums_result.ctx];
-  assign o_result_valid = sums_valid && !result_drop;
-  assign o_result = sums_result.result;
-  assign sums_ready = i_result_ready || result_drop;
+  // Results of a stopped context leave without a handshake, at the FIFO head or in the output
+  // register. The port's valid comes from the output register, so it does not wait for the FIFO.
+  logic         out_valid_r;
+  grad_result_t out_result_r;
+  ctx_t         out_ctx_r;
+  logic         out_drop;
+  logic         out_free;
+  logic         head_drop;
+
+  assign head_drop  = sums_valid && i_stop[sums_result.ctx];
+  assign out_drop   = out_valid_r && i_stop[out_ctx_r];
+  assign out_free   = !out_valid_r || i_result_ready || out_drop;
+  assign sums_ready = head_drop || out_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_free) begin
+      out_valid_r <= sums_valid && !head_drop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_free && sums_valid && !head_drop) begin
+      out_result_r <= sums_result.result;
+      out_ctx_r    <= sums_result.ctx;
+    end
+  end
+
+  assign o_result_valid = out_valid_r && !out_drop && i_rst_n;
+  assign o_result = out_result_r;
 
   assign o_idle = i_rst_n && !cmd_valid && cmd_count == '0 && !front_busy && !iload_busy &&
-      !jtag_busy && !block_valid && block_count == '0 && !gather_busy && !sums_busy;
+      !jtag_busy && !block_valid && block_count == '0 && !gather_busy && !sums_busy && !out_valid_r;
 
 `ifndef SYNTHESIS
   // Checks
@@ -269,10 +294,10 @@ module asw_grad
 
   a_result_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_result_valid && !i_result_ready && !i_stop[sums_result.ctx] |=>
-      o_result_valid && $stable(
+      o_result_valid && !i_result_ready && !i_stop[out_ctx_r] |=>
+      out_valid_r && $stable(
       o_result
-  ) || i_stop[sums_result.ctx]);
+  ));
 
   a_irow_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

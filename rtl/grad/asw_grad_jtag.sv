@@ -180,22 +180,42 @@ module asw_grad_jtag
     end
   end
 
-  // One allocation a cycle, lowest class first
-  logic                    any_miss;
-  logic  [            1:0] alloc_class;
-  logic  [REQ_COUNT_W-1:0] credits_r;
-  logic                    alloc;
-  logic                    push;
-  line_t                   alloc_line;
+  // Allocation, lowest class first. The choice is registered and takes effect a cycle later,
+  // and no new choice is made in that cycle. The pass cannot push meanwhile because it still
+  // misses, so the chosen way stays free.
+  logic                       any_miss;
+  logic     [            1:0] choice_class;
+  logic                       choose;
+  logic     [REQ_COUNT_W-1:0] credits_r;
+  logic                       alloc;
+  logic     [            1:0] alloc_class;
+  line_t                      alloc_line;
+  way_t                       alloc_way;
+  tag_key_t                   alloc_key;
+  logic                       push;
 
   always_comb begin
-    any_miss    = |miss;
-    alloc_class = '0;
-    for (int c = J_CLASSES - 1; c >= 0; c--) if (miss[c]) alloc_class = 2'(c);
+    any_miss     = |miss;
+    choice_class = '0;
+    for (int c = J_CLASSES - 1; c >= 0; c--) if (miss[c]) choice_class = 2'(c);
   end
 
-  assign alloc         = any_miss && victim_found[alloc_class] && credits_r != '0;
-  assign alloc_line    = line_of(alloc_class, set[alloc_class], victim[alloc_class]);
+  assign choose = any_miss && victim_found[choice_class] && credits_r != '0 && !alloc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) alloc <= 1'b0;
+    else alloc <= choose;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (choose) begin
+      alloc_class <= choice_class;
+      alloc_way   <= victim[choice_class];
+      alloc_line  <= line_of(choice_class, set[choice_class], victim[choice_class]);
+      alloc_key   <= key[choice_class];
+    end
+  end
+
   assign o_block_valid = pass_block && !any_miss;
   assign push          = o_block_valid && i_block_ready;
   assign pass_done     = push || (pass_valid_r && pass_r.surface);
@@ -281,13 +301,13 @@ module asw_grad_jtag
         valid_r[alloc_line]    <= 1'b1;
         busy_r[alloc_line]     <= 1'b1;
         beat_r[alloc_line]     <= '0;
-        pointer_r[alloc_class] <= victim[alloc_class] + 1'b1;
+        pointer_r[alloc_class] <= alloc_way + 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (alloc) tag_r[alloc_line] <= key[alloc_class];
+    if (alloc) tag_r[alloc_line] <= alloc_key;
   end
 
   assign o_line_busy = busy_r;
@@ -320,8 +340,8 @@ module asw_grad_jtag
     req_m0_r.ctx <= surface_ctx_r;
     req_m0_r.base <= surface_base_r;
     req_m0_r.pitch_high <= surface_pitch_high_r;
-    req_m0_r.pair <= key[alloc_class][TAG_KEY_W-1:TILE_ROW_W];
-    req_m0_r.tile_row <= key[alloc_class][TILE_ROW_W-1:0];
+    req_m0_r.pair <= alloc_key[TAG_KEY_W-1:TILE_ROW_W];
+    req_m0_r.tile_row <= alloc_key[TILE_ROW_W-1:0];
     req_m0_r.line <= alloc_line;
     req_m1_r <= req_m0_r;
     offset_m1_r         <= OFFSET_W'({16'(req_m0_r.tile_row) * 16'(req_m0_r.pitch_high), 8'h00}) +
@@ -359,7 +379,7 @@ module asw_grad_jtag
     if (!i_rst_n) begin
       credits_r <= REQ_COUNT_W'(REQ_FIFO_DEPTH);
     end else begin
-      credits_r <= credits_r - REQ_COUNT_W'(alloc) + REQ_COUNT_W'(req_taken);
+      credits_r <= credits_r - REQ_COUNT_W'(choose) + REQ_COUNT_W'(req_taken);
     end
   end
 
