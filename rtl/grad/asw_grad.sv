@@ -177,6 +177,24 @@ module asw_grad
       .o_busy         (jtag_busy)
   );
 
+  // Register between the tag compare and the block FIFO's RAM
+  logic   tagged_valid;
+  logic   tagged_ready;
+  block_t tagged_block;
+
+  asw_skid #(
+      .WIDTH($bits(block_t))
+  ) u_block_skid (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (looked_valid),
+      .o_in_ready (looked_ready),
+      .i_in_data  (looked_up),
+      .o_out_valid(tagged_valid),
+      .i_out_ready(tagged_ready),
+      .o_out_data (tagged_block)
+  );
+
   // Block FIFO over the read latency
   logic                                    block_valid;
   logic                                    block_pop;
@@ -190,9 +208,9 @@ module asw_grad
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (1'b0),
-      .i_in_valid (looked_valid),
-      .o_in_ready (looked_ready),
-      .i_in_data  (looked_up),
+      .i_in_valid (tagged_valid),
+      .o_in_ready (tagged_ready),
+      .i_in_data  (tagged_block),
       .o_out_valid(block_valid),
       .i_out_ready(block_pop),
       .o_out_data (block),
@@ -284,7 +302,7 @@ module asw_grad
   assign o_result = out_result_r;
 
   assign o_idle = i_rst_n && !cmd_valid && cmd_count == '0 && !front_busy && !iload_busy &&
-      !jtag_busy && !block_valid && block_count == '0 && !gather_busy && !sums_busy && !out_valid_r;
+      !jtag_busy && !tagged_valid && !block_valid && block_count == '0 && !gather_busy && !sums_busy && !out_valid_r;
 
 `ifndef SYNTHESIS
   // Checks

@@ -29,10 +29,7 @@ module asw_grad_iload
     input  logic                      i_rd_req_ready,
     output mem_req_t                  o_rd_req,
     input  logic                      i_rd_cpl_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The tag names slot and burst, so the completion context is not needed
     input  rd_cpl_t                   i_rd_cpl,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                      o_fill_valid,
     output logic                      o_fill_bank,
     output logic       [I_WORD_W-1:0] o_fill_word,
@@ -145,14 +142,30 @@ module asw_grad_iload
   assign o_rd_req_valid = req_valid_r && i_rst_n;
   assign o_rd_req       = req_r;
 
+  // Completions are registered first and written a cycle later
+  logic    cpl_valid_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The tag names slot and burst, so the completion context is not needed
+  rd_cpl_t cpl_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cpl_valid_r <= 1'b0;
+    else cpl_valid_r <= i_rd_cpl_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_cpl_valid) cpl_r <= i_rd_cpl;
+  end
+
   // Completions: the tag names slot and burst, beats of one burst arrive in order
   slot_t                        cpl_slot;
   burst_t                       cpl_burst;
   logic   [BEAT_IN_BURST_W-1:0] cpl_beat;
   logic   [        BEATS_W-1:0] cpl_index;
 
-  assign cpl_slot  = i_rd_cpl.tag[BURST_W+:SLOT_W];
-  assign cpl_burst = i_rd_cpl.tag[BURST_W-1:0];
+  assign cpl_slot  = cpl_r.tag[BURST_W+:SLOT_W];
+  assign cpl_burst = cpl_r.tag[BURST_W-1:0];
   assign cpl_beat  = beat_r[cpl_slot][cpl_burst];
   assign cpl_index = {cpl_burst, cpl_beat};
 
@@ -163,12 +176,12 @@ module asw_grad_iload
 
   assign burst_rest  = total_r[cpl_slot] - beats_t'({cpl_burst, 3'b000});
   assign burst_beats = burst_rest > beats_t'(MAX_BEATS) ? beats_t'(MAX_BEATS) : burst_rest;
-  assign cpl_done    = i_rd_cpl.last ? burst_beats - beats_t'(cpl_beat) : beats_t'(1);
+  assign cpl_done    = cpl_r.last ? burst_beats - beats_t'(cpl_beat) : beats_t'(1);
 
-  assign o_fill_valid = i_rd_cpl_valid && i_rd_cpl.status == CPL_OK;
+  assign o_fill_valid = cpl_valid_r && cpl_r.status == CPL_OK;
   assign o_fill_bank  = cpl_index[1];
   assign o_fill_word  = slot_base(cpl_slot) + I_WORD_W'({cpl_index[BEATS_W-1:2], cpl_index[0]});
-  assign o_fill_data  = i_rd_cpl.data;
+  assign o_fill_data  = cpl_r.data;
 
   // Slot state update
   always_ff @(posedge i_clk) begin
@@ -196,10 +209,10 @@ module asw_grad_iload
         total_r[load_slot]      <= load_beats;
       end
 
-      if (i_rd_cpl_valid) begin
-        beat_r[cpl_slot][cpl_burst] <= i_rd_cpl.last ? '0 : cpl_beat + 1'b1;
+      if (cpl_valid_r) begin
+        beat_r[cpl_slot][cpl_burst] <= cpl_r.last ? '0 : cpl_beat + 1'b1;
         beats_left_r[cpl_slot] <= beats_left_r[cpl_slot] - cpl_done;
-        if (i_rd_cpl.status != CPL_OK) valid_r[cpl_slot] <= 1'b0;
+        if (cpl_r.status != CPL_OK) valid_r[cpl_slot] <= 1'b0;
       end
     end
   end
@@ -217,15 +230,14 @@ module asw_grad_iload
 
   a_beat_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_cpl_valid |-> beats_left_r[cpl_slot] != '0);
+      cpl_valid_r |-> beats_left_r[cpl_slot] != '0);
 
   a_slot_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_cpl_valid |-> 32'(cpl_slot) < I_SLOTS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_valid_r |-> 32'(cpl_slot) < I_SLOTS);
 
   a_burst_in_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_cpl_valid |-> 32'(cpl_burst) < ROW_BURSTS);
+      cpl_valid_r |-> 32'(cpl_burst) < ROW_BURSTS);
 
   a_no_reload_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_start |-> users_r[load_slot] == '0);
