@@ -270,16 +270,17 @@ module asw_grad
   );
 
   // Results of a stopped context leave without a handshake, at the FIFO head or in the output
-  // register. The port's valid comes from the output register, so it does not wait for the FIFO.
-  logic         out_valid_r;
-  grad_result_t out_result_r;
-  ctx_t         out_ctx_r;
-  logic         out_drop;
-  logic         out_free;
-  logic         head_drop;
+  // register. The output register keeps its context one-hot, so the stop reaches the port's valid
+  // through a single AND-OR.
+  logic                       out_valid_r;
+  grad_result_t               out_result_r;
+  logic         [NUM_CTX-1:0] out_ctx_one_hot_r;
+  logic                       out_drop;
+  logic                       out_free;
+  logic                       head_drop;
 
   assign head_drop  = sums_valid && i_stop[sums_result.ctx];
-  assign out_drop   = out_valid_r && i_stop[out_ctx_r];
+  assign out_drop   = out_valid_r && |(out_ctx_one_hot_r & i_stop);
   assign out_free   = !out_valid_r || i_result_ready || out_drop;
   assign sums_ready = head_drop || out_free;
 
@@ -294,7 +295,7 @@ module asw_grad
   always_ff @(posedge i_clk) begin
     if (out_free && sums_valid && !head_drop) begin
       out_result_r <= sums_result.result;
-      out_ctx_r    <= sums_result.ctx;
+      out_ctx_one_hot_r <= NUM_CTX'(1) << sums_result.ctx;
     end
   end
 
@@ -312,7 +313,7 @@ module asw_grad
 
   a_result_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_result_valid && !i_result_ready && !i_stop[out_ctx_r] |=>
+      o_result_valid && !i_result_ready && !out_drop |=>
       out_valid_r && $stable(
       o_result
   ));

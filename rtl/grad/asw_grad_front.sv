@@ -33,6 +33,27 @@ module asw_grad_front
   typedef logic signed [COORD_S_W-1:0] coord_s_t;
   typedef logic [8:0] half_t;
 
+  // A block between the two geometry stages, or a surface mark
+  typedef struct packed {
+    logic                           surface;
+    ctx_t                           surface_ctx;
+    addr_t                          j_base;
+    logic [7:0]                     pitch_high;
+    ctx_t                           ctx;
+    logic [GRAD_USER_W-1:0]         user;
+    logic [FRAC_W-1:0]              fx;
+    logic [FRAC_W-1:0]              fy;
+    slot_t                          slot_low;
+    slot_t                          slot_high;
+    pick_t [I_SPAN-1:0]             i_rows;
+    logic [READS-1:0]               i_read_enable;
+    logic [READS-1:0]               i_read_half;
+    logic [READS-1:0][I_WORD_W-1:0] i_read_base;
+    level_dim_t [I_SPAN-1:0]        i_cols;
+    level_dim_t [J_SPAN-1:0]        j_cols;
+    level_dim_t [J_SPAN-1:0]        j_rows;
+  } coords_t;
+
   typedef enum logic [2:0] {
     ROW_IDLE,
     ROW_GEOMETRY,
@@ -82,9 +103,12 @@ module asw_grad_front
   addr_t                                          j_surface_base_r;
   logic         [LEVEL_PITCH_W-1:0]               j_surface_pitch_r;
 
-  // Output register
+  // Coordinate and output registers
   logic                                           entry_valid_r;
-  j_entry_t                                       entry_r;
+  coords_t                                        entry_r;
+  logic                                           out_valid_r;
+  j_entry_t                                       out_entry_r;
+  logic                                           out_free;
 
   logic                                           head_is_row;
   logic                                           head_drop;
@@ -92,11 +116,11 @@ module asw_grad_front
   logic                                           take_block;
   logic                                           take_row;
   logic                                           mark_push;
-  j_entry_t                                       block_entry;
 
   assign head_is_row = i_cmd.row;
   assign head_drop = row_drop_r || i_stop[row_ctx_r];
-  assign entry_free = !entry_valid_r || i_entry_ready;
+  assign out_free = !out_valid_r || i_entry_ready;
+  assign entry_free = !entry_valid_r || out_free;
   assign take_row = state_r == ROW_IDLE && i_cmd_valid && head_is_row;
   assign take_block  = state_r == ROW_IDLE && i_cmd_valid && !head_is_row && (head_drop || entry_free);
   assign mark_push = state_r == ROW_MARK && entry_free;
@@ -218,84 +242,108 @@ module asw_grad_front
   assign o_load_pitch_high = i_surface_pitch_r[LEVEL_PITCH_W-1:8];
   assign o_load_width = row_width_r;
 
-  // Block geometry
+  // Block geometry, first stage: the clamped coordinates and the row state the block needs
+  coords_t block_coords;
+
   always_comb begin
     coord_s_t i_left;
     coord_s_t j_left;
     coord_s_t j_top;
-    level_dim_t i_cols[I_SPAN];
-    level_dim_t j_cols[J_SPAN];
-    level_dim_t j_rows[J_SPAN];
-    logic [LEVEL_DIM_W-4:0] i_tile_low;
-    logic [LEVEL_DIM_W-4:0] j_tile_low;
-    logic [LEVEL_DIM_W-4:0] j_tile_high;
-    tile_row_t j_row_low;
-    tile_row_t j_row_high;
-    half_t j_half_low;
-    half_t j_half_high;
 
     i_left = coord_s_t'({i_cmd.block_col, 2'b00}) - coord_s_t'(1);
     j_left = coord_s_t'({i_cmd.block_col, 2'b00}) + (coord_s_t'(i_cmd.vx) >>> FRAC_W);
-    j_top  = coord_s_t'({row_index_r, 2'b00}) + (coord_s_t'(i_cmd.vy) >>> FRAC_W);
-    for (int b = 0; b < I_SPAN; b++) i_cols[b] = clamp_coord(i_left + coord_s_t'(b), row_width_r);
-    for (int b = 0; b < J_SPAN; b++) begin
-      j_cols[b] = clamp_coord(j_left + coord_s_t'(b), row_width_r);
-      j_rows[b] = clamp_coord(j_top + coord_s_t'(b), row_height_r);
-    end
-    i_tile_low                  = i_cols[0][LEVEL_DIM_W-1:3];
-    j_tile_low                  = j_cols[0][LEVEL_DIM_W-1:3];
-    j_tile_high                 = j_cols[J_SPAN-1][LEVEL_DIM_W-1:3];
-    j_row_low                   = tile_row_t'(j_rows[0] >> 3);
-    j_row_high                  = tile_row_t'(j_rows[J_SPAN-1] >> 3);
-    j_half_low                  = half_t'(j_rows[0] >> 2);
-    j_half_high                 = half_t'(j_rows[J_SPAN-1] >> 2);
+    j_top = coord_s_t'({row_index_r, 2'b00}) + (coord_s_t'(i_cmd.vy) >>> FRAC_W);
 
-    block_entry                 = '0;
-    block_entry.pair_low        = pair_t'(j_tile_low >> 1);
-    block_entry.tile_row_low    = j_row_low;
-    block_entry.block.ctx       = row_ctx_r;
-    block_entry.block.user      = i_cmd.user;
-    block_entry.block.fx        = i_cmd.vx[FRAC_W-1:0];
-    block_entry.block.fy        = i_cmd.vy[FRAC_W-1:0];
-    block_entry.block.slot_low  = slot_low_r;
-    block_entry.block.slot_high = slot_high_r;
-    block_entry.block.i_rows    = i_rows_r;
+    block_coords = '0;
+    block_coords.ctx = row_ctx_r;
+    block_coords.user = i_cmd.user;
+    block_coords.fx = i_cmd.vx[FRAC_W-1:0];
+    block_coords.fy = i_cmd.vy[FRAC_W-1:0];
+    block_coords.slot_low = slot_low_r;
+    block_coords.slot_high = slot_high_r;
+    block_coords.i_rows = i_rows_r;
+    block_coords.i_read_enable = i_read_enable_r;
+    block_coords.i_read_half = i_read_half_r;
+    block_coords.i_read_base = i_read_base_r;
+    for (int b = 0; b < I_SPAN; b++) begin
+      block_coords.i_cols[b] = clamp_coord(i_left + coord_s_t'(b), row_width_r);
+    end
+    for (int b = 0; b < J_SPAN; b++) begin
+      block_coords.j_cols[b] = clamp_coord(j_left + coord_s_t'(b), row_width_r);
+      block_coords.j_rows[b] = clamp_coord(j_top + coord_s_t'(b), row_height_r);
+    end
+  end
+
+  // Block geometry, second stage: RAM words and pixel picks
+  function automatic j_entry_t entry_of(coords_t coords);
+    j_entry_t                    entry;
+    logic      [LEVEL_DIM_W-4:0] i_tile_low;
+    logic      [LEVEL_DIM_W-4:0] j_tile_low;
+    logic      [LEVEL_DIM_W-4:0] j_tile_high;
+    tile_row_t                   j_row_low;
+    tile_row_t                   j_row_high;
+    half_t                       j_half_low;
+    half_t                       j_half_high;
+
+    i_tile_low            = coords.i_cols[0][LEVEL_DIM_W-1:3];
+    j_tile_low            = coords.j_cols[0][LEVEL_DIM_W-1:3];
+    j_tile_high           = coords.j_cols[J_SPAN-1][LEVEL_DIM_W-1:3];
+    j_row_low             = tile_row_t'(coords.j_rows[0] >> 3);
+    j_row_high            = tile_row_t'(coords.j_rows[J_SPAN-1] >> 3);
+    j_half_low            = half_t'(coords.j_rows[0] >> 2);
+    j_half_high           = half_t'(coords.j_rows[J_SPAN-1] >> 2);
+
+    entry                 = '0;
+    entry.surface         = coords.surface;
+    entry.surface_ctx     = coords.surface_ctx;
+    entry.j_base          = coords.j_base;
+    entry.pitch_high      = coords.pitch_high;
+    entry.pair_low        = pair_t'(j_tile_low >> 1);
+    entry.tile_row_low    = j_row_low;
+    entry.block.ctx       = coords.ctx;
+    entry.block.user      = coords.user;
+    entry.block.fx        = coords.fx;
+    entry.block.fy        = coords.fy;
+    entry.block.slot_low  = coords.slot_low;
+    entry.block.slot_high = coords.slot_high;
+    entry.block.i_rows    = coords.i_rows;
 
     // I words: bank b holds the tile of x parity b, tile i_tile_low or the one after it
     for (int b = 0; b < BANKS; b++) begin
       pair_t pair;
       pair = pair_t'((i_tile_low + 8'(i_tile_low[0] != b[0])) >> 1);
       for (int k = 0; k < READS; k++) begin
-        block_entry.block.i_reads[k][b].enable = i_read_enable_r[k];
-        block_entry.block.i_reads[k][b].word =
-            i_read_base_r[k] + I_WORD_W'({pair, i_read_half_r[k]});
+        entry.block.i_reads[k][b].enable = coords.i_read_enable[k];
+        entry.block.i_reads[k][b].word =
+            coords.i_read_base[k] + I_WORD_W'({pair, coords.i_read_half[k]});
       end
     end
-    for (int b = 0; b < I_SPAN; b++) block_entry.block.i_cols[b] = i_cols[b][3:0];
+    for (int b = 0; b < I_SPAN; b++) entry.block.i_cols[b] = coords.i_cols[b][3:0];
 
     // J reads: up to three half-tile rows of up to two tiles
     for (int b = 0; b < BANKS; b++) begin
       logic [LEVEL_DIM_W-4:0] tile;
       tile = j_tile_low + 8'(j_tile_low[0] != b[0]);
-      block_entry.block.j_bank_enable[b] = tile <= j_tile_high;
-      block_entry.block.j_bank_x_high[b] = tile[LEVEL_DIM_W-4:1] != j_tile_low[LEVEL_DIM_W-4:1];
+      entry.block.j_bank_enable[b] = tile <= j_tile_high;
+      entry.block.j_bank_x_high[b] = tile[LEVEL_DIM_W-4:1] != j_tile_low[LEVEL_DIM_W-4:1];
     end
     for (int k = 0; k < READS; k++) begin
       half_t half;
       half = j_half_low + half_t'(k);
-      block_entry.block.j_reads[k].enable = half <= j_half_high;
-      block_entry.block.j_reads[k].y_high = tile_row_t'(half >> 1) != j_row_low;
-      block_entry.block.j_reads[k].half = half[0];
+      entry.block.j_reads[k].enable = half <= j_half_high;
+      entry.block.j_reads[k].y_high = tile_row_t'(half >> 1) != j_row_low;
+      entry.block.j_reads[k].half = half[0];
     end
     for (int b = 0; b < J_SPAN; b++) begin
-      block_entry.block.j_cols[b] = j_cols[b][3:0];
-      block_entry.block.j_rows[b] = {2'((j_rows[b] >> 2) - j_half_low), j_rows[b][1:0]};
+      entry.block.j_cols[b] = coords.j_cols[b][3:0];
+      entry.block.j_rows[b] = {2'((coords.j_rows[b] >> 2) - j_half_low), coords.j_rows[b][1:0]};
     end
-    block_entry.block.j_need[0][0] = 1'b1;
-    block_entry.block.j_need[0][1] = j_tile_high[LEVEL_DIM_W-4:1] != j_tile_low[LEVEL_DIM_W-4:1];
-    block_entry.block.j_need[1][0] = j_row_high != j_row_low;
-    block_entry.block.j_need[1][1] = block_entry.block.j_need[0][1] && block_entry.block.j_need[1][0];
-  end
+    entry.block.j_need[0][0] = 1'b1;
+    entry.block.j_need[0][1] = j_tile_high[LEVEL_DIM_W-4:1] != j_tile_low[LEVEL_DIM_W-4:1];
+    entry.block.j_need[1][0] = j_row_high != j_row_low;
+    entry.block.j_need[1][1] = entry.block.j_need[0][1] && entry.block.j_need[1][0];
+    return entry;
+  endfunction
 
   // Entry register: blocks and surface marks in command order
   always_ff @(posedge i_clk) begin
@@ -308,7 +356,7 @@ module asw_grad_front
 
   always_ff @(posedge i_clk) begin
     if (take_block && !head_drop) begin
-      entry_r <= block_entry;
+      entry_r <= block_coords;
     end else if (mark_push && j_mark_r) begin
       entry_r             <= '0;
       entry_r.surface     <= 1'b1;
@@ -318,12 +366,25 @@ module asw_grad_front
     end
   end
 
-  assign o_entry_valid   = entry_valid_r;
-  assign o_entry         = entry_r;
+  // Output register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_free) begin
+      out_valid_r <= entry_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_free && entry_valid_r) out_entry_r <= entry_of(entry_r);
+  end
+
+  assign o_entry_valid   = out_valid_r;
+  assign o_entry         = out_entry_r;
   assign o_use_valid     = take_block && !head_drop;
   assign o_use_slot_low  = slot_low_r;
   assign o_use_slot_high = slot_high_r;
-  assign o_busy          = state_r != ROW_IDLE || entry_valid_r;
+  assign o_busy          = state_r != ROW_IDLE || entry_valid_r || out_valid_r;
 
 `ifndef SYNTHESIS
   // Checks
