@@ -13,7 +13,8 @@ command FIFO        ``asw_fifo``          four commands
 front               ``asw_grad_front``    row set-up, block geometry with every coordinate clamped
 line buffer loader  ``asw_grad_iload``    I slot tags and use counts, tile row reads on stream 5
 J tag stage         ``asw_grad_jtag``     J lookup, allocation and fills on stream 6
-block FIFO          ``asw_fifo_ram``      64 blocks, covers the J read latency
+block FIFO          ``asw_skid``,         64 blocks behind a skid register, covers the J read latency
+                    ``asw_fifo_ram``
 data stage          ``asw_grad_gather``   I and J RAMs, reads the window of one block
 sum pipeline        ``asw_grad_sums``     differences, bilinear J, products and sums, result FIFO
 ==================  ====================  ==================================================================
@@ -25,12 +26,12 @@ A block row j reads I rows 4j-1 to 4j+5, clamped to the level, and these lie in 
 
 The front takes a row command in a few cycles. It works out the row geometry, asks the loader for the low and then the high tile row, and, when the J surface changed, sends a surface mark down the J path. A slot that already holds its tile row of the current I surface is kept, so sweeping the rows of a level in order loads every tile row exactly once. Otherwise the slot is loaded once no queued block uses it and its previous load has completed. The I surface is the context, base, pitch and width of the row command, and a change of any of them, or ``invalidate``, drops every slot tag.
 
-The loader reads a tile row as 256-byte bursts, ``ceil(W / 32)`` of them for a level W pixels wide, with the slot and the burst number in the tag. Every beat is one half tile (four rows of eight pixels) and is written straight into the line buffer. A slot counts its missing beats, and a burst that ends early with a single error or discard beat removes the beats it will never send.
+The loader reads a tile row as 256-byte bursts, ``ceil(W / 32)`` of them for a level W pixels wide, with the slot and the burst number in the tag. Every beat is one half tile (four rows of eight pixels). Beats are registered on arrival and written into the line buffer a cycle later. A slot counts its missing beats, and a burst that ends early with a single error or discard beat removes the beats it will never send.
 
 Block commands
 ==============
 
-The front turns a block command into a block record. Every pixel of the 7x7 I window and of the 6x6 J patch is clamped to the level on its own, and the record names, for each of up to three half-tile rows, the RAM words to read and, for each window row and column, where its pixel sits in what those reads return. The J patch starts at the window origin plus ``n = d >>> 5`` on each axis, and the bilinear weights use ``f = d & 31``, one set for the block. Each record also counts as a use of its two I slots until the data stage has read them.
+The front turns a block command into a block record over two stages, the clamped coordinates first and the RAM words and pixel picks second. Every pixel of the 7x7 I window and of the 6x6 J patch is clamped to the level on its own, and the record names, for each of up to three half-tile rows, the RAM words to read and, for each window row and column, where its pixel sits in what those reads return. The J patch starts at the window origin plus ``n = d >>> 5`` on each axis, and the bilinear weights use ``f = d & 31``, one set for the block. Each record also counts as a use of its two I slots until the data stage has read them.
 
 J cache
 =======
@@ -49,7 +50,7 @@ tag                    p and t, within the current J surface
 fill                   one 4-beat read of ``j_base + t·pitch + 128·p``, tag = line
 =====================  ============================================================
 
-The four lookups of a block therefore fall in four classes and are made in one cycle. A miss takes a free way (one per cycle) and requests the pair, and the block moves on to the block FIFO without waiting for the data, which is how hits pass misses. A line counts the queued blocks that will read it and is marked busy until its fill has ended, and only a line that is neither pending nor busy can be replaced. When every way of a set is pending, the tag stage waits for the data stage to release one. The product ``t·pitch`` is 8 by 8 bits, because pitches are multiples of 256, and the address is formed in three stages behind the allocation, which reserves room in a four-entry request FIFO.
+The four lookups of a block therefore fall in four classes and are made in one cycle, from keys formed as the block enters the stage. A miss chooses a free way, and the choice is registered and takes effect the next cycle, so a block's misses are allocated one every two cycles. The allocation requests the pair, and the block moves on to the block FIFO without waiting for the data, which is how hits pass misses. A line counts the queued blocks that will read it and is marked busy until its fill has ended, and only a line that is neither pending nor busy can be replaced. When every way of a set is pending, the tag stage waits for the data stage to release one. The product ``t·pitch`` is 8 by 8 bits, because pitches are multiples of 256, and the address is formed in three stages behind the allocation, which reserves room in a four-entry request FIFO.
 
 The tag has no context or base. Instead the front sends a surface mark, in order with the blocks, whenever the context, J base or pitch changes and on ``invalidate``, and the mark drops every line. Lines that are still pending or busy are kept from reuse as before, so blocks of the old surface already in the FIFO still read their data. A fill that ends with an error or a discard drops its line and writes nothing.
 
@@ -70,6 +71,8 @@ With macros enabled, each bank maps to two ``fakeram7_256x256`` and the block FI
 
 A block starts when its J lines are no longer busy, its I slots are loaded and the window register is free. Fill beats are written the cycle they arrive, because completions cannot be held back, and a read of the same store waits for that cycle. Each returned read fills the window rows that come from it, picking pixels out of the 16 columns by the clamped coordinate's low four bits. Once the last read is in, the window goes to the sum pipeline and the block releases its J lines and I slots.
 
+A window starts in the sum pipeline only when the four-entry result FIFO has room for its result. The result port is driven from an output register behind that FIFO.
+
 Sum pipeline
 ============
 
@@ -88,12 +91,12 @@ Stage  Work
 8      accumulate over the five rows
 =====  ==================================================================================
 
-Taking the horizontal taps first gives the same integer as the four-term sum of the specification, because every step is exact. A window starts only when the four-entry result FIFO has room for its result.
+Taking the horizontal taps first gives the same integer as the four-term sum of the specification, because every step is exact.
 
 Stop, idle and reset
 ====================
 
-While ``i_stop`` of a context is high, the front drops its row commands and the blocks of a row it opened, and a row whose context has been stopped stays dropped until the next row command. Blocks of the context that are already inside run through the pipeline with the data they get, because in-flight reads of a stopped context complete with ``CPL_DISCARD`` and are not written, and their results are dropped at the output without a handshake. ``o_idle`` is high when every FIFO and stage is empty, no line is busy and no I beat is missing. While ``i_rst_n`` is low, ``o_cmd_ready``, ``o_result_valid`` and both request valids are low.
+While ``i_stop`` of a context is high, the front drops its row commands and the blocks of a row it opened, and a row whose context has been stopped stays dropped until the next row command. Blocks of the context that are already inside run through the pipeline with the data they get, because in-flight reads of a stopped context complete with ``CPL_DISCARD`` and are not written. Their results are dropped without a handshake, at the head of the result FIFO or in the output register, whichever holds them when the stop is seen. ``o_idle`` is high when every FIFO and stage is empty, no line is busy and no I beat is missing. While ``i_rst_n`` is low, ``o_cmd_ready``, ``o_result_valid`` and both request valids are low.
 
 Throughput
 ==========
@@ -103,7 +106,7 @@ The sum pipeline takes a block every five cycles, but the data stage needs six: 
 Known limits
 ============
 
-* The unit has not been through synthesis. The front resolves a block's geometry (a 13-bit add, clamps and tile compares) in one cycle, the tag stage compares four classes of eight ways and picks a victim in one cycle, and the data stage indexes a 256-bit busy vector four times in its start check. These are the paths to look at first.
+* The unit is not part of a top yet, so ``make synth`` has not timed it. The paths with the least margin are the tag compare and victim choice, and the stop that reaches ``o_result_valid`` through one AND-OR, which is a path from an input port to an output port.
 * Because the J tag holds no context or base, two contexts that alternate rows on the unit drop the cache at every row change. Results stay right, and the cost is one reload of the row's pairs.
 * A block command that arrives before any row command, or for a row whose context was stopped, is dropped without a result.
 * Results of a context whose fill ends with ``CPL_ERROR`` are computed from stale data and delivered unless ``i_stop`` of that context has risen by the time they reach the output.
