@@ -69,7 +69,7 @@ block FIFO        ``asw_ram_1r1w``      64       246-bit block record
 
 With macros enabled, each bank maps to two ``fakeram7_256x256`` and the block FIFO to four ``fakeregfile_64x64``, which is eight one-port macros and four register files in all. The J tags, use counts and fill state are about 6,600 flops, and the two window registers about 1,400.
 
-A block starts when its J lines are no longer busy, its I slots are loaded and the window register is free. Fill beats are written the cycle they arrive, because completions cannot be held back, and a read of the same store waits for that cycle. Each returned read fills the window rows that come from it, picking pixels out of the 16 columns by the clamped coordinate's low four bits. Once the last read is in, the window goes to the sum pipeline and the block releases its J lines and I slots.
+A block starts when its J lines are no longer busy, its I slots are loaded and the window register is free. Fill beats are never held back, because completions cannot be, and a read of a store waits while a beat is written into it. Each returned read fills the window rows that come from it, picking pixels out of the 16 columns by the clamped coordinate's low four bits. Once the last read is in, the window goes to the sum pipeline and the block releases its J lines and I slots.
 
 A window starts in the sum pipeline only when the four-entry result FIFO has room for its result. The result port is driven from an output register behind that FIFO.
 
@@ -106,7 +106,7 @@ The sum pipeline takes a block every five cycles, but the data stage needs six: 
 Known limits
 ============
 
-* The unit is not part of a top yet, so ``make synth`` has not timed it. The paths with the least margin are the tag compare and victim choice, and the stop that reaches ``o_result_valid`` through one AND-OR, which is a path from an input port to an output port.
+* The unit is not part of a top yet, so ``make synth`` has not timed it. A synthesis of the unit alone with the project's synthesis script, outside the make targets, left the least margin on ``o_idle`` (an AND of every stage's busy flag), the lane products and the vertical J taps, the line buffer's use counts, and the row state of the front.
 * Because the J tag holds no context or base, two contexts that alternate rows on the unit drop the cache at every row change. Results stay right, and the cost is one reload of the row's pairs.
 * A block command that arrives before any row command, or for a row whose context was stopped, is dropped without a result.
 * Results of a context whose fill ends with ``CPL_ERROR`` are computed from stale data and delivered unless ``i_stop`` of that context has risen by the time they reach the output.
