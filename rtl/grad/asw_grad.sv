@@ -302,8 +302,24 @@ module asw_grad
   assign o_result_valid = out_valid_r && !out_drop && i_rst_n;
   assign o_result = out_result_r;
 
-  assign o_idle = i_rst_n && !cmd_valid && cmd_count == '0 && !front_busy && !iload_busy &&
-      !jtag_busy && !tagged_valid && !block_valid && block_count == '0 && !gather_busy && !sums_busy && !out_valid_r;
+  // Idle is registered, and a command taken in the cycle before clears it, because the
+  // registered state has not seen that command yet
+  logic idle_r;
+  logic cmd_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r      <= 1'b0;
+      cmd_taken_r <= 1'b0;
+    end else begin
+      idle_r <= !cmd_valid && cmd_count == '0 && !front_busy && !iload_busy && !jtag_busy &&
+          !tagged_valid && !block_valid && block_count == '0 && !gather_busy && !sums_busy &&
+          !out_valid_r;
+      cmd_taken_r <= i_cmd_valid && o_cmd_ready;
+    end
+  end
+
+  assign o_idle = idle_r && !cmd_taken_r;
 
 `ifndef SYNTHESIS
   // Checks

@@ -483,6 +483,18 @@ module tb_asw_grad;
     end
   end
 
+  // Idle must never be claimed while the unit owes a result or has a read outstanding
+  always @(negedge clk) begin
+    if (rst_n && idle) begin
+      int owed;
+      owed = 0;
+      foreach (expected[k]) if (!expected[k].may_drop && !stop[expected[k].ctx]) owed++;
+      if (reads[PORT_I].size() + reads[PORT_J].size() > 0) fail("idle with reads outstanding");
+      if (owed > 0 && commands.size() == 0 && !cmd_valid)
+        fail($sformatf("idle with %0d results owed", owed));
+    end
+  end
+
   task automatic wait_drained();
     last_progress = cycle;
     while (commands.size() > 0 || expected.size() > 0 || cmd_valid) @(posedge clk);
