@@ -96,7 +96,7 @@ Taking the horizontal taps first gives the same integer as the four-term sum of 
 Stop, idle and reset
 ====================
 
-While ``i_stop`` of a context is high, the front drops its row commands and the blocks of a row it opened, and a row whose context has been stopped stays dropped until the next row command. Blocks of the context that are already inside run through the pipeline with the data they get, because in-flight reads of a stopped context complete with ``CPL_DISCARD`` and are not written. Their results are dropped without a handshake, at the head of the result FIFO or in the output register, whichever holds them when the stop is seen. ``o_idle`` is high when every FIFO and stage is empty, no line is busy and no I beat is missing. While ``i_rst_n`` is low, ``o_cmd_ready``, ``o_result_valid`` and both request valids are low.
+While ``i_stop`` of a context is high, the front drops its row commands and the blocks of a row it opened, and a row whose context has been stopped stays dropped until the next row command. Blocks of the context that are already inside run through the pipeline with the data they get, because in-flight reads of a stopped context complete with ``CPL_DISCARD`` and are not written. Their results are dropped without a handshake, at the head of the result FIFO or in the output register, whichever holds them when the stop is seen. ``o_idle`` is high when every FIFO and stage is empty, no line is busy and no I beat is missing. It is registered, so it rises a cycle after the unit has drained, and it is low in the cycle after a command is taken. While ``i_rst_n`` is low, ``o_cmd_ready``, ``o_result_valid`` and both request valids are low.
 
 Throughput
 ==========
