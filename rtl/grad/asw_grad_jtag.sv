@@ -1,6 +1,6 @@
 // Tag stage of the J cache, running ahead of the data stage. A block looks up
 // its up to four tile pairs at once, one in each class, takes a free way for
-// every miss (one a cycle) and requests the 128-byte pair, then moves on to the
+// every miss (one every two cycles) and requests the 128-byte pair, then moves on to the
 // block FIFO without waiting for the data. Lines count the queued blocks that
 // will read them and are never replaced while a block or a fill is pending.
 module asw_grad_jtag
