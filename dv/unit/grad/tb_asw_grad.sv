@@ -219,6 +219,7 @@ module tb_asw_grad;
     grad_result_t result;
     ctx_t         ctx;
     bit           may_drop;
+    bit           unchecked;
   } expected_t;
 
   grad_cmd_t        commands        [$];
@@ -262,6 +263,7 @@ module tb_asw_grad;
     entry.result.user = sequence_number;
     entry.ctx         = current_ctx;
     entry.may_drop    = stop[current_ctx];
+    entry.unchecked   = 1'b0;
     expected.push_back(entry);
     sequence_number++;
   endfunction
@@ -344,7 +346,10 @@ module tb_asw_grad;
         end else begin
           if (stop[expected[0].ctx])
             fail($sformatf("result %0d of a stopped context", result.user));
-          if (result !== expected[0].result) begin
+          if (expected[0].unchecked) begin
+            if (result.user !== expected[0].result.user)
+              fail("payload out of order after a read error");
+          end else if (result !== expected[0].result) begin
             fail($sformatf(
                  "result %0d: got gxx %0d gxy %0d gyy %0d bx %0d by %0d user %0d, expected gxx %0d gxy %0d gyy %0d bx %0d by %0d user %0d",
                  checked,
@@ -398,6 +403,8 @@ module tb_asw_grad;
   int    latency_max;
   int    requests        [PORTS];
   int    outstanding_peak[PORTS];
+  int    error_ctx;
+  int    error_beats;
 
   function automatic bit oldest_of_context(int port, int index);
     for (int k = 0; k < index; k++) begin
@@ -453,8 +460,10 @@ module tb_asw_grad;
             beat.last   = 1'b1;
             beat.data   = '0;
           end else begin
-            beat.status = stop[reads[p][k].ctx] ? CPL_DISCARD : CPL_OK;
-            beat.last   = reads[p][k].sent == reads[p][k].beats - 1;
+            beat.status = stop[reads[p][k].ctx] ? CPL_DISCARD :
+                reads[p][k].ctx == error_ctx && p == PORT_J ? CPL_ERROR : CPL_OK;
+            if (beat.status == CPL_ERROR) error_beats++;
+            beat.last = reads[p][k].sent == reads[p][k].beats - 1;
           end
           cpl_valid[p] <= 1'b1;
           cpl[p]       <= beat;
@@ -471,7 +480,7 @@ module tb_asw_grad;
     if (!rst_n) begin
       if (cmd_ready || result_valid || req_valid != '0) fail("valid or ready output high in reset");
     end
-    if (cycle - last_progress > STALL_CYCLES && expected.size() > 0) begin
+    if (cycle - last_progress > STALL_CYCLES && owed_results() > 0) begin
       $display("ERROR: no result for %0d cycles with %0d expected", STALL_CYCLES, expected.size());
       $display("TEST FAILED: %s", TEST_NAME);
       $fatal(1, "watchdog");
@@ -495,11 +504,22 @@ module tb_asw_grad;
     end
   end
 
+  function automatic int owed_results();
+    int owed;
+    owed = 0;
+    foreach (expected[k]) if (!expected[k].may_drop) owed++;
+    return owed;
+  endfunction
+
+  // Results that a stop may drop are only counted once the unit has drained
   task automatic wait_drained();
     last_progress = cycle;
-    while (commands.size() > 0 || expected.size() > 0 || cmd_valid) @(posedge clk);
+    while (commands.size() > 0 || owed_results() > 0 || cmd_valid) @(posedge clk);
     repeat (5) @(posedge clk);
     while (!idle) @(posedge clk);
+    repeat (5) @(posedge clk);
+    dropped += expected.size();
+    expected.delete();
   endtask
 
   task automatic set_traffic(int cmd_p, int result_p, int ready_p, int latency_lo, int latency_hi);
@@ -615,6 +635,32 @@ module tb_asw_grad;
     wait_drained();
   endtask
 
+  // J reads of one context end with CPL_ERROR, and the context is stopped a few cycles later as
+  // its fault would stop it. Results before the stop cannot be checked, but the unit must drain
+  // and the context must then run correctly, so no line filled with an error may hit.
+  task automatic phase_error();
+    int index;
+    index = make_level(80, 24, 3'd7);
+    error_beats = 0;
+    error_ctx = 7;
+    for (int row = 0; row < 6; row++) queue_sweep(index, row, row == 0, 1, 1);
+    foreach (expected[k]) if (expected[k].ctx == 3'd7) expected[k].unchecked = 1'b1;
+    while (error_beats == 0) @(posedge clk);
+    repeat (3) @(posedge clk);
+    stop[7] <= 1'b1;
+    foreach (expected[k]) if (expected[k].ctx == 3'd7) expected[k].may_drop = 1'b1;
+    @(posedge clk);
+    error_ctx = -1;
+    wait_drained();
+    stop[7] <= 1'b0;
+    @(posedge clk);
+    $display("error: %0d error beats, %0d results dropped in all", error_beats, dropped);
+    // No invalidate this time, so only the dropped lines keep the old data out
+    for (int row = 0; row < 6; row++) queue_sweep(index, row, 1'b0, 1, 1);
+    wait_drained();
+    $display("error: context ran again, %0d results checked", checked);
+  endtask
+
   task automatic phase_reset();
     int index;
     index = make_level(64, 24, 3'd3);
@@ -678,6 +724,8 @@ module tb_asw_grad;
     stop                = '0;
     rst_n               = 1'b0;
     cmd                 = '0;
+    error_ctx           = -1;
+    error_beats         = 0;
     present_after_reset = 1'b0;
     requests            = '{default: 0};
     outstanding_peak    = '{default: 0};
@@ -695,6 +743,7 @@ module tb_asw_grad;
       phase_thrash();
       set_traffic(80, 60, 70, 1, 250);
       phase_stop();
+      phase_error();
       phase_reset();
     end
 
