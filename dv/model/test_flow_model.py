@@ -279,10 +279,16 @@ def test_upsample_uniform_and_clamp():
 
 
 def test_output_negated_and_clamped():
-    levels = [np.zeros((8, 8), dtype=np.int64)]
-    result = flow.flow(levels, levels, 0, 0)
-    result.levels[0].dx[:] = -2048
-    assert np.all(flow.pack_vectors(np.clip(2048, -2048, 2047), 0, 0) & 0xFFF == 2047)
+    # Unrelated textures drive level-0 vectors to -2048, whose negation is clamped to 2047
+    rng = np.random.default_rng(1)
+    newest = flow.texture_frame(flow.random_texture(rng), 256, 256)
+    older = flow.texture_frame(flow.random_texture(rng), 256, 256)
+    result = flow.flow(flow.pyramid(newest, 0), flow.pyramid(older, 0), 3, 0)
+    vx, vy = model.unpack_field(result.output)
+    level0 = result.levels[0]
+    assert np.any(level0.dx == -2048) and np.any(level0.dy == -2048)
+    assert np.array_equal(vx, np.minimum(-level0.dx, 2047)) and np.array_equal(vy, np.minimum(-level0.dy, 2047))
+    assert np.array_equal(result.output >> 24, np.minimum(level0.lam >> 10, 255))
 
 
 # Pyramid
@@ -345,3 +351,35 @@ def test_level_words_round_trip():
     for image, place in zip(levels, flow.pyramid_layout(45, 37)):
         assert np.array_equal(flow.read_level(words, place), image)
     assert (masks.view(np.uint8) == 0xFF).sum() == sum(image.size for image in levels)
+
+
+# Cases
+
+
+def flow_case_names():
+    import json
+
+    import gen_case
+
+    names = []
+    for path in sorted(gen_case.CASE_DIR.glob("*.json")):
+        params = json.loads(path.read_text())
+        if params.get("scenario") == "flow_steps" and params.get("ci", True):
+            names.append(path.stem)
+    return names
+
+
+@pytest.mark.parametrize("name", flow_case_names())
+def test_flow_case_builds(name):
+    import json
+
+    import gen_case
+
+    case = gen_case.Case(name, json.loads((gen_case.CASE_DIR / f"{name}.json").read_text()))
+    case.build()
+    windows = [line.split() for line in case.config_extra if line.startswith("window")]
+    for context in case.flow_contexts:
+        # The save area lies in a read-write window of its context
+        assert any(int(w[1]) == context.ctx and int(w[3], 16) <= context.save_base
+                   and context.save_base + flow.SAVE_BYTES - 1 <= int(w[4], 16) and w[5] == "rw" for w in windows)
+    assert case.max_cycles > 0
