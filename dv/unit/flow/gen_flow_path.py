@@ -51,7 +51,8 @@ def main():
         base = number * JOB_SPAN
         blocks_wide, blocks_high = flow.blocks(width, height)
         pitch = flow.field_pitch(blocks_wide)
-        pyramid_bytes = flow.model.round_up(flow.pyramid_span(width, height), 0x1000)
+        last = flow.pyramid_layout(width, height)[-1]
+        pyramid_bytes = flow.model.round_up(last.offset + last.size, 0x1000)
         i_base, j_base = base, base + pyramid_bytes
         scratch_base = j_base + pyramid_bytes
         field_base = scratch_base + flow.model.round_up(flow.scratch_span(width, height), 0x1000)
