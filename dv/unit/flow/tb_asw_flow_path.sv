@@ -351,6 +351,8 @@ module tb_asw_flow_path;
   seg_index_t released[NUM_CTX][$];
   int completions[NUM_CTX];
   seg_status_e last_release;
+  bit stop_seen[NUM_CTX];
+
   bit release_seen;
 
   always @(posedge clk) begin
@@ -375,7 +377,8 @@ module tb_asw_flow_path;
                 $sformatf(
                 "completion of segment %0d, expected %0d", complete.index, released[complete.ctx][0]
                 ));
-          if (complete.status != SEG_DONE)
+          // A row whose writes meet a stop completes with an error
+          if (complete.status != SEG_DONE && !(stop_seen[complete.ctx] && complete.status == SEG_ERROR))
             fail($sformatf("segment %0d completed with status %0d", complete.index, complete.status
                  ));
           void'(released[complete.ctx].pop_front());
@@ -453,6 +456,7 @@ module tb_asw_flow_path;
     latency_fixed = 4;
     error_reads = 1'b0;
     completions = '{default: 0};
+    stop_seen = '{default: 0};
     foreach (last_due[p]) last_due[p] = 0;
     write_last_due = 0;
     save_writes = 0;
@@ -500,12 +504,14 @@ module tb_asw_flow_path;
           begin
             while (save_requests == saves) @(negedge clk);
             stop[job_ctx[1]] = 1'b1;
+            stop_seen[job_ctx[1]] = 1'b1;
           end
         join
         while (ctx_busy[job_ctx[1]] || !grad_idle) @(negedge clk);
         repeat (100) @(negedge clk);
         stop[job_ctx[1]] = 1'b0;
         completions[job_ctx[1]] = 0;
+        stop_seen[job_ctx[1]] = 1'b0;
         released[job_ctx[1]].delete();
 
         // The first job resumes from its save area, and the second runs from the start
@@ -525,12 +531,14 @@ module tb_asw_flow_path;
         for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
         run_segment(job_ctx[0], 3, SEG_ERROR);
         stop[job_ctx[0]] = 1'b1;
+        stop_seen[job_ctx[0]] = 1'b1;
         while (ctx_busy[job_ctx[0]] || !grad_idle) @(negedge clk);
         repeat (100) @(negedge clk);
         stop[job_ctx[0]] = 1'b0;
         error_reads = 1'b0;
         wait_completions(job_ctx[0], 3);
         completions[job_ctx[0]] = 0;
+        stop_seen[job_ctx[0]]   = 1'b0;
         released[job_ctx[0]].delete();
         clear_fields();
         for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
@@ -550,12 +558,14 @@ module tb_asw_flow_path;
             if (reads[0].size() + reads[1].size() + reads[2].size() == 0)
               fail("no read in flight at the stop");
             stop[job_ctx[0]] = 1'b1;
+            stop_seen[job_ctx[0]] = 1'b1;
           end
         join
         while (ctx_busy[job_ctx[0]] || !grad_idle) @(negedge clk);
         repeat (400) @(negedge clk);
         stop[job_ctx[0]] = 1'b0;
         completions[job_ctx[0]] = 0;
+        stop_seen[job_ctx[0]] = 1'b0;
         released[job_ctx[0]].delete();
         for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
         clear_fields();
