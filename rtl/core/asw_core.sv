@@ -316,7 +316,7 @@ module asw_core
       .o_miss_valid    (miss_valid),
       .o_miss_ctx      (miss_ctx),
       .o_unit_busy     (unit_busy),
-      .i_ctx_draining  (warp_ctx_busy | out_ctx_pending | flow_ctx_busy | ~ctx_idle),
+      .i_ctx_draining  (warp_ctx_busy | out_ctx_pending | ~ctx_idle),
       .i_stream_grant  ({STREAM_CHANNELS{1'b0}})
   );
 
