@@ -7,8 +7,8 @@ The flow solver (``asw_flow``) runs the flow jobs of ASW_FLOW one segment at a t
 =====================  ======================================================================
 Module                 Job
 =====================  ======================================================================
-``asw_flow``           segment control, level geometry, save and restore, command issue,
-                       row vector RAM
+``asw_flow``           segment control, save and restore, command issue, row vector RAM
+``asw_flow_geometry``  level sizes, pitches and offsets, the row's addresses
 ``asw_flow_field``     coarse field reads, upsampling, save block read (read stream 7)
 ``asw_flow_solve``     the 2x2 solve, one block a clock, 34 stages
 ``asw_flow_write``     field and save writes (write stream 4), completion counts

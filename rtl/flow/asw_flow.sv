@@ -129,103 +129,39 @@ module asw_flow
     end
   end
 
-  // Level geometry: sizes, pitches and offsets of all four levels
-  level_dim_t [FLOW_LEVELS-1:0] width_r;
-  level_dim_t [FLOW_LEVELS-1:0] height_r;
-  block_index_t [FLOW_LEVELS-1:0] blocks_wide_r;
-  block_index_t [FLOW_LEVELS-1:0] blocks_high_r;
-  logic [FLOW_LEVELS-1:0][5:0] pyramid_pitch_r;
-  logic [FLOW_LEVELS-1:0][8:0] pyramid_rows_r;
-  logic [FLOW_LEVELS-1:0][2:0] scratch_pitch_r;
-  logic [FLOW_LEVELS-1:0][15:0] pyramid_size_r;
-  logic [FLOW_LEVELS-1:0][11:0] scratch_size_r;
-  logic [FLOW_LEVELS-1:0][17:0] pyramid_offset_r;
-  logic [FLOW_LEVELS-1:0][12:0] scratch_offset_r;
+  // Row position and level geometry
+  logic         [              1:0] level_r;
+  block_index_t                     row_r;
+  logic                             invalidate_r;
+  level_dim_t                       level_width;
+  level_dim_t                       level_height;
+  block_index_t                     row_blocks;
+  block_index_t                     level_rows;
+  block_index_t                     coarse_blocks;
+  logic         [LEVEL_PITCH_W-1:0] level_pitch;
+  addr_t                            i_base;
+  addr_t                            j_base;
+  addr_t                            out_base;
+  addr_t                            coarse_a_addr;
+  addr_t                            coarse_b_addr;
 
-  always_ff @(posedge i_clk) begin
-    width_r[0]  <= level_dim_t'(job_r.width);
-    height_r[0] <= level_dim_t'(job_r.height);
-    for (int level = 1; level < FLOW_LEVELS; level++) begin
-      width_r[level]  <= level_dim_t'((job_r.width + (COORD_W'(1) << level) - 1'b1) >> level);
-      height_r[level] <= level_dim_t'((job_r.height + (COORD_W'(1) << level) - 1'b1) >> level);
-    end
-    for (int level = 0; level < FLOW_LEVELS; level++) begin
-      blocks_wide_r[level]   <= block_index_t'((width_r[level] + level_dim_t'(3)) >> 2);
-      blocks_high_r[level]   <= block_index_t'((height_r[level] + level_dim_t'(3)) >> 2);
-      pyramid_pitch_r[level] <= 6'((width_r[level] + level_dim_t'(31)) >> 5);
-      pyramid_rows_r[level]  <= 9'((height_r[level] + level_dim_t'(7)) >> 3);
-      scratch_pitch_r[level] <= 3'((blocks_wide_r[level] + block_index_t'(63)) >> 6);
-      pyramid_size_r[level]  <= 16'(pyramid_pitch_r[level]) * 16'(pyramid_rows_r[level]);
-      scratch_size_r[level]  <= 12'(scratch_pitch_r[level]) * 12'(blocks_high_r[level]);
-    end
-    pyramid_offset_r[0] <= '0;
-    scratch_offset_r[0] <= '0;
-    scratch_offset_r[1] <= '0;
-    for (int level = 1; level < FLOW_LEVELS; level++) begin
-      pyramid_offset_r[level] <= pyramid_offset_r[level-1] + 18'(pyramid_size_r[level-1]);
-    end
-    for (int level = 2; level < FLOW_LEVELS; level++) begin
-      scratch_offset_r[level] <= scratch_offset_r[level-1] + 13'(scratch_size_r[level-1]);
-    end
-  end
-
-  // Row position and the addresses that follow from it
-  logic         [1:0] level_r;
-  block_index_t       row_r;
-  logic               invalidate_r;
-  logic         [1:0] coarse_level;
-  block_index_t       coarse_high;
-  block_index_t       coarse_middle;
-  block_index_t       coarse_other;
-
-  assign coarse_level  = level_r + 1'b1;
-  assign coarse_high   = blocks_high_r[coarse_level];
-  assign coarse_middle = row_r >> 1;
-  always_comb begin
-    if (!row_r[0]) begin
-      coarse_other = coarse_middle == '0 ? '0 : coarse_middle - 1'b1;
-    end else begin
-      coarse_other = coarse_middle + 1'b1 < coarse_high ? coarse_middle + 1'b1 : coarse_middle;
-    end
-  end
-
-  addr_t               i_base_r;
-  addr_t               j_base_r;
-  logic         [31:0] field_pitch_r;
-  block_index_t        row_product_r;
-  logic         [40:0] field_offset;
-  logic         [12:0] scratch_row_r;
-  logic         [12:0] coarse_a_row_r;
-  logic         [12:0] coarse_b_row_r;
-  addr_t               out_base_r;
-  addr_t               coarse_a_addr_r;
-  addr_t               coarse_b_addr_r;
-
-  asw_flow_mul #(
-      .A_W(32),
-      .B_W(BLOCK_INDEX_W)
-  ) u_mul_field_row (
-      .i_clk    (i_clk),
-      .i_a      (field_pitch_r),
-      .i_b      (row_product_r),
-      .o_product(field_offset)
+  asw_flow_geometry u_geometry (
+      .i_clk               (i_clk),
+      .i_job               (job_r),
+      .i_level             (level_r),
+      .i_row               (row_r),
+      .o_width             (level_width),
+      .o_height            (level_height),
+      .o_blocks_wide       (row_blocks),
+      .o_blocks_high       (level_rows),
+      .o_coarse_blocks_wide(coarse_blocks),
+      .o_pitch             (level_pitch),
+      .o_i_base            (i_base),
+      .o_j_base            (j_base),
+      .o_out_base          (out_base),
+      .o_coarse_a_addr     (coarse_a_addr),
+      .o_coarse_b_addr     (coarse_b_addr)
   );
-
-  always_ff @(posedge i_clk) begin
-    field_pitch_r <= job_r.field_pitch;
-    row_product_r <= row_r;
-    i_base_r <= job_r.new_pyramid_base + ADDR_W'({pyramid_offset_r[level_r], 8'h00});
-    j_base_r <= job_r.old_pyramid_base + ADDR_W'({pyramid_offset_r[level_r], 8'h00});
-    scratch_row_r <= scratch_offset_r[level_r] + 13'(row_r) * 13'(scratch_pitch_r[level_r]);
-    coarse_a_row_r <= scratch_offset_r[coarse_level]
-        + 13'(coarse_middle) * 13'(scratch_pitch_r[coarse_level]);
-    coarse_b_row_r <= scratch_offset_r[coarse_level]
-        + 13'(coarse_other) * 13'(scratch_pitch_r[coarse_level]);
-    out_base_r <= (level_r == '0) ? job_r.field_base + ADDR_W'(field_offset)
-        : job_r.scratch_base + ADDR_W'({scratch_row_r, 8'h00});
-    coarse_a_addr_r <= job_r.scratch_base + ADDR_W'({coarse_a_row_r, 8'h00});
-    coarse_b_addr_r <= job_r.scratch_base + ADDR_W'({coarse_b_row_r, 8'h00});
-  end
 
   // Position held between segments, and the per-context saved flags
   logic                       held_valid_r;
@@ -238,7 +174,7 @@ module asw_flow
   logic                       last_row;
   logic                       last_segment;
 
-  assign last_row = row_r + 1'b1 >= blocks_high_r[level_r];
+  assign last_row = row_r + 1'b1 >= level_rows;
   assign last_segment = last_row && level_r == '0;
 
   // Save block contents
@@ -258,7 +194,6 @@ module asw_flow
       && restore_beat[63:32] == 32'(seg_index_r);
 
   // Sweep counters
-  block_index_t                           row_blocks;
   issue_t                                 row_iterations;
   issue_t                                 issue_count_r;
   block_index_t                           issue_column_r;
@@ -270,7 +205,6 @@ module asw_flow
   logic         [       BEAT_COUNT_W-1:0] beat_free;
   logic         [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
 
-  assign row_blocks = blocks_wide_r[level_r];
   assign row_iterations = issue_t'(row_blocks) * issue_t'(SWEEPS);
   assign in_flight = issue_count_r - out_count_r;
   assign final_sweep_room = issue_sweep_r != 2'(SWEEPS - 1)
@@ -362,11 +296,11 @@ module asw_flow
     cmd_in.row = row_cmd_push;
     cmd_in.invalidate = row_cmd_push && invalidate_r;
     cmd_in.ctx = seg_ctx_r;
-    cmd_in.i_base = i_base_r;
-    cmd_in.j_base = j_base_r;
-    cmd_in.pitch = LEVEL_PITCH_W'({pyramid_pitch_r[level_r], 8'h00});
-    cmd_in.width = width_r[level_r];
-    cmd_in.height = height_r[level_r];
+    cmd_in.i_base = i_base;
+    cmd_in.j_base = j_base;
+    cmd_in.pitch = level_pitch;
+    cmd_in.width = level_width;
+    cmd_in.height = level_height;
     cmd_in.block_row = row_r;
     cmd_in.block_col = issue_column_s1_r;
     cmd_in.vx = row_read_data[FLOW_VEC_W-1:0];
@@ -478,9 +412,9 @@ module asw_flow
       .i_fetch        (field_fetch || (state_r == S_LEVEL_WAIT && state_nxt == S_FILL)),
       .i_ctx          (seg_ctx_r),
       .i_zero         (level_r == job_r.top_level),
-      .i_row_a_addr   (coarse_a_addr_r),
-      .i_row_b_addr   (coarse_b_addr_r),
-      .i_coarse_words (blocks_wide_r[coarse_level]),
+      .i_row_a_addr   (coarse_a_addr),
+      .i_row_b_addr   (coarse_b_addr),
+      .i_coarse_words (coarse_blocks),
       .i_fine_words   (row_blocks),
       .i_restore      (field_restore),
       .i_restore_addr (save_base_r),
@@ -515,7 +449,7 @@ module asw_flow
       .i_rst_n        (i_rst_n),
       .i_row_open     (row_cmd_push),
       .i_row_ctx      (seg_ctx_r),
-      .i_row_base     (out_base_r),
+      .i_row_base     (out_base),
       .i_row_words    (row_blocks),
       .i_word_valid   (word_valid),
       .i_word         (word),
@@ -820,7 +754,7 @@ module asw_flow
 
   logic unused;
   assign unused = ^{i_preempt, side_in_ready, record_in_ready, solve_singular, i_start.resume,
-                    i_start.resume_point, field_offset[40], restore_beat,
+                    i_start.resume_point, restore_beat,
                     solve_user[GRAD_USER_W-1:BLOCK_INDEX_W+2]};
 
 `ifndef SYNTHESIS
