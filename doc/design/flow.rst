@@ -87,9 +87,9 @@ The flow path testbench (``tb_asw_flow_path``) runs ``asw_flow`` and ``asw_grad`
 ==============================================  ==========  ==================================  ===================
 Figure                                          Target      Measured                            Target run
 ==============================================  ==========  ==================================  ===================
-block iterations a clock at level 0, rows of    0.125       0.137 (1,536 in 11,176 cycles)      ``make test``
-128 blocks, fixed 200-cycle read latency                                                        (``flow_perf``)
-block iterations a clock over a full-eye job,   0.125       0.134 (290,715 in 2,171,020         ``make throughput``
+block iterations a clock at level 0, rows of    0.125       0.137 (1,536 in 11,181 to 11,184    ``make test``
+128 blocks, fixed 200-cycle read latency                    cycles in the two simulators)       (``flow_perf``)
+block iterations a clock over a full-eye job,   0.125       0.134 (290,715 in 2,172,664         ``make throughput``
 1080x1080 at level 0, four levels, 100 to                   cycles)                             (``flow_full_eye``)
 200-cycle latency
 ==============================================  ==========  ==================================  ===================

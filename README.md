@@ -63,8 +63,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Spread of bytes among six equal-weight best-effort warp contexts, 32-row strips (`sr6_warp_drr`, 134,000 cycles) | within 10% | 5.6% (444,928 to 471,296 bytes) | `make test` |
 | Spread of bytes among equal-weight best-effort contexts over 1,000,000 cycles, eyes running, one context faulting (`dr5_fairness`) | within 10% | 3.3% (2,557,312 to 2,643,328 bytes among the five that do not fault) | `make long` |
 | Synthesis of `asw_flow_top` at the slow corner | 575 MHz | met with 1 ps to spare by the synthesis estimate of the layout: 655,607 cells, 101,948 registers, 187,346 µm² (second attempt; the first missed by 35 ps on a tile cache path, which was pipelined) | `make synth` |
-| Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations, 100 to 200-cycle latency (`flow_full_eye`, doorbell to fence) | at least 0.125 block iterations a clock | 0.134 (290,715 block iterations in 2,171,020 cycles) | `make throughput` |
-| Flow block iterations a clock at level 0, rows of 128 blocks, fixed 200-cycle latency (`flow_perf`, unit testbench of the flow path) | at least 0.125 | 0.137 (1,536 in 11,176 cycles) | `make test` |
+| Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations, 100 to 200-cycle latency (`flow_full_eye`, doorbell to fence) | at least 0.125 block iterations a clock | 0.134 (290,715 block iterations in 2,172,664 cycles) | `make throughput` |
+| Flow block iterations a clock at level 0, rows of 128 blocks, fixed 200-cycle latency (`flow_perf`, unit testbench of the flow path) | at least 0.125 | 0.137 (1,536 in 11,181 to 11,184 cycles) | `make test` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency, from the first start to the last level-0 completion (`pyr_perf`, unit testbench of the pyramid builder) | at least 4 pixels a clock | 4.46 (131,072 pixels in 29,417 cycles) | `make test` |
 | Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
 
