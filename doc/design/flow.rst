@@ -7,8 +7,8 @@ The flow solver (``asw_flow``) runs the flow jobs of ASW_FLOW one segment at a t
 =====================  ======================================================================
 Module                 Job
 =====================  ======================================================================
-``asw_flow``           segment control, level geometry, save and restore, command issue,
-                       row vector RAM
+``asw_flow``           segment control, save and restore, command issue, row vector RAM
+``asw_flow_geometry``  level sizes, pitches and offsets, the row's addresses
 ``asw_flow_field``     coarse field reads, upsampling, save block read (read stream 7)
 ``asw_flow_solve``     the 2x2 solve, one block a clock, 34 stages
 ``asw_flow_write``     field and save writes (write stream 4), completion counts
@@ -40,9 +40,9 @@ Stage      Work
 5          det, the discriminant (Gxx - Gyy)² + 4·Gxy², signed update terms
 6          Nx, Ny, leading one k of det
 7          mantissa M of det, N shifted by k - 4
-8 to 18    A clamped; reciprocal R of M in our own ``asw_recip``
+8 to 18    A clamped, and the reciprocal R of M in the unit's own ``asw_recip``
 19 to 21   A·R for both axes
-22 to 25  signed product, rounding, negation, d + Δ, clamp
+22 to 25   signed product, rounding, negation, d + Δ, clamp
 6 to 30    isqrt of the discriminant, one bit a stage
 31 to 33   λ, the threshold test and confidence, the output vector
 =========  ==========================================================================
@@ -75,21 +75,24 @@ A restored block whose first two words do not match the start releases ``SEG_ERR
 Stop and errors
 ===============
 
-When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle. The unit then flushes its command FIFO, takes and drops every result, and waits until the gradient unit is idle, the solver is empty and its own reads have completed, before it takes another start. Bursts that were already closed are still requested and complete as discards, because the engine never issues a request of a stopped context. The held position and saved flag of a stopped context are dropped. ``o_ctx_busy`` is high for a context while the unit has a segment, a read, a write or a gradient command of it, and the core adds it to the command processor's unit-busy input and the scheduler's draining input, so a context cannot leave ``STOPPING`` while flow work of it is still on its way.
+When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle. The unit then flushes its command FIFO, takes and drops every result, and waits until the gradient unit is idle, the solver is empty and its own reads have completed, before it takes another start. Bursts that were already closed are still requested and complete as discards, because the engine never issues a request of a stopped context. The held position and saved flag of a stopped context are dropped. ``o_ctx_busy`` is high for a context while the unit has a segment, a read, a write or a gradient command of it, and the core adds it to the command processor's unit-busy input, so a context cannot leave ``STOPPING`` while flow work of it is still on its way. The scheduler's draining input is left as the specification defines it, because flow work does not sit ahead of an eye's pixels in the warp pipeline. It already sees the unit's transactions in the AXI engine.
 
 A read completion with an error or discard during the row fetch or the restore releases the segment ``SEG_ERROR``.
 
 Measured
 ========
 
-The flow path testbench (``tb_asw_flow_path``) runs ``asw_flow`` and ``asw_grad`` on a port-level memory whose writes land only with their completion, so a read that overtakes an unacknowledged write sees old data. The figure below was measured by ``make test`` (test ``flow_perf``).
+The flow path testbench (``tb_asw_flow_path``) runs ``asw_flow`` and ``asw_grad`` on a port-level memory whose writes land only with their completion, so a read that overtakes an unacknowledged write sees old data. The top-level case ``flow_full_eye`` runs a whole job through the block from doorbell to fence.
 
-==================================================  ==========  ==============================
-Figure                                              Target      Measured
-==================================================  ==========  ==============================
-block iterations a clock at level 0, rows of 128    0.125       0.137 (1,536 in 11,176 cycles)
-blocks, fixed 200-cycle read latency
-==================================================  ==========  ==============================
+==============================================  ==========  ==================================  ===================
+Figure                                          Target      Measured                            Target run
+==============================================  ==========  ==================================  ===================
+block iterations a clock at level 0, rows of    0.125       0.137 (1,536 in 11,181 to 11,184    ``make test``
+128 blocks, fixed 200-cycle read latency                    cycles in the two simulators)       (``flow_perf``)
+block iterations a clock over a full-eye job,   0.125       0.134 (290,715 in 2,172,664         ``make throughput``
+1080x1080 at level 0, four levels, 100 to                   cycles)                             (``flow_full_eye``)
+200-cycle latency
+==============================================  ==========  ==================================  ===================
 
 Limits
 ======

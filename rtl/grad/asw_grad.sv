@@ -177,6 +177,24 @@ module asw_grad
       .o_busy         (jtag_busy)
   );
 
+  // Register between the tag compare and the block FIFO's RAM
+  logic   tagged_valid;
+  logic   tagged_ready;
+  block_t tagged_block;
+
+  asw_skid #(
+      .WIDTH($bits(block_t))
+  ) u_block_skid (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (looked_valid),
+      .o_in_ready (looked_ready),
+      .i_in_data  (looked_up),
+      .o_out_valid(tagged_valid),
+      .i_out_ready(tagged_ready),
+      .o_out_data (tagged_block)
+  );
+
   // Block FIFO over the read latency
   logic                                    block_valid;
   logic                                    block_pop;
@@ -190,9 +208,9 @@ module asw_grad
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (1'b0),
-      .i_in_valid (looked_valid),
-      .o_in_ready (looked_ready),
-      .i_in_data  (looked_up),
+      .i_in_valid (tagged_valid),
+      .o_in_ready (tagged_ready),
+      .i_in_data  (tagged_block),
       .o_out_valid(block_valid),
       .i_out_ready(block_pop),
       .o_out_data (block),
@@ -238,7 +256,6 @@ module asw_grad
   logic          sums_ready;
   result_entry_t sums_result;
   logic          sums_busy;
-  logic          result_drop;
 
   asw_grad_sums u_sums (
       .i_clk         (i_clk),
@@ -252,14 +269,57 @@ module asw_grad
       .o_busy        (sums_busy)
   );
 
-  // Results of a stopped context leave without a handshake
-  assign result_drop = i_stop[sums_result.ctx];
-  assign o_result_valid = sums_valid && !result_drop;
-  assign o_result = sums_result.result;
-  assign sums_ready = i_result_ready || result_drop;
+  // Results of a stopped context leave without a handshake, at the FIFO head or in the output
+  // register. The output register keeps its context one-hot, so the stop reaches the port's valid
+  // through a single AND-OR.
+  logic                       out_valid_r;
+  grad_result_t               out_result_r;
+  logic         [NUM_CTX-1:0] out_ctx_one_hot_r;
+  logic                       out_drop;
+  logic                       out_free;
+  logic                       head_drop;
 
-  assign o_idle = i_rst_n && !cmd_valid && cmd_count == '0 && !front_busy && !iload_busy &&
-      !jtag_busy && !block_valid && block_count == '0 && !gather_busy && !sums_busy;
+  assign head_drop  = sums_valid && i_stop[sums_result.ctx];
+  assign out_drop   = out_valid_r && |(out_ctx_one_hot_r & i_stop);
+  assign out_free   = !out_valid_r || i_result_ready || out_drop;
+  assign sums_ready = head_drop || out_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_free) begin
+      out_valid_r <= sums_valid && !head_drop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_free && sums_valid && !head_drop) begin
+      out_result_r <= sums_result.result;
+      out_ctx_one_hot_r <= NUM_CTX'(1) << sums_result.ctx;
+    end
+  end
+
+  assign o_result_valid = out_valid_r && !out_drop && i_rst_n;
+  assign o_result = out_result_r;
+
+  // Idle is registered, and a command taken in the cycle before clears it, because the
+  // registered state has not seen that command yet
+  logic idle_r;
+  logic cmd_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r      <= 1'b0;
+      cmd_taken_r <= 1'b0;
+    end else begin
+      idle_r <= !cmd_valid && cmd_count == '0 && !front_busy && !iload_busy && !jtag_busy &&
+          !tagged_valid && !block_valid && block_count == '0 && !gather_busy && !sums_busy &&
+          !out_valid_r;
+      cmd_taken_r <= i_cmd_valid && o_cmd_ready;
+    end
+  end
+
+  assign o_idle = idle_r && !cmd_taken_r;
 
 `ifndef SYNTHESIS
   // Checks
@@ -269,10 +329,10 @@ module asw_grad
 
   a_result_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_result_valid && !i_result_ready && !i_stop[sums_result.ctx] |=>
-      o_result_valid && $stable(
+      o_result_valid && !i_result_ready && !out_drop |=>
+      out_valid_r && $stable(
       o_result
-  ) || i_stop[sums_result.ctx]);
+  ));
 
   a_irow_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

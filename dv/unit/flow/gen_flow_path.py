@@ -8,7 +8,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 import asw_flow_model as flow  # noqa: E402
 
-MEMORY_BYTES = 1 << 18
+MEMORY_BYTES = 1 << 19
 JOB_SPAN = 0x10000
 
 # (context, level-0 width, height, top level, threshold, shift x, shift y, seed)
@@ -16,6 +16,7 @@ JOBS = [
     (2, 44, 36, 2, 4, 2.3, -1.6, 11),
     (5, 40, 28, 1, 0, -3.4, 0.8, 12),
     (6, 512, 16, 1, 2, 1.7, 0.6, 13),
+    (7, 8, 9, 3, 1, 0.9, -0.4, 14),
 ]
 
 
@@ -50,7 +51,8 @@ def main():
         base = number * JOB_SPAN
         blocks_wide, blocks_high = flow.blocks(width, height)
         pitch = flow.field_pitch(blocks_wide)
-        pyramid_bytes = flow.model.round_up(flow.pyramid_span(width, height), 0x1000)
+        last = flow.pyramid_layout(width, height)[-1]
+        pyramid_bytes = flow.model.round_up(last.offset + last.size, 0x1000)
         i_base, j_base = base, base + pyramid_bytes
         scratch_base = j_base + pyramid_bytes
         field_base = scratch_base + flow.model.round_up(flow.scratch_span(width, height), 0x1000)

@@ -10,8 +10,8 @@ module tb_asw_flow_path;
   /* verilator lint_off BLKSEQ */
 
   localparam string NAME = "tb_asw_flow_path";
-  localparam int MEMORY_WORDS = 1 << 16;
-  localparam int JOBS = 3;
+  localparam int MEMORY_WORDS = 1 << 17;
+  localparam int JOBS = 4;
   localparam int READ_PORTS = 3;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
 
@@ -128,6 +128,9 @@ module tb_asw_flow_path;
   longint save_base[JOBS];
   int latency_max;
   int latency_fixed;
+  bit error_reads;
+  longint error_low;
+  longint error_high;
 
   task automatic fail(string message);
     errors++;
@@ -234,8 +237,10 @@ module tb_asw_flow_path;
           for (int w = 0; w < 8; w++) begin
             rd_cpl[p].data[w*32+:32] <= memory[((entry.req.addr>>2)+8*entry.beat+w)%MEMORY_WORDS];
           end
-          rd_cpl[p].status <= (entry.discard || stop[entry.req.ctx]) ? CPL_DISCARD : CPL_OK;
-          rd_cpl[p].last   <= entry.discard || entry.beat == int'(entry.req.len);
+          rd_cpl[p].status <= (entry.discard || stop[entry.req.ctx]) ? CPL_DISCARD
+              : (p == 2 && error_reads && entry.req.addr >= ADDR_W'(error_low)
+                 && entry.req.addr < ADDR_W'(error_high)) ? CPL_ERROR : CPL_OK;
+          rd_cpl[p].last <= entry.discard || entry.beat == int'(entry.req.len);
           if (entry.discard || entry.beat == int'(entry.req.len)) begin
             void'(reads[p].pop_front());
           end else begin
@@ -266,6 +271,7 @@ module tb_asw_flow_path;
   write_t done_writes[$];
   longint write_last_due;
   int save_writes;
+  int save_requests;
 
   function automatic bit allowed_word(int ctx, int index);
     for (int job = 0; job < JOBS; job++) begin
@@ -284,6 +290,9 @@ module tb_asw_flow_path;
       wr_cpl_valid <= 1'b0;
     end else begin
       if (wr_req_valid && wr_req_ready) begin
+        for (int job = 0; job < JOBS; job++) begin
+          if (wr_req.addr == ADDR_W'(save_base[job])) save_requests++;
+        end
         entry.req = wr_req;
         entry.discard = stop[wr_req.ctx];
         entry.beats = 0;
@@ -342,6 +351,8 @@ module tb_asw_flow_path;
   seg_index_t released[NUM_CTX][$];
   int completions[NUM_CTX];
   seg_status_e last_release;
+  bit stop_seen[NUM_CTX];
+
   bit release_seen;
 
   always @(posedge clk) begin
@@ -366,7 +377,8 @@ module tb_asw_flow_path;
                 $sformatf(
                 "completion of segment %0d, expected %0d", complete.index, released[complete.ctx][0]
                 ));
-          if (complete.status != SEG_DONE)
+          // A row whose writes meet a stop completes with an error
+          if (complete.status != SEG_DONE && !(stop_seen[complete.ctx] && complete.status == SEG_ERROR))
             fail($sformatf("segment %0d completed with status %0d", complete.index, complete.status
                  ));
           void'(released[complete.ctx].pop_front());
@@ -442,10 +454,13 @@ module tb_asw_flow_path;
     stop = '0;
     latency_max = 200;
     latency_fixed = 4;
+    error_reads = 1'b0;
     completions = '{default: 0};
+    stop_seen = '{default: 0};
     foreach (last_due[p]) last_due[p] = 0;
     write_last_due = 0;
     save_writes = 0;
+    save_requests = 0;
     if (!$value$plusargs("test=%s", scenario)) scenario = "plain";
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case directory");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -457,7 +472,9 @@ module tb_asw_flow_path;
 
     case (scenario)
       "plain": begin
-        for (int job = 0; job < 2; job++) begin
+        // Jobs 0 and 1, then the smallest frame, whose upper levels are one block wide
+        for (int job = 0; job < JOBS; job++) begin
+          if (job == 2) continue;
           for (int s = 0; s < job_segments[job]; s++) run_segment(job_ctx[job], s, SEG_DONE);
           wait_completions(job_ctx[job], job_segments[job]);
           check_job(job);
@@ -477,6 +494,57 @@ module tb_asw_flow_path;
         if (save_writes == 0) fail("no save area was written");
         $display("%0d save area words written", save_writes);
       end
+      "stop_switch": begin
+        // The second job's context is stopped while its start is saving the first job
+        int saves;
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        saves = save_requests;
+        fork
+          run_segment(job_ctx[1], 0, SEG_STOPPED);
+          begin
+            while (save_requests == saves) @(negedge clk);
+            stop[job_ctx[1]] = 1'b1;
+            stop_seen[job_ctx[1]] = 1'b1;
+          end
+        join
+        while (ctx_busy[job_ctx[1]] || !grad_idle) @(negedge clk);
+        repeat (100) @(negedge clk);
+        stop[job_ctx[1]] = 1'b0;
+        completions[job_ctx[1]] = 0;
+        stop_seen[job_ctx[1]] = 1'b0;
+        released[job_ctx[1]].delete();
+
+        // The first job resumes from its save area, and the second runs from the start
+        for (int s = 3; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
+        for (int job = 0; job < 2; job++) begin
+          wait_completions(job_ctx[job], job_segments[job]);
+          check_job(job);
+        end
+      end
+      "read_error": begin
+        // Field reads of the first job's scratch area answer with errors: its first row
+        // below the top level ends SEG_ERROR, then the context is stopped as a fault would
+        error_low   = longint'(flow_job[job_ctx[0]].scratch_base);
+        error_high  = longint'(flow_job[job_ctx[0]].field_base);
+        error_reads = 1'b1;
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        run_segment(job_ctx[0], 3, SEG_ERROR);
+        stop[job_ctx[0]] = 1'b1;
+        stop_seen[job_ctx[0]] = 1'b1;
+        while (ctx_busy[job_ctx[0]] || !grad_idle) @(negedge clk);
+        repeat (100) @(negedge clk);
+        stop[job_ctx[0]] = 1'b0;
+        error_reads = 1'b0;
+        wait_completions(job_ctx[0], 3);
+        completions[job_ctx[0]] = 0;
+        stop_seen[job_ctx[0]]   = 1'b0;
+        released[job_ctx[0]].delete();
+        clear_fields();
+        for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        wait_completions(job_ctx[0], job_segments[0]);
+        check_job(0);
+      end
       "stop": begin
         // Stop the first job's context in mid-segment with reads in flight
         for (int s = 0; s < 5; s++) run_segment(job_ctx[0], s, SEG_DONE);
@@ -490,12 +558,14 @@ module tb_asw_flow_path;
             if (reads[0].size() + reads[1].size() + reads[2].size() == 0)
               fail("no read in flight at the stop");
             stop[job_ctx[0]] = 1'b1;
+            stop_seen[job_ctx[0]] = 1'b1;
           end
         join
         while (ctx_busy[job_ctx[0]] || !grad_idle) @(negedge clk);
         repeat (400) @(negedge clk);
         stop[job_ctx[0]] = 1'b0;
         completions[job_ctx[0]] = 0;
+        stop_seen[job_ctx[0]] = 1'b0;
         released[job_ctx[0]].delete();
         for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
         clear_fields();
