@@ -1,0 +1,6 @@
+rtl/pkg/asw_pkg.sv
+rtl/pkg/asw_axi_pkg.sv
+rtl/pkg/asw_seg_pkg.sv
+-f rtl/common/common.f
+-f rtl/scat/scat.f
+dv/unit/scat/tb_asw_scat.sv

@@ -1,0 +1,842 @@
+// Unit testbench of the vector scatter
+module tb_asw_scat;
+
+  import asw_pkg::*;
+  import asw_axi_pkg::*;
+  import asw_seg_pkg::*;
+
+  localparam string TEST_NAME = "tb_asw_scat";
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam int DEFAULT_SEED = 1;
+  localparam longint FULL_EYE_BUDGET = 200_000;
+  localparam int SCRUB_CYCLES = 10_000;
+  localparam logic [31:0] UNWRITTEN = 32'hDEAD_BEEF;
+
+  // Clock, reset, cycle count
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  int     errors;
+  int     checked_words;
+  string  test;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        $display("ERROR: cycle watchdog expired at cycle %0d", cycle);
+        $display("TEST FAILED: %s", TEST_NAME);
+        $fatal(1, "watchdog");
+      end
+    end
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+    if (errors > 20) begin
+      $display("TEST FAILED: %s", TEST_NAME);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // Device under test
+  logic                        start_valid;
+  logic                        start_ready;
+  seg_start_t                  start;
+  logic                        release_valid;
+  seg_release_t                release_info;
+  logic                        complete_valid;
+  seg_complete_t               complete;
+  scatter_job_t  [NUM_CTX-1:0] scatter_job;
+  logic          [NUM_CTX-1:0] stop;
+  logic                        rd_req_valid;
+  logic                        rd_req_ready;
+  mem_req_t                    rd_req;
+  logic                        rd_cpl_valid;
+  rd_cpl_t                     rd_cpl;
+  logic                        wr_req_valid;
+  logic                        wr_req_ready;
+  mem_req_t                    wr_req;
+  logic                        wr_beat_valid;
+  logic                        wr_beat_ready;
+  wr_beat_t                    wr_beat;
+  logic                        wr_cpl_valid;
+  wr_cpl_t                     wr_cpl;
+
+  asw_scat u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_start_valid   (start_valid),
+      .o_start_ready   (start_ready),
+      .i_start         (start),
+      .i_preempt       (1'b0),
+      .o_release_valid (release_valid),
+      .o_release       (release_info),
+      .o_complete_valid(complete_valid),
+      .o_complete      (complete),
+      .i_scatter_job   (scatter_job),
+      .i_stop          (stop),
+      .o_rd_req_valid  (rd_req_valid),
+      .i_rd_req_ready  (rd_req_ready),
+      .o_rd_req        (rd_req),
+      .i_rd_cpl_valid  (rd_cpl_valid),
+      .i_rd_cpl        (rd_cpl),
+      .o_wr_req_valid  (wr_req_valid),
+      .i_wr_req_ready  (wr_req_ready),
+      .o_wr_req        (wr_req),
+      .o_wr_beat_valid (wr_beat_valid),
+      .i_wr_beat_ready (wr_beat_ready),
+      .o_wr_beat       (wr_beat),
+      .i_wr_cpl_valid  (wr_cpl_valid),
+      .i_wr_cpl        (wr_cpl)
+  );
+
+  // Memory settings, changed between phases
+  int rd_latency_min = 20;
+  int rd_latency_max = 20;
+  int wr_latency = 30;
+  int ready_percent = 100;
+
+  function automatic bit chance(int percent);
+    return int'($urandom_range(99)) < percent;
+  endfunction
+
+  // Memory image in 32-bit words
+  logic [31:0] memory[longint];
+
+  function automatic logic [31:0] read_word(longint address);
+    if (memory.exists(address >> 2)) return memory[address>>2];
+    return UNWRITTEN;
+  endfunction
+
+  function automatic logic [15:0] read_half(longint address);
+    logic [31:0] word;
+    word = read_word(address);
+    return address[1] ? word[31:16] : word[15:0];
+  endfunction
+
+  // Destination surface of each context, for the write check
+  longint dst_low     [NUM_CTX];
+  longint dst_pitch_of[NUM_CTX];
+  int     dst_rows    [NUM_CTX];
+  int     dst_cols    [NUM_CTX];
+
+  // Read side of the memory model: in order, with a latency per burst
+  typedef struct {
+    mem_req_t req;
+    longint   due;
+  } read_t;
+
+  read_t reads           [$];
+  int    read_beat;
+  int    reads_accepted;
+  int    reads_completed;
+
+  logic  ready_gate;
+  always_ff @(posedge clk) ready_gate <= chance(ready_percent);
+
+  assign rd_req_ready = rst_n && ready_gate;
+
+  always @(posedge clk) begin
+    rd_cpl_valid <= 1'b0;
+    if (!rst_n) begin
+      reads.delete();
+      read_beat <= 0;
+    end else begin
+      if (rd_req_valid && rd_req_ready) begin
+        read_t entry;
+        entry.req = rd_req;
+        entry.due = cycle + longint'($urandom_range(rd_latency_max, rd_latency_min));
+        if (reads.size() > 0 && entry.due < reads[$].due) entry.due = reads[$].due;
+        reads.push_back(entry);
+        reads_accepted++;
+        if (rd_req.addr[4:0] != '0 || 32'(rd_req.addr[7:0]) + 32 * (32'(rd_req.len) + 1) > 256) begin
+          fail($sformatf("read burst at %h len %0d breaks alignment", rd_req.addr, rd_req.len));
+        end
+      end
+      if (reads.size() > 0 && reads[0].due <= cycle) begin
+        rd_cpl_t beat;
+        longint  address;
+        beat.ctx = reads[0].req.ctx;
+        beat.tag = reads[0].req.tag;
+        beat.last = read_beat == int'(reads[0].req.len);
+        beat.status = stop[reads[0].req.ctx] ? CPL_DISCARD : CPL_OK;
+        address = longint'(reads[0].req.addr) + 32 * read_beat;
+        for (int w = 0; w < 8; w++) beat.data[32*w+:32] = read_word(address + 4 * w);
+        rd_cpl <= beat;
+        rd_cpl_valid <= 1'b1;
+        if (beat.last) begin
+          void'(reads.pop_front());
+          read_beat <= 0;
+          reads_completed++;
+        end else begin
+          read_beat <= read_beat + 1;
+        end
+      end
+    end
+  end
+
+  // Write side: beats follow their requests in order
+  typedef struct {
+    mem_req_t req;
+    int       beats;
+    bit       dropped;
+  } write_t;
+
+  write_t  writes           [$];
+  longint  write_due        [$];
+  wr_cpl_t write_done       [$];
+  int      writes_accepted;
+  int      writes_completed;
+  int      write_words;
+
+  assign wr_req_ready  = rst_n && ready_gate;
+  assign wr_beat_ready = rst_n && ready_gate;
+
+  always @(posedge clk) begin
+    wr_cpl_valid <= 1'b0;
+    if (!rst_n) begin
+      writes.delete();
+      write_due.delete();
+      write_done.delete();
+    end else begin
+      if (wr_req_valid && wr_req_ready) begin
+        write_t entry;
+        entry.req = wr_req;
+        entry.beats = 0;
+        entry.dropped = stop[wr_req.ctx];
+        writes.push_back(entry);
+        writes_accepted++;
+        if (wr_req.addr[7:0] != '0)
+          fail($sformatf("write burst at %h not on 256 bytes", wr_req.addr));
+      end
+      if (wr_beat_valid && wr_beat_ready) begin
+        int index;
+        longint address;
+        index = -1;
+        for (int i = 0; i < writes.size(); i++) begin
+          if (index < 0 && writes[i].beats <= int'(writes[i].req.len)) index = i;
+        end
+        if (index < 0) begin
+          fail("write beat without a request");
+        end else begin
+          address = longint'(writes[index].req.addr) + 32 * writes[index].beats;
+          if (wr_beat.last != (writes[index].beats == int'(writes[index].req.len))) begin
+            fail("write beat last flag");
+          end
+          for (int w = 0; w < 8; w++) begin
+            if (wr_beat.strobe[4*w+:4] == 4'hF) begin
+              check_write_address(writes[index].req.ctx, address + 4 * w);
+              if (!writes[index].dropped) memory[(address+4*w)>>2] = wr_beat.data[32*w+:32];
+              write_words++;
+            end else if (wr_beat.strobe[4*w+:4] != 4'h0) begin
+              fail("partial word strobe");
+            end
+          end
+          writes[index].beats++;
+          if (writes[index].beats > int'(writes[index].req.len)) begin
+            wr_cpl_t done;
+            done.ctx = writes[index].req.ctx;
+            done.tag = writes[index].req.tag;
+            done.status = writes[index].dropped ? CPL_DISCARD : CPL_OK;
+            write_done.push_back(done);
+            write_due.push_back(cycle + longint'(wr_latency));
+            writes.delete(index);
+          end
+        end
+      end
+      if (write_due.size() > 0 && write_due[0] <= cycle) begin
+        wr_cpl <= write_done.pop_front();
+        void'(write_due.pop_front());
+        wr_cpl_valid <= 1'b1;
+        writes_completed++;
+      end
+    end
+  end
+
+  function automatic void check_write_address(ctx_t ctx, longint address);
+    longint offset;
+    longint row;
+    longint column;
+    offset = address - dst_low[ctx];
+    row = offset / dst_pitch_of[ctx];
+    column = (offset % dst_pitch_of[ctx]) / 4;
+    if (offset < 0 || row >= dst_rows[ctx] || column >= dst_cols[ctx]) begin
+      fail($sformatf("write of context %0d at %h outside its destination field", ctx, address));
+    end
+  endfunction
+
+  // Paths reached, read from the design only to count them
+  int forwards;
+  int stopped_segments;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_splat.compare_valid_r && u_dut.u_splat.compare_match_r != '0) forwards++;
+    if (rst_n && release_valid && release_info.status == SEG_STOPPED) stopped_segments++;
+  end
+
+  // Segment events
+  seg_release_t releases[$];
+  seg_complete_t completions[$];
+
+  always @(posedge clk) begin
+    if (rst_n && release_valid) releases.push_back(release_info);
+    if (rst_n && complete_valid) completions.push_back(complete);
+  end
+
+  // Job description as the testbench sees it
+  typedef struct {
+    int     ctx;
+    int     width;
+    int     height;
+    int     phase;
+    bit     depth_enable;
+    longint src;
+    longint src_pitch;
+    longint depth;
+    longint depth_pitch;
+    longint dst;
+    longint dst_pitch;
+  } job_t;
+
+  function automatic longint pitch_for(int bytes);
+    return longint'((bytes + 255) / 256 * 256 + 256 * $urandom_range(1));
+  endfunction
+
+  function automatic job_t make_job(int ctx, int width, int height, int phase, bit depth_enable,
+                                    longint region);
+    job_t job;
+    job.ctx = ctx;
+    job.width = width;
+    job.height = height;
+    job.phase = phase;
+    job.depth_enable = depth_enable;
+    job.src_pitch = pitch_for(4 * width);
+    job.depth_pitch = pitch_for(2 * width);
+    job.dst_pitch = pitch_for(4 * width);
+    job.src = region;
+    job.depth = job.src + job.src_pitch * height + 256;
+    job.dst = job.depth + job.depth_pitch * height + 256;
+    return job;
+  endfunction
+
+  function automatic void load_job(job_t job);
+    scatter_job_t fields;
+    fields = '0;
+    fields.blocks_wide = 9'(job.width);
+    fields.blocks_high = 9'(job.height);
+    fields.phase = 10'(job.phase);
+    fields.depth_enable = job.depth_enable;
+    fields.src_base = addr_t'(job.src);
+    fields.src_pitch = 32'(job.src_pitch);
+    fields.depth_base = addr_t'(job.depth);
+    fields.depth_pitch = 32'(job.depth_pitch);
+    fields.dst_base = addr_t'(job.dst);
+    fields.dst_pitch = 32'(job.dst_pitch);
+    scatter_job[job.ctx] = fields;
+    dst_low[job.ctx] = job.dst;
+    dst_pitch_of[job.ctx] = job.dst_pitch;
+    dst_rows[job.ctx] = job.height;
+    dst_cols[job.ctx] = job.width;
+  endfunction
+
+  function automatic void clear_destination(job_t job);
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) memory[(job.dst+y*job.dst_pitch+4*x)>>2] = UNWRITTEN;
+    end
+  endfunction
+
+  // Source fields. Kinds: 0 random, 1 small motion, 2 all onto one entry, 3 equal splats
+  function automatic int random_vector(int kind);
+    if (kind == 1) return $urandom_range(128) - 64;
+    if ($urandom_range(3) == 0) return $urandom_range(4095) - 2048;
+    return $urandom_range(1023) - 512;
+  endfunction
+
+  function automatic void fill_source(job_t job, int kind, int depth_range);
+    int target_x;
+    int target_y;
+    target_x = job.width / 2;
+    target_y = job.height / 2;
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) begin
+        int vx;
+        int vy;
+        logic [15:0] depth;
+        logic [31:0] word;
+        if (kind == 2) begin
+          vx = (target_x - x) * 128;
+          vy = (target_y - y) * 128;
+        end else if (kind == 3) begin
+          vx = 0;
+          vy = 0;
+        end else begin
+          vx = random_vector(kind);
+          vy = random_vector(kind);
+        end
+        word = {8'($urandom), 12'(vy), 12'(vx)};
+        memory[(job.src+y*job.src_pitch+4*x)>>2] = word;
+        depth = 16'($urandom_range(depth_range));
+        begin
+          longint address;
+          logic [31:0] old;
+          address = job.depth + y * job.depth_pitch + 2 * x;
+          old = read_word(address);
+          if (address[1]) old[31:16] = depth;
+          else old[15:0] = depth;
+          memory[address>>2] = old;
+        end
+      end
+    end
+  endfunction
+
+  // Reference of the scatter rules, computed row by row over the whole field
+  function automatic void reference(job_t job, ref logic [31:0] expected[]);
+    bit     valid [];
+    longint depth [];
+    longint metric[];
+    longint sx_of [];
+    longint sy_of [];
+    int     count;
+    count = job.width * job.height;
+    valid = new[count];
+    depth = new[count];
+    metric = new[count];
+    sx_of = new[count];
+    sy_of = new[count];
+    expected = new[count];
+    for (int i = 0; i < count; i++) valid[i] = 0;
+
+    for (int by = 0; by < job.height; by++) begin
+      for (int bx = 0; bx < job.width; bx++) begin
+        logic [31:0] word;
+        longint vx, vy, sx, sy, d, m, dx, dy;
+        int i;
+        bit wins;
+        word = read_word(job.src + by * job.src_pitch + 4 * bx);
+        vx = longint'(signed'(word[11:0]));
+        vy = longint'(signed'(word[23:12]));
+        d = job.depth_enable ? longint'(read_half(job.depth + by * job.depth_pitch + 2 * bx)) : 0;
+        sx = (vx * job.phase + 128) >>> 8;
+        sy = (vy * job.phase + 128) >>> 8;
+        dx = (128 * bx + 64 + sx) >>> 7;
+        dy = (128 * by + 64 + sy) >>> 7;
+        m = (sx < 0 ? -sx : sx) + (sy < 0 ? -sy : sy);
+        if (dx < 0 || dx >= job.width || dy < 0 || dy >= job.height) continue;
+        i = int'(dy) * job.width + int'(dx);
+        if (!valid[i]) wins = 1;
+        else if (job.depth_enable && d != depth[i]) wins = d < depth[i];
+        else wins = m > metric[i];
+        if (wins) begin
+          valid[i]  = 1;
+          depth[i]  = d;
+          metric[i] = m;
+          sx_of[i]  = sx;
+          sy_of[i]  = sy;
+        end
+      end
+    end
+
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) begin
+        int i;
+        int left;
+        int right;
+        int run;
+        int pick;
+        i = y * job.width + x;
+        if (valid[i]) begin
+          expected[i] = {8'h00, 12'(sy_of[i]), 12'(sx_of[i])};
+          continue;
+        end
+        left = x - 1;
+        while (left >= 0 && !valid[y*job.width+left]) left--;
+        right = x + 1;
+        while (right < job.width && !valid[y*job.width+right]) right++;
+        run  = right - left - 1;
+        pick = -1;
+        if (run <= 4) begin
+          if (left >= 0 && right < job.width) begin
+            int l, r;
+            bit take_right;
+            l = y * job.width + left;
+            r = y * job.width + right;
+            take_right = job.depth_enable ? depth[r] > depth[l] : metric[r] < metric[l];
+            pick = take_right ? r : l;
+          end else if (left >= 0) begin
+            pick = y * job.width + left;
+          end else if (right < job.width) begin
+            pick = y * job.width + right;
+          end
+        end
+        if (pick >= 0) expected[i] = {8'h40, 12'(sy_of[pick]), 12'(sx_of[pick])};
+        else expected[i] = {8'h80, 24'h0};
+      end
+    end
+  endfunction
+
+  task automatic check_destination(job_t job);
+    logic [31:0] expected[];
+    int mismatches;
+    reference(job, expected);
+    mismatches = 0;
+    $display("job ctx %0d: %0dx%0d blocks, phase %0d, depth %0d", job.ctx, job.width, job.height,
+             job.phase, job.depth_enable);
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) begin
+        logic [31:0] seen;
+        seen = read_word(job.dst + y * job.dst_pitch + 4 * x);
+        checked_words++;
+        if (seen !== expected[y*job.width+x]) begin
+          mismatches++;
+          if (mismatches <= 8) begin
+            fail($sformatf(
+                 "ctx %0d block (%0d, %0d): expected %h, seen %h",
+                 job.ctx,
+                 x,
+                 y,
+                 expected[y*job.width+x],
+                 seen
+                 ));
+          end
+        end
+      end
+    end
+    if (mismatches > 8) fail($sformatf("%0d mismatching words in all", mismatches));
+  endtask
+
+  // Scheduler stand-in: one segment, then a choice delay as the scheduler has
+  task automatic run_segment(int ctx, int index, output seg_status_e status);
+    int released;
+    released = releases.size();
+    start_valid <= 1'b1;
+    start.ctx <= ctx_t'(ctx);
+    start.index <= seg_index_t'(index);
+    start.resume <= 1'b0;
+    start.resume_point <= '0;
+    do @(posedge clk); while (!start_ready);
+    start_valid <= 1'b0;
+    while (releases.size() == released) @(posedge clk);
+    if (releases[released].ctx != ctx_t'(ctx)) fail("release of the wrong context");
+    status = releases[released].status;
+    repeat ($urandom_range(24, 12)) @(posedge clk);
+  endtask
+
+  task automatic wait_completions(int count);
+    longint limit;
+    limit = cycle + 20_000;
+    while (completions.size() < count && cycle < limit) @(posedge clk);
+    if (completions.size() != count) begin
+      fail($sformatf("%0d completions, expected %0d", completions.size(), count));
+    end
+  endtask
+
+  task automatic check_completions(int ctx, int first, int count);
+    for (int k = 0; k < count; k++) begin
+      seg_complete_t seen;
+      seen = completions.pop_front();
+      if (seen.ctx != ctx_t'(ctx) || seen.index != seg_index_t'(first + k) || seen.status != SEG_DONE) begin
+        fail($sformatf(
+             "completion ctx %0d index %0d status %0d, expected ctx %0d index %0d done",
+             seen.ctx,
+             seen.index,
+             seen.status,
+             ctx,
+             first + k
+             ));
+      end
+    end
+  endtask
+
+  task automatic run_job(job_t job, int kind, int depth_range);
+    seg_status_e status;
+    load_job(job);
+    fill_source(job, kind, depth_range);
+    clear_destination(job);
+    completions.delete();
+    for (int k = 0; k < job.height; k++) begin
+      run_segment(job.ctx, k, status);
+      if (status != SEG_DONE) fail($sformatf("segment %0d released with status %0d", k, status));
+    end
+    wait_completions(job.height);
+    check_completions(job.ctx, 0, job.height);
+    check_destination(job);
+  endtask
+
+  function automatic int random_phase();
+    int phases[8] = '{0, 128, 256, -256, -128, 64, -37, 201};
+    if ($urandom_range(1)) return phases[$urandom_range(7)];
+    return $urandom_range(512) - 256;
+  endfunction
+
+  // Phases
+  task automatic phase_directed();
+    int phases[5] = '{0, 128, 256, -256, -77};
+    foreach (phases[p]) begin
+      run_job(make_job(1, 24, 20, phases[p], p[0], 40'h10_0000), 0, 40);
+    end
+    run_job(make_job(2, 1, 1, 256, 1'b0, 40'h20_0000), 0, 10);
+    run_job(make_job(3, 5, 37, -256, 1'b1, 40'h30_0000), 0, 3);
+  endtask
+
+  task automatic phase_random(int jobs);
+    for (int j = 0; j < jobs; j++) begin
+      job_t job;
+      job = make_job(
+          $urandom_range(
+              7
+          ),
+          $urandom_range(
+              70, 1
+          ),
+          $urandom_range(
+              40, 1
+          ),
+          random_phase(),
+          1'($urandom),
+          40'h100_0000 + 40'h10_0000 * j
+      );
+      run_job(job, $urandom_range(1), $urandom_range(1) ? 4 : 60000);
+    end
+  endtask
+
+  task automatic phase_collide();
+    // Every splat of the field lands on the centre entry, one a clock
+    run_job(make_job(4, 16, 16, 256, 1'b1, 40'h40_0000), 2, 3);
+    run_job(make_job(4, 16, 16, 256, 1'b0, 40'h40_0000), 2, 3);
+    run_job(make_job(4, 30, 9, 256, 1'b1, 40'h40_0000), 2, 0);
+    // Full ties everywhere, so the first splat of each entry must stay
+    run_job(make_job(5, 40, 8, 200, 1'b1, 40'h48_0000), 3, 0);
+  endtask
+
+  task automatic phase_full_eye();
+    job_t job;
+    longint begin_cycle;
+    longint cycles;
+    seg_status_e status;
+    rd_latency_min = 200;
+    rd_latency_max = 200;
+    wr_latency = 200;
+    job = make_job(0, 270, 270, 128, 1'b1, 40'h1000_0000);
+    load_job(job);
+    fill_source(job, 0, 60000);
+    clear_destination(job);
+    completions.delete();
+    begin_cycle = cycle;
+    for (int k = 0; k < job.height; k++) begin
+      run_segment(job.ctx, k, status);
+      if (status != SEG_DONE) fail($sformatf("segment %0d released with status %0d", k, status));
+    end
+    wait_completions(job.height);
+    cycles = cycle - begin_cycle;
+    $display(
+        "PERF scatter full eye 270x270 blocks, 200-cycle latency: %0d cycles (target at most %0d)",
+        cycles, FULL_EYE_BUDGET);
+    if (cycles > FULL_EYE_BUDGET) fail("full-eye scatter over its cycle budget");
+    check_completions(job.ctx, 0, job.height);
+    check_destination(job);
+    rd_latency_min = 20;
+    rd_latency_max = 20;
+    wr_latency = 30;
+  endtask
+
+  task automatic drain_memory();
+    longint limit;
+    limit = cycle + 20_000;
+    while ((reads.size() > 0 || writes.size() > 0 || write_due.size() > 0) && cycle < limit) begin
+      @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    if (reads.size() > 0 || writes.size() > 0 || write_due.size() > 0) fail("memory did not drain");
+  endtask
+
+  task automatic phase_stop();
+    job_t job;
+    seg_status_e status;
+    int done_segments;
+    int stop_row;
+    for (int trial = 0; trial < 4; trial++) begin
+      job = make_job(6, 40, 40, trial[0] ? 256 : -200, trial[1], 40'h60_0000);
+      load_job(job);
+      fill_source(job, 0, 100);
+      clear_destination(job);
+      completions.delete();
+      stop_row = 17 + 4 * trial;
+      done_segments = 0;
+      for (int k = 0; k < job.height; k++) begin
+        int released;
+        released = releases.size();
+        if (k == stop_row) begin
+          fork
+            begin
+              repeat ($urandom_range(40 + 150 * trial, 1)) @(posedge clk);
+              stop[job.ctx] <= 1'b1;
+            end
+          join_none
+        end
+        run_segment(job.ctx, k, status);
+        if (k < stop_row && status != SEG_DONE) fail("segment before the stop not done");
+        if (status == SEG_DONE) done_segments++;
+        if (status != SEG_DONE) begin
+          if (status != SEG_STOPPED) fail($sformatf("stopped segment released with %0d", status));
+          break;
+        end
+      end
+      // A segment that finished before the stop took effect is still completed
+      drain_memory();
+      if (completions.size() != done_segments) begin
+        fail($sformatf(
+             "%0d completions after the stop, expected %0d", completions.size(), done_segments));
+      end
+      for (int k = 0; k < completions.size(); k++) begin
+        if (completions[k].index != seg_index_t'(k)) fail("completion order after the stop");
+      end
+      // A start taken while stopped ends at once
+      run_segment(job.ctx, 0, status);
+      if (status != SEG_STOPPED) fail("start of a stopped context was not stopped");
+      stop[job.ctx] <= 1'b0;
+      @(posedge clk);
+      run_job(make_job(6, 33, 21, 170, trial[1], 40'h68_0000), 0, 50);
+    end
+  endtask
+
+  task automatic phase_displace();
+    job_t low;
+    job_t high;
+    seg_status_e status;
+    low  = make_job(1, 50, 30, 256, 1'b1, 40'h70_0000);
+    high = make_job(2, 37, 25, -128, 1'b0, 40'h78_0000);
+    load_job(low);
+    fill_source(low, 0, 1000);
+    clear_destination(low);
+    load_job(high);
+    fill_source(high, 0, 1000);
+    clear_destination(high);
+    completions.delete();
+    for (int k = 0; k < 20; k++) begin
+      run_segment(low.ctx, k, status);
+      if (status != SEG_DONE) fail("displaced job segment not done");
+    end
+    for (int k = 0; k < high.height; k++) begin
+      run_segment(high.ctx, k, status);
+      if (status != SEG_DONE) fail("displacing job segment not done");
+    end
+    wait_completions(20 + high.height);
+    check_completions(low.ctx, 0, 20);
+    check_completions(high.ctx, 0, high.height);
+    check_destination(high);
+    for (int k = 0; k < low.height; k++) begin
+      run_segment(low.ctx, k, status);
+      if (status != SEG_DONE) fail("restarted job segment not done");
+    end
+    wait_completions(low.height);
+    check_completions(low.ctx, 0, low.height);
+    check_destination(low);
+  endtask
+
+  task automatic phase_reset();
+    job_t job;
+    seg_status_e status;
+    job = make_job(3, 64, 40, 256, 1'b1, 40'h80_0000);
+    load_job(job);
+    fill_source(job, 0, 100);
+    clear_destination(job);
+    ready_percent = 70;
+    fork
+      begin
+        for (int k = 0; k < job.height; k++) run_segment(job.ctx, k, status);
+      end
+      begin
+        repeat (3000) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    // Reset in mid-traffic, then a start in the first cycle after it
+    rst_n <= 1'b0;
+    start_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    if (start_ready || release_valid || complete_valid || rd_req_valid || wr_req_valid ||
+        wr_beat_valid) begin
+      fail("valid or ready output high in reset");
+    end
+    releases.delete();
+    completions.delete();
+    rst_n <= 1'b1;
+    job = make_job(3, 45, 31, -100, 1'b1, 40'h88_0000);
+    load_job(job);
+    fill_source(job, 0, 100);
+    clear_destination(job);
+    for (int k = 0; k < job.height; k++) begin
+      run_segment(job.ctx, k, status);
+      if (status != SEG_DONE) fail("segment after reset not done");
+    end
+    wait_completions(job.height);
+    check_completions(job.ctx, 0, job.height);
+    check_destination(job);
+    ready_percent = 100;
+  endtask
+
+  // Sequence
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = DEFAULT_SEED;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    checked_words = 0;
+    reads_accepted = 0;
+    reads_completed = 0;
+    writes_accepted = 0;
+    writes_completed = 0;
+    write_words = 0;
+    forwards = 0;
+    stopped_segments = 0;
+    rst_n = 1'b0;
+    start_valid = 1'b0;
+    start = '0;
+    stop = '0;
+    scatter_job = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    case (test)
+      "random": begin
+        phase_directed();
+        phase_random(12);
+      end
+      "collide": phase_collide();
+      "stop": begin
+        phase_stop();
+        phase_displace();
+      end
+      "reset":   phase_reset();
+      "full_eye": begin
+        repeat (SCRUB_CYCLES) @(posedge clk);
+        phase_full_eye();
+      end
+      default:   fail({"unknown test ", test});
+    endcase
+
+    $display("checked %0d destination words; %0d reads, %0d writes", checked_words,
+             reads_completed, writes_completed);
+    $display("%0d forwarded splats, %0d stopped segments", forwards, stopped_segments);
+    if (test == "collide" && forwards == 0) fail("no splat was forwarded");
+    if (test == "stop" && stopped_segments == 0) fail("no segment was stopped");
+    if (errors == 0 && checked_words > 0) begin
+      $display("TEST PASSED: %s", TEST_NAME);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s", TEST_NAME);
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule

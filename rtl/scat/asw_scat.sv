@@ -1,0 +1,296 @@
+// Vector scatter (unit 7).
+//
+// One job at a time: each segment reads a source row of vectors and depth,
+// scales every vector by the phase and splats it into an on-chip ring of
+// destination rows, then writes out the rows that are final, hole-filled. The
+// ring RAM is shared in time by the splat pipeline, the final-row pass and the
+// scrub, which the sequencer never runs together.
+module asw_scat
+  import asw_pkg::*;
+  import asw_axi_pkg::*;
+  import asw_seg_pkg::*;
+  import asw_scat_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_start_valid,
+    output logic                        o_start_ready,
+    input  seg_start_t                  i_start,
+    // Every segment ends at its row, which is the scatter's preemption point
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                        i_preempt,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                        o_release_valid,
+    output seg_release_t                o_release,
+    output logic                        o_complete_valid,
+    output seg_complete_t               o_complete,
+    input  scatter_job_t  [NUM_CTX-1:0] i_scatter_job,
+    input  logic          [NUM_CTX-1:0] i_stop,
+    output logic                        o_rd_req_valid,
+    input  logic                        i_rd_req_ready,
+    output mem_req_t                    o_rd_req,
+    input  logic                        i_rd_cpl_valid,
+    input  rd_cpl_t                     i_rd_cpl,
+    output logic                        o_wr_req_valid,
+    input  logic                        i_wr_req_ready,
+    output mem_req_t                    o_wr_req,
+    output logic                        o_wr_beat_valid,
+    input  logic                        i_wr_beat_ready,
+    output wr_beat_t                    o_wr_beat,
+    input  logic                        i_wr_cpl_valid,
+    input  wr_cpl_t                     i_wr_cpl
+);
+
+  localparam int BEAT_DEPTH = 64;
+  localparam int BURST_DEPTH = 16;
+  localparam int BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
+  localparam int BURST_COUNT_W = $clog2(BURST_DEPTH + 1);
+
+  // Sequencer and fetch
+  scat_job_t                      job;
+  logic                           job_start;
+  logic                           kill;
+  logic                           slot_release;
+  logic                           slot_release_index;
+  logic       [    NUM_SLOTS-1:0] slot_ready;
+  logic       [    NUM_SLOTS-1:0] slot_error;
+  logic                           feed_start;
+  logic                           feed_slot;
+  logic                           feed_idle;
+  logic                           block_valid;
+  block_in_t                      block;
+  block_t                         row;
+  ring_row_t                      ring_row;
+
+  // Ring users
+  logic                           splat_idle;
+  logic                           splat_read;
+  ring_addr_t                     splat_read_address;
+  logic                           splat_write;
+  ring_addr_t                     splat_write_address;
+  entry_t                         splat_write_data;
+  ring_row_t                      splat_write_row;
+  logic                           fill_start;
+  ring_row_t                      fill_ring_row;
+  addr_t                          fill_addr;
+  logic                           fill_read;
+  ring_addr_t                     fill_read_address;
+  logic                           fill_write;
+  ring_addr_t                     fill_write_address;
+  logic                           fill_done;
+  logic                           fill_idle;
+  logic                           scrub_write;
+  ring_addr_t                     scrub_address;
+  entry_t                         ring_read_data;
+
+  // Write path
+  logic                           beat_push;
+  wr_beat_t                       beat;
+  logic                           burst_push;
+  burst_t                         burst;
+  logic       [ BEAT_COUNT_W-1:0] beat_count;
+  logic       [BURST_COUNT_W-1:0] burst_count;
+  record_t                        record;
+  logic                           record_open;
+  ctx_t                           record_ctx;
+  seg_index_t                     record_index;
+  logic                           record_free;
+  record_t                        record_next;
+  logic                           record_close;
+  record_t                        record_close_id;
+  logic                           record_silent;
+
+  asw_scat_ctrl #(
+      .BEAT_DEPTH   (BEAT_DEPTH),
+      .BURST_DEPTH  (BURST_DEPTH),
+      .BEAT_COUNT_W (BEAT_COUNT_W),
+      .BURST_COUNT_W(BURST_COUNT_W)
+  ) u_ctrl (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_start_valid       (i_start_valid),
+      .o_start_ready       (o_start_ready),
+      .i_start             (i_start),
+      .o_release_valid     (o_release_valid),
+      .o_release           (o_release),
+      .i_scatter_job       (i_scatter_job),
+      .i_stop              (i_stop),
+      .o_job               (job),
+      .o_job_start         (job_start),
+      .o_kill              (kill),
+      .o_slot_release      (slot_release),
+      .o_slot_release_index(slot_release_index),
+      .i_slot_ready        (slot_ready),
+      .i_slot_error        (slot_error),
+      .o_feed_start        (feed_start),
+      .o_feed_slot         (feed_slot),
+      .i_feed_idle         (feed_idle),
+      .o_row               (row),
+      .o_ring_row          (ring_row),
+      .i_splat_idle        (splat_idle),
+      .i_splat_write       (splat_write),
+      .i_splat_write_row   (splat_write_row),
+      .o_fill_start        (fill_start),
+      .o_fill_ring_row     (fill_ring_row),
+      .o_fill_addr         (fill_addr),
+      .o_record            (record),
+      .i_fill_done         (fill_done),
+      .i_fill_idle         (fill_idle),
+      .i_beat_count        (beat_count),
+      .i_burst_count       (burst_count),
+      .o_record_open       (record_open),
+      .o_record_ctx        (record_ctx),
+      .o_record_index      (record_index),
+      .i_record_free       (record_free),
+      .i_record_next       (record_next),
+      .o_record_close      (record_close),
+      .o_record_close_id   (record_close_id),
+      .o_record_silent     (record_silent),
+      .o_scrub_write       (scrub_write),
+      .o_scrub_address     (scrub_address)
+  );
+
+  asw_scat_fetch u_fetch (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_job_start         (job_start),
+      .i_kill              (kill),
+      .i_job               (job),
+      .i_slot_release      (slot_release),
+      .i_slot_release_index(slot_release_index),
+      .o_slot_ready        (slot_ready),
+      .o_slot_error        (slot_error),
+      .i_feed_start        (feed_start),
+      .i_feed_slot         (feed_slot),
+      .o_block_valid       (block_valid),
+      .o_block             (block),
+      .o_feed_idle         (feed_idle),
+      .o_rd_req_valid      (o_rd_req_valid),
+      .i_rd_req_ready      (i_rd_req_ready),
+      .o_rd_req            (o_rd_req),
+      .i_rd_cpl_valid      (i_rd_cpl_valid),
+      .i_rd_cpl            (i_rd_cpl)
+  );
+
+  asw_scat_splat u_splat (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_phase             (job.phase),
+      .i_depth_enable      (job.depth_enable),
+      .i_blocks_wide       (job.blocks_wide),
+      .i_blocks_high       (job.blocks_high),
+      .i_row               (row),
+      .i_ring_row          (ring_row),
+      .i_block_valid       (block_valid),
+      .i_block             (block),
+      .o_ring_read         (splat_read),
+      .o_ring_read_address (splat_read_address),
+      .i_ring_read_data    (ring_read_data),
+      .o_ring_write        (splat_write),
+      .o_ring_write_address(splat_write_address),
+      .o_ring_write_data   (splat_write_data),
+      .o_write_row         (splat_write_row),
+      .o_idle              (splat_idle)
+  );
+
+  asw_scat_fill u_fill (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_row_start         (fill_start),
+      .i_ring_row          (fill_ring_row),
+      .i_row_addr          (fill_addr),
+      .i_blocks_wide       (job.blocks_wide),
+      .i_depth_enable      (job.depth_enable),
+      .i_ctx               (job.ctx),
+      .i_record            (record),
+      .o_ring_read         (fill_read),
+      .o_ring_read_address (fill_read_address),
+      .i_ring_read_data    (ring_read_data),
+      .o_ring_write        (fill_write),
+      .o_ring_write_address(fill_write_address),
+      .o_beat_push         (beat_push),
+      .o_beat              (beat),
+      .o_burst_push        (burst_push),
+      .o_burst             (burst),
+      .o_row_done          (fill_done),
+      .o_idle              (fill_idle)
+  );
+
+  asw_scat_write #(
+      .BEAT_DEPTH (BEAT_DEPTH),
+      .BURST_DEPTH(BURST_DEPTH)
+  ) u_write (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_stop           (i_stop),
+      .i_beat_push      (beat_push),
+      .i_beat           (beat),
+      .i_burst_push     (burst_push),
+      .i_burst          (burst),
+      .o_beat_count     (beat_count),
+      .o_burst_count    (burst_count),
+      .i_record_open    (record_open),
+      .i_record_ctx     (record_ctx),
+      .i_record_index   (record_index),
+      .o_record_free    (record_free),
+      .o_record_next    (record_next),
+      .i_record_close   (record_close),
+      .i_record_close_id(record_close_id),
+      .i_record_silent  (record_silent),
+      .o_wr_req_valid   (o_wr_req_valid),
+      .i_wr_req_ready   (i_wr_req_ready),
+      .o_wr_req         (o_wr_req),
+      .o_wr_beat_valid  (o_wr_beat_valid),
+      .i_wr_beat_ready  (i_wr_beat_ready),
+      .o_wr_beat        (o_wr_beat),
+      .i_wr_cpl_valid   (i_wr_cpl_valid),
+      .i_wr_cpl         (i_wr_cpl),
+      .o_complete_valid (o_complete_valid),
+      .o_complete       (o_complete)
+  );
+
+  // Destination ring
+  logic       ring_read;
+  ring_addr_t ring_read_address;
+  logic       ring_write;
+  ring_addr_t ring_write_address;
+  entry_t     ring_write_data;
+
+  assign ring_read = splat_read || fill_read;
+  assign ring_read_address = splat_read ? splat_read_address : fill_read_address;
+  assign ring_write = splat_write || fill_write || scrub_write;
+  assign ring_write_address = splat_write ? splat_write_address :
+      fill_write ? fill_write_address : scrub_address;
+  assign ring_write_data = splat_write ? splat_write_data : '0;
+
+  asw_ram_1r1w #(
+      .WORDS(RING_WORDS),
+      .WIDTH($bits(entry_t))
+  ) u_ring (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_read_enable  (ring_read),
+      .i_read_address (ring_read_address),
+      .o_read_data    (ring_read_data),
+      .i_write_enable (ring_write),
+      .i_write_address(ring_write_address),
+      .i_write_data   (ring_write_data)
+  );
+
+`ifndef SYNTHESIS
+  // Checks
+  a_one_ring_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(splat_read && fill_read));
+
+  a_one_ring_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {splat_write, fill_write, scrub_write}
+  ));
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !(o_start_ready || o_release_valid || o_complete_valid || o_rd_req_valid
+      || o_wr_req_valid || o_wr_beat_valid));
+`endif
+
+endmodule

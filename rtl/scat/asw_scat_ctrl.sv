@@ -1,0 +1,402 @@
+// Segment sequencer of the vector scatter.
+//
+// A segment splats one source row and then finishes every destination row
+// that no later source row can reach, which is the row REACH behind it, or all
+// remaining rows after the last source row. Ring rows hold what a job left
+// behind after a stop or a displacement, so a dirty flag per ring row tells
+// the scrub which rows to clear before the next job's first row.
+module asw_scat_ctrl
+  import asw_pkg::*;
+  import asw_axi_pkg::*;
+  import asw_seg_pkg::*;
+  import asw_scat_pkg::*;
+#(
+    parameter int BEAT_DEPTH    = 64,
+    parameter int BURST_DEPTH   = 16,
+    parameter int BEAT_COUNT_W  = 7,
+    parameter int BURST_COUNT_W = 5
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_start_valid,
+    output logic                             o_start_ready,
+    // Scatter segments are never suspended, so the resume fields stay unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  seg_start_t                       i_start,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                             o_release_valid,
+    output seg_release_t                     o_release,
+    input  scatter_job_t [      NUM_CTX-1:0] i_scatter_job,
+    input  logic         [      NUM_CTX-1:0] i_stop,
+    output scat_job_t                        o_job,
+    output logic                             o_job_start,
+    output logic                             o_kill,
+    output logic                             o_slot_release,
+    output logic                             o_slot_release_index,
+    input  logic         [    NUM_SLOTS-1:0] i_slot_ready,
+    input  logic         [    NUM_SLOTS-1:0] i_slot_error,
+    output logic                             o_feed_start,
+    output logic                             o_feed_slot,
+    input  logic                             i_feed_idle,
+    output block_t                           o_row,
+    output ring_row_t                        o_ring_row,
+    input  logic                             i_splat_idle,
+    input  logic                             i_splat_write,
+    input  ring_row_t                        i_splat_write_row,
+    output logic                             o_fill_start,
+    output ring_row_t                        o_fill_ring_row,
+    output addr_t                            o_fill_addr,
+    output record_t                          o_record,
+    input  logic                             i_fill_done,
+    input  logic                             i_fill_idle,
+    input  logic         [ BEAT_COUNT_W-1:0] i_beat_count,
+    input  logic         [BURST_COUNT_W-1:0] i_burst_count,
+    output logic                             o_record_open,
+    output ctx_t                             o_record_ctx,
+    output seg_index_t                       o_record_index,
+    input  logic                             i_record_free,
+    input  record_t                          i_record_next,
+    output logic                             o_record_close,
+    output record_t                          o_record_close_id,
+    output logic                             o_record_silent,
+    output logic                             o_scrub_write,
+    output ring_addr_t                       o_scrub_address
+);
+
+  localparam int ROW_BURSTS = 5;
+
+  typedef enum logic [2:0] {
+    ST_IDLE      = 3'd0,
+    ST_SETUP     = 3'd1,
+    ST_WAIT      = 3'd2,
+    ST_SPLAT     = 3'd3,
+    ST_FILL_WAIT = 3'd4,
+    ST_FILL      = 3'd5,
+    ST_DRAIN     = 3'd6
+  } state_e;
+
+  typedef logic signed [ROW_W:0] row_number_t;
+
+  state_e                        state_r;
+  logic                          active_r;
+  scat_job_t                     job_r;
+  logic                          live_r;
+  ctx_t                          seg_ctx_r;
+  seg_index_t                    seg_index_r;
+  record_t                       record_r;
+  logic         [     ROW_W-1:0] row_r;
+  ring_row_t                     ring_row_r;
+  logic         [     ROW_W-1:0] final_next_r;
+  ring_row_t                     final_ring_r;
+  addr_t                         final_addr_r;
+  logic         [ RING_ROWS-1:0] dirty_r;
+  logic                          release_valid_r;
+  seg_release_t                  release_r;
+  logic                          job_start_r;
+  logic                          kill_r;
+  logic                          feed_start_r;
+  logic                          slot_release_r;
+  logic                          slot_release_index_r;
+  logic                          segment_done;
+  logic                          fill_start_r;
+  logic                          record_open_r;
+  logic                          record_close_r;
+  logic                          record_silent_r;
+
+  logic                          start;
+  logic                          stop_start;
+  logic                          new_job;
+  logic                          in_order;
+  logic                          stop_segment;
+  logic                          stop_between;
+  logic                          slot;
+  logic                          last_row;
+  row_number_t                   final_limit;
+  logic                          fill_needed;
+  logic                          final_is_limit;
+  logic                          room;
+  logic         [VEC_BEAT_W-1:0] row_beats;
+  scatter_job_t                  start_job;
+
+  assign o_start_ready = i_rst_n && active_r && state_r == ST_IDLE && i_record_free;
+  assign start = i_start_valid && o_start_ready;
+  assign start_job = i_scatter_job[i_start.ctx];
+  assign stop_start = i_stop[i_start.ctx];
+  assign new_job = i_start.index == '0;
+  assign in_order = live_r && i_start.ctx == job_r.ctx && i_start.index == seg_index_t'(row_r);
+  assign stop_segment  = i_stop[seg_ctx_r] &&
+      state_r inside {ST_SETUP, ST_WAIT, ST_SPLAT, ST_FILL_WAIT, ST_FILL};
+  assign stop_between = state_r == ST_IDLE && live_r && i_stop[job_r.ctx];
+  assign slot = row_r[0];
+  assign last_row = row_r == ROW_W'(job_r.blocks_high) - 1'b1;
+  assign final_limit   = last_row ? row_number_t'(row_r) : row_number_t'(row_r) - row_number_t'(REACH);
+  assign fill_needed = row_number_t'(final_next_r) <= final_limit;
+  assign segment_done  =
+      (state_r == ST_SPLAT && !feed_start_r && i_feed_idle && i_splat_idle && !fill_needed) ||
+      (state_r == ST_FILL && i_fill_done && final_is_limit);
+  assign final_is_limit = row_number_t'(final_next_r) == final_limit;
+  assign row_beats = VEC_BEAT_W'((10'(job_r.blocks_wide) + 10'd7) >> 3);
+  assign room = 32'(BEAT_DEPTH) - 32'(i_beat_count) >= 32'(row_beats) &&
+      32'(BURST_DEPTH) - 32'(i_burst_count) >= 32'(ROW_BURSTS);
+
+  // Sequencer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= ST_IDLE;
+      active_r        <= 1'b0;
+      live_r          <= 1'b0;
+      release_valid_r <= 1'b0;
+      job_start_r     <= 1'b0;
+      kill_r          <= 1'b0;
+      feed_start_r    <= 1'b0;
+      slot_release_r  <= 1'b0;
+      fill_start_r    <= 1'b0;
+      record_open_r   <= 1'b0;
+      record_close_r  <= 1'b0;
+      record_silent_r <= 1'b0;
+    end else begin
+      active_r        <= 1'b1;
+      release_valid_r <= 1'b0;
+      job_start_r     <= 1'b0;
+      kill_r          <= 1'b0;
+      feed_start_r    <= 1'b0;
+      slot_release_r  <= 1'b0;
+      fill_start_r    <= 1'b0;
+      record_open_r   <= 1'b0;
+      record_close_r  <= 1'b0;
+
+      unique case (state_r)
+        ST_IDLE: begin
+          if (start) begin
+            if (stop_start) begin
+              release_valid_r  <= 1'b1;
+              release_r.status <= SEG_STOPPED;
+            end else if (new_job) begin
+              state_r       <= ST_SETUP;
+              live_r        <= 1'b1;
+              record_open_r <= 1'b1;
+            end else if (in_order) begin
+              state_r       <= ST_WAIT;
+              record_open_r <= 1'b1;
+            end else begin
+              release_valid_r  <= 1'b1;
+              release_r.status <= SEG_ERROR;
+            end
+          end else if (stop_between) begin
+            live_r <= 1'b0;
+            kill_r <= 1'b1;
+          end
+        end
+        ST_SETUP: begin
+          job_start_r <= 1'b1;
+          state_r     <= ST_WAIT;
+        end
+        ST_WAIT: begin
+          if (i_slot_ready[slot] && i_slot_error[slot]) begin
+            state_r          <= ST_DRAIN;
+            live_r           <= 1'b0;
+            kill_r           <= 1'b1;
+            release_valid_r  <= 1'b1;
+            release_r.status <= SEG_ERROR;
+          end else if (i_slot_ready[slot] && !job_start_r && (row_r != '0 || dirty_r == '0)) begin
+            state_r      <= ST_SPLAT;
+            feed_start_r <= 1'b1;
+          end
+        end
+        ST_SPLAT: begin
+          if (!feed_start_r && i_feed_idle && i_splat_idle) begin
+            slot_release_r <= 1'b1;
+            state_r        <= fill_needed ? ST_FILL_WAIT : ST_IDLE;
+          end
+        end
+        ST_FILL_WAIT: begin
+          if (room) begin
+            fill_start_r <= 1'b1;
+            state_r      <= ST_FILL;
+          end
+        end
+        ST_FILL: begin
+          if (i_fill_done) begin
+            state_r <= final_is_limit ? ST_IDLE : ST_FILL_WAIT;
+          end
+        end
+        ST_DRAIN: begin
+          if (i_feed_idle && i_splat_idle && i_fill_idle && !fill_start_r) begin
+            state_r         <= ST_IDLE;
+            record_close_r  <= 1'b1;
+            record_silent_r <= 1'b1;
+          end
+        end
+        default: state_r <= ST_IDLE;
+      endcase
+
+      if (segment_done) begin
+        release_valid_r  <= 1'b1;
+        release_r.status <= SEG_DONE;
+        record_close_r   <= 1'b1;
+        record_silent_r  <= 1'b0;
+        if (last_row) live_r <= 1'b0;
+      end
+
+      // The segment of a stopped context ends at once, and its record closes
+      // once the pipelines have drained
+      if (stop_segment) begin
+        state_r          <= ST_DRAIN;
+        live_r           <= 1'b0;
+        kill_r           <= 1'b1;
+        release_valid_r  <= 1'b1;
+        release_r.status <= SEG_STOPPED;
+        record_close_r   <= 1'b0;
+        feed_start_r     <= 1'b0;
+        fill_start_r     <= 1'b0;
+        job_start_r      <= 1'b0;
+      end
+    end
+  end
+
+  // Segment and job fields
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      seg_ctx_r     <= i_start.ctx;
+      seg_index_r   <= i_start.index;
+      release_r.ctx <= i_start.ctx;
+      record_r      <= i_record_next;
+    end
+    release_r.resume_point <= '0;
+
+    if (start && new_job && !stop_start) begin
+      job_r.ctx          <= i_start.ctx;
+      job_r.blocks_wide  <= start_job.blocks_wide;
+      job_r.blocks_high  <= start_job.blocks_high;
+      job_r.phase        <= start_job.phase;
+      job_r.depth_enable <= start_job.depth_enable;
+      job_r.src_base     <= start_job.src_base;
+      job_r.src_pitch    <= start_job.src_pitch;
+      job_r.depth_base   <= start_job.depth_base;
+      job_r.depth_pitch  <= start_job.depth_pitch;
+      job_r.dst_base     <= start_job.dst_base;
+      job_r.dst_pitch    <= start_job.dst_pitch;
+      row_r              <= '0;
+      ring_row_r         <= '0;
+      final_next_r       <= '0;
+      final_ring_r       <= '0;
+    end
+
+    if (state_r == ST_SETUP) begin
+      final_addr_r <= job_r.dst_base;
+    end
+
+    if (state_r == ST_SPLAT && !feed_start_r && i_feed_idle && i_splat_idle) begin
+      slot_release_index_r <= slot;
+    end
+
+    if (segment_done) begin
+      row_r      <= row_r + 1'b1;
+      ring_row_r <= ring_row_r == ring_row_t'(RING_ROWS - 1) ? '0 : ring_row_r + 1'b1;
+    end
+
+    if (state_r == ST_FILL && i_fill_done) begin
+      final_next_r <= final_next_r + 1'b1;
+      final_ring_r <= final_ring_r == ring_row_t'(RING_ROWS - 1) ? '0 : final_ring_r + 1'b1;
+      final_addr_r <= final_addr_r + addr_t'(job_r.dst_pitch);
+    end
+  end
+
+  // Dirty ring rows and their scrub
+  logic       scrub_enable;
+  logic       scrub_busy_r;
+  ring_row_t  scrub_row_r;
+  block_t     scrub_col_r;
+  ring_addr_t scrub_addr_r;
+  logic       scrub_row_end;
+
+  assign scrub_enable = (state_r == ST_IDLE && !live_r && !start) ||
+      (state_r == ST_WAIT && row_r == '0);
+  assign scrub_row_end = scrub_busy_r && scrub_col_r == block_t'(RING_COLS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      // The ring holds no known state after reset
+      dirty_r      <= '1;
+      scrub_busy_r <= 1'b0;
+      scrub_row_r  <= '0;
+    end else begin
+      if (scrub_enable) begin
+        if (scrub_busy_r) begin
+          if (scrub_row_end) begin
+            scrub_busy_r <= 1'b0;
+            dirty_r[scrub_row_r] <= 1'b0;
+          end
+        end else if (dirty_r[scrub_row_r]) begin
+          scrub_busy_r <= 1'b1;
+        end else if (dirty_r != '0) begin
+          scrub_row_r <= scrub_row_r == ring_row_t'(RING_ROWS - 1) ? '0 : scrub_row_r + 1'b1;
+        end
+      end
+      if (i_splat_write) dirty_r[i_splat_write_row] <= 1'b1;
+      if (state_r == ST_FILL && i_fill_done) dirty_r[final_ring_r] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!scrub_busy_r) begin
+      scrub_col_r  <= '0;
+      scrub_addr_r <= ring_base(scrub_row_r);
+    end else if (scrub_enable) begin
+      scrub_col_r  <= scrub_col_r + 1'b1;
+      scrub_addr_r <= scrub_addr_r + 1'b1;
+    end
+  end
+
+  // Outputs
+  assign o_release_valid      = i_rst_n && release_valid_r;
+  assign o_release            = release_r;
+  assign o_job                = job_r;
+  assign o_job_start          = job_start_r;
+  assign o_kill               = kill_r;
+  assign o_slot_release       = slot_release_r;
+  assign o_slot_release_index = slot_release_index_r;
+  assign o_feed_start         = feed_start_r;
+  assign o_feed_slot          = slot;
+  assign o_row                = block_t'(row_r);
+  assign o_ring_row           = ring_row_r;
+  assign o_fill_start         = fill_start_r;
+  assign o_fill_ring_row      = final_ring_r;
+  assign o_fill_addr          = final_addr_r;
+  assign o_record             = record_r;
+  assign o_record_open        = record_open_r;
+  assign o_record_ctx         = seg_ctx_r;
+  assign o_record_index       = seg_index_r;
+  assign o_record_close       = record_close_r;
+  assign o_record_close_id    = record_r;
+  assign o_record_silent      = record_silent_r;
+  assign o_scrub_write        = scrub_busy_r && scrub_enable;
+  assign o_scrub_address      = scrub_addr_r;
+
+`ifndef SYNTHESIS
+  // Checks
+  a_release_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid);
+
+  a_no_suspend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release_valid |-> o_release.status != SEG_SUSPENDED);
+
+  a_continuation_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && !new_job && !stop_start |-> in_order);
+
+  a_splat_into_clean_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_feed_start && row_r == '0 |-> dirty_r == '0);
+
+  a_scrub_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_scrub_write |-> i_splat_idle && i_fill_idle);
+
+  a_final_rows_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fill_start |-> final_next_r < ROW_W'(job_r.blocks_high));
+`endif
+
+endmodule

@@ -1,0 +1,107 @@
+// Vector scatter types and ring geometry
+package asw_scat_pkg;
+
+  import asw_pkg::*;
+
+  // Destination ring
+  localparam int REACH = 16;
+  localparam int RING_ROWS = 2 * REACH + 2;
+  localparam int RING_COLS = 270;
+  localparam int RING_WORDS = RING_ROWS * RING_COLS;
+  localparam int RING_ADDR_W = $clog2(RING_WORDS);
+  localparam int RING_ROW_W = $clog2(RING_ROWS);
+
+  // Field sizes in blocks
+  localparam int BLOCK_W = 9;
+  localparam int ROW_W = BLOCK_W + 1;
+
+  // Vector arithmetic
+  localparam int VEC_W = 12;
+  localparam int PHASE_W = 10;
+  localparam int PRODUCT_W = VEC_W + PHASE_W;
+  localparam int SCALED_W = 13;
+  localparam int METRIC_W = 13;
+  localparam int OFFSET_W = 6;
+  localparam int DEPTH_W = 16;
+
+  // Source buffer: two slots of one source row each
+  localparam int NUM_SLOTS = 2;
+  localparam int VEC_BEAT_W = 6;
+  localparam int DEPTH_BEAT_W = 5;
+  localparam int BURST_W = 3;
+  localparam int VEC_WORDS = 8;
+
+  // Completion records, one per segment
+  localparam int NUM_RECORDS = 4;
+  localparam int RECORD_W = $clog2(NUM_RECORDS);
+
+  // Destination word flags
+  localparam logic [7:0] FLAG_SPLAT = 8'h00;
+  localparam logic [7:0] FLAG_FILLED = 8'h40;
+  localparam logic [7:0] FLAG_EMPTY = 8'h80;
+
+  typedef logic [RING_ADDR_W-1:0] ring_addr_t;
+  typedef logic [RING_ROW_W-1:0] ring_row_t;
+  typedef logic [BLOCK_W-1:0] block_t;
+  typedef logic [RECORD_W-1:0] record_t;
+
+  // One ring entry; the metric is kept so that no compare needs an adder
+  typedef struct packed {
+    logic                       valid;
+    logic [DEPTH_W-1:0]         depth;
+    logic [METRIC_W-1:0]        metric;
+    logic signed [SCALED_W-1:0] sx;
+    logic signed [SCALED_W-1:0] sy;
+  } entry_t;
+
+  // Source block as read from the row buffer
+  typedef struct packed {
+    logic signed [VEC_W-1:0] vx;
+    logic signed [VEC_W-1:0] vy;
+    logic [DEPTH_W-1:0]      depth;
+    block_t                  bx;
+  } block_in_t;
+
+  // Job fields held for the whole job
+  typedef struct packed {
+    ctx_t                      ctx;
+    block_t                    blocks_wide;
+    block_t                    blocks_high;
+    logic signed [PHASE_W-1:0] phase;
+    logic                      depth_enable;
+    addr_t                     src_base;
+    logic [31:0]               src_pitch;
+    addr_t                     depth_base;
+    logic [31:0]               depth_pitch;
+    addr_t                     dst_base;
+    logic [31:0]               dst_pitch;
+  } scat_job_t;
+
+  // Write burst queued for the sender
+  typedef struct packed {
+    ctx_t                          ctx;
+    addr_t                         addr;
+    logic [asw_axi_pkg::LEN_W-1:0] len;
+    record_t                       record;
+  } burst_t;
+
+  function automatic ring_addr_t ring_base(ring_row_t row);
+    return ring_addr_t'(row) * ring_addr_t'(RING_COLS);
+  endfunction
+
+  // Replacement rule of a splat against the entry it lands on
+  function automatic logic splat_wins(logic [DEPTH_W-1:0] depth, logic [METRIC_W-1:0] metric,
+                                      logic resident_valid, logic [DEPTH_W-1:0] resident_depth,
+                                      logic [METRIC_W-1:0] resident_metric, logic depth_enable);
+    logic nearer;
+    logic same_depth;
+    logic faster;
+    nearer = depth < resident_depth;
+    same_depth = depth == resident_depth;
+    faster = metric > resident_metric;
+    if (!resident_valid) return 1'b1;
+    if (!depth_enable) return faster;
+    return nearer || (same_depth && faster);
+  endfunction
+
+endpackage

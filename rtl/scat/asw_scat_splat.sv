@@ -1,0 +1,271 @@
+// Splat pipeline of the vector scatter.
+//
+// Each source block is scaled by the phase, moved to its destination entry and
+// merged into the ring by a read-modify-write. The ring read is registered
+// before the compare, so three earlier results can still be on their way to
+// the RAM when a splat compares. We match addresses at the read and take the
+// newest of those results instead of the RAM data, which keeps one splat a
+// clock for any collision pattern.
+module asw_scat_splat
+  import asw_pkg::*;
+  import asw_scat_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic signed [PHASE_W-1:0] i_phase,
+    input  logic                      i_depth_enable,
+    input  block_t                    i_blocks_wide,
+    input  block_t                    i_blocks_high,
+    input  block_t                    i_row,
+    input  ring_row_t                 i_ring_row,
+    input  logic                      i_block_valid,
+    input  block_in_t                 i_block,
+    output logic                      o_ring_read,
+    output ring_addr_t                o_ring_read_address,
+    input  entry_t                    i_ring_read_data,
+    output logic                      o_ring_write,
+    output ring_addr_t                o_ring_write_address,
+    output entry_t                    o_ring_write_data,
+    output ring_row_t                 o_write_row,
+    output logic                      o_idle
+);
+
+  localparam int ROUND_SCALE = 128;
+  localparam int ROUND_BLOCK = 64;
+  localparam int FORWARDS = 3;
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef logic signed [ROW_W:0] position_t;
+
+  // Multiply
+  logic                   product_valid_r;
+  product_t               product_x_r;
+  product_t               product_y_r;
+  logic     [DEPTH_W-1:0] product_depth_r;
+  block_t                 product_bx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      product_valid_r <= 1'b0;
+    end else begin
+      product_valid_r <= i_block_valid;
+    end
+    product_x_r     <= product_t'(i_block.vx) * product_t'(i_phase);
+    product_y_r     <= product_t'(i_block.vy) * product_t'(i_phase);
+    product_depth_r <= i_block.depth;
+    product_bx_r    <= i_block.bx;
+  end
+
+  // Round to the scaled vector
+  logic                  scaled_valid_r;
+  scaled_t               sx_r;
+  scaled_t               sy_r;
+  logic    [DEPTH_W-1:0] scaled_depth_r;
+  block_t                scaled_bx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scaled_valid_r <= 1'b0;
+    end else begin
+      scaled_valid_r <= product_valid_r;
+    end
+    sx_r           <= scaled_t'((product_x_r + product_t'(ROUND_SCALE)) >>> 8);
+    sy_r           <= scaled_t'((product_y_r + product_t'(ROUND_SCALE)) >>> 8);
+    scaled_depth_r <= product_depth_r;
+    scaled_bx_r    <= product_bx_r;
+  end
+
+  // Block offsets and motion metric
+  logic                   offset_valid_r;
+  offset_t                offset_x_r;
+  offset_t                offset_y_r;
+  entry_t                 offset_entry_r;
+  block_t                 offset_bx_r;
+  logic    [METRIC_W-1:0] abs_x;
+  logic    [METRIC_W-1:0] abs_y;
+
+  assign abs_x = sx_r[SCALED_W-1] ? METRIC_W'(-sx_r) : METRIC_W'(sx_r);
+  assign abs_y = sy_r[SCALED_W-1] ? METRIC_W'(-sy_r) : METRIC_W'(sy_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offset_valid_r <= 1'b0;
+    end else begin
+      offset_valid_r <= scaled_valid_r;
+    end
+    offset_x_r            <= offset_t'((scaled_t'(sx_r) + scaled_t'(ROUND_BLOCK)) >>> 7);
+    offset_y_r            <= offset_t'((scaled_t'(sy_r) + scaled_t'(ROUND_BLOCK)) >>> 7);
+    offset_entry_r.valid  <= 1'b1;
+    offset_entry_r.depth  <= scaled_depth_r;
+    offset_entry_r.metric <= abs_x + abs_y;
+    offset_entry_r.sx     <= sx_r;
+    offset_entry_r.sy     <= sy_r;
+    offset_bx_r           <= scaled_bx_r;
+  end
+
+  // Destination entry, dropped outside the field
+  position_t                    dest_x;
+  position_t                    dest_y;
+  logic signed [RING_ROW_W+1:0] ring_sum;
+  logic                         in_field;
+  logic                         place_valid_r;
+  ring_row_t                    place_row_r;
+  block_t                       place_col_r;
+  entry_t                       place_entry_r;
+
+  assign dest_x = position_t'(offset_bx_r) + position_t'(offset_x_r);
+  assign dest_y = position_t'(i_row) + position_t'(offset_y_r);
+  assign ring_sum = (RING_ROW_W + 2)'(i_ring_row) + (RING_ROW_W + 2)'(offset_y_r);
+  assign in_field = dest_x >= 0 && dest_x < position_t'(i_blocks_wide) &&
+      dest_y >= 0 && dest_y < position_t'(i_blocks_high);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      place_valid_r <= 1'b0;
+    end else begin
+      place_valid_r <= offset_valid_r && in_field;
+    end
+    if (ring_sum < 0) begin
+      place_row_r <= ring_row_t'(ring_sum + (RING_ROW_W + 2)'(RING_ROWS));
+    end else if (ring_sum >= (RING_ROW_W + 2)'(RING_ROWS)) begin
+      place_row_r <= ring_row_t'(ring_sum - (RING_ROW_W + 2)'(RING_ROWS));
+    end else begin
+      place_row_r <= ring_row_t'(ring_sum);
+    end
+    place_col_r   <= block_t'(dest_x);
+    place_entry_r <= offset_entry_r;
+  end
+
+  // Read stage
+  logic       read_valid_r;
+  ring_addr_t read_addr_r;
+  ring_row_t  read_row_r;
+  entry_t     read_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= place_valid_r;
+    end
+    read_addr_r  <= ring_base(place_row_r) + ring_addr_t'(place_col_r);
+    read_row_r   <= place_row_r;
+    read_entry_r <= place_entry_r;
+  end
+
+  // Load stage: RAM data arrives and is registered
+  logic                      load_valid_r;
+  ring_addr_t                load_addr_r;
+  ring_row_t                 load_row_r;
+  entry_t                    load_entry_r;
+  logic       [FORWARDS-1:0] load_match_r;
+
+  logic                      compare_valid_r;
+  ring_addr_t                compare_addr_r;
+  ring_row_t                 compare_row_r;
+  entry_t                    compare_entry_r;
+  logic       [FORWARDS-1:0] compare_match_r;
+  entry_t                    compare_ram_r;
+
+  logic                      write_valid_r;
+  ring_addr_t                write_addr_r;
+  ring_row_t                 write_row_r;
+  entry_t                    write_entry_r;
+
+  entry_t     [FORWARDS-2:0] history_entry_r;
+
+  logic       [FORWARDS-1:0] read_match;
+
+  // Newest first: the splat one, two and three ahead of this one
+  assign read_match[0] = load_valid_r && load_addr_r == read_addr_r;
+  assign read_match[1] = compare_valid_r && compare_addr_r == read_addr_r;
+  assign read_match[2] = write_valid_r && write_addr_r == read_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_valid_r    <= 1'b0;
+      compare_valid_r <= 1'b0;
+    end else begin
+      load_valid_r    <= read_valid_r;
+      compare_valid_r <= load_valid_r;
+    end
+    load_addr_r     <= read_addr_r;
+    load_row_r      <= read_row_r;
+    load_entry_r    <= read_entry_r;
+    load_match_r    <= read_valid_r ? read_match : '0;
+    compare_addr_r  <= load_addr_r;
+    compare_row_r   <= load_row_r;
+    compare_entry_r <= load_entry_r;
+    compare_match_r <= load_match_r;
+    compare_ram_r   <= i_ring_read_data;
+  end
+
+  // Compare and merge
+  entry_t resident;
+  entry_t merged;
+
+  always_comb begin
+    if (compare_match_r[0]) begin
+      resident = write_entry_r;
+    end else if (compare_match_r[1]) begin
+      resident = history_entry_r[0];
+    end else if (compare_match_r[2]) begin
+      resident = history_entry_r[1];
+    end else begin
+      resident = compare_ram_r;
+    end
+    merged = splat_wins(
+      compare_entry_r.depth,
+      compare_entry_r.metric,
+      resident.valid,
+      resident.depth,
+      resident.metric,
+      i_depth_enable
+    ) ? compare_entry_r : resident;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+    end else begin
+      write_valid_r <= compare_valid_r;
+    end
+    write_addr_r    <= compare_addr_r;
+    write_row_r     <= compare_row_r;
+    write_entry_r   <= merged;
+    history_entry_r <= {history_entry_r[FORWARDS-3:0], write_entry_r};
+  end
+
+  // Ring ports. A read of the entry written in the same cycle is not allowed,
+  // and its value comes from the forward anyway.
+  assign o_ring_read = read_valid_r && !read_match[2];
+  assign o_ring_read_address = read_addr_r;
+  assign o_ring_write = write_valid_r;
+  assign o_ring_write_address = write_addr_r;
+  assign o_ring_write_data = write_entry_r;
+  assign o_write_row = write_row_r;
+  assign o_idle = !(product_valid_r || scaled_valid_r || offset_valid_r || place_valid_r ||
+      read_valid_r || load_valid_r || compare_valid_r || write_valid_r || i_block_valid);
+
+`ifndef SYNTHESIS
+  // Checks
+  a_scaled_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offset_valid_r |-> offset_entry_r.sx >= -2048 && offset_entry_r.sx <= 2048
+      && offset_entry_r.sy >= -2048 && offset_entry_r.sy <= 2048);
+
+  a_offset_within_reach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offset_valid_r |-> 32'(offset_y_r) >= -REACH && 32'(offset_y_r) <= REACH);
+
+  a_column_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_valid_r |-> 32'(place_col_r) < RING_COLS && 32'(place_row_r) < RING_ROWS);
+
+  a_written_entry_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_valid_r |-> write_entry_r.valid);
+`endif
+
+endmodule
