@@ -6,5 +6,6 @@
 -f rtl/tc/tc.f
 -f rtl/warp/warp.f
 -f rtl/out/out.f
+-f rtl/scat/scat.f
 rtl/core/asw_core.sv
 rtl/core/asw_mv_top.sv

@@ -87,7 +87,7 @@ module asw_core
   localparam bit HAS_FLOW_PATH = VARIANT == VARIANT_FLOW;
   localparam bit HAS_PYRAMID = 1'b0;
   localparam bit HAS_FLOW = 1'b0;
-  localparam bit HAS_SCATTER = 1'b0;
+  localparam bit HAS_SCATTER = 1'b1;
   localparam logic [NUM_UNITS-1:0] UNITS_PRESENT =
       (NUM_UNITS'(1) << UNIT_WARP) |
       (NUM_UNITS'(HAS_PYRAMID && HAS_FLOW_PATH) << UNIT_PYR) |
@@ -450,31 +450,34 @@ module asw_core
                          wr_cpl_valid[WS_FLOW],
                          wr_cpl[WS_FLOW]};
 
-  // Vector scatter: not carried yet
-  assign start_ready[UNIT_SCAT] = 1'b0;
-  assign release_valid[UNIT_SCAT] = 1'b0;
-  assign release_info[UNIT_SCAT] = '0;
-  assign complete_valid[UNIT_SCAT] = 1'b0;
-  assign complete[UNIT_SCAT] = '0;
-  assign rd_req_valid[RS_SCATTER] = 1'b0;
-  assign rd_req[RS_SCATTER] = '0;
-  assign wr_req_valid[WS_SCATTER] = 1'b0;
-  assign wr_req[WS_SCATTER] = '0;
-  assign wr_beat_valid[WS_SCATTER] = 1'b0;
-  assign wr_beat[WS_SCATTER] = '0;
-
-  logic unused_scatter;
-  assign unused_scatter = ^{scatter_job,
-                            start_valid[UNIT_SCAT],
-                            start[UNIT_SCAT],
-                            preempt[UNIT_SCAT],
-                            rd_req_ready[RS_SCATTER],
-                            rd_cpl_valid[RS_SCATTER],
-                            rd_cpl[RS_SCATTER],
-                            wr_req_ready[WS_SCATTER],
-                            wr_beat_ready[WS_SCATTER],
-                            wr_cpl_valid[WS_SCATTER],
-                            wr_cpl[WS_SCATTER]};
+  // Vector scatter
+  asw_scat u_scat (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start_valid   (start_valid[UNIT_SCAT]),
+      .o_start_ready   (start_ready[UNIT_SCAT]),
+      .i_start         (start[UNIT_SCAT]),
+      .i_preempt       (preempt[UNIT_SCAT]),
+      .o_release_valid (release_valid[UNIT_SCAT]),
+      .o_release       (release_info[UNIT_SCAT]),
+      .o_complete_valid(complete_valid[UNIT_SCAT]),
+      .o_complete      (complete[UNIT_SCAT]),
+      .i_scatter_job   (scatter_job),
+      .i_stop          (ctx_stop),
+      .o_rd_req_valid  (rd_req_valid[RS_SCATTER]),
+      .i_rd_req_ready  (rd_req_ready[RS_SCATTER]),
+      .o_rd_req        (rd_req[RS_SCATTER]),
+      .i_rd_cpl_valid  (rd_cpl_valid[RS_SCATTER]),
+      .i_rd_cpl        (rd_cpl[RS_SCATTER]),
+      .o_wr_req_valid  (wr_req_valid[WS_SCATTER]),
+      .i_wr_req_ready  (wr_req_ready[WS_SCATTER]),
+      .o_wr_req        (wr_req[WS_SCATTER]),
+      .o_wr_beat_valid (wr_beat_valid[WS_SCATTER]),
+      .i_wr_beat_ready (wr_beat_ready[WS_SCATTER]),
+      .o_wr_beat       (wr_beat[WS_SCATTER]),
+      .i_wr_cpl_valid  (wr_cpl_valid[WS_SCATTER]),
+      .i_wr_cpl        (wr_cpl[WS_SCATTER])
+  );
 
   // Stream path: not carried yet
   logic unused_stream;

@@ -303,16 +303,20 @@ module asw_scat_ctrl
   end
 
   // Dirty ring rows and their scrub
-  logic       scrub_enable;
-  logic       scrub_busy_r;
-  ring_row_t  scrub_row_r;
-  block_t     scrub_col_r;
-  ring_addr_t scrub_addr_r;
-  logic       scrub_row_end;
+  logic                           scrub_enable;
+  logic                           scrub_busy_r;
+  ring_row_t                      scrub_row_r;
+  block_t                         scrub_col_r;
+  ring_addr_t                     scrub_addr_r;
+  logic                           scrub_row_end;
+  logic                           scrub_row_dirty;
+  logic       [2**RING_ROW_W-1:0] dirty_rows;
 
   assign scrub_enable = (state_r == ST_IDLE && !live_r && !start) ||
       (state_r == ST_WAIT && row_r == '0);
   assign scrub_row_end = scrub_busy_r && scrub_col_r == block_t'(RING_COLS - 1);
+  assign dirty_rows = (2 ** RING_ROW_W)'(dirty_r);
+  assign scrub_row_dirty = dirty_rows[scrub_row_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -327,7 +331,7 @@ module asw_scat_ctrl
             scrub_busy_r <= 1'b0;
             dirty_r[scrub_row_r] <= 1'b0;
           end
-        end else if (dirty_r[scrub_row_r]) begin
+        end else if (scrub_row_dirty) begin
           scrub_busy_r <= 1'b1;
         end else if (dirty_r != '0) begin
           scrub_row_r <= scrub_row_r == ring_row_t'(RING_ROWS - 1) ? '0 : scrub_row_r + 1'b1;

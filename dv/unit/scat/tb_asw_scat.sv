@@ -602,8 +602,16 @@ module tb_asw_scat;
           1'($urandom),
           40'h100_0000 + 40'h10_0000 * j
       );
+      ready_percent = $urandom_range(100, 50);
+      rd_latency_min = $urandom_range(40, 5);
+      rd_latency_max = rd_latency_min + $urandom_range(250);
+      wr_latency = $urandom_range(250, 5);
       run_job(job, $urandom_range(1), $urandom_range(1) ? 4 : 60000);
     end
+    ready_percent  = 100;
+    rd_latency_min = 20;
+    rd_latency_max = 20;
+    wr_latency     = 30;
   endtask
 
   task automatic phase_collide();
