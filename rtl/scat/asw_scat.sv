@@ -99,6 +99,7 @@ module asw_scat
   logic                           record_close;
   record_t                        record_close_id;
   logic                           record_silent;
+  logic                           record_kill;
 
   asw_scat_ctrl #(
       .BEAT_DEPTH   (BEAT_DEPTH),
@@ -146,6 +147,7 @@ module asw_scat
       .o_record_close      (record_close),
       .o_record_close_id   (record_close_id),
       .o_record_silent     (record_silent),
+      .o_record_kill       (record_kill),
       .o_scrub_write       (scrub_write),
       .o_scrub_address     (scrub_address)
   );
@@ -237,6 +239,8 @@ module asw_scat
       .i_record_close   (record_close),
       .i_record_close_id(record_close_id),
       .i_record_silent  (record_silent),
+      .i_record_kill    (record_kill),
+      .i_record_kill_id (record_close_id),
       .o_wr_req_valid   (o_wr_req_valid),
       .i_wr_req_ready   (i_wr_req_ready),
       .o_wr_req         (o_wr_req),

@@ -59,6 +59,7 @@ module asw_scat_ctrl
     output logic                             o_record_close,
     output record_t                          o_record_close_id,
     output logic                             o_record_silent,
+    output logic                             o_record_kill,
     output logic                             o_scrub_write,
     output ring_addr_t                       o_scrub_address
 );
@@ -102,6 +103,7 @@ module asw_scat_ctrl
   logic                          record_open_r;
   logic                          record_close_r;
   logic                          record_silent_r;
+  logic                          record_kill_r;
 
   logic                          start;
   logic                          stop_start;
@@ -154,6 +156,7 @@ module asw_scat_ctrl
       record_open_r   <= 1'b0;
       record_close_r  <= 1'b0;
       record_silent_r <= 1'b0;
+      record_kill_r   <= 1'b0;
     end else begin
       active_r        <= 1'b1;
       release_valid_r <= 1'b0;
@@ -164,6 +167,7 @@ module asw_scat_ctrl
       fill_start_r    <= 1'b0;
       record_open_r   <= 1'b0;
       record_close_r  <= 1'b0;
+      record_kill_r   <= 1'b0;
 
       unique case (state_r)
         ST_IDLE: begin
@@ -247,6 +251,7 @@ module asw_scat_ctrl
         release_valid_r  <= 1'b1;
         release_r.status <= SEG_STOPPED;
         record_close_r   <= 1'b0;
+        record_kill_r    <= 1'b1;
         feed_start_r     <= 1'b0;
         fill_start_r     <= 1'b0;
         job_start_r      <= 1'b0;
@@ -374,6 +379,7 @@ module asw_scat_ctrl
   assign o_record_close       = record_close_r;
   assign o_record_close_id    = record_r;
   assign o_record_silent      = record_silent_r;
+  assign o_record_kill        = record_kill_r;
   assign o_scrub_write        = scrub_busy_r && scrub_enable;
   assign o_scrub_address      = scrub_addr_r;
 

@@ -32,6 +32,8 @@ module asw_scat_write
     input  logic                              i_record_close,
     input  record_t                           i_record_close_id,
     input  logic                              i_record_silent,
+    input  logic                              i_record_kill,
+    input  record_t                           i_record_kill_id,
     output logic                              o_wr_req_valid,
     input  logic                              i_wr_req_ready,
     output mem_req_t                          o_wr_req,
@@ -99,13 +101,16 @@ module asw_scat_write
   send_state_e             state_r;
   logic        [LEN_W-1:0] beats_left_r;
   mem_req_t                req_r;
+  logic                    drop_head;
   logic                    drop_burst;
   logic                    take_burst;
   logic                    req_accept;
   logic                    beat_accept;
 
-  assign drop_burst  = state_r == SEND_IDLE && burst_out_valid && i_stop[burst_head.ctx];
-  assign take_burst  = state_r == SEND_IDLE && burst_out_valid && !i_stop[burst_head.ctx];
+  // Bursts of a stopped segment are dropped even once its context runs again
+  assign drop_head   = i_stop[burst_head.ctx] || killed_r[burst_head.record];
+  assign drop_burst  = state_r == SEND_IDLE && burst_out_valid && drop_head;
+  assign take_burst  = state_r == SEND_IDLE && burst_out_valid && !drop_head;
   assign burst_pop   = drop_burst || take_burst;
   assign req_accept  = state_r == SEND_REQ && i_wr_req_ready;
   assign beat_accept = state_r == SEND_DATA && beat_out_valid && i_wr_beat_ready;
@@ -149,6 +154,7 @@ module asw_scat_write
   logic          [NUM_RECORDS-1:0]              silent_r;
   logic          [NUM_RECORDS-1:0]              error_r;
   logic          [NUM_RECORDS-1:0]              dropped_r;
+  logic          [NUM_RECORDS-1:0]              killed_r;
   logic          [NUM_RECORDS-1:0][COUNT_W-1:0] count_r;
   ctx_t          [NUM_RECORDS-1:0]              ctx_r;
   seg_index_t    [NUM_RECORDS-1:0]              index_r;
@@ -169,6 +175,7 @@ module asw_scat_write
       silent_r         <= '0;
       error_r          <= '0;
       dropped_r        <= '0;
+      killed_r         <= '0;
       count_r          <= '0;
       head_r           <= '0;
       tail_r           <= '0;
@@ -182,6 +189,8 @@ module asw_scat_write
 
       if (i_wr_cpl_valid && i_wr_cpl.status != CPL_OK) error_r[cpl_record] <= 1'b1;
       if (drop_burst) dropped_r[burst_head.record] <= 1'b1;
+
+      if (i_record_kill) killed_r[i_record_kill_id] <= 1'b1;
 
       if (i_record_close) begin
         closed_r[i_record_close_id] <= 1'b1;
@@ -200,6 +209,7 @@ module asw_scat_write
         silent_r[tail_r]  <= 1'b0;
         error_r[tail_r]   <= 1'b0;
         dropped_r[tail_r] <= 1'b0;
+        killed_r[tail_r]  <= 1'b0;
         ctx_r[tail_r]     <= i_record_ctx;
         index_r[tail_r]   <= i_record_index;
         tail_r            <= tail_r + 1'b1;

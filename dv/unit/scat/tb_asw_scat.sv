@@ -670,7 +670,7 @@ module tb_asw_scat;
     int done_segments;
     int stop_row;
     for (int trial = 0; trial < 4; trial++) begin
-      job = make_job(6, 40, 40, trial[0] ? 256 : -200, trial[1], 40'h60_0000);
+      job = make_job(6, trial >= 2 ? 200 : 40, 40, trial[0] ? 256 : -200, trial[1], 40'h60_0000);
       load_job(job);
       fill_source(job, 0, 100);
       clear_destination(job);
@@ -683,7 +683,9 @@ module tb_asw_scat;
         if (k == stop_row) begin
           fork
             begin
-              repeat ($urandom_range(40 + 150 * trial, 1)) @(posedge clk);
+              // From trial 2 on, the stop lands while a final row is being written
+              if (trial >= 2) repeat (240 + $urandom_range(60)) @(posedge clk);
+              else repeat ($urandom_range(40 + 150 * trial, 1)) @(posedge clk);
               stop[job.ctx] <= 1'b1;
             end
           join_none
@@ -696,20 +698,34 @@ module tb_asw_scat;
           break;
         end
       end
-      // A segment that finished before the stop took effect is still completed
-      drain_memory();
-      if (completions.size() != done_segments) begin
-        fail($sformatf(
-             "%0d completions after the stop, expected %0d", completions.size(), done_segments));
+      if (trial >= 2) begin
+        // Restart the context as soon as its finished segments have completed, as the
+        // command processor may. Nothing of the stopped segment may be written after that.
+        int writes_before;
+        wait_completions(done_segments);
+        stop[job.ctx] <= 1'b0;
+        @(posedge clk);
+        writes_before = writes_accepted;
+        repeat (1000) @(posedge clk);
+        if (writes_accepted != writes_before) begin
+          fail("write of a stopped segment after its context was restarted");
+        end
+      end else begin
+        // A segment that finished before the stop took effect is still completed
+        drain_memory();
+        if (completions.size() != done_segments) begin
+          fail($sformatf(
+               "%0d completions after the stop, expected %0d", completions.size(), done_segments));
+        end
+        // A start taken while stopped ends at once
+        run_segment(job.ctx, 0, status);
+        if (status != SEG_STOPPED) fail("start of a stopped context was not stopped");
+        stop[job.ctx] <= 1'b0;
+        @(posedge clk);
       end
       for (int k = 0; k < completions.size(); k++) begin
         if (completions[k].index != seg_index_t'(k)) fail("completion order after the stop");
       end
-      // A start taken while stopped ends at once
-      run_segment(job.ctx, 0, status);
-      if (status != SEG_STOPPED) fail("start of a stopped context was not stopped");
-      stop[job.ctx] <= 1'b0;
-      @(posedge clk);
       run_job(make_job(6, 33, 21, 170, trial[1], 40'h68_0000), 0, 50);
     end
   endtask
