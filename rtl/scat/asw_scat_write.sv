@@ -98,14 +98,15 @@ module asw_scat_write
   );
 
   // Sender
-  send_state_e             state_r;
-  logic        [LEN_W-1:0] beats_left_r;
-  mem_req_t                req_r;
-  logic                    drop_head;
-  logic                    drop_burst;
-  logic                    take_burst;
-  logic                    req_accept;
-  logic                    beat_accept;
+  send_state_e                   state_r;
+  logic        [      LEN_W-1:0] beats_left_r;
+  mem_req_t                      req_r;
+  logic        [NUM_RECORDS-1:0] killed_r;
+  logic                          drop_head;
+  logic                          drop_burst;
+  logic                          take_burst;
+  logic                          req_accept;
+  logic                          beat_accept;
 
   // Bursts of a stopped segment are dropped even once its context runs again
   assign drop_head   = i_stop[burst_head.ctx] || killed_r[burst_head.record];
@@ -154,7 +155,6 @@ module asw_scat_write
   logic          [NUM_RECORDS-1:0]              silent_r;
   logic          [NUM_RECORDS-1:0]              error_r;
   logic          [NUM_RECORDS-1:0]              dropped_r;
-  logic          [NUM_RECORDS-1:0]              killed_r;
   logic          [NUM_RECORDS-1:0][COUNT_W-1:0] count_r;
   ctx_t          [NUM_RECORDS-1:0]              ctx_r;
   seg_index_t    [NUM_RECORDS-1:0]              index_r;
