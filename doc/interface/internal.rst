@@ -82,6 +82,8 @@ Module              Ports beyond clock and reset
 ``asw_tc``          tile cache port (server), ``i_stop``, read port (stream 1)
 ``asw_out_strip``   pixel port (sink), ``i_warp_job``, ``i_stop``, ``i_wr_eligible``, write port (stream 1),
                     segment completion, ``o_ctx_pending``
+``asw_scat``        segment port with release and completion, ``i_scatter_job``, ``i_stop``, read port
+                    (stream 3), write port (stream 2)
 ==================  ===========================================================================================
 
 Arrays indexed by context, unit or stream are packed arrays on the ports, index 0 at the least significant end. Port names follow the signal names above with ``i_`` or ``o_`` and, on a unit with several ports, a prefix (``i_tc_rsp_valid``).

@@ -1,0 +1,123 @@
+==============
+Vector scatter
+==============
+
+The vector scatter (``asw_scat``) turns a source vector field into the destination field that the warp resamples. Each segment of a scatter job is one source block row. The unit reads that row, scales every vector by the job's phase, splats it into an on-chip ring of destination rows, and then writes out every destination row that no later source row can reach. The arithmetic, the collision rule and the hole fill are the ones in "Vector scatter" of the interface specification, and nothing here changes them.
+
+The unit runs one job at a time. The ring carries state from one segment to the next, which is why the scheduler locks the unit to a job.
+
+=====================  ================================================================
+Module                 Job
+=====================  ================================================================
+``asw_scat_ctrl``      segment sequencer, job fields, dirty flags and scrub of the ring
+``asw_scat_fetch``     source row reads, two row buffers, block feed
+``asw_scat_splat``     scale, place and merge pipeline with forwarding
+``asw_scat_fill``      final-row pass: read, clear, hole fill, packing into bursts
+``asw_scat_write``     burst queue, write sender, one completion record a segment
+=====================  ================================================================
+
+Destination ring
+================
+
+A splat lands at most 16 block rows above or below its source row, so while source row k is splatted the live destination rows are k - 16 to k + 16. The ring keeps 34 rows of 270 entries in one ``asw_ram_1r1w`` (9,180 words of 56 bits), and destination row r sits in ring row r mod 34. An entry holds the valid bit, the depth, the scaled vector and its motion ``|sx| + |sy|``. We store the motion because the collision compare would otherwise need two absolute values and an adder in the cycle after the RAM read.
+
+The RAM has one read and one write port, and three users share it in time: the splat pipeline, the final-row pass and the scrub. The sequencer never runs two of them together, which the top module asserts.
+
+Segment sequence
+================
+
+A segment goes through these steps:
+
+#. Wait until the row buffer holding source row k is complete. For the first row of a job, also wait until the scrub has cleared every dirty ring row.
+#. Splat row k, one block a clock, and wait for the pipeline to drain.
+#. Hand the row buffer back to the fetch, which starts on row k + 2.
+#. Pass each final row through the fill. After row k that is row k - 16, and after the last source row it is every row not written yet.
+#. Release the segment ``SEG_DONE`` and close its completion record.
+
+For example, in a job of 20 rows the segments of rows 0 to 15 write nothing, segments 16 to 18 write destination rows 0 to 2, and segment 19 writes rows 3 to 19.
+
+The fetch reads ahead by one row. While row k is splatted and filled, the bursts of row k + 1 are in flight, so a 200-cycle read latency is hidden as long as a row takes longer than the latency plus its beats. At full width a row takes about 580 cycles. The full-eye figure is in the table below.
+
+================================================================  ==========  ==============  ============
+Figure                                                            Target      Measured        Make target
+================================================================  ==========  ==============  ============
+Full eye, 270 x 270 blocks, 200-cycle read and write latency,     200,000     157,626 cycles  ``make test``
+phase 128, depth enabled (``scat_full_eye``, Verilator, seed 1)
+================================================================  ==========  ==============  ============
+
+The test runner's other simulator draws a different random field from the same seed, and there the case took 157,674 cycles.
+
+Reads
+=====
+
+Source rows are read on read stream 3, the vector row first and then the depth row when depth is enabled. A full-width row is 5 vector bursts and 3 depth bursts of up to 8 beats. Each burst has its own tag (row buffer, kind and burst index), and beats are written into the buffer RAMs (128 x 256 bits for vectors, 64 x 256 bits for depth) at the tag's place and a beat count kept per tag. A tag is reused only after its last beat has arrived. When a job is dropped, every busy tag is marked so that its beats are thrown away, which keeps the late beats of a stopped or displaced job out of the next job's rows.
+
+The feed reads a vector beat every 8 blocks and a depth beat every 16. The buffer RAMs hold their output between reads, so each beat is read once, in the cycle before its first block.
+
+Splat pipeline
+==============
+
+================  ==================================================================================
+Stage             Work
+================  ==================================================================================
+multiply          ``vx · p`` and ``vy · p``, 12 x 10 bits
+round             scaled vector ``(product + 128) >>> 8``
+offset            block offsets ``(s + 64) >>> 7``, motion ``|sx| + |sy|``
+place             destination column and row, field check, ring row (one add and one correction by 34)
+read              ring address ``ring row · 270 + column``, RAM read
+load              RAM data registered
+compare           collision rule against the newest value of the entry
+write             merged entry written back
+================  ==================================================================================
+
+We register the RAM output before the compare to keep the macro's output mux out of the compare path. A splat therefore reads its entry three cycles before the write of the splat just ahead of it, and up to three earlier results can be missing from the value it reads. At the read we compare the splat's address with the three splats ahead (in load, compare and write) and carry the three match flags along. At the compare the newest matching result is taken instead of the RAM data, from the write register or from two history registers behind it. A read of the entry being written in the same cycle is not allowed by the RAM wrapper, and it is suppressed, because that value always comes from the forward. This holds one splat a clock for any pattern. In ``scat_collide`` every splat of a 16 x 16 field lands on the centre entry.
+
+Final rows
+==========
+
+The fill reads a final ring row in order and writes a zero entry one cycle behind each read, so the row is clean for reuse when the pass ends. Entries go through a window of five, the entry being emitted and four ahead, which is as far as a fillable hole can reach. The fill keeps the last valid entry to the left and the number of empty entries since it. For an empty entry it finds the nearest valid entry in the window, or the row end, and works out the length of the hole from these. Four pad cycles after the last read push the end of the row through the window.
+
+Words are packed eight to a beat with a strobe per word, and beats eight to a burst at the row address plus 256 bytes a burst. The sequencer starts a final row only when the beat queue (64 beats in ``asw_fifo_ram``) and the burst queue (16 entries) have room for a whole row, so the fill never stalls.
+
+Writes and completion
+=====================
+
+The sender takes a burst off the queue only once all its beats are queued, requests it on write stream 2 with the segment's record as the tag, and sends its beats. Each segment owns one of four records, opened at the start and closed at the release. A record counts the segment's bursts from queueing until their write completion, or until they are dropped. The oldest record completes its segment once it is closed and its count is zero, with ``SEG_ERROR`` if a write completed with an error or discard, ``SEG_STOPPED`` if bursts were dropped for a stop, and ``SEG_DONE`` otherwise. A start is taken only when a record is free.
+
+Stops, errors and reset
+=======================
+
+When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle, the fetch drops the job, and the feed stops. A final row already being read is read to its end. Its bursts, and any burst of the context still queued, are dropped instead of requested. The stopped segment's record is marked, so its bursts are dropped even if the context is reset and runs again before the sender reaches them (the ``scat_stop`` case restarts the context as soon as the earlier segments have completed). Bursts already requested complete through the AXI engine, and every write stays inside the destination rows. A destination row that was being written at the stop can be left partly written. The record of a stopped segment closes once the pipelines have drained, and it produces no completion. The unit takes no new start until then, which is at most one final-row pass (about 280 cycles at full width).
+
+A read that completes with an error releases the segment that needs the row with ``SEG_ERROR``. The AXI engine faults the context at the same time.
+
+A start with index 0 always begins a new job, also when it displaces a best-effort job whose rows are still in the ring. A new job scrubs every dirty ring row before its first splat. A ring row becomes dirty with its first splat write and clean when it is filled or scrubbed. The scrub writes one entry a clock, 270 cycles a dirty row. After block reset every row counts as dirty, because the RAM holds no known state, so the first job after reset waits for about 9,200 cycles of scrub.
+
+Verification
+============
+
+The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the hole fill, and compares every word of the field. Its memory model checks that every write lies inside the destination rows.
+
+================  ======================================================================================
+Test              Content
+================  ======================================================================================
+``scat_random``   phases 0, 128, 256, -256 and -77 on a 24 x 20 field, a 1 x 1 field, a 5 x 37 field,
+                  then 12 random jobs (sizes to 70 x 40, random phases, depth on or off, vectors past
+                  the edges) with random memory latency and backpressure
+``scat_collide``  every splat onto one entry, with and without depth, and a field of full ties
+``scat_stop``     stops at random points and in a final row, a start taken while stopped, early
+                  restart of the context, a deadline job displacing a best-effort one, which then
+                  restarts from row 0
+``scat_reset``    block reset in mid-traffic, a start in the first cycle after it, then a full job
+``scat_full_eye`` the figure above
+================  ======================================================================================
+
+Open points
+===========
+
+* A scaled vector of +2048 (phase -256 with a vector component of -2048) does not fit the 12-bit vector field of the destination word. The unit writes its low 12 bits, which reads back as -2048. The specification does not say what the word holds in that case.
+* With depth enabled, the hole fill takes the left neighbour when both neighbours have the same depth. The specification's tie rule is read that way here. It does not fall back to the motion as the collision rule does.
+* The ring RAM has 9,180 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
+* A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.
+* The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
+* Line and branch coverage and synthesis of the unit have not been run.

@@ -37,8 +37,9 @@ Built and tested in this release:
 - Tile cache: 64 KiB of 8x8 tiles in 16 skewed banks, four bilinear quads a clock inside a 16x16 window, hit under miss with 32 fills in flight.
 - Warp pipeline: exact homography by incremental sums, table-seeded Newton-Raphson reciprocal, decoupled vector-field cache with bilinear lookup and clamping, edge clamp, bilinear filter for RGBA8 and RGB10A2, four pixels a clock.
 - Strip writer: 256-byte bursts with strobes at the right edge, per-context order without head-of-line blocking, strip completion after the last write response.
+- Vector scatter: phase scaling, forward splat into a 34-row on-chip ring with read-modify-write forwarding at one splat a clock, depth and motion collision rule, hole fill from the background neighbour, segment completion after the last write response. Both variants carry it.
 
-Specified but not built yet: the vector scatter, gradient unit, flow solver and pyramid builder (their job types fault with `DESC_TYPE`), and the ASW_MV stream path, whose outputs `asw_mv_top` drives idle (`o_tvalid`, `o_grant_ready` and `o_hdr_valid` low).
+Specified but not built yet: the gradient unit, flow solver and pyramid builder (their job types fault with `DESC_TYPE`), and the ASW_MV stream path, whose outputs `asw_mv_top` drives idle (`o_tvalid`, `o_grant_ready` and `o_hdr_valid` low).
 
 The specification is `doc/interface.rst`, and software sees the block through the register header `include/asw_regs.h`. The design review findings and their tests are in `doc/design_review.rst`, and the test plan in `dv/tests/README.rst`. Everything that names the simulator, synthesis, layout and equivalence tools lives in `tools/` (see `tools/README.rst`).
 
@@ -60,6 +61,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Eye strip deadlines missed with a best-effort overlay at token rate 1/256 byte and quota 1 (`dr1_blocking`) | none | none | `make test` |
 | Spread of bytes among six equal-weight best-effort warp contexts, 32-row strips (`sr6_warp_drr`, 134,000 cycles) | within 10% | 5.6% (444,928 to 471,296 bytes) | `make test` |
 | Spread of bytes among equal-weight best-effort contexts over 1,000,000 cycles, eyes running, one context faulting (`dr5_fairness`) | within 10% | 3.3% (2,557,312 to 2,643,328 bytes among the five that do not fault) | `make long` |
+| Vector scatter over a full eye (270x270 blocks), 200-cycle latency (`scat_full_eye`) | at most 200,000 cycles | 157,626 cycles | `make test` |
 | Synthesis of `asw_flow_top` at the slow corner | 575 MHz | met with 1 ps to spare by the synthesis estimate of the layout: 655,607 cells, 101,948 registers, 187,346 µm² (second attempt; the first missed by 35 ps on a tile cache path, which was pipelined) | `make synth` |
 | Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
 
@@ -67,7 +69,8 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 
 ## Known issues
 
-- The vector scatter, gradient unit, flow solver, pyramid builder and the ASW_MV stream path are specified but not built. Their job types fault with `DESC_TYPE`, and the stream outputs of `asw_mv_top` stay idle.
+- The gradient unit, flow solver, pyramid builder and the ASW_MV stream path are specified but not built. Their job types fault with `DESC_TYPE`, and the stream outputs of `asw_mv_top` stay idle.
+- The vector scatter has no top-level case yet, only its unit testbench. The specification does not say what the destination word holds for a scaled vector of +2048 (phase -256), and whether the hole fill with depth breaks a depth tie by motion. The design note of the scatter lists these and its other open points.
 - `make synth` meets 575 MHz only by the synthesis estimate, with 1 ps to spare, and no layout has been run, so the margin after placement and routing is unknown. The tile cache's tag commit signal drives about 13,000 loads and is the first place to look.
 - The strip writer shares its eight segment buffers among contexts. A context whose writes are not eligible can fill all of them while the warp keeps producing its pixels, and then holds up other contexts' pixels at the pixel port. Found by reasoning, not by a test.
 - A best-effort context with a quota of 0 that holds a unit blocks deadline work without bound, because its segment never reaches its preemption point. The specification requires a quota of at least 1.
