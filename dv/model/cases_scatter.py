@@ -105,6 +105,7 @@ class ScatterContext:
         self.warp = None
         if "warp" in params:
             self.warp = gen.Context(dict(params, job=params["warp"]), rng)
+            self.warp_field = self.warp.field
             allocator = self.warp.allocator
             self.ring_log2 = self.warp.ring_log2
             self.ring_base = self.warp.ring_base
@@ -243,6 +244,7 @@ class ScatterContext:
         if self.warp is not None:
             warp = self.warp
             memory.add(warp.src_base, warp.src_words)
+            memory.add(warp.field_base, model.field_words(self.warp_field, warp.field_pitch))
             memory.add(warp.out_base, model.linear_words(warp.initial_output(), warp.out_pitch, warp.pad_canary()))
 
     def add_expected(self, expect: model.MemoryImage, fence_value: int | None):
