@@ -55,7 +55,7 @@ First review
      - The scatter of frame k+1 and the warp vector reads of frame k shared one stream number, so in-order responses went to the wrong unit.
      - medium
      - One stream number per requesting unit, eight for reads and five for writes.
-     - one stream per unit in the ID map, checked by ``axi_engine``; the scatter is built, but the overlapping-jobs case is not written yet
+     - one stream per unit in the ID map, checked by ``axi_engine``, and ``dr8_stream_ids`` (``make test``)
    * - DR-9
      - A blocking 8 KiB vector cache misses about 20 times a 32-row strip (3.2 pixels a clock) and about 49 times at 5 degrees (2.5 pixels a clock).
      - medium
@@ -113,7 +113,7 @@ Second review
      - Two best-effort full-eye scatter jobs switched by deficit round robin after every row restarted each other forever, and a deadline job displacing another had no way to keep its half-built ring.
      - high
      - A new scatter job is chosen only when the current one ends, except that a deadline job displaces a best-effort one, which restarts later.
-     - the scheduler's scatter lock is checked by ``sched_scatter``, and the unit's restart from row 0 after a displacement by ``scat_stop``; ``scatter_compete`` at the top level is not written yet
+     - ``sched_scatter`` (scheduler lock), ``scat_stop`` (the unit restarts a displaced job from row 0) and ``scatter_compete`` at the top level (``make test``)
    * - SR-6
      - Six equal-weight best-effort contexts sharing about 21 whole 32-row warp strips a million cycles got three or four strips each, a 33% spread.
      - medium

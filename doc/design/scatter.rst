@@ -115,8 +115,8 @@ Test              Content
 Open points
 ===========
 
-* A scaled vector of +2048 (phase -256 with a vector component of -2048) does not fit the 12-bit vector field of the destination word. The unit writes its low 12 bits, which reads back as -2048. The specification does not say what the word holds in that case.
-* With depth enabled, the hole fill takes the left neighbour when both neighbours have the same depth. The specification's tie rule is read that way here. It does not fall back to the motion as the collision rule does.
+* A scaled vector of +2048 (phase -256 with a vector component of -2048) does not fit the 12-bit vector field of the destination word. The unit writes its low 12 bits, which reads back as -2048. The specification does not say what the word holds in that case, and the top-level cases avoid it.
+* With depth enabled, the hole fill takes the left neighbour when both neighbours have the same depth. The specification's tie rule is read that way here and in the model. It does not fall back to the motion as the collision rule does.
 * The ring RAM has 9,180 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.
 * The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
