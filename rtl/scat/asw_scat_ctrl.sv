@@ -90,6 +90,9 @@ module asw_scat_ctrl
   logic         [     ROW_W-1:0] final_next_r;
   ring_row_t                     final_ring_r;
   addr_t                         final_addr_r;
+  logic                          final_carry_r;
+  logic                          upper_pending_r;
+  logic         [          16:0] final_low;
   logic         [ RING_ROWS-1:0] dirty_r;
   logic                          release_valid_r;
   seg_release_t                  release_r;
@@ -140,6 +143,16 @@ module asw_scat_ctrl
   assign row_beats = VEC_BEAT_W'((10'(job_r.blocks_wide) + 10'd7) >> 3);
   assign room = 32'(BEAT_DEPTH) - 32'(i_beat_count) >= 32'(row_beats) &&
       32'(BURST_DEPTH) - 32'(i_burst_count) >= 32'(ROW_BURSTS);
+
+  assign final_low = 17'(final_addr_r[23:8]) + 17'(job_r.dst_pitch[23:8]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upper_pending_r <= 1'b0;
+    end else begin
+      upper_pending_r <= state_r == ST_FILL && i_fill_done;
+    end
+  end
 
   // Sequencer
   always_ff @(posedge i_clk) begin
@@ -214,7 +227,7 @@ module asw_scat_ctrl
           end
         end
         ST_FILL_WAIT: begin
-          if (room) begin
+          if (room && !upper_pending_r) begin
             fill_start_r <= 1'b1;
             state_r      <= ST_FILL;
           end
@@ -287,6 +300,13 @@ module asw_scat_ctrl
       final_ring_r       <= '0;
     end
 
+    // The row address steps by the pitch in two halves on two cycles, and the
+    // next final row waits for the upper half
+    if (upper_pending_r) begin
+      final_addr_r[ADDR_W-1:24] <= final_addr_r[ADDR_W-1:24] +
+          (ADDR_W - 24)'(job_r.dst_pitch[31:24]) + (ADDR_W - 24)'(final_carry_r);
+    end
+
     if (state_r == ST_SETUP) begin
       final_addr_r <= job_r.dst_base;
     end
@@ -301,9 +321,10 @@ module asw_scat_ctrl
     end
 
     if (state_r == ST_FILL && i_fill_done) begin
-      final_next_r <= final_next_r + 1'b1;
-      final_ring_r <= final_ring_r == ring_row_t'(RING_ROWS - 1) ? '0 : final_ring_r + 1'b1;
-      final_addr_r <= final_addr_r + addr_t'(job_r.dst_pitch);
+      final_next_r       <= final_next_r + 1'b1;
+      final_ring_r       <= final_ring_r == ring_row_t'(RING_ROWS - 1) ? '0 : final_ring_r + 1'b1;
+      final_addr_r[23:8] <= final_low[15:0];
+      final_carry_r      <= final_low[16];
     end
   end
 

@@ -75,6 +75,10 @@ module asw_scat_fetch
   logic         [  BURST_W-1:0]              burst_r;
   addr_t                                     src_addr_r;
   addr_t                                     depth_addr_r;
+  addr_t                                     burst_addr_r;
+  logic                                      upper_pending_r;
+  logic                                      src_carry_r;
+  logic                                      depth_carry_r;
   logic                                      req_valid_r;
   logic                                      req_stale_r;
   mem_req_t                                  req_r;
@@ -101,9 +105,9 @@ module asw_scat_fetch
   assign row_slot = row_r[0];
   assign next_tag = {row_slot, kind_r, burst_r};
   assign last_burst = kind_r ? burst_r == depth_last_burst_r : burst_r == vec_last_burst_r;
-  assign begin_row  = live_r && !reset_job && !filling_r &&
+  assign begin_row  = live_r && !filling_r && !upper_pending_r &&
       (row_r < ROW_W'(i_job.blocks_high)) && !slot_owned_r[row_slot];
-  assign load = live_r && !reset_job && filling_r && !req_valid_r && !tag_busy_r[next_tag];
+  assign load = live_r && filling_r && !req_valid_r && !tag_busy_r[next_tag];
   assign accept = req_valid_r && i_rd_req_ready;
   assign accept_tag = local_tag_t'(req_r.tag);
 
@@ -148,25 +152,74 @@ module asw_scat_fetch
     end
   end
 
-  // Request contents and row addresses
+  // Row addresses step by the pitch in two halves on two cycles, to keep a
+  // 32-bit add out of one stage. The next row waits for the upper half.
+  logic        row_advance;
+  logic [16:0] src_low;
+  logic [16:0] depth_low;
+
+  assign row_advance = load && last_burst && (kind_r || !i_job.depth_enable);
+  assign src_low     = 17'(src_addr_r[23:8]) + 17'(i_job.src_pitch[23:8]);
+  assign depth_low   = 17'(depth_addr_r[23:8]) + 17'(i_job.depth_pitch[23:8]);
+
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upper_pending_r <= 1'b0;
+    end else begin
+      upper_pending_r <= row_advance && !reset_job;
+    end
+
     if (i_job_start) begin
       src_addr_r   <= i_job.src_base;
       depth_addr_r <= i_job.depth_base;
-    end else if (load && last_burst && (kind_r || !i_job.depth_enable)) begin
-      src_addr_r   <= src_addr_r + addr_t'(i_job.src_pitch);
-      depth_addr_r <= depth_addr_r + addr_t'(i_job.depth_pitch);
+    end else if (row_advance) begin
+      src_addr_r[23:8]   <= src_low[15:0];
+      depth_addr_r[23:8] <= depth_low[15:0];
+      src_carry_r        <= src_low[16];
+      depth_carry_r      <= depth_low[16];
+    end else if (upper_pending_r) begin
+      src_addr_r[ADDR_W-1:24] <= src_addr_r[ADDR_W-1:24] + (ADDR_W - 24)'(i_job.src_pitch[31:24]) +
+          (ADDR_W - 24)'(src_carry_r);
+      depth_addr_r[ADDR_W-1:24] <= depth_addr_r[ADDR_W-1:24] +
+          (ADDR_W - 24)'(i_job.depth_pitch[31:24]) + (ADDR_W - 24)'(depth_carry_r);
     end
+  end
+
+  // Request contents
+  always_ff @(posedge i_clk) begin
 
     if (load) begin
       req_r.ctx <= i_job.ctx;
-      req_r.addr <= (kind_r ? depth_addr_r : src_addr_r) + (addr_t'(burst_r) << 8);
+      req_r.addr <= burst_addr_r;
       req_r.len <= !last_burst ? LEN_W'(MAX_BEATS - 1) : kind_r ? depth_last_len_r : vec_last_len_r;
       req_r.tag <= tag_t'(next_tag);
     end
   end
 
-  // Completions
+  // Address of the next burst
+  always_ff @(posedge i_clk) begin
+    if (begin_row) begin
+      burst_addr_r <= src_addr_r;
+    end else if (load && !last_burst) begin
+      burst_addr_r <= next_burst(burst_addr_r);
+    end else if (load && !kind_r) begin
+      burst_addr_r <= depth_addr_r;
+    end
+  end
+
+  // Completions, registered first to keep the port off the buffer write path
+  logic    cpl_valid_r;
+  rd_cpl_t cpl_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cpl_valid_r <= 1'b0;
+    end else begin
+      cpl_valid_r <= i_rd_cpl_valid;
+    end
+    cpl_r <= i_rd_cpl;
+  end
+
   local_tag_t                  cpl_tag;
   logic                        cpl_live;
   logic                        cpl_ok;
@@ -176,9 +229,9 @@ module asw_scat_fetch
   logic                        depth_write;
   logic       [VEC_BEAT_W-1:0] cpl_beat;
 
-  assign cpl_tag     = local_tag_t'(i_rd_cpl.tag);
-  assign cpl_live    = i_rd_cpl_valid && tag_busy_r[cpl_tag] && !tag_drop_r[cpl_tag];
-  assign cpl_ok      = i_rd_cpl.status == CPL_OK;
+  assign cpl_tag     = local_tag_t'(cpl_r.tag);
+  assign cpl_live    = cpl_valid_r && tag_busy_r[cpl_tag] && !tag_drop_r[cpl_tag];
+  assign cpl_ok      = cpl_r.status == CPL_OK;
   assign cpl_slot    = cpl_tag[TAG_BITS-1];
   assign cpl_kind    = cpl_tag[BURST_W];
   assign cpl_beat    = {cpl_tag[BURST_W-1:0], tag_beat_r[cpl_tag]};
@@ -195,12 +248,12 @@ module asw_scat_fetch
       slot_error_r <= '0;
       slot_expect_r <= '0;
     end else begin
-      if (i_rd_cpl_valid && tag_busy_r[cpl_tag]) begin
+      if (cpl_valid_r && tag_busy_r[cpl_tag]) begin
         tag_beat_r[cpl_tag] <= tag_beat_r[cpl_tag] + 1'b1;
-        if (i_rd_cpl.last) tag_busy_r[cpl_tag] <= 1'b0;
+        if (cpl_r.last) tag_busy_r[cpl_tag] <= 1'b0;
       end
       if (cpl_live && !cpl_ok) slot_error_r[cpl_slot] <= 1'b1;
-      if (cpl_live && i_rd_cpl.last) slot_got_r[cpl_slot] <= slot_got_r[cpl_slot] + 1'b1;
+      if (cpl_live && cpl_r.last) slot_got_r[cpl_slot] <= slot_got_r[cpl_slot] + 1'b1;
 
       if (i_slot_release) slot_owned_r[i_slot_release_index] <= 1'b0;
 
@@ -253,7 +306,7 @@ module asw_scat_fetch
       .o_read_data    (vec_data),
       .i_write_enable (vec_write),
       .i_write_address({cpl_slot, cpl_beat}),
-      .i_write_data   (i_rd_cpl.data)
+      .i_write_data   (cpl_r.data)
   );
 
   asw_ram_1r1w #(
@@ -267,7 +320,7 @@ module asw_scat_fetch
       .o_read_data    (depth_data),
       .i_write_enable (depth_write),
       .i_write_address({cpl_slot, DEPTH_BEAT_W'(cpl_beat)}),
-      .i_write_data   (i_rd_cpl.data)
+      .i_write_data   (cpl_r.data)
   );
 
   // Feed, one block a clock. The buffers hold their output between reads, so
@@ -341,7 +394,7 @@ module asw_scat_fetch
   assign o_feed_idle    = !feeding_r && !block_valid_r;
 
   logic unused_fetch;
-  assign unused_fetch = ^{i_rd_cpl.ctx, i_rd_cpl.tag[TAG_W-1:TAG_BITS]};
+  assign unused_fetch = ^{cpl_r.ctx, cpl_r.tag[TAG_W-1:TAG_BITS]};
 
 `ifndef SYNTHESIS
   // Checks
@@ -356,7 +409,7 @@ module asw_scat_fetch
   ));
 
   a_completion_has_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_cpl_valid |-> tag_busy_r[cpl_tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_valid_r |-> tag_busy_r[cpl_tag]);
 
   a_no_refill_while_feeding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

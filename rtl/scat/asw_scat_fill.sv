@@ -205,7 +205,7 @@ module asw_scat_fill
   beat_t                    beat_data_r;
   logic     [VEC_WORDS-1:0] beat_mask_r;
   logic     [    LEN_W-1:0] burst_beats_r;
-  logic     [  BURST_W-1:0] burst_index_r;
+  addr_t                    burst_addr_r;
   logic                     beat_push_r;
   wr_beat_t                 beat_r;
   logic                     burst_push_r;
@@ -265,18 +265,18 @@ module asw_scat_fill
         beat_r.strobe[WORD_BYTES*w+:WORD_BYTES] <= {WORD_BYTES{beat_mask[w]}};
       end
       burst_r.ctx    <= i_ctx;
-      burst_r.addr   <= i_row_addr + (addr_t'(burst_index_r) << 8);
+      burst_r.addr   <= burst_addr_r;
       burst_r.len    <= burst_beats_r;
       burst_r.record <= i_record;
     end
 
     if (i_row_start) begin
       burst_beats_r <= '0;
-      burst_index_r <= '0;
+      burst_addr_r  <= i_row_addr;
     end else if (word_valid_r && beat_full) begin
       burst_beats_r <= burst_beats_r + 1'b1;
       if (burst_beats_r == LEN_W'(MAX_BEATS - 1)) begin
-        burst_index_r <= burst_index_r + 1'b1;
+        burst_addr_r <= next_burst(burst_addr_r);
       end
     end
   end

@@ -85,6 +85,13 @@ package asw_scat_pkg;
     record_t                       record;
   } burst_t;
 
+  // Bursts start on 256-byte boundaries, so the next one is an increment of bits 39:8
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic addr_t next_burst(addr_t addr);
+    /* verilator lint_on UNUSEDSIGNAL */
+    return {addr[ADDR_W-1:8] + 1'b1, 8'h00};
+  endfunction
+
   function automatic ring_addr_t ring_base(ring_row_t row);
     return ring_addr_t'(row) * ring_addr_t'(RING_COLS);
   endfunction

@@ -34,17 +34,27 @@ module asw_scat_splat
   localparam int ROUND_BLOCK = 64;
   localparam int FORWARDS = 3;
 
+  localparam int PHASE_SPLIT = 5;
+
   typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [VEC_W+PHASE_SPLIT:0] partial_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic signed [OFFSET_W-1:0] offset_t;
   typedef logic signed [ROW_W:0] position_t;
 
-  // Multiply
-  logic                   product_valid_r;
-  product_t               product_x_r;
-  product_t               product_y_r;
-  logic     [DEPTH_W-1:0] product_depth_r;
-  block_t                 product_bx_r;
+  // Multiply in two partial products, split at phase bit PHASE_SPLIT
+  logic                                  product_valid_r;
+  partial_t                              low_x_r;
+  partial_t                              high_x_r;
+  partial_t                              low_y_r;
+  partial_t                              high_y_r;
+  logic        [            DEPTH_W-1:0] product_depth_r;
+  block_t                                product_bx_r;
+  logic signed [          PHASE_SPLIT:0] phase_low;
+  logic signed [PHASE_W-PHASE_SPLIT-1:0] phase_high;
+
+  assign phase_low  = {1'b0, i_phase[PHASE_SPLIT-1:0]};
+  assign phase_high = i_phase[PHASE_W-1:PHASE_SPLIT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -52,18 +62,25 @@ module asw_scat_splat
     end else begin
       product_valid_r <= i_block_valid;
     end
-    product_x_r     <= product_t'(i_block.vx) * product_t'(i_phase);
-    product_y_r     <= product_t'(i_block.vy) * product_t'(i_phase);
+    low_x_r         <= partial_t'(i_block.vx) * partial_t'(phase_low);
+    high_x_r        <= partial_t'(i_block.vx) * partial_t'(phase_high);
+    low_y_r         <= partial_t'(i_block.vy) * partial_t'(phase_low);
+    high_y_r        <= partial_t'(i_block.vy) * partial_t'(phase_high);
     product_depth_r <= i_block.depth;
     product_bx_r    <= i_block.bx;
   end
 
-  // Round to the scaled vector
-  logic                  scaled_valid_r;
-  scaled_t               sx_r;
-  scaled_t               sy_r;
-  logic    [DEPTH_W-1:0] scaled_depth_r;
-  block_t                scaled_bx_r;
+  // Sum and round to the scaled vector
+  logic                   scaled_valid_r;
+  scaled_t                sx_r;
+  scaled_t                sy_r;
+  logic     [DEPTH_W-1:0] scaled_depth_r;
+  block_t                 scaled_bx_r;
+  product_t               product_x;
+  product_t               product_y;
+
+  assign product_x = (product_t'(high_x_r) <<< PHASE_SPLIT) + product_t'(low_x_r);
+  assign product_y = (product_t'(high_y_r) <<< PHASE_SPLIT) + product_t'(low_y_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -71,8 +88,8 @@ module asw_scat_splat
     end else begin
       scaled_valid_r <= product_valid_r;
     end
-    sx_r           <= scaled_t'((product_x_r + product_t'(ROUND_SCALE)) >>> 8);
-    sy_r           <= scaled_t'((product_y_r + product_t'(ROUND_SCALE)) >>> 8);
+    sx_r           <= scaled_t'((product_x + product_t'(ROUND_SCALE)) >>> 8);
+    sy_r           <= scaled_t'((product_y + product_t'(ROUND_SCALE)) >>> 8);
     scaled_depth_r <= product_depth_r;
     scaled_bx_r    <= product_bx_r;
   end
