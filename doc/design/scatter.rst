@@ -41,18 +41,18 @@ The fetch reads ahead by one row. While row k is splatted and filled, the bursts
 ================================================================  ==========  ==============  ============
 Figure                                                            Target      Measured        Make target
 ================================================================  ==========  ==============  ============
-Full eye, 270 x 270 blocks, 200-cycle read and write latency,     200,000     157,626 cycles  ``make test``
+Full eye, 270 x 270 blocks, 200-cycle read and write latency,     200,000     157,643 cycles  ``make test``
 phase 128, depth enabled (``scat_full_eye``, Verilator, seed 1)
 ================================================================  ==========  ==============  ============
 
-The test runner's other simulator draws a different random field from the same seed, and there the case took 157,674 cycles.
+The test runner's other simulator draws a different random field from the same seed, and there the case took 157,691 cycles.
 
 Reads
 =====
 
 Source rows are read on read stream 3, the vector row first and then the depth row when depth is enabled. A full-width row is 5 vector bursts and 3 depth bursts of up to 8 beats. Each burst has its own tag (row buffer, kind and burst index), and beats are written into the buffer RAMs (128 x 256 bits for vectors, 64 x 256 bits for depth) at the tag's place and a beat count kept per tag. A tag is reused only after its last beat has arrived. When a job is dropped, every busy tag is marked so that its beats are thrown away, which keeps the late beats of a stopped or displaced job out of the next job's rows.
 
-The feed reads a vector beat every 8 blocks and a depth beat every 16. The buffer RAMs hold their output between reads, so each beat is read once, in the cycle before its first block.
+Read completions are registered before they are decoded, and row addresses step by the pitch in two 16-bit halves on two cycles, so no stage of the fetch holds a 32-bit add. The feed reads a vector beat every 8 blocks and a depth beat every 16. The buffer RAMs hold their output between reads, so each beat is read once, in the cycle before its first block.
 
 Splat pipeline
 ==============
@@ -60,8 +60,8 @@ Splat pipeline
 ================  ==================================================================================
 Stage             Work
 ================  ==================================================================================
-multiply          ``vx · p`` and ``vy · p``, 12 x 10 bits
-round             scaled vector ``(product + 128) >>> 8``
+multiply          ``vx · p`` and ``vy · p``, each as two partial products split at bit 5 of the phase
+round             sum of the partial products, scaled vector ``(product + 128) >>> 8``
 offset            block offsets ``(s + 64) >>> 7``, motion ``|sx| + |sy|``
 place             destination column and row, field check, ring row (one add and one correction by 34)
 read              ring address ``ring row · 270 + column``, RAM read
@@ -96,7 +96,7 @@ A start with index 0 always begins a new job, also when it displaces a best-effo
 Verification
 ============
 
-The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the hole fill, and compares every word of the field. Its memory model checks that every write lies inside the destination rows.
+The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the hole fill, and compares every word of the field. Its memory model checks that every write lies inside the destination rows. The four runs other than the full eye also pass under Verilator with seeds 1 to 8, and with seed 1 from a random register state in the unit (the test runner's ``--random-state asw_scat`` option).
 
 ================  ======================================================================================
 Test              Content
@@ -122,4 +122,4 @@ Open points
 * The ring RAM has 9,180 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.
 * The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
-* Line and branch coverage and synthesis of the unit have not been run.
+* ``make synth`` has not been run with the scatter in the design, and line and branch coverage have not been run.

@@ -61,7 +61,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Eye strip deadlines missed with a best-effort overlay at token rate 1/256 byte and quota 1 (`dr1_blocking`) | none | none | `make test` |
 | Spread of bytes among six equal-weight best-effort warp contexts, 32-row strips (`sr6_warp_drr`, 134,000 cycles) | within 10% | 5.6% (444,928 to 471,296 bytes) | `make test` |
 | Spread of bytes among equal-weight best-effort contexts over 1,000,000 cycles, eyes running, one context faulting (`dr5_fairness`) | within 10% | 3.3% (2,557,312 to 2,643,328 bytes among the five that do not fault) | `make long` |
-| Vector scatter unit over a full eye (270x270 blocks), 200-cycle latency (`scat_full_eye`) | at most 200,000 cycles | 157,626 cycles | `make test` |
+| Vector scatter unit over a full eye (270x270 blocks), 200-cycle latency (`scat_full_eye`) | at most 200,000 cycles | 157,643 cycles | `make test` |
 | Vector scatter job over a full eye from doorbell to fence, 200-cycle latency (`scatter_full_eye`) | at most 200,000 cycles | 164,434 cycles | `make throughput` |
 | Synthesis of `asw_flow_top` at the slow corner | 575 MHz | met with 1 ps to spare by the synthesis estimate of the layout: 655,607 cells, 101,948 registers, 187,346 µm² (second attempt; the first missed by 35 ps on a tile cache path, which was pipelined) | `make synth` |
 | Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
