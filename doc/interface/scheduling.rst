@@ -81,7 +81,7 @@ The wait of a deadline segment for a unit that best-effort work holds is at most
 
 ``B = 24 + C + ceil(N / q) · L``
 
-cycles, where ``q`` is the smaller of the best-effort context's read and write quotas, ``L`` the worst memory latency in cycles, ``N`` the bursts that the context still has to move on the way to its next preemption point and out of the unit's queues, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. The bound needs ``q`` of at least 1, because a quota of 0 stops the context's traffic and its segment never reaches its point. The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``q = 1`` and ``L = 200``. For the warp, N counts the fills of the row segment in progress and of about 37 row segments held in the pipeline's queues, and the strip writer's 8 bursts. These figures are estimates from the queue depths, not measurements, and B bounds the delay of the deadline strip's output as well as its start.
+cycles, where ``q`` is the smaller of the best-effort context's read and write quotas, ``L`` the worst memory latency in cycles, ``N`` the bursts that the context still has to move on the way to its next preemption point and out of the unit's queues, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. The bound needs ``q`` of at least 1, because a quota of 0 stops the context's traffic and its segment never reaches its point. The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``q = 1`` and ``L = 200``. For the warp, N counts the fills of the row segment in progress and of about 37 row segments held in the pipeline's queues, and the strip writer's 8 bursts. For the scatter, N counts the reads of the next source row and the writes of the final rows, and C the splat and fill passes at one entry a clock. These figures are estimates from the queue depths, not measurements, and B bounds the delay of the deadline strip's output as well as its start.
 
 ==========================  ========  ========  ==============
 Segment held                ``N``     ``C``     ``B`` (q=1)
@@ -91,7 +91,9 @@ warp stream strip (16       780       8,640     164,664
 rows, 2160 wide)
 pyramid strip               1,120     13,000    237,024
 flow block row              250       6,500     56,524
-scatter block row           13        300       2,924
+scatter block row           13        600       3,224
+last scatter row of a job   88        4,800     22,424
+(16 final rows written)
 ==========================  ========  ========  ==============
 
 A best-effort stream strip is therefore the longest block for the eyes. At a read quota of 8 it falls to 28,264 cycles, under the strip interval of 32-row eye strips at 120 Hz, and a context that streams best effort needs at least that quota. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job.
