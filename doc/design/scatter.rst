@@ -110,6 +110,8 @@ Test              Content
                   restarts from row 0
 ``scat_reset``    block reset in mid-traffic, a start in the first cycle after it, then a full job
 ``scat_full_eye`` the figure above
+``scat_displace`` a deadline job displaces a best-effort job whose context has no tokens (known issue,
+``_starved``      see below)
 ================  ======================================================================================
 
 The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. All thirteen pass under both simulators of the test runner (``make test``). The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence, and ``make throughput`` measured 164,434 cycles against the limit of 200,000.
@@ -123,6 +125,6 @@ Open points
 * With depth enabled, the hole fill takes the left neighbour when both neighbours have the same depth. The specification's tie rule is read that way here and in the model. It does not fall back to the motion as the collision rule does.
 * The ring RAM has 9,180 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.
-* The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests, and after the release that context is no longer boosted. At a low token rate the deadline job then waits for the best-effort context's tokens, well past the blocking term, because the scheduler's drain boost covers only the warp unit. This was found by reasoning and no test covers it.
+* The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests, and after the release that context is no longer boosted. At a low token rate the deadline job then waits for the best-effort context's tokens, well past the blocking term, because the scheduler's drain boost covers only the warp unit. This was found by reasoning. ``scat_displace_starved`` stands the AXI engine's held port in with a starved context, sees the deadline job's first row released about 50,000 cycles after its start against a bound of 5,000, and fails. It is listed as a known issue.
 * The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
 * ``make synth`` has not been run with the scatter in the design, and line and branch coverage have not been run.

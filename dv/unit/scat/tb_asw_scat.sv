@@ -10,6 +10,8 @@ module tb_asw_scat;
   localparam int DEFAULT_SEED = 1;
   localparam longint FULL_EYE_BUDGET = 200_000;
   localparam int SCRUB_CYCLES = 10_000;
+  // Blocking term of a scatter row at the testbench's 20-cycle latency, with room to spare
+  localparam longint STARVED_BOUND = 5_000;
   localparam logic [31:0] UNWRITTEN = 32'hDEAD_BEEF;
 
   // Clock, reset, cycle count
@@ -141,7 +143,17 @@ module tb_asw_scat;
   logic  ready_gate;
   always_ff @(posedge clk) ready_gate <= chance(ready_percent);
 
-  assign rd_req_ready = rst_n && ready_gate;
+  // A starved context stands for one without tokens and without a boost: the
+  // AXI engine's port then holds its request, and the requests behind it, in order
+  longint starve_until[NUM_CTX];
+
+  logic [NUM_CTX-1:0] starved;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CTX; c++) starved[c] <= cycle < starve_until[c];
+  end
+
+  assign rd_req_ready = rst_n && ready_gate && !starved[rd_req.ctx];
 
   always @(posedge clk) begin
     rd_cpl_valid <= 1'b0;
@@ -196,7 +208,7 @@ module tb_asw_scat;
   int      writes_completed;
   int      write_words;
 
-  assign wr_req_ready  = rst_n && ready_gate;
+  assign wr_req_ready  = rst_n && ready_gate && !starved[wr_req.ctx];
   assign wr_beat_ready = rst_n && ready_gate;
 
   always @(posedge clk) begin
@@ -764,6 +776,42 @@ module tb_asw_scat;
     check_destination(low);
   endtask
 
+  // A deadline job displaces a best-effort job whose context then has no tokens
+  task automatic phase_displace_starved();
+    job_t low;
+    job_t high;
+    seg_status_e status;
+    longint begin_cycle;
+    longint waited;
+    low  = make_job(1, 64, 40, 256, 1'b1, 40'h90_0000);
+    high = make_job(2, 64, 20, 128, 1'b1, 40'h98_0000);
+    load_job(low);
+    fill_source(low, 0, 1000);
+    clear_destination(low);
+    load_job(high);
+    fill_source(high, 0, 1000);
+    clear_destination(high);
+    completions.delete();
+    for (int k = 0; k < 20; k++) begin
+      if (k == 19) starve_until[low.ctx] = cycle + 50_000;
+      run_segment(low.ctx, k, status);
+      if (status != SEG_DONE) fail("displaced job segment not done");
+    end
+    begin_cycle = cycle;
+    run_segment(high.ctx, 0, status);
+    waited = cycle - begin_cycle;
+    $display("PERF first row of the displacing job released after %0d cycles (bound %0d)", waited,
+             STARVED_BOUND);
+    if (waited > STARVED_BOUND) begin
+      fail("the displacing job waited for the tokens of the displaced context");
+    end
+    for (int k = 1; k < high.height; k++) run_segment(high.ctx, k, status);
+    wait_completions(20 + high.height);
+    completions.delete();
+    check_destination(high);
+    starve_until[low.ctx] = 0;
+  endtask
+
   task automatic phase_reset();
     job_t job;
     seg_status_e status;
@@ -827,6 +875,7 @@ module tb_asw_scat;
     start = '0;
     stop = '0;
     scatter_job = '0;
+    foreach (starve_until[c]) starve_until[c] = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -841,12 +890,13 @@ module tb_asw_scat;
         phase_stop();
         phase_displace();
       end
-      "reset":   phase_reset();
+      "reset": phase_reset();
+      "displace_starved": phase_displace_starved();
       "full_eye": begin
         repeat (SCRUB_CYCLES) @(posedge clk);
         phase_full_eye();
       end
-      default:   fail({"unknown test ", test});
+      default: fail({"unknown test ", test});
     endcase
 
     $display("checked %0d destination words; %0d reads, %0d writes", checked_words,
