@@ -96,23 +96,24 @@ A start with index 0 always begins a new job, also when it displaces a best-effo
 Verification
 ============
 
-The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the hole fill, and compares every word of the field. Its memory model checks that every write lies inside the destination rows. The four runs other than the full eye also pass under Verilator with seeds 1 to 8, and with seed 1 from a random register state in the unit (the test runner's ``--random-state asw_scat`` option).
+The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the hole fill, and compares every word of the field. Its memory model checks that every write lies inside the destination rows. ``scat_random``, ``scat_collide``, ``scat_stop`` and ``scat_reset`` also pass under Verilator with seeds 1 to 8, and with seed 1 from a random register state in the unit (the test runner's ``--random-state asw_scat`` option).
 
-================  ======================================================================================
-Test              Content
-================  ======================================================================================
-``scat_random``   phases 0, 128, 256, -256 and -77 on a 24 x 20 field, a 1 x 1 field, a 5 x 37 field,
-                  then 12 random jobs (sizes to 70 x 40, random phases, depth on or off, vectors past
-                  the edges) with random memory latency and backpressure
-``scat_collide``  every splat onto one entry, with and without depth, and a field of full ties
-``scat_stop``     stops at random points and in a final row, a start taken while stopped, early
-                  restart of the context, a deadline job displacing a best-effort one, which then
-                  restarts from row 0
-``scat_reset``    block reset in mid-traffic, a start in the first cycle after it, then a full job
-``scat_full_eye`` the figure above
-``scat_displace`` a deadline job displaces a best-effort job whose context has no tokens (known issue,
-``_starved``      see below)
-================  ======================================================================================
+==========================  ==============================================================================
+Test                        Content
+==========================  ==============================================================================
+``scat_random``             phases 0, 128, 256, -256 and -77 on a 24 x 20 field, a 1 x 1 field, a 5 x 37
+                            field, then 12 random jobs (sizes to 70 x 40, random phases, depth on or off,
+                            vectors past the edges) with random memory latency and backpressure
+``scat_collide``            every splat onto one entry, with and without depth, and a field of full ties
+``scat_stop``               stops at random points and in a final row, a start taken while stopped, early
+                            restart of the context, a deadline job displacing a best-effort one, which
+                            then restarts from row 0
+``scat_reset``              block reset in mid-traffic, a start in the first cycle after it, then a full
+                            job
+``scat_full_eye``           the figure above
+``scat_displace_starved``   a deadline job displaces a best-effort job whose context has no tokens (a
+                            known issue, see below)
+==========================  ==============================================================================
 
 The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. All thirteen pass under both simulators of the test runner (``make test``). The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence, and ``make throughput`` measured 164,434 cycles against the limit of 200,000.
 
