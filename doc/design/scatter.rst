@@ -105,15 +105,18 @@ Test                        Content
                             field, then 12 random jobs (sizes to 70 x 40, random phases, depth on or off,
                             vectors past the edges) with random memory latency and backpressure
 ``scat_collide``            every splat onto one entry, with and without depth, and a field of full ties
-``scat_stop``               stops at random points and in a final row, a start taken while stopped, early
-                            restart of the context, a deadline job displacing a best-effort one, which
-                            then restarts from row 0
+``scat_stop``               stops at random points, in a final row and between two segments, with slow
+                            ports, a start taken while stopped, early restart of the context, a deadline
+                            job displacing a best-effort one, which then restarts from row 0, a read error
+                            and a write error
 ``scat_reset``              block reset in mid-traffic, a start in the first cycle after it, then a full
                             job
 ``scat_full_eye``           the figure above
 ``scat_displace_starved``   a deadline job displaces a best-effort job whose context has no tokens (a
                             known issue, see below)
 ==========================  ==============================================================================
+
+A line and branch coverage build of the unit testbench under Verilator, run outside the make targets on the five passing runs, reached every line and branch of the unit except the release of an out-of-order start (which the scheduler never sends), the two ``default`` branches of the state machines, and the marking of a read request that is still waiting when its job is dropped. That last case arises in ``scat_displace_starved``, whose displacing job starts while the starved context's read waits and still gets the right field, but the coverage build records no figures for a run that fails.
 
 The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. All thirteen pass under both simulators of the test runner (``make test``). The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence, and ``make throughput`` measured 164,434 cycles against the limit of 200,000.
 

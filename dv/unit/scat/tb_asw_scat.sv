@@ -109,6 +109,14 @@ module tb_asw_scat;
     return int'($urandom_range(99)) < percent;
   endfunction
 
+  // Bursts starting inside the error range complete with an error
+  longint error_low = 0;
+  longint error_high = 0;
+
+  function automatic bit in_error(addr_t address);
+    return longint'(address) >= error_low && longint'(address) < error_high;
+  endfunction
+
   // Memory image in 32-bit words
   logic [31:0] memory[longint];
 
@@ -178,7 +186,8 @@ module tb_asw_scat;
         beat.ctx = reads[0].req.ctx;
         beat.tag = reads[0].req.tag;
         beat.last = read_beat == int'(reads[0].req.len);
-        beat.status = stop[reads[0].req.ctx] ? CPL_DISCARD : CPL_OK;
+        beat.status = stop[reads[0].req.ctx] ? CPL_DISCARD :
+            in_error(reads[0].req.addr) ? CPL_ERROR : CPL_OK;
         address = longint'(reads[0].req.addr) + 32 * read_beat;
         for (int w = 0; w < 8; w++) beat.data[32*w+:32] = read_word(address + 4 * w);
         rd_cpl <= beat;
@@ -256,7 +265,8 @@ module tb_asw_scat;
             wr_cpl_t done;
             done.ctx = writes[index].req.ctx;
             done.tag = writes[index].req.tag;
-            done.status = writes[index].dropped ? CPL_DISCARD : CPL_OK;
+            done.status = writes[index].dropped ? CPL_DISCARD :
+                in_error(writes[index].req.addr) ? CPL_ERROR : CPL_OK;
             write_done.push_back(done);
             write_due.push_back(cycle + longint'(wr_latency));
             writes.delete(index);
@@ -682,6 +692,8 @@ module tb_asw_scat;
     int done_segments;
     int stop_row;
     for (int trial = 0; trial < 4; trial++) begin
+      // Slow ports in the first trials leave requests waiting when the job is dropped
+      ready_percent = trial == 0 ? 30 : trial == 1 ? 5 : 100;
       job = make_job(6, trial >= 2 ? 200 : 40, 40, trial[0] ? 256 : -200, trial[1], 40'h60_0000);
       load_job(job);
       fill_source(job, 0, 100);
@@ -742,11 +754,84 @@ module tb_asw_scat;
     end
   endtask
 
+  // Error completions, and a stop that comes between two segments
+  task automatic phase_errors();
+    job_t job;
+    seg_status_e status;
+    int errors_seen;
+
+    // A read error on source row 10 ends the segment that needs it
+    job = make_job(7, 30, 30, 256, 1'b1, 40'hA0_0000);
+    load_job(job);
+    fill_source(job, 0, 100);
+    clear_destination(job);
+    completions.delete();
+    error_low  = job.src + 10 * job.src_pitch;
+    error_high = error_low + 256;
+    for (int k = 0; k < 11; k++) begin
+      run_segment(job.ctx, k, status);
+      if (k < 10 && status != SEG_DONE) fail("segment before the read error not done");
+      if (k == 10 && status != SEG_ERROR) fail($sformatf("read error released with %0d", status));
+    end
+    stop[job.ctx] <= 1'b1;
+    drain_memory();
+    if (completions.size() != 10)
+      fail($sformatf("%0d completions after a read error", completions.size()));
+    stop[job.ctx] <= 1'b0;
+    error_low  = 0;
+    error_high = 0;
+    @(posedge clk);
+
+    // A write error on destination row 0 marks the completion of segment 16
+    job = make_job(7, 30, 20, -256, 1'b0, 40'hA8_0000);
+    load_job(job);
+    fill_source(job, 0, 100);
+    clear_destination(job);
+    completions.delete();
+    error_low  = job.dst;
+    error_high = error_low + 256;
+    for (int k = 0; k < job.height; k++) begin
+      run_segment(job.ctx, k, status);
+      if (status != SEG_DONE) fail("segment with a write error not released done");
+    end
+    wait_completions(job.height);
+    errors_seen = 0;
+    foreach (completions[k]) begin
+      if (completions[k].index != seg_index_t'(k)) fail("completion order with a write error");
+      if (completions[k].status == SEG_ERROR) errors_seen++;
+      if ((completions[k].status == SEG_ERROR) != (k == 16)) begin
+        fail($sformatf("segment %0d completed with status %0d", k, completions[k].status));
+      end
+    end
+    if (errors_seen != 1) fail("write error not reported once");
+    error_low = 0;
+    error_high = 0;
+
+    // A stop between two segments, then the start that the scheduler still holds
+    job = make_job(7, 40, 30, 128, 1'b1, 40'hB0_0000);
+    load_job(job);
+    fill_source(job, 0, 100);
+    clear_destination(job);
+    completions.delete();
+    for (int k = 0; k < 20; k++) run_segment(job.ctx, k, status);
+    stop[job.ctx] <= 1'b1;
+    repeat (5) @(posedge clk);
+    run_segment(job.ctx, 20, status);
+    if (status != SEG_STOPPED) fail("start after a stop between segments not stopped");
+    drain_memory();
+    if (completions.size() != 20)
+      fail($sformatf("%0d completions after the stop", completions.size()));
+    stop[job.ctx] <= 1'b0;
+    @(posedge clk);
+    run_job(make_job(7, 21, 33, -64, 1'b1, 40'hB8_0000), 0, 30);
+  endtask
+
   task automatic phase_displace();
     job_t low;
     job_t high;
     seg_status_e status;
-    low  = make_job(1, 50, 30, 256, 1'b1, 40'h70_0000);
+    ready_percent = 100;
+    low = make_job(1, 50, 30, 256, 1'b1, 40'h70_0000);
     high = make_job(2, 37, 25, -128, 1'b0, 40'h78_0000);
     load_job(low);
     fill_source(low, 0, 1000);
@@ -889,6 +974,7 @@ module tb_asw_scat;
       "stop": begin
         phase_stop();
         phase_displace();
+        phase_errors();
       end
       "reset": phase_reset();
       "displace_starved": phase_displace_starved();
