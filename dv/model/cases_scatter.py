@@ -54,6 +54,12 @@ def source_field(spec: dict, rng: np.random.Generator, columns: int, rows: int, 
             vx[row, columns // 2:] = 128 * (gap - left)
         vy = rng.integers(-48, 49, (rows, columns))
         return model.pack_field(vx, vy, flags)
+    if kind == "converge":
+        # Every 16x16 group of blocks lands on its centre block, so one entry takes 256 splats back to back
+        by, bx = np.meshgrid(np.arange(rows), np.arange(columns), indexing="ij")
+        vx = (16 * (bx // 16) + 8 - bx) * 128
+        vy = (16 * (by // 16) + 8 - by) * 128
+        return model.pack_field(np.clip(vx, -MAX_UNITS, MAX_UNITS), np.clip(vy, -MAX_UNITS, MAX_UNITS), flags)
     if kind == "empty_rows":
         # Most rows move down 16 blocks, one band moves 8, so whole destination rows stay empty
         vy = np.full((rows, columns), MAX_UNITS)
@@ -76,6 +82,9 @@ def source_depth(spec: dict | None, rng: np.random.Generator, columns: int, rows
         return rng.integers(0, 1 << 16, (rows, columns))
     if kind == "constant":
         return np.full((rows, columns), spec.get("value", 0x4000))
+    if kind == "descending":
+        # Each block nearer than the one before it in raster order, so every splat replaces the entry
+        return (np.arange(rows * columns)[::-1] + (1 << 16) - rows * columns).reshape(rows, columns)
     if kind == "halves":
         # The left half is near and the right half far, distinct within each
         depth = rng.permutation(1 << 15)[:rows * columns].reshape(rows, columns)
