@@ -476,3 +476,45 @@ class ScatterScenarios:
         self.scatter_finish([context], budget)
         self.scatter_close([context])
         self.max_cycles = 2 * budget
+
+    def scenario_scatter_order(self):
+        """Doorbells at set times, then one context's jobs must finish while the others' have not."""
+        self.scatter_setup()
+        for context in self.scatter_list:
+            self.scatter_jobs(context)
+        budget = self.scatter_budget()
+        program = self.program
+        self.scatter_start(self.scatter_list, {c.ctx: 0 for c in self.scatter_list})
+        for ctx, wait in self.params["doorbells"]:
+            context = next(c for c in self.scatter_list if c.ctx == ctx)
+            model.program_doorbell(program, ctx, len(context.descriptors))
+            program.wait(wait)
+        first = next(c for c in self.scatter_list if c.ctx == self.params["first"])
+        program.comment(f"context {first.ctx} finishes first")
+        model.program_wait_fence(program, first.ctx, first.fences(), budget)
+        for context in self.scatter_list:
+            if context is not first:
+                program.read(ctx_reg(context.ctx, model.CTX_FENCE), 0)
+        self.scatter_finish(self.scatter_list, budget)
+        self.scatter_close(self.scatter_list)
+        self.max_cycles = 2 * budget
+
+    def scenario_scatter_error(self):
+        """An error response on one source row faults its context only; the job behind it on the
+        unit then runs and completes."""
+        self.scatter_setup()
+        spec = self.params["error"]
+        victim = next(c for c in self.scatter_list if c.ctx == spec["ctx"])
+        others = [c for c in self.scatter_list if c is not victim]
+        for context in self.scatter_list:
+            self.scatter_jobs(context)
+        row = victim.src_base + spec["row"] * victim.src_pitch
+        self.config_extra.append(f"error_region {row:x} {row + victim.src_pitch - 1:x} rd")
+        budget = self.scatter_budget()
+        self.scatter_start(self.scatter_list)
+        self.program.comment(f"read error on source row {spec['row']} of context {victim.ctx}")
+        self.stopped_checks(victim, model.FAULT_RESP_RD, row)
+        self.scatter_finish(others, budget)
+        self.scatter_close(others)
+        self.expect.add(victim.fence_addr, [0])
+        self.max_cycles = 2 * budget
