@@ -54,6 +54,12 @@ def source_field(spec: dict, rng: np.random.Generator, columns: int, rows: int, 
             vx[row, columns // 2:] = 128 * (gap - left)
         vy = rng.integers(-48, 49, (rows, columns))
         return model.pack_field(vx, vy, flags)
+    if kind == "reach":
+        # Many blocks move the full 16 block rows up or down, the last splat a row can take
+        vy = rng.choice([-MAX_UNITS, MAX_UNITS, 0], (rows, columns), p=[0.4, 0.4, 0.2])
+        vy = vy + np.where(vy == 0, rng.integers(-400, 401, (rows, columns)), 0)
+        vx = rng.integers(-300, 301, (rows, columns))
+        return model.pack_field(vx, vy, flags)
     if kind == "converge":
         # Every 16x16 group of blocks lands on its centre block, so one entry takes 256 splats back to back
         by, bx = np.meshgrid(np.arange(rows), np.arange(columns), indexing="ij")
