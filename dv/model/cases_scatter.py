@@ -335,7 +335,9 @@ class ScatterScenarios:
         for context in contexts:
             program.read(ctx_reg(context.ctx, model.CTX_STATUS), 0, model.STATUS_JOBS)
             program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
-            program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), 0)
+            misses = context.params.get("misses", 0)
+            program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), misses)
+            program.read(ctx_reg(context.ctx, model.CTX_EVENT), model.EVENT_MISS if misses else 0, model.EVENT_MISS)
 
     def scatter_close(self, contexts: list[ScatterContext]):
         for context in contexts:
