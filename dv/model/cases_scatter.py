@@ -54,6 +54,18 @@ def source_field(spec: dict, rng: np.random.Generator, columns: int, rows: int, 
             vx[row, columns // 2:] = 128 * (gap - left)
         vy = rng.integers(-48, 49, (rows, columns))
         return model.pack_field(vx, vy, flags)
+    if kind == "reach":
+        # Many blocks move the full 16 block rows up or down, the last splat a row can take
+        vy = rng.choice([-MAX_UNITS, MAX_UNITS, 0], (rows, columns), p=[0.4, 0.4, 0.2])
+        vy = vy + np.where(vy == 0, rng.integers(-400, 401, (rows, columns)), 0)
+        vx = rng.integers(-300, 301, (rows, columns))
+        return model.pack_field(vx, vy, flags)
+    if kind == "converge":
+        # Every 16x16 group of blocks lands on its centre block, so one entry takes 256 splats back to back
+        by, bx = np.meshgrid(np.arange(rows), np.arange(columns), indexing="ij")
+        vx = (16 * (bx // 16) + 8 - bx) * 128
+        vy = (16 * (by // 16) + 8 - by) * 128
+        return model.pack_field(np.clip(vx, -MAX_UNITS, MAX_UNITS), np.clip(vy, -MAX_UNITS, MAX_UNITS), flags)
     if kind == "empty_rows":
         # Most rows move down 16 blocks, one band moves 8, so whole destination rows stay empty
         vy = np.full((rows, columns), MAX_UNITS)
@@ -76,6 +88,9 @@ def source_depth(spec: dict | None, rng: np.random.Generator, columns: int, rows
         return rng.integers(0, 1 << 16, (rows, columns))
     if kind == "constant":
         return np.full((rows, columns), spec.get("value", 0x4000))
+    if kind == "descending":
+        # Each block nearer than the one before it in raster order, so every splat replaces the entry
+        return (np.arange(rows * columns)[::-1] + (1 << 16) - rows * columns).reshape(rows, columns)
     if kind == "halves":
         # The left half is near and the right half far, distinct within each
         depth = rng.permutation(1 << 15)[:rows * columns].reshape(rows, columns)
@@ -320,7 +335,9 @@ class ScatterScenarios:
         for context in contexts:
             program.read(ctx_reg(context.ctx, model.CTX_STATUS), 0, model.STATUS_JOBS)
             program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
-            program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), 0)
+            misses = context.params.get("misses", 0)
+            program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), misses)
+            program.read(ctx_reg(context.ctx, model.CTX_EVENT), model.EVENT_MISS if misses else 0, model.EVENT_MISS)
 
     def scatter_close(self, contexts: list[ScatterContext]):
         for context in contexts:
@@ -466,4 +483,46 @@ class ScatterScenarios:
         program.poll(ctx_reg(context.ctx, model.CTX_STATUS), 0, model.STATUS_COMMIT_PENDING, load_within)
         self.scatter_finish([context], budget)
         self.scatter_close([context])
+        self.max_cycles = 2 * budget
+
+    def scenario_scatter_order(self):
+        """Doorbells at set times, then one context's jobs must finish while the others' have not."""
+        self.scatter_setup()
+        for context in self.scatter_list:
+            self.scatter_jobs(context)
+        budget = self.scatter_budget()
+        program = self.program
+        self.scatter_start(self.scatter_list, {c.ctx: 0 for c in self.scatter_list})
+        for ctx, wait in self.params["doorbells"]:
+            context = next(c for c in self.scatter_list if c.ctx == ctx)
+            model.program_doorbell(program, ctx, len(context.descriptors))
+            program.wait(wait)
+        first = next(c for c in self.scatter_list if c.ctx == self.params["first"])
+        program.comment(f"context {first.ctx} finishes first")
+        model.program_wait_fence(program, first.ctx, first.fences(), budget)
+        for context in self.scatter_list:
+            if context is not first:
+                program.read(ctx_reg(context.ctx, model.CTX_FENCE), 0)
+        self.scatter_finish(self.scatter_list, budget)
+        self.scatter_close(self.scatter_list)
+        self.max_cycles = 2 * budget
+
+    def scenario_scatter_error(self):
+        """An error response on one source row faults its context only; the job behind it on the
+        unit then runs and completes."""
+        self.scatter_setup()
+        spec = self.params["error"]
+        victim = next(c for c in self.scatter_list if c.ctx == spec["ctx"])
+        others = [c for c in self.scatter_list if c is not victim]
+        for context in self.scatter_list:
+            self.scatter_jobs(context)
+        row = victim.src_base + spec["row"] * victim.src_pitch
+        self.config_extra.append(f"error_region {row:x} {row + victim.src_pitch - 1:x} rd")
+        budget = self.scatter_budget()
+        self.scatter_start(self.scatter_list)
+        self.program.comment(f"read error on source row {spec['row']} of context {victim.ctx}")
+        self.stopped_checks(victim, model.FAULT_RESP_RD, row)
+        self.scatter_finish(others, budget)
+        self.scatter_close(others)
+        self.expect.add(victim.fence_addr, [0])
         self.max_cycles = 2 * budget
