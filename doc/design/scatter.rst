@@ -118,7 +118,7 @@ Test                        Content
 
 A line and branch coverage build of the unit testbench under Verilator, run outside the make targets on the five passing runs, reached every line and branch of the unit except the release of an out-of-order start (which the scheduler never sends), the two ``default`` branches of the state machines, and the marking of a read request that is still waiting when its job is dropped. That last case arises in ``scat_displace_starved``, whose displacing job starts while the starved context's read waits and still gets the right field, but the coverage build records no figures for a run that fails.
 
-The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. All thirteen pass under both simulators of the test runner (``make test``). The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence, and ``make throughput`` measured 164,434 cycles against the limit of 200,000.
+The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. All nineteen pass under both simulators of the test runner (``make test``). The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence, and ``make throughput`` measured 164,434 cycles against the limit of 200,000.
 
 Mutants M22 to M24 of the mutant table are the scatter's. All three are killed by ``scat_random`` (``dv/mutants/run_mutants.py --only M22 M23 M24`` with the team's simulator), two of them by the testbench's cycle watchdog.
 
