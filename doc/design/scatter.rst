@@ -106,9 +106,9 @@ Test                        Content
                             vectors past the edges) with random memory latency and backpressure
 ``scat_collide``            every splat onto one entry, with and without depth, and a field of full ties
 ``scat_stop``               stops at random points, in a final row and between two segments, with slow
-                            ports, a start taken while stopped, early restart of the context, a deadline
-                            job displacing a best-effort one, which then restarts from row 0, a read error
-                            and a write error
+                            ports, a start taken while stopped, early restart of the context, a best-
+                            effort job displaced twice by deadline jobs and restarted from row 0 each
+                            time, a read error and a write error
 ``scat_reset``              block reset in mid-traffic, a start in the first cycle after it, then a full
                             job
 ``scat_full_eye``           the figure above

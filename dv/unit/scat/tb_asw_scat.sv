@@ -852,6 +852,25 @@ module tb_asw_scat;
     check_completions(low.ctx, 0, 20);
     check_completions(high.ctx, 0, high.height);
     check_destination(high);
+
+    // The restarted job is displaced a second time, in its first rows
+    for (int k = 0; k < 6; k++) begin
+      run_segment(low.ctx, k, status);
+      if (status != SEG_DONE) fail("restarted job segment not done");
+    end
+    high = make_job(3, 20, 18, 77, 1'b1, 40'h7C_0000);
+    load_job(high);
+    fill_source(high, 0, 1000);
+    clear_destination(high);
+    for (int k = 0; k < high.height; k++) begin
+      run_segment(high.ctx, k, status);
+      if (status != SEG_DONE) fail("second displacing job segment not done");
+    end
+    wait_completions(6 + high.height);
+    check_completions(low.ctx, 0, 6);
+    check_completions(high.ctx, 0, high.height);
+    check_destination(high);
+
     for (int k = 0; k < low.height; k++) begin
       run_segment(low.ctx, k, status);
       if (status != SEG_DONE) fail("restarted job segment not done");
