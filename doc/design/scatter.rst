@@ -131,4 +131,4 @@ Open points
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.
 * The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests, and after the release that context is no longer boosted. At a low token rate the deadline job then waits for the best-effort context's tokens, well past the blocking term, because the scheduler's drain boost covers only the warp unit. This was found by reasoning. ``scat_displace_starved`` stands the AXI engine's held port in with a starved context, sees the deadline job's first row released about 50,000 cycles after its start against a bound of 5,000, and fails. It is listed as a known issue.
 * The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
-* ``make synth`` has not been run with the scatter in the design, and line and branch coverage have not been run.
+* ``make synth`` with the scatter in the design gave an estimate of the layout that misses 575 MHz by 10 ps on a warp filter path. No scatter path is among its failing or nearest paths. The unit has no synthesis run of its own in the make targets.
