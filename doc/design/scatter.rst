@@ -36,14 +36,13 @@ A segment goes through these steps:
 
 For example, in a job of 20 rows the segments of rows 0 to 15 write nothing, segments 16 to 18 write destination rows 0 to 2, and segment 19 writes rows 3 to 19.
 
-The fetch reads ahead by one row. While row k is splatted and filled, the bursts of row k + 1 are in flight, so a 200-cycle read latency is hidden as long as a row takes longer than the latency plus its beats. At full width a row takes about 580 cycles. The full-eye figure is in the table below.
+The fetch reads ahead by one row. While row k is splatted and filled, the bursts of row k + 1 are in flight, so a 200-cycle read latency is hidden as long as a row takes longer than the latency plus its beats. At full width a row takes about 580 cycles. The full-eye run uses a 200-cycle read and write latency, phase 128 and depth, and the figure below is from Verilator with seed 1.
 
-================================================================  ==========  ==============  ============
-Figure                                                            Target      Measured        Make target
-================================================================  ==========  ==============  ============
-Full eye, 270 x 270 blocks, 200-cycle read and write latency,     200,000     157,643 cycles  ``make test``
-phase 128, depth enabled (``scat_full_eye``, Verilator, seed 1)
-================================================================  ==========  ==============  ============
+================================================  ==============  ==============  =============
+Figure                                            Target          Measured        Make target
+================================================  ==============  ==============  =============
+full eye of 270 x 270 blocks (``scat_full_eye``)  200,000 cycles  157,643 cycles  ``make test``
+================================================  ==============  ==============  =============
 
 The test runner's other simulator draws a different random field from the same seed, and there the case took 157,691 cycles.
 
