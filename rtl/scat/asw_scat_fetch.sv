@@ -187,7 +187,6 @@ module asw_scat_fetch
 
   // Request contents
   always_ff @(posedge i_clk) begin
-
     if (load) begin
       req_r.ctx <= i_job.ctx;
       req_r.addr <= burst_addr_r;
