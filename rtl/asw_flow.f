@@ -9,5 +9,6 @@
 -f rtl/pyr/pyr.f
 -f rtl/grad/grad.f
 -f rtl/flow/flow.f
+-f rtl/scat/scat.f
 rtl/core/asw_core.sv
 rtl/core/asw_flow_top.sv

@@ -83,7 +83,7 @@ The wait of a deadline segment for a unit that best-effort work holds is at most
 
 cycles, where ``q`` is the smaller of the boosted context's read and write quotas, ``L`` the worst memory latency in cycles, ``N`` the bursts that the context still has to move on the way to its next preemption point and out of the unit's queues, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. Because a boosted context is served with quotas of at least 32 reads and 16 writes, ``q`` is 16 whatever the context's ``QUOTA`` register holds, and a best-effort quota of 0 or 1 does not lengthen the wait. The boosted context shares the global limits with the deadline contexts' own traffic, so the term assumes that it gets its share of slots in the rotation among deadline-class ports.
 
-The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``L = 200``. For the warp, N counts the fills of the row segment in progress and of about 37 row segments held in the pipeline's queues, and the strip writer's 8 bursts. These figures are estimates from the queue depths, not measurements, and B bounds the delay of the deadline strip's output as well as its start.
+The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``L = 200``. For the warp, N counts the fills of the row segment in progress and of about 37 row segments held in the pipeline's queues, and the strip writer's 8 bursts. For the scatter, N counts the reads of the next source row and the writes of the final rows, and C the splat and fill passes at one entry a clock. These figures are estimates from the queue depths, not measurements, and B bounds the delay of the deadline strip's output as well as its start.
 
 ==========================  ========  ========  ==============
 Segment held                ``N``     ``C``     ``B`` (q=16)
@@ -93,7 +93,9 @@ warp stream strip (16       780       8,640     18,464
 rows, 2160 wide)
 pyramid strip               1,120     13,000    27,024
 flow block row              250       6,500     9,724
-scatter block row           13        300       524
+scatter block row           13        600       824
+last scatter row of a job   88        4,800     6,024
+(16 final rows written)
 ==========================  ========  ========  ==============
 
 The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles it is 76% of the 35,500-cycle interval of a 16-row eye strip at 120 Hz, and the stream strip at 18,464 cycles is 52% of it. The global limits were chosen as the boosted quotas because they are the largest that the engine can grant, so a boosted context is never held back by a quota while it finishes the work that a deadline segment waits for. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job.

@@ -39,8 +39,9 @@ Built and tested in this release:
 - Strip writer: 256-byte bursts with strobes at the right edge, per-context order without head-of-line blocking, strip completion after the last write response.
 - Flow solver (ASW_FLOW): block-row segments over up to four levels, upsampled start fields read back after their last write response, three sweeps a row with the solver's result back before the next fetch of the block, a 34-stage solver with split multiplies, the shared Newton-Raphson reciprocal and a pipelined square root, save and restore of the unit's position on every context switch.
 - Pyramid builder (ASW_FLOW): strips of 8 output rows read tile column by tile column with the two overlap rows above and below, luma from RGBA8 and RGB10A2, the 5-tap binomial filter in both directions and 2:1 decimation, 8x8 luma tiles with strobes at the level edges, release after the last write beat and completion after the last write response.
+- Vector scatter: phase scaling, forward splat into a 34-row on-chip ring with read-modify-write forwarding at one splat a clock, depth and motion collision rule, hole fill from the background neighbour, segment completion after the last write response. Both variants carry it.
 
-Specified but not built yet: the vector scatter (its job type faults with `DESC_TYPE`), and the ASW_MV stream path, whose outputs `asw_mv_top` drives idle (`o_tvalid`, `o_grant_ready` and `o_hdr_valid` low).
+Specified but not built yet: the ASW_MV stream path, whose outputs `asw_mv_top` drives idle (`o_tvalid`, `o_grant_ready` and `o_hdr_valid` low).
 
 The specification is `doc/interface.rst`, and software sees the block through the register header `include/asw_regs.h`. The design review findings and their tests are in `doc/design_review.rst`, and the test plan in `dv/tests/README.rst`. Everything that names the simulator, synthesis, layout and equivalence tools lives in `tools/` (see `tools/README.rst`).
 
@@ -62,6 +63,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Eye strip deadlines missed with a best-effort overlay at token rate 1/256 byte and quota 1 (`dr1_blocking`) | none | none | `make test` |
 | Spread of bytes among six equal-weight best-effort warp contexts, 32-row strips (`sr6_warp_drr`, 134,000 cycles) | within 10% | 5.6% (444,928 to 471,296 bytes) | `make test` |
 | Spread of bytes among equal-weight best-effort contexts over 1,000,000 cycles, eyes running, one context faulting (`dr5_fairness`) | within 10% | 3.3% (2,557,312 to 2,643,328 bytes among the five that do not fault) | `make long` |
+| Vector scatter unit over a full eye (270x270 blocks), 200-cycle latency (`scat_full_eye`) | at most 200,000 cycles | 157,643 cycles | `make test` |
+| Vector scatter job over a full eye from doorbell to fence, 200-cycle latency (`scatter_full_eye`) | at most 200,000 cycles | 164,434 cycles | `make throughput` |
 | Synthesis of `asw_flow_top` at the slow corner | 575 MHz | met with 1 ps to spare by the synthesis estimate of the layout: 655,607 cells, 101,948 registers, 187,346 µm² (second attempt; the first missed by 35 ps on a tile cache path, which was pipelined) | `make synth` |
 | Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations, 100 to 200-cycle latency (`flow_full_eye`, doorbell to fence) | at least 0.125 block iterations a clock | 0.134 (290,715 block iterations in 2,172,664 cycles) | `make throughput` |
 | Flow block iterations a clock at level 0, rows of 128 blocks, fixed 200-cycle latency (`flow_perf`, unit testbench of the flow path) | at least 0.125 | 0.137 (1,536 in 11,181 to 11,184 cycles) | `make test` |
@@ -72,7 +75,10 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 
 ## Known issues
 
-- The vector scatter and the ASW_MV stream path are specified but not built. The scatter job type faults with `DESC_TYPE`, and the stream outputs of `asw_mv_top` stay idle.
+- The ASW_MV stream path is specified but not built. The stream outputs of `asw_mv_top` stay idle.
+- When a deadline scatter job displaces a best-effort one, the best-effort context's pending reads and queued writes stay ahead of the deadline job's on the scatter's ports without a boost, so at a low token rate the deadline job waits for that context's tokens. It was found by reasoning, and the unit test `scat_displace_starved` shows it and fails.
+- The specification does not say what the destination word of the vector scatter holds for a scaled vector of +2048 (phase -256 with a component of -2048), or whether the hole fill with depth breaks a depth tie by motion. The unit and the model both take the left neighbour on a depth tie, and the cases avoid the +2048 vector. The design note of the scatter lists these and its other open points.
+- The synthesis row above is for the design without the vector scatter. With it, `make synth` gave 685,042 cells and 109,619 registers, and its estimate of the layout misses 575 MHz by 10 ps on a warp filter path (row weight to product in `asw_warp_filter`). No scatter path is among the failing or nearest paths of that estimate.
 - `make synth` meets 575 MHz only by the synthesis estimate, with 1 ps to spare, and no layout has been run, so the margin after placement and routing is unknown. The tile cache's tag commit signal drives about 13,000 loads and is the first place to look.
 - The strip writer shares its eight segment buffers among contexts. A context whose writes are not eligible can fill all of them while the warp keeps producing its pixels, and then holds up other contexts' pixels at the pixel port. Found by reasoning, not by a test.
 - The pyramid builder pays the read latency once a strip, and above level 0 the write latency as well. Its first-pass figure comes from a 512-pixel-wide unit test, and no full-eye pyramid has been run.
