@@ -348,7 +348,7 @@ class FlowContext:
     def windows(self) -> list[model.Window]:
         return [
             model.Window(self.ring_base, self.control_end - 1, True, True),
-            model.Window(self.inputs_base, self.inputs_end - 1, True, False),
+            model.Window(self.inputs_base, self.inputs_end - self.params.get("trim_inputs", 0) - 1, True, False),
             model.Window(self.outputs_base, self.outputs_end - 1, True, True),
         ]
 
@@ -489,16 +489,30 @@ def scenario_flow_steps(case):
             raise ValueError(f"unknown step {action}")
 
     program.comment("completion")
+    faulting = {ctx for ctx, context in contexts.items() if "fault" in context.params}
     for ctx, context in contexts.items():
         assert tails[ctx] == len(context.jobs), "every job must have run by the end"
-        model.program_wait_fence(program, ctx, signalled[ctx], budget)
+        if ctx in faulting:
+            program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
+        else:
+            model.program_wait_fence(program, ctx, signalled[ctx], budget)
     model.program_wait_idle(program, budget)
     for ctx, context in contexts.items():
-        program.read(ctx_reg(ctx, model.CTX_STATUS), 0, model.STATUS_JOBS)
-        program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
-        program.read(ctx_reg(ctx, model.CTX_MISS_COUNT), 0)
         context.add_memory(case.memory)
-        context.add_expected(case.expect, signalled[ctx])
+        if ctx in faulting:
+            # A stopped job leaves its outputs partly written in a free order, so only the registers are checked
+            cause = getattr(model, "FAULT_" + context.params["fault"].upper())
+            program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 0x103)
+            program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), cause, 0xF)
+            program.read(ctx_reg(ctx, model.CTX_FAULT_ADDR_HI), context.inputs_end >> 32, 0xFF)
+            program.read(ctx_reg(ctx, model.CTX_FENCE), 0)
+            program.read(ctx_reg(ctx, model.CTX_EVENT), model.EVENT_FAULT | model.EVENT_STOPPED,
+                         model.EVENT_FAULT | model.EVENT_STOPPED)
+        else:
+            program.read(ctx_reg(ctx, model.CTX_STATUS), 0, model.STATUS_JOBS)
+            program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+            program.read(ctx_reg(ctx, model.CTX_MISS_COUNT), 0)
+            context.add_expected(case.expect, signalled[ctx])
         case.config_extra += context.config(any(c.deadline_class for c in contexts.values()))
     case.max_cycles = case.params.get("max_cycles", 3 * budget)
 
