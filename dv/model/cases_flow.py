@@ -381,6 +381,8 @@ class FlowContext:
         lines.append(f"quota {self.ctx} {quota[0]} {quota[1]}")
         if self.strip_check:
             lines.append(self.strip_check)
+        if "error_inputs" in self.params:
+            lines.append(f"error_region {self.inputs_end - self.params['error_inputs']:x} {self.inputs_end - 1:x} rd")
         return lines
 
     def budget(self) -> int:
