@@ -235,11 +235,13 @@ class ScatterContext:
 
     def setup(self) -> model.ContextSetup:
         quota = self.params.get("quota", [16, 8])
+        bucket = self.params.get("bucket")
         return model.ContextSetup(
             ctx=self.ctx, ring_base=self.ring_base, ring_log2=self.ring_log2, fence_addr=self.fence_addr,
             windows=self.windows(), homography=self.warp.homography if self.warp else model.IDENTITY,
             deadline_class=self.deadline_class, weight=self.params.get("weight", 1),
-            read_quota=quota[0], write_quota=quota[1])
+            read_quota=quota[0], write_quota=quota[1], bucket_enable=bucket is not None,
+            bucket_rate=bucket["rate"] if bucket else 0, bucket_depth=bucket["depth"] if bucket else 0)
 
     def config_lines(self) -> list[str]:
         lines = [f"window {self.ctx} {index} {window.base:x} {window.limit:x} {window.perm()}"
@@ -525,4 +527,30 @@ class ScatterScenarios:
         self.scatter_finish(others, budget)
         self.scatter_close(others)
         self.expect.add(victim.fence_addr, [0])
+        self.max_cycles = 2 * budget
+
+    def scenario_scatter_displace(self):
+        """A best-effort job whose bucket lets it move only while boosted holds the unit when a
+        deadline job arrives. The deadline job must finish within the given limit, and the
+        best-effort job's bucket is then committed off, so it restarts and completes."""
+        self.scatter_setup()
+        slow = self.scatter_by_role("slow")
+        urgent = self.scatter_by_role("deadline")
+        for context in self.scatter_list:
+            self.scatter_jobs(context)
+        budget = self.scatter_budget() + self.params.get("stall", 0)
+        program = self.program
+        self.scatter_start(self.scatter_list, {c.ctx: 0 for c in self.scatter_list})
+        model.program_doorbell(program, slow.ctx, 1)
+        program.wait(self.params.get("settle", 3000))
+        program.comment(f"the deadline job must be done within {self.params['limit']} cycles")
+        model.program_doorbell(program, urgent.ctx, 1)
+        model.program_wait_fence(program, urgent.ctx, 1, self.params["limit"])
+        program.read(ctx_reg(slow.ctx, model.CTX_FENCE), 0)
+        program.comment("bucket off for the best-effort context, loaded when it starts again")
+        model.program_wait_fence(program, urgent.ctx, 1, budget)
+        program.write(ctx_reg(slow.ctx, model.CTX_CLASS), 0)
+        model.program_commit(program, slow.ctx)
+        self.scatter_finish(self.scatter_list, budget)
+        self.scatter_close(self.scatter_list)
         self.max_cycles = 2 * budget
