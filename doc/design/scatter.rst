@@ -36,14 +36,13 @@ A segment goes through these steps:
 
 For example, in a job of 20 rows the segments of rows 0 to 15 write nothing, segments 16 to 18 write destination rows 0 to 2, and segment 19 writes rows 3 to 19.
 
-The fetch reads ahead by one row. While row k is splatted and filled, the bursts of row k + 1 are in flight, so a 200-cycle read latency is hidden as long as a row takes longer than the latency plus its beats. At full width a row takes about 580 cycles. The full-eye figure is in the table below.
+The fetch reads ahead by one row. While row k is splatted and filled, the bursts of row k + 1 are in flight, so a 200-cycle read latency is hidden as long as a row takes longer than the latency plus its beats. At full width a row takes about 580 cycles. The full-eye run uses a 200-cycle read and write latency, phase 128 and depth, and the figure below is from Verilator with seed 1.
 
-================================================================  ==========  ==============  ============
-Figure                                                            Target      Measured        Make target
-================================================================  ==========  ==============  ============
-Full eye, 270 x 270 blocks, 200-cycle read and write latency,     200,000     157,643 cycles  ``make test``
-phase 128, depth enabled (``scat_full_eye``, Verilator, seed 1)
-================================================================  ==========  ==============  ============
+================================================  ==============  ==============  =============
+Figure                                            Target          Measured        Make target
+================================================  ==============  ==============  =============
+full eye of 270 x 270 blocks (``scat_full_eye``)  200,000 cycles  157,643 cycles  ``make test``
+================================================  ==============  ==============  =============
 
 The test runner's other simulator draws a different random field from the same seed, and there the case took 157,691 cycles.
 
@@ -106,9 +105,9 @@ Test                        Content
                             vectors past the edges) with random memory latency and backpressure
 ``scat_collide``            every splat onto one entry, with and without depth, and a field of full ties
 ``scat_stop``               stops at random points, in a final row and between two segments, with slow
-                            ports, a start taken while stopped, early restart of the context, a deadline
-                            job displacing a best-effort one, which then restarts from row 0, a read error
-                            and a write error
+                            ports, a start taken while stopped, early restart of the context, a best-
+                            effort job displaced twice by deadline jobs and restarted from row 0 each
+                            time, a read error and a write error
 ``scat_reset``              block reset in mid-traffic, a start in the first cycle after it, then a full
                             job
 ``scat_full_eye``           the figure above
@@ -118,7 +117,7 @@ Test                        Content
 
 A line and branch coverage build of the unit testbench under Verilator, run outside the make targets on the five passing runs, reached every line and branch of the unit except the release of an out-of-order start (which the scheduler never sends), the two ``default`` branches of the state machines, and the marking of a read request that is still waiting when its job is dropped. That last case arises in ``scat_displace_starved``, whose displacing job starts while the starved context's read waits and still gets the right field, but the coverage build records no figures for a run that fails.
 
-The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. All thirteen pass under both simulators of the test runner (``make test``). The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence, and ``make throughput`` measured 164,434 cycles against the limit of 200,000.
+The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. All nineteen pass under both simulators of the test runner (``make test``). The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence, and ``make throughput`` measured 164,434 cycles against the limit of 200,000.
 
 Mutants M22 to M24 of the mutant table are the scatter's. All three are killed by ``scat_random`` (``dv/mutants/run_mutants.py --only M22 M23 M24`` with the team's simulator), two of them by the testbench's cycle watchdog.
 
@@ -131,4 +130,4 @@ Open points
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.
 * The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests, and after the release that context is no longer boosted. At a low token rate the deadline job then waits for the best-effort context's tokens, well past the blocking term, because the scheduler's drain boost covers only the warp unit. This was found by reasoning. ``scat_displace_starved`` stands the AXI engine's held port in with a starved context, sees the deadline job's first row released about 50,000 cycles after its start against a bound of 5,000, and fails. It is listed as a known issue.
 * The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
-* ``make synth`` has not been run with the scatter in the design, and line and branch coverage have not been run.
+* ``make synth`` with the scatter in the design gave an estimate of the layout that misses 575 MHz by 10 ps on a warp filter path. No scatter path is among its failing or nearest paths. The unit has no synthesis run of its own in the make targets.
