@@ -81,6 +81,7 @@ module asw_sched_unit
   logic       [FREE_COUNT_W-1:0]                    free_count_r;
   logic                                             preempt_r;
   logic                                             boost_r;
+  logic       [     NUM_CTX-1:0]                    leftover_r;
   logic       [     NUM_CTX-1:0]                    drain_boost_r;
   logic       [  TREE_DEPTH-1:0][      NUM_CTX-1:0] dl_history_r;
   logic       [     NUM_CTX-1:0]                    dl_candidates_r;
@@ -353,16 +354,20 @@ module asw_sched_unit
     end
   end
 
-  // The warp pipeline is in order, so the beats that a best-effort context
-  // left in it hold up a waiting deadline strip. We boost such a context while
-  // deadline work waits and keep the boost until its beats have drained or it
-  // starts again.
+  // A unit can hold requests of a context after its release, ahead of the
+  // deadline work that takes the unit next. Such a context is boosted while
+  // deadline work waits, and keeps the boost until its work has drained or it
+  // starts again. Only a context that ran here since its draining bit last fell
+  // counts, so traffic of other units does not earn a boost on this one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      leftover_r <= '0;
       drain_boost_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        drain_boost_r[c] <= IS_WARP && i_ctx_draining[c] && !i_deadline_class[c] &&
+        leftover_r[c] <= (accept && (start_ctx == CTX_W'(c))) ||
+            (running_r && (run_ctx_r == CTX_W'(c))) || (leftover_r[c] && i_ctx_draining[c]);
+        drain_boost_r[c] <= leftover_r[c] && i_ctx_draining[c] && !i_deadline_class[c] &&
             (deadline_waits || drain_boost_r[c]) && !(accept && (start_ctx == CTX_W'(c)));
       end
     end
@@ -532,9 +537,11 @@ module asw_sched_unit
   logic [7:0] deadline_wait_r;
   logic [7:0] boost_wait_r;
   logic [NUM_CTX-1:0] draining_q;
+  logic [NUM_CTX-1:0] leftover_q;
 
   always_ff @(posedge i_clk) begin
     draining_q <= i_ctx_draining;
+    leftover_q <= leftover_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -591,7 +598,7 @@ module asw_sched_unit
 
   a_drain_boost_draining :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (drain_boost_r & ~draining_q) == '0 && (IS_WARP || drain_boost_r == '0));
+      (drain_boost_r & ~draining_q) == '0 && (drain_boost_r & ~leftover_q) == '0);
 
   a_start_has_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
