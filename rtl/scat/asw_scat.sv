@@ -38,7 +38,8 @@ module asw_scat
     input  logic                        i_wr_beat_ready,
     output wr_beat_t                    o_wr_beat,
     input  logic                        i_wr_cpl_valid,
-    input  wr_cpl_t                     i_wr_cpl
+    input  wr_cpl_t                     i_wr_cpl,
+    output logic          [NUM_CTX-1:0] o_ctx_pending
 );
 
   localparam int BEAT_DEPTH = 64;
@@ -100,6 +101,7 @@ module asw_scat
   record_t                        record_close_id;
   logic                           record_silent;
   logic                           record_kill;
+  logic       [      NUM_CTX-1:0] write_pending;
 
   asw_scat_ctrl #(
       .BEAT_DEPTH   (BEAT_DEPTH),
@@ -250,8 +252,15 @@ module asw_scat
       .i_wr_cpl_valid   (i_wr_cpl_valid),
       .i_wr_cpl         (i_wr_cpl),
       .o_complete_valid (o_complete_valid),
-      .o_complete       (o_complete)
+      .o_complete       (o_complete),
+      .o_ctx_pending    (write_pending)
   );
+
+  // Pending work per context
+  always_comb begin
+    o_ctx_pending = write_pending;
+    if (o_rd_req_valid) o_ctx_pending[o_rd_req.ctx] = 1'b1;
+  end
 
   // Destination ring
   logic       ring_read;
@@ -290,6 +299,14 @@ module asw_scat
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {splat_write, fill_write, scrub_write}
   ));
+
+  a_read_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_req_valid |-> o_ctx_pending[o_rd_req.ctx]);
+
+  a_write_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req_valid |-> o_ctx_pending[o_wr_req.ctx]);
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk)

@@ -43,7 +43,8 @@ module asw_scat_write
     input  logic                              i_wr_cpl_valid,
     input  wr_cpl_t                           i_wr_cpl,
     output logic                              o_complete_valid,
-    output seg_complete_t                     o_complete
+    output seg_complete_t                     o_complete,
+    output logic          [      NUM_CTX-1:0] o_ctx_pending
 );
 
   localparam int COUNT_W = 8;
@@ -234,6 +235,14 @@ module asw_scat_write
   assign o_wr_beat        = beat_head;
   assign o_complete_valid = i_rst_n && complete_valid_r;
   assign o_complete       = complete_r;
+
+  // A record holds its bursts from queueing to completion
+  always_comb begin
+    o_ctx_pending = '0;
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      if (used_r[r]) o_ctx_pending[ctx_r[r]] = 1'b1;
+    end
+  end
 
   logic unused_write;
   assign unused_write = ^{i_wr_cpl.ctx, i_wr_cpl.tag};
