@@ -120,6 +120,8 @@ module asw_core
   logic          [       NUM_CTX-1:0]                   boost;
   logic          [       NUM_CTX-1:0]                   unit_busy;
   logic          [       NUM_CTX-1:0]                   flow_ctx_busy;
+  logic          [       NUM_CTX-1:0]                   scat_ctx_pending;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] ctx_draining;
   logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
   logic                                                 fault_valid;
   fault_t                                               fault;
@@ -289,6 +291,13 @@ module asw_core
       .i_rlast         (i_rlast)
   );
 
+  // Work left per unit and context. The pyramid builder releases a strip only
+  // after its last write beat has left, so only the AXI engine holds its work.
+  assign ctx_draining[UNIT_PYR]  = ~ctx_idle;
+  assign ctx_draining[UNIT_FLOW] = flow_ctx_busy | ~ctx_idle;
+  assign ctx_draining[UNIT_SCAT] = scat_ctx_pending | ~ctx_idle;
+  assign ctx_draining[UNIT_WARP] = warp_ctx_busy | out_ctx_pending | ~ctx_idle;
+
   // Segment scheduler
   asw_sched #(
       .VARIANT(VARIANT)
@@ -316,7 +325,7 @@ module asw_core
       .o_miss_valid    (miss_valid),
       .o_miss_ctx      (miss_ctx),
       .o_unit_busy     (unit_busy),
-      .i_ctx_draining  (warp_ctx_busy | out_ctx_pending | ~ctx_idle),
+      .i_ctx_draining  (ctx_draining),
       .i_stream_grant  ({STREAM_CHANNELS{1'b0}})
   );
 
@@ -578,7 +587,8 @@ module asw_core
       .i_wr_beat_ready (wr_beat_ready[WS_SCATTER]),
       .o_wr_beat       (wr_beat[WS_SCATTER]),
       .i_wr_cpl_valid  (wr_cpl_valid[WS_SCATTER]),
-      .i_wr_cpl        (wr_cpl[WS_SCATTER])
+      .i_wr_cpl        (wr_cpl[WS_SCATTER]),
+      .o_ctx_pending   (scat_ctx_pending)
   );
 
   // Stream path: not carried yet
