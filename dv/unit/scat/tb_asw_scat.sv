@@ -10,8 +10,9 @@ module tb_asw_scat;
   localparam int DEFAULT_SEED = 1;
   localparam longint FULL_EYE_BUDGET = 200_000;
   localparam int SCRUB_CYCLES = 10_000;
-  // Blocking term of a scatter row at the testbench's 20-cycle latency, with room to spare
-  localparam longint STARVED_BOUND = 5_000;
+  // Blocking term of a scatter row at the testbench's 20-cycle latency, with room to spare,
+  // plus the scrub of a whole ring (34 rows of 270 entries) that a displacing job waits for
+  localparam longint STARVED_BOUND = 5_000 + 9_180;
   localparam logic [31:0] UNWRITTEN = 32'hDEAD_BEEF;
 
   // Clock, reset, cycle count
@@ -70,6 +71,7 @@ module tb_asw_scat;
   wr_beat_t                    wr_beat;
   logic                        wr_cpl_valid;
   wr_cpl_t                     wr_cpl;
+  logic          [NUM_CTX-1:0] ctx_pending;
 
   asw_scat u_dut (
       .i_clk           (clk),
@@ -96,7 +98,8 @@ module tb_asw_scat;
       .i_wr_beat_ready (wr_beat_ready),
       .o_wr_beat       (wr_beat),
       .i_wr_cpl_valid  (wr_cpl_valid),
-      .i_wr_cpl        (wr_cpl)
+      .i_wr_cpl        (wr_cpl),
+      .o_ctx_pending   (ctx_pending)
   );
 
   // Memory settings, changed between phases
@@ -151,14 +154,31 @@ module tb_asw_scat;
   logic  ready_gate;
   always_ff @(posedge clk) ready_gate <= chance(ready_percent);
 
-  // A starved context stands for one without tokens and without a boost: the
-  // AXI engine's port then holds its request, and the requests behind it, in order
+  // A starved context stands for one without tokens: the AXI engine's port
+  // then holds its request, and the requests behind it, in order. A boost lifts
+  // the starvation. We model the scheduler's drain boost, which a best-effort
+  // context gets while deadline work waits for the unit and keeps while the
+  // unit reports pending work of it, until it starts again.
   longint starve_until[NUM_CTX];
-
+  bit deadline_waits;
+  logic [NUM_CTX-1:0] best_effort;
+  logic [NUM_CTX-1:0] drain_boost;
   logic [NUM_CTX-1:0] starved;
 
   always @(posedge clk) begin
-    for (int c = 0; c < NUM_CTX; c++) starved[c] <= cycle < starve_until[c];
+    for (int c = 0; c < NUM_CTX; c++) begin
+      drain_boost[c] <= rst_n && best_effort[c] && ctx_pending[c] &&
+          (deadline_waits || drain_boost[c]) && !(start_valid && start_ready && start.ctx == ctx_t'(c));
+      starved[c] <= cycle < starve_until[c] && !drain_boost[c];
+    end
+  end
+
+  // Every request presented must be reported as pending work of its context
+  always @(posedge clk) begin
+    if (rst_n && rd_req_valid && !ctx_pending[rd_req.ctx])
+      fail("read request without pending work");
+    if (rst_n && wr_req_valid && !ctx_pending[wr_req.ctx])
+      fail("write request without pending work");
   end
 
   assign rd_req_ready = rst_n && ready_gate && !starved[rd_req.ctx];
@@ -896,12 +916,22 @@ module tb_asw_scat;
     fill_source(high, 0, 1000);
     clear_destination(high);
     completions.delete();
+    best_effort[low.ctx] = 1'b1;
     for (int k = 0; k < 20; k++) begin
-      if (k == 19) starve_until[low.ctx] = cycle + 50_000;
+      if (k == 19) begin
+        starve_until[low.ctx] = cycle + 50_000;
+        deadline_waits = 1;
+      end
       run_segment(low.ctx, k, status);
       if (status != SEG_DONE) fail("displaced job segment not done");
     end
     begin_cycle = cycle;
+    fork
+      begin
+        do @(posedge clk); while (!(start_valid && start_ready));
+        deadline_waits = 0;
+      end
+    join_none
     run_segment(high.ctx, 0, status);
     waited = cycle - begin_cycle;
     $display("PERF first row of the displacing job released after %0d cycles (bound %0d)", waited,
@@ -913,7 +943,13 @@ module tb_asw_scat;
     wait_completions(20 + high.height);
     completions.delete();
     check_destination(high);
+    drain_memory();
+    repeat (10) @(posedge clk);
+    if (ctx_pending != '0)
+      fail($sformatf("pending work %b reported after the unit drained", ctx_pending));
+    if (drain_boost[low.ctx]) fail("drain boost kept after the unit drained");
     starve_until[low.ctx] = 0;
+    best_effort[low.ctx]  = 1'b0;
   endtask
 
   task automatic phase_reset();
@@ -980,6 +1016,8 @@ module tb_asw_scat;
     stop = '0;
     scatter_job = '0;
     foreach (starve_until[c]) starve_until[c] = 0;
+    deadline_waits = 0;
+    best_effort = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);

@@ -58,9 +58,12 @@ module tb_asw_sched;
   logic          [   UNITS-1:0][CTXS-1:0][7:0] bytes_step;
   logic          [   UNITS-1:0][CTXS-1:0]      stub_draining;
   logic          [    CTXS-1:0]                drain_force;
-  logic          [    CTXS-1:0]                ctx_draining;
+  logic          [   UNITS-1:0][CTXS-1:0]      ctx_draining;
 
-  assign ctx_draining = stub_draining[UNIT_WARP] | drain_force;
+  // A forced drain holds on every unit
+  always_comb begin
+    for (int u = 0; u < UNITS; u++) ctx_draining[u] = stub_draining[u] | drain_force;
+  end
 
   asw_sched #(
       .VARIANT(VARIANT_MV)
@@ -189,6 +192,8 @@ module tb_asw_sched;
   longint worst_block[UNITS];
   longint block_since[UNITS];
   bit m_hold[CTXS];
+  bit m_hold_on[UNITS][CTXS];
+  bit m_left[UNITS][CTXS];
   longint hold_cycles;
   int errors;
 
@@ -360,6 +365,13 @@ module tb_asw_sched;
     logic [CTXS-1:0] dl_now[UNITS];
     logic [CTXS-1:0] be_now[UNITS];
     bit model_busy[CTXS];
+    bit was_running[UNITS];
+    ctx_t was_ctx[UNITS];
+
+    for (int u = 0; u < UNITS; u++) begin
+      was_running[u] = m_running[u];
+      was_ctx[u] = m_run_ctx[u];
+    end
 
     // Candidates of this cycle
     for (int u = 0; u < UNITS; u++) begin
@@ -560,7 +572,7 @@ module tb_asw_sched;
     end
 
     // Boost belongs to a running best-effort segment, or to a best-effort
-    // context whose warp beats drain while deadline work waits or since it did
+    // context that left work on a unit on which deadline work waits or waited
     for (int c = 0; c < CTXS; c++) begin
       bit owner;
       owner = 0;
@@ -574,13 +586,19 @@ module tb_asw_sched;
       if (m_hold[c] && !boost[c]) fail($sformatf("boost of ctx %0d dropped while it drains", c));
       if (m_hold[c] && !owner) hold_cycles++;
     end
+    for (int u = 0; u < UNITS; u++) begin
+      for (int c = 0; c < CTXS; c++) begin
+        bit restart;
+        restart = start_valid[u] && start_ready[u] && start[u].ctx == ctx_t'(c);
+        m_hold_on[u][c] = m_left[u][c] && ctx_draining[u][c] && !is_deadline(c) &&
+            (hist_dl[1][u] != '0 || m_hold_on[u][c]) && !restart;
+        m_left[u][c] = restart || (was_running[u] && was_ctx[u] == ctx_t'(c)) ||
+            (m_left[u][c] && ctx_draining[u][c]);
+      end
+    end
     for (int c = 0; c < CTXS; c++) begin
-      int warp;
-      bit restart;
-      warp = int'(UNIT_WARP);
-      restart = start_valid[warp] && start_ready[warp] && start[warp].ctx == ctx_t'(c);
-      m_hold[c] = ctx_draining[c] && !is_deadline(c) && (hist_dl[1][warp] != '0 || m_hold[c]) &&
-          !restart;
+      m_hold[c] = 0;
+      for (int u = 0; u < UNITS; u++) m_hold[c] |= m_hold_on[u][c];
     end
 
     // Job reports
@@ -933,6 +951,74 @@ module tb_asw_sched;
     if (hold_cycles == 0) fail("no boost held for a drain");
   endtask
 
+  // Boost of a displaced best-effort scatter job while its requests drain
+  task automatic scenario_drain_scatter();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int scat;
+    int warp;
+    longint done_before[CTXS];
+    scat = int'(UNIT_SCAT);
+    warp = int'(UNIT_WARP);
+    for (int c = 0; c < CTXS; c++) done_before[c] = done_count[scat][c];
+
+    // The displaced job keeps its boost past the deadline job's start, until drained
+    drain_force[4] = 1'b1;
+    offer_job(scat, 4, now_time, 0, 8, 0, 0);
+    wait_start(scat, 4, 40, at);
+    wait_cycles(5);
+    offer_job(scat, 0, now_time + 10_000, 0, 3, 0, 0);
+    expect_boost(4, scat, 4);
+    wait_release(scat, 4, 100, status, released);
+    if (status != SEG_DONE) fail("displaced row was not finished");
+    wait_start(scat, 0, 20, at);
+    repeat (100) begin
+      if (!boost[4]) fail("boost dropped while the displaced scatter job drains");
+      @(posedge clk);
+    end
+    drain_force[4] = 1'b0;
+    wait_cycles(2);
+    if (boost[4]) fail("boost kept after the scatter drain");
+    wait_done(scat, 0, int'(done_before[0]) + 1, 4000);
+    wait_done(scat, 4, int'(done_before[4]) + 1, 10_000);
+
+    // With its drain never ending, the boost lasts until the displaced job restarts
+    drain_force[5] = 1'b1;
+    offer_job(scat, 5, now_time, 0, 8, 0, 0);
+    wait_start(scat, 5, 40, at);
+    wait_cycles(5);
+    offer_job(scat, 1, now_time + 10_000, 0, 2, 0, 0);
+    expect_boost(5, scat, 4);
+    wait_release(scat, 5, 100, status, released);
+    wait_start(scat, 1, 30, at);
+    wait_start(scat, 5, 2000, at);
+    if (start[scat].index != 0) fail("displaced scatter job did not restart at row 0");
+    wait_cycles(2);
+    if (boost[5]) fail("boost kept after the displaced scatter job restarted");
+    drain_force[5] = 1'b0;
+    wait_done(scat, 1, int'(done_before[1]) + 1, 4000);
+    wait_done(scat, 5, int'(done_before[5]) + 1, 10_000);
+
+    // Work left on the warp unit earns no boost for deadline work on the scatter
+    offer_job(warp, 6, now_time, 0, 1, 0, 0);
+    wait_done(warp, 6, int'(done_count[warp][6]) + 1, 4000);
+    drain_force[6] = 1'b1;
+    offer_job(scat, 7, now_time, 0, 8, 0, 0);
+    wait_start(scat, 7, 40, at);
+    wait_cycles(5);
+    offer_job(scat, 2, now_time + 10_000, 0, 2, 0, 0);
+    expect_boost(7, scat, 4);
+    repeat (60) begin
+      if (boost[6]) fail("boost from another unit's drain");
+      @(posedge clk);
+    end
+    drain_force[6] = 1'b0;
+    wait_done(scat, 2, int'(done_before[2]) + 1, 4000);
+    wait_done(scat, 7, int'(done_before[7]) + 1, 10_000);
+    if (hold_cycles == 0) fail("no boost held for a drain");
+  endtask
+
   // Scatter jobs: lock, displacement and restart
   task automatic scenario_scatter();
     longint at;
@@ -1099,6 +1185,12 @@ module tb_asw_sched;
     setup_defaults();
     for (int u = 0; u < UNITS; u++) setup_stub(u, 1, 8, 8, 2, 32, 0);
     if (test_name inside {"edf", "stop", "reset", "random"}) begin
+      g_stub[UNIT_PYR].u_stub.drain_min  = 0;
+      g_stub[UNIT_PYR].u_stub.drain_max  = 300;
+      g_stub[UNIT_FLOW].u_stub.drain_min = 0;
+      g_stub[UNIT_FLOW].u_stub.drain_max = 300;
+      g_stub[UNIT_SCAT].u_stub.drain_min = 0;
+      g_stub[UNIT_SCAT].u_stub.drain_max = 300;
       g_stub[UNIT_WARP].u_stub.drain_min = 0;
       g_stub[UNIT_WARP].u_stub.drain_max = 300;
     end
@@ -1145,7 +1237,7 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_PYR), 4, 40, 8, 2, 32, 0);
         gap_max = 3000;
       end
-      "inherit", "scatter", "late", "drain": begin
+      "inherit", "scatter", "late", "drain", "drain_scatter": begin
         // Small quantum, so that only the lock keeps a best-effort scatter job
         run_cycles  = 0;
         max_cycles  = 60_000;
@@ -1208,6 +1300,12 @@ module tb_asw_sched;
     end
     for (int h = 0; h < 3; h++) stop_recent[h] = '0;
     for (int c = 0; c < CTXS; c++) m_hold[c] = 0;
+    for (int u = 0; u < UNITS; u++) begin
+      for (int c = 0; c < CTXS; c++) begin
+        m_hold_on[u][c] = 0;
+        m_left[u][c] = 0;
+      end
+    end
     for (int ch = 0; ch < CHANNELS; ch++) grant_count[ch] = 0;
     for (int h = 0; h < HIST; h++) begin
       for (int u = 0; u < UNITS; u++) begin
@@ -1326,6 +1424,7 @@ module tb_asw_sched;
         scenario_drain();
       end
       "sched_drain": scenario_drain();
+      "sched_drain_scatter": scenario_drain_scatter();
       "sched_scatter": scenario_scatter();
       "sched_late": scenario_late();
       "sched_reset": begin
