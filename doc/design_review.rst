@@ -19,8 +19,8 @@ First review
    * - DR-1
      - A best-effort overlay warping 64-row, 2160-wide strips at a token rate of one byte a clock (or a read quota of 1) holds the warp unit for 0.5 M to 2.5 M cycles, while eye strips fall due every 35 k to 71 k cycles.
      - high
-     - Best-effort warp strips are suspended at 64-pixel row segments, pyramid strips are 8 rows, scatter segments are source block rows, and a best-effort context holding a unit that a deadline segment waits for inherits deadline class and bypasses its bucket. The blocking term is stated in the scheduling specification.
-     - ``dr1_blocking`` (top-level case, ``make test``) and the scheduler tests ``sched_inherit`` and ``sched_drain``
+     - Best-effort warp strips are suspended at 64-pixel row segments, pyramid strips are 8 rows, scatter segments are source block rows, and a best-effort context holding a unit that a deadline segment waits for inherits deadline class and bypasses its bucket. The boost is kept past the release while the unit still holds work of that context. The blocking term is stated in the scheduling specification.
+     - ``dr1_blocking`` (top-level case, ``make test``), the scheduler tests ``sched_inherit``, ``sched_drain`` and ``sched_drain_scatter``, and the scatter test ``scat_displace_starved``
    * - DR-2
      - With a display FIFO of a few lines, the reorder buffer drains at scanout rate, so the warp unit is held for the whole frame and two eyes on one buffer each get half their strip rate.
      - high

@@ -75,7 +75,7 @@ A restored block whose first two words do not match the start releases ``SEG_ERR
 Stop and errors
 ===============
 
-When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle. The unit then flushes its command FIFO, takes and drops every result, and waits until the gradient unit is idle, the solver is empty and its own reads have completed, before it takes another start. Bursts that were already closed are still requested and complete as discards, because the engine never issues a request of a stopped context. The held position and saved flag of a stopped context are dropped. ``o_ctx_busy`` is high for a context while the unit has a segment, a read, a write or a gradient command of it, and the core adds it to the command processor's unit-busy input, so a context cannot leave ``STOPPING`` while flow work of it is still on its way. The scheduler's draining input is left as the specification defines it, because flow work does not sit ahead of an eye's pixels in the warp pipeline. It already sees the unit's transactions in the AXI engine.
+When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle. The unit then flushes its command FIFO, takes and drops every result, and waits until the gradient unit is idle, the solver is empty and its own reads have completed, before it takes another start. Bursts that were already closed are still requested and complete as discards, because the engine never issues a request of a stopped context. The held position and saved flag of a stopped context are dropped. ``o_ctx_busy`` is high for a context while the unit has a segment, a read, a write or a gradient command of it, and the core adds it to the command processor's unit-busy input, so a context cannot leave ``STOPPING`` while flow work of it is still on its way. The same bits form the flow unit's draining input of the scheduler, so a best-effort context that leaves reads or writes in the unit after its release keeps its boost while a deadline segment waits for the unit.
 
 A read completion with an error or discard during the row fetch or the restore releases the segment ``SEG_ERROR``.
 

@@ -56,7 +56,23 @@ Preemption and priority inheritance
 
 Deadline segments are never preempted. A deadline segment that finds its unit busy with another deadline segment waits for the end of that segment.
 
-While a best-effort segment runs and a deadline candidate waits for the same unit, ``o_preempt`` of the unit and ``o_boost`` of the running context are raised 2 cycles after the deadline candidate appears. ``o_preempt`` stays high until that segment is released, even if the deadline candidate goes away. On the warp unit the boost lasts longer, because the pipeline is in order and the leftovers of the released context sit ahead of the deadline strip's own work: while a deadline candidate waits for the warp unit, every best-effort context whose ``i_ctx_draining`` bit is high is boosted, and its boost stays until that bit falls or the context starts again on the warp unit. ``i_ctx_draining`` is high while the context has beats in the warp pipeline or the tile cache, segments in the strip writer, or transactions in the AXI engine. While ``o_boost`` is high, the AXI engine serves the context as deadline class, lets it bypass its token bucket and raises its quotas to at least the global limits (32 reads and 16 writes). The running segment then goes on to its next preemption point.
+While a best-effort segment runs and a deadline candidate waits for the same unit, ``o_preempt`` of the unit and ``o_boost`` of the running context are raised 2 cycles after the deadline candidate appears. ``o_preempt`` stays high until that segment is released, even if the deadline candidate goes away. While ``o_boost`` is high, the AXI engine serves the context as deadline class, lets it bypass its token bucket and raises its quotas to at least the global limits (32 reads and 16 writes). The running segment then goes on to its next preemption point.
+
+A unit can still hold requests of a segment after its release, and they sit ahead of the deadline segment's own requests on the unit's ports or in its pipeline. We therefore keep the boost past the release for as long as that work drains. Each unit ``u`` reports its own bit ``i_ctx_draining[u][c]`` for every context ``c``, as listed below. A best-effort context is boosted for unit ``u`` when it has run on ``u`` since its bit last fell, its bit is high, and a deadline candidate waits for ``u``. The boost then stays until the bit falls or the context starts again on ``u``, even if the deadline candidate goes away or starts. A deadline context is never boosted this way. For example, a best-effort scatter job displaced by a deadline job keeps its boost while its read of the next source row and its final-row bursts are still queued, so the deadline job's first read does not wait for the best-effort context's tokens.
+
+==========  ========================================================================================
+Unit        ``i_ctx_draining[u][c]`` is high while the context has
+==========  ========================================================================================
+warp        beats in the warp pipeline or the tile cache, segments in the strip writer, or
+            transactions in the AXI engine
+scatter     a read request presented, a segment record with bursts queued or not yet acknowledged,
+            or transactions in the AXI engine
+flow        a segment, a read, a write or a gradient command in the flow unit, or transactions in
+            the AXI engine
+pyramid     transactions in the AXI engine (a strip is released only after its last write beat)
+==========  ========================================================================================
+
+The AXI engine's share counts every transaction of the context, whichever unit requested it, so the boost can last longer than the unit's own work. It never starts for a context that has not run on the unit.
 
 ==========================  ==============================================================================
 Segment                     Preemption point
@@ -98,7 +114,7 @@ last scatter row of a job   88        4,800     6,024
 (16 final rows written)
 ==========================  ========  ========  ==============
 
-The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles it is 76% of the 35,500-cycle interval of a 16-row eye strip at 120 Hz, and the stream strip at 18,464 cycles is 52% of it. The global limits were chosen as the boosted quotas because they are the largest that the engine can grant, so a boosted context is never held back by a quota while it finishes the work that a deadline segment waits for. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job.
+The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles it is 76% of the 35,500-cycle interval of a 16-row eye strip at 120 Hz, and the stream strip at 18,464 cycles is 52% of it. The global limits were chosen as the boosted quotas because they are the largest that the engine can grant, so a boosted context is never held back by a quota while it finishes the work that a deadline segment waits for. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job. A scatter job that starts after another job's rows were left in the ring also waits for the scrub of those rows before its first row, 270 cycles for each of up to 34 dirty ring rows (9,180 cycles). The scrub does not depend on tokens or on memory latency.
 
 Scatter jobs
 ------------
@@ -162,7 +178,7 @@ Port                     Dir    Type                         Function
 ``i_stop``               in     8 bits                       context stopped
 ``i_ctx_bytes``          in     ``[8][32 bits]``             bytes moved per context, from the AXI engine
 ``i_stream_grant``       in     4 bits                       per channel, a grant is available
-``i_ctx_draining``       in     8 bits                       context has work left in the warp path or the AXI engine
+``i_ctx_draining``       in     ``[4][8 bits]``              per unit and context, work left after a release
 ``o_cfg_load``           out    8 bits                       load the active copy, one cycle before a start
 ``o_start_valid``        out    4 bits                       per unit
 ``i_start_ready``        in     4 bits
