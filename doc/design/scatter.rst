@@ -128,6 +128,6 @@ Open points
 * With depth enabled, the hole fill takes the left neighbour when both neighbours have the same depth. The specification's tie rule is read that way here and in the model. It does not fall back to the motion as the collision rule does.
 * The ring RAM has 9,180 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.
-* The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests. ``o_ctx_pending`` reports that work, so the scheduler keeps the best-effort context boosted until it has left the unit. ``scat_displace_starved`` stands the AXI engine's held port in with a context that has no tokens unless boosted, and measured 8,530 cycles from the deadline job's start to the release of its first row (``make test``). A run of the case without the boost, made with a temporary testbench edit outside the make targets, took 49,973 cycles, and one without any starvation took the same 8,530. Nearly all of that is the scrub of the ring rows that the displaced job left dirty, so the test's bound is the row's blocking term with room to spare (5,000 cycles) plus the scrub of a whole ring (9,180).
+* The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests. ``o_ctx_pending`` reports that work, so the scheduler keeps the best-effort context boosted until it has left the unit. ``scat_displace_starved`` stands the AXI engine's held port in with a context that has no tokens unless boosted, and measured 8,530 cycles from the deadline job's start to the release of its first row (``make test``, 8,263 cycles under Verilator, which draws a different random field). A run of the case without the boost, made with a temporary testbench edit outside the make targets, took 49,973 cycles, and one without any starvation took the same 8,530. Nearly all of that is the scrub of the ring rows that the displaced job left dirty, so the test's bound is the row's blocking term with room to spare (5,000 cycles) plus the scrub of a whole ring (9,180).
 * The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
 * ``make synth`` with the scatter in the design gave an estimate of the layout that misses 575 MHz by 10 ps on a warp filter path. No scatter path is among its failing or nearest paths. The unit has no synthesis run of its own in the make targets.
