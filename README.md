@@ -76,7 +76,8 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 ## Known issues
 
 - The ASW_MV stream path is specified but not built. The stream outputs of `asw_mv_top` stay idle.
-- When a deadline scatter job displaces a best-effort one, the best-effort context's pending reads and queued writes stay ahead of the deadline job's on the scatter's ports without a boost, so at a low token rate the deadline job waits for that context's tokens. It was found by reasoning, and the unit test `scat_displace_starved` shows it and fails.
+- The boost that a best-effort context keeps after its release counts all of its transactions in the AXI engine, whichever unit requested them. A context that ran on one unit and keeps traffic going on another therefore stays boosted whenever deadline work waits for the first unit, and bypasses its bucket meanwhile. Found by reasoning, not by a test.
+- A deadline scatter job that displaces a best-effort one is checked against the context's tokens only in the unit tests (`scat_displace_starved` for the scatter's pending report, `sched_drain_scatter` for the scheduler's boost). No top-level case runs that displacement at a low token rate.
 - The specification does not say what the destination word of the vector scatter holds for a scaled vector of +2048 (phase -256 with a component of -2048), or whether the hole fill with depth breaks a depth tie by motion. The unit and the model both take the left neighbour on a depth tie, and the cases avoid the +2048 vector. The design note of the scatter lists these and its other open points.
 - The synthesis row above is for the design without the vector scatter. With it, `make synth` gave 685,042 cells and 109,619 registers, and its estimate of the layout misses 575 MHz by 10 ps on a warp filter path (row weight to product in `asw_warp_filter`). No scatter path is among the failing or nearest paths of that estimate.
 - `make synth` meets 575 MHz only by the synthesis estimate, with 1 ps to spare, and no layout has been run, so the margin after placement and routing is unknown. The tile cache's tag commit signal drives about 13,000 loads and is the first place to look.
