@@ -376,6 +376,12 @@ module asw_core
   );
 
   // Strip writer
+  logic [NUM_CTX-1:0] deadline_class;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) deadline_class[ctx] = ctx_cfg[ctx].deadline_class;
+  end
+
   asw_out_strip u_out (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -385,6 +391,7 @@ module asw_core
       .i_wr_eligible   (wr_eligible),
       .i_warp_job      (warp_job),
       .i_stop          (ctx_stop),
+      .i_deadline_class(deadline_class),
       .o_wr_req_valid  (wr_req_valid[WS_OUTPUT]),
       .i_wr_req_ready  (wr_req_ready[WS_OUTPUT]),
       .o_wr_req        (wr_req[WS_OUTPUT]),

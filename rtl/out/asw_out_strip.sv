@@ -9,8 +9,9 @@ module asw_out_strip
   import asw_axi_pkg::*;
   import asw_seg_pkg::*;
 #(
-    parameter int NUM_BUFFERS = 8,
-    parameter int NUM_STRIPS  = 4
+    parameter int NUM_BUFFERS     = 8,
+    parameter int NUM_STRIPS      = 4,
+    parameter int RESERVE_BUFFERS = 3
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -22,6 +23,7 @@ module asw_out_strip
     input  warp_job_t     [NUM_CTX-1:0] i_warp_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [NUM_CTX-1:0] i_stop,
+    input  logic          [NUM_CTX-1:0] i_deadline_class,
     input  logic          [NUM_CTX-1:0] i_wr_eligible,
     output logic                        o_wr_req_valid,
     input  logic                        i_wr_req_ready,
@@ -61,6 +63,8 @@ module asw_out_strip
   localparam int SENDER_COUNT_W = $clog2(SENDER_DEPTH + 1);
   // Segments of one strip between their close and their acknowledgement
   localparam int STRIP_COUNT_W = $clog2(NUM_BUFFERS + NUM_SLOTS + 1);
+  localparam int BEST_EFFORT_LIMIT = NUM_BUFFERS - RESERVE_BUFFERS;
+  localparam int HELD_W = $clog2(NUM_BUFFERS + 1);
 
   typedef logic [BUFFER_W-1:0] buffer_t;
   typedef logic [SLOT_W-1:0] slot_t;
@@ -677,8 +681,41 @@ module asw_out_strip
     end
   end
 
-  // The record room is looked up with the beat's context, so it only gates a valid beat
-  assign o_pixel_ready    = fill_valid_r && (pixel_room || !i_pixel_valid) && i_rst_n;
+  // Best-effort contexts together hold at most BEST_EFFORT_LIMIT buffers, so
+  // a throttled context leaves RESERVE_BUFFERS to the deadline contexts. A
+  // buffer keeps the class its segment had when it opened.
+  logic [NUM_BUFFERS-1:0] buffer_best_effort_r;
+  logic [     HELD_W-1:0] best_effort_held;
+  logic                   best_effort_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buffer_best_effort_r <= '0;
+    end else begin
+      for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
+        if (first_beat && fill_buffer_r == BUFFER_W'(buffer)) begin
+          buffer_best_effort_r[buffer] <= !i_deadline_class[i_pixel.ctx];
+        end else if (buffer_release[buffer] || (abandon && fill_buffer_r == BUFFER_W'(buffer))) begin
+          buffer_best_effort_r[buffer] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    best_effort_held = '0;
+    for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
+      best_effort_held += HELD_W'(buffer_best_effort_r[buffer]);
+    end
+  end
+
+  assign best_effort_room = continuing || i_stop[i_pixel.ctx] || i_deadline_class[i_pixel.ctx]
+      || 32'(best_effort_held) < BEST_EFFORT_LIMIT;
+
+  // The record room and the class limit are looked up with the beat's
+  // context, so they only gate a valid beat
+  assign o_pixel_ready = fill_valid_r && ((pixel_room && best_effort_room) || !i_pixel_valid)
+      && i_rst_n;
   assign o_complete_valid = complete_valid && i_rst_n;
   assign o_ctx_pending    = ctx_pending_r & {NUM_CTX{i_rst_n}};
 
@@ -770,6 +807,10 @@ module asw_out_strip
   a_release_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       segment_drop && ram_read && read_last |-> pick_buffer != job_head.buffer);
+
+  a_best_effort_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(best_effort_held) <= BEST_EFFORT_LIMIT && (buffer_best_effort_r & buffer_free_r) == '0);
 
   a_fill_buffer_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

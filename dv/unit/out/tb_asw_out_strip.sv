@@ -56,6 +56,7 @@ module tb_asw_out_strip;
   pixel_beat_t                 pixel;
   warp_job_t     [NUM_CTX-1:0] warp_job;
   logic          [NUM_CTX-1:0] stop;
+  logic          [NUM_CTX-1:0] deadline_class;
   logic          [NUM_CTX-1:0] wr_eligible;
   logic                        req_valid;
   logic                        req_ready;
@@ -79,6 +80,7 @@ module tb_asw_out_strip;
       .i_pixel         (pixel),
       .i_warp_job      (warp_job),
       .i_stop          (stop),
+      .i_deadline_class(deadline_class),
       .i_wr_eligible   (wr_eligible),
       .o_wr_req_valid  (req_valid),
       .i_wr_req_ready  (req_ready),
@@ -107,6 +109,7 @@ module tb_asw_out_strip;
   int                        stop_pending         [NUM_CTX];
   int                        requests_seen        [NUM_CTX];
   bit                        hold_ineligible      [NUM_CTX];
+  int                        trickle_period       [NUM_CTX];
 
   // Traffic and expectations
   pixel_beat_t               source               [      $];
@@ -591,6 +594,7 @@ module tb_asw_out_strip;
     pixel = '0;
     warp_job = '0;
     stop = '0;
+    deadline_class = '1;
     wr_eligible = '0;
     req_ready = 1'b0;
     beat_ready = 1'b0;
@@ -632,6 +636,7 @@ module tb_asw_out_strip;
       stop_pending[c] = 0;
       requests_seen[c] = 0;
       hold_ineligible[c] = 1'b0;
+      trickle_period[c] = 0;
       error_burst_countdown[c] = 0;
       open_segment[c] = 1'b0;
       segments_waiting[c] = 0;
@@ -755,8 +760,9 @@ module tb_asw_out_strip;
 
     // Eligibility as the engine would register it
     for (int c = 0; c < NUM_CTX; c++) begin
-      wr_eligible[c] = rst_n &&
-          (stop[c] || (!hold_ineligible[c] && $urandom_range(99) < eligible_percent));
+      wr_eligible[c] = rst_n && (stop[c] || (!hold_ineligible[c]
+          && (trickle_period[c] == 0 || cycle % trickle_period[c] == 0)
+          && $urandom_range(99) < eligible_percent));
     end
 
     // Write port, which holds an ineligible request at its head
@@ -918,6 +924,44 @@ module tb_asw_out_strip;
     wait_idle();
     check_job_done(4);
     check_job_done(6);
+
+    // A best-effort context that is eligible once in 5,000 cycles fills the
+    // buffers it may hold, and a deadline context behind it still streams
+    epoch[4]++;
+    epoch[6]++;
+    set_job(4, 64, 8, 8);
+    set_job(6, 256, 16, 8);
+    deadline_class[4] = 1'b0;
+    trickle_period[4] = 5000;
+    pixel_percent = 100;
+    req_percent = 100;
+    beat_percent = 100;
+    latency_min = 5;
+    latency_max = 20;
+    for (int t = 0; t < strip_segments(4, 0); t++) add_segment(4, 0, t);
+    contexts = {6};
+    add_jobs(contexts);
+    start_cycle = cycle;
+    while (int'(source[0].ctx) == 4 && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
+    start_cycle = cycle;
+    while (next_strip[6] != strip_count(6) && cycle - start_cycle < 2000) @(negedge clk);
+    if (next_strip[6] != strip_count(6)) begin
+      fail($sformatf("the deadline context waited %0d cycles behind the throttled one",
+                     cycle - start_cycle));
+    end
+    if (next_strip[4] != 0) fail("the throttled context finished too early for the case");
+    $display("deadline strips behind a throttled context: %0d cycles for %0d segments",
+             cycle - start_cycle, strip_count(6) * strip_segments(6, 0));
+    trickle_period[4] = 0;
+    wait_idle();
+    check_job_done(4);
+    check_job_done(6);
+    deadline_class[4] = 1'b1;
+    pixel_percent = 80;
+    req_percent = 60;
+    beat_percent = 70;
+    latency_min = 5;
+    latency_max = 150;
 
     // Row segments of an open strip wait while their context is ineligible,
     // as after a suspend. The pending bit stays high until their bursts have

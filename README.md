@@ -69,7 +69,7 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 
 - The vector scatter, gradient unit, flow solver, pyramid builder and the ASW_MV stream path are specified but not built. Their job types fault with `DESC_TYPE`, and the stream outputs of `asw_mv_top` stay idle.
 - `make synth` meets 575 MHz only by the synthesis estimate, with 1 ps to spare, and no layout has been run, so the margin after placement and routing is unknown. The tile cache's tag commit signal drives about 13,000 loads and is the first place to look.
-- The strip writer shares its eight segment buffers among contexts. A context whose writes are not eligible can fill all of them while the warp keeps producing its pixels, and then holds up other contexts' pixels at the pixel port. Found by reasoning, not by a test.
+- Best-effort contexts together hold at most five of the strip writer's eight segment buffers, so a throttled best-effort context can no longer take them all. Two deadline contexts still share the buffers without a limit, and one eye at its write quota can hold all eight while the other eye's pixels wait for its write responses. Found by reasoning, not by a test.
 - A best-effort context with a quota of 0 that holds a unit blocks deadline work without bound, because its segment never reaches its preemption point. The specification requires a quota of at least 1.
 - The blocking-term figures in the scheduling specification are estimates from queue depths, not measurements. The blocking case uses the full-width figure on a 128-pixel overlay, so it would pass a blocking well above what that overlay needs.
 - The command processor decodes in ring order, so a descriptor waiting for an occupied job slot holds back its whole ring. A fence wait on a later descriptor of the same context can therefore deadlock that context (the specification states this).
