@@ -93,83 +93,97 @@ module asw_core
       (NUM_UNITS'(HAS_PYRAMID && HAS_FLOW_PATH) << UNIT_PYR) |
       (NUM_UNITS'(HAS_FLOW && HAS_FLOW_PATH) << UNIT_FLOW) |
       (NUM_UNITS'(HAS_SCATTER) << UNIT_SCAT);
+  localparam bit HAS_STREAM = VARIANT == VARIANT_MV;
   localparam int STREAM_CHANNELS = 4;
 
   // Memory ports
-  logic          [NUM_RD_STREAMS-1:0]                   rd_req_valid;
-  logic          [NUM_RD_STREAMS-1:0]                   rd_req_ready;
-  mem_req_t      [NUM_RD_STREAMS-1:0]                   rd_req;
-  logic          [NUM_RD_STREAMS-1:0]                   rd_cpl_valid;
-  rd_cpl_t       [NUM_RD_STREAMS-1:0]                   rd_cpl;
-  logic          [NUM_WR_STREAMS-1:0]                   wr_req_valid;
-  logic          [NUM_WR_STREAMS-1:0]                   wr_req_ready;
-  mem_req_t      [NUM_WR_STREAMS-1:0]                   wr_req;
-  logic          [NUM_WR_STREAMS-1:0]                   wr_beat_valid;
-  logic          [NUM_WR_STREAMS-1:0]                   wr_beat_ready;
-  wr_beat_t      [NUM_WR_STREAMS-1:0]                   wr_beat;
-  logic          [NUM_WR_STREAMS-1:0]                   wr_cpl_valid;
-  wr_cpl_t       [NUM_WR_STREAMS-1:0]                   wr_cpl;
+  logic          [ NUM_RD_STREAMS-1:0]                   rd_req_valid;
+  logic          [ NUM_RD_STREAMS-1:0]                   rd_req_ready;
+  mem_req_t      [ NUM_RD_STREAMS-1:0]                   rd_req;
+  logic          [ NUM_RD_STREAMS-1:0]                   rd_cpl_valid;
+  rd_cpl_t       [ NUM_RD_STREAMS-1:0]                   rd_cpl;
+  logic          [ NUM_WR_STREAMS-1:0]                   wr_req_valid;
+  logic          [ NUM_WR_STREAMS-1:0]                   wr_req_ready;
+  mem_req_t      [ NUM_WR_STREAMS-1:0]                   wr_req;
+  logic          [ NUM_WR_STREAMS-1:0]                   wr_beat_valid;
+  logic          [ NUM_WR_STREAMS-1:0]                   wr_beat_ready;
+  wr_beat_t      [ NUM_WR_STREAMS-1:0]                   wr_beat;
+  logic          [ NUM_WR_STREAMS-1:0]                   wr_cpl_valid;
+  wr_cpl_t       [ NUM_WR_STREAMS-1:0]                   wr_cpl;
 
   // Context state
-  ctx_cfg_t      [       NUM_CTX-1:0]                   ctx_cfg;
-  logic          [       NUM_CTX-1:0]                   ctx_stop;
-  logic          [       NUM_CTX-1:0]                   ctx_idle;
-  logic          [       NUM_CTX-1:0]                   rd_eligible;
-  logic          [       NUM_CTX-1:0]                   wr_eligible;
-  logic          [       NUM_CTX-1:0]                   cfg_load;
-  logic          [       NUM_CTX-1:0]                   boost;
-  logic          [       NUM_CTX-1:0]                   unit_busy;
-  logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
-  logic                                                 fault_valid;
-  fault_t                                               fault;
-  logic                                                 protocol_error;
-  logic          [               5:0]                   be_read_cap;
-  logic          [               4:0]                   be_write_cap;
-  logic          [              23:0]                   drr_quantum;
-  logic          [              31:0]                   stream_watchdog;
+  ctx_cfg_t      [        NUM_CTX-1:0]                   ctx_cfg;
+  logic          [        NUM_CTX-1:0]                   ctx_stop;
+  logic          [        NUM_CTX-1:0]                   ctx_idle;
+  logic          [        NUM_CTX-1:0]                   rd_eligible;
+  logic          [        NUM_CTX-1:0]                   wr_eligible;
+  logic          [        NUM_CTX-1:0]                   cfg_load;
+  logic          [        NUM_CTX-1:0]                   boost;
+  logic          [        NUM_CTX-1:0]                   unit_busy;
+  logic          [        NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
+  logic                                                  fault_valid;
+  fault_t                                                fault;
+  logic                                                  protocol_error;
+  logic          [                5:0]                   be_read_cap;
+  logic          [                4:0]                   be_write_cap;
+  logic          [               23:0]                   drr_quantum;
+  logic          [               31:0]                   stream_watchdog;
 
   // Jobs
-  job_info_t     [     NUM_UNITS-1:0][     NUM_CTX-1:0] job_info;
-  warp_job_t     [       NUM_CTX-1:0]                   warp_job;
-  scatter_job_t  [       NUM_CTX-1:0]                   scatter_job;
-  pyramid_job_t  [       NUM_CTX-1:0]                   pyramid_job;
-  flow_job_t     [       NUM_CTX-1:0]                   flow_job;
-  logic                                                 job_done_valid;
-  job_done_t                                            job_done;
-  logic                                                 miss_valid;
-  ctx_t                                                 miss_ctx;
+  job_info_t     [      NUM_UNITS-1:0][     NUM_CTX-1:0] job_info;
+  warp_job_t     [        NUM_CTX-1:0]                   warp_job;
+  scatter_job_t  [        NUM_CTX-1:0]                   scatter_job;
+  pyramid_job_t  [        NUM_CTX-1:0]                   pyramid_job;
+  flow_job_t     [        NUM_CTX-1:0]                   flow_job;
+  logic                                                  job_done_valid;
+  job_done_t                                             job_done;
+  logic                                                  miss_valid;
+  ctx_t                                                  miss_ctx;
 
   // Segment ports
-  logic          [     NUM_UNITS-1:0]                   start_valid;
-  logic          [     NUM_UNITS-1:0]                   start_ready;
-  seg_start_t    [     NUM_UNITS-1:0]                   start;
-  logic          [     NUM_UNITS-1:0]                   preempt;
-  logic          [     NUM_UNITS-1:0]                   release_valid;
-  seg_release_t  [     NUM_UNITS-1:0]                   release_info;
-  logic          [     NUM_UNITS-1:0]                   complete_valid;
-  seg_complete_t [     NUM_UNITS-1:0]                   complete;
+  logic          [      NUM_UNITS-1:0]                   start_valid;
+  logic          [      NUM_UNITS-1:0]                   start_ready;
+  seg_start_t    [      NUM_UNITS-1:0]                   start;
+  logic          [      NUM_UNITS-1:0]                   preempt;
+  logic          [      NUM_UNITS-1:0]                   release_valid;
+  seg_release_t  [      NUM_UNITS-1:0]                   release_info;
+  logic          [      NUM_UNITS-1:0]                   complete_valid;
+  seg_complete_t [      NUM_UNITS-1:0]                   complete;
 
   // Warp to tile cache and strip writer
-  logic                                                 tc_invalidate_valid;
-  ctx_t                                                 tc_invalidate_ctx;
-  logic                                                 tc_req_valid;
-  logic                                                 tc_req_ready;
-  tc_req_t                                              tc_req;
-  logic          [     TC_USER_W-1:0]                   tc_req_user;
-  logic                                                 tc_rsp_valid;
-  logic                                                 tc_rsp_ready;
-  tc_texels_t                                           tc_rsp_texels;
-  logic          [     TC_USER_W-1:0]                   tc_rsp_user;
-  logic          [       NUM_CTX-1:0]                   warp_ctx_busy;
-  logic          [       NUM_CTX-1:0]                   out_ctx_pending;
-  logic                                                 pix_valid;
-  logic                                                 pix_ready;
-  pixel_beat_t                                          pix;
+  logic                                                  tc_invalidate_valid;
+  ctx_t                                                  tc_invalidate_ctx;
+  logic                                                  tc_req_valid;
+  logic                                                  tc_req_ready;
+  tc_req_t                                               tc_req;
+  logic          [      TC_USER_W-1:0]                   tc_req_user;
+  logic                                                  tc_rsp_valid;
+  logic                                                  tc_rsp_ready;
+  tc_texels_t                                            tc_rsp_texels;
+  logic          [      TC_USER_W-1:0]                   tc_rsp_user;
+  logic          [        NUM_CTX-1:0]                   warp_ctx_busy;
+  logic          [        NUM_CTX-1:0]                   out_ctx_pending;
+  logic                                                  pix_valid;
+  logic                                                  pix_ready;
+  pixel_beat_t                                           pix;
+
+  // Stream path
+  logic                                                  pix_to_stream;
+  logic                                                  strip_pix_ready;
+  logic                                                  stream_pix_ready;
+  logic                                                  strip_complete_valid;
+  seg_complete_t                                         strip_complete;
+  logic                                                  stream_complete_valid;
+  seg_complete_t                                         stream_complete;
+  logic          [STREAM_CHANNELS-1:0]                   stream_grant;
+  logic          [        NUM_CTX-1:0]                   stream_ctx_busy;
+  logic                                                  stream_watchdog_event;
 
   // Registers and command processor
   asw_cmd #(
-      .VARIANT      (VARIANT),
-      .UNITS_PRESENT(UNITS_PRESENT)
+      .VARIANT       (VARIANT),
+      .UNITS_PRESENT (UNITS_PRESENT),
+      .STREAM_PRESENT(HAS_STREAM)
   ) u_cmd (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -217,10 +231,10 @@ module asw_core
       .o_flow_job             (flow_job),
       .i_job_done_valid       (job_done_valid),
       .i_job_done             (job_done),
-      .i_unit_busy            (unit_busy | warp_ctx_busy),
+      .i_unit_busy            (unit_busy | warp_ctx_busy | stream_ctx_busy),
       .i_miss_valid           (miss_valid),
       .i_miss_ctx             (miss_ctx),
-      .i_stream_watchdog_event(1'b0)
+      .i_stream_watchdog_event(stream_watchdog_event)
   );
 
   // Memory interface
@@ -315,8 +329,8 @@ module asw_core
       .o_miss_valid    (miss_valid),
       .o_miss_ctx      (miss_ctx),
       .o_unit_busy     (unit_busy),
-      .i_ctx_draining  (warp_ctx_busy | out_ctx_pending | ~ctx_idle),
-      .i_stream_grant  ({STREAM_CHANNELS{1'b0}})
+      .i_ctx_draining  (warp_ctx_busy | out_ctx_pending | stream_ctx_busy | ~ctx_idle),
+      .i_stream_grant  (stream_grant)
   );
 
   // Warp pipeline
@@ -385,8 +399,8 @@ module asw_core
   asw_out_strip u_out (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_pixel_valid   (pix_valid),
-      .o_pixel_ready   (pix_ready),
+      .i_pixel_valid   (pix_valid && !pix_to_stream),
+      .o_pixel_ready   (strip_pix_ready),
       .i_pixel         (pix),
       .i_wr_eligible   (wr_eligible),
       .i_warp_job      (warp_job),
@@ -400,10 +414,16 @@ module asw_core
       .o_wr_beat       (wr_beat[WS_OUTPUT]),
       .i_wr_cpl_valid  (wr_cpl_valid[WS_OUTPUT]),
       .i_wr_cpl        (wr_cpl[WS_OUTPUT]),
-      .o_complete_valid(complete_valid[UNIT_WARP]),
-      .o_complete      (complete[UNIT_WARP]),
+      .o_complete_valid(strip_complete_valid),
+      .o_complete      (strip_complete),
       .o_ctx_pending   (out_ctx_pending)
   );
+
+  // Warp beats and completions shared by the strip writer and the stream
+  assign pix_to_stream = HAS_STREAM && warp_job[pix.ctx].to_stream;
+  assign pix_ready = pix_to_stream ? stream_pix_ready : strip_pix_ready;
+  assign complete_valid[UNIT_WARP] = strip_complete_valid || stream_complete_valid;
+  assign complete[UNIT_WARP] = strip_complete_valid ? strip_complete : stream_complete;
 
   // Pyramid builder: not carried yet
   assign start_ready[UNIT_PYR] = 1'b0;
@@ -483,25 +503,69 @@ module asw_core
                             wr_cpl_valid[WS_SCATTER],
                             wr_cpl[WS_SCATTER]};
 
-  // Stream path: not carried yet
-  logic unused_stream;
-  assign unused_stream = ^{stream_watchdog,
-                           i_tready,
-                           i_grant_valid,
-                           i_grant_channel,
-                           i_hdr_ready};
+  // Stream output
+  if (HAS_STREAM) begin : g_stream
+    asw_out_stream u_stream (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_grant_valid   (i_grant_valid),
+        .o_grant_ready   (o_grant_ready),
+        .i_grant_channel (i_grant_channel),
+        .o_stream_grant  (stream_grant),
+        .i_start_valid   (start_valid[UNIT_WARP]),
+        .i_start_ready   (start_ready[UNIT_WARP]),
+        .i_start         (start[UNIT_WARP]),
+        .i_warp_job      (warp_job),
+        .i_stop          (ctx_stop),
+        .i_pixel_valid   (pix_valid && pix_to_stream),
+        .o_pixel_ready   (stream_pix_ready),
+        .i_pixel         (pix),
+        .o_hdr_valid     (o_hdr_valid),
+        .i_hdr_ready     (i_hdr_ready),
+        .o_hdr_channel   (o_hdr_channel),
+        .o_hdr_strip     (o_hdr_strip),
+        .o_hdr_lines     (o_hdr_lines),
+        .o_hdr_width     (o_hdr_width),
+        .o_hdr_error     (o_hdr_error),
+        .o_tvalid        (o_tvalid),
+        .i_tready        (i_tready),
+        .o_tdata         (o_tdata),
+        .o_tuser         (o_tuser),
+        .o_tlast         (o_tlast),
+        .o_tdest         (o_tdest),
+        .i_other_complete(strip_complete_valid),
+        .o_complete_valid(stream_complete_valid),
+        .o_complete      (stream_complete),
+        .o_ctx_busy      (stream_ctx_busy),
+        .i_watchdog      (stream_watchdog),
+        .o_watchdog_event(stream_watchdog_event)
+    );
+  end else begin : g_no_stream
+    logic unused_stream;
+    assign unused_stream = ^{stream_watchdog,
+                             i_tready,
+                             i_grant_valid,
+                             i_grant_channel,
+                             i_hdr_ready};
 
-  assign o_tvalid = 1'b0;
-  assign o_tdata = '0;
-  assign o_tuser = 1'b0;
-  assign o_tlast = 1'b0;
-  assign o_tdest = '0;
-  assign o_grant_ready = 1'b0;
-  assign o_hdr_valid = 1'b0;
-  assign o_hdr_channel = '0;
-  assign o_hdr_strip = '0;
-  assign o_hdr_lines = '0;
-  assign o_hdr_width = '0;
-  assign o_hdr_error = 1'b0;
+    assign stream_grant = '0;
+    assign stream_pix_ready = 1'b0;
+    assign stream_complete_valid = 1'b0;
+    assign stream_complete = '0;
+    assign stream_ctx_busy = '0;
+    assign stream_watchdog_event = 1'b0;
+    assign o_tvalid = 1'b0;
+    assign o_tdata = '0;
+    assign o_tuser = 1'b0;
+    assign o_tlast = 1'b0;
+    assign o_tdest = '0;
+    assign o_grant_ready = 1'b0;
+    assign o_hdr_valid = 1'b0;
+    assign o_hdr_channel = '0;
+    assign o_hdr_strip = '0;
+    assign o_hdr_lines = '0;
+    assign o_hdr_width = '0;
+    assign o_hdr_error = 1'b0;
+  end
 
 endmodule

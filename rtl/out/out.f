@@ -1,2 +1,6 @@
 rtl/out/asw_out_tracker.sv
 rtl/out/asw_out_strip.sv
+rtl/out/asw_out_stream_pkg.sv
+rtl/out/asw_out_stream_write.sv
+rtl/out/asw_out_stream_read.sv
+rtl/out/asw_out_stream.sv
