@@ -97,87 +97,84 @@ module asw_core
   localparam int STREAM_CHANNELS = 4;
 
   // Memory ports
-  logic          [ NUM_RD_STREAMS-1:0]                   rd_req_valid;
-  logic          [ NUM_RD_STREAMS-1:0]                   rd_req_ready;
-  mem_req_t      [ NUM_RD_STREAMS-1:0]                   rd_req;
-  logic          [ NUM_RD_STREAMS-1:0]                   rd_cpl_valid;
-  rd_cpl_t       [ NUM_RD_STREAMS-1:0]                   rd_cpl;
-  logic          [ NUM_WR_STREAMS-1:0]                   wr_req_valid;
-  logic          [ NUM_WR_STREAMS-1:0]                   wr_req_ready;
-  mem_req_t      [ NUM_WR_STREAMS-1:0]                   wr_req;
-  logic          [ NUM_WR_STREAMS-1:0]                   wr_beat_valid;
-  logic          [ NUM_WR_STREAMS-1:0]                   wr_beat_ready;
-  wr_beat_t      [ NUM_WR_STREAMS-1:0]                   wr_beat;
-  logic          [ NUM_WR_STREAMS-1:0]                   wr_cpl_valid;
-  wr_cpl_t       [ NUM_WR_STREAMS-1:0]                   wr_cpl;
+  logic          [NUM_RD_STREAMS-1:0]                   rd_req_valid;
+  logic          [NUM_RD_STREAMS-1:0]                   rd_req_ready;
+  mem_req_t      [NUM_RD_STREAMS-1:0]                   rd_req;
+  logic          [NUM_RD_STREAMS-1:0]                   rd_cpl_valid;
+  rd_cpl_t       [NUM_RD_STREAMS-1:0]                   rd_cpl;
+  logic          [NUM_WR_STREAMS-1:0]                   wr_req_valid;
+  logic          [NUM_WR_STREAMS-1:0]                   wr_req_ready;
+  mem_req_t      [NUM_WR_STREAMS-1:0]                   wr_req;
+  logic          [NUM_WR_STREAMS-1:0]                   wr_beat_valid;
+  logic          [NUM_WR_STREAMS-1:0]                   wr_beat_ready;
+  wr_beat_t      [NUM_WR_STREAMS-1:0]                   wr_beat;
+  logic          [NUM_WR_STREAMS-1:0]                   wr_cpl_valid;
+  wr_cpl_t       [NUM_WR_STREAMS-1:0]                   wr_cpl;
 
   // Context state
-  ctx_cfg_t      [        NUM_CTX-1:0]                   ctx_cfg;
-  logic          [        NUM_CTX-1:0]                   ctx_stop;
-  logic          [        NUM_CTX-1:0]                   ctx_idle;
-  logic          [        NUM_CTX-1:0]                   rd_eligible;
-  logic          [        NUM_CTX-1:0]                   wr_eligible;
-  logic          [        NUM_CTX-1:0]                   cfg_load;
-  logic          [        NUM_CTX-1:0]                   boost;
-  logic          [        NUM_CTX-1:0]                   unit_busy;
-  logic          [        NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
-  logic                                                  fault_valid;
-  fault_t                                                fault;
-  logic                                                  protocol_error;
-  logic          [                5:0]                   be_read_cap;
-  logic          [                4:0]                   be_write_cap;
-  logic          [               23:0]                   drr_quantum;
-  logic          [               31:0]                   stream_watchdog;
+  ctx_cfg_t      [       NUM_CTX-1:0]                   ctx_cfg;
+  logic          [       NUM_CTX-1:0]                   ctx_stop;
+  logic          [       NUM_CTX-1:0]                   ctx_idle;
+  logic          [       NUM_CTX-1:0]                   rd_eligible;
+  logic          [       NUM_CTX-1:0]                   wr_eligible;
+  logic          [       NUM_CTX-1:0]                   cfg_load;
+  logic          [       NUM_CTX-1:0]                   boost;
+  logic          [       NUM_CTX-1:0]                   unit_busy;
+  logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
+  logic                                                 fault_valid;
+  fault_t                                               fault;
+  logic                                                 protocol_error;
+  logic          [               5:0]                   be_read_cap;
+  logic          [               4:0]                   be_write_cap;
+  logic          [              23:0]                   drr_quantum;
+  logic          [              31:0]                   stream_watchdog;
 
   // Jobs
-  job_info_t     [      NUM_UNITS-1:0][     NUM_CTX-1:0] job_info;
-  warp_job_t     [        NUM_CTX-1:0]                   warp_job;
-  scatter_job_t  [        NUM_CTX-1:0]                   scatter_job;
-  pyramid_job_t  [        NUM_CTX-1:0]                   pyramid_job;
-  flow_job_t     [        NUM_CTX-1:0]                   flow_job;
-  logic                                                  job_done_valid;
-  job_done_t                                             job_done;
-  logic                                                  miss_valid;
-  ctx_t                                                  miss_ctx;
+  job_info_t     [     NUM_UNITS-1:0][     NUM_CTX-1:0] job_info;
+  warp_job_t     [       NUM_CTX-1:0]                   warp_job;
+  scatter_job_t  [       NUM_CTX-1:0]                   scatter_job;
+  pyramid_job_t  [       NUM_CTX-1:0]                   pyramid_job;
+  flow_job_t     [       NUM_CTX-1:0]                   flow_job;
+  logic                                                 job_done_valid;
+  job_done_t                                            job_done;
+  logic                                                 miss_valid;
+  ctx_t                                                 miss_ctx;
 
   // Segment ports
-  logic          [      NUM_UNITS-1:0]                   start_valid;
-  logic          [      NUM_UNITS-1:0]                   start_ready;
-  seg_start_t    [      NUM_UNITS-1:0]                   start;
-  logic          [      NUM_UNITS-1:0]                   preempt;
-  logic          [      NUM_UNITS-1:0]                   release_valid;
-  seg_release_t  [      NUM_UNITS-1:0]                   release_info;
-  logic          [      NUM_UNITS-1:0]                   complete_valid;
-  seg_complete_t [      NUM_UNITS-1:0]                   complete;
+  logic          [     NUM_UNITS-1:0]                   start_valid;
+  logic          [     NUM_UNITS-1:0]                   start_ready;
+  seg_start_t    [     NUM_UNITS-1:0]                   start;
+  logic          [     NUM_UNITS-1:0]                   preempt;
+  logic          [     NUM_UNITS-1:0]                   release_valid;
+  seg_release_t  [     NUM_UNITS-1:0]                   release_info;
+  logic          [     NUM_UNITS-1:0]                   complete_valid;
+  seg_complete_t [     NUM_UNITS-1:0]                   complete;
 
   // Warp to tile cache and strip writer
-  logic                                                  tc_invalidate_valid;
-  ctx_t                                                  tc_invalidate_ctx;
-  logic                                                  tc_req_valid;
-  logic                                                  tc_req_ready;
-  tc_req_t                                               tc_req;
-  logic          [      TC_USER_W-1:0]                   tc_req_user;
-  logic                                                  tc_rsp_valid;
-  logic                                                  tc_rsp_ready;
-  tc_texels_t                                            tc_rsp_texels;
-  logic          [      TC_USER_W-1:0]                   tc_rsp_user;
-  logic          [        NUM_CTX-1:0]                   warp_ctx_busy;
-  logic          [        NUM_CTX-1:0]                   out_ctx_pending;
-  logic                                                  pix_valid;
-  logic                                                  pix_ready;
-  pixel_beat_t                                           pix;
-
-  // Stream path
-  logic                                                  pix_to_stream;
-  logic                                                  strip_pix_ready;
-  logic                                                  stream_pix_ready;
-  logic                                                  strip_complete_valid;
-  seg_complete_t                                         strip_complete;
-  logic                                                  stream_complete_valid;
-  seg_complete_t                                         stream_complete;
-  logic          [STREAM_CHANNELS-1:0]                   stream_grant;
-  logic          [        NUM_CTX-1:0]                   stream_ctx_busy;
-  logic                                                  stream_watchdog_event;
+  logic                                                 tc_invalidate_valid;
+  ctx_t                                                 tc_invalidate_ctx;
+  logic                                                 tc_req_valid;
+  logic                                                 tc_req_ready;
+  tc_req_t                                              tc_req;
+  logic          [     TC_USER_W-1:0]                   tc_req_user;
+  logic                                                 tc_rsp_valid;
+  logic                                                 tc_rsp_ready;
+  tc_texels_t                                           tc_rsp_texels;
+  logic          [     TC_USER_W-1:0]                   tc_rsp_user;
+  logic          [       NUM_CTX-1:0]                   warp_ctx_busy;
+  logic          [       NUM_CTX-1:0]                   out_ctx_pending;
+  logic                                                 pix_valid;
+  logic                                                 pix_ready;
+  pixel_beat_t                                          pix;
+  logic                                                 pix_to_stream;
+  logic                                                 strip_pix_ready;
+  logic                                                 stream_pix_ready;
+  logic                                                 strip_complete_valid;
+  seg_complete_t                                        strip_complete;
+  logic                                                 stream_complete_valid;
+  seg_complete_t                                        stream_complete;
+  logic          [       NUM_CTX-1:0]                   stream_ctx_busy;
+  logic                                                 stream_watchdog_event;
 
   // Registers and command processor
   asw_cmd #(
@@ -302,7 +299,9 @@ module asw_core
       .i_rlast         (i_rlast)
   );
 
-  // Segment scheduler
+  // Segment scheduler, with the stream grants per channel
+  logic [STREAM_CHANNELS-1:0] stream_grant;
+
   asw_sched #(
       .VARIANT(VARIANT)
   ) u_sched (
@@ -542,11 +541,7 @@ module asw_core
     );
   end else begin : g_no_stream
     logic unused_stream;
-    assign unused_stream = ^{stream_watchdog,
-                             i_tready,
-                             i_grant_valid,
-                             i_grant_channel,
-                             i_hdr_ready};
+    assign unused_stream = ^{stream_watchdog, i_tready, i_grant_valid, i_grant_channel, i_hdr_ready};
 
     assign stream_grant = '0;
     assign stream_pix_ready = 1'b0;
