@@ -98,12 +98,12 @@ Port                 Dir    Width  Function
 ``i_hdr_ready``      in     1
 ``o_hdr_channel``    out    2
 ``o_hdr_strip``      out    16     strip index within its job
-``o_hdr_lines``      out    5      lines in the strip (8 or 16)
+``o_hdr_lines``      out    5      lines in the strip (the strip rows, fewer in a job's last strip)
 ``o_hdr_width``      out    12     pixels a line
 ``o_hdr_error``      out    1      strip closed after an abort or fault
 ===================  =====  =====  ====================================================
 
-The stream path is specified under `Stream output`_. Until it is built, ``asw_mv_top`` drives ``o_tvalid``, ``o_grant_ready`` and ``o_hdr_valid`` low, and a descriptor that targets the stream faults its context with ``DESC_TYPE``.
+The stream path is specified under `Stream output`_.
 
 AXI rules
 ---------

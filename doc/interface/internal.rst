@@ -47,7 +47,7 @@ The warp pipeline sends ``tc_req_t`` (four quads) with a ``TC_USER_W``-bit paylo
 Pixel port
 ----------
 
-The warp pipeline passes ``pixel_beat_t`` (four pixels, their position, strip index, and the last-of-row-segment and last-of-strip marks) to the strip writer, or in ASW_MV to the stream path, on a valid and ready pair.
+The warp pipeline passes ``pixel_beat_t`` (four pixels, their position, strip index, and the last-of-row-segment and last-of-strip marks) to the strip writer, or in ASW_MV to the stream path, on a valid and ready pair. The core sends a beat to the stream path when the job of the beat's context has its stream target set. The warp unit's completions come from both, and a completion of the stream path waits in a queue of four for a cycle in which the strip writer sends none.
 
 Gradient command port
 ---------------------
@@ -82,6 +82,10 @@ Module              Ports beyond clock and reset
 ``asw_tc``          tile cache port (server), ``i_stop``, read port (stream 1)
 ``asw_out_strip``   pixel port (sink), ``i_warp_job``, ``i_stop``, ``i_deadline_class``, ``i_wr_eligible``,
                     write port (stream 1), segment completion, ``o_ctx_pending``
+``asw_out_stream``  grant handshake, ``o_stream_grant``, the warp unit's ``i_start_valid``, ``i_start_ready``
+                    and ``i_start``, ``i_warp_job``, ``i_stop``, pixel port (sink), header port, AXI4-Stream,
+                    ``i_other_complete``, segment completion, ``o_ctx_busy``, ``i_watchdog``,
+                    ``o_watchdog_event``
 ==================  ===========================================================================================
 
 Arrays indexed by context, unit or stream are packed arrays on the ports, index 0 at the least significant end. Port names follow the signal names above with ``i_`` or ``o_`` and, on a unit with several ports, a prefix (``i_tc_rsp_valid``).

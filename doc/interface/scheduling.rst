@@ -104,7 +104,7 @@ The scatter unit keeps a job's destination ring on chip from row to row, so it r
 Stream strips
 -------------
 
-Each of the four stream channels counts its grants (``i_grant_valid`` handshakes, each one strip of room). The stream path drives ``i_stream_grant`` of a channel high while its count is not zero and takes one grant when a start of a stream strip on that channel is accepted. A stream strip is a candidate only while its channel has a grant, so a channel whose display FIFO is full never holds back another channel. In ASW_FLOW, and until the stream path is built, ``i_stream_grant`` is tied low.
+Each of the four stream channels counts its grants (``i_grant_valid`` handshakes, each one strip of room). The stream path drives ``i_stream_grant`` of a channel high while its count is not zero and takes one grant when a start of a stream strip on that channel is accepted. A stream strip is a candidate only while its channel has a grant, so a channel whose display FIFO is full never holds back another channel. The stream path also holds every ``i_stream_grant`` low while three stream strips have started and are not yet complete in the reorder buffer, because it queues the strips that it has not begun to write. In ASW_FLOW ``i_stream_grant`` is tied low.
 
 Completion and deadline check
 -----------------------------

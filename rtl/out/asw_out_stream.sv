@@ -51,7 +51,7 @@ module asw_out_stream
 
   localparam int START_DEPTH = OPEN_LIMIT + 1;
   localparam int OPEN_W = $clog2(OPEN_LIMIT + 2);
-  localparam int COMPLETE_DEPTH = 2;
+  localparam int COMPLETE_DEPTH = 4;
 
   // Grant counters
   logic     [GRANT_W-1:0] grants_r     [STREAM_CHANNELS];
