@@ -101,12 +101,13 @@ def main():
     parser.add_argument("--data", type=int, default=1)
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--match", default="", help="draw only from files whose name contains this")
     args = parser.parse_args()
 
     folder = os.path.join("rtl", args.unit)
     pools = {"control": [], "data": []}
     for name in sorted(os.listdir(folder)):
-        if name.endswith(".sv"):
+        if name.endswith(".sv") and args.match in name:
             path = os.path.join(folder, name)
             for number, text in candidate_lines(path):
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
