@@ -41,7 +41,7 @@ Stopped strips
 
 Beats of a stopped context are accepted and dropped at the pixel port, whichever strip they belong to, so nothing behind them waits. If the open strip's context stops, the write side latches the stop and writes zero beats from where it was to the end of the strip, under the same in-place rule, and closes the strip with the error flag. A strip started for a context that was already stopped is filled the same way from its first beat. The context stays busy (``o_ctx_busy``, which the core adds to the warp unit's busy bits) until its strip is closed, so a context reset can never meet a strip that is half written.
 
-Completions follow the strip writer's rule. A strip completes when its last beat reaches the pixel port, ``SEG_DONE`` if it was written and ``SEG_STOPPED`` if it was dropped. A completion waits in a four-entry queue until the strip writer sends none. An assertion checks that the queue never overflows, which would take five stream strips ending while the strip writer completes a strip in every cycle. This is not proven.
+A strip that was written whole completes ``SEG_DONE`` one cycle after its last beat leaves on the stream, because that is when the display has it and the deadline means something. A strip whose last beat is dropped at the pixel port completes ``SEG_STOPPED`` right there, since it may still be waiting in the buffer or never reach it. Each kind waits in a four-entry queue of its own until the strip writer sends no completion, delivered strips first. An assertion checks that the queues never overflow, which would take five stream strips ending while the strip writer completes a strip in every cycle. This is not proven.
 
 Performance and size
 ====================

@@ -47,7 +47,7 @@ The warp pipeline sends ``tc_req_t`` (four quads) with a ``TC_USER_W``-bit paylo
 Pixel port
 ----------
 
-The warp pipeline passes ``pixel_beat_t`` (four pixels, their position, strip index, and the last-of-row-segment and last-of-strip marks) to the strip writer, or in ASW_MV to the stream path, on a valid and ready pair. The core sends a beat to the stream path when the job of the beat's context has its stream target set. The warp unit's completions come from both, and a completion of the stream path waits in a queue of four for a cycle in which the strip writer sends none.
+The warp pipeline passes ``pixel_beat_t`` (four pixels, their position, strip index, and the last-of-row-segment and last-of-strip marks) to the strip writer, or in ASW_MV to the stream path, on a valid and ready pair. The core sends a beat to the stream path when the job of the beat's context has its stream target set. The warp unit's completions come from both, and a completion of the stream path waits in a queue of four for a cycle in which the strip writer sends none. A stream strip's ``SEG_STOPPED`` completion can pass an earlier strip's ``SEG_DONE`` completion of the same context (see `Stream output`_).
 
 Gradient command port
 ---------------------

@@ -1,7 +1,7 @@
 // Stream output of ASW_MV. We count the display's grants per channel, queue
 // every stream strip that the scheduler starts, and pass the strips one by
 // one through the in-place reorder buffer (write and read sides) to the
-// header port and the AXI4-Stream. Strip completions wait in a small queue
+// header port and the AXI4-Stream. Strip completions wait in small queues
 // for a cycle in which the strip writer sends none.
 module asw_out_stream
   import asw_pkg::*;
@@ -204,8 +204,10 @@ module asw_out_stream
   word_t         ram_read_address;
   stream_data_t  ram_read_data;
   stream_read_t  close_info;
-  logic          strip_complete_valid;
-  seg_complete_t strip_complete;
+  logic          stopped_complete_valid;
+  seg_complete_t stopped_complete;
+  logic          done_complete_valid;
+  seg_complete_t done_complete;
 
   asw_out_stream_write u_write (
       .i_clk           (i_clk),
@@ -225,8 +227,8 @@ module asw_out_stream
       .o_close_valid   (close_valid),
       .o_close         (close_info),
       .o_close_ctx     (close_ctx),
-      .o_complete_valid(strip_complete_valid),
-      .o_complete      (strip_complete)
+      .o_complete_valid(stopped_complete_valid),
+      .o_complete      (stopped_complete)
   );
 
   asw_ram_1r1w #(
@@ -266,34 +268,59 @@ module asw_out_stream
       .o_tuser         (o_tuser),
       .o_tlast         (o_tlast),
       .o_tdest         (o_tdest),
+      .o_complete_valid(done_complete_valid),
+      .o_complete      (done_complete),
       .i_watchdog      (i_watchdog),
       .o_watchdog_event(o_watchdog_event)
   );
 
-  // Completions, behind the strip writer's
-  logic complete_ready;
-  logic complete_queued;
+  // Completions of delivered and of stopped strips, each in a queue of
+  // its own, sent in cycles in which the strip writer sends none
+  logic          [1:0]                               complete_ready;
+  logic          [1:0]                               complete_queued;
+  logic          [1:0]                               complete_take;
+  seg_complete_t [1:0]                               complete_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(COMPLETE_DEPTH+1)-1:0] complete_count;
+  logic          [1:0][$clog2(COMPLETE_DEPTH+1)-1:0] complete_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign complete_take[0] = complete_queued[0] && !i_other_complete;
+  assign complete_take[1] = complete_queued[1] && !i_other_complete && !complete_queued[0];
 
   asw_fifo #(
       .WIDTH($bits(seg_complete_t)),
       .DEPTH(COMPLETE_DEPTH)
-  ) u_complete_queue (
+  ) u_done_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (1'b0),
-      .i_in_valid (strip_complete_valid),
-      .o_in_ready (complete_ready),
-      .i_in_data  (strip_complete),
-      .o_out_valid(complete_queued),
-      .i_out_ready(!i_other_complete),
-      .o_out_data (o_complete),
-      .o_count    (complete_count)
+      .i_in_valid (done_complete_valid),
+      .o_in_ready (complete_ready[0]),
+      .i_in_data  (done_complete),
+      .o_out_valid(complete_queued[0]),
+      .i_out_ready(complete_take[0]),
+      .o_out_data (complete_head[0]),
+      .o_count    (complete_count[0])
   );
 
-  assign o_complete_valid = complete_queued && !i_other_complete && i_rst_n;
+  asw_fifo #(
+      .WIDTH($bits(seg_complete_t)),
+      .DEPTH(COMPLETE_DEPTH)
+  ) u_stopped_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (1'b0),
+      .i_in_valid (stopped_complete_valid),
+      .o_in_ready (complete_ready[1]),
+      .i_in_data  (stopped_complete),
+      .o_out_valid(complete_queued[1]),
+      .i_out_ready(complete_take[1]),
+      .o_out_data (complete_head[1]),
+      .o_count    (complete_count[1])
+  );
+
+  assign o_complete_valid = complete_take != '0 && i_rst_n;
+  assign o_complete = complete_take[0] ? complete_head[0] : complete_head[1];
 
 `ifndef SYNTHESIS
   a_take_has_grant :
@@ -307,7 +334,8 @@ module asw_out_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(open_count_r) <= OPEN_LIMIT);
 
   a_complete_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) strip_complete_valid |-> complete_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!done_complete_valid || complete_ready[0]) && (!stopped_complete_valid || complete_ready[1]));
 
   a_stream_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

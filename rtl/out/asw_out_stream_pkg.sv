@@ -46,6 +46,7 @@ package asw_out_stream_pkg;
 
   // Strip complete in the buffer, handed from the write side to the read side
   typedef struct packed {
+    ctx_t        ctx;
     channel_t    channel;
     seg_index_t  strip;
     lines_t      lines;

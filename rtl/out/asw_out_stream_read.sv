@@ -8,30 +8,32 @@ module asw_out_stream_read
   import asw_seg_pkg::*;
   import asw_out_stream_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_close_valid,
-    input  stream_read_t        i_close,
-    output logic                o_read_active,
-    output segment_t            o_read_segments,
-    output logic                o_ram_read,
-    output word_t               o_ram_address,
-    input  stream_data_t        i_ram_data,
-    output logic                o_hdr_valid,
-    input  logic                i_hdr_ready,
-    output channel_t            o_hdr_channel,
-    output seg_index_t          o_hdr_strip,
-    output lines_t              o_hdr_lines,
-    output coord_t              o_hdr_width,
-    output logic                o_hdr_error,
-    output logic                o_tvalid,
-    input  logic                i_tready,
-    output stream_data_t        o_tdata,
-    output logic                o_tuser,
-    output logic                o_tlast,
-    output channel_t            o_tdest,
-    input  logic         [31:0] i_watchdog,
-    output logic                o_watchdog_event
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_close_valid,
+    input  stream_read_t         i_close,
+    output logic                 o_read_active,
+    output segment_t             o_read_segments,
+    output logic                 o_ram_read,
+    output word_t                o_ram_address,
+    input  stream_data_t         i_ram_data,
+    output logic                 o_hdr_valid,
+    input  logic                 i_hdr_ready,
+    output channel_t             o_hdr_channel,
+    output seg_index_t           o_hdr_strip,
+    output lines_t               o_hdr_lines,
+    output coord_t               o_hdr_width,
+    output logic                 o_hdr_error,
+    output logic                 o_tvalid,
+    input  logic                 i_tready,
+    output stream_data_t         o_tdata,
+    output logic                 o_tuser,
+    output logic                 o_tlast,
+    output channel_t             o_tdest,
+    output logic                 o_complete_valid,
+    output seg_complete_t        o_complete,
+    input  logic          [31:0] i_watchdog,
+    output logic                 o_watchdog_event
 );
 
   localparam int OUT_DEPTH = 3;
@@ -42,6 +44,7 @@ module asw_out_stream_read
     logic         user;
     logic         last;
     channel_t     dest;
+    logic         strip_last;
   } out_beat_t;
 
   // Strip being offered or read
@@ -147,7 +150,8 @@ module asw_out_stream_read
           data: '0,
           user: index_r == '0 && beat_r == '0,
           last: last_block && segment_end,
-          dest: strip_r.channel
+          dest: strip_r.channel,
+          strip_last: strip_end && !strip_r.error
       };
     end
   end
@@ -178,6 +182,35 @@ module asw_out_stream_read
   assign o_tuser  = queue_out.user;
   assign o_tlast  = queue_out.last;
   assign o_tdest  = queue_out.dest;
+
+  // Completion once the last beat of a strip that was not stopped has left.
+  // The next strip can be loaded before that, so its identity is kept here.
+  ctx_t       done_ctx_r;
+  seg_index_t done_strip_r;
+  logic       done_taken;
+
+  assign done_taken = o_tvalid && i_tready && queue_out.strip_last;
+
+  always_ff @(posedge i_clk) begin
+    if (ram_read && strip_end) begin
+      done_ctx_r   <= strip_r.ctx;
+      done_strip_r <= strip_r.strip;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_complete_valid <= 1'b0;
+    end else begin
+      o_complete_valid <= done_taken;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_taken) begin
+      o_complete <= '{ctx: done_ctx_r, index: done_strip_r, status: SEG_DONE};
+    end
+  end
 
   // TREADY watchdog, one event a stall
   logic [31:0] stall_r;
@@ -222,7 +255,8 @@ module asw_out_stream_read
       loaded_r |-> address_r <= strip_r.last_segment && index_r <= strip_r.last_segment);
 
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_tvalid && !o_hdr_valid && !o_watchdog_event);
+  assert property (@(posedge i_clk)
+      !i_rst_n ##1 !i_rst_n |-> !o_tvalid && !o_hdr_valid && !o_watchdog_event && !o_complete_valid);
 `endif
 
 endmodule

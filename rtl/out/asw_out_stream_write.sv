@@ -166,6 +166,7 @@ module asw_out_stream_write
   assign o_close_valid = advance && strip_end;
   assign o_close_ctx = strip_r.ctx;
   assign o_close = '{
+          ctx: strip_r.ctx,
           channel: strip_r.channel,
           strip: strip_r.strip,
           lines: strip_r.lines,
@@ -177,13 +178,10 @@ module asw_out_stream_write
           step: next_step_r
       };
 
-  // A strip completes with its last beat, kept or dropped
-  assign o_complete_valid = i_pixel_valid && o_pixel_ready && i_pixel.strip_last;
-  assign o_complete = '{
-          ctx: i_pixel.ctx,
-          index: i_pixel.strip,
-          status: beat_drop ? SEG_STOPPED : SEG_DONE
-      };
+  // A strip whose last beat is dropped completes at once. One whose last
+  // beat is written completes when that beat leaves on the stream.
+  assign o_complete_valid = beat_drop && i_pixel.strip_last;
+  assign o_complete = '{ctx: i_pixel.ctx, index: i_pixel.strip, status: SEG_STOPPED};
 
 `ifndef SYNTHESIS
   // Pixel port

@@ -122,14 +122,14 @@ module tb_asw_out_stream;
   );
 
   // Test state
-  job_t         jobs              [ NUM_CTX];
-  strip_t       started           [       $];
-  strip_t       headed            [       $];
-  completion_t  completions       [       $];
-  pixel_beat_t  source            [       $];
-  stream_data_t kept_beats        [longint];
-  int           grants            [CHANNELS];
-  bit           channel_open      [CHANNELS];
+  job_t         jobs                [ NUM_CTX];
+  strip_t       started             [       $];
+  strip_t       headed              [       $];
+  completion_t  completions         [       $];
+  pixel_beat_t  source              [       $];
+  stream_data_t kept_beats          [longint];
+  int           grants              [CHANNELS];
+  bit           channel_open        [CHANNELS];
   int           errors;
   int           cycle;
   int           pixel_percent;
@@ -153,6 +153,7 @@ module tb_asw_out_stream;
   bit           release_reset;
   bit           first_access;
   int           restarts;
+  int           stopped_completions;
 
   // Output position inside the strip at the head of `headed`
   int           out_row;
@@ -542,10 +543,38 @@ module tb_asw_out_stream;
       out_beat = 0;
       out_row++;
       if (out_row == entry.lines) begin
+        if (entry.kept == entry.total_beats) begin
+          completions.push_back('{ctx: entry.ctx, strip: entry.strip, status: SEG_DONE});
+        end
         out_row = 0;
         void'(headed.pop_front());
         strips_out++;
       end
+    end
+  endtask
+
+  // A delivered strip completes after its last beat has left, a stopped one
+  // when its last beat reaches the port
+  task automatic check_complete();
+    int found;
+    found = -1;
+    foreach (completions[i]) begin
+      if (found < 0 && completions[i].ctx == int'(complete.ctx)
+          && completions[i].strip == int'(complete.index)
+          && completions[i].status == complete.status) begin
+        found = i;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf(
+           "completion ctx %0d strip %0d %s not expected",
+           complete.ctx,
+           complete.index,
+           complete.status.name()
+           ));
+    end else begin
+      completions.delete(found);
+      if (complete.status == SEG_STOPPED) stopped_completions++;
     end
   endtask
 
@@ -560,9 +589,9 @@ module tb_asw_out_stream;
         index = i;
       end
     end
-    if (pixel.strip_last) begin
-      completions.push_back('{ctx: int'(pixel.ctx), strip: int'(pixel.strip),
-                            status: stop[pixel.ctx] ? SEG_STOPPED : SEG_DONE});
+    if (pixel.strip_last && stop[pixel.ctx]) begin
+      completions.push_back('{ctx: int'(pixel.ctx), strip: int'(pixel.strip), status: SEG_STOPPED
+                            });
     end
     if (stop[pixel.ctx]) return;
     if (index < 0) begin
@@ -665,6 +694,7 @@ module tb_asw_out_stream;
     release_reset = 1'b0;
     first_access = 1'b0;
     restarts = 0;
+    stopped_completions = 0;
     steps_checked = 0;
     steps_restarted = 0;
     longest_run = 0;
@@ -700,26 +730,7 @@ module tb_asw_out_stream;
           fail($sformatf("grant shown on empty channel %0d", ch));
       end
       if (complete_valid && other_complete) fail("completion in a cycle taken by the strip writer");
-      if (complete_valid) begin
-        if (completions.size() == 0) begin
-          fail("completion not expected");
-        end else if (int'(complete.ctx) != completions[0].ctx
-                     || int'(complete.index) != completions[0].strip
-                     || complete.status != completions[0].status) begin
-          fail($sformatf(
-               "completion ctx %0d strip %0d %s, expected %0d %0d %s",
-               complete.ctx,
-               complete.index,
-               complete.status.name(),
-               completions[0].ctx,
-               completions[0].strip,
-               completions[0].status.name()
-               ));
-          void'(completions.pop_front());
-        end else begin
-          void'(completions.pop_front());
-        end
-      end
+      if (complete_valid) check_complete();
       if (u_dut.u_buffer.i_read_enable) check_read(int'(u_dut.u_buffer.i_read_address));
       if (u_dut.u_buffer.i_write_enable) check_write(int'(u_dut.u_buffer.i_write_address));
       if (hdr_valid && hdr_ready) check_header();
@@ -1019,6 +1030,7 @@ module tb_asw_out_stream;
 
     $display("%0d strips out, %0d with the error flag, %0d beats, %0d steps checked, %0d restarts",
              strips_out, error_strips, beats_out, steps_checked, steps_restarted);
+    if (stopped_completions == 0) fail("no strip completed SEG_STOPPED");
     if (errors == 0) begin
       $display("TEST PASSED: %s", NAME);
       $finish;
