@@ -36,9 +36,10 @@ Built and tested in this release:
 - Scheduler: earliest deadline first with the tie rules and 64-bit wrap, deficit round robin among best-effort work, suspension of best-effort warp strips at row segments, priority inheritance with bucket bypass, per-strip deadline check with a miss counter.
 - Tile cache: 64 KiB of 8x8 tiles in 16 skewed banks, four bilinear quads a clock inside a 16x16 window, hit under miss with 32 fills in flight.
 - Warp pipeline: exact homography by incremental sums, table-seeded Newton-Raphson reciprocal, decoupled vector-field cache with bilinear lookup and clamping, edge clamp, bilinear filter for RGBA8 and RGB10A2, four pixels a clock.
-- Strip writer: 256-byte bursts with strobes at the right edge, per-context order without head-of-line blocking, strip completion after the last write response.
+- Strip writer: 256-byte bursts with strobes at the right edge, per-context order without head-of-line blocking, strip completion after the last write response, at most five of its eight segment buffers held by best-effort contexts.
+- Stream output (ASW_MV): per-channel grant counters, an in-place reorder buffer of 16 rows of 2160 pixels with the t·S mod (N - 1) addressing, strip headers, RGB10A2 to RGBA8 conversion, closing of stopped strips and the TREADY watchdog. See `doc/design/stream.rst`.
 
-Specified but not built yet: the vector scatter, gradient unit, flow solver and pyramid builder (their job types fault with `DESC_TYPE`), and the ASW_MV stream path, whose outputs `asw_mv_top` drives idle (`o_tvalid`, `o_grant_ready` and `o_hdr_valid` low).
+Specified but not built yet: the vector scatter, gradient unit, flow solver and pyramid builder (their job types fault with `DESC_TYPE`).
 
 The specification is `doc/interface.rst`, and software sees the block through the register header `include/asw_regs.h`. The design review findings and their tests are in `doc/design_review.rst`, and the test plan in `dv/tests/README.rst`. Everything that names the simulator, synthesis, layout and equivalence tools lives in `tools/` (see `tools/README.rst`).
 
@@ -61,13 +62,14 @@ Each figure names the make target that measured it. Targets are the requirements
 | Spread of bytes among six equal-weight best-effort warp contexts, 32-row strips (`sr6_warp_drr`, 134,000 cycles) | within 10% | 5.6% (444,928 to 471,296 bytes) | `make test` |
 | Spread of bytes among equal-weight best-effort contexts over 1,000,000 cycles, eyes running, one context faulting (`dr5_fairness`) | within 10% | 3.3% (2,557,312 to 2,643,328 bytes among the five that do not fault) | `make long` |
 | Synthesis of `asw_flow_top` at the slow corner | 575 MHz | met with 1 ps to spare by the synthesis estimate of the layout: 655,607 cells, 101,948 registers, 187,346 µm² (second attempt; the first missed by 35 ps on a tile cache path, which was pipelined) | `make synth` |
-| Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
+| Stream output at 2160 wide with 20% random backpressure on TREADY and on the pixel port (`out_stream` unit test) | at least 3.4 pixels a clock | 3.18 pixels a clock, missed (the stream carries at most 3.2 under this backpressure) | `make test` |
+| Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`). The three stream mutants added since (M22 to M24) were run alone and killed by `out_stream`, and the whole table has not been run again | `make mutants` |
 
 Flow accuracy (mean endpoint error against the float64 model and against ground truth) is not measured, because the flow path is not built. Line and branch coverage, formal proofs and layout (`make pnr`) are not run yet: they join once every unit runs at the top level.
 
 ## Known issues
 
-- The vector scatter, gradient unit, flow solver, pyramid builder and the ASW_MV stream path are specified but not built. Their job types fault with `DESC_TYPE`, and the stream outputs of `asw_mv_top` stay idle.
+- The vector scatter, gradient unit, flow solver and pyramid builder are specified but not built. Their job types fault with `DESC_TYPE`.
 - `make synth` meets 575 MHz only by the synthesis estimate, with 1 ps to spare, and no layout has been run, so the margin after placement and routing is unknown. The tile cache's tag commit signal drives about 13,000 loads and is the first place to look.
 - Best-effort contexts together hold at most five of the strip writer's eight segment buffers, so a throttled best-effort context can no longer take them all. Two deadline contexts still share the buffers without a limit, and one eye at its write quota can hold all eight while the other eye's pixels wait for its write responses. Found by reasoning, not by a test.
 - A best-effort context with a quota of 0 that holds a unit blocks deadline work without bound, because its segment never reaches its preemption point. The specification requires a quota of at least 1.
@@ -77,4 +79,7 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 - The tile cache stalls a whole tag pass when any one of its tile classes has no free line, and no test covers the limit on how long a fill beat may wait.
 - Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock, and each strip start costs 39 cycles before its first beat.
 - The SR-4 case (commit through another unit's segment start) is tested only through a resumed warp strip, because no second unit is built.
-- There are no stream cases yet.
+- There are no top-level stream cases yet. The stream path is tested by its unit testbench (`out_stream`), which compares it with a reference of the specification, and in the full block only by the ASW_MV cases that write to memory.
+- The warp target of 3.4 pixels a clock cannot hold on the stream with 20% random backpressure on TREADY, because the stream carries four pixels a beat and so at most 3.2 pixels a clock when TREADY is low on 20% of the cycles. The unit testbench measures 3.18 pixels a clock at 2160 wide with 20% backpressure on TREADY and on the pixel port. This is listed as a missed target and no design change can meet it under that backpressure.
+- The stream reorder buffer is one one-read-one-write RAM of 8,704 x 128 bits, which the RAM wrapper builds from 136 register-file macros. Two one-port banks would be smaller but have not been tried.
+- A stream strip's `SEG_STOPPED` completion can reach the scheduler before the `SEG_DONE` completion of an earlier strip of the same stopped context. The scheduler counts completions and does not check stopped contexts, so nothing depends on their order, but the general rule of in-order completions has this exception.
