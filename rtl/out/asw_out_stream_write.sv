@@ -1,8 +1,7 @@
 // Stream write side. We open one started stream strip at a time and write its
-// pixel beats into the reorder buffer, segment t at t·S mod (N - 1) and the
-// last one at N - 1, each only after the strip before has read that address.
-// A strip whose context stops is finished with zero beats and closed with its
-// error flag. The next step S·rows mod (N - 1) is summed up one row a cycle.
+// beats into the reorder buffer, segment t at t·S mod (N - 1) and the last one
+// at N - 1, each only after the strip before has read that address. A strip
+// whose context stops is finished with zero beats and closed with its error flag.
 module asw_out_stream_write
   import asw_pkg::*;
   import asw_seg_pkg::*;
