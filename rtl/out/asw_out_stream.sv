@@ -53,27 +53,38 @@ module asw_out_stream
   localparam int OPEN_W = $clog2(OPEN_LIMIT + 2);
   localparam int COMPLETE_DEPTH = 4;
 
-  // Grant counters
-  logic     [GRANT_W-1:0] grants_r     [STREAM_CHANNELS];
-  logic                   grant_taken;
-  logic                   take;
-  channel_t               take_channel;
-  logic     [ OPEN_W-1:0] open_count_r;
-  logic                   close_valid;
+  // Grant counters. GRANT_READY comes from a registered full flag, because
+  // the path from the grant channel input to it is port to port.
+  logic     [        GRANT_W-1:0] grants_r      [STREAM_CHANNELS];
+  logic     [        GRANT_W-1:0] grants_next   [STREAM_CHANNELS];
+  logic     [STREAM_CHANNELS-1:0] grants_full_r;
+  logic                           grant_taken;
+  logic                           take;
+  channel_t                       take_channel;
+  logic     [         OPEN_W-1:0] open_count_r;
+  logic                           close_valid;
 
   assign take = i_start_valid && i_start_ready && i_warp_job[i_start.ctx].to_stream;
   assign take_channel = i_warp_job[i_start.ctx].channel;
-  assign o_grant_ready = i_rst_n && grants_r[i_grant_channel] != GRANT_W'(MAX_GRANTS);
+  assign o_grant_ready = i_rst_n && !grants_full_r[i_grant_channel];
   assign grant_taken = i_grant_valid && o_grant_ready;
+
+  always_comb begin
+    for (int channel = 0; channel < STREAM_CHANNELS; channel++) begin
+      grants_next[channel] = grants_r[channel]
+          + GRANT_W'(grant_taken && i_grant_channel == CHANNEL_W'(channel))
+          - GRANT_W'(take && take_channel == CHANNEL_W'(channel));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int channel = 0; channel < STREAM_CHANNELS; channel++) grants_r[channel] <= '0;
+      grants_full_r <= '0;
     end else begin
       for (int channel = 0; channel < STREAM_CHANNELS; channel++) begin
-        grants_r[channel] <= grants_r[channel]
-            + GRANT_W'(grant_taken && i_grant_channel == CHANNEL_W'(channel))
-            - GRANT_W'(take && take_channel == CHANNEL_W'(channel));
+        grants_r[channel] <= grants_next[channel];
+        grants_full_r[channel] <= grants_next[channel] == GRANT_W'(MAX_GRANTS);
       end
     end
   end
@@ -336,6 +347,13 @@ module asw_out_stream
   a_complete_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!done_complete_valid || complete_ready[0]) && (!stopped_complete_valid || complete_ready[1]));
+
+  a_full_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grants_full_r[0] == (grants_r[0] == GRANT_W'(MAX_GRANTS))
+      && grants_full_r[1] == (grants_r[1] == GRANT_W'(MAX_GRANTS))
+      && grants_full_r[2] == (grants_r[2] == GRANT_W'(MAX_GRANTS))
+      && grants_full_r[3] == (grants_r[3] == GRANT_W'(MAX_GRANTS)));
 
   a_stream_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
