@@ -62,6 +62,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Spread of bytes among six equal-weight best-effort warp contexts, 32-row strips (`sr6_warp_drr`, 134,000 cycles) | within 10% | 5.6% (444,928 to 471,296 bytes) | `make test` |
 | Spread of bytes among equal-weight best-effort contexts over 1,000,000 cycles, eyes running, one context faulting (`dr5_fairness`) | within 10% | 3.3% (2,557,312 to 2,643,328 bytes among the five that do not fault) | `make long` |
 | Synthesis of `asw_flow_top` at the slow corner | 575 MHz | met with 1 ps to spare by the synthesis estimate of the layout: 655,607 cells, 101,948 registers, 187,346 µm² (second attempt; the first missed by 35 ps on a tile cache path, which was pipelined) | `make synth` |
+| Synthesis of `asw_mv_top` at the slow corner, with the stream path | 575 MHz | met with 21 ps to spare by the synthesis estimate of the layout: 664,177 cells, 103,211 registers, 188,737 µm². The latest path is in the scheduler's deadline check | `make synth SYNTH_TOP=asw_mv_top` |
 | Stream output at 2160 wide with 20% random backpressure on TREADY and on the pixel port (`out_stream` unit test) | at least 3.4 pixels a clock | 3.18 pixels a clock, missed (the stream carries at most 3.2 under this backpressure) | `make test` |
 | Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`). The three stream mutants added since (M22 to M24) were run alone and killed by `out_stream`, and the whole table has not been run again | `make mutants` |
 
