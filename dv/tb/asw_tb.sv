@@ -631,6 +631,11 @@ module asw_tb;
     if (check >= 0 && strip > strip_acked[check]) strip_acked[check] = strip;
   endfunction
 
+  // First address handshake of each ID since latency_start, 0 while none
+  longint unsigned first_read[64];
+  longint unsigned first_write[64];
+  longint unsigned latency_start_cycle;
+
   // Bytes requested per context since bytes_start, counted at the address handshakes
   longint unsigned ctx_bytes[NUM_CTX];
 
@@ -659,6 +664,8 @@ module asw_tb;
   initial begin
     irq_enable_shadow = '0;
     foreach (ctx_bytes[c]) ctx_bytes[c] = 0;
+    foreach (first_read[i]) first_read[i] = 0;
+    foreach (first_write[i]) first_write[i] = 0;
     monitor_reset();
     forever begin
       @(posedge clk);
@@ -671,6 +678,8 @@ module asw_tb;
       if (awvalid && awready) monitor_address();
       if (awvalid && awready) count_bytes(awid[5:3], awlen);
       if (arvalid && arready) count_bytes(arid[5:3], arlen);
+      if (arvalid && arready && first_read[arid] == 0) first_read[arid] = cycle;
+      if (awvalid && awready && first_write[awid] == 0) first_write[awid] = cycle;
       if (wvalid && wready) monitor_w.push_back(wstrb);
       monitor_data();
       monitor_apb();
@@ -735,7 +744,12 @@ module asw_tb;
           end
         end
         default: begin
+`ifdef ASW_TB_MV
+          if (key.substr(0, 6) == "stream_") sink.apply_config(line, known);
+          else mem.apply_config(line, known);
+`else
           mem.apply_config(line, known);
+`endif
           if (!known) fail($sformatf("config.txt:%0d: unknown key: %s", line_number, line));
 `ifdef ASW_TB_MV
           if (key == "seed" && $sscanf(line, "%s %d", key, values[0]) == 2) begin
@@ -923,6 +937,15 @@ module asw_tb;
         end
       end
       "bytes_start": foreach (ctx_bytes[c]) ctx_bytes[c] = 0;
+      "latency_start": begin
+        latency_start_cycle = cycle;
+        foreach (first_read[i]) first_read[i] = 0;
+        foreach (first_write[i]) first_write[i] = 0;
+      end
+      "latency_check": latency_check(line_number, line);
+      "stream_grants", "stream_backpressure", "stream_stall", "stream_wait", "stream_count",
+          "stream_errors":
+      stream_command(line_number, line);
       "bytes_within": begin
         if (fields < 4 || $sscanf(line, "%s %d", command, count) != 2) begin
           fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
@@ -932,6 +955,93 @@ module asw_tb;
       end
       default: fail($sformatf("program.txt:%0d: unknown command: %s", line_number, line));
     endcase
+  endtask
+
+  // Waits for the first address handshake of an ID since latency_start and checks its delay
+  task automatic latency_check(input int line_number, input string line);
+    string command;
+    string label;
+    string direction;
+    int ctx;
+    int stream;
+    int limit;
+    int count;
+    longint unsigned seen;
+    longint unsigned start = cycle;
+    if (count_fields(line) != 7 || $sscanf(
+            line, "%s %s %d %s %d %d %d", command, label, ctx, direction, stream, limit, count
+        ) != 7 || !(direction inside {"rd", "wr"}) || ctx < 0 || ctx >= NUM_CTX || stream < 0 ||
+        stream > 7) begin
+      fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+      return;
+    end
+    forever begin
+      seen = (direction == "rd") ? first_read[ctx*8+stream] : first_write[ctx*8+stream];
+      if (seen != 0 || cycle - start >= longint'(count)) break;
+      @(posedge clk);
+    end
+    if (seen == 0) begin
+      fail($sformatf("program.txt:%0d: no %s on context %0d stream %0d within %0d cycles",
+                     line_number, direction, ctx, stream, count));
+      return;
+    end
+    $display("PERF %s cycles=%0d limit=%0d", label, seen - latency_start_cycle, limit);
+    if (seen - latency_start_cycle > longint'(limit)) begin
+      fail($sformatf("program.txt:%0d: %s took %0d cycles, above %0d", line_number, label,
+                     seen - latency_start_cycle, limit));
+    end
+  endtask
+
+  // Stream sink commands
+  task automatic stream_command(input int line_number, input string line);
+`ifdef ASW_TB_MV
+    string command;
+    int values[3];
+    int fields = $sscanf(line, "%s %d %d %d", command, values[0], values[1], values[2]);
+    longint unsigned start = cycle;
+    case (command)
+      "stream_grants": begin
+        if (fields != 3) fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        else sink.set_grants(4'(values[0]), values[1]);
+      end
+      "stream_backpressure": begin
+        if (fields != 2) fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        else sink.set_backpressure(values[0]);
+      end
+      "stream_stall": begin
+        if (fields != 2) fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        else sink.stall(values[0]);
+      end
+      "stream_wait": begin
+        if (fields != 4 || values[0] < 0 || values[0] > 3) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          while (sink.channel_strips[values[0]] < values[1] &&
+                 cycle - start < longint'(values[2])) begin
+            @(posedge clk);
+          end
+          if (sink.channel_strips[values[0]] < values[1]) begin
+            fail($sformatf("program.txt:%0d: channel %0d has %0d strips after %0d cycles",
+                           line_number, values[0], sink.channel_strips[values[0]], values[2]));
+          end
+        end
+      end
+      "stream_count", "stream_errors": begin
+        if (fields != 3 || values[0] < 0 || values[0] > 3) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else if (command == "stream_count" && sink.channel_strips[values[0]] != values[1]) begin
+          fail($sformatf("program.txt:%0d: channel %0d has %0d strips, expected %0d", line_number,
+                         values[0], sink.channel_strips[values[0]], values[1]));
+        end else if (command == "stream_errors" && sink.channel_errors[values[0]] != values[1]) begin
+          fail($sformatf("program.txt:%0d: channel %0d has %0d error strips, expected %0d",
+                         line_number, values[0], sink.channel_errors[values[0]], values[1]));
+        end
+      end
+      default: fail($sformatf("program.txt:%0d: unknown command: %s", line_number, line));
+    endcase
+`else
+    fail($sformatf("program.txt:%0d: stream command in the flow build: %s", line_number, line));
+`endif
   endtask
 
   // The listed contexts' byte counts differ by at most percent of the largest
@@ -996,6 +1106,7 @@ module asw_tb;
 `ifdef ASW_TB_MV
     if (sink.open_strips() != 0)
       fail($sformatf("%0d stream strips not finished", sink.open_strips()));
+    sink.final_check();
 `endif
     mem.compare_expect({case_dir, "/expect.txt"}, mismatches);
     if (mismatches != 0) $display("asw_tb: expect.txt: %0d words differ", mismatches);
@@ -1021,6 +1132,9 @@ module asw_tb;
 
     // The port assertions below check RREADY and BREADY
     mem.set_ready_check(1'b0);
+`ifdef ASW_TB_MV
+    sink.set_dir(case_dir);
+`endif
     read_config({case_dir, "/config.txt"});
     if (max_cycles == 0) fail("config.txt gives no max_cycles");
     mem.load_memory({case_dir, "/memory.txt"}, load_errors);
