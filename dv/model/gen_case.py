@@ -1064,7 +1064,15 @@ class Case:
     # Output
 
     def build(self):
-        getattr(self, "scenario_" + self.params.get("scenario", "run"))()
+        scenario = self.params.get("scenario", "run")
+        if hasattr(self, "scenario_" + scenario):
+            getattr(self, "scenario_" + scenario)()
+        else:
+            # Stream and isolation scenarios live in their own modules and may add files
+            import cases_isolation
+            import cases_stream
+            self.extra_files = {}
+            {**cases_stream.SCENARIOS, **cases_isolation.SCENARIOS}[scenario](self)
         for context in self.contexts:
             if context.runs:
                 context.add_memory(self.memory)
@@ -1096,6 +1104,8 @@ class Case:
         (directory / "program.txt").write_text(header + self.program.text())
         self.memory.write(directory / "memory.txt")
         self.expect.write(directory / "expect.txt", skip_zero=False)
+        for name, text in getattr(self, "extra_files", {}).items():
+            (directory / name).write_text(text)
 
 
 def case_names(ci_only: bool = False) -> list[str]:

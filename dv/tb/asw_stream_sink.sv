@@ -157,6 +157,20 @@ module asw_stream_sink #(
 
   // Configuration lines and program commands
 
+  function automatic int count_fields(input string line);
+    int count = 0;
+    bit in_field = 1'b0;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t") begin
+        in_field = 1'b0;
+      end else if (!in_field) begin
+        in_field = 1'b1;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   function automatic bit channel_ok(input int ch);
     return ch >= 0 && ch < CHANNELS;
   endfunction
@@ -166,7 +180,8 @@ module asw_stream_sink #(
     int values[4];
     int fields;
     known = 1'b1;
-    fields = $sscanf(line, "%s %d %d %d %d", key, values[0], values[1], values[2], values[3]);
+    fields = count_fields(line);
+    void'($sscanf(line, "%s %d %d %d %d", key, values[0], values[1], values[2], values[3]));
     case (key)
       "stream_grants": begin
         if (fields != 3) known = 1'b0;

@@ -927,6 +927,15 @@ module asw_tb;
           start_frame(count);
         end
       end
+      "at": begin
+        if (fields != 2 || $sscanf(line, "%s %d", command, start) != 2) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else if (cycle > start) begin
+          fail($sformatf("program.txt:%0d: cycle %0d has already passed", line_number, start));
+        end else begin
+          while (cycle < start) @(posedge clk);
+        end
+      end
       "perf_start": perf_start_cycle = cycle;
       "perf_stop": begin
         if (fields != 3 || $sscanf(line, "%s %s %d", command, text, count) != 3) begin
@@ -997,8 +1006,9 @@ module asw_tb;
 `ifdef ASW_TB_MV
     string command;
     int values[3];
-    int fields = $sscanf(line, "%s %d %d %d", command, values[0], values[1], values[2]);
+    int fields = count_fields(line);
     longint unsigned start = cycle;
+    void'($sscanf(line, "%s %d %d %d", command, values[0], values[1], values[2]));
     case (command)
       "stream_grants": begin
         if (fields != 3) fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));

@@ -1,0 +1,3 @@
+"""Isolation cases: eyes with paced deadlines against a best-effort context that holds a unit."""
+
+SCENARIOS = {}
