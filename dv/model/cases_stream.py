@@ -132,8 +132,9 @@ class StreamContext:
 
     def job(self, surface: Surface, strip_rows: int, channel: int | None = None,
             deadline: int = gen_case.FAR_DEADLINE, interval: int = gen_case.FAR_INTERVAL,
-            **fields) -> model.WarpJob:
-        """A warp job to the stream when channel is given, otherwise to a new linear output."""
+            reuse_output: bool = False, **fields) -> model.WarpJob:
+        """A warp job to the stream when channel is given, otherwise to a linear output, a new one
+        unless reuse_output asks for the last one again."""
         job = model.WarpJob(
             width=surface.width, height=surface.height, fmt=surface.fmt, strip_rows=strip_rows,
             src_base=surface.src_base, src_pitch=surface.src_pitch,
@@ -142,14 +143,21 @@ class StreamContext:
             to_stream=channel is not None, channel=channel or 0,
             deadline=deadline & model.TIME_MASK, strip_interval=interval)
         if channel is None:
-            job.out_pitch = model.linear_pitch(surface.width)
-            job.out_base = self.writes.take(model.linear_span(surface.width, surface.height, job.out_pitch))
-            self.outputs.append((job.out_base, job.out_pitch, self.pixels(surface)))
+            if not (reuse_output and self.outputs):
+                self.output(surface)
+            job.out_base, job.out_pitch, _ = self.outputs[-1]
         for key, value in fields.items():
             assert hasattr(job, key), key
             setattr(job, key, value)
         self.jobs.append(job)
         return job
+
+    def output(self, surface: Surface):
+        """A linear output for the surface's frame. The windows are programmed once, so a context
+        must take its outputs before its set-up."""
+        pitch = model.linear_pitch(surface.width)
+        base = self.writes.take(model.linear_span(surface.width, surface.height, pitch))
+        self.outputs.append((base, pitch, self.pixels(surface)))
 
     def stream_pixels(self, surface: Surface) -> np.ndarray:
         return model.to_stream(self.pixels(surface), surface.fmt)
@@ -232,6 +240,14 @@ def prologue(case, contexts: list[StreamContext], irq_mask: int = 0, watchdog: i
         model.program_context(program, context.setup())
 
 
+def early_check(case, contexts: list[StreamContext], delay: int = 3000):
+    """No fault once the first descriptors are decoded, so that a refused job fails the case at
+    once instead of at the end of a long poll."""
+    case.program.wait(delay)
+    for context in contexts:
+        case.program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+
+
 def finish(case, contexts: list[StreamContext], fences: dict[int, int], budget: int,
            misses: dict[int, int] | None = None):
     program = case.program
@@ -307,6 +323,7 @@ def scenario_stream_jobs(case):
     case.program.comment("doorbells")
     for context in contexts:
         model.program_doorbell(case.program, context.ctx, len(context.jobs))
+    early_check(case, contexts)
     budget = job_cycles(contexts)
     fences = {context.ctx: len(context.jobs) for context in contexts}
     finish(case, contexts, fences, budget)
@@ -471,6 +488,7 @@ def scenario_stream_preempt(case):
     prologue(case, eyes + [overlay])
     program.comment("overlay doorbell")
     model.program_doorbell(program, overlay.ctx, 1)
+    early_check(case, [overlay], 1000)
     stop_after = params.get("grants_stop_after")
     if stop_after is not None:
         program.comment(f"the overlay channel gets no grant after {stop_after} strips")
@@ -482,6 +500,7 @@ def scenario_stream_preempt(case):
     ring_eye_frame(case, eyes, surfaces, strip_rows, plan, 0)
     strips = -(-eye_spec["height"] // strip_rows)
     deadline_end = plan["lead"] + (len(eyes) - 1) * allowance + (strips - 1) * plan["interval"]
+    early_check(case, eyes, 1000)
     for eye in eyes:
         model.program_wait_fence(program, eye.ctx, 1, deadline_end + 20_000)
         program.read(ctx_reg(eye.ctx, model.CTX_MISS_COUNT), 0)
@@ -540,6 +559,7 @@ def scenario_stream_stop(case):
     program.comment("first eye frame")
     for eye in eyes:
         model.program_doorbell(program, eye.ctx, 1)
+    early_check(case, eyes, 1000)
     for eye in eyes:
         model.program_wait_fence(program, eye.ctx, 1, budget)
     cause = model.FAULT_RESP_RD
@@ -612,7 +632,8 @@ def scenario_stream_watchdog(case):
     program.write(model.REG_STREAM_WATCHDOG, watchdog)
     model.program_context(program, context.setup())
     model.program_doorbell(program, context.ctx, 1)
-    program.lines.append(f"stream_wait {channel} 1 {budget}")
+    early_check(case, [context], 1000)
+    stream_wait(program, channel, 1, budget)
 
     program.comment("a stall shorter than the count raises nothing")
     program.lines.append(f"stream_stall {watchdog // 2}")
@@ -655,6 +676,7 @@ def scenario_stream_reset(case):
     prologue(case, contexts)
     for context in contexts:
         model.program_doorbell(program, context.ctx, 1)
+    early_check(case, contexts, 1000)
     first = params["stream_contexts"][0]
     program.lines.append(f"stream_wait {first['channel']} {params['reset_after_strips']} {budget}")
     program.wait(params.get("reset_delay", 300))

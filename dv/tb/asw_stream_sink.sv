@@ -92,6 +92,7 @@ module asw_stream_sink #(
   bit strip_checked[CHANNELS];
   int strip_skips[CHANNELS][$];
   int strip_mismatches[CHANNELS];
+  int strip_partials[CHANNELS];
 
   task automatic set_seed(input int unsigned seed);
     rng_state = (seed == 0) ? 32'h8765_4321 : seed;
@@ -317,6 +318,7 @@ module asw_stream_sink #(
     int width;
     strip_checked[ch] = 1'b0;
     strip_mismatches[ch] = 0;
+    strip_partials[ch] = 0;
     if (expect_fd[ch] == 0 && !job_open[ch]) return;
     forever begin
       if (!job_open[ch] && !next_job(ch)) begin
@@ -364,7 +366,9 @@ module asw_stream_sink #(
   endfunction
 
   // An exact strip matches pixel for pixel. In an error strip every row segment is either the
-  // model's or all zero, because the unwritten segments of a stopped strip are filled.
+  // model's or all zero, because the unwritten segments of a stopped strip are filled. One segment
+  // of the strip may also be the model's up to a beat and zero after it, because the stop can
+  // cut the segment that is being written.
   function automatic void check_line(input int ch, input header_t header);
     logic [31:0] expected[$];
     logic [31:0] word;
@@ -374,6 +378,7 @@ module asw_stream_sink #(
     int last;
     bit model_match;
     bit zero;
+    int cut;
     if (!strip_checked[ch]) return;
     for (int i = 0; i < width; i++) begin
       if ($fscanf(expect_fd[ch], "%h", word) != 1) begin
@@ -394,6 +399,16 @@ module asw_stream_sink #(
         if (line_pixels[ch][x] != 32'h0) zero = 1'b0;
       end
       if (model_match || (header.error && zero)) continue;
+      if (header.error && strip_partials[ch] == 0) begin
+        cut = first;
+        while (cut < last && line_pixels[ch][cut] == expected[cut]) cut++;
+        zero = cut % 4 == 0;
+        for (int x = cut; x < last; x++) if (line_pixels[ch][x] != 32'h0) zero = 1'b0;
+        if (zero) begin
+          strip_partials[ch]++;
+          continue;
+        end
+      end
       strip_mismatches[ch]++;
       for (int x = first; x < last; x++) begin
         if (line_pixels[ch][x] != expected[x]) begin
