@@ -63,6 +63,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Spread of bytes among equal-weight best-effort contexts over 1,000,000 cycles, eyes running, one context faulting (`dr5_fairness`) | within 10% | 3.3% (2,557,312 to 2,643,328 bytes among the five that do not fault) | `make long` |
 | Synthesis of `asw_flow_top` at the slow corner | 575 MHz | met with 1 ps to spare by the synthesis estimate of the layout: 655,607 cells, 101,948 registers, 187,346 µm² (second attempt; the first missed by 35 ps on a tile cache path, which was pipelined) | `make synth` |
 | Synthesis of `asw_mv_top` at the slow corner, with the stream path | 575 MHz | met with 21 ps to spare by the synthesis estimate of the layout: 664,177 cells, 103,211 registers, 188,737 µm². The latest path is in the scheduler's deadline check | `make synth SYNTH_TOP=asw_mv_top` |
+| Stream output over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% AXI backpressure and 20% TREADY drops (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.174 pixels a clock (1,469,912 cycles), missed (the stream carries at most 3.2 under this backpressure) | `make throughput` |
 | Stream output at 2160 wide with 20% random backpressure on TREADY and on the pixel port (`out_stream` unit test) | at least 3.4 pixels a clock | 3.18 pixels a clock, missed (the stream carries at most 3.2 under this backpressure) | `make test` |
 | Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`). The three stream mutants added since (M22 to M24) were run alone and killed by `out_stream`, and the whole table has not been run again | `make mutants` |
 
@@ -81,6 +82,6 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 - Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock, and each strip start costs 39 cycles before its first beat.
 - The SR-4 case (commit through another unit's segment start) is tested only through a resumed warp strip, because no second unit is built.
 - Three of the new stream tests fail and are listed in `dv/tests/known_issues.txt`: `stream_fault` expects the fault in the second strip although the first strip already reads the faulting tile, `stream_scanout` stops at a program line that the testbench cannot parse, and `stream_sink_selftest` reaches the runner's error limit before its verdict. The other stream cases pass in the simulator, and the stream path also has its own unit testbench (`out_stream`).
-- The warp target of 3.4 pixels a clock cannot hold on the stream with 20% random backpressure on TREADY, because the stream carries four pixels a beat and so at most 3.2 pixels a clock when TREADY is low on 20% of the cycles. The unit testbench measures 3.18 pixels a clock at 2160 wide with 20% backpressure on TREADY and on the pixel port. This is listed as a missed target and no design change can meet it under that backpressure.
+- The warp target of 3.4 pixels a clock cannot hold on the stream with 20% random backpressure on TREADY, because the stream carries four pixels a beat and so at most 3.2 pixels a clock when TREADY is low on 20% of the cycles. The full-eye stream case measures 3.174 pixels a clock and the unit testbench 3.18. The miss is closed as a limit of the stream width under that backpressure, because no design change can carry more than 3.2.
 - The stream reorder buffer is one one-read-one-write RAM of 8,704 x 128 bits, which the RAM wrapper builds from 136 register-file macros. Two one-port banks would be smaller but have not been tried.
 - A stream strip's `SEG_STOPPED` completion can reach the scheduler before the `SEG_DONE` completion of an earlier strip of the same stopped context. The scheduler counts completions and does not check stopped contexts, so nothing depends on their order, but the general rule of in-order completions has this exception.
