@@ -46,7 +46,7 @@ A strip that was written whole completes ``SEG_DONE`` one cycle after its last b
 Performance and size
 ====================
 
-With no backpressure the stream carries 0.996 beats a cycle over 2160-pixel-wide 8-row strips (3.98 pixels a clock), and 3.18 pixels a clock with 20% random backpressure on TREADY and on the pixel port. Both figures come from the unit testbench (``out_stream`` in ``make test``). With TREADY low on 20% of the cycles the stream cannot carry more than 3.2 pixels a clock, so the 3.4 pixels a clock of the warp target cannot hold on the stream under that backpressure. The loss per strip is a few cycles at the header, while the last beats of the strip before leave the output queue.
+With no backpressure the stream carries 0.996 beats a cycle over 2160-pixel-wide 8-row strips (3.98 pixels a clock), and 3.18 pixels a clock with 20% random backpressure on TREADY and on the pixel port. Both figures come from the unit testbench (``out_stream`` in ``make test``). Over a full 2160x2160 eye with 20% backpressure on AXI and TREADY the block streams 3.174 pixels a clock (``stream_full_eye_throughput`` in ``make throughput``). With TREADY low on 20% of the cycles the stream cannot carry more than 3.2 pixels a clock, so the 3.4 pixels a clock of the warp target cannot hold on the stream under that backpressure. The loss per strip is a few cycles at the header, while the last beats of the strip before leave the output queue.
 
 The buffer is one ``asw_ram_1r1w`` of 8,704 words of 128 bits, which the wrapper builds from 136 register-file macros of 128 x 64 bits. That is large, and a pair of one-port banks written and read on alternate segments would be smaller. This has not been tried.
 
