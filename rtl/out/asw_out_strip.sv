@@ -11,7 +11,8 @@ module asw_out_strip
 #(
     parameter int NUM_BUFFERS     = 8,
     parameter int NUM_STRIPS      = 4,
-    parameter int RESERVE_BUFFERS = 3
+    parameter int RESERVE_BUFFERS = 3,
+    parameter int CONTEXT_RESERVE = 2
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -64,6 +65,7 @@ module asw_out_strip
   // Segments of one strip between their close and their acknowledgement
   localparam int STRIP_COUNT_W = $clog2(NUM_BUFFERS + NUM_SLOTS + 1);
   localparam int BEST_EFFORT_LIMIT = NUM_BUFFERS - RESERVE_BUFFERS;
+  localparam int CONTEXT_LIMIT = NUM_BUFFERS - CONTEXT_RESERVE;
   localparam int HELD_W = $clog2(NUM_BUFFERS + 1);
 
   typedef logic [BUFFER_W-1:0] buffer_t;
@@ -681,43 +683,55 @@ module asw_out_strip
     end
   end
 
-  // Best-effort contexts together hold at most BEST_EFFORT_LIMIT buffers, so
-  // a throttled context leaves RESERVE_BUFFERS to the deadline contexts. A
-  // buffer keeps the class its segment had when it opened.
+  // Buffer limits. Best-effort contexts together hold at most
+  // BEST_EFFORT_LIMIT buffers, so a throttled context leaves RESERVE_BUFFERS
+  // to the deadline contexts, and no context holds more than CONTEXT_LIMIT.
+  // A buffer keeps the context and class of the segment that opened it.
+  logic [NUM_BUFFERS-1:0] buffer_used_r;
   logic [NUM_BUFFERS-1:0] buffer_best_effort_r;
+  ctx_t                   buffer_owner_r       [NUM_BUFFERS];
   logic [     HELD_W-1:0] best_effort_held;
-  logic                   best_effort_room;
+  logic [     HELD_W-1:0] context_held;
+  logic                   buffer_room;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      buffer_used_r <= '0;
       buffer_best_effort_r <= '0;
     end else begin
       for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
         if (first_beat && fill_buffer_r == BUFFER_W'(buffer)) begin
+          buffer_used_r[buffer] <= 1'b1;
           buffer_best_effort_r[buffer] <= !i_deadline_class[i_pixel.ctx];
         end else if (buffer_release[buffer] || (abandon && fill_buffer_r == BUFFER_W'(buffer))) begin
+          buffer_used_r[buffer] <= 1'b0;
           buffer_best_effort_r[buffer] <= 1'b0;
         end
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (first_beat) buffer_owner_r[fill_buffer_r] <= i_pixel.ctx;
+  end
+
   always_comb begin
     best_effort_held = '0;
+    context_held = '0;
     for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
       best_effort_held += HELD_W'(buffer_best_effort_r[buffer]);
+      context_held += HELD_W'(buffer_used_r[buffer] && buffer_owner_r[buffer] == i_pixel.ctx);
     end
   end
 
-  assign best_effort_room = continuing || i_stop[i_pixel.ctx] || i_deadline_class[i_pixel.ctx]
-      || 32'(best_effort_held) < BEST_EFFORT_LIMIT;
+  assign buffer_room = continuing || i_stop[i_pixel.ctx] || (32'(context_held) < CONTEXT_LIMIT
+      && (i_deadline_class[i_pixel.ctx] || 32'(best_effort_held) < BEST_EFFORT_LIMIT));
 
-  // The record room and the class limit are looked up with the beat's
+  // The record room and the buffer limits are looked up with the beat's
   // context, so they only gate a valid beat
-  assign o_pixel_ready = fill_valid_r && ((pixel_room && best_effort_room) || !i_pixel_valid)
-      && i_rst_n;
+  assign o_pixel_ready = fill_valid_r && ((pixel_room && buffer_room) || !i_pixel_valid) && i_rst_n;
   assign o_complete_valid = complete_valid && i_rst_n;
-  assign o_ctx_pending    = ctx_pending_r & {NUM_CTX{i_rst_n}};
+  assign o_ctx_pending = ctx_pending_r & {NUM_CTX{i_rst_n}};
 
 `ifndef SYNTHESIS
   // Shadow state for the checks
@@ -810,7 +824,12 @@ module asw_out_strip
 
   a_best_effort_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(best_effort_held) <= BEST_EFFORT_LIMIT && (buffer_best_effort_r & buffer_free_r) == '0);
+      32'(best_effort_held) <= BEST_EFFORT_LIMIT && (buffer_used_r & buffer_free_r) == '0
+      && (buffer_best_effort_r & ~buffer_used_r) == '0);
+
+  a_context_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pixel_valid |-> 32'(context_held) <= CONTEXT_LIMIT);
 
   a_fill_buffer_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

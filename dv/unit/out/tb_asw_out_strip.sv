@@ -925,37 +925,43 @@ module tb_asw_out_strip;
     check_job_done(4);
     check_job_done(6);
 
-    // A best-effort context that is eligible once in 5,000 cycles fills the
-    // buffers it may hold, and a deadline context behind it still streams
-    epoch[4]++;
-    epoch[6]++;
-    set_job(4, 64, 8, 8);
-    set_job(6, 256, 16, 8);
-    deadline_class[4] = 1'b0;
-    trickle_period[4] = 5000;
-    pixel_percent = 100;
-    req_percent = 100;
-    beat_percent = 100;
-    latency_min = 5;
-    latency_max = 20;
-    for (int t = 0; t < strip_segments(4, 0); t++) add_segment(4, 0, t);
-    contexts = {6};
-    add_jobs(contexts);
-    start_cycle = cycle;
-    while (int'(source[0].ctx) == 4 && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
-    start_cycle = cycle;
-    while (next_strip[6] != strip_count(6) && cycle - start_cycle < 2000) @(negedge clk);
-    if (next_strip[6] != strip_count(6)) begin
-      fail($sformatf("the deadline context waited %0d cycles behind the throttled one",
-                     cycle - start_cycle));
+    // A context that is eligible once in 5,000 cycles fills the buffers it may
+    // hold, and a deadline context behind it still streams: first a
+    // best-effort one, which leaves three buffers, then a deadline one, which
+    // leaves two
+    for (int deadline = 0; deadline < 2; deadline++) begin
+      epoch[4]++;
+      epoch[6]++;
+      set_job(4, 64, 8, 8);
+      set_job(6, 256, 16, 8);
+      deadline_class[4] = deadline[0];
+      trickle_period[4] = 5000;
+      pixel_percent = 100;
+      req_percent = 100;
+      beat_percent = 100;
+      latency_min = 5;
+      latency_max = 20;
+      for (int t = 0; t < strip_segments(4, 0); t++) add_segment(4, 0, t);
+      contexts = {6};
+      add_jobs(contexts);
+      start_cycle = cycle;
+      while (int'(source[0].ctx) == 4 && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
+      start_cycle = cycle;
+      while (next_strip[6] != strip_count(6) && cycle - start_cycle < 2000) @(negedge clk);
+      if (next_strip[6] != strip_count(6)) begin
+        fail($sformatf(
+             "the deadline context waited %0d cycles behind the throttled one", cycle - start_cycle
+             ));
+      end
+      if (next_strip[4] != 0) fail("the throttled context finished too early for the case");
+      $display("deadline strips behind a throttled %s context: %0d cycles for %0d segments",
+               deadline ? "deadline" : "best-effort", cycle - start_cycle, strip_count(6
+               ) * strip_segments(6, 0));
+      trickle_period[4] = 0;
+      wait_idle();
+      check_job_done(4);
+      check_job_done(6);
     end
-    if (next_strip[4] != 0) fail("the throttled context finished too early for the case");
-    $display("deadline strips behind a throttled context: %0d cycles for %0d segments",
-             cycle - start_cycle, strip_count(6) * strip_segments(6, 0));
-    trickle_period[4] = 0;
-    wait_idle();
-    check_job_done(4);
-    check_job_done(6);
     deadline_class[4] = 1'b1;
     pixel_percent = 80;
     req_percent = 60;
@@ -1008,19 +1014,24 @@ module tb_asw_out_strip;
     reset_context(2);
 
     // Stop while a whole strip waits unrequested in the list of an ineligible
-    // context, so the strip completes SEG_STOPPED with no pixel dropped at the port
+    // context, so the strip completes SEG_STOPPED with no pixel dropped at the
+    // port. The strip is a 6-row last strip, because a context holds at most
+    // six buffers.
     epoch[7]++;
-    set_job(7, 64, 8, 8);
+    set_job(7, 64, 14, 8);
+    for (int t = 0; t < strip_segments(7, 0); t++) add_segment(7, 0, t);
+    start_cycle = cycle;
+    while (next_strip[7] != 1 && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
     hold_ineligible[7] = 1'b1;
-    contexts = {7};
-    add_jobs(contexts);
     stopped_before = status_count[SEG_STOPPED];
+    requests_before = requests_seen[7];
+    for (int t = 0; t < strip_segments(7, 1); t++) add_segment(7, 1, t);
     while (source.size() != 0) @(negedge clk);
     repeat (10) @(negedge clk);
     stop_context(7, 0);
     hold_ineligible[7] = 1'b0;
     wait_idle();
-    if (status_count[SEG_STOPPED] != stopped_before + 1 || requests_seen[7] != 0) begin
+    if (status_count[SEG_STOPPED] != stopped_before + 1 || requests_seen[7] != requests_before) begin
       fail("the waiting strip of the stopped context did not complete SEG_STOPPED alone");
     end
     reset_context(7);

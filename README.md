@@ -36,7 +36,7 @@ Built and tested in this release:
 - Scheduler: earliest deadline first with the tie rules and 64-bit wrap, deficit round robin among best-effort work, suspension of best-effort warp strips at row segments, priority inheritance with bucket bypass, per-strip deadline check with a miss counter.
 - Tile cache: 64 KiB of 8x8 tiles in 16 skewed banks, four bilinear quads a clock inside a 16x16 window, hit under miss with 32 fills in flight.
 - Warp pipeline: exact homography by incremental sums, table-seeded Newton-Raphson reciprocal, decoupled vector-field cache with bilinear lookup and clamping, edge clamp, bilinear filter for RGBA8 and RGB10A2, four pixels a clock.
-- Strip writer: 256-byte bursts with strobes at the right edge, per-context order without head-of-line blocking, strip completion after the last write response, at most five of its eight segment buffers held by best-effort contexts.
+- Strip writer: 256-byte bursts with strobes at the right edge, per-context order without head-of-line blocking, strip completion after the last write response, at most six of its eight segment buffers held by one context and five by best-effort contexts.
 - Stream output (ASW_MV): per-channel grant counters, an in-place reorder buffer of 16 rows of 2160 pixels with the t·S mod (N - 1) addressing, strip headers, RGB10A2 to RGBA8 conversion, closing of stopped strips and the TREADY watchdog. See `doc/design/stream.rst`.
 
 Specified but not built yet: the vector scatter, gradient unit, flow solver and pyramid builder (their job types fault with `DESC_TYPE`).
@@ -73,7 +73,7 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 
 - The vector scatter, gradient unit, flow solver and pyramid builder are specified but not built. Their job types fault with `DESC_TYPE`.
 - `make synth` meets 575 MHz only by the synthesis estimate, with 1 ps to spare, and no layout has been run, so the margin after placement and routing is unknown. The tile cache's tag commit signal drives about 13,000 loads and is the first place to look.
-- Best-effort contexts together hold at most five of the strip writer's eight segment buffers, so a throttled best-effort context can no longer take them all. Two deadline contexts still share the buffers without a limit, and one eye at its write quota can hold all eight while the other eye's pixels wait for its write responses. Found by reasoning, not by a test.
+- The strip writer's eight segment buffers are shared with two limits: every context holds at most six, and best-effort contexts together at most five. Two best-effort contexts can still fill the five between them, so one throttled best-effort context can hold up another best-effort context's pixels. Found by reasoning, not by a test.
 - A best-effort context with a quota of 0 that holds a unit blocks deadline work without bound, because its segment never reaches its preemption point. The specification requires a quota of at least 1.
 - The blocking-term figures in the scheduling specification are estimates from queue depths, not measurements. The blocking case uses the full-width figure on a 128-pixel overlay, so it would pass a blocking well above what that overlay needs.
 - The command processor decodes in ring order, so a descriptor waiting for an occupied job slot holds back its whole ring. A fence wait on a later descriptor of the same context can therefore deadlock that context (the specification states this).
