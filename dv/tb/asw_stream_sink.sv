@@ -60,6 +60,7 @@ module asw_stream_sink #(
   longint unsigned stall_until = 0;
   int log_fd = 0;
   string case_dir = ".";
+  bit expect_errors = 1'b0;
 
   // Per channel state: grants not yet used by a header, and strips granted but not yet received
   int grants[CHANNELS];
@@ -70,11 +71,12 @@ module asw_stream_sink #(
   logic [31:0] line_pixels[CHANNELS][$];
   int grant_channel = 0;
   bit running = 1'b0;
-  int channel_strips[CHANNELS];
-  int channel_errors[CHANNELS];
+  int channel_strips[CHANNELS] = '{default: 0};
+  int channel_errors[CHANNELS] = '{default: 0};
 
-  // Scanout mode, in pixels
-  bit scanout[CHANNELS];
+  // Scanout mode, in pixels. The settings and the files below are set up by other processes at
+  // time zero, so they start from declaration values and no initial block may clear them.
+  bit scanout[CHANNELS] = '{default: 1'b0};
   longint fifo_capacity[CHANNELS];
   longint fifo_level[CHANNELS];
   longint fifo_reserved[CHANNELS];
@@ -83,13 +85,15 @@ module asw_stream_sink #(
   int grant_pixels[CHANNELS];
 
   // Expectation files, read as the strips arrive
-  int expect_fd[CHANNELS];
+  int expect_fd[CHANNELS] = '{default: 0};
+  bit expect_requested[CHANNELS] = '{default: 1'b0};
+  int strips_matched[CHANNELS] = '{default: 0};
   job_mode_e job_mode[CHANNELS];
   int job_strips_left[CHANNELS];
-  bit job_open[CHANNELS];
+  bit job_open[CHANNELS] = '{default: 1'b0};
   bit job_ended[CHANNELS];
   int job_next_strip[CHANNELS];
-  bit strip_checked[CHANNELS];
+  bit strip_checked[CHANNELS] = '{default: 1'b0};
   int strip_skips[CHANNELS][$];
   int strip_mismatches[CHANNELS];
   int strip_partials[CHANNELS];
@@ -100,6 +104,11 @@ module asw_stream_sink #(
 
   task automatic set_backpressure(input int percent);
     backpressure = percent;
+  endtask
+
+  // Errors that a self-test provokes are counted and printed without $error
+  task automatic set_expect_errors(input bit on);
+    expect_errors = on;
   endtask
 
   task automatic set_dir(input string path);
@@ -129,7 +138,8 @@ module asw_stream_sink #(
 
   function automatic void report(input string message);
     error_count++;
-    if (error_count <= MAX_MESSAGES) $error("%s: cycle %0d: %s", NAME, cycle, message);
+    if (expect_errors) $display("%s: cycle %0d: %s (expected)", NAME, cycle, message);
+    else if (error_count <= MAX_MESSAGES) $error("%s: cycle %0d: %s", NAME, cycle, message);
     if (error_count == MAX_MESSAGES) $display("%s: further errors are counted but not shown", NAME);
   endfunction
 
@@ -220,6 +230,8 @@ module asw_stream_sink #(
     expect_fd[ch] = $fopen(path, "r");
     if (expect_fd[ch] == 0) report({"cannot open ", path});
     job_open[ch] = 1'b0;
+    expect_requested[ch] = 1'b1;
+    strips_matched[ch] = 0;
   endtask
 
   // Expectation file reader
@@ -340,6 +352,7 @@ module asw_stream_sink #(
     end
     read_strip_header(ch, index, lines, width);
     strip_checked[ch] = 1'b1;
+    strips_matched[ch]++;
     job_next_strip[ch] = index + 1;
     if (int'(header.strip) != index || int'(header.lines) != lines ||
         int'(header.width) != width) begin
@@ -446,6 +459,9 @@ module asw_stream_sink #(
     int lines;
     int width;
     for (int c = 0; c < CHANNELS; c++) begin
+      if (expect_requested[c] && strips_matched[c] == 0) begin
+        report($sformatf("channel %0d: no strip was compared with stream_%0d.txt", c, c));
+      end
       forever begin
         if (!job_open[c] && !next_job(c)) break;
         if (job_mode[c] != JOB_EXACT) begin
@@ -605,14 +621,6 @@ module asw_stream_sink #(
   endtask
 
   initial begin
-    for (int c = 0; c < CHANNELS; c++) begin
-      expect_fd[c] = 0;
-      job_open[c] = 1'b0;
-      scanout[c] = 1'b0;
-      channel_strips[c] = 0;
-      channel_errors[c] = 0;
-      strip_checked[c] = 1'b0;
-    end
     o_grant_channel <= '0;
     reset_state();
     forever begin

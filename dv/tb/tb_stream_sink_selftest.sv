@@ -10,6 +10,7 @@ module tb_stream_sink_selftest;
     int width;
     bit error;
     int zero_from;
+    int seed;
   } strip_t;
 
   logic clk;
@@ -64,15 +65,16 @@ module tb_stream_sink_selftest;
       .i_hdr_error    (hdr_error)
   );
 
-  // Grants seen and used by the source, per channel
+  // Grants seen and used by the source, per channel. The source drives and samples on the falling
+  // edge, so that it never races the sink's own sampling at the rising edge.
   int granted[CHANNELS];
   int used[CHANNELS];
 
-  always @(posedge clk) begin
+  always @(negedge clk) begin
     if (!rst_n) begin
-      foreach (granted[c]) granted[c] <= 0;
+      foreach (granted[c]) granted[c] = 0;
     end else if (grant_valid && grant_ready) begin
-      granted[grant_channel] <= granted[grant_channel] + 1;
+      granted[grant_channel]++;
     end
   end
 
@@ -125,39 +127,42 @@ module tb_stream_sink_selftest;
   // Header, then the strip's beats with random gaps; fault picks one deliberate error
   task automatic send_strip(input strip_t strip, input string fault);
     int beats = (strip.width + 3) / 4;
-    int wait_cycles;
-    while (granted[strip.channel] == used[strip.channel]) @(posedge clk);
+    int x;
+    logic [31:0] value;
+    @(negedge clk);
+    while (granted[strip.channel] == used[strip.channel]) @(negedge clk);
     used[strip.channel]++;
-    hdr_valid <= 1'b1;
-    hdr_channel <= 2'(strip.channel);
-    hdr_strip <= 16'(strip.index + (fault == "header" ? 1 : 0));
-    hdr_lines <= 5'(strip.lines);
-    hdr_width <= 12'(strip.width);
-    hdr_error <= strip.error;
-    @(posedge clk);
-    while (!hdr_ready) @(posedge clk);
-    hdr_valid <= 1'b0;
+    hdr_valid = 1'b1;
+    hdr_channel = 2'(strip.channel);
+    hdr_strip = 16'(strip.index + (fault == "header" ? 1 : 0));
+    hdr_lines = 5'(strip.lines);
+    hdr_width = 12'(strip.width);
+    hdr_error = strip.error;
+    while (!hdr_ready) @(negedge clk);
+    @(negedge clk);
+    hdr_valid = 1'b0;
     for (int y = 0; y < strip.lines; y++) begin
       for (int b = 0; b < beats; b++) begin
         for (int p = 0; p < 4; p++) begin
-          int x = b * 4 + p;
-          logic [31:0] value = pixel(strip.channel, strip.index, y, x);
+          x = b * 4 + p;
+          value = pixel(strip.channel, strip.seed, y, x);
           if (x >= strip.width) value = 32'h0;
           if (strip.error && x >= strip.zero_from) value = 32'h0;
           if (fault == "pixel" && y == 3 && x == 5) value ^= 32'h100;
           if (fault == "padding" && x == strip.width) value = 32'h1;
-          if (fault == "mixed" && x == strip.zero_from + 1) value = pixel(strip.channel, strip.index, y, x);
-          tdata[p*32+:32] <= value;
+          if (fault == "mixed" && x == strip.zero_from + 1) begin
+            value = pixel(strip.channel, strip.seed, y, x);
+          end
+          tdata[p*32+:32] = value;
         end
-        tvalid <= 1'b1;
-        tdest <= 2'(strip.channel);
-        tuser <= (y == 0 && b == 0) ^ (fault == "tuser" && y == 1 && b == 0);
-        tlast <= (b == beats - 1) ^ (fault == "tlast" && y == 2 && b == 0);
-        @(posedge clk);
-        while (!tready) @(posedge clk);
-        tvalid <= 1'b0;
-        wait_cycles = $urandom_range(0, 3);
-        if (wait_cycles > 2) @(posedge clk);
+        tvalid = 1'b1;
+        tdest = 2'(strip.channel);
+        tuser = (y == 0 && b == 0) ^ (fault == "tuser" && y == 1 && b == 0);
+        tlast = (b == beats - 1) ^ (fault == "tlast" && y == 2 && b == 0);
+        while (!tready) @(negedge clk);
+        @(negedge clk);
+        tvalid = 1'b0;
+        if ($urandom_range(0, 3) == 3) @(negedge clk);
       end
     end
   endtask
@@ -166,19 +171,15 @@ module tb_stream_sink_selftest;
   task automatic play(input string fault, input bit skip_last);
     strip_t list[$];
     strip_t strip;
-    for (int s = 0; s < 3; s++) list.push_back('{0, s, 8, 198, 1'b0, 0});
-    for (int s = 0; s < 2; s++) list.push_back('{1, s, 16, 130, 1'b0, 0});
-    list.push_back('{1, 2, 16, 130, 1'b1, 64});
-    for (int s = 0; s < 2; s++) list.push_back('{1, s + 8, 16, 130, 1'b0, 0});
-    for (int s = 0; s < 2; s++) list.push_back('{3, s, 16, 256, 1'b0, 0});
+    for (int s = 0; s < 3; s++) list.push_back('{0, s, 8, 198, 1'b0, 0, s});
+    for (int s = 0; s < 2; s++) list.push_back('{1, s, 16, 130, 1'b0, 0, s});
+    list.push_back('{1, 2, 16, 130, 1'b1, 64, 2});
+
+    // The re-run's strips are numbered from 0 in their job
+    for (int s = 0; s < 2; s++) list.push_back('{1, s, 16, 130, 1'b0, 0, s + 8});
+    for (int s = 0; s < 2; s++) list.push_back('{3, s, 16, 256, 1'b0, 0, s});
     for (int i = 0; i < list.size(); i++) begin
       strip = list[i];
-
-      // The re-run's strips are numbered from 0 in their job
-      if (strip.channel == 1 && strip.index >= 8) begin
-        strip.index -= 8;
-        strip.zero_from = 0;
-      end
       if (skip_last && i == list.size() - 1) break;
       send_strip(strip, (i == 1 || (strip.error && fault == "mixed")) ? fault : "");
     end
@@ -231,6 +232,7 @@ module tb_stream_sink_selftest;
     expect_count("clean run", baseline, 1'b0);
 
     // One deliberate fault a run
+    sink.set_expect_errors(1'b1);
     foreach (faults[i]) begin
       open_files();
       baseline = sink.error_count;
@@ -247,6 +249,7 @@ module tb_stream_sink_selftest;
     expect_count("missing strip", baseline, 1'b1);
 
     // A block reset drops the reset job and the open strips
+    sink.set_expect_errors(1'b0);
     open_files();
     baseline = sink.error_count;
     play("", 1'b0);
@@ -261,9 +264,10 @@ module tb_stream_sink_selftest;
     if (errors == 0) begin
       $display("TEST PASSED: stream_sink_selftest");
       $finish;
+    end else begin
+      $display("TEST FAILED: stream_sink_selftest (%0d errors)", errors);
+      $fatal(1, "stream sink self-test failed");
     end
-    $display("TEST FAILED: stream_sink_selftest (%0d errors)", errors);
-    $fatal(1, "stream sink self-test failed");
   end
 
 endmodule
