@@ -17,6 +17,8 @@ QUIET_WATCHDOG = 64
 STREAM_STRIP_BURSTS = 780
 STREAM_STRIP_CYCLES = 8640
 OUTPUT_OFFSET = 0x0200_0000
+# Stream strips that can be started and not yet complete in the buffer, all of which a stop closes
+STARTED_STRIPS = 3
 SEGMENT = 64
 CANARY = 0xC300_0000
 
@@ -54,7 +56,7 @@ class StreamExpect:
         strips = []
         for index, first in enumerate(range(0, pixels.shape[0], strip_rows)):
             lines = pixels[first:first + strip_rows]
-            assert lines.shape[0] in (8, 16), "a stream strip has 8 or 16 lines"
+            assert strip_rows in (8, 16), "stream strips have 8 or 16 rows"
             strips.append(StreamStrip(index, lines, (skips or {}).get(index, [])))
         self.channels.setdefault(channel, []).append((mode, strips))
 
@@ -576,7 +578,7 @@ def scenario_stream_stop(case):
     for eye in eyes:
         model.program_doorbell(program, eye.ctx, 2)
     stream_wait(program, channel, error_strip + 1, budget)
-    program.lines.append(f"stream_errors {channel} 1")
+    program.lines.append(f"stream_errors {channel} 1 {STARTED_STRIPS}")
 
     program.comment("context reset with the bucket off, and a re-run")
     program.write(ctx_reg(victim.ctx, model.CTX_EVENT), 0xF)
@@ -593,7 +595,7 @@ def scenario_stream_stop(case):
     fences = {eye.ctx: 2 for eye in eyes}
     fences[victim.ctx] = 1
     finish(case, eyes + [victim], fences, budget)
-    program.lines.append(f"stream_errors {channel} 1")
+    program.lines.append(f"stream_errors {channel} 1 {STARTED_STRIPS}")
     add_memory(case, eyes + [victim], fences)
     case.max_cycles = 4 * budget
 

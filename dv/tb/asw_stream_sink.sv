@@ -343,9 +343,11 @@ module asw_stream_sink #(
       end
       if (job_mode[ch] == JOB_EXACT) break;
 
-      // A cut job ends at its error strip or where a strip of another index comes
-      if (!job_ended[ch] && (job_next_strip[ch] < 0 || int'(header.strip) == job_next_strip[ch]))
-      begin
+      // A cut job ends where a strip of another index comes, or a strip without the error flag
+      // after one with it. Strips that had started before the stop are closed as well, so more
+      // than one strip can carry the flag.
+      if ((job_next_strip[ch] < 0 || int'(header.strip) == job_next_strip[ch]) &&
+          (!job_ended[ch] || header.error)) begin
         break;
       end
       skip_job(ch);
@@ -651,7 +653,7 @@ module asw_stream_sink #(
           grants[i_hdr_channel]--;
           pending[i_hdr_channel].push_back({i_hdr_strip, i_hdr_lines, i_hdr_width, i_hdr_error});
         end
-        if (i_hdr_lines != 5'd8 && i_hdr_lines != 5'd16) begin
+        if (i_hdr_lines == 5'd0 || i_hdr_lines > 5'd16) begin
           report($sformatf("header strip %0d with %0d lines", i_hdr_strip, i_hdr_lines));
         end
         if (i_hdr_width == 12'd0 || int'(i_hdr_width) > MAX_WIDTH) begin

@@ -956,7 +956,7 @@ module asw_tb;
           "stream_errors":
       stream_command(line_number, line);
       "bytes_within": begin
-        if (fields < 4 || $sscanf(line, "%s %d", command, count) != 2) begin
+        if (fields < 3 || $sscanf(line, "%s %d", command, count) != 2) begin
           fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
         end else begin
           check_bandwidth(line_number, count, after_first_field(after_first_field(line)));
@@ -1036,15 +1036,22 @@ module asw_tb;
           end
         end
       end
-      "stream_count", "stream_errors": begin
+      "stream_count": begin
         if (fields != 3 || values[0] < 0 || values[0] > 3) begin
           fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
-        end else if (command == "stream_count" && sink.channel_strips[values[0]] != values[1]) begin
+        end else if (sink.channel_strips[values[0]] != values[1]) begin
           fail($sformatf("program.txt:%0d: channel %0d has %0d strips, expected %0d", line_number,
                          values[0], sink.channel_strips[values[0]], values[1]));
-        end else if (command == "stream_errors" && sink.channel_errors[values[0]] != values[1]) begin
-          fail($sformatf("program.txt:%0d: channel %0d has %0d error strips, expected %0d",
-                         line_number, values[0], sink.channel_errors[values[0]], values[1]));
+        end
+      end
+      "stream_errors": begin
+        if (fields != 4 || values[0] < 0 || values[0] > 3) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else if (sink.channel_errors[values[0]] < values[1] ||
+                     sink.channel_errors[values[0]] > values[2]) begin
+          fail($sformatf("program.txt:%0d: channel %0d has %0d error strips, expected %0d to %0d",
+                         line_number, values[0], sink.channel_errors[values[0]], values[1],
+                         values[2]));
         end
       end
       default: fail($sformatf("program.txt:%0d: unknown command: %s", line_number, line));

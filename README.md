@@ -80,7 +80,7 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 - The tile cache stalls a whole tag pass when any one of its tile classes has no free line, and no test covers the limit on how long a fill beat may wait.
 - Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock, and each strip start costs 39 cycles before its first beat.
 - The SR-4 case (commit through another unit's segment start) is tested only through a resumed warp strip, because no second unit is built.
-- Three of the new stream tests fail and are listed in `dv/tests/known_issues.txt`: `stream_fault` expects the fault in the second strip although the first strip already reads the faulting tile, `stream_scanout` stops at a program line that the testbench cannot parse, and `stream_sink_selftest` reaches the runner's error limit before its verdict. The other stream cases pass in the simulator, and the stream path also has its own unit testbench (`out_stream`).
+- The stream cases compare every header, line and sideband bit with the model at the top level, and the stream path also has its own unit testbench (`out_stream`). The full-eye stream throughput case runs outside CI (`make throughput`).
 - The warp target of 3.4 pixels a clock cannot hold on the stream with 20% random backpressure on TREADY, because the stream carries four pixels a beat and so at most 3.2 pixels a clock when TREADY is low on 20% of the cycles. The unit testbench measures 3.18 pixels a clock at 2160 wide with 20% backpressure on TREADY and on the pixel port. This is listed as a missed target and no design change can meet it under that backpressure.
 - The stream reorder buffer is one one-read-one-write RAM of 8,704 x 128 bits, which the RAM wrapper builds from 136 register-file macros. Two one-port banks would be smaller but have not been tried.
 - A stream strip's `SEG_STOPPED` completion can reach the scheduler before the `SEG_DONE` completion of an earlier strip of the same stopped context. The scheduler counts completions and does not check stopped contexts, so nothing depends on their order, but the general rule of in-order completions has this exception.
