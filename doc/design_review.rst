@@ -20,22 +20,22 @@ First review
      - A best-effort overlay warping 64-row, 2160-wide strips at a token rate of one byte a clock (or a read quota of 1) holds the warp unit for 0.5 M to 2.5 M cycles, while eye strips fall due every 35 k to 71 k cycles.
      - high
      - Best-effort warp strips are suspended at 64-pixel row segments, pyramid strips are 8 rows, scatter segments are source block rows, and a best-effort context holding a unit that a deadline segment waits for inherits deadline class and bypasses its bucket. The blocking term is stated in the scheduling specification.
-     - ``dr1_blocking`` (top-level case, ``make test``) and the scheduler tests ``sched_inherit`` and ``sched_drain``
+     - ``dr1_blocking``, ``isolation_suspend`` and ``dr1_stream_quota1`` (top-level cases with the blocking term measured, ``make test``) and the scheduler tests ``sched_inherit`` and ``sched_drain``; ``dr1_quota0`` and the blocking cases of the scatter, pyramid and flow units are known issues
    * - DR-2
      - With a display FIFO of a few lines, the reorder buffer drains at scanout rate, so the warp unit is held for the whole frame and two eyes on one buffer each get half their strip rate.
      - high
      - The display controller accepts a strip only when it can take all of it, channels are independent, and a stream strip starts only once its channel holds a grant.
-     - the stream unit test ``out_stream`` (a channel without grants while another streams, 3.98 pixels a clock at 2160 wide); no top-level two-channel case yet
+     - the stream unit test ``out_stream`` (a channel without grants while another streams, 3.98 pixels a clock at 2160 wide) and the top-level cases ``stream_scanout`` (FIFOs that grant by room and drain at scanout rate, with best-effort warp work) and ``stream_channels``
    * - DR-3
      - In-place addressing ``t·S mod (N−1)`` sends the last segment to address 0, over the first, and a width change between strips breaks the sequence.
      - high
      - The last segment stays at N−1, S restarts at 1 when the buffer is empty, and a strip of another size waits for the buffer to empty.
-     - ``out_stream`` (every buffer address against the reference, 47 strips at 2160 wide past the period of S, widths not a multiple of 64, width and height changes); no top-level case yet
+     - ``out_stream`` (every buffer address against the reference, 47 strips at 2160 wide past the period of S, widths not a multiple of 64, width and height changes) and the top-level cases ``stream_period`` and ``stream_sizes``
    * - DR-4
      - A fault or abort of the context writing a stream strip leaves the strip never offered, and every later stream strip, the eyes' included, waits behind it.
      - high
      - A stopped stream strip is closed with a constant fill and offered with an error flag, and a TREADY watchdog raises an interrupt.
-     - ``out_stream`` (stop in mid-strip, a strip started after its context stopped, the watchdog); the top-level fault and abort case is not written yet
+     - ``out_stream`` (stop in mid-strip, a strip started after its context stopped, the watchdog) and the top-level cases ``stream_abort``, ``stream_fault`` and ``stream_watchdog``
    * - DR-5
      - Rotating among units gives one best-effort context alone on the pyramid as much bandwidth as five sharing the warp, a fivefold spread, and whole strips are too coarse for 10% over 1,000,000 cycles.
      - high
@@ -98,12 +98,12 @@ Second review
      - An overlay strip waiting for its full display channel held the single reorder buffer, so the eyes' strips waited although their channels had room.
      - high
      - Per-channel grants: a stream strip starts only when its channel holds room for the whole strip.
-     - ``out_stream`` (grant counters, a channel without grants); the top-level case ``stream_full_overlay`` is planned
+     - ``out_stream`` (grant counters, a channel without grants) and the top-level case ``stream_full_overlay``
    * - SR-3
      - A best-effort stream strip suspended half written blocked the eye strip behind it, which in turn blocked the overlay from resuming.
      - high
      - A started stream strip is never suspended, and it keeps deadline class and the bucket bypass while a deadline strip waits.
-     - the scheduler's refusal to suspend a stream strip is checked by ``sched_inherit``; the top-level case ``stream_suspend`` is planned
+     - the scheduler's refusal to suspend a stream strip is checked by ``sched_inherit``, and the top-level case ``stream_suspend`` runs it with the eyes' deadlines
    * - SR-4
      - A segment start on another unit of the same context reloaded the active registers and changed the homography halfway through a warp strip.
      - high

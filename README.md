@@ -64,6 +64,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | Synthesis of `asw_flow_top` at the slow corner | 575 MHz | met with 1 ps to spare by the synthesis estimate of the layout: 655,607 cells, 101,948 registers, 187,346 µm² (second attempt; the first missed by 35 ps on a tile cache path, which was pipelined) | `make synth` |
 | Synthesis of `asw_mv_top` at the slow corner, with the stream path | 575 MHz | met with 21 ps to spare by the synthesis estimate of the layout: 664,177 cells, 103,211 registers, 188,737 µm². The latest path is in the scheduler's deadline check | `make synth SYNTH_TOP=asw_mv_top` |
 | Stream output at 2160 wide with 20% random backpressure on TREADY and on the pixel port (`out_stream` unit test) | at least 3.4 pixels a clock | 3.18 pixels a clock, missed (the stream carries at most 3.2 under this backpressure) | `make test` |
+| Warp output to the stream over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% backpressure on AXI and on TREADY (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.174 pixels a clock (1,469,912 cycles), missed for the same reason | `make throughput` |
+| Delay from an eye doorbell to its first tile read behind a full-width best-effort warp strip at a write quota of 1 (`isolation_suspend`, three frames) | the warp row of the blocking term plus fetch and start, 27,524 cycles | 1,513 to 1,942 cycles | `make test` |
+| The same behind a 2160-wide best-effort stream strip at quota 1 (`dr1_stream_quota1`, two frames) | the stream row of the blocking term plus fetch and start, 165,164 cycles | 67,126 and 102,260 cycles | `make test` |
 | Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`). The three stream mutants added since (M22 to M24) were run alone and killed by `out_stream`, and the whole table has not been run again | `make mutants` |
 
 Flow accuracy (mean endpoint error against the float64 model and against ground truth) is not measured, because the flow path is not built. Line and branch coverage, formal proofs and layout (`make pnr`) are not run yet: they join once every unit runs at the top level.
@@ -73,7 +76,8 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 - The vector scatter, gradient unit, flow solver and pyramid builder are specified but not built. Their job types fault with `DESC_TYPE`.
 - `make synth` meets 575 MHz only by the synthesis estimate, with 1 ps to spare, and no layout has been run, so the margin after placement and routing is unknown. The tile cache's tag commit signal drives about 13,000 loads and is the first place to look.
 - Best-effort contexts together hold at most five of the strip writer's eight segment buffers, so a throttled best-effort context can no longer take them all. Two deadline contexts still share the buffers without a limit, and one eye at its write quota can hold all eight while the other eye's pixels wait for its write responses. Found by reasoning, not by a test.
-- A best-effort context with a quota of 0 that holds a unit blocks deadline work without bound, because its segment never reaches its preemption point. The specification requires a quota of at least 1.
+- A best-effort context with a quota of 0 that holds a unit blocks deadline work without bound, because its segment never reaches its preemption point. The specification requires a quota of at least 1. `dr1_quota0` shows it: the eyes' second and third frames wait until the holder is aborted (a known issue).
+- The blocking cases of the scatter, pyramid and flow units (`blocking_scatter`, `blocking_pyramid`, `blocking_flow`) fail because this design does not carry those units.
 - The blocking-term figures in the scheduling specification are estimates from queue depths, not measurements. The blocking case uses the full-width figure on a 128-pixel overlay, so it would pass a blocking well above what that overlay needs.
 - The command processor decodes in ring order, so a descriptor waiting for an occupied job slot holds back its whole ring. A fence wait on a later descriptor of the same context can therefore deadlock that context (the specification states this).
 - The AXI engine keeps one holding register a read port for completions of dropped reads. A second dropped read on a port that receives a beat every cycle delays read issue until a gap comes.
