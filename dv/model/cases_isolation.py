@@ -156,9 +156,8 @@ def scenario_blocking(case):
     holder = UnitContext(case, spec["ctx"], False, quota, spec.get("bucket"))
     frames = params.get("frames", 2)
     latency = case.worst_latency()
-    term_quota = max(1, min(quota))
     bursts, cycles = BLOCKING_ROWS[unit]
-    blocking = model.blocking_term(term_quota, latency, bursts, cycles)
+    blocking = cases_stream.blocking_term(case, [holder], bursts, cycles)
     expect = cases_stream.StreamExpect()
 
     # Holder
@@ -205,7 +204,7 @@ def scenario_blocking(case):
         for context in eyes + [holder]:
             program.write(ctx_reg(context.ctx, model.CTX_SAVE_BASE_LO), context.save_base & 0xFFFF_FF00)
             program.write(ctx_reg(context.ctx, model.CTX_SAVE_BASE_HI), context.save_base >> 32)
-    program.comment(f"holder doorbell; blocking term {blocking} cycles at quota {term_quota}, "
+    program.comment(f"holder doorbell; blocking term {blocking} cycles, "
                     f"first read due {limit} cycles after each eye doorbell")
     model.program_doorbell(program, holder.ctx, len(holder.jobs))
     program.wait(params.get("settle", 3000))

@@ -227,8 +227,12 @@ def stream_allowance(case, pixels: int, tready_backpressure: int) -> int:
     return pixels // 2 + streaming + 2 * latency(case) + 200
 
 
-def stream_blocking(case, quota: int) -> int:
-    return model.blocking_term(quota, latency(case), STREAM_STRIP_BURSTS, STREAM_STRIP_CYCLES)
+def blocking_term(case, holders: list[StreamContext], bursts: int = model.WARP_STRIP_BURSTS,
+                  cycles: int = model.WARP_STRIP_CYCLES) -> int:
+    """The specification's blocking term for the smallest quota among the best-effort holders. A
+    quota of 0 counts as 1, because the specification gives no bound for it."""
+    quota = max(1, min(min(holder.quota) for holder in holders))
+    return model.blocking_term(quota, latency(case), bursts, cycles)
 
 
 # Program pieces
@@ -416,8 +420,7 @@ def scenario_stream_scanout(case):
     rate = scanout["pixels_per_kilocycle"]
 
     # Strip s can start only once strip s - depth has drained, so the deadlines follow the drain.
-    quota = min(min(context.quota) for context in others)
-    blocking = model.blocking_term(quota, latency(case))
+    blocking = blocking_term(case, others)
     program = case.program
     expect = StreamExpect()
     frames = eye_spec.get("frames", 1)
@@ -482,7 +485,7 @@ def scenario_stream_preempt(case):
     sink_config(case, expect, sink.get("grants", 2), 0xF, backpressure)
 
     program = case.program
-    blocking = stream_blocking(case, min(overlay.quota))
+    blocking = blocking_term(case, [overlay], STREAM_STRIP_BURSTS, STREAM_STRIP_CYCLES)
     strip_pixels = eye_spec["width"] * strip_rows
     allowance = stream_allowance(case, strip_pixels, backpressure)
     plan = {"allowance": allowance, "interval": len(eyes) * allowance,
