@@ -254,8 +254,7 @@ def early_check(case, contexts: list[StreamContext], delay: int = 3000):
         case.program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
 
 
-def finish(case, contexts: list[StreamContext], fences: dict[int, int], budget: int,
-           misses: dict[int, int] | None = None):
+def finish(case, contexts: list[StreamContext], fences: dict[int, int], budget: int):
     program = case.program
     program.comment("completion")
     for context in contexts:
@@ -265,7 +264,7 @@ def finish(case, contexts: list[StreamContext], fences: dict[int, int], budget: 
     for context in contexts:
         program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
         if context.deadline_class:
-            program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), (misses or {}).get(context.ctx, 0))
+            program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), 0)
     program.read(model.REG_IRQ_STATUS, 0, IRQ_STREAM_WATCHDOG)
 
 
@@ -365,18 +364,6 @@ def scenario_stream_throughput(case):
     case.max_cycles = 2 * budget
 
 
-def paced_eyes(case, eyes: list[StreamContext], surfaces: list[Surface], strip_rows: int, lead: int,
-               tready_backpressure: int, frames: int = 1) -> dict:
-    """Eye frames whose strips are due at the doorbell plus lead plus e allowances plus s intervals,
-    so the eyes alternate strip by strip as in the memory isolation cases."""
-    strip_pixels = surfaces[0].width * strip_rows
-    allowance = stream_allowance(case, strip_pixels, tready_backpressure)
-    plan = {"allowance": allowance, "interval": len(eyes) * allowance, "lead": lead + allowance}
-    strips = -(-surfaces[0].height // strip_rows)
-    plan["frame"] = plan["lead"] + (len(eyes) - 1) * allowance + (strips - 1) * plan["interval"] + 400
-    return plan
-
-
 def ring_eye_frame(case, eyes, surfaces, strip_rows, plan, frame: int):
     program = case.program
     program.comment(f"eye frame {frame}: strips due from {plan['lead']} cycles after the doorbell, "
@@ -419,7 +406,6 @@ def scenario_stream_scanout(case):
     scanout = params["scanout"]
     rate = scanout["pixels_per_kilocycle"]
 
-    # Strip s can start only once strip s - depth has drained, so the deadlines follow the drain.
     blocking = blocking_term(case, others)
     program = case.program
     expect = StreamExpect()
@@ -439,6 +425,8 @@ def scenario_stream_scanout(case):
     drain = strip_pixels * 1000 // rate
     allowance = stream_allowance(case, strip_pixels, 0)
     lead = latency(case) + 100 + blocking + allowance
+
+    # A strip can start only once its FIFO has room, so the strips fall due at the drain's pace
     interval = max(drain, 2 * allowance)
     program.comment(f"eye frames: strip s due {lead} + s * {interval} cycles after the doorbell "
                     f"(scanout of a strip takes {drain})")
