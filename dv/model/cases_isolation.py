@@ -40,6 +40,10 @@ class RawJob:
     def words(self) -> list[int]:
         return self.descriptor
 
+    def set_deadline(self, deadline: int):
+        self.descriptor[2] = deadline & 0xFFFF_FFFF
+        self.descriptor[3] = (deadline >> 32) & 0xFFFF_FFFF
+
 
 def descriptor(job_type: int, deadline: int, fields: dict[int, int], pixels: tuple[int, int]) -> RawJob:
     """Descriptor words; pixels is the full-resolution size, for the cycle budget only."""
@@ -184,6 +188,10 @@ def scenario_blocking(case):
             eye.homography = cases_stream.pose({"kind": "rotation", "degrees": 5.0 - 10.0 * index},
                                                eye_spec["width"], eye_spec["height"], case.rng)
             eye.output(eye.surfaces[0])
+        else:
+            # Every frame's job, so that the windows programmed at set-up cover their surfaces
+            for _ in range(frames):
+                unit_job(eye, unit, eye_spec["size"], 0)
         eyes.append(eye)
     if unit in ("warp", "stream"):
         strip_rows = eye_spec["strip_rows"]
@@ -217,7 +225,7 @@ def scenario_blocking(case):
             if unit in ("warp", "stream"):
                 eye.job(eye.surfaces[0], strip_rows, None, deadline, interval, reuse_output=True)
             else:
-                unit_job(eye, unit, eye_spec["size"], deadline)
+                eye.jobs[frame].set_deadline(deadline)
             model.program_doorbell(program, eye.ctx, frame + 1)
         label = f"blocking_{unit}_frame{frame}"
         program.lines.append(f"latency_check {label} {eyes[0].ctx} rd {READ_STREAM[unit]} {limit} {frame_cycles}")
