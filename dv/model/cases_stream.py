@@ -17,6 +17,8 @@ QUIET_WATCHDOG = 64
 STREAM_STRIP_BURSTS = 780
 STREAM_STRIP_CYCLES = 8640
 OUTPUT_OFFSET = 0x0200_0000
+# Stream strips that can be started and not yet complete in the buffer, all of which a stop closes
+STARTED_STRIPS = 3
 SEGMENT = 64
 CANARY = 0xC300_0000
 
@@ -54,7 +56,7 @@ class StreamExpect:
         strips = []
         for index, first in enumerate(range(0, pixels.shape[0], strip_rows)):
             lines = pixels[first:first + strip_rows]
-            assert lines.shape[0] in (8, 16), "a stream strip has 8 or 16 lines"
+            assert strip_rows in (8, 16), "stream strips have 8 or 16 rows"
             strips.append(StreamStrip(index, lines, (skips or {}).get(index, [])))
         self.channels.setdefault(channel, []).append((mode, strips))
 
@@ -225,8 +227,12 @@ def stream_allowance(case, pixels: int, tready_backpressure: int) -> int:
     return pixels // 2 + streaming + 2 * latency(case) + 200
 
 
-def stream_blocking(case, quota: int) -> int:
-    return model.blocking_term(quota, latency(case), STREAM_STRIP_BURSTS, STREAM_STRIP_CYCLES)
+def blocking_term(case, holders: list[StreamContext], bursts: int = model.WARP_STRIP_BURSTS,
+                  cycles: int = model.WARP_STRIP_CYCLES) -> int:
+    """The specification's blocking term for the smallest quota among the best-effort holders. A
+    quota of 0 counts as 1, because the specification gives no bound for it."""
+    quota = max(1, min(min(holder.quota) for holder in holders))
+    return model.blocking_term(quota, latency(case), bursts, cycles)
 
 
 # Program pieces
@@ -248,8 +254,7 @@ def early_check(case, contexts: list[StreamContext], delay: int = 3000):
         case.program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
 
 
-def finish(case, contexts: list[StreamContext], fences: dict[int, int], budget: int,
-           misses: dict[int, int] | None = None):
+def finish(case, contexts: list[StreamContext], fences: dict[int, int], budget: int):
     program = case.program
     program.comment("completion")
     for context in contexts:
@@ -259,7 +264,7 @@ def finish(case, contexts: list[StreamContext], fences: dict[int, int], budget: 
     for context in contexts:
         program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
         if context.deadline_class:
-            program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), (misses or {}).get(context.ctx, 0))
+            program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), 0)
     program.read(model.REG_IRQ_STATUS, 0, IRQ_STREAM_WATCHDOG)
 
 
@@ -359,18 +364,6 @@ def scenario_stream_throughput(case):
     case.max_cycles = 2 * budget
 
 
-def paced_eyes(case, eyes: list[StreamContext], surfaces: list[Surface], strip_rows: int, lead: int,
-               tready_backpressure: int, frames: int = 1) -> dict:
-    """Eye frames whose strips are due at the doorbell plus lead plus e allowances plus s intervals,
-    so the eyes alternate strip by strip as in the memory isolation cases."""
-    strip_pixels = surfaces[0].width * strip_rows
-    allowance = stream_allowance(case, strip_pixels, tready_backpressure)
-    plan = {"allowance": allowance, "interval": len(eyes) * allowance, "lead": lead + allowance}
-    strips = -(-surfaces[0].height // strip_rows)
-    plan["frame"] = plan["lead"] + (len(eyes) - 1) * allowance + (strips - 1) * plan["interval"] + 400
-    return plan
-
-
 def ring_eye_frame(case, eyes, surfaces, strip_rows, plan, frame: int):
     program = case.program
     program.comment(f"eye frame {frame}: strips due from {plan['lead']} cycles after the doorbell, "
@@ -413,9 +406,7 @@ def scenario_stream_scanout(case):
     scanout = params["scanout"]
     rate = scanout["pixels_per_kilocycle"]
 
-    # Strip s can start only once strip s - depth has drained, so the deadlines follow the drain.
-    quota = min(min(context.quota) for context in others)
-    blocking = model.blocking_term(quota, latency(case))
+    blocking = blocking_term(case, others)
     program = case.program
     expect = StreamExpect()
     frames = eye_spec.get("frames", 1)
@@ -434,6 +425,8 @@ def scenario_stream_scanout(case):
     drain = strip_pixels * 1000 // rate
     allowance = stream_allowance(case, strip_pixels, 0)
     lead = latency(case) + 100 + blocking + allowance
+
+    # A strip can start only once its FIFO has room, so the strips fall due at the drain's pace
     interval = max(drain, 2 * allowance)
     program.comment(f"eye frames: strip s due {lead} + s * {interval} cycles after the doorbell "
                     f"(scanout of a strip takes {drain})")
@@ -480,7 +473,7 @@ def scenario_stream_preempt(case):
     sink_config(case, expect, sink.get("grants", 2), 0xF, backpressure)
 
     program = case.program
-    blocking = stream_blocking(case, min(overlay.quota))
+    blocking = blocking_term(case, [overlay], STREAM_STRIP_BURSTS, STREAM_STRIP_CYCLES)
     strip_pixels = eye_spec["width"] * strip_rows
     allowance = stream_allowance(case, strip_pixels, backpressure)
     plan = {"allowance": allowance, "interval": len(eyes) * allowance,
@@ -576,7 +569,7 @@ def scenario_stream_stop(case):
     for eye in eyes:
         model.program_doorbell(program, eye.ctx, 2)
     stream_wait(program, channel, error_strip + 1, budget)
-    program.lines.append(f"stream_errors {channel} 1")
+    program.lines.append(f"stream_errors {channel} 1 {STARTED_STRIPS}")
 
     program.comment("context reset with the bucket off, and a re-run")
     program.write(ctx_reg(victim.ctx, model.CTX_EVENT), 0xF)
@@ -593,7 +586,7 @@ def scenario_stream_stop(case):
     fences = {eye.ctx: 2 for eye in eyes}
     fences[victim.ctx] = 1
     finish(case, eyes + [victim], fences, budget)
-    program.lines.append(f"stream_errors {channel} 1")
+    program.lines.append(f"stream_errors {channel} 1 {STARTED_STRIPS}")
     add_memory(case, eyes + [victim], fences)
     case.max_cycles = 4 * budget
 

@@ -63,8 +63,10 @@ Each figure names the make target that measured it. Targets are the requirements
 | Spread of bytes among equal-weight best-effort contexts over 1,000,000 cycles, eyes running, one context faulting (`dr5_fairness`) | within 10% | 3.3% (2,557,312 to 2,643,328 bytes among the five that do not fault) | `make long` |
 | Synthesis of `asw_flow_top` at the slow corner | 575 MHz | met with 1 ps to spare by the synthesis estimate of the layout: 655,607 cells, 101,948 registers, 187,346 µm² (second attempt; the first missed by 35 ps on a tile cache path, which was pipelined) | `make synth` |
 | Synthesis of `asw_mv_top` at the slow corner, with the stream path | 575 MHz | met with 21 ps to spare by the synthesis estimate of the layout: 664,177 cells, 103,211 registers, 188,737 µm². The latest path is in the scheduler's deadline check | `make synth SYNTH_TOP=asw_mv_top` |
-| Stream output over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% AXI backpressure and 20% TREADY drops (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.174 pixels a clock (1,469,912 cycles), missed (the stream carries at most 3.2 under this backpressure) | `make throughput` |
 | Stream output at 2160 wide with 20% random backpressure on TREADY and on the pixel port (`out_stream` unit test) | at least 3.4 pixels a clock | 3.18 pixels a clock, missed (the stream carries at most 3.2 under this backpressure) | `make test` |
+| Warp output to the stream over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% backpressure on AXI and on TREADY (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.174 pixels a clock (1,469,912 cycles), missed for the same reason | `make throughput` |
+| Delay from an eye doorbell to its first tile read behind a full-width best-effort warp strip at a write quota of 1 (`isolation_suspend`, three frames) | the warp row of the blocking term plus fetch and start, 27,524 cycles | 1,513 to 2,322 cycles in the two simulators | `make test` |
+| The same behind a 2160-wide best-effort stream strip at quota 1 (`dr1_stream_quota1`, two frames) | the stream row of the blocking term plus fetch and start, 165,164 cycles | 67,126 and 102,260 cycles | `make test` |
 | Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`). The three stream mutants added since (M22 to M24) were run alone and killed by `out_stream`, and the whole table has not been run again | `make mutants` |
 
 Flow accuracy (mean endpoint error against the float64 model and against ground truth) is not measured, because the flow path is not built. Line and branch coverage, formal proofs and layout (`make pnr`) are not run yet: they join once every unit runs at the top level.
@@ -74,14 +76,15 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 - The vector scatter, gradient unit, flow solver and pyramid builder are specified but not built. Their job types fault with `DESC_TYPE`.
 - `make synth` meets 575 MHz only by the synthesis estimate, with 1 ps to spare, and no layout has been run, so the margin after placement and routing is unknown. The tile cache's tag commit signal drives about 13,000 loads and is the first place to look.
 - The strip writer's eight segment buffers are shared with two limits: every context holds at most six, and best-effort contexts together at most five. Two best-effort contexts can still fill the five between them, so one throttled best-effort context can hold up another best-effort context's pixels. Found by reasoning, not by a test.
-- A best-effort context with a quota of 0 that holds a unit blocks deadline work without bound, because its segment never reaches its preemption point. The specification requires a quota of at least 1.
+- A best-effort context with a quota of 0 that holds a unit blocks deadline work without bound, because its segment never reaches its preemption point. The specification requires a quota of at least 1. `dr1_quota0` shows it: the eyes' second and third frames wait until the holder is aborted (a known issue).
+- The blocking cases of the scatter, pyramid and flow units (`blocking_scatter`, `blocking_pyramid`, `blocking_flow`) fail because this design does not carry those units.
 - The blocking-term figures in the scheduling specification are estimates from queue depths, not measurements. The blocking case uses the full-width figure on a 128-pixel overlay, so it would pass a blocking well above what that overlay needs.
 - The command processor decodes in ring order, so a descriptor waiting for an occupied job slot holds back its whole ring. A fence wait on a later descriptor of the same context can therefore deadlock that context (the specification states this).
 - The AXI engine keeps one holding register a read port for completions of dropped reads. A second dropped read on a port that receives a beat every cycle delays read issue until a gap comes.
 - The tile cache stalls a whole tag pass when any one of its tile classes has no free line, and no test covers the limit on how long a fill beat may wait.
 - Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock, and each strip start costs 39 cycles before its first beat.
 - The SR-4 case (commit through another unit's segment start) is tested only through a resumed warp strip, because no second unit is built.
-- Three of the new stream tests fail and are listed in `dv/tests/known_issues.txt`: `stream_fault` expects the fault in the second strip although the first strip already reads the faulting tile, `stream_scanout` stops at a program line that the testbench cannot parse, and `stream_sink_selftest` stops before its verdict line in both simulators. The merged blocking cases of the scatter, pyramid and flow units fail because those units are not built on this branch. The other stream cases pass in the simulator, and the stream path also has its own unit testbench (`out_stream`).
+- The stream cases compare every header, line and sideband bit with the model at the top level, and the stream path also has its own unit testbench (`out_stream`). The full-eye stream throughput case runs outside CI (`make throughput`).
 - The warp target of 3.4 pixels a clock cannot hold on the stream with 20% random backpressure on TREADY, because the stream carries four pixels a beat and so at most 3.2 pixels a clock when TREADY is low on 20% of the cycles. The full-eye stream case measures 3.174 pixels a clock and the unit testbench 3.18. The miss is closed as a limit of the stream width under that backpressure, because no design change can carry more than 3.2.
 - The stream reorder buffer is one one-read-one-write RAM of 8,704 x 128 bits, which the RAM wrapper builds from 136 register-file macros. Two one-port banks would be smaller but have not been tried.
 - A stream strip's `SEG_STOPPED` completion can reach the scheduler before the `SEG_DONE` completion of an earlier strip of the same stopped context. The scheduler counts completions and does not check stopped contexts, so nothing depends on their order, but the general rule of in-order completions has this exception.
