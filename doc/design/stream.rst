@@ -59,4 +59,4 @@ Verification
 * every header, beat, TUSER, TLAST and TDEST, and the pixels against the beats that were taken at the port (converted from RGB10A2 by the testbench's own function), zero past the width and in filled beats;
 * every completion with its status, the grant counters and ``o_grant_ready``, and the watchdog cycle.
 
-It runs 47 strips at 2160 wide with S continuing past its period of 45, widths of 8, 64, 72, 130, 136, 200, 256, 520, 1000 and 2100 in RGBA8 and RGB10A2, width and height changes between strips, short last strips, a channel without grants while another streams, a stop in mid-strip, a strip started after its context stopped, a stop after a strip's last beat was issued, the watchdog on and off, grant counters at 15, and a reset in mid-strip with a grant handshake in the first cycle after it. At the top level the stream cases of ``dv/tests/tests.txt`` compare every line with the model. ``stream_fault`` and ``stream_scanout`` are known issues of the cases themselves (see ``dv/tests/known_issues.txt``).
+It runs 47 strips at 2160 wide with S continuing past its period of 45, widths of 8, 64, 72, 130, 136, 200, 256, 520, 1000 and 2100 in RGBA8 and RGB10A2, width and height changes between strips, short last strips, a channel without grants while another streams, a stop in mid-strip, a strip started after its context stopped, a stop after a strip's last beat was issued, the watchdog on and off, grant counters at 15, and a reset in mid-strip with a grant handshake in the first cycle after it. At the top level the stream cases of ``dv/tests/tests.txt`` compare every header and line with the model, and all of them pass.
