@@ -42,6 +42,10 @@ Built and tested in this release:
 - Vector scatter: phase scaling, forward splat into a 34-row on-chip ring with read-modify-write forwarding at one splat a clock, depth and motion collision rule, hole fill from the background neighbour, segment completion after the last write response. Both variants carry it.
 
 Specified but not built yet: the ASW_MV stream path, whose outputs `asw_mv_top` drives idle (`o_tvalid`, `o_grant_ready` and `o_hdr_valid` low).
+- Strip writer: 256-byte bursts with strobes at the right edge, per-context order without head-of-line blocking, strip completion after the last write response, at most six of its eight segment buffers held by one context and five by best-effort contexts.
+- Stream output (ASW_MV): per-channel grant counters, an in-place reorder buffer of 16 rows of 2160 pixels with the t·S mod (N - 1) addressing, strip headers, RGB10A2 to RGBA8 conversion, closing of stopped strips and the TREADY watchdog. See `doc/design/stream.rst`.
+
+Specified but not built yet: the vector scatter, gradient unit, flow solver and pyramid builder (their job types fault with `DESC_TYPE`).
 
 The specification is `doc/interface.rst`, and software sees the block through the register header `include/asw_regs.h`. The design review findings and their tests are in `doc/design_review.rst`, and the test plan in `dv/tests/README.rst`. Everything that names the simulator, synthesis, layout and equivalence tools lives in `tools/` (see `tools/README.rst`).
 
@@ -70,6 +74,12 @@ Each figure names the make target that measured it. Targets are the requirements
 | Flow block iterations a clock at level 0, rows of 128 blocks, fixed 200-cycle latency (`flow_perf`, unit testbench of the flow path) | at least 0.125 | 0.137 (1,536 in 11,181 to 11,184 cycles) | `make test` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency, from the first start to the last level-0 completion (`pyr_perf`, unit testbench of the pyramid builder) | at least 4 pixels a clock | 4.46 (131,072 pixels in 29,417 cycles) | `make test` |
 | Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
+| Synthesis of `asw_mv_top` at the slow corner, with the stream path | 575 MHz | met with 21 ps to spare by the synthesis estimate of the layout: 664,177 cells, 103,211 registers, 188,737 µm². The latest path is in the scheduler's deadline check | `make synth SYNTH_TOP=asw_mv_top` |
+| Stream output at 2160 wide with 20% random backpressure on TREADY and on the pixel port (`out_stream` unit test) | at least 3.4 pixels a clock | 3.18 pixels a clock, missed (the stream carries at most 3.2 under this backpressure) | `make test` |
+| Warp output to the stream over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% backpressure on AXI and on TREADY (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.174 pixels a clock (1,469,912 cycles), missed for the same reason | `make throughput` |
+| Delay from an eye doorbell to its first tile read behind a full-width best-effort warp strip at a write quota of 1 (`isolation_suspend`, three frames) | the warp row of the blocking term plus fetch and start, 27,524 cycles | 1,513 to 2,322 cycles in the two simulators | `make test` |
+| The same behind a 2160-wide best-effort stream strip at quota 1 (`dr1_stream_quota1`, two frames) | the stream row of the blocking term plus fetch and start, 165,164 cycles | 67,126 and 102,260 cycles | `make test` |
+| Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`). The three stream mutants added since (M22 to M24) were run alone and killed by `out_stream`, and the whole table has not been run again | `make mutants` |
 
 Flow accuracy (mean endpoint error against the float64 model and against ground truth) is not measured, because the flow path is not built. Line and branch coverage, formal proofs and layout (`make pnr`) are not run yet: they join once every unit runs at the top level.
 
@@ -83,6 +93,11 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 - `make synth` meets 575 MHz only by the synthesis estimate, with 1 ps to spare, and no layout has been run, so the margin after placement and routing is unknown. The tile cache's tag commit signal drives about 13,000 loads and is the first place to look.
 - The strip writer shares its eight segment buffers among contexts. A context whose writes are not eligible can fill all of them while the warp keeps producing its pixels, and then holds up other contexts' pixels at the pixel port. Found by reasoning, not by a test.
 - The pyramid builder pays the read latency once a strip, and above level 0 the write latency as well. Its first-pass figure comes from a 512-pixel-wide unit test, and no full-eye pyramid has been run.
+- The vector scatter, gradient unit, flow solver and pyramid builder are specified but not built. Their job types fault with `DESC_TYPE`.
+- `make synth` meets 575 MHz only by the synthesis estimate, with 1 ps to spare, and no layout has been run, so the margin after placement and routing is unknown. The tile cache's tag commit signal drives about 13,000 loads and is the first place to look.
+- The strip writer's eight segment buffers are shared with two limits: every context holds at most six, and best-effort contexts together at most five. Two best-effort contexts can still fill the five between them, so one throttled best-effort context can hold up another best-effort context's pixels. Found by reasoning, not by a test.
+- A best-effort context with a quota of 0 that holds a unit blocks deadline work without bound, because its segment never reaches its preemption point. The specification requires a quota of at least 1. `dr1_quota0` shows it: the eyes' second and third frames wait until the holder is aborted (a known issue).
+- The blocking cases of the scatter, pyramid and flow units (`blocking_scatter`, `blocking_pyramid`, `blocking_flow`) fail because this design does not carry those units.
 - The blocking-term figures in the scheduling specification are estimates from queue depths, not measurements. The blocking case uses the full-width figure on a 128-pixel overlay, so it would pass a blocking well above what that overlay needs.
 - The command processor decodes in ring order, so a descriptor waiting for an occupied job slot holds back its whole ring. A fence wait on a later descriptor of the same context can therefore deadlock that context (the specification states this).
 - The AXI engine keeps one holding register a read port for completions of dropped reads. A second dropped read on a port that receives a beat every cycle delays read issue until a gap comes.
@@ -92,3 +107,7 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 - There are no stream cases yet.
 - The flow solver has not been through `make synth`. Each stage holds at most one 16x16 partial product or one add, but the widest adds are 45 to 50 bits (det, the discriminant, Nx and Ny, the signed A·R and its rounding) and N is shifted by up to 40 bits in one stage.
 - The flow unit drains the gradient unit and solver at the end of every block row before it takes the next start, so the short rows of the top levels run at the latency of three sweeps rather than at the gradient unit's rate.
+- The stream cases compare every header, line and sideband bit with the model at the top level, and the stream path also has its own unit testbench (`out_stream`). The full-eye stream throughput case runs outside CI (`make throughput`).
+- The warp target of 3.4 pixels a clock cannot hold on the stream with 20% random backpressure on TREADY, because the stream carries four pixels a beat and so at most 3.2 pixels a clock when TREADY is low on 20% of the cycles. The full-eye stream case measures 3.174 pixels a clock and the unit testbench 3.18. The miss is closed as a limit of the stream width under that backpressure, because no design change can carry more than 3.2.
+- The stream reorder buffer is one one-read-one-write RAM of 8,704 x 128 bits, which the RAM wrapper builds from 136 register-file macros. Two one-port banks would be smaller but have not been tried.
+- A stream strip's `SEG_STOPPED` completion can reach the scheduler before the `SEG_DONE` completion of an earlier strip of the same stopped context. The scheduler counts completions and does not check stopped contexts, so nothing depends on their order, but the general rule of in-order completions has this exception.
