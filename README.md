@@ -65,7 +65,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Synthesis of `asw_mv_top` at the slow corner, with the stream path | 575 MHz | met with 21 ps to spare by the synthesis estimate of the layout: 664,177 cells, 103,211 registers, 188,737 µm². The latest path is in the scheduler's deadline check | `make synth SYNTH_TOP=asw_mv_top` |
 | Stream output at 2160 wide with 20% random backpressure on TREADY and on the pixel port (`out_stream` unit test) | at least 3.4 pixels a clock | 3.18 pixels a clock, missed (the stream carries at most 3.2 under this backpressure) | `make test` |
 | Warp output to the stream over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% backpressure on AXI and on TREADY (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.174 pixels a clock (1,469,912 cycles), missed for the same reason | `make throughput` |
-| Delay from an eye doorbell to its first tile read behind a full-width best-effort warp strip at a write quota of 1 (`isolation_suspend`, three frames) | the warp row of the blocking term plus fetch and start, 27,524 cycles | 1,513 to 2,322 cycles in the two simulators | `make test` |
+| Delay from an eye doorbell to its first tile read behind a full-width best-effort warp strip at a write quota of 1 (`isolation_suspend`, three frames) | the warp row of the blocking term plus fetch and start, 27,524 cycles | 1,811 to 2,322 cycles | `make test` |
 | The same behind a 2160-wide best-effort stream strip at quota 1 (`dr1_stream_quota1`, two frames) | the stream row of the blocking term plus fetch and start, 165,164 cycles | 67,126 and 102,260 cycles | `make test` |
 | Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`). The three stream mutants added since (M22 to M24) were run alone and killed by `out_stream`, and the whole table has not been run again | `make mutants` |
 
