@@ -229,10 +229,11 @@ def stream_allowance(case, pixels: int, tready_backpressure: int) -> int:
 
 def blocking_term(case, holders: list[StreamContext], bursts: int = model.WARP_STRIP_BURSTS,
                   cycles: int = model.WARP_STRIP_CYCLES) -> int:
-    """The specification's blocking term for the smallest quota among the best-effort holders. A
-    quota of 0 counts as 1, because the specification gives no bound for it."""
-    quota = max(1, min(min(holder.quota) for holder in holders))
-    return model.blocking_term(quota, latency(case), bursts, cycles)
+    """The specification's blocking term for the best-effort holders. A boosted holder is served
+    at the global limits, so its own quotas do not change the result."""
+    read_quota = min(holder.quota[0] for holder in holders)
+    write_quota = min(holder.quota[1] for holder in holders)
+    return model.blocking_term(read_quota, write_quota, latency(case), bursts, cycles)
 
 
 # Program pieces
@@ -285,7 +286,9 @@ def add_memory(case, contexts: list[StreamContext], fences: dict[int, int | None
         for index, window in enumerate(context.windows()):
             case.config_extra.append(f"window {context.ctx} {index} {window.base:x} {window.limit:x} "
                                      f"{window.perm()}")
-        case.config_extra.append(f"quota {context.ctx} {context.quota[0]} {context.quota[1]}")
+        boostable = any(other.deadline_class for other in contexts)
+        quota = model.memory_quota(context.quota, context.deadline_class, boostable)
+        case.config_extra.append(f"quota {context.ctx} {quota[0]} {quota[1]}")
 
 
 def job_cycles(contexts: list[StreamContext]) -> int:
