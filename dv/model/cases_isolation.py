@@ -1,0 +1,273 @@
+"""Isolation cases with every unit: eye chains on deadlines beside best-effort chains that flood or fault."""
+
+from __future__ import annotations
+
+import dataclasses
+
+import asw_flow_model as flow
+import asw_model as model
+import asw_scatter_model as scatter
+import cases_flow
+from asw_model import ctx_reg
+
+SPILL_ALIGN = 1 << 20
+
+
+def chain_specs(chain: dict) -> list[dict]:
+    """Both pyramids, the flow between them, the scatter and the warp, each waiting for the one before."""
+    width, height = chain["frame"]
+    levels = chain.get("levels", 3)
+    scene = {"kind": "texture", "shift": chain.get("shift", [3.0, -2.0])}
+    return [
+        {"kind": "pyramid", "frame": [width, height], "take": "older", "last_level": levels, "scene": scene},
+        {"kind": "pyramid", "frame": [width, height], "pair_of": 0, "last_level": levels},
+        {"kind": "flow", "from_pyramids": [1, 0], "top_level": levels, "wait": True, "wait_value": 2},
+        {"kind": "scatter", "source": 2, "phase": chain.get("phase", 128), "wait": True, "wait_value": 3},
+        {"kind": "warp", "colour_of": 1, "field": 3, "strip_rows": chain.get("strip_rows", 16),
+         "wait": True, "wait_value": 4},
+    ]
+
+
+class ChainContext(cases_flow.FlowContext):
+    """One context running the chain over its own surfaces. Repeats rewrite the same surfaces
+    with the same data, so a repeat that is cut short by an abort leaves them unchanged."""
+
+    def __init__(self, case, params: dict):
+        chain = params["chain"]
+        super().__init__(case, dict(params, pose=chain.get("pose", {"kind": "rotation", "degrees": 2.0}),
+                                    jobs=chain_specs(chain)))
+        self.role = params.get("role", "mix")
+        self.bucket = params.get("bucket")
+        self.warps = params.get("warps", 1)
+        self.spill_base = None
+        if self.role != "eye":
+            # Best-effort repeats write the warp output many times a frame
+            self.strip_check = None
+
+    # Jobs
+
+    def repeat(self, deadlines: list[int] | None = None):
+        """Appends the newest pyramid, flow, scatter and warps again, with fence waits on this repeat."""
+        first = len(self.jobs)
+        pyramid, flow_job, scatter_job, warp = self.jobs[1:5]
+        self.jobs.append(dataclasses.replace(pyramid, wait=False, wait_value=0))
+        self.jobs.append(dataclasses.replace(flow_job, wait_value=first + 1))
+        self.jobs.append(dataclasses.replace(scatter_job, wait_value=first + 2))
+        for _ in range(self.warps):
+            self.jobs.append(dataclasses.replace(warp, wait_value=first + 3))
+        if deadlines is not None:
+            self.set_deadlines(first, deadlines)
+
+    def first_warps(self):
+        warp = self.jobs[4]
+        for _ in range(self.warps - 1):
+            self.jobs.append(dataclasses.replace(warp))
+
+    def set_deadlines(self, first: int, deadlines: list[int], interval: int = 0):
+        for job, deadline in zip(self.jobs[first:], deadlines):
+            job.deadline = deadline & model.TIME_MASK
+            if isinstance(job, model.WarpJob):
+                job.strip_interval = interval
+
+    def spill(self):
+        """A last warp whose output runs out of a fourth window half-way down, so it faults in mid-job."""
+        warp = self.jobs[4]
+        rows = warp.height // 2
+        self.layout.gap()
+        self.spill_base = model.round_up(self.layout.next, SPILL_ALIGN)
+        self.spill_limit = self.spill_base + rows * warp.out_pitch - 1
+        self.layout.next = self.spill_base + warp.height * warp.out_pitch
+        self.jobs.append(dataclasses.replace(warp, out_base=self.spill_base, wait_value=len(self.jobs)))
+
+    def windows(self) -> list[model.Window]:
+        windows = super().windows()
+        if self.spill_base is not None:
+            windows.append(model.Window(self.spill_base, self.spill_limit, False, True))
+        return windows
+
+    # Registers
+
+    def setup(self, program: model.Program):
+        program.write(ctx_reg(self.ctx, model.CTX_SAVE_BASE_LO), self.save_base & 0xFFFF_FF00)
+        program.write(ctx_reg(self.ctx, model.CTX_SAVE_BASE_HI), self.save_base >> 32)
+        program.write(ctx_reg(self.ctx, model.CTX_FLOW_THRESHOLD), self.threshold)
+        bucket = self.bucket or {}
+        model.program_context(program, model.ContextSetup(
+            ctx=self.ctx, ring_base=self.ring_base, ring_log2=self.ring_log2, fence_addr=self.fence_addr,
+            windows=self.windows(), homography=self.homography, deadline_class=self.deadline_class,
+            weight=self.params.get("weight", 1), read_quota=self.quota[0], write_quota=self.quota[1],
+            bucket_enable=self.bucket is not None, bucket_rate=bucket.get("rate", 0),
+            bucket_depth=bucket.get("depth", 0)))
+
+    # Cycle estimates
+
+    def work(self, latency: int) -> dict[str, int]:
+        """Cycles of one repeat's work on each unit at half the specified rates, with a few
+        memory latencies for every segment because small frames are bound by latency."""
+        pyramid, flow_job, scatter_job, warp = self.jobs[1:5]
+        levels = flow.level_sizes(flow.half_up(pyramid.width), flow.half_up(pyramid.height), pyramid.last_level + 1)
+        pyramid_strips = sum(-(-height // 8) for _, height in levels)
+        block_rows = sum(flow.blocks(width, height)[1]
+                         for width, height in flow.level_sizes(flow_job.width, flow_job.height,
+                                                               flow_job.top_level + 1))
+        return {
+            "pyramid": pyramid.width * pyramid.height // 2 + 3 * latency * pyramid_strips,
+            "flow": 16 * flow_job.block_iterations() + 4 * latency * block_rows,
+            "scatter": scatter_job.rows * (6 * scatter_job.columns + 2 * latency) + 4 * latency,
+            "warp": warp.width * warp.height // 2 + 2 * latency * warp.strips,
+        }
+
+
+def eye_schedule(case, eyes: list[ChainContext], others: list[ChainContext]) -> dict:
+    """Offsets from an eye frame's doorbell to each job's deadline.
+
+    Every eye segment is a deadline segment, so each job's deadline allows both eyes' work on
+    that unit at half the specified rate, the wait for the best-effort holder and the jobs
+    before it. A deadline scatter job can wait for a whole best-effort scatter job, and the
+    warp strips follow the eye plan of the warp-only isolation cases."""
+    latency = case.worst_latency()
+    eye = eyes[0]
+    work = eye.work(latency)
+    blocking = model.blocking_term(16, 16, latency) + 4 * latency
+    longest_scatter = max([c.work(latency)["scatter"] for c in others] or [0])
+    pyramid_due = 2 * len(eyes) * work["pyramid"] + blocking
+    flow_due = pyramid_due + len(eyes) * work["flow"] + blocking
+    scatter_due = flow_due + len(eyes) * work["scatter"] + longest_scatter + blocking
+    warp = eye.jobs[4]
+    strip = int(warp.width * warp.strip_rows / 2) + 2 * latency + 200
+    interval = len(eyes) * strip
+    first_strip = scatter_due + blocking + strip
+    last = first_strip + (len(eyes) - 1) * strip + (warp.strips - 1) * interval
+    check = last + latency + 400
+    return {"pyramid": pyramid_due, "flow": flow_due, "scatter": scatter_due, "strip": strip,
+            "interval": interval, "warp": first_strip, "check": check, "period": check + 200}
+
+
+def scenario_isolation_chain(case):
+    """Eyes run the chain each frame with deadlines on every segment while best-effort contexts
+    repeat it, one of them floods with wide warp strips under a fast bucket and one faults in
+    mid-job; an optional window measures the best-effort contexts' bytes and then aborts them."""
+    import gen_case
+
+    params = case.params
+    program = case.program
+    contexts = [ChainContext(case, spec) for spec in params["chain_contexts"]]
+    case.flow_contexts = contexts
+    eyes = [c for c in contexts if c.role == "eye"]
+    others = [c for c in contexts if c.role != "eye"]
+    measure = params.get("measure")
+    aborted = set(measure["contexts"]) if measure else set()
+    eye_spec = params["eyes"]
+    plan = eye_schedule(case, eyes, others)
+
+    # Best-effort chains
+    for context in others:
+        context.first_warps()
+        for _ in range(context.params.get("repeats", 1) - 1):
+            context.repeat()
+        if context.role == "fault":
+            context.spill()
+        assert len(context.jobs) < 1 << context.ring_log2
+
+    # Eye frames at fixed times
+    begin = params.get("settle", 3000) + 40 * len(contexts) + 400
+    frames = eye_spec["frames"]
+    if measure:
+        frames = max(frames, -(-(measure.get("start_after", 0) + measure["window"]) // plan["period"]) + 1)
+    starts = [begin + frame * plan["period"] for frame in range(frames)]
+    for eye_index, eye in enumerate(eyes):
+        for frame, start in enumerate(starts):
+            if frame:
+                eye.repeat()
+            first = 0 if frame == 0 else len(eye.jobs) - 4
+            offsets = ([plan["pyramid"]] * (2 if frame == 0 else 1)
+                       + [plan["flow"], plan["scatter"], plan["warp"] + eye_index * plan["strip"]])
+            eye.set_deadlines(first, [start + offset for offset in offsets], plan["interval"])
+        assert len(eye.jobs) < 1 << eye.ring_log2, "ring too small for the eye frames"
+
+    # Set-up and best-effort doorbells
+    gen_case.prologue(program, case.variant)
+    for context in contexts:
+        context.setup(program)
+    program.comment("best-effort doorbells")
+    for context in others:
+        model.program_doorbell(program, context.ctx, len(context.jobs))
+    program.comment("eye frames every {period} cycles; pyramid, flow and scatter due {pyramid}, {flow} and "
+                    "{scatter} cycles after the doorbell, first strip {warp}, strips every {interval}".format(**plan))
+    assert program.cycle < begin
+
+    events = []
+    for frame, start in enumerate(starts):
+        events.append((start, 1, "frame", frame))
+        events.append((start + plan["check"], 2, "check", frame))
+    if measure:
+        opened = begin + measure.get("start_after", 0)
+        events.append((opened, 0, "bytes_start", 0))
+        events.append((opened + measure["window"], 0, "bytes_within", 0))
+        events.append((opened + measure["window"], 3, "abort", 0))
+
+    tails = {eye.ctx: 0 for eye in eyes}
+    for time, _, action, frame in sorted(events, key=lambda event: event[:2]):
+        program.wait_until(time)
+        if action == "frame":
+            program.comment(f"eye frame {frame}")
+            for eye in eyes:
+                tails[eye.ctx] = 5 if frame == 0 else tails[eye.ctx] + 4
+                model.program_doorbell(program, eye.ctx, tails[eye.ctx])
+        elif action == "check":
+            program.comment(f"eye frame {frame} complete")
+            for eye in eyes:
+                program.read(ctx_reg(eye.ctx, model.CTX_FENCE), 5 + 4 * frame)
+                program.read(ctx_reg(eye.ctx, model.CTX_MISS_COUNT), 0)
+                program.frame(eye.ctx)
+        elif action == "bytes_start":
+            program.comment("measurement window opens")
+            program.bytes_start()
+        elif action == "bytes_within":
+            program.comment(f"bytes over {measure['window']} cycles")
+            program.bytes_within(measure.get("percent", 10), measure["contexts"])
+        elif action == "abort":
+            program.comment("the measured contexts still hold work and are aborted")
+            for ctx in sorted(aborted):
+                program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
+
+    # Completion
+    latency = case.worst_latency()
+    # An aborted context only drains, so its unstarted repeats add nothing to the budget
+    budget = sum(context.budget() for context in contexts if context.ctx not in aborted) + 100_000
+    program.comment("completion")
+    for context in others:
+        ctx = context.ctx
+        if context.role == "fault":
+            program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
+            program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_WINDOW_WR, 0xF)
+            program.read(ctx_reg(ctx, model.CTX_FAULT_ADDR_LO), context.spill_base & 0xFFFF_FFFF, 0xFFF0_0000)
+            program.read(ctx_reg(ctx, model.CTX_FAULT_ADDR_HI), context.spill_base >> 32, 0xFF)
+            program.read(ctx_reg(ctx, model.CTX_FENCE), len(context.jobs) - 1)
+            program.read(ctx_reg(ctx, model.CTX_EVENT), model.EVENT_FAULT | model.EVENT_STOPPED,
+                         model.EVENT_FAULT | model.EVENT_STOPPED)
+        elif ctx in aborted:
+            program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
+            program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+        else:
+            model.program_wait_fence(program, ctx, len(context.jobs), budget)
+    model.program_wait_idle(program, budget)
+
+    boostable = bool(eyes)
+    for context in contexts:
+        ctx = context.ctx
+        if context.role != "fault" and ctx not in aborted:
+            program.read(ctx_reg(ctx, model.CTX_STATUS), 0, model.STATUS_JOBS)
+            program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+            program.read(ctx_reg(ctx, model.CTX_MISS_COUNT), 0)
+        if context.role == "eye":
+            program.read(ctx_reg(ctx, model.CTX_EVENT), 0, model.EVENT_MISS | model.EVENT_FAULT)
+        context.add_memory(case.memory)
+        fence = len(context.jobs) if context.role != "fault" and ctx not in aborted else None
+        context.add_expected(case.expect, fence)
+        case.config_extra += context.config(boostable)
+    end = max(time for time, *_ in events)
+    case.max_cycles = end + 3 * budget + 20 * latency
+
+
+SCENARIOS = {"isolation_chain": scenario_isolation_chain}
