@@ -270,4 +270,125 @@ def scenario_isolation_chain(case):
     case.max_cycles = end + 3 * budget + 20 * latency
 
 
-SCENARIOS = {"isolation_chain": scenario_isolation_chain}
+# ASW_MV
+
+
+def mv_context(case, spec: dict):
+    from cases_scatter import ScatterContext, generator
+
+    context = ScatterContext(spec, case.rng, generator(case))
+    context.role = spec.get("role", "mix")
+    return context
+
+
+def mv_setup(context) -> model.ContextSetup:
+    setup = context.setup()
+    bucket = context.params.get("bucket")
+    if bucket:
+        setup = dataclasses.replace(setup, bucket_enable=True, bucket_rate=bucket["rate"], bucket_depth=bucket["depth"])
+    return setup
+
+
+def scenario_isolation_stream(case):
+    """ASW_MV: eyes scatter their application vectors and stream the warp of each frame, with
+    deadlines on every segment, while best-effort contexts repeat scatter and warp to memory, one
+    of them floods with wide warp strips under a fast bucket and one faults in mid-warp."""
+    import cases_stream
+    import gen_case
+
+    params = case.params
+    program = case.program
+    latency = case.worst_latency()
+    contexts = [mv_context(case, spec) for spec in params["scatter_contexts"]]
+    case.scatter_list = contexts
+    eyes = [c for c in contexts if c.role == "eye"]
+    others = [c for c in contexts if c.role != "eye"]
+    strip_rows = eyes[0].warp.strip_rows
+    frames = params["eyes"]["frames"]
+
+    # Best-effort repeats of scatter, then the warps that read its field
+    for context in others:
+        for _ in range(context.params.get("repeats", 1)):
+            context.job(128)
+            scattered = context.fences()
+            for _ in range(context.params.get("warps", 1)):
+                context.warp_job(0, wait=True, wait_value=scattered)
+        if context.role == "fault":
+            warp = context.warp
+            context.warp_job(0, wait=True, wait_value=context.fences(),
+                             out_base=warp.out_base + warp.height // 2 * warp.out_pitch)
+
+    # Eye deadlines
+    def scatter_work(context) -> int:
+        return context.rows * (6 * context.columns + 2 * latency) + 4 * latency
+
+    eye = eyes[0]
+    pixels = eye.warp.width * strip_rows
+    blocking = model.blocking_term(16, 16, latency) + 4 * latency
+    scatter_due = len(eyes) * scatter_work(eye) + max([scatter_work(c) for c in others] or [0]) + blocking
+    allowance = cases_stream.stream_allowance(case, pixels, 0)
+    interval = len(eyes) * allowance
+    first_strip = scatter_due + blocking + allowance
+    strips = -(-eye.warp.height // strip_rows)
+    check = first_strip + (len(eyes) - 1) * allowance + (strips - 1) * interval + latency + 400
+    period = check + 200
+
+    expect = cases_stream.StreamExpect()
+    begin = params.get("settle", 3000) + 40 * len(contexts) + 400
+    starts = [begin + frame * period for frame in range(frames)]
+    for index, eye in enumerate(eyes):
+        channel = eye.params.get("channel", index)
+        for frame, start in enumerate(starts):
+            eye.job(128, deadline=start + scatter_due)
+            run = eye.warp_job(0, wait=True, wait_value=2 * frame + 1, to_stream=True, channel=channel,
+                               deadline=start + first_strip + index * allowance,
+                               interval=interval)
+            run.writes_output = False
+            expect.add(channel, "exact", model.to_stream(run.expected, eye.warp.fmt), strip_rows)
+    cases_stream.sink_config(case, expect, 2, 0xF, params.get("tready_backpressure", 0))
+
+    gen_case.prologue(program, case.variant)
+    program.write(model.REG_STREAM_WATCHDOG, cases_stream.QUIET_WATCHDOG)
+    for context in contexts:
+        model.program_context(program, mv_setup(context))
+    program.comment("best-effort doorbells")
+    for context in others:
+        model.program_doorbell(program, context.ctx, len(context.descriptors))
+    program.comment(f"eye frames every {period} cycles; scatter due {scatter_due} cycles after the doorbell, "
+                    f"first strip {first_strip}, strips every {interval}")
+    for frame, start in enumerate(starts):
+        program.wait_until(start)
+        program.comment(f"eye frame {frame}")
+        for eye in eyes:
+            model.program_doorbell(program, eye.ctx, 2 * frame + 2)
+        program.wait_until(start + check)
+        for eye in eyes:
+            program.read(ctx_reg(eye.ctx, model.CTX_FENCE), 2 * frame + 2)
+            program.read(ctx_reg(eye.ctx, model.CTX_MISS_COUNT), 0)
+
+    budget = sum(context.budget(latency) for context in contexts)
+    program.comment("completion")
+    for context in contexts:
+        ctx = context.ctx
+        if context.role == "fault":
+            program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
+            program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_WINDOW_WR, 0xF)
+            program.read(ctx_reg(ctx, model.CTX_FENCE), context.fences() - 1)
+        else:
+            model.program_wait_fence(program, ctx, context.fences(), budget)
+    model.program_wait_idle(program, budget)
+    for context in contexts:
+        if context.role != "fault":
+            program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+            program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), 0)
+            # The faulting warp rewrites part of its own output, so that context's surfaces are not compared
+            context.add_expected(case.expect, context.fences())
+        context.add_memory(case.memory)
+        case.config_extra += [line for line in context.config_lines(True) if not line.startswith("strip_check")]
+    for index, eye in enumerate(eyes):
+        program.lines.append(f"stream_count {eye.params.get('channel', index)} {frames * strips}")
+    program.read(model.REG_IRQ_STATUS, 0, cases_stream.IRQ_STREAM_WATCHDOG)
+    case.max_cycles = starts[-1] + period + 3 * budget
+
+
+SCENARIOS = {"isolation_chain": scenario_isolation_chain, "isolation_stream": scenario_isolation_stream}
