@@ -299,7 +299,7 @@ def scenario_isolation_stream(case):
     params = case.params
     program = case.program
     latency = case.worst_latency()
-    contexts = [mv_context(case, spec) for spec in params["scatter_contexts"]]
+    contexts = [mv_context(case, spec) for spec in params["mv_contexts"]]
     case.scatter_list = contexts
     eyes = [c for c in contexts if c.role == "eye"]
     others = [c for c in contexts if c.role != "eye"]

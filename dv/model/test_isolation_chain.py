@@ -1,0 +1,63 @@
+"""Self-tests of the isolation chain cases: eye deadlines and best-effort repeats."""
+
+import json
+
+import pytest
+
+import asw_model as model
+import cases_flow
+import cases_isolation_chain
+import gen_case
+
+
+def built(name):
+    case = gen_case.Case(name, json.loads((gen_case.CASE_DIR / f"{name}.json").read_text()))
+    case.build()
+    return case
+
+
+@pytest.mark.parametrize("name", ["iso_chain", "iso_chain_long"])
+def test_eye_deadlines_within_frame(name):
+    case = built(name)
+    eyes = [c for c in case.flow_contexts if c.role == "eye"]
+    others = [c for c in case.flow_contexts if c.role != "eye"]
+    plan = cases_isolation_chain.eye_schedule(case, eyes, others)
+
+    # Frame 0 has both pyramids, later frames the newest one only
+    for index, eye in enumerate(eyes):
+        frames = [eye.jobs[:5]] + [eye.jobs[first:first + 4] for first in range(5, len(eye.jobs), 4)]
+        for jobs in frames:
+            start = jobs[-1].deadline - plan["warp"] - index * plan["strip"]
+            deadlines = [job.deadline - start for job in jobs]
+            assert deadlines == sorted(deadlines) and deadlines[0] > 0
+            warp = jobs[-1]
+            last_strip = deadlines[-1] + (warp.strips - 1) * warp.strip_interval
+            assert last_strip < plan["check"]
+            assert warp.strip_interval == plan["interval"]
+
+
+@pytest.mark.parametrize("name", ["iso_chain", "iso_chain_long"])
+def test_best_effort_repeats_rewrite_same_surfaces(name):
+    case = built(name)
+    for context in case.flow_contexts:
+        if context.role == "eye":
+            continue
+        # The older frame's pyramid runs once, and every later job repeats one of the next four
+        first = {type(job): job.words()[2:] for job in context.jobs[1:5]}
+        fences = 1
+        for job in context.jobs[1:]:
+            if context.spill_base is not None and job is context.jobs[-1]:
+                assert job.out_base == context.spill_base
+                continue
+            assert job.words()[2:] == first[type(job)]
+            # Every wait names a fence that an earlier descriptor of the ring signals
+            assert not job.wait or job.wait_value <= fences
+            fences += job.signal
+
+
+def test_fault_window_ends_half_way():
+    case = built("iso_chain")
+    context = next(c for c in case.flow_contexts if c.role == "fault")
+    warp = context.jobs[-1]
+    assert isinstance(warp, model.WarpJob) and isinstance(context.jobs[2], cases_flow.FlowJob)
+    assert context.spill_limit + 1 - context.spill_base == warp.height // 2 * warp.out_pitch
