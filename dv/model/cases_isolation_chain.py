@@ -46,7 +46,7 @@ class ChainContext(cases_flow.FlowContext):
 
     # Jobs
 
-    def repeat(self, deadlines: list[int] | None = None):
+    def repeat(self):
         """Appends the newest pyramid, flow, scatter and warps again, with fence waits on this repeat."""
         first = len(self.jobs)
         pyramid, flow_job, scatter_job, warp = self.jobs[1:5]
@@ -55,8 +55,6 @@ class ChainContext(cases_flow.FlowContext):
         self.jobs.append(dataclasses.replace(scatter_job, wait_value=first + 2))
         for _ in range(self.warps):
             self.jobs.append(dataclasses.replace(warp, wait_value=first + 3))
-        if deadlines is not None:
-            self.set_deadlines(first, deadlines)
 
     def first_warps(self):
         warp = self.jobs[4]
@@ -102,9 +100,9 @@ class ChainContext(cases_flow.FlowContext):
     # Cycle estimates
 
     def work(self, latency: int) -> dict[str, int]:
-        """Cycles of one repeat's work on each unit at half the specified rates, with a few
+        """Cycles of one repeat's pyramid, flow and scatter work at half the specified rates, with a few
         memory latencies for every segment because small frames are bound by latency."""
-        pyramid, flow_job, scatter_job, warp = self.jobs[1:5]
+        pyramid, flow_job, scatter_job = self.jobs[1:4]
         levels = flow.level_sizes(flow.half_up(pyramid.width), flow.half_up(pyramid.height), pyramid.last_level + 1)
         pyramid_strips = sum(-(-height // 8) for _, height in levels)
         block_rows = sum(flow.blocks(width, height)[1]
@@ -114,7 +112,6 @@ class ChainContext(cases_flow.FlowContext):
             "pyramid": pyramid.width * pyramid.height // 2 + 3 * latency * pyramid_strips,
             "flow": 16 * flow_job.block_iterations() + 4 * latency * block_rows,
             "scatter": scatter_job.rows * (6 * scatter_job.columns + 2 * latency) + 4 * latency,
-            "warp": warp.width * warp.height // 2 + 2 * latency * warp.strips,
         }
 
 
@@ -189,9 +186,13 @@ def scenario_isolation_chain(case):
     gen_case.prologue(program, case.variant)
     for context in contexts:
         context.setup(program)
+    # A measured context rings its first repeat alone, so that every surface holds the model's words
+    # before the window opens and the abort after it can only rewrite them
+    first_repeat = {c.ctx: 4 + c.warps for c in others}
     program.comment("best-effort doorbells")
     for context in others:
-        model.program_doorbell(program, context.ctx, len(context.jobs))
+        tail = first_repeat[context.ctx] if context.ctx in aborted else len(context.jobs)
+        model.program_doorbell(program, context.ctx, tail)
     program.comment("eye frames every {period} cycles; pyramid, flow and scatter due {pyramid}, {flow} and "
                     "{scatter} cycles after the doorbell, first strip {warp}, strips every {interval}".format(**plan))
     assert program.cycle < begin
@@ -221,7 +222,12 @@ def scenario_isolation_chain(case):
                 program.read(ctx_reg(eye.ctx, model.CTX_MISS_COUNT), 0)
                 program.frame(eye.ctx)
         elif action == "bytes_start":
-            program.comment("measurement window opens")
+            program.comment("first repeats complete, the other repeats rung, measurement window opens")
+            for ctx in sorted(aborted):
+                program.read(ctx_reg(ctx, model.CTX_FENCE), first_repeat[ctx])
+            for context in others:
+                if context.ctx in aborted:
+                    model.program_doorbell(program, context.ctx, len(context.jobs))
             program.bytes_start()
         elif action == "bytes_within":
             program.comment(f"bytes over {measure['window']} cycles")
