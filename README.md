@@ -63,6 +63,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | Eye strip deadlines missed with a best-effort overlay at token rate 1/256 byte and quota 1 (`dr1_blocking`) | none | none | `make test` |
 | Spread of bytes among six equal-weight best-effort warp contexts, 32-row strips (`sr6_warp_drr`, 134,000 cycles) | within 10% | 5.6% (444,928 to 471,296 bytes) | `make test` |
 | Spread of bytes among equal-weight best-effort contexts over 1,000,000 cycles, eyes running, one context faulting (`dr5_fairness`) | within 10% | 3.3% (2,557,312 to 2,643,328 bytes among the five that do not fault) | `make long` |
+| Eye deadlines missed with both eyes running the whole chain beside six best-effort chains, one flooding and one faulting (`iso_chain`) | none | none | `make test` |
+| The same over 1,000,000 cycles (`iso_chain_long`) | none | none over nine eye frames (seven before Verilator stops at the byte check) | `make long` |
+| Spread of bytes among the five equal-weight best-effort chain contexts that do not fault, over 1,000,000 cycles (`iso_chain_long`) | within 10% | 34.3% (2,153,088 to 3,275,872 bytes), missed; 10.1% among the four with the same chain | `make long` |
 | Vector scatter unit over a full eye (270x270 blocks), 200-cycle latency (`scat_full_eye`) | at most 200,000 cycles | 157,643 cycles | `make test` |
 | Vector scatter job over a full eye from doorbell to fence, 200-cycle latency (`scatter_full_eye`) | at most 200,000 cycles | 164,434 cycles | `make throughput` |
 | Synthesis of `asw_flow_top` at the slow corner | 575 MHz | met with 1 ps to spare by the synthesis estimate of the layout: 655,607 cells, 101,948 registers, 187,346 µm² (second attempt; the first missed by 35 ps on a tile cache path, which was pipelined) | `make synth` |
@@ -75,6 +78,7 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 
 ## Known issues
 
+- The isolation target's 10% spread is missed when every best-effort context runs the whole chain (`iso_chain_long`, 34.3%). The chains wait on their own fences and on the shared flow unit, so they do not keep requests waiting as the fairness rule of the specification assumes. The ASW_MV form of the case (`iso_stream`) waits for the stream path.
 - The ASW_MV stream path is specified but not built. The stream outputs of `asw_mv_top` stay idle.
 - When a deadline scatter job displaces a best-effort one, the best-effort context's pending reads and queued writes stay ahead of the deadline job's on the scatter's ports without a boost, so at a low token rate the deadline job waits for that context's tokens. It was found by reasoning, and the unit test `scat_displace_starved` shows it and fails.
 - The specification does not say what the destination word of the vector scatter holds for a scaled vector of +2048 (phase -256 with a component of -2048), or whether the hole fill with depth breaks a depth tie by motion. The unit and the model both take the left neighbour on a depth tie, and the cases avoid the +2048 vector. The design note of the scatter lists these and its other open points.
