@@ -38,9 +38,16 @@ read_rtl -top $top -ignore_assertions -define ASW_ASAP7_MACROS {*}$blackboxes \
   {*}$macro_files {*}[read_list rtl/$variant.f]
 read_sdc syn/asw.sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Aim at 90% of the period: placement and the clock tree take the rest
+set aim 0.9
+set_layout_estimate -figures [list aim $aim]
 synthesize -effort low
 report_results > $out/results.txt
 report_checks -group_count 20 > $out/worst_paths.txt
-report_estimate > $out/estimate.txt
+set handle [open $out/estimate.txt w]
+puts $handle "aim $aim of the period"
+close $handle
+report_estimate -path_count 4 >> $out/estimate.txt
 report_cell_usage > $out/cells.txt
 write_netlist $out/$top.v

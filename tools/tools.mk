@@ -37,6 +37,7 @@ mutants-run:
 # Synthesis of the integrated core at 575 MHz
 synth-run:
 	mkdir -p build/synth
-	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_TOP) build/synth
+	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_TOP) build/synth >build/synth/synth.log 2>&1; \
+	  status=$$?; tail -n 20 build/synth/synth.log; exit $$status
 
 .PHONY: sim-test verilator-test throughput-run long-run elab-run mutants-run synth-run
