@@ -44,6 +44,13 @@ module asw_tc_tags
   pending_t    [NUM_CLASSES-1:0][NUM_WAYS-1:0] pending_r;
   fill_count_t                                 fills_r;
 
+  // Tag write, one cycle after the allocation
+  way_mask_t   [NUM_CLASSES-1:0]               alloc_line_r;
+  ctx_t                                        alloc_ctx_r;
+  tile_addr_t  [NUM_CLASSES-1:0]               alloc_addr_r;
+  logic        [NUM_CLASSES-1:0]               alloc_match;
+  ctx_t        [NUM_CLASSES-1:0][NUM_WAYS-1:0] line_ctx;
+
   // Lookup
   logic                                        lookup_valid_r;
   tc_lookup_t                                  lookup_r;
@@ -119,9 +126,14 @@ module asw_tc_tags
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
+      alloc_match[c] = alloc_ctx_r == lookup_r.ctx && alloc_addr_r[c] == lookup_r.class_addr[c];
       for (int w = 0; w < NUM_WAYS; w++) begin
-        match[c][w] = line_valid_r[c][w] && line_ctx_r[c][w] == lookup_r.ctx
-            && line_addr_r[c][w] == lookup_r.class_addr[c];
+        if (alloc_line_r[c][w]) begin
+          match[c][w] = line_valid_r[c][w] && alloc_match[c];
+        end else begin
+          match[c][w] = line_valid_r[c][w] && line_ctx_r[c][w] == lookup_r.ctx
+              && line_addr_r[c][w] == lookup_r.class_addr[c];
+        end
         counted[c][w] = pending_r[c][w] != '0;
         busy[c][w] = counted[c][w] || use_line_r[c][w];
       end
@@ -284,8 +296,9 @@ module asw_tc_tags
         use_line[c][w] = commit && need[c] && (match[c][w] || (miss[c] && victim[c][w]));
         release_line[c][w] = release_valid_r && release_used_r[c] && release_ways_r[c] == way_t'(w);
         done_line[c][w] = i_fill_done_valid && i_fill_done_line == line_t'({class_t'(c), way_t'(w)});
-        drop_line[c][w] = (i_invalidate_valid && line_ctx_r[c][w] == i_invalidate_ctx)
-            || i_stop[line_ctx_r[c][w]];
+        line_ctx[c][w] = alloc_line_r[c][w] ? alloc_ctx_r : line_ctx_r[c][w];
+        drop_line[c][w] = (i_invalidate_valid && line_ctx[c][w] == i_invalidate_ctx)
+            || i_stop[line_ctx[c][w]];
         issue_line[c][w] = issue_load && issue_class == class_t'(c) && issue_way == way_t'(w);
       end
     end
@@ -334,12 +347,29 @@ module asw_tc_tags
     end
   end
 
+  // Tag write. The tags are written a cycle after the commit, from registered
+  // copies, because the commit would otherwise enable some 13,000 flops. The
+  // compare and the drop check take the new tag from the copies in between, and
+  // a fill request reads the tag two cycles after the allocation at the earliest.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_line_r <= '0;
+    end else begin
+      alloc_line_r <= alloc_line;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    alloc_ctx_r  <= lookup_r.ctx;
+    alloc_addr_r <= lookup_r.class_addr;
+  end
+
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       for (int w = 0; w < NUM_WAYS; w++) begin
-        if (alloc_line[c][w]) begin
-          line_ctx_r[c][w]  <= lookup_r.ctx;
-          line_addr_r[c][w] <= lookup_r.class_addr[c];
+        if (alloc_line_r[c][w]) begin
+          line_ctx_r[c][w]  <= alloc_ctx_r;
+          line_addr_r[c][w] <= alloc_addr_r[c];
         end
       end
     end
@@ -396,6 +426,10 @@ module asw_tc_tags
   a_picked_line_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_valid_r |-> busy[pick_class_r][pick_way_r] && !line_filled_r[pick_class_r][pick_way_r]);
+
+  a_tag_written_before_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> !alloc_line_r[pick_class_r][pick_way_r]);
 
   a_issue_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
