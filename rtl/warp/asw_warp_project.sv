@@ -37,6 +37,7 @@ module asw_warp_project
   localparam int POS_SHIFT = 24;
   localparam int UPPER_W = 34;
   localparam int TOTAL_W = UPPER_W + HALF_W;
+  localparam int LOWER_W = 2 * HALF_W + RECIP_HI_W + 1;
 
   typedef logic signed [AB_W-1:0] ab_t;
   typedef logic signed [AB_RAW_W-1:0] ab_raw_t;
@@ -171,16 +172,17 @@ module asw_warp_project
   end
 
   // Upper and lower sums with the rounding constant
-  upper_t [LANES-1:0][1:0]             upper_r2_r;
-  logic   [LANES-1:0][1:0][2*HALF_W:0] lower_r2_r;
+  // LH goes with LL rather than with HL, to keep each sum at two variable terms
+  upper_t [LANES-1:0][1:0]              upper_r2_r;
+  logic   [LANES-1:0][1:0][LOWER_W-1:0] lower_r2_r;
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
       for (int l = 0; l < LANES; l++) begin
         for (int c = 0; c < 2; c++) begin
-          upper_r2_r[l][c] <= (upper_t'(hh_r1_r[l][c]) <<< HALF_W) + upper_t'(hl_r1_r[l][c])
-              + upper_t'(lh_r1_r[l][c]);
-          lower_r2_r[l][c] <= (2 * HALF_W + 1)'(ll_r1_r[l][c]) + (2 * HALF_W + 1)'(1 << ROUND_BIT);
+          upper_r2_r[l][c] <= (upper_t'(hh_r1_r[l][c]) <<< HALF_W) + upper_t'(hl_r1_r[l][c]);
+          lower_r2_r[l][c] <= (LOWER_W'(lh_r1_r[l][c]) << HALF_W) + LOWER_W'(ll_r1_r[l][c])
+              + LOWER_W'(1 << ROUND_BIT);
         end
       end
     end
