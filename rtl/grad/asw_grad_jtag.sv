@@ -84,6 +84,7 @@ module asw_grad_jtag
   logic     [  J_LINES-1:0]                  valid_r;
   logic     [  J_LINES-1:0]                  busy_r;
   logic     [  J_LINES-1:0][J_PENDING_W-1:0] pending_r;
+  logic     [  J_LINES-1:0]                  counted_r;
   logic     [  J_LINES-1:0][            1:0] beat_r;
   way_t     [J_CLASSES-1:0]                  pointer_r;
 
@@ -163,7 +164,7 @@ module asw_grad_jtag
         line_t line;
         line        = line_of(2'(c), set[c], way_t'(w));
         match[c][w] = valid_r[line] && tag_r[line] == key[c];
-        free[c][w]  = !busy_r[line] && pending_r[line] == '0 && !match[c][w];
+        free[c][w]  = !busy_r[line] && pending_r[line] == '0 && !counted_r[line] && !match[c][w];
         if (match[c][w]) hit_way[c] = way_t'(w);
         unused[w] = free[c][w] && !valid_r[line];
       end
@@ -259,23 +260,33 @@ module asw_grad_jtag
   assign o_fill_word  = {cpl_line, beat_r[cpl_line][0]};
   assign o_fill_data  = i_rd_cpl.data;
 
-  // Line state update
+  // Line state update. A push is counted on its lines a cycle later, to keep
+  // the counters' adders off the tag compare, and counted_r keeps those lines
+  // from being taken as victims in between.
+  logic [J_LINES-1:0] count_line;
+
+  always_comb begin
+    count_line = '0;
+    for (int c = 0; c < J_CLASSES; c++) begin
+      for (int w = 0; w < J_WAYS; w++) begin
+        if (push && need[c] && match[c][w]) count_line[line_of(2'(c), set[c], way_t'(w))] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r   <= '0;
       busy_r    <= '0;
       pending_r <= '0;
+      counted_r <= '0;
       beat_r    <= '0;
       pointer_r <= '0;
     end else begin
+      counted_r <= count_line;
       for (int n = 0; n < J_LINES; n++) begin
-        logic increment;
         logic [2:0] decrement;
-        increment = 1'b0;
         decrement = '0;
-        for (int c = 0; c < J_CLASSES; c++) begin
-          if (push && need[c] && line_of(2'(c), set[c], hit_way[c]) == line_t'(n)) increment = 1'b1;
-        end
         for (int y = 0; y < 2; y++) begin
           for (int x = 0; x < 2; x++) begin
             if (i_release_valid && i_release_need[y][x] && i_release_lines[y][x] == line_t'(n)) begin
@@ -283,7 +294,7 @@ module asw_grad_jtag
             end
           end
         end
-        pending_r[n] <= pending_r[n] + J_PENDING_W'(increment) - J_PENDING_W'(decrement);
+        pending_r[n] <= pending_r[n] + J_PENDING_W'(counted_r[n]) - J_PENDING_W'(decrement);
       end
 
       if (pass_valid_r && pass_r.surface) valid_r <= '0;
@@ -388,6 +399,12 @@ module asw_grad_jtag
 
 `ifndef SYNTHESIS
   // Checks
+  logic [J_LINES-1:0] pending_full;
+
+  always_comb begin
+    for (int n = 0; n < J_LINES; n++) pending_full[n] = pending_r[n] == '1;
+  end
+
   a_request_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_m2_valid_r |-> req_fifo_ready);
 
@@ -396,7 +413,7 @@ module asw_grad_jtag
 
   a_pending_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push |-> pending_r[o_block.j_lines[0][0]] != '1);
+      counted_r != '0 |-> (counted_r & pending_full) == '0);
 
   a_credits_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
