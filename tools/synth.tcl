@@ -45,6 +45,7 @@ set_layout_estimate -figures [list aim $aim]
 synthesize -effort low
 report_results > $out/results.txt
 report_checks -group_count 20 > $out/worst_paths.txt
+report_checks -group_count 2000 -format end > $out/endpoints.txt
 set handle [open $out/estimate.txt w]
 puts $handle "aim $aim of the period"
 close $handle
