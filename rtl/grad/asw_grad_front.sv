@@ -70,6 +70,15 @@ module asw_grad_front
     return level_dim_t'(value);
   endfunction
 
+  // Clamp of base + offset. The limit holds last - offset, so the compares run
+  // beside the add rather than after it.
+  function automatic level_dim_t clamp_offset(coord_s_t base, coord_s_t offset, coord_s_t limit,
+                                              level_dim_t last);
+    if (base < -offset) return '0;
+    if (base > limit) return last;
+    return level_dim_t'(base + offset);
+  endfunction
+
   row_state_e                                     state_r;
   /* verilator lint_off UNUSEDSIGNAL */
   // The block fields of a latched row command are not used
@@ -80,7 +89,8 @@ module asw_grad_front
   // Row state
   ctx_t                                           row_ctx_r;
   level_dim_t                                     row_width_r;
-  level_dim_t                                     row_height_r;
+  coord_s_t     [       I_SPAN-1:0]               width_limit_r;
+  coord_s_t     [       J_SPAN-1:0]               height_limit_r;
   block_index_t                                   row_index_r;
   tile_row_t                                      tile_low_r;
   tile_row_t                                      tile_high_r;
@@ -204,13 +214,18 @@ module asw_grad_front
     end
 
     if (state_r == ROW_GEOMETRY) begin
-      row_width_r  <= row_cmd_r.width;
-      row_height_r <= row_cmd_r.height;
-      row_index_r  <= row_cmd_r.block_row;
-      tile_low_r   <= geo_tile_low;
-      tile_high_r  <= geo_tile_high;
-      slot_low_r   <= slot_of(geo_tile_low);
-      slot_high_r  <= slot_of(geo_tile_high);
+      row_width_r <= row_cmd_r.width;
+      for (int b = 0; b < I_SPAN; b++) begin
+        width_limit_r[b] <= coord_s_t'(row_cmd_r.width) - coord_s_t'(b + 1);
+      end
+      for (int b = 0; b < J_SPAN; b++) begin
+        height_limit_r[b] <= coord_s_t'(row_cmd_r.height) - coord_s_t'(b + 1);
+      end
+      row_index_r <= row_cmd_r.block_row;
+      tile_low_r  <= geo_tile_low;
+      tile_high_r <= geo_tile_high;
+      slot_low_r  <= slot_of(geo_tile_low);
+      slot_high_r <= slot_of(geo_tile_high);
       for (int a = 0; a < I_SPAN; a++) begin
         i_rows_r[a] <= {2'((geo_rows[a] >> 2) - geo_half_low), geo_rows[a][1:0]};
       end
@@ -243,7 +258,12 @@ module asw_grad_front
   assign o_load_width = row_width_r;
 
   // Block geometry, first stage: the clamped coordinates and the row state the block needs
-  coords_t block_coords;
+  coords_t    block_coords;
+  level_dim_t width_last;
+  level_dim_t height_last;
+
+  assign width_last  = level_dim_t'(width_limit_r[0]);
+  assign height_last = level_dim_t'(height_limit_r[0]);
 
   always_comb begin
     coord_s_t i_left;
@@ -266,11 +286,11 @@ module asw_grad_front
     block_coords.i_read_half = i_read_half_r;
     block_coords.i_read_base = i_read_base_r;
     for (int b = 0; b < I_SPAN; b++) begin
-      block_coords.i_cols[b] = clamp_coord(i_left + coord_s_t'(b), row_width_r);
+      block_coords.i_cols[b] = clamp_offset(i_left, coord_s_t'(b), width_limit_r[b], width_last);
     end
     for (int b = 0; b < J_SPAN; b++) begin
-      block_coords.j_cols[b] = clamp_coord(j_left + coord_s_t'(b), row_width_r);
-      block_coords.j_rows[b] = clamp_coord(j_top + coord_s_t'(b), row_height_r);
+      block_coords.j_cols[b] = clamp_offset(j_left, coord_s_t'(b), width_limit_r[b], width_last);
+      block_coords.j_rows[b] = clamp_offset(j_top, coord_s_t'(b), height_limit_r[b], height_last);
     end
   end
 
