@@ -65,7 +65,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Spread of bytes among equal-weight best-effort contexts over 1,000,000 cycles, eyes running, one context faulting (`dr5_fairness`) | within 10% | 3.3% (2,557,312 to 2,643,328 bytes among the five that do not fault) | `make long` |
 | Vector scatter unit over a full eye (270x270 blocks), 200-cycle latency (`scat_full_eye`) | at most 200,000 cycles | 157,643 cycles | `make test` |
 | Vector scatter job over a full eye from doorbell to fence, 200-cycle latency (`scatter_full_eye`) | at most 200,000 cycles | 164,434 cycles | `make throughput` |
-| Synthesis of `asw_flow_top` at the slow corner | 575 MHz | met with 1 ps to spare by the synthesis estimate of the layout: 655,607 cells, 101,948 registers, 187,346 µm² (second attempt; the first missed by 35 ps on a tile cache path, which was pipelined) | `make synth` |
+| Synthesis of `asw_flow_top` at the slow corner, aimed at 90% of the clock period to leave room for placement and the clock tree | 575 MHz with 174 ps (10% of the period) to spare by the synthesis estimate of the layout | 575 MHz met with 81 ps to spare (878,271 cells, 154,745 registers, 242,528 µm²), so the margin is missed (second attempt, see known issues) | `make synth` |
 | Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations, 100 to 200-cycle latency (`flow_full_eye`, doorbell to fence) | at least 0.125 block iterations a clock | 0.134 (290,715 block iterations in 2,172,664 cycles) | `make throughput` |
 | Flow block iterations a clock at level 0, rows of 128 blocks, fixed 200-cycle latency (`flow_perf`, unit testbench of the flow path) | at least 0.125 | 0.137 (1,536 in 11,181 to 11,184 cycles) | `make test` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency, from the first start to the last level-0 completion (`pyr_perf`, unit testbench of the pyramid builder) | at least 4 pixels a clock | 4.46 (131,072 pixels in 29,417 cycles) | `make test` |
@@ -78,8 +78,19 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 - The ASW_MV stream path is specified but not built. The stream outputs of `asw_mv_top` stay idle.
 - When a deadline scatter job displaces a best-effort one, the best-effort context's pending reads and queued writes stay ahead of the deadline job's on the scatter's ports without a boost, so at a low token rate the deadline job waits for that context's tokens. It was found by reasoning, and the unit test `scat_displace_starved` shows it and fails.
 - The specification does not say what the destination word of the vector scatter holds for a scaled vector of +2048 (phase -256 with a component of -2048), or whether the hole fill with depth breaks a depth tie by motion. The unit and the model both take the left neighbour on a depth tie, and the cases avoid the +2048 vector. The design note of the scatter lists these and its other open points.
-- The synthesis row above is for the design without the vector scatter. With it, `make synth` gave 685,042 cells and 109,619 registers, and its estimate of the layout misses 575 MHz by 10 ps on a warp filter path (row weight to product in `asw_warp_filter`). No scatter path is among the failing or nearest paths of that estimate.
-- `make synth` meets 575 MHz only by the synthesis estimate, with 1 ps to spare, and no layout has been run, so the margin after placement and routing is unknown. The tile cache's tag commit signal drives about 13,000 loads and is the first place to look.
+- `make synth` keeps 81 ps of the 1,740 ps period by its estimate of the layout, short of the 174 ps that we want as a margin for placement and routing. This is the better of two attempts, and the work stopped there. The estimate's latest paths in that run are listed below, with the slack against 90% of the period (add 174 ps for the slack against the full period). The four register paths are the AXI engine's 33-bit credit sum, which was built as a ripple chain of full adders and needs to be split over two stages. The estimate lists only four paths of each kind.
+
+  | Start | End | Slack against 90% |
+  | --- | --- | --- |
+  | `u_axi.u_limits.quad_sum_r` | `u_axi.u_limits.credit_r[5][28]` | −93.5 ps |
+  | `u_axi.u_limits.quad_sum_r` | `u_axi.u_limits.credit_r[1][28]` | −85.0 ps |
+  | `u_axi.u_limits.quad_sum_r` | `u_axi.u_limits.credit_r[0][28]` | −85.0 ps |
+  | `u_axi.u_limits.quad_sum_r` | `u_axi.u_limits.credit_r[7][28]` | −84.9 ps |
+  | `i_psel` | `o_pslverr` | −1.3 ps |
+
+- The latest path moves between builds, because every change of the text draws the adders anew. In the first attempt (68 ps to spare) it was the scheduler's deadline step, from `u_cmd.u_slots.info_r` through the 32-bit add of `strip_interval` to `step_carry_r` (−105.8 ps against 90%), and a build before the RTL changes of this release kept 161 ps, with the scheduler's `delta_r` subtract as its latest path (−13.2 ps). Those changes removed the tile cache's tag commit fan-out, the three-term sum in the warp projection, and the long compares in the gradient unit's J tags and block clamps, but the figure is set by whichever 32-bit add a build draws as a ripple chain. A `make synth` run on a copy whose two scheduler adds were cut to 16 bits (not a product build) showed the warp filter's row weight to product path (`row_weight_f2_r` to `product_f3_r`, −45.3 ps) and the pyramid's luma conversion (`u_pyr.u_ctrl.strip_r` to `u_pyr.u_read.push_data_r`, −13.6 ps) behind them. Some 16x16 partial products end about 30 ps after 90% of the period, and the estimate does not say which. The flow solver's 45 to 50-bit adds are not among the latest paths of either attempt.
+- `o_pslverr` follows `i_psel` through one gate, so it uses the budget of both port delays (40% of the period each). The APB protocol lets it be driven from a register, which would remove the path.
+- No layout has been run, so the margin after placement and routing is unknown. The slacks in `build/synth/results.txt` and `worst_paths.txt` (−223.7 ps in the second attempt) time an ideal clock with wires by fan-out and no buffering, and are dominated by the reset and APB address fan-out. They are not the figure that the target refers to.
 - The strip writer shares its eight segment buffers among contexts. A context whose writes are not eligible can fill all of them while the warp keeps producing its pixels, and then holds up other contexts' pixels at the pixel port. Found by reasoning, not by a test.
 - The pyramid builder pays the read latency once a strip, and above level 0 the write latency as well. Its first-pass figure comes from a 512-pixel-wide unit test, and no full-eye pyramid has been run.
 - The blocking-term figures in the scheduling specification are estimates from queue depths, not measurements. The blocking case uses the full-width figure on a 128-pixel overlay, so it would pass a blocking well above what that overlay needs.
@@ -89,5 +100,4 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 - Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock, and each strip start costs 39 cycles before its first beat.
 - The SR-4 case (commit through another unit's segment start) is tested only through a resumed warp strip, because no second unit is built.
 - There are no stream cases yet.
-- The flow solver has not been through `make synth`. Each stage holds at most one 16x16 partial product or one add, but the widest adds are 45 to 50 bits (det, the discriminant, Nx and Ny, the signed A·R and its rounding) and N is shifted by up to 40 bits in one stage.
 - The flow unit drains the gradient unit and solver at the end of every block row before it takes the next start, so the short rows of the top levels run at the latency of three sweeps rather than at the gradient unit's rate.
