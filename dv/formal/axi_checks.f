@@ -1,0 +1,4 @@
+dv/formal/asw_axi_tracker_check.sv
+dv/formal/asw_axi_tracker_bind.sv
+dv/formal/asw_axi_limits_check.sv
+dv/formal/asw_axi_limits_bind.sv
