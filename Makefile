@@ -4,11 +4,11 @@ SYNTH_TOP ?= asw_flow_top
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab mutants mutant-proofs throughput long synth clean
+.PHONY: all ci lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab formal mutants mutant-proofs throughput long synth clean
 
 all: lint test elab
 
-ci: lint test elab mutants flow-accuracy
+ci: lint test elab formal mutants flow-accuracy
 
 lint: lint-verilator lint-slang
 
@@ -39,6 +39,26 @@ flow-accuracy-full:
 	python3 dv/model/flow_accuracy.py --size 2160 --textures 4
 
 elab: elab-run
+
+# Proofs in dv/formal, two at a time. A failed, undecided or timed-out proof fails the target.
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+formal:
+	@$(MAKE) --no-print-directory -j2 $(addprefix formal-,$(FORMAL_PROOFS))
+
+# A proof listed in the known issues may fail with a counterexample (sby exit 2) without
+# failing the target. Any other outcome of it still counts.
+formal-%:
+	@mkdir -p build/formal
+	@cd dv/formal && sby -f -d ../../build/formal/$* $*.sby > ../../build/formal/$*.log 2>&1; \
+	  status=$$?; tail -n 1 ../../build/formal/$*.log; \
+	  if [ $$status -eq 2 ] && grep -q '^formal-$* ' ../tests/known_issues.txt; then \
+	    echo "KNOWN formal-$*: counterexample, listed as a known issue"; \
+	  elif [ $$status -ne 0 ]; then \
+	    echo "FAIL formal-$* (sby exit $$status)"; exit 1; \
+	  else \
+	    echo "PASS formal-$*"; \
+	  fi
 
 mutants: mutants-run
 

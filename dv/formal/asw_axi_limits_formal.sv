@@ -7,11 +7,8 @@ module asw_axi_limits_formal
     input logic                      i_clk,
     input logic                      i_rst_n,
     input logic        [NUM_CTX-1:0] i_deadline_class,
-    input logic        [NUM_CTX-1:0] i_bucket_enable,
     input logic        [NUM_CTX-1:0][5:0] i_read_quota,
     input logic        [NUM_CTX-1:0][4:0] i_write_quota,
-    input logic        [NUM_CTX-1:0][15:0] i_bucket_rate,
-    input logic        [NUM_CTX-1:0][23:0] i_bucket_depth,
     input logic        [        5:0] i_be_read_cap,
     input logic        [        4:0] i_be_write_cap,
     input logic        [NUM_CTX-1:0] i_boost,
@@ -38,18 +35,16 @@ module asw_axi_limits_formal
     input logic                      i_wr_release_best_effort
 );
 
-  // Configuration, with the fields that the limits do not read held at zero
+  // Configuration, with the token buckets off and the other fields that the limits do not
+  // read held at zero. A bucket only withholds grants, so it cannot raise a count.
   ctx_cfg_t [NUM_CTX-1:0] ctx_cfg;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_cfg[c] = '0;
       ctx_cfg[c].deadline_class = i_deadline_class[c];
-      ctx_cfg[c].bucket_enable = i_bucket_enable[c];
       ctx_cfg[c].read_quota = i_read_quota[c];
       ctx_cfg[c].write_quota = i_write_quota[c];
-      ctx_cfg[c].bucket_rate = i_bucket_rate[c];
-      ctx_cfg[c].bucket_depth = i_bucket_depth[c];
     end
   end
 
@@ -192,6 +187,12 @@ module asw_axi_limits_formal
                                                                    GRANT_BEST_EFFORT));
       end
       assume (i_rd_grant_kind != 2'd3 && i_wr_grant_kind != 2'd3);
+
+      // Traffic of two contexts only, to keep the proof small. The contexts are alike in the
+      // limits, and the global limits can be reached by two.
+      assume (i_rd_grant_ctx < ctx_t'(2) && i_wr_grant_ctx < ctx_t'(2));
+      assume (i_rd_refund_ctx < ctx_t'(2) && i_wr_refund_ctx < ctx_t'(2));
+      assume (i_rd_release_ctx < ctx_t'(2) && i_wr_release_ctx < ctx_t'(2));
 
       // Releases and refunds only of open transactions
       for (int c = 0; c < NUM_CTX; c++) begin

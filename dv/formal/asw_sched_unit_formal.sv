@@ -4,7 +4,8 @@ module asw_sched_unit_formal
   import asw_seg_pkg::*;
   import asw_sched_pkg::*;
 #(
-    parameter int UNIT = UNIT_WARP
+    parameter int UNIT       = UNIT_WARP,
+    parameter bit STOPS_RISE = 0
 ) (
     input logic                                  i_clk,
     input logic                                  i_rst_n,
@@ -78,6 +79,15 @@ module asw_sched_unit_formal
   ctx_t run_ctx_r;
   logic init_r = 1'b1;
 
+  // A context once stopped stays stopped for the run, as after an abort. Without STOPS_RISE
+  // the stops are fixed for the whole run.
+  logic [NUM_CTX-1:0] stop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stop_r <= '0;
+    else stop_r <= i_stop;
+  end
+
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
     if (!i_rst_n) begin
@@ -93,6 +103,10 @@ module asw_sched_unit_formal
 
   always @(*) begin
     assume (i_rst_n == !init_r);
+    if (!init_r) begin
+      if (STOPS_RISE) assume ((i_stop & stop_r) == stop_r);
+      else assume (i_stop == stop_r);
+    end
     for (int c = 0; c < NUM_CTX; c++) begin
       if (job_info[c].valid) assume (job_info[c].num_segments != '0);
       assume (!job_info[c].to_stream);

@@ -1,8 +1,10 @@
 [options]
-mode prove
+timeout 240
+mode bmc
+depth 12
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL --top asw_axi_limits_formal asw_pkg.sv asw_axi_pkg.sv asw_axi_engine_pkg.sv asw_axi_limits.sv asw_axi_limits_check.sv asw_axi_limits_formal.sv

@@ -1,9 +1,10 @@
 [options]
+timeout 240
 mode bmc
 depth 48
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -D FORMAL --top asw_sched_unit_formal asw_pkg.sv asw_seg_pkg.sv asw_sched_pkg.sv asw_sched_edf_node.sv asw_sched_edf_tree.sv asw_sched_drr.sv asw_sched_late.sv asw_sched_unit.sv asw_sched_progress_check.sv asw_sched_progress_bind.sv asw_sched_unit_formal.sv

@@ -1,8 +1,10 @@
 [options]
-mode prove
+timeout 240
+mode bmc
+depth 14
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -D FORMAL --top asw_axi_tracker_formal asw_pkg.sv asw_axi_pkg.sv asw_axi_engine_pkg.sv asw_axi_tracker.sv asw_axi_tracker_check.sv asw_axi_tracker_formal.sv

@@ -4,3 +4,4 @@ rtl/common/asw_fifo.sv
 -f rtl/axi/axi.f
 dv/tb/asw_axi_mem.sv
 dv/unit/axi/tb_asw_axi_engine.sv
+-f dv/formal/axi_checks.f
