@@ -161,7 +161,7 @@ module asw_axi_limits_check
   logic read_free;
   logic write_free;
 
-  assign read_free = rd_total_r + rd_done_r < count_t'(MAX_READS);
+  assign read_free  = rd_total_r + rd_done_r < count_t'(MAX_READS);
   assign write_free = wr_total_r + wr_done_r < count_t'(MAX_WRITES);
 
   always_comb begin

@@ -4,35 +4,35 @@ module asw_axi_limits_formal
   import asw_axi_pkg::*;
   import asw_axi_engine_pkg::*;
 (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input logic        [NUM_CTX-1:0] i_deadline_class,
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic        [NUM_CTX-1:0]      i_deadline_class,
     input logic        [NUM_CTX-1:0][5:0] i_read_quota,
     input logic        [NUM_CTX-1:0][4:0] i_write_quota,
-    input logic        [        5:0] i_be_read_cap,
-    input logic        [        4:0] i_be_write_cap,
-    input logic        [NUM_CTX-1:0] i_boost,
-    input logic        [NUM_CTX-1:0] i_ctx_stopped,
-    input logic                      i_rd_grant_valid,
-    input grant_kind_e               i_rd_grant_kind,
-    input ctx_t                      i_rd_grant_ctx,
-    input logic        [  LEN_W-1:0] i_rd_grant_len,
-    input logic                      i_wr_grant_valid,
-    input grant_kind_e               i_wr_grant_kind,
-    input ctx_t                      i_wr_grant_ctx,
-    input logic        [  LEN_W-1:0] i_wr_grant_len,
-    input logic                      i_rd_refund_valid,
-    input ctx_t                      i_rd_refund_ctx,
-    input logic                      i_rd_refund_best_effort,
-    input logic                      i_wr_refund_valid,
-    input ctx_t                      i_wr_refund_ctx,
-    input logic                      i_wr_refund_best_effort,
-    input logic                      i_rd_release_valid,
-    input ctx_t                      i_rd_release_ctx,
-    input logic                      i_rd_release_best_effort,
-    input logic                      i_wr_release_valid,
-    input ctx_t                      i_wr_release_ctx,
-    input logic                      i_wr_release_best_effort
+    input logic        [        5:0]      i_be_read_cap,
+    input logic        [        4:0]      i_be_write_cap,
+    input logic        [NUM_CTX-1:0]      i_boost,
+    input logic        [NUM_CTX-1:0]      i_ctx_stopped,
+    input logic                           i_rd_grant_valid,
+    input grant_kind_e                    i_rd_grant_kind,
+    input ctx_t                           i_rd_grant_ctx,
+    input logic        [  LEN_W-1:0]      i_rd_grant_len,
+    input logic                           i_wr_grant_valid,
+    input grant_kind_e                    i_wr_grant_kind,
+    input ctx_t                           i_wr_grant_ctx,
+    input logic        [  LEN_W-1:0]      i_wr_grant_len,
+    input logic                           i_rd_refund_valid,
+    input ctx_t                           i_rd_refund_ctx,
+    input logic                           i_rd_refund_best_effort,
+    input logic                           i_wr_refund_valid,
+    input ctx_t                           i_wr_refund_ctx,
+    input logic                           i_wr_refund_best_effort,
+    input logic                           i_rd_release_valid,
+    input ctx_t                           i_rd_release_ctx,
+    input logic                           i_rd_release_best_effort,
+    input logic                           i_wr_release_valid,
+    input ctx_t                           i_wr_release_ctx,
+    input logic                           i_wr_release_best_effort
 );
 
   // Configuration, with the token buckets off and the other fields that the limits do not
@@ -48,12 +48,12 @@ module asw_axi_limits_formal
     end
   end
 
-  logic [NUM_CTX-1:0]                ctx_deadline;
-  logic [NUM_CTX-1:0]                rd_ok;
-  logic [NUM_CTX-1:0]                wr_ok;
-  logic [NUM_CTX-1:0][CREDIT_W-1:0]  credit;
-  logic [NUM_CTX-1:0]                rd_eligible;
-  logic [NUM_CTX-1:0]                wr_eligible;
+  logic [NUM_CTX-1:0]               ctx_deadline;
+  logic [NUM_CTX-1:0]               rd_ok;
+  logic [NUM_CTX-1:0]               wr_ok;
+  logic [NUM_CTX-1:0][CREDIT_W-1:0] credit;
+  logic [NUM_CTX-1:0]               rd_eligible;
+  logic [NUM_CTX-1:0]               wr_eligible;
 
   asw_axi_limits u_limits (
       .i_clk                   (i_clk),
@@ -196,18 +196,26 @@ module asw_axi_limits_formal
 
       // Releases and refunds only of open transactions
       for (int c = 0; c < NUM_CTX; c++) begin
-        assume (enough(rd_deadline_r[c],
+        assume (enough(
+            rd_deadline_r[c],
             i_rd_refund_valid && !i_rd_refund_best_effort && i_rd_refund_ctx == ctx_t'(c),
-            i_rd_release_valid && !i_rd_release_best_effort && i_rd_release_ctx == ctx_t'(c)));
-        assume (enough(rd_best_effort_r[c],
+            i_rd_release_valid && !i_rd_release_best_effort && i_rd_release_ctx == ctx_t'(c)
+        ));
+        assume (enough(
+            rd_best_effort_r[c],
             i_rd_refund_valid && i_rd_refund_best_effort && i_rd_refund_ctx == ctx_t'(c),
-            i_rd_release_valid && i_rd_release_best_effort && i_rd_release_ctx == ctx_t'(c)));
-        assume (enough(wr_deadline_r[c],
+            i_rd_release_valid && i_rd_release_best_effort && i_rd_release_ctx == ctx_t'(c)
+        ));
+        assume (enough(
+            wr_deadline_r[c],
             i_wr_refund_valid && !i_wr_refund_best_effort && i_wr_refund_ctx == ctx_t'(c),
-            i_wr_release_valid && !i_wr_release_best_effort && i_wr_release_ctx == ctx_t'(c)));
-        assume (enough(wr_best_effort_r[c],
+            i_wr_release_valid && !i_wr_release_best_effort && i_wr_release_ctx == ctx_t'(c)
+        ));
+        assume (enough(
+            wr_best_effort_r[c],
             i_wr_refund_valid && i_wr_refund_best_effort && i_wr_refund_ctx == ctx_t'(c),
-            i_wr_release_valid && i_wr_release_best_effort && i_wr_release_ctx == ctx_t'(c)));
+            i_wr_release_valid && i_wr_release_best_effort && i_wr_release_ctx == ctx_t'(c)
+        ));
       end
     end
   end

@@ -27,19 +27,19 @@ module asw_axi_tracker_check
   typedef logic [COUNT_W-1:0] count_t;
 
   // Open transactions of the watched ID, oldest at read_r
-  txn_info_t              queue_r    [SLOTS];
-  slot_t                  read_r;
-  slot_t                  write_r;
-  count_t                 count_r;
-  logic       [LEN_W-1:0] beat_r;
+  txn_info_t             queue_r          [SLOTS];
+  slot_t                 read_r;
+  slot_t                 write_r;
+  count_t                count_r;
+  logic      [LEN_W-1:0] beat_r;
 
-  logic                   watched_lookup_r;
-  logic                   expect_found_r;
+  logic                  watched_lookup_r;
+  logic                  expect_found_r;
 
-  logic                   watched_update;
-  logic                   push;
-  logic                   pop;
-  txn_info_t              head;
+  logic                  watched_update;
+  logic                  push;
+  logic                  pop;
+  txn_info_t             head;
 
   assign watched_update = watched_lookup_r;
   assign push = i_alloc_valid && i_alloc_id == i_watch_id;

@@ -53,8 +53,7 @@ module asw_sched_progress_check
 `else
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_bound
     a_deadline_start :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        wait_r[c] < 6'(DEADLINE_START_BOUND));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[c] < 6'(DEADLINE_START_BOUND));
   end
 `endif
 

@@ -7,16 +7,16 @@ module asw_sched_unit_formal
     parameter int UNIT       = UNIT_WARP,
     parameter bit STOPS_RISE = 0
 ) (
-    input logic                                  i_clk,
-    input logic                                  i_rst_n,
-    input time_t                                 i_time,
-    input logic         [NUM_CTX-1:0]            i_stop,
+    input logic                                         i_clk,
+    input logic                                         i_rst_n,
+    input time_t                                        i_time,
+    input logic         [NUM_CTX-1:0]                   i_stop,
     input logic         [NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_ctx_bytes,
-    input logic                                  i_start_ready,
-    input logic                                  i_release_valid,
-    input seg_release_t                          i_release,
-    input logic         [NUM_CTX-1:0]            i_ctx_draining,
-    input logic         [NUM_CTX-1:0]            i_done_ack
+    input logic                                         i_start_ready,
+    input logic                                         i_release_valid,
+    input seg_release_t                                 i_release,
+    input logic         [NUM_CTX-1:0]                   i_ctx_draining,
+    input logic         [NUM_CTX-1:0]                   i_done_ack
 );
 
   // Jobs, classes and quanta are registers without reset or load, so the solver picks them
@@ -31,16 +31,16 @@ module asw_sched_unit_formal
     quantum        <= quantum;
   end
 
-  logic [NUM_CTX-1:0] cfg_load;
-  logic               start_valid;
-  seg_start_t         start;
-  logic               preempt;
-  logic [NUM_CTX-1:0] boost;
-  logic [NUM_CTX-1:0] done_request;
-  logic [NUM_CTX-1:0] done_error;
-  logic               late_valid;
-  ctx_t               late_ctx;
-  logic [NUM_CTX-1:0] busy;
+  logic       [NUM_CTX-1:0] cfg_load;
+  logic                     start_valid;
+  seg_start_t               start;
+  logic                     preempt;
+  logic       [NUM_CTX-1:0] boost;
+  logic       [NUM_CTX-1:0] done_request;
+  logic       [NUM_CTX-1:0] done_error;
+  logic                     late_valid;
+  ctx_t                     late_ctx;
+  logic       [NUM_CTX-1:0] busy;
 
   asw_sched_unit #(
       .UNIT   (UNIT),
@@ -104,8 +104,9 @@ module asw_sched_unit_formal
   always @(*) begin
     assume (i_rst_n == !init_r);
     if (!init_r) begin
-      if (STOPS_RISE) assume ((i_stop & stop_r) == stop_r);
-      else assume (i_stop == stop_r);
+      if (STOPS_RISE)
+        assume ((i_stop & stop_r) == stop_r);
+        else assume (i_stop == stop_r);
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       if (job_info[c].valid) assume (job_info[c].num_segments != '0);

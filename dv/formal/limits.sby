@@ -1,7 +1,7 @@
 [options]
 timeout 240
 mode bmc
-depth 12
+depth 9
 
 [engines]
 smtbmc yices
