@@ -51,7 +51,7 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators), `make elab` (structural check for latches, loops, undriven and multiply driven nets) and `make mutants`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. Two runs took 9 minutes 36 seconds and 10 minutes 7 seconds on an 8-core machine, most of it in the Verilator builds.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (bounded proofs of the AXI tracker's ordering, the AXI limits and the warp scheduler's start bound, listed in `dv/formal/README.rst`) and `make mutants`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. Two runs took 9 minutes 36 seconds and 10 minutes 7 seconds on an 8-core machine, most of it in the Verilator builds, before `make formal` joined. That target alone took about 95 seconds.
 
 ## Measured results
 
@@ -71,7 +71,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency, from the first start to the last level-0 completion (`pyr_perf`, unit testbench of the pyramid builder) | at least 4 pixels a clock | 4.46 (131,072 pixels in 29,417 cycles) | `make test` |
 | Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
 
-Flow accuracy (mean endpoint error against the float64 model and against ground truth) is not measured, because the flow path is not built. Line and branch coverage, formal proofs and layout (`make pnr`) are not run yet: they join once every unit runs at the top level.
+Flow accuracy (mean endpoint error against the float64 model and against ground truth) is not measured, because the flow path is not built. Line and branch coverage and layout (`make pnr`) are not run yet: they join once every unit runs at the top level. The formal proofs are bounded, at the depths that `dv/formal/README.rst` gives, and cover the AXI tracker and limits and the warp unit of the scheduler only.
 
 ## Known issues
 
@@ -89,5 +89,6 @@ Flow accuracy (mean endpoint error against the float64 model and against ground 
 - Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock, and each strip start costs 39 cycles before its first beat.
 - The SR-4 case (commit through another unit's segment start) is tested only through a resumed warp strip, because no second unit is built.
 - There are no stream cases yet.
+- The warp scheduler can offer a start later than 24 cycles after a release while a deadline candidate waits. When the deadline candidates that lead the comparison tree are stopped one after another, the tree keeps showing each stopped context for a few cycles, and the proof `formal-sched_warp_stop` (a known issue) found a start 26 cycles after the release. Without stops the bound holds to the proof's depth of 48 cycles.
 - The flow solver has not been through `make synth`. Each stage holds at most one 16x16 partial product or one add, but the widest adds are 45 to 50 bits (det, the discriminant, Nx and Ny, the signed A·R and its rounding) and N is shifted by up to 40 bits in one stage.
 - The flow unit drains the gradient unit and solver at the end of every block row before it takes the next start, so the short rows of the top levels run at the latency of three sweeps rather than at the gradient unit's rate.
