@@ -104,8 +104,8 @@ module asw_axi_limits_check
     write_cap = clamp(count_t'(i_be_write_cap), count_t'(MAX_WRITES));
   end
 
-  // A change of a limit applies from the grant after next, so the grant checks below skip
-  // the cycle after a change.
+  // A changed limit is taken into account from the next cycle, so the grant checks below skip
+  // a grant in the cycle of the change.
   count_t [NUM_CTX-1:0] read_quota_r;
   count_t [NUM_CTX-1:0] write_quota_r;
   count_t               read_cap_r;
