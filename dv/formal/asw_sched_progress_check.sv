@@ -1,7 +1,6 @@
 // Start bound of a scheduler unit while a deadline candidate waits
 module asw_sched_progress_check
   import asw_pkg::*;
-  import asw_sched_pkg::*;
 (
     input logic               i_clk,
     input logic               i_rst_n,
@@ -10,6 +9,9 @@ module asw_sched_progress_check
     input logic               i_offer,
     input logic [NUM_CTX-1:0] i_candidates
 );
+
+  // Latest start after a release, in cycles, from the specification
+  localparam int START_BOUND = 24;
 
   // Cycles since the release in which context c was a deadline candidate and no start was
   // offered. The count stops at the first cycle that breaks the wait.
@@ -40,7 +42,7 @@ module asw_sched_progress_check
   always_comb begin
     bound_ok = 1'b1;
     for (int c = 0; c < NUM_CTX; c++) begin
-      bound_ok = bound_ok && wait_r[c] < 6'(DEADLINE_START_BOUND);
+      bound_ok = bound_ok && wait_r[c] < 6'(START_BOUND);
     end
   end
 
@@ -53,7 +55,7 @@ module asw_sched_progress_check
 `else
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_bound
     a_deadline_start :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[c] < 6'(DEADLINE_START_BOUND));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[c] < 6'(START_BOUND));
   end
 `endif
 
