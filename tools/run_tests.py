@@ -76,12 +76,14 @@ def build_key(test):
     return test["top"] + "_" + hashlib.sha1(" ".join(test["files"]).encode()).hexdigest()[:8]
 
 
-def verilator_build(name, top, files, defines, build, log):
-    obj = os.path.join(build, "verilator", name)
+def verilator_build(name, top, files, defines, args, log):
+    obj = os.path.join(args.build, "verilator_cov" if args.coverage else "verilator", name)
     os.makedirs(obj, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
            "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-           "-j", "4", "--top-module", top, "-Mdir", obj, "-o", "sim"]
+           "-j", str(args.build_jobs), "--top-module", top, "-Mdir", obj, "-o", "sim"]
+    if args.coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
     cmd += defines + file_args(files)
     return run(cmd, log, 1200), os.path.join(obj, "sim")
 
@@ -122,8 +124,14 @@ def simulate(test, args, exe=None):
         cmd += defines + file_args(files) + plus
         status = run(cmd, log, args.timeout)
     else:
-        status = run([exe] + plus + [f"+verilator+seed+{args.seed}",
-                                     "+verilator+rand+reset+2"], log, args.timeout)
+        extra = []
+        if args.coverage:
+            data = os.path.join(args.coverage, test["name"] + ".dat")
+            if os.path.exists(data):
+                os.remove(data)
+            extra = ["+verilator+coverage+file+" + data]
+        status = run([exe] + plus + extra + [f"+verilator+seed+{args.seed}",
+                                             "+verilator+rand+reset+2"], log, args.timeout)
     passed = failed = False
     perf = []
     with open(log, errors="replace") as handle:
@@ -154,8 +162,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--random-state", default="")
+    parser.add_argument("--coverage", default="",
+                        help="Verilator only: build with line and branch coverage, one file a test in DIR")
+    parser.add_argument("--build-jobs", type=int, default=4)
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
+    if args.coverage:
+        if args.sim != "verilator":
+            raise SystemExit("--coverage needs --sim verilator")
+        args.coverage = os.path.abspath(args.coverage)
+        os.makedirs(args.coverage, exist_ok=True)
 
     tests = read_list(args.list)
     if args.only is not None:
@@ -181,7 +197,7 @@ def main():
             log = os.path.join(logdir, "build_" + name + ".log")
             if os.path.exists(log):
                 os.remove(log)
-            status, exe = verilator_build(name, top, files, defines, args.build, log)
+            status, exe = verilator_build(name, top, files, defines, args, log)
             executables[name] = exe if status == 0 else None
 
     def job(test):

@@ -4,14 +4,20 @@
 SIMULATOR := poppy
 RUN_TESTS := python3 tools/run_tests.py
 TEST_JOBS ?= 4
+COVERAGE ?= 1
 
 # Self-checking tests, unit and top level, in the team's simulator
 sim-test:
 	$(RUN_TESTS) --sim $(SIMULATOR) --jobs $(TEST_JOBS) $(if $(TESTS),--only $(TESTS))
 
-# The same testbenches built once each under Verilator
+# The same testbenches built once each under Verilator, with line and
+# branch coverage unless COVERAGE=0
 verilator-test:
-	$(RUN_TESTS) --sim verilator --jobs $(TEST_JOBS) $(if $(TESTS),--only $(TESTS))
+	$(RUN_TESTS) --sim verilator --jobs $(TEST_JOBS) $(if $(filter 1,$(COVERAGE)),--coverage build/coverage) $(if $(TESTS),--only $(TESTS))
+
+# Merge the coverage files of the last verilator-test and check the target
+coverage-run:
+	python3 tools/coverage.py
 
 # Full-eye warp throughput (outside CI)
 throughput-run:
@@ -39,4 +45,4 @@ synth-run:
 	mkdir -p build/synth
 	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_TOP) build/synth
 
-.PHONY: sim-test verilator-test throughput-run long-run elab-run mutants-run synth-run
+.PHONY: sim-test verilator-test coverage-run throughput-run long-run elab-run mutants-run synth-run

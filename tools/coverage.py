@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+"""Merge the Verilator coverage files of a test run and report RTL line and branch coverage per unit."""
+import argparse
+import os
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run_tests import read_known, read_list  # noqa: E402
+
+TARGET = 90.0
+
+
+def read_exclusions(path):
+    exclusions = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            fields = [f.strip() for f in line.split("|")]
+            if len(fields) != 3 or not all(fields):
+                raise SystemExit(f"{path}:{number}: unparsed line: {line}")
+            where, anchor, reason = fields
+            words = where.split()
+            if len(words) != 2:
+                raise SystemExit(f"{path}:{number}: unparsed line: {line}")
+            name, lines = words
+            first, _, last = lines.partition("-")
+            if not first.isdigit() or (last and not last.isdigit()):
+                raise SystemExit(f"{path}:{number}: unparsed line range: {lines}")
+            first, last = int(first), int(last or first)
+
+            # Anchor text keeps an entry from sliding onto other code when the file changes
+            if not os.path.exists(name):
+                raise SystemExit(f"{path}:{number}: missing file {name}")
+            with open(name) as source:
+                text = source.read().splitlines()
+            if last < first or last > len(text) or anchor not in text[first - 1]:
+                raise SystemExit(f"{path}:{number}: '{anchor}' is not on line {first} of {name}")
+            exclusions.append((name, first, last, reason))
+    return exclusions
+
+
+def excluded(exclusions, name, line):
+    return any(name == n and first <= line <= last for n, first, last, _ in exclusions)
+
+
+def read_info(path):
+    lines, branches = {}, {}
+    source = None
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            key, _, value = line.partition(":")
+            if key == "SF":
+                source = os.path.relpath(os.path.abspath(value))
+            elif key == "DA":
+                line_no, count = value.split(",")[:2]
+                spot = (source, int(line_no))
+                lines[spot] = lines.get(spot, 0) + int(count)
+            elif key == "BRDA":
+                line_no, block, branch, count = value.split(",")
+                spot = (source, int(line_no), block, branch)
+                branches[spot] = branches.get(spot, 0) + (0 if count == "-" else int(count))
+            elif key in ("TN", "LF", "LH", "BRF", "BRH", "FNF", "FNH") or line == "end_of_record":
+                pass
+            else:
+                raise SystemExit(f"{path}:{number}: unparsed line: {line}")
+    return lines, branches
+
+
+def read_user_points(path):
+    """Cover properties and covergroup bins, which the lcov file leaves out."""
+    points = []
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            key, _, count = line.rstrip("\n").rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in key[3:].split("\x01") if "\x02" in item)
+            if fields.get("t") not in ("line", "branch", "toggle", "expr", "fsm_state", "fsm_arc"):
+                points.append((fields.get("f", "?"), fields.get("l", "?"), fields.get("o", ""), int(count)))
+    return points
+
+
+def unit_of(name):
+    parts = name.split(os.sep)
+    return parts[1] if len(parts) > 2 and parts[0] == "rtl" else None
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def uncovered_runs(lines):
+    """Missed lines of each file grouped into runs with gaps of at most three lines."""
+    runs = []
+    for name in sorted({n for n, _ in lines}):
+        missed = sorted(line for (n, line), count in lines.items() if n == name and count == 0)
+        run = []
+        for line in missed:
+            if run and line - run[-1] > 3:
+                runs.append((name, run[0], run[-1], len(run)))
+                run = []
+            run.append(line)
+        if run:
+            runs.append((name, run[0], run[-1], len(run)))
+    return runs
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", default="build/coverage")
+    parser.add_argument("--list", default="dv/tests/tests.txt")
+    parser.add_argument("--known", default="dv/tests/known_issues.txt")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    args = parser.parse_args()
+
+    tests = read_list(args.list)
+    known = read_known(args.known)
+    exclusions = read_exclusions(args.exclusions)
+    errors = []
+
+    # One data file a test
+    files = []
+    for test in tests:
+        data = os.path.join(args.data, test["name"] + ".dat")
+        if os.path.exists(data):
+            files.append(data)
+        elif test["name"] in known:
+            print(f"KNOWN no coverage file for {test['name']} (known issue: {known[test['name']]})")
+        else:
+            errors.append(f"missing coverage file {data}")
+    if not files:
+        raise SystemExit("coverage: no coverage files in " + args.data)
+
+    # Merge and convert
+    merged = os.path.join(args.data, "merged.dat")
+    info = os.path.join(args.data, "merged.info")
+    for cmd in (["verilator_coverage", "--write", merged] + files,
+                ["verilator_coverage", "--write-info", info, merged],
+                ["verilator_coverage", "--annotate", os.path.join(args.data, "annotated"),
+                 "--annotate-min", "1", merged]):
+        status = subprocess.run(cmd, stdout=subprocess.DEVNULL, timeout=900).returncode
+        if status != 0:
+            raise SystemExit(f"coverage: {cmd[0]} {cmd[1]} exited with {status}")
+
+    all_lines, all_branches = read_info(info)
+    lines = {k: v for k, v in all_lines.items() if unit_of(k[0])}
+    branches = {k: v for k, v in all_branches.items() if unit_of(k[0])}
+    if not lines:
+        raise SystemExit("coverage: no RTL lines in " + info)
+
+    # Exclusions must still name counted code
+    for name, first, last, _ in exclusions:
+        if not any(n == name and first <= line <= last for n, line in lines):
+            errors.append(f"exclusion {name} {first}-{last} holds no coverage point")
+    skipped_lines = {k for k in lines if excluded(exclusions, k[0], k[1])}
+    skipped_branches = {k for k in branches if excluded(exclusions, k[0], k[1])}
+
+    # Per unit and total
+    units = sorted({unit_of(n) for n, _ in lines})
+    rows = []
+    totals = [0, 0, 0, 0, 0]
+    for unit in units:
+        row = [0, 0, 0, 0, 0]
+        for key, count in lines.items():
+            if unit_of(key[0]) != unit:
+                continue
+            if key in skipped_lines:
+                row[4] += 1
+                continue
+            row[1] += 1
+            row[0] += count > 0
+        for key, count in branches.items():
+            if unit_of(key[0]) != unit or key in skipped_branches:
+                continue
+            row[3] += 1
+            row[2] += count > 0
+        rows.append((unit, row))
+        totals = [a + b for a, b in zip(totals, row)]
+
+    report = [f"{'unit':8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} {'excluded':>8}"]
+    for unit, row in rows + [("total", totals)]:
+        report.append(f"{unit:8} {row[0]:>7}/{row[1]:<7} {percent(row[0], row[1]):6.1f} "
+                      f"{row[2]:>7}/{row[3]:<7} {percent(row[2], row[3]):6.1f} {row[4]:>8}")
+    report.append(f"from {len(files)} coverage files, {len(exclusions)} exclusions")
+    user = read_user_points(merged)
+    report.append(f"cover properties and covergroup bins: {sum(c > 0 for *_, c in user)} of {len(user)} hit")
+    for name, line, label, count in user:
+        report.append(f"  {name}:{line} {label} {count}")
+
+    # RTL files that no build compiled
+    seen = {n for n, _ in all_lines}
+    for unit in sorted(os.listdir("rtl")):
+        folder = os.path.join("rtl", unit)
+        if os.path.isdir(folder):
+            for name in sorted(os.listdir(folder)):
+                path = os.path.join(folder, name)
+                if name.endswith(".sv") and path not in seen:
+                    report.append(f"no coverage points in {path}")
+
+    with open(os.path.join(args.data, "summary.txt"), "w") as handle:
+        handle.write("\n".join(report) + "\n")
+    print("\n".join(report))
+
+    # Missed lines, largest runs first
+    runs = uncovered_runs({k: v for k, v in lines.items() if k not in skipped_lines})
+    runs.sort(key=lambda r: (-r[3], r[0], r[1]))
+    with open(os.path.join(args.data, "uncovered.txt"), "w") as handle:
+        for name, first, last, count in runs:
+            handle.write(f"{count:5} {name}:{first}-{last}\n")
+
+    # Target
+    for kind, hit, total in (("line", totals[0], totals[1]), ("branch", totals[2], totals[3])):
+        figure = percent(hit, total)
+        if figure >= TARGET:
+            continue
+        name = "coverage_" + kind
+        if name in known:
+            print(f"KNOWN {kind} coverage {figure:.1f}% below {TARGET:.0f}% (known issue: {known[name]})")
+        else:
+            errors.append(f"{kind} coverage {figure:.1f}% below {TARGET:.0f}%")
+
+    for error in errors:
+        print("FAIL " + error)
+    print("coverage: " + ("failed" if errors else "passed"))
+    sys.exit(1 if errors else 0)
+
+
+if __name__ == "__main__":
+    main()
