@@ -4,11 +4,11 @@ SYNTH_TOP ?= asw_flow_top
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab mutants mutant-proofs throughput long synth clean
+.PHONY: all ci coverage lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab mutants mutant-proofs throughput long synth clean
 
 all: lint test elab
 
-ci: lint test elab mutants flow-accuracy
+ci: lint test elab mutants flow-accuracy coverage
 
 lint: lint-verilator lint-slang
 
@@ -39,6 +39,9 @@ flow-accuracy-full:
 	python3 dv/model/flow_accuracy.py --size 2160 --textures 4
 
 elab: elab-run
+
+# Line and branch coverage of the RTL from the last make test
+coverage: coverage-run
 
 mutants: mutants-run
 
