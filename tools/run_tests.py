@@ -172,6 +172,10 @@ def main():
             raise SystemExit("--coverage needs --sim verilator")
         args.coverage = os.path.abspath(args.coverage)
         os.makedirs(args.coverage, exist_ok=True)
+        if args.only is None:
+            for name in os.listdir(args.coverage):
+                if name.endswith(".dat"):
+                    os.remove(os.path.join(args.coverage, name))
 
     tests = read_list(args.list)
     if args.only is not None:
