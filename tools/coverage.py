@@ -46,42 +46,39 @@ def excluded(exclusions, name, line):
     return any(name == n and first <= line <= last for n, first, last, _ in exclusions)
 
 
-def read_info(path):
-    lines, branches = {}, {}
-    source = None
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.strip()
-            key, _, value = line.partition(":")
-            if key == "SF":
-                source = os.path.relpath(os.path.abspath(value))
-            elif key == "DA":
-                line_no, count = value.split(",")[:2]
-                spot = (source, int(line_no))
-                lines[spot] = lines.get(spot, 0) + int(count)
-            elif key == "BRDA":
-                line_no, block, branch, count = value.split(",")
-                spot = (source, int(line_no), block, branch)
-                branches[spot] = branches.get(spot, 0) + (0 if count == "-" else int(count))
-            elif key in ("TN", "LF", "LH", "BRF", "BRH", "FNF", "FNH") or line == "end_of_record":
-                pass
-            else:
-                raise SystemExit(f"{path}:{number}: unparsed line: {line}")
-    return lines, branches
+def read_points(path):
+    """Line, branch and user points of a merged coverage file.
 
-
-def read_user_points(path):
-    """Cover properties and covergroup bins, which the lcov file leaves out."""
-    points = []
+    Points of one module from different testbenches differ only in their
+    hierarchy, so we key lines by file and line number and branches by file,
+    line, column and arm, and add up their counts.
+    """
+    lines, branches, user = {}, {}, []
     with open(path, errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if text.startswith("#") or not text.strip():
                 continue
-            key, _, count = line.rstrip("\n").rpartition("' ")
+            key, _, count = text.rpartition("' ")
+            if not key.startswith("C '\x01") or not count.isdigit():
+                raise SystemExit(f"{path}:{number}: unparsed line: {text[:120]!r}")
             fields = dict(item.split("\x02", 1) for item in key[3:].split("\x01") if "\x02" in item)
-            if fields.get("t") not in ("line", "branch", "toggle", "expr", "fsm_state", "fsm_arc"):
-                points.append((fields.get("f", "?"), fields.get("l", "?"), fields.get("o", ""), int(count)))
-    return points
+            name = os.path.relpath(os.path.abspath(fields.get("f", "?")))
+            line, kind, count = int(fields.get("l", 0)), fields.get("t"), int(count)
+            if kind == "branch":
+                spot = (name, line, fields.get("n", ""), fields.get("o", ""))
+                branches[spot] = branches.get(spot, 0) + count
+
+            # The statements of an if or case arm belong to its branch point
+            if kind in ("line", "branch"):
+                spans = fields.get("S", str(line) if kind == "line" else "")
+                for span in filter(None, spans.split(",")):
+                    first, _, last = span.partition("-")
+                    for covered in range(int(first), int(last or first) + 1):
+                        lines[(name, covered)] = lines.get((name, covered), 0) + count
+            elif kind not in ("toggle", "expr", "fsm_state", "fsm_arc"):
+                user.append((name, line, fields.get("o", ""), count))
+    return lines, branches, user
 
 
 def unit_of(name):
@@ -146,11 +143,11 @@ def main():
         if status != 0:
             raise SystemExit(f"coverage: {cmd[0]} {cmd[1]} exited with {status}")
 
-    all_lines, all_branches = read_info(info)
+    all_lines, all_branches, user = read_points(merged)
     lines = {k: v for k, v in all_lines.items() if unit_of(k[0])}
     branches = {k: v for k, v in all_branches.items() if unit_of(k[0])}
     if not lines:
-        raise SystemExit("coverage: no RTL lines in " + info)
+        raise SystemExit("coverage: no RTL lines in " + merged)
 
     # Exclusions must still name counted code
     for name, first, last, _ in exclusions:
@@ -162,9 +159,9 @@ def main():
     # Per unit and total
     units = sorted({unit_of(n) for n, _ in lines})
     rows = []
-    totals = [0, 0, 0, 0, 0]
+    totals = [0, 0, 0, 0, 0, 0]
     for unit in units:
-        row = [0, 0, 0, 0, 0]
+        row = [0, 0, 0, 0, 0, 0]
         for key, count in lines.items():
             if unit_of(key[0]) != unit:
                 continue
@@ -174,19 +171,22 @@ def main():
             row[1] += 1
             row[0] += count > 0
         for key, count in branches.items():
-            if unit_of(key[0]) != unit or key in skipped_branches:
+            if unit_of(key[0]) != unit:
+                continue
+            if key in skipped_branches:
+                row[5] += 1
                 continue
             row[3] += 1
             row[2] += count > 0
         rows.append((unit, row))
         totals = [a + b for a, b in zip(totals, row)]
 
-    report = [f"{'unit':8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} {'excluded':>8}"]
+    report = [f"{'unit':8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} {'excluded':>15}"]
     for unit, row in rows + [("total", totals)]:
         report.append(f"{unit:8} {row[0]:>7}/{row[1]:<7} {percent(row[0], row[1]):6.1f} "
-                      f"{row[2]:>7}/{row[3]:<7} {percent(row[2], row[3]):6.1f} {row[4]:>8}")
+                      f"{row[2]:>7}/{row[3]:<7} {percent(row[2], row[3]):6.1f} "
+                      f"{row[4]:>6} lines {row[5]:>3} branches")
     report.append(f"from {len(files)} coverage files, {len(exclusions)} exclusions")
-    user = read_user_points(merged)
     report.append(f"cover properties and covergroup bins: {sum(c > 0 for *_, c in user)} of {len(user)} hit")
     for name, line, label, count in user:
         report.append(f"  {name}:{line} {label} {count}")
