@@ -51,7 +51,7 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators), `make elab` (structural check for latches, loops, undriven and multiply driven nets) and `make mutants`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. Two runs took 9 minutes 36 seconds and 10 minutes 7 seconds on an 8-core machine, most of it in the Verilator builds.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make mutants`, the flow accuracy check and `make coverage` (line and branch coverage of the RTL from the Verilator runs of `make test`). `.ci/run` installs NumPy, SciPy and pytest and then runs it. Two runs took 9 minutes 36 seconds and 10 minutes 7 seconds on an 8-core machine, most of it in the Verilator builds.
 
 ## Measured results
 
@@ -71,7 +71,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency, from the first start to the last level-0 completion (`pyr_perf`, unit testbench of the pyramid builder) | at least 4 pixels a clock | 4.46 (131,072 pixels in 29,417 cycles) | `make test` |
 | Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
 
-Flow accuracy (mean endpoint error against the float64 model and against ground truth) is not measured, because the flow path is not built. Line and branch coverage, formal proofs and layout (`make pnr`) are not run yet: they join once every unit runs at the top level.
+Flow accuracy (mean endpoint error against the float64 model and against ground truth) is not measured, because the flow path is not built. Formal proofs and layout (`make pnr`) are not run yet. The coverage figures per unit, the exclusions and what the figures leave out are in the test plan (`dv/tests/README.rst`).
 
 ## Known issues
 
