@@ -69,7 +69,7 @@ def read_points(path):
                 spot = (name, line, fields.get("n", ""), fields.get("o", ""))
                 branches[spot] = branches.get(spot, 0) + count
 
-            # The statements of an if or case arm belong to its branch point
+            # The statements of an if arm belong to its branch point, not to a line point
             if kind in ("line", "branch"):
                 spans = fields.get("S", str(line) if kind == "line" else "")
                 for span in filter(None, spans.split(",")):
@@ -191,7 +191,7 @@ def main():
     for name, line, label, count in user:
         report.append(f"  {name}:{line} {label} {count}")
 
-    # RTL files that no build compiled
+    # RTL files without points (packages, pure wiring, files that no build reads)
     seen = {n for n, _ in all_lines}
     for unit in sorted(os.listdir("rtl")):
         folder = os.path.join("rtl", unit)
