@@ -51,7 +51,7 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make mutants`, the flow accuracy check and `make coverage` (line and branch coverage of the RTL from the Verilator runs of `make test`). `.ci/run` installs NumPy, SciPy and pytest and then runs it. Two runs took 9 minutes 36 seconds and 10 minutes 7 seconds on an 8-core machine, most of it in the Verilator builds.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make mutants`, the flow accuracy check and `make coverage` (line and branch coverage of the RTL from the Verilator runs of `make test`). `.ci/run` installs NumPy, SciPy and pytest and then runs it. Two runs took 9 minutes 36 seconds and 10 minutes 7 seconds on an 8-core machine, most of it in the Verilator builds. Those runs predate the coverage builds. Coverage makes the C++ of each Verilator build 8 to 22% larger (18% for the ASW_FLOW top-level testbench), and `make coverage` itself takes a few seconds. The whole `make ci` has not been timed with coverage, and `make verilator-test COVERAGE=0` still gives the plain builds.
 
 ## Measured results
 
