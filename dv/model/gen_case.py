@@ -13,8 +13,11 @@ import numpy as np
 
 import asw_model as model
 import cases_flow
+import cases_isolation_chain
 from asw_model import ctx_reg
 from cases_scatter import ScatterScenarios
+
+cases_flow.SCENARIOS.update(cases_isolation_chain.SCENARIOS)
 
 CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
@@ -1067,7 +1070,16 @@ class Case(ScatterScenarios):
 
     def build(self):
         scenario = self.params.get("scenario", "run")
-        (getattr(self, "scenario_" + scenario, None) or cases_flow.SCENARIOS[scenario].__get__(self))()
+        if hasattr(self, "scenario_" + scenario):
+            getattr(self, "scenario_" + scenario)()
+        elif scenario in cases_flow.SCENARIOS:
+            cases_flow.SCENARIOS[scenario].__get__(self)()
+        else:
+            # Stream and isolation scenarios live in their own modules and may add files
+            import cases_isolation
+            import cases_stream
+            self.extra_files = {}
+            {**cases_stream.SCENARIOS, **cases_isolation.SCENARIOS}[scenario](self)
         for context in self.contexts:
             if context.runs:
                 context.add_memory(self.memory)
@@ -1100,6 +1112,8 @@ class Case(ScatterScenarios):
         (directory / "program.txt").write_text(header + self.program.text())
         self.memory.write(directory / "memory.txt")
         self.expect.write(directory / "expect.txt", skip_zero=False)
+        for name, text in getattr(self, "extra_files", {}).items():
+            (directory / name).write_text(text)
 
 
 def case_names(ci_only: bool = False) -> list[str]:

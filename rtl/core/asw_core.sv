@@ -93,6 +93,7 @@ module asw_core
       (NUM_UNITS'(HAS_PYRAMID && HAS_FLOW_PATH) << UNIT_PYR) |
       (NUM_UNITS'(HAS_FLOW && HAS_FLOW_PATH) << UNIT_FLOW) |
       (NUM_UNITS'(HAS_SCATTER) << UNIT_SCAT);
+  localparam bit HAS_STREAM = VARIANT == VARIANT_MV;
   localparam int STREAM_CHANNELS = 4;
 
   // Memory ports
@@ -120,6 +121,8 @@ module asw_core
   logic          [       NUM_CTX-1:0]                   boost;
   logic          [       NUM_CTX-1:0]                   unit_busy;
   logic          [       NUM_CTX-1:0]                   flow_ctx_busy;
+  logic          [       NUM_CTX-1:0]                   scat_ctx_pending;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] ctx_draining;
   logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
   logic                                                 fault_valid;
   fault_t                                               fault;
@@ -166,11 +169,21 @@ module asw_core
   logic                                                 pix_valid;
   logic                                                 pix_ready;
   pixel_beat_t                                          pix;
+  logic                                                 pix_to_stream;
+  logic                                                 strip_pix_ready;
+  logic                                                 stream_pix_ready;
+  logic                                                 strip_complete_valid;
+  seg_complete_t                                        strip_complete;
+  logic                                                 stream_complete_valid;
+  seg_complete_t                                        stream_complete;
+  logic          [       NUM_CTX-1:0]                   stream_ctx_busy;
+  logic                                                 stream_watchdog_event;
 
   // Registers and command processor
   asw_cmd #(
-      .VARIANT      (VARIANT),
-      .UNITS_PRESENT(UNITS_PRESENT)
+      .VARIANT       (VARIANT),
+      .UNITS_PRESENT (UNITS_PRESENT),
+      .STREAM_PRESENT(HAS_STREAM)
   ) u_cmd (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -218,10 +231,10 @@ module asw_core
       .o_flow_job             (flow_job),
       .i_job_done_valid       (job_done_valid),
       .i_job_done             (job_done),
-      .i_unit_busy            (unit_busy | warp_ctx_busy | flow_ctx_busy),
+      .i_unit_busy            (unit_busy | warp_ctx_busy | flow_ctx_busy | stream_ctx_busy),
       .i_miss_valid           (miss_valid),
       .i_miss_ctx             (miss_ctx),
-      .i_stream_watchdog_event(1'b0)
+      .i_stream_watchdog_event(stream_watchdog_event)
   );
 
   // Memory interface
@@ -289,7 +302,16 @@ module asw_core
       .i_rlast         (i_rlast)
   );
 
-  // Segment scheduler
+  // Work left per unit and context. The pyramid builder releases a strip only
+  // after its last write beat has left, so only the AXI engine holds its work.
+  assign ctx_draining[UNIT_PYR]  = ~ctx_idle;
+  assign ctx_draining[UNIT_FLOW] = flow_ctx_busy | ~ctx_idle;
+  assign ctx_draining[UNIT_SCAT] = scat_ctx_pending | ~ctx_idle;
+  assign ctx_draining[UNIT_WARP] = warp_ctx_busy | out_ctx_pending | stream_ctx_busy | ~ctx_idle;
+
+  // Segment scheduler, with the stream grants per channel
+  logic [STREAM_CHANNELS-1:0] stream_grant;
+
   asw_sched #(
       .VARIANT(VARIANT)
   ) u_sched (
@@ -316,8 +338,8 @@ module asw_core
       .o_miss_valid    (miss_valid),
       .o_miss_ctx      (miss_ctx),
       .o_unit_busy     (unit_busy),
-      .i_ctx_draining  (warp_ctx_busy | out_ctx_pending | ~ctx_idle),
-      .i_stream_grant  ({STREAM_CHANNELS{1'b0}})
+      .i_ctx_draining  (ctx_draining),
+      .i_stream_grant  (stream_grant)
   );
 
   // Warp pipeline
@@ -377,15 +399,22 @@ module asw_core
   );
 
   // Strip writer
+  logic [NUM_CTX-1:0] deadline_class;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) deadline_class[ctx] = ctx_cfg[ctx].deadline_class;
+  end
+
   asw_out_strip u_out (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_pixel_valid   (pix_valid),
-      .o_pixel_ready   (pix_ready),
+      .i_pixel_valid   (pix_valid && !pix_to_stream),
+      .o_pixel_ready   (strip_pix_ready),
       .i_pixel         (pix),
       .i_wr_eligible   (wr_eligible),
       .i_warp_job      (warp_job),
       .i_stop          (ctx_stop),
+      .i_deadline_class(deadline_class),
       .o_wr_req_valid  (wr_req_valid[WS_OUTPUT]),
       .i_wr_req_ready  (wr_req_ready[WS_OUTPUT]),
       .o_wr_req        (wr_req[WS_OUTPUT]),
@@ -394,10 +423,16 @@ module asw_core
       .o_wr_beat       (wr_beat[WS_OUTPUT]),
       .i_wr_cpl_valid  (wr_cpl_valid[WS_OUTPUT]),
       .i_wr_cpl        (wr_cpl[WS_OUTPUT]),
-      .o_complete_valid(complete_valid[UNIT_WARP]),
-      .o_complete      (complete[UNIT_WARP]),
+      .o_complete_valid(strip_complete_valid),
+      .o_complete      (strip_complete),
       .o_ctx_pending   (out_ctx_pending)
   );
+
+  // Warp beats and completions shared by the strip writer and the stream
+  assign pix_to_stream = HAS_STREAM && warp_job[pix.ctx].to_stream;
+  assign pix_ready = pix_to_stream ? stream_pix_ready : strip_pix_ready;
+  assign complete_valid[UNIT_WARP] = strip_complete_valid || stream_complete_valid;
+  assign complete[UNIT_WARP] = strip_complete_valid ? strip_complete : stream_complete;
 
   // Pyramid builder
   if (HAS_PYRAMID && HAS_FLOW_PATH) begin : g_pyramid
@@ -578,24 +613,69 @@ module asw_core
       .i_wr_beat_ready (wr_beat_ready[WS_SCATTER]),
       .o_wr_beat       (wr_beat[WS_SCATTER]),
       .i_wr_cpl_valid  (wr_cpl_valid[WS_SCATTER]),
-      .i_wr_cpl        (wr_cpl[WS_SCATTER])
+      .i_wr_cpl        (wr_cpl[WS_SCATTER]),
+      .o_ctx_pending   (scat_ctx_pending)
   );
 
-  // Stream path: not carried yet
-  logic unused_stream;
-  assign unused_stream = ^{stream_watchdog, i_tready, i_grant_valid, i_grant_channel, i_hdr_ready};
+  // Stream output
+  if (HAS_STREAM) begin : g_stream
+    asw_out_stream u_stream (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_grant_valid   (i_grant_valid),
+        .o_grant_ready   (o_grant_ready),
+        .i_grant_channel (i_grant_channel),
+        .o_stream_grant  (stream_grant),
+        .i_start_valid   (start_valid[UNIT_WARP]),
+        .i_start_ready   (start_ready[UNIT_WARP]),
+        .i_start         (start[UNIT_WARP]),
+        .i_warp_job      (warp_job),
+        .i_stop          (ctx_stop),
+        .i_pixel_valid   (pix_valid && pix_to_stream),
+        .o_pixel_ready   (stream_pix_ready),
+        .i_pixel         (pix),
+        .o_hdr_valid     (o_hdr_valid),
+        .i_hdr_ready     (i_hdr_ready),
+        .o_hdr_channel   (o_hdr_channel),
+        .o_hdr_strip     (o_hdr_strip),
+        .o_hdr_lines     (o_hdr_lines),
+        .o_hdr_width     (o_hdr_width),
+        .o_hdr_error     (o_hdr_error),
+        .o_tvalid        (o_tvalid),
+        .i_tready        (i_tready),
+        .o_tdata         (o_tdata),
+        .o_tuser         (o_tuser),
+        .o_tlast         (o_tlast),
+        .o_tdest         (o_tdest),
+        .i_other_complete(strip_complete_valid),
+        .o_complete_valid(stream_complete_valid),
+        .o_complete      (stream_complete),
+        .o_ctx_busy      (stream_ctx_busy),
+        .i_watchdog      (stream_watchdog),
+        .o_watchdog_event(stream_watchdog_event)
+    );
+  end else begin : g_no_stream
+    logic unused_stream;
+    assign unused_stream = ^{stream_watchdog, i_tready, i_grant_valid, i_grant_channel, i_hdr_ready};
 
-  assign o_tvalid = 1'b0;
-  assign o_tdata = '0;
-  assign o_tuser = 1'b0;
-  assign o_tlast = 1'b0;
-  assign o_tdest = '0;
-  assign o_grant_ready = 1'b0;
-  assign o_hdr_valid = 1'b0;
-  assign o_hdr_channel = '0;
-  assign o_hdr_strip = '0;
-  assign o_hdr_lines = '0;
-  assign o_hdr_width = '0;
-  assign o_hdr_error = 1'b0;
+    assign stream_grant = '0;
+    assign stream_pix_ready = 1'b0;
+    assign stream_complete_valid = 1'b0;
+    assign stream_complete = '0;
+    assign stream_ctx_busy = '0;
+    assign stream_watchdog_event = 1'b0;
+    assign o_tvalid = 1'b0;
+    assign o_tdata = '0;
+    assign o_tuser = 1'b0;
+    assign o_tlast = 1'b0;
+    assign o_tdest = '0;
+    assign o_grant_ready = 1'b0;
+    assign o_hdr_valid = 1'b0;
+    assign o_hdr_channel = '0;
+    assign o_hdr_strip = '0;
+    assign o_hdr_lines = '0;
+    assign o_hdr_width = '0;
+    assign o_hdr_error = 1'b0;
+  end
 
 endmodule
