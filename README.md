@@ -76,7 +76,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations, 100 to 200-cycle latency (`flow_full_eye`, doorbell to fence) | at least 0.125 block iterations a clock | 0.134 (290,715 block iterations in 2,172,664 cycles) | `make throughput` |
 | Flow block iterations a clock at level 0, rows of 128 blocks, fixed 200-cycle latency (`flow_perf`, unit testbench of the flow path) | at least 0.125 | 0.137 (1,536 in 11,181 to 11,184 cycles) | `make test` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency, from the first start to the last level-0 completion (`pyr_perf`, unit testbench of the pyramid builder) | at least 4 pixels a clock | 4.46 (131,072 pixels in 29,417 cycles) | `make test` |
-| Line and branch coverage of the RTL from the Verilator runs of every CI test (all units but the stream path, 47 lines and 14 branches excluded) | at least 90% of lines and of branches | 99.2% of lines (5,510 of 5,557), 98.6% of branches (1,738 of 1,762) | `make coverage` |
+| Line and branch coverage of the RTL from the Verilator runs of the 112 CI tests before the stream path landed (all units but the stream path, 47 lines and 14 branches excluded; not yet measured with the stream path) | at least 90% of lines and of branches | 99.2% of lines (5,510 of 5,557), 98.6% of branches (1,738 of 1,762) | `make coverage` |
 | Mutants of the units built so far | every mutant killed or shown equivalent | 18 mutants: 15 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
 | Synthesis of `asw_mv_top` at the slow corner, with the stream path | 575 MHz | met with 21 ps to spare by the synthesis estimate of the layout: 664,177 cells, 103,211 registers, 188,737 µm². The latest path is in the scheduler's deadline check | `make synth SYNTH_TOP=asw_mv_top` |
 | Stream output at 2160 wide with 20% random backpressure on TREADY and on the pixel port (`out_stream` unit test) | at least 3.4 pixels a clock | 3.18 pixels a clock, missed (the stream carries at most 3.2 under this backpressure) | `make test` |
