@@ -4,11 +4,11 @@ SYNTH_TOP ?= asw_flow_top
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab formal mutants mutant-proofs throughput long synth clean
+.PHONY: all ci coverage lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab formal mutants mutant-proofs throughput long synth clean
 
 all: lint test elab
 
-ci: lint test elab formal mutants flow-accuracy
+ci: lint test elab formal mutants flow-accuracy coverage
 
 lint: lint-verilator lint-slang
 
@@ -59,6 +59,9 @@ formal-%:
 	  else \
 	    echo "PASS formal-$*"; \
 	  fi
+
+# Line and branch coverage of the RTL from the last make test
+coverage: coverage-run
 
 mutants: mutants-run
 
