@@ -164,7 +164,7 @@ def main():
     parser.add_argument("--random-state", default="")
     parser.add_argument("--coverage", default="",
                         help="Verilator only: build with line and branch coverage, one file a test in DIR")
-    parser.add_argument("--build-jobs", type=int, default=4)
+    parser.add_argument("--build-jobs", type=int, default=2)
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     if args.coverage:
@@ -197,12 +197,19 @@ def main():
                                   ("asw_tb", TB_FILES[test["variant"]], TB_DEFINES[test["variant"]]))
             else:
                 builds.setdefault(build_key(test), (test["top"], test["files"], []))
-        for name, (top, files, defines) in builds.items():
+        def build(item):
+            name, (top, files, defines) = item
             log = os.path.join(logdir, "build_" + name + ".log")
             if os.path.exists(log):
                 os.remove(log)
             status, exe = verilator_build(name, top, files, defines, args, log)
-            executables[name] = exe if status == 0 else None
+            return name, exe if status == 0 else None
+
+        # The two top-level builds take longest, so they start first
+        order = sorted(builds.items(), key=lambda item: not item[0].startswith("tb_"))
+        workers = max(1, args.jobs // args.build_jobs)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            executables.update(pool.map(build, order))
 
     def job(test):
         if args.sim == "verilator":

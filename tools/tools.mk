@@ -3,7 +3,7 @@
 
 SIMULATOR := poppy
 RUN_TESTS := python3 tools/run_tests.py
-TEST_JOBS ?= 4
+TEST_JOBS ?= $(shell nproc)
 COVERAGE ?= 1
 
 # Self-checking tests, unit and top level, in the team's simulator
