@@ -108,7 +108,7 @@ Second review
      - A segment start on another unit of the same context reloaded the active registers and changed the homography halfway through a warp strip.
      - high
      - Each unit takes its own copy of the fields it uses at its segment start and keeps it until the segment ends, across suspension too.
-     - ``sr4_suspend_commit`` (``make test``); the other-unit path needs a second unit and is not run
+     - ``sr4_suspend_commit`` (a resumed warp strip) and ``sr4_scatter_commit`` (a scatter row started in mid-strip, the other-unit path), ``make test``
    * - SR-5
      - Two best-effort full-eye scatter jobs switched by deficit round robin after every row restarted each other forever, and a deadline job displacing another had no way to keep its half-built ring.
      - high
@@ -123,7 +123,7 @@ Second review
 Finding from the landed design
 ==============================
 
-This finding came from reading the specification's blocking term against the landed AXI engine. It changes the architecture, and it has not been through a review of its own.
+These findings came from reading the landed RTL against the specification, from the isolation cases and from the formal proofs. The first three change the architecture, and none has been through a review of its own.
 
 .. list-table::
    :header-rows: 1
@@ -139,3 +139,18 @@ This finding came from reading the specification's blocking term against the lan
      - high
      - While boosted, a context is served with quotas of at least the global limits (32 reads, 16 writes), so the blocking term no longer depends on its registers. The longest term is now the pyramid strip at 27,024 cycles.
      - ``axi_engine`` limits phase (boosted at quota 0 and 1), ``dr1_blocking`` with the deadlines recomputed (``make test``)
+   * - LF-2
+     - The strip writer shared its eight segment buffers without limit. A best-effort context whose writes were not eligible could fill all of them while the warp kept producing its pixels, and the next eye strip's pixels then waited at the pixel port.
+     - high
+     - Every context holds at most six buffers, and best-effort contexts together at most five. Two best-effort contexts can still fill those five between them.
+     - ``out_strip`` (a throttled context ahead of a deadline strip) and ``isolation_suspend`` (``make test``)
+   * - LF-3
+     - A deadline scatter job that displaced a best-effort one waited about 50,000 cycles at token rate 1/256 byte, because the displaced context's read and queued writes stayed ahead of it on the scatter's ports without a boost after the release.
+     - high
+     - Every unit reports its per-context leftovers, and the scheduler keeps the boost of a released best-effort context while it has leftovers on a unit that a deadline candidate waits for. The displacing job still waits for the scatter's ring scrub of up to 9,180 cycles, which is a known issue.
+     - ``sched_drain_scatter`` (``make test``); ``scat_displace_starved``, ``scatter_bucket_wait`` and ``blocking_scatter`` fail on the scrub and are listed as known issues
+   * - LF-4
+     - With all eight contexts deadline class, stopping the leading candidates one after another delays the warp unit's next start to 26 cycles after the release, past the 24 cycles that the specification states.
+     - medium
+     - None yet. The comparison tree shows a stopped context for up to seven cycles, and each stop restarts the choice.
+     - ``formal-sched_warp_stop`` (``make formal``), listed as a known issue

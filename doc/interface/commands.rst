@@ -66,7 +66,7 @@ A job reported with ``error`` set frees its slot and its signal is dropped witho
 Malformed descriptors
 ---------------------
 
-The checks of the table under `Descriptors`_ are applied to the surfaces that the job uses. The vector field of a warp job with zero field set, its output surface when it targets the stream, and the depth surface of a scatter job without depth enable are not checked. When several checks fail, the cause is the first of ``DESC_TYPE``, ``DESC_ALIGN`` and ``DESC_SIZE``. A type whose unit is not built in this configuration (scatter and pyramid until those units exist) and a stream target while the stream path is not built also give ``DESC_TYPE``.
+The checks of the table under `Descriptors`_ are applied to the surfaces that the job uses. The vector field of a warp job with zero field set, its output surface when it targets the stream, and the depth surface of a scatter job without depth enable are not checked. When several checks fail, the cause is the first of ``DESC_TYPE``, ``DESC_ALIGN`` and ``DESC_SIZE``. A pyramid or flow job in ASW_MV and a stream target in ASW_FLOW also give ``DESC_TYPE``, because those variants do not carry the unit.
 
 The minimum pitches, with W the width and BW the width in blocks, are:
 
