@@ -64,6 +64,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations (`flow_full_eye`, doorbell to fence) | one block iteration every 8 clocks (0.125) | 0.134 (290,715 block iterations in 2,172,664 cycles) | `make throughput` |
 | Vector scatter job over a full eye (270x270 blocks), 200-cycle latency (`scatter_full_eye`, doorbell to fence) | at most 200,000 cycles | 164,434 cycles | `make throughput` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency (`pyr_perf`) | four pixels a clock | 4.46 pixels a clock | `make test` |
+| Whole chain over a full eye (`flow_chain_full_eye`): pyramids of two 2160x2160 frames, flow, scatter and warp with fences, under Verilator | output equal to the model | 5,620,942 words equal, 0 mismatches, in about 6.0 million cycles (the case prints no cycle count, so this is the simulator's time at 10 ps a cycle) | `make long` (this case alone) |
 | Mean endpoint error of the bit-exact flow against the float64 model and against ground truth, six 256x256 and six 512x512 textures moved up to 24 pixels | at most 0.1 and 0.3 pixel | 0.076 and 0.178 pixel | `make flow-accuracy` |
 | The same on four full-eye frames | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel | `make flow-accuracy-full` |
 | Eye deadlines missed with both eyes running the whole chain beside six best-effort chains, one flooding and one faulting (`iso_chain`; `iso_stream` for ASW_MV) | none | none | `make test` |
@@ -76,7 +77,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Bounded proofs of the AXI tracker's order, the quotas, caps and global limits, and the warp unit's start bound | every proof passes | three pass (depths 14, 9 and 48), one fails with a counterexample (known issue) | `make formal` |
 | Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`) | every mutant killed or shown equivalent | 33 mutants: 30 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
 
-No layout has been run (`make pnr` is not set up), so the timing margin after placement and routing is unknown. `dr5_fairness` (`make long`, 3.3% in an earlier release) and the full-eye chain `flow_chain_full_eye` were not run for this release.
+No layout has been run (`make pnr` is not set up), so the timing margin after placement and routing is unknown. `dr5_fairness` and `axi_fairness` (`make long`, 3.3% and 0.03% in an earlier release) were not run for this release.
 
 ## Known issues
 
