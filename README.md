@@ -93,7 +93,7 @@ No layout has been run (`make pnr` is not set up), so the timing margin after pl
 - The specification does not say what the scatter stores for a scaled component of +2048, or whether the hole fill breaks a depth tie by motion. The unit and the model take the left neighbour, and the cases avoid +2048.
 - The flow as specified does not track a 64-pixel object that moves 32 pixels (the float64 model fails the same way), so `flow_leading_edge` checks the leading edge at 16 pixels and compares the rest word for word. One 512x512 texture alone scores 0.40 pixel against ground truth; the mean meets the target.
 - The gradient unit's J tags hold no context, so two contexts alternating rows refill the J cache at every row. The flow unit drains at the end of each block row, so the short rows of the top levels run at the latency of three sweeps.
-- The pyramid builder pays the read latency once a strip, and above level 0 the write latency too. No full-eye pyramid has been run.
+- The pyramid builder pays the read latency once a strip, and above level 0 the write latency too. Its full-eye pyramids ran only inside `flow_chain_full_eye`, which reports no pixels a clock.
 - The command processor decodes in ring order, so a fence wait on a later descriptor of the same context can deadlock that context (the specification states this).
 - The AXI engine keeps one holding register a read port for completions of dropped reads, so a second dropped read on a busy port waits for a gap. The tile cache stalls a whole tag pass when one tile class has no free line.
 - Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock.
