@@ -97,24 +97,19 @@ def simulate(test, args, exe=None):
         os.remove(log)
     start = time.time()
     plus = [f"+seed={args.seed}"]
+    case_dir = os.path.join(build, "cases", test["name"])
     if test["kind"] == "case":
-        case_dir = os.path.join(build, "cases", test["name"])
-        status = run([sys.executable, "dv/model/gen_case.py", test["name"], case_dir],
-                     log, 600)
-        if status != 0:
-            return test["name"], "ERROR", "case generation failed", time.time() - start
-        plus.append(f"+case={case_dir}")
+        generators = [[sys.executable, "dv/model/gen_case.py", test["name"], case_dir]]
         files, top = TB_FILES[test["variant"]], "asw_tb"
         defines = TB_DEFINES[test["variant"]]
     else:
+        generators = [[sys.executable, script, case_dir] for script in test["gen"]]
         files, top, defines = test["files"], test["top"], []
         plus += test["plusargs"]
-        for script in test["gen"]:
-            case_dir = os.path.join(build, "cases", test["name"])
-            status = run([sys.executable, script, case_dir], log, 600)
-            if status != 0:
-                return test["name"], "ERROR", "case generation failed", time.time() - start
-            plus.append(f"+case={case_dir}")
+    for generator in generators:
+        if run(generator, log, 600) != 0:
+            return test["name"], "ERROR", "case generation failed", time.time() - start
+        plus.append(f"+case={case_dir}")
     if args.sim == "poppy":
         cmd = ["poppy", "sim", "--top", top, "--seed", str(args.seed),
                "--timescale", "1ns/1ps", "--stop-after-errors", "20",
