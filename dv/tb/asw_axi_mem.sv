@@ -58,6 +58,7 @@ module asw_axi_mem #(
   localparam int NUM_CTX = 8;
   localparam int NUM_WINDOWS = 4;
   localparam int MAX_ERROR_REGIONS = 16;
+  localparam int MAX_ORDER_REGIONS = 32;
   localparam int BEATS = 8;
   localparam int BEAT_BYTES = 32;
   localparam int BURST_BYTES = 256;
@@ -122,6 +123,11 @@ module asw_axi_mem #(
   bit region_read[MAX_ERROR_REGIONS];
   bit region_write[MAX_ERROR_REGIONS];
   int num_regions = 0;
+
+  addr_t order_lo[MAX_ORDER_REGIONS];
+  addr_t order_hi[MAX_ORDER_REGIONS];
+  int num_order_regions = 0;
+  longint unsigned order_reads = 0;
 
   // Initialized in their declarations, because testbenches configure at time zero
   bit window_valid[NUM_CTX][NUM_WINDOWS] = '{default: 1'b0};
@@ -205,6 +211,16 @@ module asw_axi_mem #(
 
   task automatic clear_error_regions();
     num_regions = 0;
+  endtask
+
+  task automatic add_order_region(input addr_t lo, input addr_t hi);
+    if (num_order_regions == MAX_ORDER_REGIONS) begin
+      report("more order regions than the model holds");
+      return;
+    end
+    order_lo[num_order_regions] = lo;
+    order_hi[num_order_regions] = hi;
+    num_order_regions++;
   endtask
 
   task automatic set_window(input int ctx, input int index, input addr_t base, input addr_t limit,
@@ -309,6 +325,11 @@ module asw_axi_mem #(
         end else begin
           add_error_region(lo, hi, text != "wr", text != "rd");
         end
+      end
+      "order_region": begin
+        if (count_fields(line) != 3 || $sscanf(line, "%s %h %h", key, lo, hi) != 3 || lo > hi)
+          report({"bad config line: ", line});
+        else add_order_region(lo, hi);
       end
       "window": begin
         if ($sscanf(
@@ -597,6 +618,37 @@ module asw_axi_mem #(
     end
   endtask
 
+  // A read that touches an order region must not overtake an earlier write to the same bytes
+  // whose B response has not been sent yet
+  task automatic check_read_order(input logic [ID_W-1:0] id, input addr_t addr, input addr_t last);
+    bit touched = 1'b0;
+    for (int r = 0; r < num_order_regions; r++) begin
+      if (addr <= order_hi[r] && last >= order_lo[r]) touched = 1'b1;
+    end
+    if (!touched) return;
+    order_reads++;
+    foreach (writes[i]) begin
+      if (writes[i].addr <= last && burst_end(writes[i].addr, writes[i].len) >= addr) begin
+        report($sformatf(
+               "read id %h addr %h to %h overtakes write id %h addr %h, whose B is still due",
+               id,
+               addr,
+               last,
+               writes[i].id,
+               writes[i].addr
+               ));
+      end
+    end
+  endtask
+
+  // End-of-case checks of the model itself
+  task automatic final_check();
+    if (num_order_regions == 0) return;
+    $display("%s: %0d reads checked against unacknowledged writes in order regions", NAME,
+             order_reads);
+    if (order_reads == 0) report("no read touched an order region, so the order check saw nothing");
+  endtask
+
   // Memory access
 
   function automatic logic [255:0] line_value(input addr_t addr);
@@ -624,6 +676,7 @@ module asw_axi_mem #(
     addr_t last;
     check_request(1'b0, i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arcache, i_arprot);
     last = burst_end(i_araddr, i_arlen);
+    check_read_order(i_arid, i_araddr, last);
     txn = '0;
     txn.id = i_arid;
     txn.addr = i_araddr;

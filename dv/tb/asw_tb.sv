@@ -1125,6 +1125,7 @@ module asw_tb;
       fail($sformatf("%0d stream strips not finished", sink.open_strips()));
     sink.final_check();
 `endif
+    mem.final_check();
     mem.compare_expect({case_dir, "/expect.txt"}, mismatches);
     if (mismatches != 0) $display("asw_tb: expect.txt: %0d words differ", mismatches);
   endtask

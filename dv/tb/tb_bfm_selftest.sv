@@ -480,14 +480,20 @@ module tb_bfm_selftest;
   endtask
 
   task automatic test_raw_hazard();
+    int baseline;
     $display("selftest: read ahead of an unacknowledged write");
     mem.set_fixed_latency(60);
     mem.set_raw_hazard(1'b1);
+    mem.add_order_region(40'h00_0002_0000, 40'h00_0002_00FF);
+    mem.set_expect_errors(1'b1);
+    baseline = mem.expected_error_count;
     write_burst(6'o03, 40'h00_0002_0000, 0, 32'h3333_0000);
     idle(10);
     read_burst(6'o04, 40'h00_0002_0000, 0);
     wait_reads(1);
     wait_writes(1);
+    expect_checker("read overtaking a write in an order region", baseline);
+    mem.set_expect_errors(1'b0);
     if (read_log[0].data[0][31:0] != 32'h0) fail("raw_hazard: read saw an unacknowledged write");
     read_burst(6'o04, 40'h00_0002_0000, 0);
     wait_reads(2);
