@@ -485,8 +485,10 @@ def scenario_flow_steps(case):
         elif action == "perf_stop":
             ctx, label = args
             model.program_wait_fence(program, ctx, signalled[ctx], budget)
-            iterations = sum(job.block_iterations() for job in contexts[ctx].jobs if isinstance(job, FlowJob))
-            program.perf_stop(label, iterations)
+            # Block iterations of flow jobs, full-resolution pixels of pyramid jobs
+            count = sum(job.block_iterations() if isinstance(job, FlowJob) else job.width * job.height
+                        for job in contexts[ctx].jobs if isinstance(job, (FlowJob, PyramidJob)))
+            program.perf_stop(label, count)
         else:
             raise ValueError(f"unknown step {action}")
 
