@@ -489,6 +489,8 @@ def scenario_flow_steps(case):
             count = sum(job.block_iterations() if isinstance(job, FlowJob) else job.width * job.height
                         for job in contexts[ctx].jobs if isinstance(job, (FlowJob, PyramidJob)))
             program.perf_stop(label, count)
+        elif action in STEPS:
+            STEPS[action](case, contexts, signalled, *args)
         else:
             raise ValueError(f"unknown step {action}")
 
@@ -520,5 +522,9 @@ def scenario_flow_steps(case):
         case.config_extra += context.config(any(c.deadline_class for c in contexts.values()))
     case.max_cycles = case.params.get("max_cycles", 3 * budget)
 
+
+# Steps that other case modules add, called with the case, the contexts, the fence values
+# signalled so far and the step's arguments
+STEPS = {}
 
 SCENARIOS = {"flow_steps": scenario_flow_steps}

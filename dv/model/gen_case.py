@@ -13,11 +13,13 @@ import numpy as np
 
 import asw_model as model
 import cases_flow
+import cases_flow_order
 import cases_isolation_chain
 from asw_model import ctx_reg
 from cases_scatter import ScatterScenarios
 
 cases_flow.SCENARIOS.update(cases_isolation_chain.SCENARIOS)
+cases_flow.SCENARIOS.update(cases_flow_order.SCENARIOS)
 
 CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 

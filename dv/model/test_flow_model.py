@@ -364,7 +364,7 @@ def flow_case_names():
     names = []
     for path in sorted(gen_case.CASE_DIR.glob("*.json")):
         params = json.loads(path.read_text())
-        if params.get("scenario") == "flow_steps" and params.get("ci", True):
+        if params.get("scenario") in ("flow_steps", "flow_order") and params.get("ci", True):
             names.append(path.stem)
     return names
 
