@@ -15,6 +15,8 @@ FLOW_ROW_CYCLES = 6_500
 # worst latency
 BOUND_MARGIN_LATENCIES = 6
 BOUND_MARGIN_FIXED = 500
+# A one-strip job's descriptor fetch and start, which loads a commit
+COMMIT_LOAD_CYCLES = 5_000
 
 
 class OrderContext(cases_flow.FlowContext):
@@ -108,6 +110,11 @@ def step_bucket(case, contexts, signalled, ctx: int, enable: int, rate: int, dep
     model.program_commit(program, ctx)
 
 
+def step_commit_loaded(case, contexts, signalled, ctx: int):
+    """Waits until a segment start has loaded the context's commit."""
+    case.program.poll(ctx_reg(ctx, model.CTX_STATUS), 0, model.STATUS_COMMIT_PENDING, COMMIT_LOAD_CYCLES)
+
+
 def step_first_access(case, contexts, signalled, label: str, ctx: int, direction: str, stream: int,
                       limit: int):
     """Waits from the last latency_start for the context's first address handshake on a stream."""
@@ -157,6 +164,7 @@ cases_flow.STEPS.update({
     "bucket": step_bucket,
     "latency_start": step_latency_start,
     "first_access": step_first_access,
+    "commit_loaded": step_commit_loaded,
     "flow_row_bound": step_flow_row_bound,
     "fence_bound": step_fence_bound,
     "abort_sweep": step_abort_sweep,
