@@ -9,8 +9,6 @@ import asw_model as model
 import cases_flow
 from asw_model import ctx_reg
 
-# C of the flow block row in the blocking table
-FLOW_ROW_CYCLES = 6_500
 # Descriptor fetch and choice, the last write responses and the fence write-back at the case's
 # worst latency
 BOUND_MARGIN_LATENCIES = 6
@@ -75,10 +73,17 @@ def worst_latency(case) -> int:
     return max(memory.get("fixed_latency", 0), memory.get("latency", [1, 1])[1])
 
 
+def flow_row_cycles() -> int:
+    """C of the flow block row in the blocking table."""
+    import cases_isolation
+
+    return cases_isolation.BLOCKING_ROWS["flow"][1]
+
+
 def completion_bound(case, context: OrderContext) -> int:
     """The context's flow rows at the blocking table's C each, and the margin."""
     margin = BOUND_MARGIN_LATENCIES * worst_latency(case) + BOUND_MARGIN_FIXED
-    return context.flow_rows() * FLOW_ROW_CYCLES + margin
+    return context.flow_rows() * flow_row_cycles() + margin
 
 
 # Steps that the flow scenario hands on, each called with the case, the contexts by number,
@@ -128,13 +133,13 @@ def step_latency_start(case, contexts, signalled):
 def step_fence_bound(case, contexts, signalled, ctx: int):
     bound = completion_bound(case, contexts[ctx])
     case.program.comment(f"context {ctx} must signal within {contexts[ctx].flow_rows()} flow rows "
-                         f"of {FLOW_ROW_CYCLES} cycles and the margin, {bound} cycles")
+                         f"of {flow_row_cycles()} cycles and the margin, {bound} cycles")
     model.program_wait_fence(case.program, ctx, signalled[ctx], bound)
 
 
 def step_flow_row_bound(case, contexts, signalled, label: str, ctx: int, direction: str, stream: int):
     """First access of the context on a stream within one flow row and the margin."""
-    limit = FLOW_ROW_CYCLES + BOUND_MARGIN_LATENCIES * worst_latency(case) + BOUND_MARGIN_FIXED
+    limit = flow_row_cycles() + BOUND_MARGIN_LATENCIES * worst_latency(case) + BOUND_MARGIN_FIXED
     step_first_access(case, contexts, signalled, label, ctx, direction, stream, limit)
 
 
