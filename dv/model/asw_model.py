@@ -678,6 +678,22 @@ class Program:
     def bytes_within(self, percent: int, contexts: list[int]):
         self.lines.append(f"bytes_within {percent} " + " ".join(str(ctx) for ctx in contexts))
 
+    def bytes_report(self, label: str, contexts: list[int]):
+        self.lines.append(f"bytes_report {label} " + " ".join(str(ctx) for ctx in contexts))
+
+    def rate_start(self, ctx: int, read_streams: list[int], write_streams: list[int], rate: int, depth: int):
+        read_mask = sum(1 << stream for stream in read_streams)
+        write_mask = sum(1 << stream for stream in write_streams)
+        self.lines.append(f"rate_start {ctx} {read_mask:x} {write_mask:x} {rate} {depth}")
+
+    def rate_check(self, label: str):
+        self.lines.append(f"rate_check {label}")
+
+    def report(self, label: str, address: int):
+        """Prints a register's value in the log without checking it."""
+        self.lines.append(f"report {label} {address:x}")
+        self.advance(APB_CYCLES)
+
     def end(self):
         self.lines.append("end")
 

@@ -643,6 +643,52 @@ module asw_tb;
     ctx_bytes[ctx] += longint'(len) * 32 + 32;
   endfunction
 
+  // Token-bucket bound on the bursts of chosen streams of one context, from rate_start. The bytes
+  // of any run of cycles must stay within depth + cycles * rate / 256 + 4096, so we keep
+  // G = 256 * bytes - rate * cycles and compare it with its lowest earlier value.
+  localparam longint RATE_SLACK_BYTES = 4096;
+  bit rate_active;
+  int rate_ctx;
+  logic [7:0] rate_read_streams;
+  logic [7:0] rate_write_streams;
+  longint rate_per_cycle;
+  longint rate_depth;
+  longint rate_bytes;
+  longint rate_cycles;
+  longint rate_level;
+  longint rate_lowest;
+  longint rate_worst;
+
+  function automatic void rate_reset(input int ctx, input logic [7:0] read_streams,
+                                     input logic [7:0] write_streams, input longint rate,
+                                     input longint depth);
+    rate_active = 1'b1;
+    rate_ctx = ctx;
+    rate_read_streams = read_streams;
+    rate_write_streams = write_streams;
+    rate_per_cycle = rate;
+    rate_depth = depth;
+    rate_bytes = 0;
+    rate_cycles = 0;
+    rate_level = 0;
+    rate_lowest = 0;
+    rate_worst = longint'(-1) <<< 62;
+  endfunction
+
+  function automatic void rate_monitor();
+    longint moved = 0;
+    if (!rate_active) return;
+    if (arvalid && arready && int'(arid[5:3]) == rate_ctx && rate_read_streams[arid[2:0]])
+      moved += longint'(arlen) * 32 + 32;
+    if (awvalid && awready && int'(awid[5:3]) == rate_ctx && rate_write_streams[awid[2:0]])
+      moved += longint'(awlen) * 32 + 32;
+    rate_bytes += moved;
+    rate_cycles++;
+    rate_level += 256 * moved - rate_per_cycle;
+    if (rate_level - rate_lowest > rate_worst) rate_worst = rate_level - rate_lowest;
+    if (rate_level < rate_lowest) rate_lowest = rate_level;
+  endfunction
+
   // Register shadow for the interrupt check
   function automatic void monitor_apb();
     logic [IRQ_BITS-1:0] expected;
@@ -663,6 +709,7 @@ module asw_tb;
 
   initial begin
     irq_enable_shadow = '0;
+    rate_active = 1'b0;
     foreach (ctx_bytes[c]) ctx_bytes[c] = 0;
     foreach (first_read[i]) first_read[i] = 0;
     foreach (first_write[i]) first_write[i] = 0;
@@ -681,6 +728,7 @@ module asw_tb;
       if (arvalid && arready && first_read[arid] == 0) first_read[arid] = cycle;
       if (awvalid && awready && first_write[awid] == 0) first_write[awid] = cycle;
       if (wvalid && wready) monitor_w.push_back(wstrb);
+      rate_monitor();
       monitor_data();
       monitor_apb();
     end
@@ -952,9 +1000,17 @@ module asw_tb;
         foreach (first_write[i]) first_write[i] = 0;
       end
       "latency_check": latency_check(line_number, line);
+      "rate_start", "rate_check", "report": rate_command(line_number, line);
       "stream_grants", "stream_backpressure", "stream_stall", "stream_wait", "stream_count",
           "stream_errors":
       stream_command(line_number, line);
+      "bytes_report": begin
+        if (fields < 3 || $sscanf(line, "%s %s", command, text) != 2) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          check_bandwidth(line_number, 0, after_first_field(after_first_field(line)), 1'b0, text);
+        end
+      end
       "bytes_within": begin
         if (fields < 3 || $sscanf(line, "%s %d", command, count) != 2) begin
           fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
@@ -999,6 +1055,51 @@ module asw_tb;
       fail($sformatf("program.txt:%0d: %s took %0d cycles, above %0d", line_number, label,
                      seen - latency_start_cycle, limit));
     end
+  endtask
+
+  // Bucket bound of one context's streams, and register values printed for the log
+  task automatic rate_command(input int line_number, input string line);
+    string command;
+    string label;
+    int values[5];
+    logic [15:0] addr;
+    longint excess;
+    int fields = count_fields(line);
+    void'($sscanf(line, "%s", command));
+    case (command)
+      "rate_start": begin
+        if (fields != 6 || $sscanf(
+                line, "%s %d %h %h %d %d", command, values[0], values[1], values[2], values[3], values[4]
+            ) != 6 || values[0] < 0 || values[0] >= NUM_CTX) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          rate_reset(values[0], 8'(values[1]), 8'(values[2]), longint'(values[3]), longint'(values[4]));
+        end
+      end
+      "rate_check": begin
+        if (fields != 2 || $sscanf(line, "%s %s", command, label) != 2 || !rate_active) begin
+          fail($sformatf("program.txt:%0d: unparsed or no rate_start: %s", line_number, line));
+        end else begin
+          // Excess over the rate alone, rounded up to whole bytes
+          excess = (rate_worst + 255) / 256;
+          $display("BYTES %s ctx%0d=%0d cycles=%0d burst=%0d limit=%0d", label, rate_ctx, rate_bytes,
+                   rate_cycles, excess, rate_depth + RATE_SLACK_BYTES);
+          if (rate_worst > 256 * (rate_depth + RATE_SLACK_BYTES)) begin
+            fail($sformatf("program.txt:%0d: %s: %0d bytes above the bucket rate, limit %0d",
+                           line_number, label, excess, rate_depth + RATE_SLACK_BYTES));
+          end
+          rate_active = 1'b0;
+        end
+      end
+      default: begin
+        if (fields != 3 || $sscanf(line, "%s %s %h", command, label, addr) != 3) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          apb_access(line_number, 1'b0, addr, 32'h0, 4'h0, 1'b0);
+          $display("PERF %s value=%0d", label, apb.last_read_data);
+        end
+      end
+    endcase
   endtask
 
   // Stream sink commands
@@ -1063,9 +1164,10 @@ module asw_tb;
 
   // The listed contexts' byte counts differ by at most percent of the largest
   function automatic void check_bandwidth(input int line_number, input int percent,
-                                          input string list);
+                                          input string list, input bit checked = 1'b1,
+                                          input string label = "");
     string text = list;
-    string report = "";
+    string report = label == "" ? "" : {" ", label};
     int ctx;
     longint unsigned low = '1;
     longint unsigned high = 0;
@@ -1082,6 +1184,7 @@ module asw_tb;
       text = after_first_field(text);
     end
     $display("BYTES%s", report);
+    if (!checked) return;
     if (high == 0) begin
       fail($sformatf("program.txt:%0d: no bytes moved by the listed contexts", line_number));
     end else if ((high - low) * 100 > longint'(percent) * high) begin
