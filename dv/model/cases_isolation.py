@@ -11,13 +11,25 @@ import cases_stream
 import gen_case
 from asw_model import ctx_reg
 
-# Rows of the blocking-term table, as (N, C)
+# N and C of the blocking-term table in scheduling.rst, one row each. They are the specification's
+# estimates, so they change here whenever a row of that table is restated.
+PYRAMID_STRIP_BURSTS = 1120  # row "pyramid strip"
+PYRAMID_STRIP_CYCLES = 13_000
+FLOW_ROW_BURSTS = 250  # row "flow block row"
+FLOW_ROW_CYCLES = 6_500
+SCATTER_ROW_BURSTS = 13  # row "scatter block row"
+SCATTER_ROW_CYCLES = 600
+
+# Scrub of the dirty ring rows that a displaced scatter job leaves, which the specification adds
+# to the wait of the next scatter job after the table
+SCATTER_SCRUB_CYCLES = 34 * 270
+
 BLOCKING_ROWS = {
     "warp": (model.WARP_STRIP_BURSTS, model.WARP_STRIP_CYCLES),
     "stream": (cases_stream.STREAM_STRIP_BURSTS, cases_stream.STREAM_STRIP_CYCLES),
-    "pyramid": (1120, 13_000),
-    "flow": (250, 6_500),
-    "scatter": (13, 300),
+    "pyramid": (PYRAMID_STRIP_BURSTS, PYRAMID_STRIP_CYCLES),
+    "flow": (FLOW_ROW_BURSTS, FLOW_ROW_CYCLES),
+    "scatter": (SCATTER_ROW_BURSTS, SCATTER_ROW_CYCLES),
 }
 
 # Read stream of each unit's own data, where the first access of a started segment shows
@@ -162,6 +174,8 @@ def scenario_blocking(case):
     latency = case.worst_latency()
     bursts, cycles = BLOCKING_ROWS[unit]
     blocking = cases_stream.blocking_term(case, [holder], bursts, cycles)
+    if unit == "scatter":
+        blocking += SCATTER_SCRUB_CYCLES
     expect = cases_stream.StreamExpect()
 
     # Holder
@@ -212,7 +226,7 @@ def scenario_blocking(case):
         for context in eyes + [holder]:
             program.write(ctx_reg(context.ctx, model.CTX_SAVE_BASE_LO), context.save_base & 0xFFFF_FF00)
             program.write(ctx_reg(context.ctx, model.CTX_SAVE_BASE_HI), context.save_base >> 32)
-    program.comment(f"holder doorbell; blocking term {blocking} cycles, "
+    program.comment(f"holder doorbell; blocking term {blocking} cycles with any scrub, "
                     f"first read due {limit} cycles after each eye doorbell")
     model.program_doorbell(program, holder.ctx, len(holder.jobs))
     program.wait(params.get("settle", 3000))
