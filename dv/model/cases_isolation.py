@@ -34,6 +34,9 @@ BLOCKING_ROWS = {
 
 # Read stream of each unit's own data, where the first access of a started segment shows
 READ_STREAM = {"warp": 1, "stream": 1, "scatter": 3, "pyramid": 4, "flow": 5}
+# Streams of the warp unit: tile cache and vector cache reads, strip writer
+WARP_READ_STREAMS = [1, 2]
+WARP_WRITE_STREAMS = [1]
 JOB_SCATTER = 3
 JOB_PYRAMID = 1
 JOB_FLOW = 2
@@ -191,6 +194,15 @@ def scenario_blocking(case):
             holder.outputs.clear()
     else:
         unit_job(holder, unit, spec["size"], gen_case.FAR_DEADLINE)
+    side = spec.get("side_warp")
+    if side:
+        # A warp job of the holder beside its held job. Its bytes stay under the bucket while the
+        # holder is boosted for the other unit, and it is aborted with the holder, so its output is
+        # not compared.
+        holder.homography = model.IDENTITY
+        surface = holder.surface(side["width"], side["height"], "rgba8", {"kind": "zero"})
+        holder.job(surface, side["strip_rows"])
+        holder.outputs.clear()
 
     # Eyes: warp frames to memory, or one deadline job of the unit
     eyes = []
@@ -229,6 +241,9 @@ def scenario_blocking(case):
     program.comment(f"holder doorbell; blocking term {blocking} cycles with any scrub, "
                     f"first read due {limit} cycles after each eye doorbell")
     model.program_doorbell(program, holder.ctx, len(holder.jobs))
+    if side:
+        rate, depth = spec["bucket"]
+        program.rate_start(holder.ctx, WARP_READ_STREAMS, WARP_WRITE_STREAMS, rate, depth)
     program.wait(params.get("settle", 3000))
     for frame in range(frames):
         begin = program.cycle
@@ -254,6 +269,8 @@ def scenario_blocking(case):
             if unit in ("warp", "stream"):
                 program.frame(eye.ctx)
 
+    if side:
+        program.rate_check(f"boost_scope_warp_ctx{holder.ctx}")
     program.comment("completion")
     budget = cases_stream.job_cycles(eyes) + frames * frame_cycles
     if spec.get("abort", True):
