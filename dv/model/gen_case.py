@@ -739,6 +739,8 @@ class Case(ScatterScenarios):
         roles = {c.ctx: c.params.get("role", "flood") for c in others}
         measure = params.get("measure")
         aborted = set(measure.get("abort", [])) if measure else set()
+        progress = params.get("progress", [])
+        assert not (progress and measure), "progress and measure both restart the byte counts"
         frames = params.get("eyes", {}).get("frames", 0) if eyes else 0
         for eye in eyes:
             assert frames < (1 << eye.ring_log2)
@@ -798,6 +800,8 @@ class Case(ScatterScenarios):
                     eye.job(deadline=program.cycle + plan["lead"] + index * plan["strip"],
                             interval=plan["interval"])
                     model.program_doorbell(program, eye.ctx, frame + 1)
+                if progress:
+                    program.bytes_start()
             elif action == "check":
                 program.comment(f"eye frame {frame} complete and signalled")
                 for eye in eyes:
@@ -812,6 +816,11 @@ class Case(ScatterScenarios):
                     program.read(model.REG_IRQ_STATUS, 0, eye_mask)
                 for eye in eyes:
                     program.frame(eye.ctx)
+                if progress:
+                    # Jobs of one strip each, so the fences count strips
+                    for ctx in progress:
+                        program.report(f"{self.name}_frame{frame}_ctx{ctx}_fence", ctx_reg(ctx, model.CTX_FENCE))
+                    program.bytes_report(f"{self.name}_frame{frame}", progress)
             elif action == "release":
                 program.comment("bucket off for the stalled contexts, loaded when the next eye frame "
                                 "makes them suspend and resume")
