@@ -29,6 +29,8 @@ FAR_INTERVAL = 1 << 20
 PAD_CANARY = 0x5A00_0000
 HOLE_CANARY = 0xA500_0000
 OUTSIDE_OFFSET = 0x0200_0000
+# Cycles from ABORT of a context with nothing issued to STOPPED, with room for a descriptor read
+HANG_STOP_CYCLES = 2000
 
 
 class Allocator:
@@ -753,6 +755,10 @@ class Case(ScatterScenarios):
                 if roles[context.ctx] == "blocked" and index == 0:
                     # A fence value that nothing signals
                     context.job(wait=True, wait_value=1)
+                elif roles[context.ctx] == "hang" and index == 0:
+                    # Waits for the signal of the next descriptor, which cannot be decoded while
+                    # this job holds the warp slot
+                    context.job(wait=True, wait_value=1, signal=False)
                 elif roles[context.ctx] == "fault" and index == count - 1:
                     context.job(out_base=self.outside_windows(context))
                 else:
@@ -784,6 +790,9 @@ class Case(ScatterScenarios):
             events.append((begin + frame * plan["period"] + plan["check"], 2, "check", frame))
         if "release_frame" in params:
             events.append((begin + params["release_frame"] * plan["period"] - 20, 0, "release", 0))
+        recover = params.get("recover")
+        if recover:
+            events.append((begin + recover["frame"] * plan["period"] + plan["lead"] // 2, 3, "recover", 0))
         if measure:
             opened = begin + measure.get("start_after", 0)
             events.append((opened, 0, "bytes_start", 0))
@@ -830,6 +839,8 @@ class Case(ScatterScenarios):
                         model.program_commit(program, context.ctx)
                         program.read(ctx_reg(context.ctx, model.CTX_STATUS), model.STATUS_COMMIT_PENDING,
                                      model.STATUS_COMMIT_PENDING)
+            elif action == "recover":
+                self.recover_hang(self.context(recover["ctx"]), recover.get("reset_first", False))
             elif action == "bytes_start":
                 program.comment("measurement window opens")
                 program.bytes_start()
@@ -870,6 +881,10 @@ class Case(ScatterScenarios):
                 program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
                 program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
                 context.add_expected(self.expect, None)
+            elif role == "hang":
+                # One new job after the recovery
+                model.program_wait_fence(program, ctx, 1, budget)
+                context.add_expected(self.expect, 1)
             else:
                 model.program_wait_fence(program, ctx, len(context.runs), budget)
                 context.add_expected(self.expect, len(context.runs))
@@ -889,6 +904,42 @@ class Case(ScatterScenarios):
                 program.read(ctx_reg(context.ctx, model.CTX_STATUS), 0, model.STATUS_COMMIT_PENDING)
         end = max([time for time, *_ in events] or [begin])
         self.max_cycles = end + 3 * budget
+
+    def recover_hang(self, context: Context, reset_first: bool):
+        """Ends a fence hang the way the specification leaves to software: ABORT drops the waiting
+        job and the descriptor behind it, RESET returns the stopped context to IDLE with its ring
+        pointers and fence at zero, and a new job is written at ring index 0 and rung."""
+        program = self.program
+        ctx = context.ctx
+        program.comment(f"context {ctx} hangs on its own later fence")
+        program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_RUN | model.STATUS_JOBS, 0x103)
+        program.read(ctx_reg(ctx, model.CTX_RING_HEAD), 1)
+        program.read(ctx_reg(ctx, model.CTX_FENCE), 0)
+        if reset_first:
+            program.comment("RESET is refused while the context is RUN, also once it is paused")
+            program.write_err(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_RESET)
+            program.write(ctx_reg(ctx, model.CTX_CONTROL), 0)
+            program.write_err(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_RESET)
+            program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_RUN | model.STATUS_JOBS, 0x103)
+            program.read(ctx_reg(ctx, model.CTX_RING_HEAD), 1)
+        program.comment("abort ends the hang")
+        program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ABORT)
+        program.wait(HANG_STOP_CYCLES)
+        program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 0x103)
+        program.read(ctx_reg(ctx, model.CTX_EVENT), model.EVENT_STOPPED, 0xF)
+        program.read(ctx_reg(ctx, model.CTX_RING_HEAD), 1)
+        program.read(ctx_reg(ctx, model.CTX_FENCE), 0)
+        program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+        program.comment("context reset, a new job at ring index 0")
+        program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_RESET)
+        program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_IDLE, 0x113)
+        for offset in (model.CTX_RING_HEAD, model.CTX_RING_TAIL, model.CTX_FENCE, model.CTX_EVENT):
+            program.read(ctx_reg(ctx, offset), 0)
+        job = dataclasses.replace(context.runs[0].job, wait=False, wait_value=0, signal=True)
+        for index, word in enumerate(job.words()):
+            program.mem_write(context.ring_base + 4 * index, word)
+        program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ENABLE)
+        model.program_doorbell(program, ctx, 1)
 
     def scenario_suspend_commit(self):
         """A best-effort strip 0 that needs far longer than the commit delay, even at four pixels
