@@ -56,6 +56,32 @@ class ChainContext(cases_flow.FlowContext):
         for _ in range(self.warps):
             self.jobs.append(dataclasses.replace(warp, wait_value=first + 3))
 
+    def pipeline(self, chains: int):
+        """Appends chains 1 to chains - 1 interleaved in the ring, so that the context always has
+        a job of another chain queued on each unit. Group g holds the pyramid of chain g, the flow
+        of chain g - 1, the scatter of g - 2 and the warps of g - 3, and each job waits only for
+        the job before it in its own chain, which lies in an earlier group."""
+        pyramid, flow_job, scatter_job, warp = self.jobs[1:5]
+        stages = [pyramid, flow_job, scatter_job, warp]
+        producer: dict[tuple[int, int], int] = {}
+        for group in range(1, chains + 3):
+            for stage, job in enumerate(stages):
+                chain = group - stage
+                if not 1 <= chain < chains:
+                    continue
+                copies = self.warps if stage == 3 else 1
+                for _ in range(copies):
+                    if stage == 0:
+                        self.jobs.append(dataclasses.replace(job, wait=False, wait_value=0))
+                    else:
+                        self.jobs.append(dataclasses.replace(job, wait=True,
+                                                             wait_value=self.fence_after(producer[chain, stage - 1])))
+                producer[chain, stage] = len(self.jobs) - 1
+
+    def fence_after(self, index: int) -> int:
+        """FENCE once the job at ring index has retired, because signals retire in ring order."""
+        return sum(job.signal for job in self.jobs[:index + 1])
+
     def first_warps(self):
         warp = self.jobs[4]
         for _ in range(self.warps - 1):
@@ -153,17 +179,19 @@ def scenario_isolation_chain(case):
     eyes = [c for c in contexts if c.role == "eye"]
     others = [c for c in contexts if c.role != "eye"]
     measure = params.get("measure")
-    aborted = set(measure["contexts"]) if measure else set()
+    measured = set(measure["contexts"]) if measure else set()
     eye_spec = params["eyes"]
     plan = eye_schedule(case, eyes, others)
 
     # Best-effort chains
     for context in others:
         context.first_warps()
-        for _ in range(context.params.get("repeats", 1) - 1):
-            context.repeat()
         if context.role == "fault":
+            for _ in range(context.params.get("repeats", 1) - 1):
+                context.repeat()
             context.spill()
+        else:
+            context.pipeline(context.params.get("repeats", 1))
         assert len(context.jobs) < 1 << context.ring_log2
 
     # Eye frames at fixed times
@@ -186,12 +214,12 @@ def scenario_isolation_chain(case):
     gen_case.prologue(program, case.variant)
     for context in contexts:
         context.setup(program)
-    # A measured context rings its first repeat alone, so that every surface holds the model's words
-    # before the window opens and the abort after it can only rewrite them
+    # A measured context rings its first chain alone and the rest when the window opens, so that
+    # every context has its whole ring of work queued for the window
     first_repeat = {c.ctx: 4 + c.warps for c in others}
     program.comment("best-effort doorbells")
     for context in others:
-        tail = first_repeat[context.ctx] if context.ctx in aborted else len(context.jobs)
+        tail = first_repeat[context.ctx] if context.ctx in measured else len(context.jobs)
         model.program_doorbell(program, context.ctx, tail)
     program.comment("eye frames every {period} cycles; pyramid, flow and scatter due {pyramid}, {flow} and "
                     "{scatter} cycles after the doorbell, first strip {warp}, strips every {interval}".format(**plan))
@@ -205,7 +233,6 @@ def scenario_isolation_chain(case):
         opened = begin + measure.get("start_after", 0)
         events.append((opened, 0, "bytes_start", 0))
         events.append((opened + measure["window"], 0, "bytes_within", 0))
-        events.append((opened + measure["window"], 3, "abort", 0))
 
     tails = {eye.ctx: 0 for eye in eyes}
     for time, _, action, frame in sorted(events, key=lambda event: event[:2]):
@@ -222,25 +249,24 @@ def scenario_isolation_chain(case):
                 program.read(ctx_reg(eye.ctx, model.CTX_MISS_COUNT), 0)
                 program.frame(eye.ctx)
         elif action == "bytes_start":
-            program.comment("first repeats complete, the other repeats rung, measurement window opens")
-            for ctx in sorted(aborted):
+            program.comment("first chains complete, the other chains rung, measurement window opens")
+            for ctx in sorted(measured):
                 program.read(ctx_reg(ctx, model.CTX_FENCE), first_repeat[ctx])
             for context in others:
-                if context.ctx in aborted:
+                if context.ctx in measured:
                     model.program_doorbell(program, context.ctx, len(context.jobs))
             program.bytes_start()
         elif action == "bytes_within":
-            program.comment(f"bytes over {measure['window']} cycles")
+            program.comment(f"bytes over {measure['window']} cycles, with work still queued in every measured ring")
             program.bytes_within(measure.get("percent", 10), measure["contexts"])
-        elif action == "abort":
-            program.comment("the measured contexts still hold work and are aborted")
-            for ctx in sorted(aborted):
-                program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
+            for ctx in sorted(measured):
+                program.report(f"{case.name}_window_ctx{ctx}_fence", ctx_reg(ctx, model.CTX_FENCE))
+            for ctx in sorted(measured):
+                program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_RUN | model.STATUS_JOBS, 0x103)
 
     # Completion
     latency = case.worst_latency()
-    # An aborted context only drains, so its unstarted repeats add nothing to the budget
-    budget = sum(context.budget() for context in contexts if context.ctx not in aborted) + 100_000
+    budget = sum(context.budget() for context in contexts) + 100_000
     program.comment("completion")
     for context in others:
         ctx = context.ctx
@@ -252,9 +278,6 @@ def scenario_isolation_chain(case):
             program.read(ctx_reg(ctx, model.CTX_FENCE), len(context.jobs) - 1)
             program.read(ctx_reg(ctx, model.CTX_EVENT), model.EVENT_FAULT | model.EVENT_STOPPED,
                          model.EVENT_FAULT | model.EVENT_STOPPED)
-        elif ctx in aborted:
-            program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
-            program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
         else:
             model.program_wait_fence(program, ctx, len(context.jobs), budget)
     model.program_wait_idle(program, budget)
@@ -262,14 +285,14 @@ def scenario_isolation_chain(case):
     boostable = bool(eyes)
     for context in contexts:
         ctx = context.ctx
-        if context.role != "fault" and ctx not in aborted:
+        if context.role != "fault":
             program.read(ctx_reg(ctx, model.CTX_STATUS), 0, model.STATUS_JOBS)
             program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
             program.read(ctx_reg(ctx, model.CTX_MISS_COUNT), 0)
         if context.role == "eye":
             program.read(ctx_reg(ctx, model.CTX_EVENT), 0, model.EVENT_MISS | model.EVENT_FAULT)
         context.add_memory(case.memory)
-        fence = len(context.jobs) if context.role != "fault" and ctx not in aborted else None
+        fence = len(context.jobs) if context.role != "fault" else None
         context.add_expected(case.expect, fence)
         case.config_extra += context.config(boostable)
     end = max(time for time, *_ in events)

@@ -5,6 +5,7 @@ import json
 import pytest
 
 import asw_model as model
+import asw_scatter_model as scatter
 import cases_flow
 import cases_isolation_chain
 import gen_case
@@ -61,3 +62,31 @@ def test_fault_window_ends_half_way():
     warp = context.jobs[-1]
     assert isinstance(warp, model.WarpJob) and isinstance(context.jobs[2], cases_flow.FlowJob)
     assert context.spill_limit + 1 - context.spill_base == warp.height // 2 * warp.out_pitch
+
+
+@pytest.mark.parametrize("name", ["iso_chain", "iso_chain_long"])
+def test_best_effort_chains_wait_for_own_producer(name):
+    case = built(name)
+    producers = {cases_flow.FlowJob: cases_flow.PyramidJob, scatter.ScatterJob: cases_flow.FlowJob,
+                 model.WarpJob: scatter.ScatterJob}
+    for context in case.flow_contexts:
+        if context.role in ("eye", "fault"):
+            continue
+        assert all(job.signal for job in context.jobs)
+        for index, job in enumerate(context.jobs):
+            if job.wait:
+                assert job.wait_value <= index
+                assert isinstance(context.jobs[job.wait_value - 1], producers[type(job)])
+
+
+def test_long_rings_queue_every_unit():
+    case = built("iso_chain_long")
+    for context in case.flow_contexts:
+        if context.role in ("eye", "fault"):
+            continue
+        group = 3 + context.warps
+        first = 4 + context.warps + 3 * group
+        # Past the ramp, every group of the ring holds one job of each unit
+        for start in range(first, len(context.jobs) - 4 * group, group):
+            kinds = {type(job) for job in context.jobs[start:start + group]}
+            assert len(kinds) == 4, (context.ctx, start)
