@@ -233,11 +233,13 @@ def scenario_blocking(case):
     if expect.channels:
         cases_stream.sink_config(case, expect, 2, 0xF, 0)
 
-    cases_stream.prologue(case, eyes + [holder])
-    if unit == "flow":
-        for context in eyes + [holder]:
+    cases_stream.prologue(case, [])
+    for context in eyes + [holder]:
+        # SAVE_BASE is shadowed, so it is written ahead of the context reset that loads the active copy
+        if unit == "flow":
             program.write(ctx_reg(context.ctx, model.CTX_SAVE_BASE_LO), context.save_base & 0xFFFF_FF00)
             program.write(ctx_reg(context.ctx, model.CTX_SAVE_BASE_HI), context.save_base >> 32)
+        model.program_context(program, context.setup())
     program.comment(f"holder doorbell; blocking term {blocking} cycles with any scrub, "
                     f"first read due {limit} cycles after each eye doorbell")
     model.program_doorbell(program, holder.ctx, len(holder.jobs))
