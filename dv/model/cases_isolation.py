@@ -203,6 +203,22 @@ def scenario_blocking(case):
         surface = holder.surface(side["width"], side["height"], "rgba8", {"kind": "zero"})
         holder.job(surface, side["strip_rows"])
         holder.outputs.clear()
+    drain_spec = params.get("drainer")
+    drainer = None
+    if drain_spec:
+        # A context that has run a flow job and then floods the warp unit, so its flow draining
+        # share can stay high for as long as it floods. It is aborted at the end.
+        drainer = UnitContext(case, drain_spec["ctx"], False, drain_spec.get("quota", [16, 8]), drain_spec["bucket"])
+        unit_job(drainer, "flow", drain_spec["flow"], gen_case.FAR_DEADLINE)
+        drainer.homography = model.IDENTITY
+        warp = drain_spec["warp"]
+        surface = drainer.surface(warp["width"], warp["height"], "rgba8", {"kind": "zero"})
+        for _ in range(warp["jobs"]):
+            drainer.job(surface, warp["strip_rows"], reuse_output=True)
+        drainer.outputs.clear()
+    others = [holder] + ([drainer] if drainer else [])
+    assert not (side and drainer), "the testbench checks one context's bucket"
+    checked = holder if side else drainer
 
     # Eyes: warp frames to memory, or one deadline job of the unit
     eyes = []
@@ -234,18 +250,22 @@ def scenario_blocking(case):
         cases_stream.sink_config(case, expect, 2, 0xF, 0)
 
     cases_stream.prologue(case, [])
-    for context in eyes + [holder]:
+    for context in eyes + others:
         # SAVE_BASE is shadowed, so it is written ahead of the context reset that loads the active copy
-        if unit == "flow":
+        if unit == "flow" or context is drainer:
             program.write(ctx_reg(context.ctx, model.CTX_SAVE_BASE_LO), context.save_base & 0xFFFF_FF00)
             program.write(ctx_reg(context.ctx, model.CTX_SAVE_BASE_HI), context.save_base >> 32)
         model.program_context(program, context.setup())
+    if drainer:
+        program.comment("a flow job of the draining context, then its warp flood")
+        model.program_doorbell(program, drainer.ctx, len(drainer.jobs))
+        program.rate_start(drainer.ctx, WARP_READ_STREAMS, WARP_WRITE_STREAMS, *drain_spec["bucket"])
+        program.wait(drain_spec["lead"])
     program.comment(f"holder doorbell; blocking term {blocking} cycles with any scrub, "
                     f"first read due {limit} cycles after each eye doorbell")
     model.program_doorbell(program, holder.ctx, len(holder.jobs))
     if side:
-        rate, depth = spec["bucket"]
-        program.rate_start(holder.ctx, WARP_READ_STREAMS, WARP_WRITE_STREAMS, rate, depth)
+        program.rate_start(holder.ctx, WARP_READ_STREAMS, WARP_WRITE_STREAMS, *spec["bucket"])
     program.wait(params.get("settle", 3000))
     for frame in range(frames):
         begin = program.cycle
@@ -258,8 +278,9 @@ def scenario_blocking(case):
             else:
                 eye.jobs[frame].set_deadline(deadline)
             model.program_doorbell(program, eye.ctx, frame + 1)
-        label = f"blocking_{unit}_frame{frame}"
-        program.lines.append(f"latency_check {label} {eyes[0].ctx} rd {READ_STREAM[unit]} {limit} {frame_cycles}")
+        if params.get("check_blocking", True):
+            label = f"blocking_{unit}_frame{frame}"
+            program.lines.append(f"latency_check {label} {eyes[0].ctx} rd {READ_STREAM[unit]} {limit} {frame_cycles}")
         if frame == 0 and "commit_quota" in params:
             program.comment("the holder is suspended now, so its resume loads the new quota")
             read, write = params["commit_quota"]
@@ -271,10 +292,14 @@ def scenario_blocking(case):
             if unit in ("warp", "stream"):
                 program.frame(eye.ctx)
 
-    if side:
-        program.rate_check(f"boost_scope_warp_ctx{holder.ctx}")
+    if checked:
+        program.rate_check(f"{case.name}_warp_ctx{checked.ctx}")
     program.comment("completion")
     budget = cases_stream.job_cycles(eyes) + frames * frame_cycles
+    if drainer:
+        program.write(ctx_reg(drainer.ctx, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
+        program.poll(ctx_reg(drainer.ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
+        program.read(ctx_reg(drainer.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
     if spec.get("abort", True):
         program.write(ctx_reg(holder.ctx, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
         program.poll(ctx_reg(holder.ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
@@ -293,7 +318,7 @@ def scenario_blocking(case):
         # The outputs of these units are left to their own cases, so only the fence is expected
         for eye in eyes:
             eye.outputs.clear()
-    cases_stream.add_memory(case, eyes + [holder], fences)
+    cases_stream.add_memory(case, eyes + others, fences)
     if unit in ("warp", "stream"):
         for eye in eyes:
             base, pitch, _ = eye.outputs[0]
