@@ -18,7 +18,7 @@ def chain_specs(chain: dict) -> list[dict]:
     width, height = chain["frame"]
     levels = chain.get("levels", 3)
     scene = {"kind": "texture", "shift": chain.get("shift", [3.0, -2.0])}
-    return [
+    specs = [
         {"kind": "pyramid", "frame": [width, height], "take": "older", "last_level": levels, "scene": scene},
         {"kind": "pyramid", "frame": [width, height], "pair_of": 0, "last_level": levels},
         {"kind": "flow", "from_pyramids": [1, 0], "top_level": levels, "wait": True, "wait_value": 2},
@@ -26,6 +26,8 @@ def chain_specs(chain: dict) -> list[dict]:
         {"kind": "warp", "colour_of": 1, "field": 3, "strip_rows": chain.get("strip_rows", 16),
          "wait": True, "wait_value": 4},
     ]
+    # A flow context keeps the pyramids and the flow only
+    return specs[:3] if chain.get("flow_only") else specs
 
 
 class ChainContext(cases_flow.FlowContext):
@@ -81,6 +83,13 @@ class ChainContext(cases_flow.FlowContext):
     def fence_after(self, index: int) -> int:
         """FENCE once the job at ring index has retired, because signals retire in ring order."""
         return sum(job.signal for job in self.jobs[:index + 1])
+
+    def flows(self, count: int):
+        """Further copies of the flow job, each waiting only for the two pyramids, so that the
+        context always has a flow job queued."""
+        flow_job = self.jobs[2]
+        for _ in range(count - 1):
+            self.jobs.append(dataclasses.replace(flow_job))
 
     def first_warps(self):
         warp = self.jobs[4]
@@ -152,7 +161,7 @@ def eye_schedule(case, eyes: list[ChainContext], others: list[ChainContext]) -> 
     eye = eyes[0]
     work = eye.work(latency)
     blocking = model.blocking_term(16, 16, latency) + 4 * latency
-    longest_scatter = max([c.work(latency)["scatter"] for c in others] or [0])
+    longest_scatter = max([c.work(latency)["scatter"] for c in others if c.role != "flow"] or [0])
     pyramid_due = 2 * len(eyes) * work["pyramid"] + blocking
     flow_due = pyramid_due + len(eyes) * work["flow"] + blocking
     scatter_due = flow_due + len(eyes) * work["scatter"] + longest_scatter + blocking
@@ -180,11 +189,20 @@ def scenario_isolation_chain(case):
     others = [c for c in contexts if c.role != "eye"]
     measure = params.get("measure")
     measured = set(measure["contexts"]) if measure else set()
+    # Contexts ended by ABORT after the window instead of running to the end of their rings
+    aborted = set(measure.get("abort", [])) if measure else set()
+    # Contexts whose token bucket is committed when the window opens, after their first chain
+    throttled = {c.ctx: c.params["window_bucket"] for c in others if "window_bucket" in c.params}
+    staged = measured | set(throttled)
     eye_spec = params["eyes"]
     plan = eye_schedule(case, eyes, others)
 
     # Best-effort chains
     for context in others:
+        if context.role == "flow":
+            context.flows(context.params.get("repeats", 1))
+            assert len(context.jobs) < 1 << context.ring_log2
+            continue
         context.first_warps()
         if context.role == "fault":
             for _ in range(context.params.get("repeats", 1) - 1):
@@ -216,10 +234,10 @@ def scenario_isolation_chain(case):
         context.setup(program)
     # A measured context rings its first chain alone and the rest when the window opens, so that
     # every context has its whole ring of work queued for the window
-    first_repeat = {c.ctx: 4 + c.warps for c in others}
+    first_repeat = {c.ctx: 3 if c.role == "flow" else 4 + c.warps for c in others}
     program.comment("best-effort doorbells")
     for context in others:
-        tail = first_repeat[context.ctx] if context.ctx in measured else len(context.jobs)
+        tail = first_repeat[context.ctx] if context.ctx in staged else len(context.jobs)
         model.program_doorbell(program, context.ctx, tail)
     program.comment("eye frames every {period} cycles; pyramid, flow and scatter due {pyramid}, {flow} and "
                     "{scatter} cycles after the doorbell, first strip {warp}, strips every {interval}".format(**plan))
@@ -250,10 +268,15 @@ def scenario_isolation_chain(case):
                 program.frame(eye.ctx)
         elif action == "bytes_start":
             program.comment("first chains complete, the other chains rung, measurement window opens")
-            for ctx in sorted(measured):
+            for ctx in sorted(staged):
                 program.read(ctx_reg(ctx, model.CTX_FENCE), first_repeat[ctx])
+            for ctx, bucket in sorted(throttled.items()):
+                program.write(ctx_reg(ctx, model.CTX_BUCKET_RATE), bucket["rate"])
+                program.write(ctx_reg(ctx, model.CTX_BUCKET_DEPTH), bucket["depth"])
+                program.write(ctx_reg(ctx, model.CTX_CLASS), 2)
+                model.program_commit(program, ctx)
             for context in others:
-                if context.ctx in measured:
+                if context.ctx in staged:
                     model.program_doorbell(program, context.ctx, len(context.jobs))
             program.bytes_start()
         elif action == "bytes_within":
@@ -263,10 +286,13 @@ def scenario_isolation_chain(case):
                 program.report(f"{case.name}_window_ctx{ctx}_fence", ctx_reg(ctx, model.CTX_FENCE))
             for ctx in sorted(measured):
                 program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_RUN | model.STATUS_JOBS, 0x103)
+            for ctx in sorted(aborted):
+                program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
 
     # Completion
     latency = case.worst_latency()
-    budget = sum(context.budget() for context in contexts) + 100_000
+    # An aborted context only drains, so its unstarted jobs add nothing to the budget
+    budget = sum(context.budget() for context in contexts if context.ctx not in aborted) + 100_000
     program.comment("completion")
     for context in others:
         ctx = context.ctx
@@ -278,6 +304,9 @@ def scenario_isolation_chain(case):
             program.read(ctx_reg(ctx, model.CTX_FENCE), len(context.jobs) - 1)
             program.read(ctx_reg(ctx, model.CTX_EVENT), model.EVENT_FAULT | model.EVENT_STOPPED,
                          model.EVENT_FAULT | model.EVENT_STOPPED)
+        elif ctx in aborted:
+            program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
+            program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
         else:
             model.program_wait_fence(program, ctx, len(context.jobs), budget)
     model.program_wait_idle(program, budget)
@@ -285,14 +314,14 @@ def scenario_isolation_chain(case):
     boostable = bool(eyes)
     for context in contexts:
         ctx = context.ctx
-        if context.role != "fault":
+        if context.role != "fault" and ctx not in aborted:
             program.read(ctx_reg(ctx, model.CTX_STATUS), 0, model.STATUS_JOBS)
             program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
             program.read(ctx_reg(ctx, model.CTX_MISS_COUNT), 0)
         if context.role == "eye":
             program.read(ctx_reg(ctx, model.CTX_EVENT), 0, model.EVENT_MISS | model.EVENT_FAULT)
         context.add_memory(case.memory)
-        fence = len(context.jobs) if context.role != "fault" else None
+        fence = len(context.jobs) if context.role != "fault" and ctx not in aborted else None
         context.add_expected(case.expect, fence)
         case.config_extra += context.config(boostable)
     end = max(time for time, *_ in events)

@@ -90,3 +90,16 @@ def test_long_rings_queue_every_unit():
         for start in range(first, len(context.jobs) - 4 * group, group):
             kinds = {type(job) for job in context.jobs[start:start + group]}
             assert len(kinds) == 4, (context.ctx, start)
+
+
+@pytest.mark.parametrize("name", ["iso_flow_long", "iso_flow_bucket_long"])
+def test_flow_contexts_queue_independent_flows(name):
+    case = built(name)
+    for context in case.flow_contexts:
+        if context.role != "flow":
+            continue
+        kinds = [type(job) for job in context.jobs]
+        assert kinds[:2] == [cases_flow.PyramidJob] * 2 and set(kinds[2:]) == {cases_flow.FlowJob}
+        # Every flow waits for the two pyramids only, and rewrites the same output
+        assert all(job.wait and job.wait_value == 2 for job in context.jobs[2:])
+        assert len({tuple(job.words()) for job in context.jobs[2:]}) == 1
