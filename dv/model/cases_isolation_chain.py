@@ -193,7 +193,10 @@ def scenario_isolation_chain(case):
     aborted = set(measure.get("abort", [])) if measure else set()
     # Contexts whose token bucket is committed when the window opens, after their first chain
     throttled = {c.ctx: c.params["window_bucket"] for c in others if "window_bucket" in c.params}
-    staged = measured | set(throttled)
+    # Flow contexts ring every job at once, because their first flow jobs can take longer than
+    # the lead-in, and their fences are only printed when the window opens
+    flows = {c.ctx for c in others if c.role == "flow"}
+    staged = (measured | set(throttled)) - flows
     eye_spec = params["eyes"]
     plan = eye_schedule(case, eyes, others)
 
@@ -270,6 +273,8 @@ def scenario_isolation_chain(case):
             program.comment("first chains complete, the other chains rung, measurement window opens")
             for ctx in sorted(staged):
                 program.read(ctx_reg(ctx, model.CTX_FENCE), first_repeat[ctx])
+            for ctx in sorted(flows):
+                program.report(f"{case.name}_start_ctx{ctx}_fence", ctx_reg(ctx, model.CTX_FENCE))
             for ctx, bucket in sorted(throttled.items()):
                 program.write(ctx_reg(ctx, model.CTX_BUCKET_RATE), bucket["rate"])
                 program.write(ctx_reg(ctx, model.CTX_BUCKET_DEPTH), bucket["depth"])
@@ -322,7 +327,9 @@ def scenario_isolation_chain(case):
             program.read(ctx_reg(ctx, model.CTX_EVENT), 0, model.EVENT_MISS | model.EVENT_FAULT)
         context.add_memory(case.memory)
         fence = len(context.jobs) if context.role != "fault" and ctx not in aborted else None
-        context.add_expected(case.expect, fence)
+        # An aborted flow context may not have finished its first flow job, so its surfaces are not compared
+        if not (context.role == "flow" and ctx in aborted):
+            context.add_expected(case.expect, fence)
         case.config_extra += context.config(boostable)
     end = max(time for time, *_ in events)
     case.max_cycles = end + 3 * budget + 20 * latency
