@@ -11,17 +11,32 @@ import cases_stream
 import gen_case
 from asw_model import ctx_reg
 
-# Rows of the blocking-term table, as (N, C)
+# N and C of the blocking-term table in scheduling.rst, one row each. They are the specification's
+# estimates, so they change here whenever a row of that table is restated.
+PYRAMID_STRIP_BURSTS = 1120  # row "pyramid strip"
+PYRAMID_STRIP_CYCLES = 13_000
+FLOW_ROW_BURSTS = 250  # row "flow block row"
+FLOW_ROW_CYCLES = 6_500
+SCATTER_ROW_BURSTS = 13  # row "scatter block row"
+SCATTER_ROW_CYCLES = 600
+
+# Scrub of the dirty ring rows that a displaced scatter job leaves, which the specification adds
+# to the wait of the next scatter job after the table
+SCATTER_SCRUB_CYCLES = 34 * 270
+
 BLOCKING_ROWS = {
     "warp": (model.WARP_STRIP_BURSTS, model.WARP_STRIP_CYCLES),
     "stream": (cases_stream.STREAM_STRIP_BURSTS, cases_stream.STREAM_STRIP_CYCLES),
-    "pyramid": (1120, 13_000),
-    "flow": (250, 6_500),
-    "scatter": (13, 300),
+    "pyramid": (PYRAMID_STRIP_BURSTS, PYRAMID_STRIP_CYCLES),
+    "flow": (FLOW_ROW_BURSTS, FLOW_ROW_CYCLES),
+    "scatter": (SCATTER_ROW_BURSTS, SCATTER_ROW_CYCLES),
 }
 
 # Read stream of each unit's own data, where the first access of a started segment shows
 READ_STREAM = {"warp": 1, "stream": 1, "scatter": 3, "pyramid": 4, "flow": 5}
+# Streams of the warp unit: tile cache and vector cache reads, strip writer
+WARP_READ_STREAMS = [1, 2]
+WARP_WRITE_STREAMS = [1]
 JOB_SCATTER = 3
 JOB_PYRAMID = 1
 JOB_FLOW = 2
@@ -162,6 +177,8 @@ def scenario_blocking(case):
     latency = case.worst_latency()
     bursts, cycles = BLOCKING_ROWS[unit]
     blocking = cases_stream.blocking_term(case, [holder], bursts, cycles)
+    if unit == "scatter":
+        blocking += SCATTER_SCRUB_CYCLES
     expect = cases_stream.StreamExpect()
 
     # Holder
@@ -177,6 +194,31 @@ def scenario_blocking(case):
             holder.outputs.clear()
     else:
         unit_job(holder, unit, spec["size"], gen_case.FAR_DEADLINE)
+    side = spec.get("side_warp")
+    if side:
+        # A warp job of the holder beside its held job. Its bytes stay under the bucket while the
+        # holder is boosted for the other unit, and it is aborted with the holder, so its output is
+        # not compared.
+        holder.homography = model.IDENTITY
+        surface = holder.surface(side["width"], side["height"], "rgba8", {"kind": "zero"})
+        holder.job(surface, side["strip_rows"])
+        holder.outputs.clear()
+    drain_spec = params.get("drainer")
+    drainer = None
+    if drain_spec:
+        # A context that has run a flow job and then floods the warp unit, so its flow draining
+        # share can stay high for as long as it floods. It is aborted at the end.
+        drainer = UnitContext(case, drain_spec["ctx"], False, drain_spec.get("quota", [16, 8]), drain_spec["bucket"])
+        unit_job(drainer, "flow", drain_spec["flow"], gen_case.FAR_DEADLINE)
+        drainer.homography = model.IDENTITY
+        warp = drain_spec["warp"]
+        surface = drainer.surface(warp["width"], warp["height"], "rgba8", {"kind": "zero"})
+        for _ in range(warp["jobs"]):
+            drainer.job(surface, warp["strip_rows"], reuse_output=True)
+        drainer.outputs.clear()
+    others = [holder] + ([drainer] if drainer else [])
+    assert not (side and drainer), "the testbench checks one context's bucket"
+    checked = holder if side else drainer
 
     # Eyes: warp frames to memory, or one deadline job of the unit
     eyes = []
@@ -207,14 +249,23 @@ def scenario_blocking(case):
     if expect.channels:
         cases_stream.sink_config(case, expect, 2, 0xF, 0)
 
-    cases_stream.prologue(case, eyes + [holder])
-    if unit == "flow":
-        for context in eyes + [holder]:
+    cases_stream.prologue(case, [])
+    for context in eyes + others:
+        # SAVE_BASE is shadowed, so it is written ahead of the context reset that loads the active copy
+        if unit == "flow" or context is drainer:
             program.write(ctx_reg(context.ctx, model.CTX_SAVE_BASE_LO), context.save_base & 0xFFFF_FF00)
             program.write(ctx_reg(context.ctx, model.CTX_SAVE_BASE_HI), context.save_base >> 32)
-    program.comment(f"holder doorbell; blocking term {blocking} cycles, "
+        model.program_context(program, context.setup())
+    if drainer:
+        program.comment("a flow job of the draining context, then its warp flood")
+        model.program_doorbell(program, drainer.ctx, len(drainer.jobs))
+        program.rate_start(drainer.ctx, WARP_READ_STREAMS, WARP_WRITE_STREAMS, *drain_spec["bucket"])
+        program.wait(drain_spec["lead"])
+    program.comment(f"holder doorbell; blocking term {blocking} cycles with any scrub, "
                     f"first read due {limit} cycles after each eye doorbell")
     model.program_doorbell(program, holder.ctx, len(holder.jobs))
+    if side:
+        program.rate_start(holder.ctx, WARP_READ_STREAMS, WARP_WRITE_STREAMS, *spec["bucket"])
     program.wait(params.get("settle", 3000))
     for frame in range(frames):
         begin = program.cycle
@@ -227,8 +278,9 @@ def scenario_blocking(case):
             else:
                 eye.jobs[frame].set_deadline(deadline)
             model.program_doorbell(program, eye.ctx, frame + 1)
-        label = f"blocking_{unit}_frame{frame}"
-        program.lines.append(f"latency_check {label} {eyes[0].ctx} rd {READ_STREAM[unit]} {limit} {frame_cycles}")
+        if params.get("check_blocking", True):
+            label = f"blocking_{unit}_frame{frame}"
+            program.lines.append(f"latency_check {label} {eyes[0].ctx} rd {READ_STREAM[unit]} {limit} {frame_cycles}")
         if frame == 0 and "commit_quota" in params:
             program.comment("the holder is suspended now, so its resume loads the new quota")
             read, write = params["commit_quota"]
@@ -240,8 +292,14 @@ def scenario_blocking(case):
             if unit in ("warp", "stream"):
                 program.frame(eye.ctx)
 
+    if checked:
+        program.rate_check(f"{case.name}_warp_ctx{checked.ctx}")
     program.comment("completion")
     budget = cases_stream.job_cycles(eyes) + frames * frame_cycles
+    if drainer:
+        program.write(ctx_reg(drainer.ctx, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
+        program.poll(ctx_reg(drainer.ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
+        program.read(ctx_reg(drainer.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
     if spec.get("abort", True):
         program.write(ctx_reg(holder.ctx, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
         program.poll(ctx_reg(holder.ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, budget)
@@ -260,7 +318,7 @@ def scenario_blocking(case):
         # The outputs of these units are left to their own cases, so only the fence is expected
         for eye in eyes:
             eye.outputs.clear()
-    cases_stream.add_memory(case, eyes + [holder], fences)
+    cases_stream.add_memory(case, eyes + others, fences)
     if unit in ("warp", "stream"):
         for eye in eyes:
             base, pitch, _ = eye.outputs[0]

@@ -18,7 +18,7 @@ def chain_specs(chain: dict) -> list[dict]:
     width, height = chain["frame"]
     levels = chain.get("levels", 3)
     scene = {"kind": "texture", "shift": chain.get("shift", [3.0, -2.0])}
-    return [
+    specs = [
         {"kind": "pyramid", "frame": [width, height], "take": "older", "last_level": levels, "scene": scene},
         {"kind": "pyramid", "frame": [width, height], "pair_of": 0, "last_level": levels},
         {"kind": "flow", "from_pyramids": [1, 0], "top_level": levels, "wait": True, "wait_value": 2},
@@ -26,6 +26,8 @@ def chain_specs(chain: dict) -> list[dict]:
         {"kind": "warp", "colour_of": 1, "field": 3, "strip_rows": chain.get("strip_rows", 16),
          "wait": True, "wait_value": 4},
     ]
+    # A flow context keeps the pyramids and the flow only
+    return specs[:3] if chain.get("flow_only") else specs
 
 
 class ChainContext(cases_flow.FlowContext):
@@ -55,6 +57,39 @@ class ChainContext(cases_flow.FlowContext):
         self.jobs.append(dataclasses.replace(scatter_job, wait_value=first + 2))
         for _ in range(self.warps):
             self.jobs.append(dataclasses.replace(warp, wait_value=first + 3))
+
+    def pipeline(self, chains: int):
+        """Appends chains 1 to chains - 1 interleaved in the ring, so that the context always has
+        a job of another chain queued on each unit. Group g holds the pyramid of chain g, the flow
+        of chain g - 1, the scatter of g - 2 and the warps of g - 3, and each job waits only for
+        the job before it in its own chain, which lies in an earlier group."""
+        pyramid, flow_job, scatter_job, warp = self.jobs[1:5]
+        stages = [pyramid, flow_job, scatter_job, warp]
+        producer: dict[tuple[int, int], int] = {}
+        for group in range(1, chains + 3):
+            for stage, job in enumerate(stages):
+                chain = group - stage
+                if not 1 <= chain < chains:
+                    continue
+                copies = self.warps if stage == 3 else 1
+                for _ in range(copies):
+                    if stage == 0:
+                        self.jobs.append(dataclasses.replace(job, wait=False, wait_value=0))
+                    else:
+                        self.jobs.append(dataclasses.replace(job, wait=True,
+                                                             wait_value=self.fence_after(producer[chain, stage - 1])))
+                producer[chain, stage] = len(self.jobs) - 1
+
+    def fence_after(self, index: int) -> int:
+        """FENCE once the job at ring index has retired, because signals retire in ring order."""
+        return sum(job.signal for job in self.jobs[:index + 1])
+
+    def flows(self, count: int):
+        """Further copies of the flow job, each waiting only for the two pyramids, so that the
+        context always has a flow job queued."""
+        flow_job = self.jobs[2]
+        for _ in range(count - 1):
+            self.jobs.append(dataclasses.replace(flow_job))
 
     def first_warps(self):
         warp = self.jobs[4]
@@ -126,7 +161,7 @@ def eye_schedule(case, eyes: list[ChainContext], others: list[ChainContext]) -> 
     eye = eyes[0]
     work = eye.work(latency)
     blocking = model.blocking_term(16, 16, latency) + 4 * latency
-    longest_scatter = max([c.work(latency)["scatter"] for c in others] or [0])
+    longest_scatter = max([c.work(latency)["scatter"] for c in others if c.role != "flow"] or [0])
     pyramid_due = 2 * len(eyes) * work["pyramid"] + blocking
     flow_due = pyramid_due + len(eyes) * work["flow"] + blocking
     scatter_due = flow_due + len(eyes) * work["scatter"] + longest_scatter + blocking
@@ -153,17 +188,31 @@ def scenario_isolation_chain(case):
     eyes = [c for c in contexts if c.role == "eye"]
     others = [c for c in contexts if c.role != "eye"]
     measure = params.get("measure")
-    aborted = set(measure["contexts"]) if measure else set()
+    measured = set(measure["contexts"]) if measure else set()
+    # Contexts ended by ABORT after the window instead of running to the end of their rings
+    aborted = set(measure.get("abort", [])) if measure else set()
+    # Contexts whose token bucket is committed when the window opens, after their first chain
+    throttled = {c.ctx: c.params["window_bucket"] for c in others if "window_bucket" in c.params}
+    # Flow contexts ring every job at once, because their first flow jobs can take longer than
+    # the lead-in, and their fences are only printed when the window opens
+    flows = {c.ctx for c in others if c.role == "flow"}
+    staged = (measured | set(throttled)) - flows
     eye_spec = params["eyes"]
     plan = eye_schedule(case, eyes, others)
 
     # Best-effort chains
     for context in others:
+        if context.role == "flow":
+            context.flows(context.params.get("repeats", 1))
+            assert len(context.jobs) < 1 << context.ring_log2
+            continue
         context.first_warps()
-        for _ in range(context.params.get("repeats", 1) - 1):
-            context.repeat()
         if context.role == "fault":
+            for _ in range(context.params.get("repeats", 1) - 1):
+                context.repeat()
             context.spill()
+        else:
+            context.pipeline(context.params.get("repeats", 1))
         assert len(context.jobs) < 1 << context.ring_log2
 
     # Eye frames at fixed times
@@ -186,12 +235,12 @@ def scenario_isolation_chain(case):
     gen_case.prologue(program, case.variant)
     for context in contexts:
         context.setup(program)
-    # A measured context rings its first repeat alone, so that every surface holds the model's words
-    # before the window opens and the abort after it can only rewrite them
-    first_repeat = {c.ctx: 4 + c.warps for c in others}
+    # A measured context rings its first chain alone and the rest when the window opens, so that
+    # every context has its whole ring of work queued for the window
+    first_repeat = {c.ctx: 3 if c.role == "flow" else 4 + c.warps for c in others}
     program.comment("best-effort doorbells")
     for context in others:
-        tail = first_repeat[context.ctx] if context.ctx in aborted else len(context.jobs)
+        tail = first_repeat[context.ctx] if context.ctx in staged else len(context.jobs)
         model.program_doorbell(program, context.ctx, tail)
     program.comment("eye frames every {period} cycles; pyramid, flow and scatter due {pyramid}, {flow} and "
                     "{scatter} cycles after the doorbell, first strip {warp}, strips every {interval}".format(**plan))
@@ -205,7 +254,6 @@ def scenario_isolation_chain(case):
         opened = begin + measure.get("start_after", 0)
         events.append((opened, 0, "bytes_start", 0))
         events.append((opened + measure["window"], 0, "bytes_within", 0))
-        events.append((opened + measure["window"], 3, "abort", 0))
 
     tails = {eye.ctx: 0 for eye in eyes}
     for time, _, action, frame in sorted(events, key=lambda event: event[:2]):
@@ -222,24 +270,33 @@ def scenario_isolation_chain(case):
                 program.read(ctx_reg(eye.ctx, model.CTX_MISS_COUNT), 0)
                 program.frame(eye.ctx)
         elif action == "bytes_start":
-            program.comment("first repeats complete, the other repeats rung, measurement window opens")
-            for ctx in sorted(aborted):
+            program.comment("first chains complete, the other chains rung, measurement window opens")
+            for ctx in sorted(staged):
                 program.read(ctx_reg(ctx, model.CTX_FENCE), first_repeat[ctx])
+            for ctx in sorted(flows):
+                program.report(f"{case.name}_start_ctx{ctx}_fence", ctx_reg(ctx, model.CTX_FENCE))
+            for ctx, bucket in sorted(throttled.items()):
+                program.write(ctx_reg(ctx, model.CTX_BUCKET_RATE), bucket["rate"])
+                program.write(ctx_reg(ctx, model.CTX_BUCKET_DEPTH), bucket["depth"])
+                program.write(ctx_reg(ctx, model.CTX_CLASS), 2)
+                model.program_commit(program, ctx)
             for context in others:
-                if context.ctx in aborted:
+                if context.ctx in staged:
                     model.program_doorbell(program, context.ctx, len(context.jobs))
             program.bytes_start()
         elif action == "bytes_within":
-            program.comment(f"bytes over {measure['window']} cycles")
+            program.comment(f"bytes over {measure['window']} cycles, with work still queued in every measured ring")
             program.bytes_within(measure.get("percent", 10), measure["contexts"])
-        elif action == "abort":
-            program.comment("the measured contexts still hold work and are aborted")
+            for ctx in sorted(measured):
+                program.report(f"{case.name}_window_ctx{ctx}_fence", ctx_reg(ctx, model.CTX_FENCE))
+            for ctx in sorted(measured):
+                program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_RUN | model.STATUS_JOBS, 0x103)
             for ctx in sorted(aborted):
                 program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
 
     # Completion
     latency = case.worst_latency()
-    # An aborted context only drains, so its unstarted repeats add nothing to the budget
+    # An aborted context only drains, so its unstarted jobs add nothing to the budget
     budget = sum(context.budget() for context in contexts if context.ctx not in aborted) + 100_000
     program.comment("completion")
     for context in others:
@@ -270,7 +327,9 @@ def scenario_isolation_chain(case):
             program.read(ctx_reg(ctx, model.CTX_EVENT), 0, model.EVENT_MISS | model.EVENT_FAULT)
         context.add_memory(case.memory)
         fence = len(context.jobs) if context.role != "fault" and ctx not in aborted else None
-        context.add_expected(case.expect, fence)
+        # An aborted flow context may not have finished its first flow job, so its surfaces are not compared
+        if not (context.role == "flow" and ctx in aborted):
+            context.add_expected(case.expect, fence)
         case.config_extra += context.config(boostable)
     end = max(time for time, *_ in events)
     case.max_cycles = end + 3 * budget + 20 * latency
