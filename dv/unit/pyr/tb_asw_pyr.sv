@@ -13,6 +13,8 @@ module tb_asw_pyr;
   localparam longint unsigned SOURCE_REGION = 64'h10_0000_0000;
   localparam longint unsigned PYRAMID_REGION = 64'h20_0000_0000;
   localparam longint unsigned CTX_STRIDE = 64'h1_0000_0000;
+  localparam int SCHED_START_GAP = 12;
+  localparam int FULL_EYE_BUDGET = 1_560_000;
 
   logic clk;
   logic rst_n;
@@ -129,6 +131,8 @@ module tb_asw_pyr;
 
   // Memory of the port models
   byte unsigned mem[longint unsigned];
+  // A full eye keeps its source frame out of the memory map and reads the address pattern instead
+  bit pattern_source;
 
   function automatic byte unsigned mem_byte(longint unsigned addr);
     if (mem.exists(addr)) return mem[addr];
@@ -161,16 +165,21 @@ module tb_asw_pyr;
       for (int x = 0; x < width; x++) begin
         int unsigned texel;
         longint unsigned addr;
-        texel = $urandom;
-        // Smooth areas beside noise, so rounding is seen on both
-        if (((x / 16) + (y / 16)) % 3 == 0)
-          texel = (fmt == 1) ? (x * 8 + y * 8192 + 40 * 1048576) : (x * 2 + y * 512);
-        // Full-scale white, where RGB10A2 luma reaches 256 and is held at 255
-        if (((x / 16) + (y / 16)) % 5 == 1) texel = 32'hffff_ffff;
-        image[y*width+x] = luma_of(texel, fmt);
         addr = job.src_base + longint'(y / 8) * job.src_pitch + longint'(x / 8) * 256 +
             longint'(((y % 8) * 8 + x % 8) * 4);
-        for (int b = 0; b < 4; b++) mem[addr+b] = 8'(texel >> (8 * b));
+        if (pattern_source) begin
+          texel = 0;
+          for (int b = 0; b < 4; b++) texel |= int'(mem_byte(addr + 64'(b))) << (8 * b);
+        end else begin
+          texel = $urandom;
+          // Smooth areas beside noise, so rounding is seen on both
+          if (((x / 16) + (y / 16)) % 3 == 0)
+            texel = (fmt == 1) ? (x * 8 + y * 8192 + 40 * 1048576) : (x * 2 + y * 512);
+          // Full-scale white, where RGB10A2 luma reaches 256 and is held at 255
+          if (((x / 16) + (y / 16)) % 5 == 1) texel = 32'hffff_ffff;
+          for (int b = 0; b < 4; b++) mem[addr+b] = 8'(texel >> (8 * b));
+        end
+        image[y*width+x] = luma_of(texel, fmt);
       end
     end
 
@@ -478,6 +487,9 @@ module tb_asw_pyr;
   int running_index;
   longint release_cycle;
   longint complete_cycle;
+  // Cycles from a release to the next start, as the scheduler gives them back to back
+  int start_gap;
+  longint completed_at[int];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -486,6 +498,7 @@ module tb_asw_pyr;
       // A completion is checked before a release of the same cycle is counted
       if (complete_valid) begin
         complete_cycle = cycle;
+        completed_at[int'(complete.index)] = cycle;
         if (owed.size() == 0) begin
           fail($sformatf(
                "completion of ctx %0d segment %0d that is not owed", complete.ctx, complete.index));
@@ -550,6 +563,7 @@ module tb_asw_pyr;
   task automatic run_segments(int ctx, int first, int last, string name);
     for (int index = first; index <= last; index++) begin
       seg_release_t result;
+      while (cycle < release_cycle + longint'(start_gap)) @(negedge clk);
       offer(ctx, index);
       wait_release(name, result);
       if (result.status != SEG_DONE || int'(result.ctx) != ctx)
@@ -664,6 +678,36 @@ module tb_asw_pyr;
     wait_completions("perf levels 1-3");
     check_job(0, "perf", 1'b1);
     if (rate < 4.0) fail($sformatf("first pass at %.2f pixels a clock, below 4", rate));
+  endtask
+
+  // Every level of a full eye, the strips started as soon as the scheduler can after each release
+  task automatic test_full_eye();
+    longint first;
+    longint level0;
+    longint total;
+    int strips;
+    latency_low = 200;
+    latency_high = 200;
+    backpressure = 0;
+    start_gap = SCHED_START_GAP;
+    pattern_source = 1'b1;
+    completed_at.delete();
+    fresh(0);
+    make_job(0, 2160, 2160, 0, 3, 310);
+    levels_allowed = 4;
+    strips = (2160 + 15) / 16;
+    first = cycle;
+    run_segments(0, 0, model[0].segments - 1, "full eye");
+    wait_completions("full eye");
+    total = complete_cycle - first;
+    level0 = completed_at[strips-1] - first;
+    check_job(0, "full eye", 1'b1);
+    $display("PERF pyramid_full_eye_level0 cycles=%0d pixels=%0d pixels_per_clock=%.3f", level0,
+             2160 * 2160, real'(2160 * 2160) / real'(level0));
+    $display("PERF pyramid_full_eye cycles=%0d pixels=%0d pixels_per_clock=%.3f", total,
+             2160 * 2160, real'(2160 * 2160) / real'(total));
+    if (total > FULL_EYE_BUDGET)
+      fail($sformatf("full eye took %0d cycles, above %0d", total, FULL_EYE_BUDGET));
   endtask
 
   // Two contexts take turns strip by strip
@@ -787,6 +831,8 @@ module tb_asw_pyr;
     running_ctx = 0;
     levels_allowed = 0;
     reads_accepted = 0;
+    start_gap = 0;
+    pattern_source = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "all";
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -799,6 +845,8 @@ module tb_asw_pyr;
     if (test == "all" || test == "reset") test_reset();
     if (test == "all" || test == "extremes") test_extremes();
     if (test == "all" || test == "perf") test_perf();
+    // Outside the list of all tests, because it runs for minutes
+    if (test == "full_eye") test_full_eye();
 
     wait_cycles(10);
     if (errors == 0) begin
