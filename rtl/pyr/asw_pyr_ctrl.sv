@@ -3,7 +3,8 @@
 // the strip and the level's offset in the pyramid surface, then work out the
 // rows and tile-row addresses that the strip reads. A strip is released once its
 // last write has left and completed once its writes are acknowledged, so the
-// write latency of one strip overlaps the next.
+// write latency of one strip overlaps the next unless the next one reads what
+// the released strip wrote.
 module asw_pyr_ctrl
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -59,7 +60,8 @@ module asw_pyr_ctrl
     CTRL_MULTIPLY = 3'd3,
     CTRL_ROWS     = 3'd4,
     CTRL_RUN      = 3'd5,
-    CTRL_ABORT    = 3'd6
+    CTRL_ABORT    = 3'd6,
+    CTRL_WAIT     = 3'd7
   } ctrl_state_e;
 
   // Level geometry, rounded up at every halving
@@ -104,7 +106,15 @@ module asw_pyr_ctrl
   logic         [   ADDR_W-1:0] product_r;
   strips_t                      multiplier_r;
   logic         [          3:0] step_r;
-  logic         [          1:0] row_step_r;
+  logic         [          2:0] row_step_r;
+  logic         [   ADDR_W-1:0] row_sum;
+  // Addresses that the strip reads, end exclusive
+  logic         [   ADDR_W-1:0] read_end_r;
+  // Addresses that the strip writes, and those of the released strip
+  logic         [   ADDR_W-1:0] write_end_r;
+  logic         [   ADDR_W-1:0] pending_start_r;
+  logic         [   ADDR_W-1:0] pending_end_r;
+  logic                         overlap;
 
   logic                         start;
   logic                         strip_start_r;
@@ -114,7 +124,6 @@ module asw_pyr_ctrl
   logic                         pending_r;
   logic                         pending_slot_r;
   logic                         slot_r;
-  logic                         level_ready;
   logic                         stopped;
   logic                         located;
   strips_t                      strips_here;
@@ -180,6 +189,10 @@ module asw_pyr_ctrl
       multiplier_r     <= '0;
       step_r           <= '0;
       row_step_r       <= '0;
+      read_end_r       <= '0;
+      write_end_r      <= '0;
+      pending_start_r  <= '0;
+      pending_end_r    <= '0;
       release_valid_r  <= 1'b0;
       o_release        <= '0;
       complete_valid_r <= 1'b0;
@@ -215,10 +228,9 @@ module asw_pyr_ctrl
         end
 
         // One level a cycle, adding up the sizes of the levels passed
-        // A strip of level 1 and up reads the level below, so it waits for its write responses
         CTRL_LOCATE: begin
           if (located) begin
-            if (level_ready) state_r <= CTRL_FIELDS;
+            state_r <= CTRL_FIELDS;
           end else begin
             remain_r      <= remain_r - seg_index_t'(strips_here);
             prev_offset_r <= offset_r;
@@ -260,20 +272,30 @@ module asw_pyr_ctrl
           product_r <= (product_r << 1) + (multiplier_r[STRIPS_W-1] ? in_pitch_r : '0);
           multiplier_r <= multiplier_r << 1;
           step_r <= step_r + 1'b1;
+          if (step_r == '0) begin
+            write_end_r <= strip_r.out_row_addr + (ADDR_W'(blocks_at[level_r]) << 8);
+          end
           if (step_r == 4'(MULTIPLY_STEPS - 1)) begin
             state_r    <= CTRL_ROWS;
             row_step_r <= '0;
           end
         end
 
+        // Tile-row addresses, then the end of the rows read one pitch past the last
         CTRL_ROWS: begin
           row_step_r <= row_step_r + 1'b1;
           if (row_step_r == '0) begin
             strip_r.in_row_addr[0] <= in_base_r + product_r;
           end else begin
-            strip_r.in_row_addr[row_step_r] <= strip_r.in_row_addr[row_step_r-1'b1] + in_pitch_r;
+            if (row_step_r != 3'(TILE_ROWS_MAX)) strip_r.in_row_addr[row_step_r[1:0]] <= row_sum;
+            if (row_step_r - 1'b1 == {1'b0, strip_r.tile_rows}) read_end_r <= row_sum;
           end
-          if (row_step_r == 2'd3) begin
+          if (row_step_r == 3'(TILE_ROWS_MAX)) state_r <= CTRL_WAIT;
+        end
+
+        // Read after write: rows still being written by the released strip are not read
+        CTRL_WAIT: begin
+          if (!overlap) begin
             state_r <= CTRL_RUN;
             slot_r  <= pending_r ? !pending_slot_r : slot_r;
           end
@@ -293,6 +315,8 @@ module asw_pyr_ctrl
             o_release.resume_point <= '0;
             pending_r              <= 1'b1;
             pending_slot_r         <= slot_r;
+            pending_start_r        <= strip_r.out_row_addr;
+            pending_end_r          <= write_end_r;
             o_complete.ctx         <= ctx_r;
             o_complete.index       <= index_r;
             state_r                <= CTRL_IDLE;
@@ -314,7 +338,8 @@ module asw_pyr_ctrl
       endcase
 
       // A stop during set-up ends the segment at once
-      if (stopped && state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS}) begin
+      if (stopped && state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS, CTRL_WAIT})
+      begin
         status_r <= SEG_STOPPED;
         state_r  <= CTRL_ABORT;
       end
@@ -326,7 +351,7 @@ module asw_pyr_ctrl
     if (!i_rst_n) begin
       strip_start_r <= 1'b0;
     end else begin
-      strip_start_r <= state_r == CTRL_ROWS && row_step_r == 2'd3 && !stopped;
+      strip_start_r <= state_r == CTRL_WAIT && !overlap && !stopped;
     end
   end
 
@@ -338,7 +363,9 @@ module asw_pyr_ctrl
   assign o_abort          = state_r == CTRL_ABORT;
   assign o_strip          = strip_r;
   assign o_slot           = slot_r;
-  assign level_ready      = level_r == '0 || !pending_r;
+  assign row_sum = strip_r.in_row_addr[row_step_r[1:0]-1'b1] + in_pitch_r;
+  assign overlap = pending_r && strip_r.in_row_addr[0] < pending_end_r &&
+      pending_start_r < read_end_r;
 
 `ifndef SYNTHESIS
   // Checks
@@ -354,6 +381,13 @@ module asw_pyr_ctrl
   a_strip_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_strip_start |-> !(pending_r && pending_slot_r == slot_r) && i_slot_idle[slot_r]);
+
+  a_run_clear_of_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_strip_active |-> !overlap);
+
+  a_read_range_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_strip_active |-> strip_r.in_row_addr[0] < read_end_r);
 
   a_strip_has_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
