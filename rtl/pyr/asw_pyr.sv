@@ -2,7 +2,8 @@
 // of luma: the strip is read column by column of 8 input pixels, 19 rows deep,
 // filtered with the 5-tap binomial kernel in both directions and decimated
 // 2:1, and written as 8x8 luma tiles. No filter state crosses a strip, so a
-// strip end is the unit's preemption point and the unit ignores preempt.
+// strip end is the unit's preemption point. Reads of the next strip of a level
+// start before its own start unless the running strip is preempted.
 module asw_pyr
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -15,10 +16,8 @@ module asw_pyr
     input  logic                        i_start_valid,
     output logic                        o_start_ready,
     input  seg_start_t                  i_start,
-    // A strip is never suspended, so preempt needs no action
-    /* verilator lint_off UNUSEDSIGNAL */
+    // A strip is never suspended, and preempt only holds back the reads of the next strip
     input  logic                        i_preempt,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                        o_release_valid,
     output seg_release_t                o_release,
     output logic                        o_complete_valid,
@@ -44,6 +43,10 @@ module asw_pyr
 );
 
   strip_t                 strip;
+  strip_t                 plan_strip;
+  logic                   plan_start;
+  logic                   plan_done;
+  logic                   tail_done;
   logic                   strip_start;
   logic                   strip_active;
   logic                   abort;
@@ -68,8 +71,10 @@ module asw_pyr
   logic                   strip_done;
   logic                   drained;
 
-  // Control
-  assign strip_done = feed_done && !filter_busy && reads_idle && write_flushed;
+  // Control. Once the last column is fed, every read of the running strip has completed and
+  // only reads made ahead can be outstanding.
+  assign tail_done = feed_done && !filter_busy && write_flushed;
+  assign strip_done = tail_done && !o_rd_req_valid;
   assign drained = reads_idle && write_flushed && slot_idle[slot];
 
   asw_pyr_ctrl u_ctrl (
@@ -78,6 +83,7 @@ module asw_pyr
       .i_start_valid   (i_start_valid),
       .o_start_ready   (o_start_ready),
       .i_start         (i_start),
+      .i_preempt       (i_preempt),
       .o_release_valid (o_release_valid),
       .o_release       (o_release),
       .o_complete_valid(o_complete_valid),
@@ -92,6 +98,10 @@ module asw_pyr
       .i_strip_done    (strip_done),
       .i_error         (read_error || slot_error[slot]),
       .i_drained       (drained),
+      .o_plan_start    (plan_start),
+      .o_plan_strip    (plan_strip),
+      .i_plan_done     (plan_done),
+      .i_reads_idle    (reads_idle),
       .i_slot_idle     (slot_idle),
       .i_slot_error    (slot_error)
   );
@@ -101,9 +111,13 @@ module asw_pyr
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_strip       (strip),
+      .i_plan_strip  (plan_strip),
       .i_strip_start (strip_start),
       .i_strip_active(strip_active),
       .i_abort       (abort),
+      .i_plan_start  (plan_start),
+      .i_plan_hold   (tail_done),
+      .o_plan_done   (plan_done),
       .o_rd_req_valid(o_rd_req_valid),
       .i_rd_req_ready(i_rd_req_ready),
       .o_rd_req      (o_rd_req),
@@ -169,6 +183,14 @@ module asw_pyr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req_valid && !$past(
       o_rd_req_valid
   ) |-> strip_active);
+
+  a_no_read_presented_at_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release_valid && o_release.status == SEG_DONE |-> !o_rd_req_valid);
+
+  a_reads_of_strip_ctx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_req_valid |-> o_rd_req.ctx == plan_strip.ctx);
 
   a_writes_inside_strip_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,10 +1,11 @@
 // Segment control of the pyramid builder. A start names a strip by its index
 // over all levels of the job, so we first walk the levels to find the level,
 // the strip and the level's offset in the pyramid surface, then work out the
-// rows and tile-row addresses that the strip reads. A strip is released once its
-// last write has left and completed once its writes are acknowledged, so the
-// write latency of one strip overlaps the next unless the next one reads what
-// the released strip wrote.
+// rows and tile-row addresses that the strip reads. Once the running strip has
+// requested its last read, we set up the next strip of the same level and let
+// the planner read ahead for it, so a start of that strip finds its reads in
+// flight, and any other start drops them. A strip is released once its last write
+// has left and completed once its writes are acknowledged.
 module asw_pyr_ctrl
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -20,6 +21,7 @@ module asw_pyr_ctrl
     /* verilator lint_off UNUSEDSIGNAL */
     input  seg_start_t    i_start,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          i_preempt,
     output logic          o_release_valid,
     output seg_release_t  o_release,
     output logic          o_complete_valid,
@@ -38,6 +40,12 @@ module asw_pyr_ctrl
     input  logic   i_error,
     input  logic   i_drained,
 
+    // Planner, one strip ahead of the datapath while it reads ahead
+    output logic   o_plan_start,
+    output strip_t o_plan_strip,
+    input  logic   i_plan_done,
+    input  logic   i_reads_idle,
+
     // Write responses by slot, one slot a strip
     input logic [1:0] i_slot_idle,
     input logic [1:0] i_slot_error
@@ -53,16 +61,28 @@ module asw_pyr_ctrl
   typedef logic [BLOCKS_W-1:0] blocks_t;
   typedef logic [STRIPS_W-1:0] strips_t;
 
-  typedef enum logic [2:0] {
-    CTRL_IDLE     = 3'd0,
-    CTRL_LOCATE   = 3'd1,
-    CTRL_FIELDS   = 3'd2,
-    CTRL_MULTIPLY = 3'd3,
-    CTRL_ROWS     = 3'd4,
-    CTRL_RUN      = 3'd5,
-    CTRL_ABORT    = 3'd6,
-    CTRL_WAIT     = 3'd7
+  typedef enum logic [3:0] {
+    CTRL_IDLE     = 4'd0,
+    CTRL_LOCATE   = 4'd1,
+    CTRL_FIELDS   = 4'd2,
+    CTRL_MULTIPLY = 4'd3,
+    CTRL_ROWS     = 4'd4,
+    CTRL_WAIT     = 4'd5,
+    CTRL_RUN      = 4'd6,
+    CTRL_ABORT    = 4'd7,
+    CTRL_JOIN     = 4'd8,
+    CTRL_DROP     = 4'd9
   } ctrl_state_e;
+
+  // Set-up of the next strip while the running one finishes
+  typedef enum logic [2:0] {
+    AHEAD_NONE   = 3'd0,
+    AHEAD_NEXT   = 3'd1,
+    AHEAD_FIELDS = 3'd2,
+    AHEAD_ROWS   = 3'd3,
+    AHEAD_WAIT   = 3'd4,
+    AHEAD_READS  = 3'd5
+  } ahead_state_e;
 
   // Level geometry, rounded up at every halving
   function automatic coord_t halve(coord_t size, int level);
@@ -85,6 +105,7 @@ module asw_pyr_ctrl
   endfunction
 
   ctrl_state_e                  state_r;
+  ahead_state_e                 ahead_r;
   ctx_t                         ctx_r;
   seg_index_t                   index_r;
   pyramid_job_t                 job_r;
@@ -100,7 +121,9 @@ module asw_pyr_ctrl
   strips_t      [          3:0] strips_at;
   blocks_t      [          3:0] blocks_at;
 
+  // Strip being set up or planned, and the strip that the datapath runs
   strip_t                       strip_r;
+  strip_t                       run_strip_r;
   logic         [   ADDR_W-1:0] in_base_r;
   logic         [   ADDR_W-1:0] in_pitch_r;
   logic         [   ADDR_W-1:0] product_r;
@@ -108,13 +131,20 @@ module asw_pyr_ctrl
   logic         [          3:0] step_r;
   logic         [          2:0] row_step_r;
   logic         [   ADDR_W-1:0] row_sum;
-  // Addresses that the strip reads, end exclusive
+  // Address ranges read and written, ends exclusive
   logic         [   ADDR_W-1:0] read_end_r;
-  // Addresses that the strip writes, and those of the released strip
   logic         [   ADDR_W-1:0] write_end_r;
+  logic         [   ADDR_W-1:0] run_write_end_r;
   logic         [   ADDR_W-1:0] pending_start_r;
   logic         [   ADDR_W-1:0] pending_end_r;
-  logic                         overlap;
+  logic                         hits_pending;
+  logic                         hits_running;
+  logic                         reads_clear;
+  logic                         rows_step;
+  logic                         plan_start_r;
+  logic                         ahead_go;
+  logic                         next_in_level;
+  logic                         joins;
 
   logic                         start;
   logic                         strip_start_r;
@@ -174,6 +204,7 @@ module asw_pyr_ctrl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r          <= CTRL_IDLE;
+      ahead_r          <= AHEAD_NONE;
       ctx_r            <= '0;
       index_r          <= '0;
       job_r            <= '0;
@@ -183,6 +214,8 @@ module asw_pyr_ctrl
       offset_r         <= '0;
       prev_offset_r    <= '0;
       strip_r          <= '0;
+      run_strip_r      <= '0;
+      run_write_end_r  <= '0;
       in_base_r        <= '0;
       in_pitch_r       <= '0;
       product_r        <= '0;
@@ -212,9 +245,53 @@ module asw_pyr_ctrl
         o_complete.status <= i_slot_error[pending_slot_r] ? SEG_ERROR : SEG_DONE;
       end
 
+      // Next strip of the level, set up from the running one
+      if (!start) begin
+        case (ahead_r)
+          AHEAD_NONE: begin
+            if (ahead_go) begin
+              remain_r <= remain_r + 1'b1;
+              ahead_r  <= AHEAD_NEXT;
+            end
+          end
+
+          AHEAD_NEXT: ahead_r <= AHEAD_FIELDS;
+
+          // The next strip's first tile row is one below the first strip's, else two
+          AHEAD_FIELDS: begin
+            strip_r.first_row <= first_row;
+            strip_r.last_row <= last_row;
+            strip_r.top_extra <= 2'd0;
+            strip_r.tile_rows <= 2'((last_row >> 3) - first_tile_row);
+            strip_r.out_rows <= (rows_left > (ROW_W + 1)'(STRIP_ROWS)) ? 4'(STRIP_ROWS) :
+                4'(rows_left);
+            strip_r.out_row_addr <= write_end_r;
+            strip_r.in_row_addr[0] <= strip_r.in_row_addr[(strip==strips_t'(1))?1 : 2];
+            write_end_r <= write_end_r + (ADDR_W'(blocks_at[level_r]) << 8);
+            row_step_r <= 3'd1;
+            ahead_r <= AHEAD_ROWS;
+          end
+
+          AHEAD_ROWS: begin
+            if (row_step_r == 3'(TILE_ROWS_MAX)) ahead_r <= AHEAD_WAIT;
+          end
+
+          AHEAD_WAIT: begin
+            if (reads_clear) ahead_r <= AHEAD_READS;
+          end
+
+          default: ;
+        endcase
+      end
+
       case (state_r)
+        // The strip read ahead is taken up, or its reads are dropped
         CTRL_IDLE: begin
-          if (start) begin
+          if (start && joins) begin
+            index_r  <= i_start.index;
+            status_r <= SEG_DONE;
+            state_r  <= CTRL_JOIN;
+          end else if (start) begin
             ctx_r         <= i_start.ctx;
             index_r       <= i_start.index;
             job_r         <= i_pyramid_job[i_start.ctx];
@@ -223,7 +300,22 @@ module asw_pyr_ctrl
             remain_r      <= i_start.index;
             offset_r      <= '0;
             prev_offset_r <= '0;
-            state_r       <= CTRL_LOCATE;
+            ahead_r       <= AHEAD_NONE;
+            state_r       <= (ahead_r == AHEAD_READS) ? CTRL_DROP : CTRL_LOCATE;
+          end
+        end
+
+        CTRL_DROP: begin
+          if (i_reads_idle) state_r <= CTRL_LOCATE;
+        end
+
+        CTRL_JOIN: begin
+          if (ahead_r == AHEAD_READS) begin
+            state_r         <= CTRL_RUN;
+            ahead_r         <= AHEAD_NONE;
+            slot_r          <= pending_r ? !pending_slot_r : slot_r;
+            run_strip_r     <= strip_r;
+            run_write_end_r <= write_end_r;
           end
         end
 
@@ -281,32 +373,29 @@ module asw_pyr_ctrl
           end
         end
 
-        // Tile-row addresses, then the end of the rows read one pitch past the last
         CTRL_ROWS: begin
-          row_step_r <= row_step_r + 1'b1;
-          if (row_step_r == '0) begin
-            strip_r.in_row_addr[0] <= in_base_r + product_r;
-          end else begin
-            if (row_step_r != 3'(TILE_ROWS_MAX)) strip_r.in_row_addr[row_step_r[1:0]] <= row_sum;
-            if (row_step_r - 1'b1 == {1'b0, strip_r.tile_rows}) read_end_r <= row_sum;
-          end
+          if (row_step_r == '0) strip_r.in_row_addr[0] <= in_base_r + product_r;
           if (row_step_r == 3'(TILE_ROWS_MAX)) state_r <= CTRL_WAIT;
         end
 
         // Read after write: rows still being written by the released strip are not read
         CTRL_WAIT: begin
-          if (!overlap) begin
-            state_r <= CTRL_RUN;
-            slot_r  <= pending_r ? !pending_slot_r : slot_r;
+          if (!hits_pending) begin
+            state_r         <= CTRL_RUN;
+            slot_r          <= pending_r ? !pending_slot_r : slot_r;
+            run_strip_r     <= strip_r;
+            run_write_end_r <= write_end_r;
           end
         end
 
         CTRL_RUN: begin
           if (stopped) begin
             status_r <= SEG_STOPPED;
+            ahead_r  <= AHEAD_NONE;
             state_r  <= CTRL_ABORT;
           end else if (i_error && !strip_start_r) begin
             status_r <= SEG_ERROR;
+            ahead_r  <= AHEAD_NONE;
             state_r  <= CTRL_ABORT;
           end else if (i_strip_done && !strip_start_r && !pending_r) begin
             release_valid_r        <= 1'b1;
@@ -315,8 +404,8 @@ module asw_pyr_ctrl
             o_release.resume_point <= '0;
             pending_r              <= 1'b1;
             pending_slot_r         <= slot_r;
-            pending_start_r        <= strip_r.out_row_addr;
-            pending_end_r          <= write_end_r;
+            pending_start_r        <= run_strip_r.out_row_addr;
+            pending_end_r          <= run_write_end_r;
             o_complete.ctx         <= ctx_r;
             o_complete.index       <= index_r;
             state_r                <= CTRL_IDLE;
@@ -337,35 +426,62 @@ module asw_pyr_ctrl
         default: state_r <= CTRL_IDLE;
       endcase
 
+      // Tile-row addresses, then the end of the rows read one pitch past the last
+      if (rows_step) begin
+        row_step_r <= row_step_r + 1'b1;
+        if (row_step_r != '0) begin
+          if (row_step_r != 3'(TILE_ROWS_MAX)) strip_r.in_row_addr[row_step_r[1:0]] <= row_sum;
+          if (row_step_r - 1'b1 == {1'b0, strip_r.tile_rows}) read_end_r <= row_sum;
+        end
+      end
+
       // A stop during set-up ends the segment at once
-      if (stopped && state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS, CTRL_WAIT})
-      begin
+      if (stopped && state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS, CTRL_WAIT,
+          CTRL_JOIN, CTRL_DROP}) begin
         status_r <= SEG_STOPPED;
+        ahead_r  <= AHEAD_NONE;
         state_r  <= CTRL_ABORT;
       end
     end
   end
 
-  // The datapath starts in the first cycle of CTRL_RUN
+  // The datapath starts in the first cycle of CTRL_RUN, and the planner with it unless it read ahead
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       strip_start_r <= 1'b0;
+      plan_start_r  <= 1'b0;
     end else begin
-      strip_start_r <= state_r == CTRL_WAIT && !overlap && !stopped;
+      strip_start_r <= !stopped && ((state_r == CTRL_WAIT && !hits_pending) ||
+          (state_r == CTRL_JOIN && ahead_r == AHEAD_READS));
+      plan_start_r <= !stopped && ((state_r == CTRL_WAIT && !hits_pending) ||
+          (ahead_r == AHEAD_WAIT && reads_clear && !start));
     end
   end
 
-  assign o_start_ready    = state_r == CTRL_IDLE && i_rst_n;
-  assign o_release_valid  = release_valid_r && i_rst_n;
+  assign o_start_ready = state_r == CTRL_IDLE && i_rst_n;
+  assign o_release_valid = release_valid_r && i_rst_n;
   assign o_complete_valid = complete_valid_r && i_rst_n;
-  assign o_strip_start    = strip_start_r;
-  assign o_strip_active   = state_r == CTRL_RUN;
-  assign o_abort          = state_r == CTRL_ABORT;
-  assign o_strip          = strip_r;
-  assign o_slot           = slot_r;
+  assign o_strip_start = strip_start_r;
+  assign o_strip_active = state_r == CTRL_RUN;
+  assign o_abort = state_r inside {CTRL_ABORT, CTRL_DROP};
+  assign o_strip = run_strip_r;
+  assign o_plan_strip = strip_r;
+  assign o_plan_start = plan_start_r;
+  assign o_slot = slot_r;
   assign row_sum = strip_r.in_row_addr[row_step_r[1:0]-1'b1] + in_pitch_r;
-  assign overlap = pending_r && strip_r.in_row_addr[0] < pending_end_r &&
+  assign rows_step = state_r == CTRL_ROWS || ahead_r == AHEAD_ROWS;
+  assign next_in_level = seg_index_t'(remain_r) + 1'b1 < seg_index_t'(strips_here);
+  // A preempted strip is followed by another context, so we do not read ahead for it
+  assign ahead_go = state_r == CTRL_RUN && !stopped && !i_error && !i_preempt && !strip_start_r &&
+      !plan_start_r && i_plan_done && next_in_level;
+  assign joins = ahead_r != AHEAD_NONE && i_start.ctx == ctx_r && i_start.index == index_r + 1'b1;
+
+  // Read after write for the strip being planned, against the released strip and the running one
+  assign hits_pending = pending_r && strip_r.in_row_addr[0] < pending_end_r &&
       pending_start_r < read_end_r;
+  assign hits_running = strip_r.in_row_addr[0] < run_write_end_r &&
+      run_strip_r.out_row_addr < read_end_r;
+  assign reads_clear = !hits_pending && !(state_r == CTRL_RUN && hits_running);
 
 `ifndef SYNTHESIS
   // Checks
@@ -382,12 +498,27 @@ module asw_pyr_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_strip_start |-> !(pending_r && pending_slot_r == slot_r) && i_slot_idle[slot_r]);
 
-  a_run_clear_of_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_strip_active |-> !overlap);
+  a_plan_clear_of_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_strip_active || ahead_r == AHEAD_READS) && ahead_r inside {AHEAD_NONE, AHEAD_READS} &&
+      !i_plan_done |-> !hits_pending);
+
+  a_ahead_clear_of_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_strip_active && ahead_r == AHEAD_READS |-> !hits_running);
+
+  a_ahead_same_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ahead_r == AHEAD_NEXT |-> seg_index_t'(remain_r) < seg_index_t'(strips_here));
+
+  a_join_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == CTRL_JOIN |-> ahead_r != AHEAD_NONE);
 
   a_read_range_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_strip_active |-> strip_r.in_row_addr[0] < read_end_r);
+      o_strip_active && ahead_r inside {AHEAD_NONE, AHEAD_READS} |->
+      strip_r.in_row_addr[0] < read_end_r);
 
   a_strip_has_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

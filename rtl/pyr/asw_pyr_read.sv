@@ -3,7 +3,9 @@
 // burst is requested only when the beat FIFO has room for it. Colour beats are
 // converted to luma on the way in. The feeder then hands each column to the
 // filter as exactly 19 rows, repeating the edge rows at the frame borders,
-// and ends the strip with one column of zeros that flushes the filter.
+// and ends the strip with one column of zeros that flushes the filter. The
+// planner can work one strip ahead of the feeder, so the two take their
+// strips from separate inputs.
 module asw_pyr_read
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -12,13 +14,19 @@ module asw_pyr_read
     input logic i_clk,
     input logic i_rst_n,
 
-    // The write fields of the strip are not used here
+    // The write fields of the strips are not used here
     /* verilator lint_off UNUSEDSIGNAL */
     input strip_t i_strip,
+    input strip_t i_plan_strip,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   i_strip_start,
     input logic   i_strip_active,
     input logic   i_abort,
+
+    // Planner
+    input  logic i_plan_start,
+    input  logic i_plan_hold,
+    output logic o_plan_done,
 
     // Read port, stream RS_PYRAMID
     output logic     o_rd_req_valid,
@@ -98,17 +106,20 @@ module asw_pyr_read
   logic                req_accept;
   logic                fifo_pop;
 
-  assign first_in_tile = (plan_tile_r == '0) ? i_strip.first_row[2:0] : 3'd0;
-  assign last_in_tile = (plan_tile_r == i_strip.tile_rows) ? i_strip.last_row[2:0] : 3'd7;
-  assign first_beat = i_strip.colour ? first_in_tile : {2'b00, first_in_tile[2]};
-  assign last_beat = i_strip.colour ? last_in_tile : {2'b00, last_in_tile[2]};
+  assign first_in_tile = (plan_tile_r == '0) ? i_plan_strip.first_row[2:0] : 3'd0;
+  assign last_in_tile = (plan_tile_r == i_plan_strip.tile_rows) ? i_plan_strip.last_row[2:0] : 3'd7;
+  assign first_beat = i_plan_strip.colour ? first_in_tile : {2'b00, first_in_tile[2]};
+  assign last_beat = i_plan_strip.colour ? last_in_tile : {2'b00, last_in_tile[2]};
   assign burst_beats = beat_count_t'(last_beat) - beat_count_t'(first_beat) + 1'b1;
-  assign column_offset = i_strip.colour ? {1'b0, plan_column_r, 8'h00} :
+  assign column_offset = i_plan_strip.colour ? {1'b0, plan_column_r, 8'h00} :
       {3'b000, plan_column_r, 6'h00};
-  assign plan_last_tile = plan_tile_r == i_strip.tile_rows;
-  assign plan_last = plan_last_tile && plan_column_r == i_strip.in_columns - 1'b1;
+  assign plan_last_tile = plan_tile_r == i_plan_strip.tile_rows;
+  assign plan_last = plan_last_tile && plan_column_r == i_plan_strip.in_columns - 1'b1;
   assign req_accept = o_rd_req_valid && i_rd_req_ready;
-  assign plan = i_strip_active && !i_strip_start && !i_abort && !plan_done_r &&
+
+  // Planning stops once the running strip has nothing left but its release, so that no request
+  // is left presented after the release
+  assign plan = i_strip_active && !i_plan_start && !i_plan_hold && !i_abort && !plan_done_r &&
       (!req_valid_r || req_accept) &&
       32'(reserved_r) + 32'(burst_beats) <= BEAT_FIFO_DEPTH;
 
@@ -123,13 +134,15 @@ module asw_pyr_read
       outstanding_r <= '0;
       tag_r         <= '0;
     end else begin
-      if (i_strip_start) begin
+      // Beats of an earlier strip may still be reserved when the planner starts a strip
+      if (i_abort) reserved_r <= '0;
+      else reserved_r <= reserved_r + (plan ? burst_beats : '0) - beat_count_t'(fifo_pop);
+
+      if (i_plan_start) begin
         plan_column_r <= '0;
         plan_tile_r   <= '0;
         plan_done_r   <= 1'b0;
-        reserved_r    <= '0;
       end else begin
-        reserved_r <= reserved_r + (plan ? burst_beats : '0) - beat_count_t'(fifo_pop);
         if (plan) begin
           plan_tile_r <= plan_last_tile ? '0 : plan_tile_r + 1'b1;
           if (plan_last_tile) plan_column_r <= plan_column_r + 1'b1;
@@ -141,8 +154,8 @@ module asw_pyr_read
       // A request once presented stays until it is taken, also after an abort
       if (plan) begin
         req_valid_r <= 1'b1;
-        req_r.ctx <= i_strip.ctx;
-        req_r.addr  <= i_strip.in_row_addr[plan_tile_r] + ADDR_W'(column_offset) +
+        req_r.ctx <= i_plan_strip.ctx;
+        req_r.addr  <= i_plan_strip.in_row_addr[plan_tile_r] + ADDR_W'(column_offset) +
             ADDR_W'({first_beat, 5'd0});
         req_r.len <= LEN_W'(last_beat - first_beat);
         req_r.tag <= tag_r;
@@ -159,6 +172,7 @@ module asw_pyr_read
   assign o_rd_req_valid = req_valid_r && i_rst_n;
   assign o_rd_req = req_r;
   assign o_reads_idle = !req_valid_r && outstanding_r == '0;
+  assign o_plan_done = plan_done_r;
 
   // Completions, converted to luma a cycle later
   logic  cpl_valid_r;
@@ -181,8 +195,8 @@ module asw_pyr_read
       push_data_r <= i_strip.colour ? beat_t'(colour_to_luma(
           cpl_data_r, i_strip.format
       )) : cpl_data_r;
-      if (i_strip_start) error_r <= 1'b0;
-      else if (i_rd_cpl_valid && i_rd_cpl.status != CPL_OK) error_r <= 1'b1;
+      // An error of a read made ahead belongs to the strip planned, so it outlives the strip start
+      error_r <= (error_r && !i_plan_start) || (i_rd_cpl_valid && i_rd_cpl.status != CPL_OK);
     end
   end
 
