@@ -490,6 +490,8 @@ module tb_asw_pyr;
   // Cycles from a release to the next start, as the scheduler gives them back to back
   int start_gap;
   longint completed_at[int];
+  // Strips released SEG_DONE while reads made ahead for the next strip were in flight
+  int released_reading;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -518,6 +520,7 @@ module tb_asw_pyr;
         release_cycle = cycle;
         if (release_info.status == SEG_DONE) begin
           automatic seg_complete_t due;
+          if (reads.size() > 0) released_reading++;
           due.ctx = ctx_t'(running_ctx);
           due.index = seg_index_t'(running_index);
           due.status = SEG_DONE;
@@ -691,6 +694,7 @@ module tb_asw_pyr;
     backpressure = 0;
     start_gap = SCHED_START_GAP;
     pattern_source = 1'b1;
+    released_reading = 0;
     completed_at.delete();
     fresh(0);
     make_job(0, 2160, 2160, 0, 3, 310);
@@ -699,15 +703,88 @@ module tb_asw_pyr;
     first = cycle;
     run_segments(0, 0, model[0].segments - 1, "full eye");
     wait_completions("full eye");
-    total = complete_cycle - first;
+    total  = complete_cycle - first;
     level0 = completed_at[strips-1] - first;
     check_job(0, "full eye", 1'b1);
     $display("PERF pyramid_full_eye_level0 cycles=%0d pixels=%0d pixels_per_clock=%.3f", level0,
              2160 * 2160, real'(2160 * 2160) / real'(level0));
+    $display("full eye: %0d of %0d strips released with reads of the next strip in flight",
+             released_reading, model[0].segments);
     $display("PERF pyramid_full_eye cycles=%0d pixels=%0d pixels_per_clock=%.3f", total,
              2160 * 2160, real'(2160 * 2160) / real'(total));
     if (total > FULL_EYE_BUDGET)
       fail($sformatf("full eye took %0d cycles, above %0d", total, FULL_EYE_BUDGET));
+  endtask
+
+  // Reads made ahead for the next strip: taken up by a late start, and dropped by a stop, by a
+  // restart of the job, by an error and by a block reset
+  task automatic test_ahead();
+    seg_release_t result;
+    bit errored;
+    latency_low  = 100;
+    latency_high = 200;
+    backpressure = 10;
+    fresh(3);
+    make_job(3, 256, 96, 0, 3, 1000);
+    levels_allowed = 4;
+    released_reading = 0;
+
+    start_gap = 700;
+    run_segments(3, 0, 2, "ahead late start");
+    start_gap = 0;
+    if (released_reading == 0) fail("ahead: no strip released with reads of the next in flight");
+
+    // A preempted strip does not read ahead
+    preempt = 1'b1;
+    released_reading = 0;
+    run_segments(3, 3, 4, "ahead preempt");
+    preempt = 1'b0;
+    if (released_reading != 0) fail("ahead: a preempted strip read ahead");
+    wait_completions("ahead preempt");
+    run_segments(3, 0, 2, "ahead again");
+
+    // Stop between the release and the next start
+    stop[3] = 1'b1;
+    wait_cycles(40);
+    offer(3, 3);
+    wait_release("ahead stop", result);
+    if (result.status != SEG_STOPPED)
+      fail($sformatf("ahead stop: release status %0d", result.status));
+    if (reads.size() != 0) fail("ahead stop: released with reads in flight");
+    wait_completions("ahead stop");
+    wait_cycles(20);
+    stop[3] = 1'b0;
+
+    // Restart from strip 0 while the next strip is read ahead
+    run_segments(3, 0, 1, "ahead restart");
+    wait_completions("ahead restart");
+    writes_seen.delete();
+    run_job(3, "ahead rerun");
+
+    // Error on a read of the strip after the first, which is made ahead
+    error_after = 100;
+    errored = 1'b0;
+    for (int index = 0; index < model[3].segments && !errored; index++) begin
+      offer(3, index);
+      wait_release("ahead error", result);
+      errored = result.status == SEG_ERROR;
+    end
+    if (!errored) fail("ahead error: no strip ended SEG_ERROR");
+    if (reads.size() != 0) fail("ahead error: released with reads in flight");
+    wait_completions("ahead error");
+    error_after = -1;
+    stop[3] = 1'b1;
+    wait_cycles(10);
+    stop[3] = 1'b0;
+    faulted = '0;
+
+    // Block reset while the next strip is read ahead
+    run_segments(3, 0, 1, "ahead before reset");
+    if (reads.size() == 0) fail("ahead reset: no reads in flight at the reset");
+    block_reset(3);
+    releases.delete();
+    writes_seen.delete();
+    run_job(3, "ahead after reset");
   endtask
 
   // Two contexts take turns strip by strip
@@ -833,6 +910,7 @@ module tb_asw_pyr;
     reads_accepted = 0;
     start_gap = 0;
     pattern_source = 1'b0;
+    released_reading = 0;
     if (!$value$plusargs("test=%s", test)) test = "all";
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -845,6 +923,7 @@ module tb_asw_pyr;
     if (test == "all" || test == "reset") test_reset();
     if (test == "all" || test == "extremes") test_extremes();
     if (test == "all" || test == "perf") test_perf();
+    if (test == "all" || test == "ahead") test_ahead();
     // Outside the list of all tests, because it runs for minutes
     if (test == "full_eye") test_full_eye();
 
