@@ -47,6 +47,7 @@ module asw_pyr
   logic                   plan_start;
   logic                   plan_done;
   logic                   tail_done;
+  logic                   ahead_hold;
   logic                   strip_start;
   logic                   strip_active;
   logic                   abort;
@@ -99,6 +100,7 @@ module asw_pyr
       .i_error         (read_error || slot_error[slot]),
       .i_drained       (drained),
       .o_plan_start    (plan_start),
+      .o_plan_hold     (ahead_hold),
       .o_plan_strip    (plan_strip),
       .i_plan_done     (plan_done),
       .i_reads_idle    (reads_idle),
@@ -116,7 +118,7 @@ module asw_pyr
       .i_strip_active(strip_active),
       .i_abort       (abort),
       .i_plan_start  (plan_start),
-      .i_plan_hold   (tail_done),
+      .i_plan_hold   (tail_done || ahead_hold),
       .o_plan_done   (plan_done),
       .o_rd_req_valid(o_rd_req_valid),
       .i_rd_req_ready(i_rd_req_ready),

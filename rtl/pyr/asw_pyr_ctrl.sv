@@ -42,6 +42,7 @@ module asw_pyr_ctrl
 
     // Planner, one strip ahead of the datapath while it reads ahead
     output logic   o_plan_start,
+    output logic   o_plan_hold,
     output strip_t o_plan_strip,
     input  logic   i_plan_done,
     input  logic   i_reads_idle,
@@ -467,6 +468,7 @@ module asw_pyr_ctrl
   assign o_strip = run_strip_r;
   assign o_plan_strip = strip_r;
   assign o_plan_start = plan_start_r;
+  assign o_plan_hold = ahead_r == AHEAD_READS && i_preempt;
   assign o_slot = slot_r;
   assign row_sum = strip_r.in_row_addr[row_step_r[1:0]-1'b1] + in_pitch_r;
   assign rows_step = state_r == CTRL_ROWS || ahead_r == AHEAD_ROWS;
