@@ -4,7 +4,7 @@ Pyramid builder
 
 The pyramid builder (``asw_pyr``) turns a rendered colour frame into levels of 8-bit luma. Each segment builds one strip of 8 output rows of one level. It reads the input rows that the strip needs, two above and two below as well, filters them with the binomial kernel (1, 4, 6, 4, 1) in both directions, keeps every second sample and writes the strip as one row of 8x8 luma tiles. Level 0 is read from the colour frame and converted to luma on the way in, and level l is read from level l - 1. The arithmetic is the one under "Pyramid" in the interface specification, and nothing here changes it.
 
-No state crosses a strip, so the result does not depend on where strips fall, and the end of a strip is the only preemption point. The unit ignores ``preempt``.
+No filter state crosses a strip, so the result does not depend on where strips fall, and the end of a strip is the only preemption point. To hide the read latency at the start of a strip, the unit reads ahead for the next strip of the same level while the running one finishes.
 
 Strip set-up
 ============
@@ -14,7 +14,7 @@ A start names the strip by its index over all levels of the job. The control (``
 * ``R0 = max(16s - 2, 0)`` to ``R1 = min(16s + 16, Hin - 1)``, at most four tile rows;
 * fed as 19 rows ``clamp(16s - 2 + t, R0, R1)`` for t from 0 to 18.
 
-For example, the first strip of a 29-row level reads rows 0 to 16 and feeds row 0 three times, and the last strip of a 37-row frame (s = 2) reads rows 30 to 36 and feeds row 36 thirteen times. A colour frame's pitch is arbitrary, so the base of the first input tile row is a bit-serial multiply over the nine bits of the tile row. The other products (level pitch in 256-byte units times a tile row or a strip) are below 16 bits. Set-up takes 16 to 19 cycles, one more for each level passed.
+For example, the first strip of a 29-row level reads rows 0 to 16 and feeds row 0 three times, and the last strip of a 37-row frame (s = 2) reads rows 30 to 36 and feeds row 36 thirteen times. A colour frame's pitch is arbitrary, so the base of the first input tile row is a bit-serial multiply over the nine bits of the tile row. The other products (level pitch in 256-byte units times a tile row or a strip) are below 16 bits. The tile-row addresses are then added up one pitch at a time, and one more step gives the end of the address range that the strip reads, one pitch past its last tile row. Set-up takes 18 to 21 cycles, one more for each level passed.
 
 Read order and feed
 ===================
@@ -32,10 +32,25 @@ Filter
 
 Four output pixels leave the filter a cycle, so two strip columns fill one 8x8 output tile. The tile is written as one 64-byte burst of two beats at ``out_base + s·pitch + (X / 2)·64``. Bytes of rows at or below the level height and of columns at or right of the level width have their strobe low, so nothing outside the level's pixels is written.
 
+Reading ahead
+=============
+
+Once the planner has requested the last read of the running strip, the control sets up the next strip of the same level from the running one. Its rows move down by 16, its first input tile row by two (by one after strip 0), and its output tile row by one pitch, so this takes seven cycles and needs no multiply. The planner then goes on with the reads of that strip. Their beats queue behind the running strip's beats in the beat FIFO, so the feeder and the filter still see one strip at a time. The control therefore keeps two strip records, the one being planned and the one that the feeder, filter and write side run.
+
+The running strip is released as before. A start of the strip read ahead (the same context, the index one higher) takes its reads up, and the feed begins at once. Any other start first drops them. The read side is flushed until every read made ahead has completed, and the new strip is then set up from its index. A strip of the same context that is started late simply finds its beats waiting in the FIFO.
+
+Planning stops when the running strip has fed its last column, and the strip is released only when no read request is presented. Between the release and the next start the unit therefore holds no request of the context outside the AXI engine. While ``preempt`` is high the unit starts no read ahead and requests no more reads for the next strip, because the next start will be another context's.
+
+For example, on a 2160-wide level-0 strip the planner finishes 250 to 300 cycles before the release. By the time the scheduler starts the next strip, 12 cycles after the release, about 32 reads of that strip are in flight and the first columns' beats are in the FIFO.
+
 Segments, errors and reset
 ==========================
 
-A strip is released once its last write beat has left, so the next strip can start while its write responses are on their way, and it is completed once they have all returned. The writes of a strip carry its slot (0 or 1) in the low tag bit, and the write side counts the outstanding writes and any error response of each slot. At most one released strip waits for its responses. The next strip takes the other slot, and it cannot be released before the waiting strip has been completed, so completions keep the order of the releases. A strip of level 1 and up reads the level below, so it waits in set-up until the released strip has been completed, which is the read-after-write rule for surfaces. The completion status is ``SEG_ERROR`` if a response of the strip was ``CPL_ERROR`` or ``CPL_DISCARD``. A stop of the running context, seen at any point after the start, ends the segment. The planner requests nothing more, a request already presented is kept until it is taken, the beats of a write already requested are sent, and the unit waits until every read and every write of the strip has completed before it releases the segment ``SEG_STOPPED``. A completion with ``CPL_ERROR`` or ``CPL_DISCARD`` ends it in the same way with ``SEG_ERROR``, unless the stop came first. Neither is completed. A block reset clears all control state and every valid and ready output is low while it is asserted.
+A strip is released once its last write beat has left, so the next strip can start while its write responses are on their way, and it is completed once they have all returned. The writes of a strip carry its slot (0 or 1) in the low tag bit, and the write side counts the outstanding writes and any error response of each slot. At most one released strip waits for its responses. The next strip takes the other slot, and it cannot be released before the waiting strip has been completed, so completions keep the order of the releases.
+
+The read-after-write rule for surfaces is kept by address. The released strip that waits for its responses leaves behind the range of its output tile row, and a strip waits at the end of set-up while the range that it reads overlaps that one. A strip read ahead is checked in the same way, and also against the output tile row of the running strip. Within a level the two never overlap, because a strip reads the level below the one it writes. For example, strip 0 of level 1 of a 29-row frame reads rows 0 to 14 of level 0 and waits for the responses of the level-0 strip before it, which wrote rows 8 to 14. On a 2160-row frame no strip waits, because the last strip of a level is far below the rows that the first strip of the next level reads.
+
+The completion status is ``SEG_ERROR`` if a write response of the strip was ``CPL_ERROR`` or ``CPL_DISCARD``. A stop of the running context, seen at any point after the start, ends the segment. The planner requests nothing more, a request already presented is kept until it is taken, the beats of a write already requested are sent, and the unit waits until every read (those made ahead included) and every write of the strip has completed before it releases the segment ``SEG_STOPPED``. A read completion with ``CPL_ERROR`` or ``CPL_DISCARD`` ends it in the same way with ``SEG_ERROR``, unless the stop came first. Neither is completed. A read made ahead belongs to the next strip, but an error on it still ends the running strip with ``SEG_ERROR``. If the running strip has already been released, the error ends the strip read ahead as soon as it starts. Either way the error has faulted or is stopping the context, so its job ends. A block reset clears all control state and every valid and ready output is low while it is asserted.
 
 RAMs and flops
 ==============
@@ -47,6 +62,7 @@ beat FIFO                256 x 256 bits               read beats, behind ``asw_r
 tile FIFO                4 x 616 bits, flops          finished tiles for the write port
 vertical history         4 rows of 8 x 8 bits         last rows fed
 column sums              8 rows of 10 x 12 bits       one strip column and two columns left of it
+strip records            2 x 272 bits, flops          the strip being planned and the strip being run
 =======================  ===========================  ==========================================
 
 The tile-column order needs no line buffer, so the unit holds none of the four-row line buffers that the architecture first planned.
@@ -54,18 +70,25 @@ The tile-column order needs no line buffer, so the unit holds none of the four-r
 Throughput
 ==========
 
-A full-width strip of level 0 is a read-latency problem. At 32 outstanding reads and a latency of 200 cycles the port moves 0.16 bursts a cycle, and a column of four bursts carries 16 new rows of 8 pixels. The feed itself takes 19 cycles a column, so the filter is never the limit.
+A full-width strip is limited by the number of reads in flight. At 32 outstanding reads and a latency of 200 cycles the port moves about 0.156 bursts a cycle. A level-0 column is four bursts that carry 16 new rows of 8 pixels, so a 2160-wide strip takes about 6,920 cycles of reads. The feed itself takes 19 cycles a column, so the filter is never the limit. Levels 1 to 3 read luma tiles in bursts of one or two beats, also four a column, so they are bound by the reads in flight as well.
 
-==================================================  ================  =========================================
-Figure                                              Value             Measured by
-==================================================  ================  =========================================
-first pass, 512x256 RGBA8, latency 200, no          4.46 pixels a     ``make sim-test TESTS=pyr_perf``
-backpressure, 32 reads and 16 writes outstanding    clock
-==================================================  ================  =========================================
+=======================================================  =====================  ====================================
+Figure                                                   Value                  Measured by
+=======================================================  =====================  ====================================
+first pass, 512x256 RGBA8, latency 200, no               4.98 pixels a clock    ``make test`` (``pyr_perf``)
+backpressure, 32 reads and 16 writes outstanding
+full eye, 2160x2160 RGBA8, four levels, latency 200,     FULL_TOTAL cycles      ``make throughput`` (``pyr_full_eye``)
+each start 12 cycles after the release before it
+level 0 of the same run                                  FULL_LEVEL0 cycles,    ``make throughput`` (``pyr_full_eye``)
+                                                         FULL_RATE pixels a
+                                                         clock
+=======================================================  =====================  ====================================
 
-The requirement is four full-resolution pixels a clock. The figure is taken from the first start to the completion of the last level-0 strip. At 512 pixels wide each strip also pays the read latency once at its start, about 220 cycles of its 1,840. A full-eye strip is about 6,750 cycles of reads, so the same overhead weighs less there, but no full-eye run has been made.
+The requirement is four full-resolution pixels a clock for the first pass. The pyramid of a full eye has a budget of 1,560,000 cycles from doorbell to fence, which is 1.17 M cycles for the first pass at four pixels a clock and about a third more for the smaller levels. ``pyr_full_eye`` counts from the first start to the last completion and fails above that budget, and the doorbell, the descriptor fetch and the fence are left to the top-level case. The first-pass figure of ``pyr_perf`` is taken from the first start to the completion of the last level-0 strip.
 
-A level-0 strip of a 2160-wide frame moves 1,080 read bursts and 135 write bursts and feeds for about 5,150 cycles. That is more bursts than the 1,120 of the blocking term's pyramid row but fewer cycles than its 13,000, and at the boosted quota of 16 the wait is about 20,400 cycles, under the 27,024 of the table.
+At level 0 of the full eye a strip takes about 6,999 cycles, so reading ahead leaves about 80 cycles a strip for the start and the hand-over. The first strip of each level still pays the whole read latency.
+
+A level-0 strip of a 2160-wide frame moves 1,080 read bursts and 135 write bursts and feeds for about 5,150 cycles. That is more bursts than the 1,120 of the blocking term's pyramid row but fewer cycles than its 13,000, and at the boosted quota of 16 the wait is about 20,400 cycles, under the 27,024 of the table. Reading ahead does not add to the term. A strip that is preempted before it has requested its last read makes no reads ahead, and one preempted later has at most 32 reads ahead in flight, far less than the work of a whole strip that the term counts.
 
 Unit tests
 ==========
@@ -83,11 +106,20 @@ Test               What it runs
 ``pyr_reset``      block reset with reads in flight, a start in the first cycle after it
 ``pyr_extremes``   2160x24, 20x2160 and eight random sizes
 ``pyr_perf``       512x256 RGBA8 at a fixed latency of 200 cycles, prints the first pass as a PERF line
+``pyr_ahead``      a 256x96 job with late starts, preempt held high, a stop and a restart from strip 0
+                   while the next strip is read ahead, an error on a read made ahead, and a block
+                   reset with reads ahead in flight
+``pyr_full_eye``   2160x2160 RGBA8, four levels, fixed latency of 200 cycles, each start 12 cycles after
+                   the release before it, prints PERF lines for level 0 and the whole pyramid and fails
+                   above 1,560,000 cycles (``make throughput``, outside CI)
 =================  ===================================================================================
 
 Known limits
 ============
 
-* Every strip of level 1 and up waits for the write responses of the strip before it, also where it reads none of that strip's rows, so the write latency is paid once a strip above level 0.
-* The next strip's reads start only with its own start, so the read latency is paid once a strip.
+* Only the next strip of the same level is read ahead. The first strip of each level, and a strip started after another context's strip, pay the read latency at their start.
+* Reads made ahead are requested before their strip's start, so the AXI engine checks them against the context's windows as they stand then, not against a copy loaded at that start.
+* A deadline strip that follows another context's deadline strip on this unit also waits for that strip's reads ahead, at most 32 reads, because ``preempt`` is raised only over best-effort strips.
+* Levels 1 to 3 read one luma tile a burst (64 bytes or less), so they are bound by the reads in flight. A burst of four adjacent tiles would read a row of a level in a quarter of the bursts, but the feeder would then have to pick its beats out of order, and this has not been built.
+* ``pyr_ahead`` raises ``preempt`` before the strips start. Preempt rising while reads are made ahead, which stops them, is aimed at by no test.
 * The unit's own tests run it against port models that behave like the AXI engine's ports. The same strips at the top level run only in the cases of the test plan.

@@ -18,6 +18,8 @@ Pyramid
 
 The first pass converts colour to 8-bit luma, ``Y = (77·R + 150·G + 29·B + 128) >> 8`` for RGBA8 and ``Y = (77·R + 150·G + 29·B + 512) >> 10`` for RGB10A2. The RGB10A2 formula gives 256 for full-scale white (and for colours near it), and Y is then held at 255. Each pass then filters with the binomial kernel (1, 4, 6, 4, 1) in both directions and keeps every second sample: output (i, j) is ``(Σ k[a]·k[b]·in(2i + a - 2, 2j + b - 2) + 128) >> 8`` over a and b from 0 to 4, with the input clamped at the frame edges. Level 0 is made from the full-resolution frame, so it has half its size rounded up. A pass runs in strips of 8 output rows and re-reads the two input rows above and below each strip, so the result does not depend on the strips.
 
+The pyramid unit may read the rows of the next strip of the same level and job before that strip starts, from the time the running strip has requested its last read until its release, and not while ``preempt`` is high. These reads are checked against the windows of the context's active copy when they are requested. A start of that strip uses them, and any other start waits until they have all completed and drops their data. A completion with ``CPL_ERROR`` or ``CPL_DISCARD`` for such a read counts as one of the running strip, or, once the running strip has been released, as one of the strip that the read was made for, which then ends as soon as it starts. A strip is released only when the unit presents no read request, so after a release the unit holds no request of that context outside the AXI engine. No read of a level is requested while a write of the tile row that it reads waits for its response.
+
 Flow
 ----
 

@@ -69,7 +69,8 @@ scatter     a read request presented, a segment record with bursts queued or not
             or transactions in the AXI engine
 flow        a segment, a read, a write or a gradient command in the flow unit, or transactions in
             the AXI engine
-pyramid     transactions in the AXI engine (a strip is released only after its last write beat)
+pyramid     transactions in the AXI engine (a strip is released only after its last write beat and with
+            no read request presented)
 ==========  ========================================================================================
 
 The AXI engine's share counts every transaction of the context, whichever unit requested it, so the boost can last longer than the unit's own work. It never starts for a context that has not run on the unit.
@@ -114,7 +115,7 @@ last scatter row of a job   88        4,800     6,024
 (16 final rows written)
 ==========================  ========  ========  ==============
 
-The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles it is 76% of the 35,500-cycle interval of a 16-row eye strip at 120 Hz, and the stream strip at 18,464 cycles is 52% of it. The global limits were chosen as the boosted quotas because they are the largest that the engine can grant, so a boosted context is never held back by a quota while it finishes the work that a deadline segment waits for. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job. A scatter job that starts after another job's rows were left in the ring also waits for the scrub of those rows before its first row, 270 cycles for each of up to 34 dirty ring rows (9,180 cycles). The scrub does not depend on tokens or on memory latency.
+The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles it is 76% of the 35,500-cycle interval of a 16-row eye strip at 120 Hz, and the stream strip at 18,464 cycles is 52% of it. The global limits were chosen as the boosted quotas because they are the largest that the engine can grant, so a boosted context is never held back by a quota while it finishes the work that a deadline segment waits for. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job. On the pyramid unit it also waits for the reads that a deadline strip of another context made ahead for its next strip, at most 32 reads. A best-effort strip makes no reads ahead once ``o_preempt`` is high, and a strip preempted after it began to read ahead has less work left, those reads included, than the whole strip that the pyramid row counts, so the row is unchanged. A scatter job that starts after another job's rows were left in the ring also waits for the scrub of those rows before its first row, 270 cycles for each of up to 34 dirty ring rows (9,180 cycles). The scrub does not depend on tokens or on memory latency.
 
 Scatter jobs
 ------------
