@@ -602,6 +602,15 @@ module tb_asw_pyr;
     faulted = '0;
   endtask
 
+  // End an injected error: the context is stopped and reset as after a fault
+  task automatic clear_fault(int ctx);
+    error_after = -1;
+    stop[ctx]   = 1'b1;
+    wait_cycles(10);
+    stop[ctx] = 1'b0;
+    faulted   = '0;
+  endtask
+
   task automatic block_reset(int cycles);
     rst_n = 1'b0;
     start_valid = 1'b0;
@@ -772,11 +781,7 @@ module tb_asw_pyr;
     if (!errored) fail("ahead error: no strip ended SEG_ERROR");
     if (reads.size() != 0) fail("ahead error: released with reads in flight");
     wait_completions("ahead error");
-    error_after = -1;
-    stop[3] = 1'b1;
-    wait_cycles(10);
-    stop[3] = 1'b0;
-    faulted = '0;
+    clear_fault(3);
 
     // Block reset while the next strip is read ahead
     run_segments(3, 0, 1, "ahead before reset");
@@ -856,11 +861,7 @@ module tb_asw_pyr;
       fail("error: released with requests outstanding");
     wait_completions("error");
     wait_cycles(3);
-    error_after = -1;
-    stop[6] = 1'b1;
-    wait_cycles(10);
-    stop[6] = 1'b0;
-    faulted = '0;
+    clear_fault(6);
     writes_seen.delete();
     run_job(6, "error rerun");
   endtask
