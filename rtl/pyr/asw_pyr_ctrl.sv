@@ -146,6 +146,7 @@ module asw_pyr_ctrl
   logic                         ahead_go;
   logic                         next_in_level;
   logic                         joins;
+  logic         [          1:0] ahead_shift;
 
   logic                         start;
   logic                         strip_start_r;
@@ -258,7 +259,7 @@ module asw_pyr_ctrl
 
           AHEAD_NEXT: ahead_r <= AHEAD_FIELDS;
 
-          // The next strip's first tile row is one below the first strip's, else two
+          // Rows move down by 16, so the first tile row moves by two, or by one after strip 0
           AHEAD_FIELDS: begin
             strip_r.first_row <= first_row;
             strip_r.last_row <= last_row;
@@ -267,7 +268,7 @@ module asw_pyr_ctrl
             strip_r.out_rows <= (rows_left > (ROW_W + 1)'(STRIP_ROWS)) ? 4'(STRIP_ROWS) :
                 4'(rows_left);
             strip_r.out_row_addr <= write_end_r;
-            strip_r.in_row_addr[0] <= strip_r.in_row_addr[(strip==strips_t'(1))?1 : 2];
+            strip_r.in_row_addr[0] <= strip_r.in_row_addr[ahead_shift];
             write_end_r <= write_end_r + (ADDR_W'(blocks_at[level_r]) << 8);
             row_step_r <= 3'd1;
             ahead_r <= AHEAD_ROWS;
@@ -476,6 +477,7 @@ module asw_pyr_ctrl
   // A preempted strip is followed by another context, so we do not read ahead for it
   assign ahead_go = state_r == CTRL_RUN && !stopped && !i_error && !i_preempt && !strip_start_r &&
       !plan_start_r && i_plan_done && next_in_level;
+  assign ahead_shift = (strip == strips_t'(1)) ? 2'd1 : 2'd2;
   assign joins = ahead_r != AHEAD_NONE && i_start.ctx == ctx_r && i_start.index == index_r + 1'b1;
 
   // Read after write for the strip being planned, against the released strip and the running one
