@@ -106,9 +106,10 @@ Test               What it runs
 ``pyr_reset``      block reset with reads in flight, a start in the first cycle after it
 ``pyr_extremes``   2160x24, 20x2160 and eight random sizes
 ``pyr_perf``       512x256 RGBA8 at a fixed latency of 200 cycles, prints the first pass as a PERF line
-``pyr_ahead``      a 256x96 job with late starts, preempt held high, a stop and a restart from strip 0
-                   while the next strip is read ahead, an error on a read made ahead, and a block
-                   reset with reads ahead in flight
+``pyr_ahead``      a 256x96 job with late starts, preempt high from the start and preempt rising while
+                   the next strip is read ahead, a stop and a restart from strip 0 while the next
+                   strip is read ahead, an error on a read made ahead, and a block reset with reads
+                   ahead in flight
 ``pyr_full_eye``   2160x2160 RGBA8, four levels, fixed latency of 200 cycles, each start 12 cycles after
                    the release before it, prints PERF lines for level 0 and the whole pyramid and fails
                    above 1,560,000 cycles (``make throughput``, outside CI)
@@ -121,5 +122,4 @@ Known limits
 * Reads made ahead are requested before their strip's start, so the AXI engine checks them against the context's windows as they stand then, not against a copy loaded at that start.
 * A deadline strip that follows another context's deadline strip on this unit also waits for that strip's reads ahead, at most 32 reads, because ``preempt`` is raised only over best-effort strips.
 * Levels 1 to 3 read one luma tile a burst (64 bytes or less), so they are bound by the reads in flight. A burst of four adjacent tiles would read a row of a level in a quarter of the bursts, but the feeder would then have to pick its beats out of order, and this has not been built.
-* ``pyr_ahead`` raises ``preempt`` before the strips start. Preempt rising while reads are made ahead, which stops them, is aimed at by no test.
 * The unit's own tests run it against port models that behave like the AXI engine's ports. The same strips at the top level run only in the cases of the test plan.

@@ -335,6 +335,7 @@ module tb_asw_pyr;
   int running_ctx;
   int levels_allowed;
   longint reads_accepted;
+  longint unsigned last_read_addr;
 
   function automatic longint pick_latency();
     return longint'($urandom_range(latency_high, latency_low));
@@ -366,6 +367,7 @@ module tb_asw_pyr;
         r.due = cycle + pick_latency();
         r.status = CPL_OK;
         reads_accepted++;
+        last_read_addr = addr;
         if (addr[4:0] != 0 || int'(addr[7:5]) + int'(rd_req.len) > 7)
           fail($sformatf("read %h len %0d breaks the burst rules", addr, rd_req.len));
         if (int'(rd_req.ctx) != running_ctx)
@@ -725,11 +727,12 @@ module tb_asw_pyr;
       fail($sformatf("full eye took %0d cycles, above %0d", total, FULL_EYE_BUDGET));
   endtask
 
-  // Reads made ahead for the next strip: taken up by a late start, and dropped by a stop, by a
-  // restart of the job, by an error and by a block reset
+  // Reads made ahead for the next strip: taken up by a late start, held back by preempt, and
+  // dropped by a stop, by a restart of the job, by an error and by a block reset
   task automatic test_ahead();
     seg_release_t result;
     bit errored;
+    longint held_reads;
     latency_low  = 100;
     latency_high = 200;
     backpressure = 10;
@@ -750,7 +753,20 @@ module tb_asw_pyr;
     preempt = 1'b0;
     if (released_reading != 0) fail("ahead: a preempted strip read ahead");
     wait_completions("ahead preempt");
+
+    // Preempt rising while the next strip is read ahead stops those reads, and a start of that
+    // strip still takes them up. Only strip 4 of level 0 reads source tile row 9.
     run_segments(3, 0, 2, "ahead again");
+    offer(3, 3);
+    while (last_read_addr < model[3].src_base + 9 * model[3].src_pitch) @(negedge clk);
+    preempt = 1'b1;
+    held_reads = reads_accepted;
+    wait_release("ahead late preempt", result);
+    preempt = 1'b0;
+    if (reads_accepted > held_reads + 2)
+      fail($sformatf("ahead: %0d reads ahead under preempt", reads_accepted - held_reads));
+    run_segments(3, 4, 4, "ahead after preempt");
+    run_segments(3, 0, 2, "ahead before stop");
 
     // Stop between the release and the next start
     stop[3] = 1'b1;
