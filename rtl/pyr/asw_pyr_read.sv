@@ -55,16 +55,23 @@ module asw_pyr_read
   typedef logic [BEAT_COUNT_W-1:0] beat_count_t;
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
 
-  // Luma of one colour beat (one tile row of eight texels)
-  function automatic luma_row_t colour_to_luma(beat_t beat, texel_format_e format);
-    luma_row_t row;
+  // Weighted channels of one texel, summed to luma a cycle later
+  typedef struct packed {
+    logic [16:0] red;
+    logic [17:0] green;
+    logic [14:0] blue;
+  } weighted_t;
+
+  typedef weighted_t [LANES_IN-1:0] weighted_row_t;
+
+  // Weighted channels of one colour beat (one tile row of eight texels)
+  function automatic weighted_row_t weigh(beat_t beat, texel_format_e format);
+    weighted_row_t row;
     for (int lane = 0; lane < LANES_IN; lane++) begin
       logic [29:0] texel;
       logic [ 9:0] red;
       logic [ 9:0] green;
       logic [ 9:0] blue;
-      logic [19:0] sum;
-      logic [ 9:0] luma;
       texel = beat[32*lane+:30];
       if (format == FMT_RGB10A2) begin
         red   = texel[9:0];
@@ -75,7 +82,19 @@ module asw_pyr_read
         green = {2'b00, texel[15:8]};
         blue  = {2'b00, texel[23:16]};
       end
-      sum = 20'd77 * 20'(red) + 20'd150 * 20'(green) + 20'd29 * 20'(blue);
+      row[lane].red   = 17'd77 * 17'(red);
+      row[lane].green = 18'd150 * 18'(green);
+      row[lane].blue  = 15'd29 * 15'(blue);
+    end
+    return row;
+  endfunction
+
+  function automatic luma_row_t weighted_to_luma(weighted_row_t weighted, texel_format_e format);
+    luma_row_t row;
+    for (int lane = 0; lane < LANES_IN; lane++) begin
+      logic [19:0] sum;
+      logic [ 9:0] luma;
+      sum = 20'(weighted[lane].red) + 20'(weighted[lane].green) + 20'(weighted[lane].blue);
       if (format == FMT_RGB10A2) luma = 10'((sum + 20'd512) >> 10);
       else luma = 10'((sum + 20'd128) >> 8);
       // Full-scale RGB10A2 white gives 256, which is held at 255
@@ -174,26 +193,29 @@ module asw_pyr_read
   assign o_reads_idle = !req_valid_r && outstanding_r == '0;
   assign o_plan_done = plan_done_r;
 
-  // Completions, converted to luma a cycle later
-  logic  cpl_valid_r;
-  beat_t cpl_data_r;
-  logic  push_valid_r;
-  beat_t push_data_r;
-  logic  error_r;
+  // Completions, weighed as they arrive and converted to luma a cycle later
+  logic          cpl_valid_r;
+  beat_t         cpl_data_r;
+  weighted_row_t weighted_r;
+  logic          push_valid_r;
+  beat_t         push_data_r;
+  logic          error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cpl_valid_r  <= 1'b0;
       cpl_data_r   <= '0;
+      weighted_r   <= '0;
       push_valid_r <= 1'b0;
       push_data_r  <= '0;
       error_r      <= 1'b0;
     end else begin
       cpl_valid_r <= i_rd_cpl_valid && i_rd_cpl.status == CPL_OK && !i_abort;
-      cpl_data_r <= i_rd_cpl.data;
+      cpl_data_r  <= i_rd_cpl.data;
+      if (i_strip.colour) weighted_r <= weigh(i_rd_cpl.data, i_strip.format);
       push_valid_r <= cpl_valid_r && !i_abort;
-      push_data_r <= i_strip.colour ? beat_t'(colour_to_luma(
-          cpl_data_r, i_strip.format
+      push_data_r <= i_strip.colour ? beat_t'(weighted_to_luma(
+          weighted_r, i_strip.format
       )) : cpl_data_r;
       // An error of a read made ahead belongs to the strip planned, so it outlives the strip start
       error_r <= (error_r && !i_plan_start) || (i_rd_cpl_valid && i_rd_cpl.status != CPL_OK);
