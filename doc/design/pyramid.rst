@@ -21,7 +21,7 @@ Read order and feed
 
 The strip is read by strip column, 8 input pixels wide and 19 rows deep, from left to right. The planner (``asw_pyr_read``) sends one burst for each tile of a column with only the rows that the strip needs. A colour tile row is one 32-byte beat, so the burst covers beats ``R0 mod 8`` to ``R1 mod 8`` of that tile. A luma tile holds four rows a beat, so the first and last beats may carry rows that the feeder skips. A column of a level-0 strip away from the frame edges is four bursts of 2, 8, 8 and 1 beats.
 
-Every burst reserves its beats in a FIFO of 256 beats (``asw_fifo_ram``) before it is requested, so completions always have room. Completions of one port come back in request order, and the unit runs one context at a time, so beats need no tag. Colour beats are converted to luma one cycle after they arrive and stored as 8 bytes.
+Every burst reserves its beats in a FIFO of 256 beats (``asw_fifo_ram``) before it is requested, so completions always have room. Completions of one port come back in request order, and the unit runs one context at a time, so beats need no tag. Colour beats are converted to luma in two steps. The weighted channels (77·R, 150·G and 29·B) are registered as the beat arrives and summed, rounded and held at 255 in the next cycle, because the products and the rounded sum together do not fit one cycle. The luma is stored as 8 bytes.
 
 The feeder gives the filter one row of 8 pixels a cycle, taking a new row from the FIFO where the sequence above moves on and repeating the held row at the frame edges. After the last column it feeds one column of zeros, which flushes the horizontal filter. A column is started only when the tile FIFO on the write side has room for two tiles.
 
@@ -63,6 +63,7 @@ tile FIFO                4 x 616 bits, flops          finished tiles for the wri
 vertical history         4 rows of 8 x 8 bits         last rows fed
 column sums              8 rows of 10 x 12 bits       one strip column and two columns left of it
 strip records            2 x 272 bits, flops          the strip being planned and the strip being run
+weighted channels        8 x 50 bits, flops           one colour beat between the two luma steps
 =======================  ===========================  ==========================================
 
 The tile-column order needs no line buffer, so the unit holds none of the four-row line buffers that the architecture first planned.
@@ -77,10 +78,10 @@ Figure                                                   Value                  
 =======================================================  =====================  ====================================
 first pass, 512x256 RGBA8, latency 200, no               4.98 pixels a clock    ``make test`` (``pyr_perf``)
 backpressure, 32 reads and 16 writes outstanding
-full eye, 2160x2160 RGBA8, four levels, latency 200,     FULL_TOTAL cycles      ``make throughput`` (``pyr_full_eye``)
+full eye, 2160x2160 RGBA8, four levels, latency 200,     1,247,989 cycles       ``make throughput`` (``pyr_full_eye``)
 each start 12 cycles after the release before it
-level 0 of the same run                                  FULL_LEVEL0 cycles,    ``make throughput`` (``pyr_full_eye``)
-                                                         FULL_RATE pixels a
+level 0 of the same run                                  944,896 cycles,        ``make throughput`` (``pyr_full_eye``)
+                                                         4.94 pixels a
                                                          clock
 =======================================================  =====================  ====================================
 
