@@ -447,7 +447,7 @@ module asw_pyr_ctrl
     end
   end
 
-  // The datapath starts in the first cycle of CTRL_RUN, and the planner with it unless it read ahead
+  // The datapath starts in the first cycle of CTRL_RUN, the planner too unless it read ahead
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       strip_start_r <= 1'b0;
