@@ -87,7 +87,7 @@ level 0 of the same run                                  944,896 cycles,        
 
 The requirement is four full-resolution pixels a clock for the first pass. The pyramid of a full eye has a budget of 1,560,000 cycles from doorbell to fence, which is 1.17 M cycles for the first pass at four pixels a clock and about a third more for the smaller levels. ``pyr_full_eye`` counts from the first start to the last completion and fails above that budget, and the doorbell, the descriptor fetch and the fence are left to the top-level case. The first-pass figure of ``pyr_perf`` is taken from the first start to the completion of the last level-0 strip.
 
-At level 0 of the full eye a strip takes about 6,999 cycles, so reading ahead leaves about 80 cycles a strip for the start and the hand-over. The first strip of each level still pays the whole read latency.
+At level 0 of the full eye a strip takes about 6,999 cycles, so reading ahead leaves about 80 cycles a strip for the start and the hand-over. In that run 250 of the 254 strips were released with reads of the next strip in flight. The other four are the last strips of the levels, and the first strip of each level still pays the whole read latency.
 
 A level-0 strip of a 2160-wide frame moves 1,080 read bursts and 135 write bursts and feeds for about 5,150 cycles. That is more bursts than the 1,120 of the blocking term's pyramid row but fewer cycles than its 13,000, and at the boosted quota of 16 the wait is about 20,400 cycles, under the 27,024 of the table. Reading ahead does not add to the term. A strip that is preempted before it has requested its last read makes no reads ahead, and one preempted later has at most 32 reads ahead in flight, far less than the work of a whole strip that the term counts.
 
