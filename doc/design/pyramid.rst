@@ -78,14 +78,14 @@ Figure                                                   Value                  
 =======================================================  =====================  ====================================
 first pass, 512x256 RGBA8, latency 200, no               4.98 pixels a clock    ``make test`` (``pyr_perf``)
 backpressure, 32 reads and 16 writes outstanding
-full eye, 2160x2160 RGBA8, four levels, latency 200,     1,247,989 cycles       ``make throughput`` (``pyr_full_eye``)
+full eye, 2160x2160 RGBA8, four levels, latency 200,     1,247,989 cycles       ``make throughput`` (``pyr_unit_full_eye``)
 each start 12 cycles after the release before it
-level 0 of the same run                                  944,896 cycles,        ``make throughput`` (``pyr_full_eye``)
+level 0 of the same run                                  944,896 cycles,        ``make throughput`` (``pyr_unit_full_eye``)
                                                          4.94 pixels a
                                                          clock
 =======================================================  =====================  ====================================
 
-The requirement is four full-resolution pixels a clock for the first pass. The pyramid of a full eye has a budget of 1,560,000 cycles from doorbell to fence, which is 1.17 M cycles for the first pass at four pixels a clock and about a third more for the smaller levels. ``pyr_full_eye`` counts from the first start to the last completion and fails above that budget, and the doorbell, the descriptor fetch and the fence are left to the top-level case. The first-pass figure of ``pyr_perf`` is taken from the first start to the completion of the last level-0 strip.
+The requirement is four full-resolution pixels a clock for the first pass. The pyramid of a full eye has a budget of 1,560,000 cycles from doorbell to fence, which is 1.17 M cycles for the first pass at four pixels a clock and about a third more for the smaller levels. ``pyr_unit_full_eye`` counts from the first start to the last completion and fails above that budget, and the doorbell, the descriptor fetch and the fence are left to the top-level case. The first-pass figure of ``pyr_perf`` is taken from the first start to the completion of the last level-0 strip.
 
 At level 0 of the full eye a strip takes about 6,999 cycles, so reading ahead leaves about 80 cycles a strip for the start and the hand-over. In that run 250 of the 254 strips were released with reads of the next strip in flight. The other four are the last strips of the levels, and the first strip of each level still pays the whole read latency.
 
@@ -96,25 +96,25 @@ Unit tests
 
 The unit testbench (``dv/unit/pyr``) computes every level from the formulas of the specification in its own code, serves the read and write ports with models that behave like the AXI engine's ports, and compares every pixel of every level built. It also checks that every byte written is a pixel of a level and is written once, that no read touches a tile whose write has not been acknowledged, and that every segment released ``SEG_DONE`` is completed once, in order and after its release.
 
-=================  ===================================================================================
-Test               What it runs
-=================  ===================================================================================
-``pyr_formats``    64x40 RGBA8 and 37x29 RGB10A2, four levels, full-scale white areas
-``pyr_sizes``      16x16, 130x72, 200x136, 24x200 and 71x17, with 30% backpressure
-``pyr_contexts``   two contexts with different jobs taking turns strip by strip
-``pyr_abort``      a stop at the start and in mid-strip of a 128x96 job, then the whole job again
-``pyr_error``      an error response on a read, ``SEG_ERROR`` after the drain, then the whole job again
-``pyr_reset``      block reset with reads in flight, a start in the first cycle after it
-``pyr_extremes``   2160x24, 20x2160 and eight random sizes
-``pyr_perf``       512x256 RGBA8 at a fixed latency of 200 cycles, prints the first pass as a PERF line
-``pyr_ahead``      a 256x96 job with late starts, preempt high from the start and preempt rising while
-                   the next strip is read ahead, a stop and a restart from strip 0 while the next
-                   strip is read ahead, an error on a read made ahead, and a block reset with reads
-                   ahead in flight
-``pyr_full_eye``   2160x2160 RGBA8, four levels, fixed latency of 200 cycles, each start 12 cycles after
-                   the release before it, prints PERF lines for level 0 and the whole pyramid and fails
-                   above 1,560,000 cycles (``make throughput``, outside CI)
-=================  ===================================================================================
+======================  ===================================================================================
+Test                    What it runs
+======================  ===================================================================================
+``pyr_formats``         64x40 RGBA8 and 37x29 RGB10A2, four levels, full-scale white areas
+``pyr_sizes``           16x16, 130x72, 200x136, 24x200 and 71x17, with 30% backpressure
+``pyr_contexts``        two contexts with different jobs taking turns strip by strip
+``pyr_abort``           a stop at the start and in mid-strip of a 128x96 job, then the whole job again
+``pyr_error``           an error response on a read, ``SEG_ERROR`` after the drain, then the whole job again
+``pyr_reset``           block reset with reads in flight, a start in the first cycle after it
+``pyr_extremes``        2160x24, 20x2160 and eight random sizes
+``pyr_perf``            512x256 RGBA8 at a fixed latency of 200 cycles, prints the first pass as a PERF line
+``pyr_ahead``           a 256x96 job with late starts, preempt high from the start and preempt rising while
+                        the next strip is read ahead, a stop and a restart from strip 0 while the next
+                        strip is read ahead, an error on a read made ahead, and a block reset with reads
+                        ahead in flight
+``pyr_unit_full_eye``   2160x2160 RGBA8, four levels, fixed latency of 200 cycles, each start 12 cycles after
+                        the release before it, prints PERF lines for level 0 and the whole pyramid and fails
+                        above 1,560,000 cycles (``make throughput``, outside CI)
+======================  ===================================================================================
 
 Known limits
 ============
