@@ -717,11 +717,11 @@ module tb_asw_pyr;
     total  = complete_cycle - first;
     level0 = completed_at[strips-1] - first;
     check_job(0, "full eye", 1'b1);
-    $display("PERF pyramid_full_eye_level0 cycles=%0d pixels=%0d pixels_per_clock=%.3f", level0,
+    $display("PERF pyr_unit_full_eye_level0 cycles=%0d pixels=%0d pixels_per_clock=%.3f", level0,
              2160 * 2160, real'(2160 * 2160) / real'(level0));
     $display("full eye: %0d of %0d strips released with reads of the next strip in flight",
              released_reading, model[0].segments);
-    $display("PERF pyramid_full_eye cycles=%0d pixels=%0d pixels_per_clock=%.3f", total,
+    $display("PERF pyr_unit_full_eye cycles=%0d pixels=%0d pixels_per_clock=%.3f", total,
              2160 * 2160, real'(2160 * 2160) / real'(total));
     if (total > FULL_EYE_BUDGET)
       fail($sformatf("full eye took %0d cycles, above %0d", total, FULL_EYE_BUDGET));
