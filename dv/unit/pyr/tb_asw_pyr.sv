@@ -13,6 +13,8 @@ module tb_asw_pyr;
   localparam longint unsigned SOURCE_REGION = 64'h10_0000_0000;
   localparam longint unsigned PYRAMID_REGION = 64'h20_0000_0000;
   localparam longint unsigned CTX_STRIDE = 64'h1_0000_0000;
+  localparam int SCHED_START_GAP = 12;
+  localparam int FULL_EYE_BUDGET = 1_560_000;
 
   logic clk;
   logic rst_n;
@@ -129,6 +131,8 @@ module tb_asw_pyr;
 
   // Memory of the port models
   byte unsigned mem[longint unsigned];
+  // A full eye keeps its source frame out of the memory map and reads the address pattern instead
+  bit pattern_source;
 
   function automatic byte unsigned mem_byte(longint unsigned addr);
     if (mem.exists(addr)) return mem[addr];
@@ -161,16 +165,21 @@ module tb_asw_pyr;
       for (int x = 0; x < width; x++) begin
         int unsigned texel;
         longint unsigned addr;
-        texel = $urandom;
-        // Smooth areas beside noise, so rounding is seen on both
-        if (((x / 16) + (y / 16)) % 3 == 0)
-          texel = (fmt == 1) ? (x * 8 + y * 8192 + 40 * 1048576) : (x * 2 + y * 512);
-        // Full-scale white, where RGB10A2 luma reaches 256 and is held at 255
-        if (((x / 16) + (y / 16)) % 5 == 1) texel = 32'hffff_ffff;
-        image[y*width+x] = luma_of(texel, fmt);
         addr = job.src_base + longint'(y / 8) * job.src_pitch + longint'(x / 8) * 256 +
             longint'(((y % 8) * 8 + x % 8) * 4);
-        for (int b = 0; b < 4; b++) mem[addr+b] = 8'(texel >> (8 * b));
+        if (pattern_source) begin
+          texel = 0;
+          for (int b = 0; b < 4; b++) texel |= int'(mem_byte(addr + 64'(b))) << (8 * b);
+        end else begin
+          texel = $urandom;
+          // Smooth areas beside noise, so rounding is seen on both
+          if (((x / 16) + (y / 16)) % 3 == 0)
+            texel = (fmt == 1) ? (x * 8 + y * 8192 + 40 * 1048576) : (x * 2 + y * 512);
+          // Full-scale white, where RGB10A2 luma reaches 256 and is held at 255
+          if (((x / 16) + (y / 16)) % 5 == 1) texel = 32'hffff_ffff;
+          for (int b = 0; b < 4; b++) mem[addr+b] = 8'(texel >> (8 * b));
+        end
+        image[y*width+x] = luma_of(texel, fmt);
       end
     end
 
@@ -326,6 +335,7 @@ module tb_asw_pyr;
   int running_ctx;
   int levels_allowed;
   longint reads_accepted;
+  longint unsigned last_read_addr;
 
   function automatic longint pick_latency();
     return longint'($urandom_range(latency_high, latency_low));
@@ -357,6 +367,7 @@ module tb_asw_pyr;
         r.due = cycle + pick_latency();
         r.status = CPL_OK;
         reads_accepted++;
+        last_read_addr = addr;
         if (addr[4:0] != 0 || int'(addr[7:5]) + int'(rd_req.len) > 7)
           fail($sformatf("read %h len %0d breaks the burst rules", addr, rd_req.len));
         if (int'(rd_req.ctx) != running_ctx)
@@ -478,6 +489,11 @@ module tb_asw_pyr;
   int running_index;
   longint release_cycle;
   longint complete_cycle;
+  // Cycles from a release to the next start, as the scheduler gives them back to back
+  int start_gap;
+  longint completed_at[int];
+  // Strips released SEG_DONE while reads made ahead for the next strip were in flight
+  int released_reading;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -486,6 +502,7 @@ module tb_asw_pyr;
       // A completion is checked before a release of the same cycle is counted
       if (complete_valid) begin
         complete_cycle = cycle;
+        completed_at[int'(complete.index)] = cycle;
         if (owed.size() == 0) begin
           fail($sformatf(
                "completion of ctx %0d segment %0d that is not owed", complete.ctx, complete.index));
@@ -505,6 +522,7 @@ module tb_asw_pyr;
         release_cycle = cycle;
         if (release_info.status == SEG_DONE) begin
           automatic seg_complete_t due;
+          if (reads.size() > 0) released_reading++;
           due.ctx = ctx_t'(running_ctx);
           due.index = seg_index_t'(running_index);
           due.status = SEG_DONE;
@@ -550,6 +568,7 @@ module tb_asw_pyr;
   task automatic run_segments(int ctx, int first, int last, string name);
     for (int index = first; index <= last; index++) begin
       seg_release_t result;
+      while (cycle < release_cycle + longint'(start_gap)) @(negedge clk);
       offer(ctx, index);
       wait_release(name, result);
       if (result.status != SEG_DONE || int'(result.ctx) != ctx)
@@ -583,6 +602,15 @@ module tb_asw_pyr;
     expected.delete();
     mem.delete();
     faulted = '0;
+  endtask
+
+  // End an injected error: the context is stopped and reset as after a fault
+  task automatic clear_fault(int ctx);
+    error_after = -1;
+    stop[ctx]   = 1'b1;
+    wait_cycles(10);
+    stop[ctx] = 1'b0;
+    faulted   = '0;
   endtask
 
   task automatic block_reset(int cycles);
@@ -666,6 +694,120 @@ module tb_asw_pyr;
     if (rate < 4.0) fail($sformatf("first pass at %.2f pixels a clock, below 4", rate));
   endtask
 
+  // Every level of a full eye, the strips started as soon as the scheduler can after each release
+  task automatic test_full_eye();
+    longint first;
+    longint level0;
+    longint total;
+    int strips;
+    latency_low = 200;
+    latency_high = 200;
+    backpressure = 0;
+    start_gap = SCHED_START_GAP;
+    pattern_source = 1'b1;
+    released_reading = 0;
+    completed_at.delete();
+    fresh(0);
+    make_job(0, 2160, 2160, 0, 3, 310);
+    levels_allowed = 4;
+    strips = (2160 + 15) / 16;
+    first = cycle;
+    run_segments(0, 0, model[0].segments - 1, "full eye");
+    wait_completions("full eye");
+    total  = complete_cycle - first;
+    level0 = completed_at[strips-1] - first;
+    check_job(0, "full eye", 1'b1);
+    $display("PERF pyr_unit_full_eye_level0 cycles=%0d pixels=%0d pixels_per_clock=%.3f", level0,
+             2160 * 2160, real'(2160 * 2160) / real'(level0));
+    $display("full eye: %0d of %0d strips released with reads of the next strip in flight",
+             released_reading, model[0].segments);
+    $display("PERF pyr_unit_full_eye cycles=%0d pixels=%0d pixels_per_clock=%.3f", total,
+             2160 * 2160, real'(2160 * 2160) / real'(total));
+    if (total > FULL_EYE_BUDGET)
+      fail($sformatf("full eye took %0d cycles, above %0d", total, FULL_EYE_BUDGET));
+  endtask
+
+  // Reads made ahead for the next strip: taken up by a late start, held back by preempt, and
+  // dropped by a stop, by a restart of the job, by an error and by a block reset
+  task automatic test_ahead();
+    seg_release_t result;
+    bit errored;
+    longint held_reads;
+    latency_low  = 100;
+    latency_high = 200;
+    backpressure = 10;
+    fresh(3);
+    make_job(3, 256, 96, 0, 3, 1000);
+    levels_allowed = 4;
+    released_reading = 0;
+
+    start_gap = 700;
+    run_segments(3, 0, 2, "ahead late start");
+    start_gap = 0;
+    if (released_reading == 0) fail("ahead: no strip released with reads of the next in flight");
+
+    // A preempted strip does not read ahead
+    preempt = 1'b1;
+    released_reading = 0;
+    run_segments(3, 3, 4, "ahead preempt");
+    preempt = 1'b0;
+    if (released_reading != 0) fail("ahead: a preempted strip read ahead");
+    wait_completions("ahead preempt");
+
+    // Preempt rising while the next strip is read ahead stops those reads, and a start of that
+    // strip still takes them up. Only strip 4 of level 0 reads source tile row 9.
+    run_segments(3, 0, 2, "ahead again");
+    offer(3, 3);
+    while (last_read_addr < model[3].src_base + 9 * model[3].src_pitch) @(negedge clk);
+    preempt = 1'b1;
+    held_reads = reads_accepted;
+    wait_release("ahead late preempt", result);
+    preempt = 1'b0;
+    if (reads_accepted > held_reads + 2)
+      fail($sformatf("ahead: %0d reads ahead under preempt", reads_accepted - held_reads));
+    run_segments(3, 4, 4, "ahead after preempt");
+    run_segments(3, 0, 2, "ahead before stop");
+
+    // Stop between the release and the next start
+    stop[3] = 1'b1;
+    wait_cycles(40);
+    offer(3, 3);
+    wait_release("ahead stop", result);
+    if (result.status != SEG_STOPPED)
+      fail($sformatf("ahead stop: release status %0d", result.status));
+    if (reads.size() != 0) fail("ahead stop: released with reads in flight");
+    wait_completions("ahead stop");
+    wait_cycles(20);
+    stop[3] = 1'b0;
+
+    // Restart from strip 0 while the next strip is read ahead
+    run_segments(3, 0, 1, "ahead restart");
+    wait_completions("ahead restart");
+    writes_seen.delete();
+    run_job(3, "ahead rerun");
+
+    // Error on a read of the strip after the first, which is made ahead
+    error_after = 100;
+    errored = 1'b0;
+    for (int index = 0; index < model[3].segments && !errored; index++) begin
+      offer(3, index);
+      wait_release("ahead error", result);
+      errored = result.status == SEG_ERROR;
+    end
+    if (!errored) fail("ahead error: no strip ended SEG_ERROR");
+    if (reads.size() != 0) fail("ahead error: released with reads in flight");
+    wait_completions("ahead error");
+    clear_fault(3);
+
+    // Block reset while the next strip is read ahead
+    run_segments(3, 0, 1, "ahead before reset");
+    if (reads.size() == 0) fail("ahead reset: no reads in flight at the reset");
+    block_reset(3);
+    releases.delete();
+    writes_seen.delete();
+    run_job(3, "ahead after reset");
+  endtask
+
   // Two contexts take turns strip by strip
   task automatic test_contexts();
     int next[2] = '{0, 0};
@@ -735,11 +877,7 @@ module tb_asw_pyr;
       fail("error: released with requests outstanding");
     wait_completions("error");
     wait_cycles(3);
-    error_after = -1;
-    stop[6] = 1'b1;
-    wait_cycles(10);
-    stop[6] = 1'b0;
-    faulted = '0;
+    clear_fault(6);
     writes_seen.delete();
     run_job(6, "error rerun");
   endtask
@@ -787,6 +925,9 @@ module tb_asw_pyr;
     running_ctx = 0;
     levels_allowed = 0;
     reads_accepted = 0;
+    start_gap = 0;
+    pattern_source = 1'b0;
+    released_reading = 0;
     if (!$value$plusargs("test=%s", test)) test = "all";
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -799,6 +940,9 @@ module tb_asw_pyr;
     if (test == "all" || test == "reset") test_reset();
     if (test == "all" || test == "extremes") test_extremes();
     if (test == "all" || test == "perf") test_perf();
+    if (test == "all" || test == "ahead") test_ahead();
+    // Outside the list of all tests, because it runs for minutes
+    if (test == "full_eye") test_full_eye();
 
     wait_cycles(10);
     if (errors == 0) begin
