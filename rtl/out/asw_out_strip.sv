@@ -65,6 +65,8 @@ module asw_out_strip
   // Segments of one strip between their close and their acknowledgement
   localparam int STRIP_COUNT_W = $clog2(NUM_BUFFERS + NUM_SLOTS + 1);
   localparam int BEST_EFFORT_LIMIT = NUM_BUFFERS - RESERVE_BUFFERS;
+  // One best-effort buffer is kept back from any single best-effort context
+  localparam int BEST_EFFORT_CONTEXT_LIMIT = BEST_EFFORT_LIMIT - 1;
   localparam int CONTEXT_LIMIT = NUM_BUFFERS - CONTEXT_RESERVE;
   localparam int HELD_W = $clog2(NUM_BUFFERS + 1);
 
@@ -686,12 +688,16 @@ module asw_out_strip
   // Buffer limits. Best-effort contexts together hold at most
   // BEST_EFFORT_LIMIT buffers, so a throttled context leaves RESERVE_BUFFERS
   // to the deadline contexts, and no context holds more than CONTEXT_LIMIT.
+  // One best-effort context holds at most BEST_EFFORT_CONTEXT_LIMIT, so a
+  // throttled one always leaves a buffer to a second best-effort context.
   // A buffer keeps the context and class of the segment that opened it.
   logic [NUM_BUFFERS-1:0] buffer_used_r;
   logic [NUM_BUFFERS-1:0] buffer_best_effort_r;
   ctx_t                   buffer_owner_r       [NUM_BUFFERS];
   logic [     HELD_W-1:0] best_effort_held;
   logic [     HELD_W-1:0] context_held;
+  logic [     HELD_W-1:0] context_best_effort_held;
+  logic                   best_effort_room;
   logic                   buffer_room;
 
   always_ff @(posedge i_clk) begin
@@ -718,14 +724,19 @@ module asw_out_strip
   always_comb begin
     best_effort_held = '0;
     context_held = '0;
+    context_best_effort_held = '0;
     for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
       best_effort_held += HELD_W'(buffer_best_effort_r[buffer]);
       context_held += HELD_W'(buffer_used_r[buffer] && buffer_owner_r[buffer] == i_pixel.ctx);
+      context_best_effort_held +=
+          HELD_W'(buffer_best_effort_r[buffer] && buffer_owner_r[buffer] == i_pixel.ctx);
     end
   end
 
+  assign best_effort_room = 32'(best_effort_held) < BEST_EFFORT_LIMIT
+      && 32'(context_best_effort_held) < BEST_EFFORT_CONTEXT_LIMIT;
   assign buffer_room = continuing || i_stop[i_pixel.ctx] || (32'(context_held) < CONTEXT_LIMIT
-      && (i_deadline_class[i_pixel.ctx] || 32'(best_effort_held) < BEST_EFFORT_LIMIT));
+      && (i_deadline_class[i_pixel.ctx] || best_effort_room));
 
   // The record room and the buffer limits are looked up with the beat's
   // context, so they only gate a valid beat
@@ -830,6 +841,34 @@ module asw_out_strip
   a_context_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pixel_valid |-> 32'(context_held) <= CONTEXT_LIMIT);
+
+  // A best-effort beat that needs a new buffer and finds none
+  logic [HELD_W-1:0] best_effort_held_by[NUM_CTX];
+  logic              best_effort_wait;
+  logic              best_effort_over;
+
+  always_comb begin
+    best_effort_over = 1'b0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      best_effort_held_by[ctx] = '0;
+      for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
+        best_effort_held_by[ctx] +=
+            HELD_W'(buffer_best_effort_r[buffer] && buffer_owner_r[buffer] == CTX_W'(ctx));
+      end
+      if (CTX_W'(ctx) != i_pixel.ctx && 32'(best_effort_held_by[ctx]) > BEST_EFFORT_CONTEXT_LIMIT) begin
+        best_effort_over = 1'b1;
+      end
+    end
+  end
+
+  assign best_effort_wait = i_pixel_valid && !i_deadline_class[i_pixel.ctx]
+      && !i_stop[i_pixel.ctx] && !continuing && !(fill_valid_r && buffer_room);
+
+  a_best_effort_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) best_effort_wait |-> !best_effort_over);
+
+  c_best_effort_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) best_effort_wait);
 
   a_fill_buffer_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -962,6 +962,39 @@ module tb_asw_out_strip;
       check_job_done(4);
       check_job_done(6);
     end
+    // Two best-effort contexts, one of them eligible once in 5,000 cycles.
+    // The throttled one presents six segments, so it waits for its own
+    // buffers once it holds four, and the other one then streams through the
+    // buffer kept back for it instead of waiting for the next release.
+    epoch[4]++;
+    epoch[6]++;
+    set_job(4, 64, 8, 8);
+    set_job(6, 256, 8, 8);
+    deadline_class[4] = 1'b0;
+    deadline_class[6] = 1'b0;
+    trickle_period[4] = 5000;
+    for (int t = 0; t < 6; t++) add_segment(4, 0, t);
+    contexts = {6};
+    add_jobs(contexts);
+    for (int t = 6; t < strip_segments(4, 0); t++) add_segment(4, 0, t);
+    start_cycle = cycle;
+    while (int'(source[0].ctx) == 4 && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
+    start_cycle = cycle;
+    while (next_strip[6] != strip_count(6) && cycle - start_cycle < 4000) @(negedge clk);
+    if (next_strip[6] != strip_count(6)) begin
+      fail($sformatf(
+           "the best-effort context waited %0d cycles behind the throttled one", cycle - start_cycle
+           ));
+    end
+    if (next_strip[4] != 0) fail("the throttled context finished too early for the case");
+    $display("best-effort strip behind a throttled best-effort context: %0d cycles for %0d segments",
+             cycle - start_cycle, strip_count(6) * strip_segments(6, 0));
+    trickle_period[4] = 0;
+    wait_idle();
+    check_job_done(4);
+    check_job_done(6);
+    deadline_class[6] = 1'b1;
+
     deadline_class[4] = 1'b1;
     pixel_percent = 80;
     req_percent = 60;
