@@ -9,7 +9,7 @@ The unit runs one job at a time. The ring carries state from one segment to the 
 =====================  ================================================================
 Module                 Job
 =====================  ================================================================
-``asw_scat_ctrl``      segment sequencer, job fields, dirty flags and scrub of the ring
+``asw_scat_ctrl``      segment sequencer, job fields, job tag, stale flags and idle scrub
 ``asw_scat_fetch``     source row reads, two row buffers, block feed
 ``asw_scat_splat``     scale, place and merge pipeline with forwarding
 ``asw_scat_fill``      final-row pass: read, clear, hole fill, packing into bursts
@@ -19,7 +19,9 @@ Module                 Job
 Destination ring
 ================
 
-A splat lands at most 16 block rows above or below its source row, so while source row k is splatted the live destination rows are k - 16 to k + 16. The ring keeps 34 rows of 270 entries in one ``asw_ram_1r1w`` (9,180 words of 56 bits), and destination row r sits in ring row r mod 34. An entry holds the valid bit, the depth, the scaled vector and its motion ``|sx| + |sy|``. We store the motion because the collision compare would otherwise need two absolute values and an adder in the cycle after the RAM read.
+A splat lands at most 16 block rows above or below its source row, so while source row k is splatted the live destination rows are k - 16 to k + 16. The ring keeps 34 rows of 270 entries in one ``asw_ram_1r1w`` (9,180 words of 58 bits), and destination row r sits in ring row r mod 34. An entry holds the valid bit, a 2-bit job tag, the depth, the scaled vector and its motion ``|sx| + |sy|``. We store the motion because the collision compare would otherwise need two absolute values and an adder in the cycle after the RAM read.
+
+Each job takes the next of four tags when it starts, and every splat writes the running job's tag. An entry counts as valid only if its valid bit is set and its tag is the running job's, both in the splat compare and in the final-row pass. Entries that a stopped or displaced job left behind therefore read as empty, and the next job splats at once without clearing them first. Forwarded entries never need the check, because they were written by the running job.
 
 The RAM has one read and one write port, and three users share it in time: the splat pipeline, the final-row pass and the scrub. The sequencer never runs two of them together, which the top module asserts.
 
@@ -28,7 +30,7 @@ Segment sequence
 
 A segment goes through these steps:
 
-#. Wait until the row buffer holding source row k is complete. For the first row of a job, also wait until the scrub has cleared every dirty ring row.
+#. Wait until the row buffer holding source row k is complete. For the first row of a job, also wait until no ring row can hold entries of the job's tag (see `Stale rows and the scrub`_).
 #. Splat row k, one block a clock, and wait for the pipeline to drain.
 #. Hand the row buffer back to the fetch, which starts on row k + 2.
 #. Pass each final row through the fill. After row k that is row k - 16, and after the last source row it is every row not written yet.
@@ -90,7 +92,14 @@ When ``i_stop`` of the running context rises, the segment is released ``SEG_STOP
 
 A read that completes with an error releases the segment that needs the row with ``SEG_ERROR``. The AXI engine faults the context at the same time.
 
-A start with index 0 always begins a new job, also when it displaces a best-effort job whose rows are still in the ring. A new job scrubs every dirty ring row before its first splat. A ring row becomes dirty with its first splat write and clean when it is filled or scrubbed. The scrub writes one entry a clock, 270 cycles a dirty row. After block reset every row counts as dirty, because the RAM holds no known state, so the first job after reset waits for about 9,200 cycles of scrub.
+A start with index 0 always begins a new job, also when it displaces a best-effort job whose rows are still in the ring. The new job takes the next tag and starts splatting as soon as its first source row has arrived.
+
+Stale rows and the scrub
+========================
+
+The tags alone would fail once they wrap, because an entry of a job four starts back would read as valid again. We keep a flag per ring row and tag that says the row may still hold entries of that tag. A splat write sets the flag of its row and the running tag, and a completed final-row pass clears the flag of the running tag. A job that ends normally passes every row it wrote through the fill, so it leaves no flag behind. Only a stopped or displaced job does.
+
+Rows with any flag set are scrubbed while the unit has no job, and while a new job waits for its first source row. The scrub writes one zero entry a clock, 270 cycles a row, and clears all flags of the row at its end. When splats start in the middle of a row scrub, that row is started again from its first column later, or entries splatted behind the scrub would lose their flag. A new job waits before its first splat only while a row still holds a flag of its own tag, which needs the job four starts back to have ended early and the unit to have had no idle time to scrub since. After block reset every flag is set, because the RAM holds no known state, so the first job after reset waits until the whole ring has been scrubbed (about 9,200 cycles, usually while the unit is still idle).
 
 Verification
 ============
@@ -128,6 +137,6 @@ Open points
 * With depth enabled, the hole fill takes the left neighbour when both neighbours have the same depth. The specification's tie rule is read that way here and in the model. It does not fall back to the motion as the collision rule does.
 * The ring RAM has 9,180 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.
-* The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests. ``o_ctx_pending`` reports that work, so the scheduler keeps the best-effort context boosted until it has left the unit. ``scat_displace_starved`` stands the AXI engine's held port in with a context that has no tokens unless boosted, and measured 8,530 cycles from the deadline job's start to the release of its first row (``make test``, 8,263 cycles under Verilator, which draws a different random field). A run of the case without the boost, made with a temporary testbench edit outside the make targets, took 49,973 cycles, and one without any starvation took the same 8,530. Nearly all of that is the scrub of the ring rows that the displaced job left dirty, so the test's bound is the row's blocking term with room to spare (5,000 cycles) plus the scrub of a whole ring (9,180).
+* The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests. ``o_ctx_pending`` reports that work, so the scheduler keeps the best-effort context boosted until it has left the unit. ``scat_displace_starved`` stands the AXI engine's held port in with a context that has no tokens unless boosted, and measured 133 cycles from the deadline job's start to the release of its first row against a bound of 5,000 (``make test``). Before the ring entries carried job tags the same case took 8,530 cycles, nearly all of it the scrub of the rows that the displaced job left behind.
 * The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
 * ``make synth`` with the scatter in the design gave an estimate of the layout that misses 575 MHz by 10 ps on a warp filter path. No scatter path is among its failing or nearest paths. The unit has no synthesis run of its own in the make targets.

@@ -114,12 +114,14 @@ last scatter row of a job   88        4,800     6,024
 (16 final rows written)
 ==========================  ========  ========  ==============
 
-The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles it is 76% of the 35,500-cycle interval of a 16-row eye strip at 120 Hz, and the stream strip at 18,464 cycles is 52% of it. The global limits were chosen as the boosted quotas because they are the largest that the engine can grant, so a boosted context is never held back by a quota while it finishes the work that a deadline segment waits for. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job. A scatter job that starts after another job's rows were left in the ring also waits for the scrub of those rows before its first row, 270 cycles for each of up to 34 dirty ring rows (9,180 cycles). The scrub does not depend on tokens or on memory latency.
+The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles it is 76% of the 35,500-cycle interval of a 16-row eye strip at 120 Hz, and the stream strip at 18,464 cycles is 52% of it. The global limits were chosen as the boosted quotas because they are the largest that the engine can grant, so a boosted context is never held back by a quota while it finishes the work that a deadline segment waits for. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job. A scatter job starts its first row without clearing the rows that a displaced or stopped job left in the ring, so a displacement adds nothing to the term. The one exception is stated under `Scatter jobs`_.
 
 Scatter jobs
 ------------
 
 The scatter unit keeps a job's destination ring on chip from row to row, so it runs one job at a time. While a scatter job has rows left and is neither stopped nor ended, the unit is locked to it and only that job is a candidate. A deadline job may displace a best-effort job. The best-effort job then loses the unit at the end of its current row, its rows released so far are still completed, and it restarts from row 0 when it is chosen again. A deadline scatter job therefore waits for at most one whole scatter job, which is 200,000 cycles for a full eye, plus one best-effort row. Deficit round robin charges a best-effort scatter job row by row but only chooses between jobs.
+
+Rows that a stopped or displaced job left in the scatter ring are cleared while the unit has no job, at 270 cycles a ring row. A job waits for this before its first row only when the job started four jobs before it on the unit was stopped or displaced and its rows have not been cleared since, which adds at most 9,180 cycles (34 ring rows). After a block reset the whole ring is cleared in the same way before the first job's first row.
 
 Stream strips
 -------------

@@ -4,7 +4,7 @@
 // scales every vector by the phase and splats it into an on-chip ring of
 // destination rows, then writes out the rows that are final, hole-filled. The
 // ring RAM is shared in time by the splat pipeline, the final-row pass and the
-// scrub, which the sequencer never runs together.
+// idle scrub, which the sequencer never runs together.
 module asw_scat
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -62,6 +62,7 @@ module asw_scat
   block_in_t                      block;
   block_t                         row;
   ring_row_t                      ring_row;
+  job_tag_t                           tag;
 
   // Ring users
   logic                           splat_idle;
@@ -137,6 +138,7 @@ module asw_scat
       .o_fill_ring_row     (fill_ring_row),
       .o_fill_addr         (fill_addr),
       .o_record            (record),
+      .o_tag               (tag),
       .i_fill_done         (fill_done),
       .i_fill_idle         (fill_idle),
       .i_beat_count        (beat_count),
@@ -181,6 +183,7 @@ module asw_scat
       .i_rst_n             (i_rst_n),
       .i_phase             (job.phase),
       .i_depth_enable      (job.depth_enable),
+      .i_tag               (tag),
       .i_blocks_wide       (job.blocks_wide),
       .i_blocks_high       (job.blocks_high),
       .i_row               (row),
@@ -205,6 +208,7 @@ module asw_scat
       .i_row_addr          (fill_addr),
       .i_blocks_wide       (job.blocks_wide),
       .i_depth_enable      (job.depth_enable),
+      .i_tag               (tag),
       .i_ctx               (job.ctx),
       .i_record            (record),
       .o_ring_read         (fill_read),

@@ -2,9 +2,10 @@
 //
 // A segment splats one source row and then finishes every destination row
 // that no later source row can reach, which is the row REACH behind it, or all
-// remaining rows after the last source row. Ring rows hold what a job left
-// behind after a stop or a displacement, so a dirty flag per ring row tells
-// the scrub which rows to clear before the next job's first row.
+// remaining rows after the last source row. Each job gets the next of four
+// tags, and ring entries of other tags read as empty, so a job starts at once
+// even when a stopped or displaced job left rows behind. We track per ring row
+// which tags it may still hold and scrub such rows while the unit is idle.
 module asw_scat_ctrl
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -47,6 +48,7 @@ module asw_scat_ctrl
     output ring_row_t                        o_fill_ring_row,
     output addr_t                            o_fill_addr,
     output record_t                          o_record,
+    output job_tag_t                             o_tag,
     input  logic                             i_fill_done,
     input  logic                             i_fill_idle,
     input  logic         [ BEAT_COUNT_W-1:0] i_beat_count,
@@ -93,7 +95,9 @@ module asw_scat_ctrl
   logic                          final_carry_r;
   logic                          upper_pending_r;
   logic         [          16:0] final_low;
-  logic         [ RING_ROWS-1:0] dirty_r;
+  job_tag_t                          tag_r;
+  logic         [ RING_ROWS-1:0][NUM_JOB_TAGS-1:0] stale_r;
+  logic         [  NUM_JOB_TAGS-1:0] tag_stale;
   logic                          release_valid_r;
   seg_release_t                  release_r;
   logic                          job_start_r;
@@ -215,7 +219,7 @@ module asw_scat_ctrl
             kill_r           <= 1'b1;
             release_valid_r  <= 1'b1;
             release_r.status <= SEG_ERROR;
-          end else if (i_slot_ready[slot] && !job_start_r && (row_r != '0 || dirty_r == '0)) begin
+          end else if (i_slot_ready[slot] && !job_start_r && (row_r != '0 || !tag_stale[tag_r])) begin
             state_r      <= ST_SPLAT;
             feed_start_r <= 1'b1;
           end
@@ -328,7 +332,16 @@ module asw_scat_ctrl
     end
   end
 
-  // Dirty ring rows and their scrub
+  // Job tag
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_r <= '0;
+    end else if (start && new_job && !stop_start) begin
+      tag_r <= tag_r + 1'b1;
+    end
+  end
+
+  // Stale tags per ring row and their scrub
   logic                           scrub_enable;
   logic                           scrub_busy_r;
   ring_row_t                      scrub_row_r;
@@ -337,17 +350,27 @@ module asw_scat_ctrl
   logic                           scrub_row_end;
   logic                           scrub_row_dirty;
   logic       [2**RING_ROW_W-1:0] dirty_rows;
+  logic                           any_dirty;
+
+  always_comb begin
+    tag_stale = '0;
+    dirty_rows = '0;
+    for (int r = 0; r < RING_ROWS; r++) begin
+      tag_stale = tag_stale | stale_r[r];
+      dirty_rows[r] = stale_r[r] != '0;
+    end
+  end
 
   assign scrub_enable = (state_r == ST_IDLE && !live_r && !start) ||
       (state_r == ST_WAIT && row_r == '0);
   assign scrub_row_end = scrub_busy_r && scrub_col_r == block_t'(RING_COLS - 1);
-  assign dirty_rows = (2 ** RING_ROW_W)'(dirty_r);
   assign scrub_row_dirty = dirty_rows[scrub_row_r];
+  assign any_dirty = dirty_rows != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       // The ring holds no known state after reset
-      dirty_r      <= '1;
+      stale_r      <= '1;
       scrub_busy_r <= 1'b0;
       scrub_row_r  <= '0;
     end else begin
@@ -355,16 +378,21 @@ module asw_scat_ctrl
         if (scrub_busy_r) begin
           if (scrub_row_end) begin
             scrub_busy_r <= 1'b0;
-            dirty_r[scrub_row_r] <= 1'b0;
+            stale_r[scrub_row_r] <= '0;
           end
         end else if (scrub_row_dirty) begin
           scrub_busy_r <= 1'b1;
-        end else if (dirty_r != '0) begin
+        end else if (any_dirty) begin
           scrub_row_r <= scrub_row_r == ring_row_t'(RING_ROWS - 1) ? '0 : scrub_row_r + 1'b1;
         end
       end
-      if (i_splat_write) dirty_r[i_splat_write_row] <= 1'b1;
-      if (state_r == ST_FILL && i_fill_done) dirty_r[final_ring_r] <= 1'b0;
+
+      // A row scrub cut short by splats starts again from its first column,
+      // or entries splatted behind it would be marked clean
+      if (state_r == ST_SPLAT) scrub_busy_r <= 1'b0;
+
+      if (i_splat_write) stale_r[i_splat_write_row][tag_r] <= 1'b1;
+      if (state_r == ST_FILL && i_fill_done) stale_r[final_ring_r][tag_r] <= 1'b0;
     end
   end
 
@@ -394,6 +422,7 @@ module asw_scat_ctrl
   assign o_fill_ring_row      = final_ring_r;
   assign o_fill_addr          = final_addr_r;
   assign o_record             = record_r;
+  assign o_tag                = tag_r;
   assign o_record_open        = record_open_r;
   assign o_record_ctx         = seg_ctx_r;
   assign o_record_index       = seg_index_r;
@@ -419,7 +448,7 @@ module asw_scat_ctrl
 
   a_splat_into_clean_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_feed_start && row_r == '0 |-> dirty_r == '0);
+      o_feed_start && row_r == '0 |-> !tag_stale[tag_r]);
 
   a_scrub_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -17,6 +17,7 @@ module asw_scat_fill
     input  addr_t      i_row_addr,
     input  block_t     i_blocks_wide,
     input  logic       i_depth_enable,
+    input  job_tag_t       i_tag,
     input  ctx_t       i_ctx,
     input  record_t    i_record,
     output logic       o_ring_read,
@@ -84,6 +85,7 @@ module asw_scat_fill
   // Look-ahead window, newest entry at the top. Four empty slots follow the
   // last entry of the row to push it to the bottom.
   slot_t [WINDOW-1:0] window_r;
+  entry_t             read_entry;
   logic               fresh_r;
   logic               shift;
   logic               pad;
@@ -92,6 +94,12 @@ module asw_scat_fill
   assign pad     = row_active_r && !reading_r && !data_valid_r && pad_count_r != '0;
   assign shift   = data_valid_r || pad;
   assign row_end = fresh_r && row_active_r && !reading_r && !data_valid_r && pad_count_r == '0;
+
+  // Entries left by an earlier job read as empty
+  always_comb begin
+    read_entry = i_ring_read_data;
+    read_entry.valid = i_ring_read_data.valid && i_ring_read_data.tag == i_tag;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -109,7 +117,7 @@ module asw_scat_fill
         if (row_end) row_active_r <= 1'b0;
         if (pad) pad_count_r <= pad_count_r - 1'b1;
         if (shift) begin
-          window_r <= {{data_valid_r, i_ring_read_data}, window_r[WINDOW-1:1]};
+          window_r <= {{data_valid_r, read_entry}, window_r[WINDOW-1:1]};
         end
       end
     end
@@ -282,7 +290,7 @@ module asw_scat_fill
   end
 
   logic unused_fill;
-  assign unused_fill = left_r.valid;
+  assign unused_fill = ^{left_r.valid, left_r.tag};
 
   // Outputs
   assign o_ring_read = reading_r;

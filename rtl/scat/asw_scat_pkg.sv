@@ -11,6 +11,10 @@ package asw_scat_pkg;
   localparam int RING_ADDR_W = $clog2(RING_WORDS);
   localparam int RING_ROW_W = $clog2(RING_ROWS);
 
+  // Job tags; an entry whose tag is not the running job's reads as empty
+  localparam int JOB_TAG_W = 2;
+  localparam int NUM_JOB_TAGS = 2 ** JOB_TAG_W;
+
   // Field sizes in blocks
   localparam int BLOCK_W = 9;
   localparam int ROW_W = BLOCK_W + 1;
@@ -44,10 +48,12 @@ package asw_scat_pkg;
   typedef logic [RING_ROW_W-1:0] ring_row_t;
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [RECORD_W-1:0] record_t;
+  typedef logic [JOB_TAG_W-1:0] job_tag_t;
 
   // One ring entry; the metric is kept so that no compare needs an adder
   typedef struct packed {
     logic                       valid;
+    job_tag_t                       tag;
     logic [DEPTH_W-1:0]         depth;
     logic [METRIC_W-1:0]        metric;
     logic signed [SCALED_W-1:0] sx;

@@ -14,6 +14,7 @@ module asw_scat_splat
     input  logic                      i_rst_n,
     input  logic signed [PHASE_W-1:0] i_phase,
     input  logic                      i_depth_enable,
+    input  job_tag_t                      i_tag,
     input  block_t                    i_blocks_wide,
     input  block_t                    i_blocks_high,
     input  block_t                    i_row,
@@ -115,6 +116,7 @@ module asw_scat_splat
     offset_x_r            <= offset_t'((scaled_t'(sx_r) + scaled_t'(ROUND_BLOCK)) >>> 7);
     offset_y_r            <= offset_t'((scaled_t'(sy_r) + scaled_t'(ROUND_BLOCK)) >>> 7);
     offset_entry_r.valid  <= 1'b1;
+    offset_entry_r.tag    <= i_tag;
     offset_entry_r.depth  <= scaled_depth_r;
     offset_entry_r.metric <= abs_x + abs_y;
     offset_entry_r.sx     <= sx_r;
@@ -219,11 +221,15 @@ module asw_scat_splat
     compare_ram_r   <= i_ring_read_data;
   end
 
-  // Compare and merge
+  // Compare and merge. An entry left by an earlier job counts as empty, and
+  // forwarded entries always carry the running job's tag.
   entry_t resident;
   entry_t merged;
+  entry_t ring_entry;
 
   always_comb begin
+    ring_entry = compare_ram_r;
+    ring_entry.valid = compare_ram_r.valid && compare_ram_r.tag == i_tag;
     if (compare_match_r[0]) begin
       resident = write_entry_r;
     end else if (compare_match_r[1]) begin
@@ -231,7 +237,7 @@ module asw_scat_splat
     end else if (compare_match_r[2]) begin
       resident = history_entry_r[1];
     end else begin
-      resident = compare_ram_r;
+      resident = ring_entry;
     end
     merged = splat_wins(
       compare_entry_r.depth,
@@ -282,7 +288,8 @@ module asw_scat_splat
       place_valid_r |-> 32'(place_col_r) < RING_COLS && 32'(place_row_r) < RING_ROWS);
 
   a_written_entry_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_valid_r |-> write_entry_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_valid_r |-> write_entry_r.valid && write_entry_r.tag == i_tag);
 `endif
 
 endmodule

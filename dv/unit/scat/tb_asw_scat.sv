@@ -316,9 +316,14 @@ module tb_asw_scat;
   // Paths reached, read from the design only to count them
   int forwards;
   int stopped_segments;
+  int stale_waits;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_splat.compare_valid_r && u_dut.u_splat.compare_match_r != '0) forwards++;
+    if (rst_n && u_dut.u_ctrl.state_r == u_dut.u_ctrl.ST_WAIT && u_dut.u_ctrl.row_r == '0
+        && u_dut.u_ctrl.tag_stale[u_dut.u_ctrl.tag_r]) begin
+      stale_waits++;
+    end
     if (rst_n && release_valid && release_info.status == SEG_STOPPED) stopped_segments++;
   end
 
@@ -899,6 +904,49 @@ module tb_asw_scat;
     check_destination(low);
   endtask
 
+  // Four jobs in a row are dropped after 20 rows with no idle time between
+  // them, so the fifth takes the first one's tag while its rows are still in
+  // the ring. It is narrower, so an old entry that read as valid would show.
+  task automatic phase_tag_wrap();
+    job_t job;
+    seg_status_e status;
+    longint begin_cycle;
+    int waits_before;
+    repeat (SCRUB_CYCLES) @(posedge clk);
+    for (int j = 0; j < 4; j++) begin
+      job = make_job(1 + j, 70 - 8 * j, 40, j[0] ? 256 : -256, j[1], 40'hC0_0000 + 40'h4_0000 * j);
+      load_job(job);
+      fill_source(job, 0, 100);
+      clear_destination(job);
+      completions.delete();
+      waits_before = stale_waits;
+      for (int k = 0; k < 20; k++) begin
+        run_segment(job.ctx, k, status);
+        if (status != SEG_DONE) fail("segment of a dropped job not done");
+      end
+      if (stale_waits != waits_before) begin
+        fail($sformatf("job %0d waited %0d cycles for stale rows", j, stale_waits - waits_before));
+      end
+      wait_completions(20);
+      check_completions(job.ctx, 0, 20);
+    end
+    job = make_job(5, 40, 30, 128, 1'b1, 40'hD0_0000);
+    load_job(job);
+    fill_source(job, 0, 100);
+    clear_destination(job);
+    completions.delete();
+    waits_before = stale_waits;
+    begin_cycle = cycle;
+    run_segment(job.ctx, 0, status);
+    $display("first row of the job that reuses a stale tag released after %0d cycles",
+             cycle - begin_cycle);
+    if (stale_waits == waits_before) fail("the job with a stale tag did not wait for the scrub");
+    for (int k = 1; k < job.height; k++) run_segment(job.ctx, k, status);
+    wait_completions(job.height);
+    check_completions(job.ctx, 0, job.height);
+    check_destination(job);
+  endtask
+
   // A deadline job displaces a best-effort job whose context then has no tokens
   task automatic phase_displace_starved();
     job_t low;
@@ -1030,6 +1078,7 @@ module tb_asw_scat;
       "stop": begin
         phase_stop();
         phase_displace();
+        phase_tag_wrap();
         phase_errors();
       end
       "reset": phase_reset();
