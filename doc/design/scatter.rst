@@ -19,7 +19,7 @@ Module                 Job
 Destination ring
 ================
 
-A splat lands at most 16 block rows above or below its source row, so while source row k is splatted the live destination rows are k - 16 to k + 16. The ring keeps 34 rows of 270 entries in one ``asw_ram_1r1w`` (9,180 words of 58 bits), and destination row r sits in ring row r mod 34. An entry holds the valid bit, a 2-bit job tag, the depth, the scaled vector and its motion ``|sx| + |sy|``. We store the motion because the collision compare would otherwise need two absolute values and an adder in the cycle after the RAM read.
+A splat lands at most 16 block rows above or below its source row, so while source row k is splatted the live destination rows are k - 16 to k + 16. The ring keeps 34 rows of 270 entries, and destination row r sits in ring row r mod 34. An entry holds the valid bit, a 2-bit job tag, the depth, the scaled vector and its motion ``|sx| + |sy|`` (58 bits). We store the motion because the collision compare would otherwise need two absolute values and an adder in the cycle after the RAM read. Four neighbouring entries share a word of one ``asw_ram_1r1w`` (2,312 words of 232 bits, 68 words a ring row), so that the scrub below clears a ring row in 68 cycles.
 
 Each job takes the next of four tags when it starts, and every splat writes the running job's tag. An entry counts as valid only if its valid bit is set and its tag is the running job's, both in the splat compare and in the final-row pass. Entries that a stopped or displaced job left behind therefore read as empty, and the next job splats at once without clearing them first. Forwarded entries never need the check, because they were written by the running job.
 
@@ -65,18 +65,18 @@ multiply          ``vx · p`` and ``vy · p``, each as two partial products spli
 round             sum of the partial products, scaled vector ``(product + 128) >>> 8``
 offset            block offsets ``(s + 64) >>> 7``, motion ``|sx| + |sy|``
 place             destination column and row, field check, ring row (one add and one correction by 34)
-read              ring address ``ring row · 270 + column``, RAM read
+read              word address ``ring row · 68 + column / 4``, RAM read
 load              RAM data registered
-compare           collision rule against the newest value of the entry
-write             merged entry written back
+compare           collision rule against the newest value of the entry, entry merged into its word
+write             merged word written back
 ================  ==================================================================================
 
-We register the RAM output before the compare to keep the macro's output mux out of the compare path. A splat therefore reads its entry three cycles before the write of the splat just ahead of it, and up to three earlier results can be missing from the value it reads. At the read we compare the splat's address with the three splats ahead (in load, compare and write) and carry the three match flags along. At the compare the newest matching result is taken instead of the RAM data, from the write register or from two history registers behind it. A read of the entry being written in the same cycle is not allowed by the RAM wrapper, and it is suppressed, because that value always comes from the forward. This holds one splat a clock for any pattern. In ``scat_collide`` every splat of a 16 x 16 field lands on the centre entry.
+We register the RAM output before the compare to keep the macro's output mux out of the compare path. A splat therefore reads its word three cycles before the write of the splat just ahead of it, and up to three earlier results can be missing from the value it reads. At the read we compare the splat's word address with the three splats ahead (in load, compare and write) and carry the three match flags along. At the compare the newest matching word is taken instead of the RAM data, from the write register or from two history registers behind it. Matching whole words matters, because a splat to a neighbouring entry of the same word writes the word back with this entry in it. A read of the word being written in the same cycle is not allowed by the RAM wrapper, and it is suppressed, because that value always comes from the forward. This holds one splat a clock for any pattern. In ``scat_collide`` every splat of a 16 x 16 field lands on the centre entry.
 
 Final rows
 ==========
 
-The fill reads a final ring row in order and writes a zero entry one cycle behind each read, so the row is clean for reuse when the pass ends. Entries go through a window of five, the entry being emitted and four ahead, which is as far as a fillable hole can reach. The fill keeps the last valid entry to the left and the number of empty entries since it. For an empty entry it finds the nearest valid entry in the window, or the row end, and works out the length of the hole from these. Four pad cycles after the last read push the end of the row through the window.
+The fill reads a final ring row in order, one word for every four entries, keeps the word for its last three entries, and writes a zero word one cycle behind each read, so the row is clean for reuse when the pass ends. Entries go through a window of five, the entry being emitted and four ahead, which is as far as a fillable hole can reach. The fill keeps the last valid entry to the left and the number of empty entries since it. For an empty entry it finds the nearest valid entry in the window, or the row end, and works out the length of the hole from these. Four pad cycles after the last read push the end of the row through the window.
 
 Words are packed eight to a beat with a strobe per word, and beats eight to a burst at the row address plus 256 bytes a burst. The sequencer starts a final row only when the beat queue (64 beats in ``asw_fifo_ram``) and the burst queue (16 entries) have room for a whole row, so the fill never stalls.
 
@@ -99,7 +99,7 @@ Stale rows and the scrub
 
 The tags alone would fail once they wrap, because an entry of a job four starts back would read as valid again. We keep a flag per ring row and tag that says the row may still hold entries of that tag. A splat write sets the flag of its row and the running tag, and a completed final-row pass clears the flag of the running tag. A job that ends normally passes every row it wrote through the fill, so it leaves no flag behind. Only a stopped or displaced job does.
 
-Rows with any flag set are scrubbed while the unit has no job, and while a new job waits for its first source row. The scrub writes one zero entry a clock, 270 cycles a row, and clears all flags of the row at its end. When splats start in the middle of a row scrub, that row is started again from its first column later, or entries splatted behind the scrub would lose their flag. A new job waits before its first splat only while a row still holds a flag of its own tag, which needs the job four starts back to have ended early and the unit to have had no idle time to scrub since. After block reset every flag is set, because the RAM holds no known state, so the first job after reset waits until the whole ring has been scrubbed (about 9,200 cycles, usually while the unit is still idle).
+Rows with any flag set are scrubbed while the unit has no job, and while a new job waits for its first source row. The scrub writes one zero word a clock, 68 cycles a row, and clears all flags of the row at its end. When splats start in the middle of a row scrub, that row is started again from its first column later, or entries splatted behind the scrub would lose their flag. A new job waits before its first splat only while a row still holds a flag of its own tag, which needs the job four starts back to have ended early and the unit to have had no idle time to scrub since. After block reset every flag is set, because the RAM holds no known state, so the first job after reset waits until the whole ring has been scrubbed (about 2,350 cycles, usually while the unit is still idle).
 
 Verification
 ============
@@ -116,7 +116,9 @@ Test                        Content
 ``scat_stop``               stops at random points, in a final row and between two segments, with slow
                             ports, a start taken while stopped, early restart of the context, a best-
                             effort job displaced twice by deadline jobs and restarted from row 0 each
-                            time, a read error and a write error
+                            time, four jobs dropped after 20 rows with no idle time between them so
+                            that the fifth reuses a stale tag and waits for the scrub, a read error
+                            and a write error
 ``scat_reset``              block reset in mid-traffic, a start in the first cycle after it, then a full
                             job
 ``scat_full_eye``           the figure above
@@ -124,7 +126,7 @@ Test                        Content
                             boosted, with the scheduler's drain boost modelled from ``o_ctx_pending``
 ==========================  ==============================================================================
 
-A line and branch coverage build of the unit testbench under Verilator, run outside the make targets on the five passing runs, reached every line and branch of the unit except the release of an out-of-order start (which the scheduler never sends), the two ``default`` branches of the state machines, and the marking of a read request that is still waiting when its job is dropped. That last case arises in ``scat_displace_starved``, which was not part of that coverage build.
+A line and branch coverage build of the unit testbench under Verilator, run outside the make targets on the five passing runs before the ring entries carried job tags, reached every line and branch of the unit except the release of an out-of-order start (which the scheduler never sends), the two ``default`` branches of the state machines, and the marking of a read request that is still waiting when its job is dropped. That last case arises in ``scat_displace_starved``, which was not part of that coverage build.
 
 The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. All nineteen pass under both simulators of the test runner (``make test``). The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence, and ``make throughput`` measured 164,434 cycles against the limit of 200,000.
 
@@ -135,8 +137,8 @@ Open points
 
 * A scaled vector of +2048 (phase -256 with a vector component of -2048) does not fit the 12-bit vector field of the destination word. The unit writes its low 12 bits, which reads back as -2048. The specification does not say what the word holds in that case, and the top-level cases avoid it.
 * With depth enabled, the hole fill takes the left neighbour when both neighbours have the same depth. The specification's tie rule is read that way here and in the model. It does not fall back to the motion as the collision rule does.
-* The ring RAM has 9,180 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
+* The ring RAM has 2,312 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.
-* The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests. ``o_ctx_pending`` reports that work, so the scheduler keeps the best-effort context boosted until it has left the unit. ``scat_displace_starved`` stands the AXI engine's held port in with a context that has no tokens unless boosted, and measured 133 cycles from the deadline job's start to the release of its first row against a bound of 5,000 (``make test``). Before the ring entries carried job tags the same case took 8,530 cycles, nearly all of it the scrub of the rows that the displaced job left behind.
+* The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests. ``o_ctx_pending`` reports that work, so the scheduler keeps the best-effort context boosted until it has left the unit. The scheduler ends the boost as soon as the bit falls, so the fetch holds the bit for the whole time the job has reads left, not only while a request is presented. A one-cycle gap between two bursts once let a displaced job's next read wait for its tokens (12,900 cycles in ``blocking_scatter``). ``scat_displace_starved`` stands the AXI engine's held port in with a context that has no tokens unless boosted, and measured 133 cycles from the deadline job's start to the release of its first row against a bound of 5,000 (``make test``). Before the ring entries carried job tags the same case took 8,530 cycles, nearly all of it the scrub of the rows that the displaced job left behind.
 * The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
 * ``make synth`` with the scatter in the design gave an estimate of the layout that misses 575 MHz by 10 ps on a warp filter path. No scatter path is among its failing or nearest paths. The unit has no synthesis run of its own in the make targets.

@@ -121,7 +121,7 @@ Scatter jobs
 
 The scatter unit keeps a job's destination ring on chip from row to row, so it runs one job at a time. While a scatter job has rows left and is neither stopped nor ended, the unit is locked to it and only that job is a candidate. A deadline job may displace a best-effort job. The best-effort job then loses the unit at the end of its current row, its rows released so far are still completed, and it restarts from row 0 when it is chosen again. A deadline scatter job therefore waits for at most one whole scatter job, which is 200,000 cycles for a full eye, plus one best-effort row. Deficit round robin charges a best-effort scatter job row by row but only chooses between jobs.
 
-Rows that a stopped or displaced job left in the scatter ring are cleared while the unit has no job, at 270 cycles a ring row. A job waits for this before its first row only when the job started four jobs before it on the unit was stopped or displaced and its rows have not been cleared since, which adds at most 9,180 cycles (34 ring rows). After a block reset the whole ring is cleared in the same way before the first job's first row.
+Rows that a stopped or displaced job left in the scatter ring are cleared while the unit has no job, at 68 cycles a ring row. A job waits for this before its first row only when the job started four jobs before it on the unit was stopped or displaced and its rows have not been cleared since, which adds at most 2,312 cycles (34 ring rows). After a block reset the whole ring is cleared in the same way before the first job's first row.
 
 Stream strips
 -------------

@@ -693,7 +693,7 @@ module asw_out_strip
   // A buffer keeps the context and class of the segment that opened it.
   logic [NUM_BUFFERS-1:0] buffer_used_r;
   logic [NUM_BUFFERS-1:0] buffer_best_effort_r;
-  ctx_t                   buffer_owner_r       [NUM_BUFFERS];
+  ctx_t                   buffer_owner_r           [NUM_BUFFERS];
   logic [     HELD_W-1:0] best_effort_held;
   logic [     HELD_W-1:0] context_held;
   logic [     HELD_W-1:0] context_best_effort_held;

@@ -62,7 +62,7 @@ module asw_scat
   block_in_t                      block;
   block_t                         row;
   ring_row_t                      ring_row;
-  job_tag_t                           tag;
+  job_tag_t                       tag;
 
   // Ring users
   logic                           splat_idle;
@@ -70,7 +70,7 @@ module asw_scat
   ring_addr_t                     splat_read_address;
   logic                           splat_write;
   ring_addr_t                     splat_write_address;
-  entry_t                         splat_write_data;
+  ring_word_t                     splat_write_data;
   ring_row_t                      splat_write_row;
   logic                           fill_start;
   ring_row_t                      fill_ring_row;
@@ -83,7 +83,7 @@ module asw_scat
   logic                           fill_idle;
   logic                           scrub_write;
   ring_addr_t                     scrub_address;
-  entry_t                         ring_read_data;
+  ring_word_t                     ring_read_data;
 
   // Write path
   logic                           beat_push;
@@ -103,6 +103,7 @@ module asw_scat
   logic                           record_silent;
   logic                           record_kill;
   logic       [      NUM_CTX-1:0] write_pending;
+  logic       [      NUM_CTX-1:0] read_pending;
 
   asw_scat_ctrl #(
       .BEAT_DEPTH   (BEAT_DEPTH),
@@ -175,7 +176,8 @@ module asw_scat
       .i_rd_req_ready      (i_rd_req_ready),
       .o_rd_req            (o_rd_req),
       .i_rd_cpl_valid      (i_rd_cpl_valid),
-      .i_rd_cpl            (i_rd_cpl)
+      .i_rd_cpl            (i_rd_cpl),
+      .o_ctx_pending       (read_pending)
   );
 
   asw_scat_splat u_splat (
@@ -261,17 +263,14 @@ module asw_scat
   );
 
   // Pending work per context
-  always_comb begin
-    o_ctx_pending = write_pending;
-    if (o_rd_req_valid) o_ctx_pending[o_rd_req.ctx] = 1'b1;
-  end
+  assign o_ctx_pending = (write_pending | read_pending) & {NUM_CTX{i_rst_n}};
 
   // Destination ring
   logic       ring_read;
   ring_addr_t ring_read_address;
   logic       ring_write;
   ring_addr_t ring_write_address;
-  entry_t     ring_write_data;
+  ring_word_t ring_write_data;
 
   assign ring_read = splat_read || fill_read;
   assign ring_read_address = splat_read ? splat_read_address : fill_read_address;
@@ -282,7 +281,7 @@ module asw_scat
 
   asw_ram_1r1w #(
       .WORDS(RING_WORDS),
-      .WIDTH($bits(entry_t))
+      .WIDTH($bits(ring_word_t))
   ) u_ring (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -48,7 +48,7 @@ module asw_scat_ctrl
     output ring_row_t                        o_fill_ring_row,
     output addr_t                            o_fill_addr,
     output record_t                          o_record,
-    output job_tag_t                             o_tag,
+    output job_tag_t                         o_tag,
     input  logic                             i_fill_done,
     input  logic                             i_fill_idle,
     input  logic         [ BEAT_COUNT_W-1:0] i_beat_count,
@@ -80,52 +80,53 @@ module asw_scat_ctrl
 
   typedef logic signed [ROW_W:0] row_number_t;
 
-  state_e                        state_r;
-  logic                          active_r;
-  scat_job_t                     job_r;
-  logic                          live_r;
-  ctx_t                          seg_ctx_r;
-  seg_index_t                    seg_index_r;
-  record_t                       record_r;
-  logic         [     ROW_W-1:0] row_r;
-  ring_row_t                     ring_row_r;
-  logic         [     ROW_W-1:0] final_next_r;
-  ring_row_t                     final_ring_r;
-  addr_t                         final_addr_r;
-  logic                          final_carry_r;
-  logic                          upper_pending_r;
-  logic         [          16:0] final_low;
-  job_tag_t                          tag_r;
-  logic         [ RING_ROWS-1:0][NUM_JOB_TAGS-1:0] stale_r;
-  logic         [  NUM_JOB_TAGS-1:0] tag_stale;
-  logic                          release_valid_r;
-  seg_release_t                  release_r;
-  logic                          job_start_r;
-  logic                          kill_r;
-  logic                          feed_start_r;
-  logic                          slot_release_r;
-  logic                          slot_release_index_r;
-  logic                          segment_done;
-  logic                          fill_start_r;
-  logic                          record_open_r;
-  logic                          record_close_r;
-  logic                          record_silent_r;
-  logic                          record_kill_r;
+  job_tag_t                                          tag_r;
+  logic         [   RING_ROWS-1:0][NUM_JOB_TAGS-1:0] stale_r;
+  logic         [NUM_JOB_TAGS-1:0]                   tag_stale;
 
-  logic                          start;
-  logic                          stop_start;
-  logic                          new_job;
-  logic                          in_order;
-  logic                          stop_segment;
-  logic                          stop_between;
-  logic                          slot;
-  logic                          last_row;
-  row_number_t                   final_limit;
-  logic                          fill_needed;
-  logic                          final_is_limit;
-  logic                          room;
-  logic         [VEC_BEAT_W-1:0] row_beats;
-  scatter_job_t                  start_job;
+  state_e                                            state_r;
+  logic                                              active_r;
+  scat_job_t                                         job_r;
+  logic                                              live_r;
+  ctx_t                                              seg_ctx_r;
+  seg_index_t                                        seg_index_r;
+  record_t                                           record_r;
+  logic         [       ROW_W-1:0]                   row_r;
+  ring_row_t                                         ring_row_r;
+  logic         [       ROW_W-1:0]                   final_next_r;
+  ring_row_t                                         final_ring_r;
+  addr_t                                             final_addr_r;
+  logic                                              final_carry_r;
+  logic                                              upper_pending_r;
+  logic         [            16:0]                   final_low;
+  logic                                              release_valid_r;
+  seg_release_t                                      release_r;
+  logic                                              job_start_r;
+  logic                                              kill_r;
+  logic                                              feed_start_r;
+  logic                                              slot_release_r;
+  logic                                              slot_release_index_r;
+  logic                                              segment_done;
+  logic                                              fill_start_r;
+  logic                                              record_open_r;
+  logic                                              record_close_r;
+  logic                                              record_silent_r;
+  logic                                              record_kill_r;
+
+  logic                                              start;
+  logic                                              stop_start;
+  logic                                              new_job;
+  logic                                              in_order;
+  logic                                              stop_segment;
+  logic                                              stop_between;
+  logic                                              slot;
+  logic                                              last_row;
+  row_number_t                                       final_limit;
+  logic                                              fill_needed;
+  logic                                              final_is_limit;
+  logic                                              room;
+  logic         [  VEC_BEAT_W-1:0]                   row_beats;
+  scatter_job_t                                      start_job;
 
   assign o_start_ready = i_rst_n && active_r && state_r == ST_IDLE && i_record_free;
   assign start = i_start_valid && o_start_ready;
@@ -353,7 +354,7 @@ module asw_scat_ctrl
   logic                           any_dirty;
 
   always_comb begin
-    tag_stale = '0;
+    tag_stale  = '0;
     dirty_rows = '0;
     for (int r = 0; r < RING_ROWS; r++) begin
       tag_stale = tag_stale | stale_r[r];
@@ -363,7 +364,7 @@ module asw_scat_ctrl
 
   assign scrub_enable = (state_r == ST_IDLE && !live_r && !start) ||
       (state_r == ST_WAIT && row_r == '0);
-  assign scrub_row_end = scrub_busy_r && scrub_col_r == block_t'(RING_COLS - 1);
+  assign scrub_row_end = scrub_busy_r && scrub_col_r == block_t'(RING_ROW_WORDS - 1);
   assign scrub_row_dirty = dirty_rows[scrub_row_r];
   assign any_dirty = dirty_rows != '0;
 

@@ -31,7 +31,8 @@ module asw_scat_fetch
     input  logic                      i_rd_req_ready,
     output mem_req_t                  o_rd_req,
     input  logic                      i_rd_cpl_valid,
-    input  rd_cpl_t                   i_rd_cpl
+    input  rd_cpl_t                   i_rd_cpl,
+    output logic      [  NUM_CTX-1:0] o_ctx_pending
 );
 
   localparam int TAG_BITS = 1 + 1 + BURST_W;
@@ -44,6 +45,8 @@ module asw_scat_fetch
   typedef logic [BURST_COUNT_W-1:0] burst_count_t;
 
   // Row geometry of the job
+  ctx_t                            ctx_r;
+  block_t                          rows_r;
   logic         [     BURST_W-1:0] vec_last_burst_r;
   logic         [       LEN_W-1:0] vec_last_len_r;
   logic         [     BURST_W-1:0] depth_last_burst_r;
@@ -56,8 +59,12 @@ module asw_scat_fetch
   assign vec_beats   = VEC_BEAT_W'((10'(i_job.blocks_wide) + 10'd7) >> 3);
   assign depth_beats = DEPTH_BEAT_W'((10'(i_job.blocks_wide) + 10'd15) >> 4);
 
+  // The sequencer takes the next job's fields two cycles before the start
+  // reaches us, so the context and height are kept for the job being read
   always_ff @(posedge i_clk) begin
     if (i_job_start) begin
+      ctx_r <= i_job.ctx;
+      rows_r <= i_job.blocks_high;
       vec_last_burst_r <= BURST_W'((vec_beats - 1'b1) >> 3);
       vec_last_len_r <= LEN_W'(vec_beats - 1'b1);
       depth_last_burst_r <= BURST_W'((depth_beats - 1'b1) >> 3);
@@ -106,7 +113,7 @@ module asw_scat_fetch
   assign next_tag = {row_slot, kind_r, burst_r};
   assign last_burst = kind_r ? burst_r == depth_last_burst_r : burst_r == vec_last_burst_r;
   assign begin_row  = live_r && !filling_r && !upper_pending_r &&
-      (row_r < ROW_W'(i_job.blocks_high)) && !slot_owned_r[row_slot];
+      (row_r < ROW_W'(rows_r)) && !slot_owned_r[row_slot];
   assign load = live_r && filling_r && !req_valid_r && !tag_busy_r[next_tag];
   assign accept = req_valid_r && i_rd_req_ready;
   assign accept_tag = local_tag_t'(req_r.tag);
@@ -188,7 +195,7 @@ module asw_scat_fetch
   // Request contents
   always_ff @(posedge i_clk) begin
     if (load) begin
-      req_r.ctx <= i_job.ctx;
+      req_r.ctx <= ctx_r;
       req_r.addr <= burst_addr_r;
       req_r.len <= !last_burst ? LEN_W'(MAX_BEATS - 1) : kind_r ? depth_last_len_r : vec_last_len_r;
       req_r.tag <= tag_t'(next_tag);
@@ -383,6 +390,15 @@ module asw_scat_fetch
       block_r.depth <= i_job.depth_enable ? depth_word : '0;
       block_r.bx    <= bx_r;
     end
+  end
+
+  // Pending reads, from the job start until the last burst of its last row
+  // has been taken. The bit must not fall between two bursts or two rows,
+  // because the scheduler ends a drain boost when it falls.
+  always_comb begin
+    o_ctx_pending = '0;
+    if (live_r && row_r < ROW_W'(rows_r)) o_ctx_pending[ctx_r] = 1'b1;
+    if (req_valid_r) o_ctx_pending[req_r.ctx] = 1'b1;
   end
 
   // Outputs

@@ -17,12 +17,12 @@ module asw_scat_fill
     input  addr_t      i_row_addr,
     input  block_t     i_blocks_wide,
     input  logic       i_depth_enable,
-    input  job_tag_t       i_tag,
+    input  job_tag_t   i_tag,
     input  ctx_t       i_ctx,
     input  record_t    i_record,
     output logic       o_ring_read,
     output ring_addr_t o_ring_read_address,
-    input  entry_t     i_ring_read_data,
+    input  ring_word_t i_ring_read_data,
     output logic       o_ring_write,
     output ring_addr_t o_ring_write_address,
     output logic       o_beat_push,
@@ -44,11 +44,15 @@ module asw_scat_fill
     entry_t entry;
   } slot_t;
 
-  // Reader and clear behind it
+  // Reader and clear behind it. A word is read with its first entry, kept
+  // for the other three, and cleared in the cycle after its read.
   logic             reading_r;
   block_t           read_col_r;
   ring_addr_t       read_addr_r;
+  logic             word_read;
   logic             data_valid_r;
+  ring_lane_t       data_lane_r;
+  ring_word_t       held_r;
   logic             clear_r;
   ring_addr_t       clear_addr_r;
   logic             row_active_r;
@@ -56,6 +60,7 @@ module asw_scat_fill
   logic             read_last;
 
   assign read_last = read_col_r == i_blocks_wide - 1'b1;
+  assign word_read = reading_r && read_col_r[RING_LANE_W-1:0] == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -64,7 +69,7 @@ module asw_scat_fill
       clear_r      <= 1'b0;
     end else begin
       data_valid_r <= reading_r;
-      clear_r      <= reading_r;
+      clear_r      <= word_read;
       if (i_row_start) begin
         reading_r <= 1'b1;
       end else if (read_last) begin
@@ -76,20 +81,22 @@ module asw_scat_fill
       read_col_r  <= '0;
       read_addr_r <= ring_base(i_ring_row);
     end else if (reading_r) begin
-      read_col_r  <= read_col_r + 1'b1;
-      read_addr_r <= read_addr_r + 1'b1;
+      read_col_r <= read_col_r + 1'b1;
+      if (word_read) read_addr_r <= read_addr_r + 1'b1;
     end
+    data_lane_r  <= read_col_r[RING_LANE_W-1:0];
     clear_addr_r <= read_addr_r;
+    if (data_valid_r && data_lane_r == '0) held_r <= i_ring_read_data;
   end
 
   // Look-ahead window, newest entry at the top. Four empty slots follow the
   // last entry of the row to push it to the bottom.
-  slot_t [WINDOW-1:0] window_r;
-  entry_t             read_entry;
-  logic               fresh_r;
-  logic               shift;
-  logic               pad;
-  logic               row_end;
+  slot_t  [WINDOW-1:0] window_r;
+  entry_t              read_entry;
+  logic                fresh_r;
+  logic                shift;
+  logic                pad;
+  logic                row_end;
 
   assign pad     = row_active_r && !reading_r && !data_valid_r && pad_count_r != '0;
   assign shift   = data_valid_r || pad;
@@ -97,8 +104,8 @@ module asw_scat_fill
 
   // Entries left by an earlier job read as empty
   always_comb begin
-    read_entry = i_ring_read_data;
-    read_entry.valid = i_ring_read_data.valid && i_ring_read_data.tag == i_tag;
+    read_entry = data_lane_r == '0 ? i_ring_read_data[0] : held_r[data_lane_r];
+    read_entry.valid = read_entry.valid && read_entry.tag == i_tag;
   end
 
   always_ff @(posedge i_clk) begin
@@ -293,7 +300,7 @@ module asw_scat_fill
   assign unused_fill = ^{left_r.valid, left_r.tag};
 
   // Outputs
-  assign o_ring_read = reading_r;
+  assign o_ring_read = word_read;
   assign o_ring_read_address = read_addr_r;
   assign o_ring_write = clear_r;
   assign o_ring_write_address = clear_addr_r;

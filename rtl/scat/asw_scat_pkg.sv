@@ -7,9 +7,14 @@ package asw_scat_pkg;
   localparam int REACH = 16;
   localparam int RING_ROWS = 2 * REACH + 2;
   localparam int RING_COLS = 270;
-  localparam int RING_WORDS = RING_ROWS * RING_COLS;
-  localparam int RING_ADDR_W = $clog2(RING_WORDS);
   localparam int RING_ROW_W = $clog2(RING_ROWS);
+
+  // Four entries a RAM word, so a scrub clears a ring row in 68 cycles
+  localparam int RING_LANES = 4;
+  localparam int RING_LANE_W = $clog2(RING_LANES);
+  localparam int RING_ROW_WORDS = (RING_COLS + RING_LANES - 1) / RING_LANES;
+  localparam int RING_WORDS = RING_ROWS * RING_ROW_WORDS;
+  localparam int RING_ADDR_W = $clog2(RING_WORDS);
 
   // Job tags; an entry whose tag is not the running job's reads as empty
   localparam int JOB_TAG_W = 2;
@@ -45,6 +50,7 @@ package asw_scat_pkg;
   localparam logic [7:0] FLAG_EMPTY = 8'h80;
 
   typedef logic [RING_ADDR_W-1:0] ring_addr_t;
+  typedef logic [RING_LANE_W-1:0] ring_lane_t;
   typedef logic [RING_ROW_W-1:0] ring_row_t;
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [RECORD_W-1:0] record_t;
@@ -53,12 +59,14 @@ package asw_scat_pkg;
   // One ring entry; the metric is kept so that no compare needs an adder
   typedef struct packed {
     logic                       valid;
-    job_tag_t                       tag;
+    job_tag_t                   tag;
     logic [DEPTH_W-1:0]         depth;
     logic [METRIC_W-1:0]        metric;
     logic signed [SCALED_W-1:0] sx;
     logic signed [SCALED_W-1:0] sy;
   } entry_t;
+
+  typedef entry_t [RING_LANES-1:0] ring_word_t;
 
   // Source block as read from the row buffer
   typedef struct packed {
@@ -99,7 +107,7 @@ package asw_scat_pkg;
   endfunction
 
   function automatic ring_addr_t ring_base(ring_row_t row);
-    return ring_addr_t'(row) * ring_addr_t'(RING_COLS);
+    return ring_addr_t'(row) * ring_addr_t'(RING_ROW_WORDS);
   endfunction
 
   // Replacement rule of a splat against the entry it lands on

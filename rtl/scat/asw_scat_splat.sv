@@ -1,11 +1,11 @@
 // Splat pipeline of the vector scatter.
 //
 // Each source block is scaled by the phase, moved to its destination entry and
-// merged into the ring by a read-modify-write. The ring read is registered
-// before the compare, so three earlier results can still be on their way to
-// the RAM when a splat compares. We match addresses at the read and take the
-// newest of those results instead of the RAM data, which keeps one splat a
-// clock for any collision pattern.
+// merged into the ring by a read-modify-write of the RAM word that holds it.
+// The ring read is registered before the compare, so three earlier results
+// can still be on their way to the RAM when a splat compares. We match word
+// addresses at the read and take the newest of those words instead of the RAM
+// data, which keeps one splat a clock for any collision pattern.
 module asw_scat_splat
   import asw_pkg::*;
   import asw_scat_pkg::*;
@@ -14,7 +14,7 @@ module asw_scat_splat
     input  logic                      i_rst_n,
     input  logic signed [PHASE_W-1:0] i_phase,
     input  logic                      i_depth_enable,
-    input  job_tag_t                      i_tag,
+    input  job_tag_t                  i_tag,
     input  block_t                    i_blocks_wide,
     input  block_t                    i_blocks_high,
     input  block_t                    i_row,
@@ -23,10 +23,10 @@ module asw_scat_splat
     input  block_in_t                 i_block,
     output logic                      o_ring_read,
     output ring_addr_t                o_ring_read_address,
-    input  entry_t                    i_ring_read_data,
+    input  ring_word_t                i_ring_read_data,
     output logic                      o_ring_write,
     output ring_addr_t                o_ring_write_address,
-    output entry_t                    o_ring_write_data,
+    output ring_word_t                o_ring_write_data,
     output ring_row_t                 o_write_row,
     output logic                      o_idle
 );
@@ -160,6 +160,7 @@ module asw_scat_splat
   // Read stage
   logic       read_valid_r;
   ring_addr_t read_addr_r;
+  ring_lane_t read_lane_r;
   ring_row_t  read_row_r;
   entry_t     read_entry_r;
 
@@ -169,7 +170,8 @@ module asw_scat_splat
     end else begin
       read_valid_r <= place_valid_r;
     end
-    read_addr_r  <= ring_base(place_row_r) + ring_addr_t'(place_col_r);
+    read_addr_r  <= ring_base(place_row_r) + ring_addr_t'(place_col_r[BLOCK_W-1:RING_LANE_W]);
+    read_lane_r  <= place_col_r[RING_LANE_W-1:0];
     read_row_r   <= place_row_r;
     read_entry_r <= place_entry_r;
   end
@@ -177,23 +179,26 @@ module asw_scat_splat
   // Load stage: RAM data arrives and is registered
   logic                      load_valid_r;
   ring_addr_t                load_addr_r;
+  ring_lane_t                load_lane_r;
   ring_row_t                 load_row_r;
   entry_t                    load_entry_r;
   logic       [FORWARDS-1:0] load_match_r;
 
   logic                      compare_valid_r;
   ring_addr_t                compare_addr_r;
+  ring_lane_t                compare_lane_r;
   ring_row_t                 compare_row_r;
   entry_t                    compare_entry_r;
   logic       [FORWARDS-1:0] compare_match_r;
-  entry_t                    compare_ram_r;
+  ring_word_t                compare_ram_r;
 
   logic                      write_valid_r;
   ring_addr_t                write_addr_r;
+  ring_lane_t                write_lane_r;
   ring_row_t                 write_row_r;
-  entry_t                    write_entry_r;
+  ring_word_t                write_word_r;
 
-  entry_t     [FORWARDS-2:0] history_entry_r;
+  ring_word_t [FORWARDS-2:0] history_word_r;
 
   logic       [FORWARDS-1:0] read_match;
 
@@ -211,42 +216,51 @@ module asw_scat_splat
       compare_valid_r <= load_valid_r;
     end
     load_addr_r     <= read_addr_r;
+    load_lane_r     <= read_lane_r;
     load_row_r      <= read_row_r;
     load_entry_r    <= read_entry_r;
     load_match_r    <= read_valid_r ? read_match : '0;
     compare_addr_r  <= load_addr_r;
+    compare_lane_r  <= load_lane_r;
     compare_row_r   <= load_row_r;
     compare_entry_r <= load_entry_r;
     compare_match_r <= load_match_r;
     compare_ram_r   <= i_ring_read_data;
   end
 
-  // Compare and merge. An entry left by an earlier job counts as empty, and
-  // forwarded entries always carry the running job's tag.
-  entry_t resident;
-  entry_t merged;
-  entry_t ring_entry;
+  // Compare and merge. An entry left by an earlier job counts as empty, also
+  // in a forwarded word, which carries the other entries back unchanged.
+  ring_word_t                resident_word;
+  ring_word_t                merged_word;
+  logic                      resident_live;
+  logic       [ DEPTH_W-1:0] resident_depth;
+  logic       [METRIC_W-1:0] resident_metric;
 
   always_comb begin
-    ring_entry = compare_ram_r;
-    ring_entry.valid = compare_ram_r.valid && compare_ram_r.tag == i_tag;
     if (compare_match_r[0]) begin
-      resident = write_entry_r;
+      resident_word = write_word_r;
     end else if (compare_match_r[1]) begin
-      resident = history_entry_r[0];
+      resident_word = history_word_r[0];
     end else if (compare_match_r[2]) begin
-      resident = history_entry_r[1];
+      resident_word = history_word_r[1];
     end else begin
-      resident = ring_entry;
+      resident_word = compare_ram_r;
     end
-    merged = splat_wins(
-      compare_entry_r.depth,
-      compare_entry_r.metric,
-      resident.valid,
-      resident.depth,
-      resident.metric,
-      i_depth_enable
-    ) ? compare_entry_r : resident;
+    resident_live = resident_word[compare_lane_r].valid
+        && resident_word[compare_lane_r].tag == i_tag;
+    resident_depth = resident_word[compare_lane_r].depth;
+    resident_metric = resident_word[compare_lane_r].metric;
+    merged_word = resident_word;
+    if (splat_wins(
+            compare_entry_r.depth,
+            compare_entry_r.metric,
+            resident_live,
+            resident_depth,
+            resident_metric,
+            i_depth_enable
+        )) begin
+      merged_word[compare_lane_r] = compare_entry_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -255,19 +269,20 @@ module asw_scat_splat
     end else begin
       write_valid_r <= compare_valid_r;
     end
-    write_addr_r    <= compare_addr_r;
-    write_row_r     <= compare_row_r;
-    write_entry_r   <= merged;
-    history_entry_r <= {history_entry_r[FORWARDS-3:0], write_entry_r};
+    write_addr_r   <= compare_addr_r;
+    write_lane_r   <= compare_lane_r;
+    write_row_r    <= compare_row_r;
+    write_word_r   <= merged_word;
+    history_word_r <= {history_word_r[FORWARDS-3:0], write_word_r};
   end
 
-  // Ring ports. A read of the entry written in the same cycle is not allowed,
+  // Ring ports. A read of the word written in the same cycle is not allowed,
   // and its value comes from the forward anyway.
   assign o_ring_read = read_valid_r && !read_match[2];
   assign o_ring_read_address = read_addr_r;
   assign o_ring_write = write_valid_r;
   assign o_ring_write_address = write_addr_r;
-  assign o_ring_write_data = write_entry_r;
+  assign o_ring_write_data = write_word_r;
   assign o_write_row = write_row_r;
   assign o_idle = !(product_valid_r || scaled_valid_r || offset_valid_r || place_valid_r ||
       read_valid_r || load_valid_r || compare_valid_r || write_valid_r || i_block_valid);
@@ -289,7 +304,7 @@ module asw_scat_splat
 
   a_written_entry_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_valid_r |-> write_entry_r.valid && write_entry_r.tag == i_tag);
+      write_valid_r |-> write_word_r[write_lane_r].valid && write_word_r[write_lane_r].tag == i_tag);
 `endif
 
 endmodule

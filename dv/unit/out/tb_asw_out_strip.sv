@@ -987,8 +987,9 @@ module tb_asw_out_strip;
            ));
     end
     if (next_strip[4] != 0) fail("the throttled context finished too early for the case");
-    $display("best-effort strip behind a throttled best-effort context: %0d cycles for %0d segments",
-             cycle - start_cycle, strip_count(6) * strip_segments(6, 0));
+    $display(
+        "best-effort strip behind a throttled best-effort context: %0d cycles for %0d segments",
+        cycle - start_cycle, strip_count(6) * strip_segments(6, 0));
     trickle_period[4] = 0;
     wait_idle();
     check_job_done(4);

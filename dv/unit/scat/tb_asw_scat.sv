@@ -936,7 +936,7 @@ module tb_asw_scat;
     clear_destination(job);
     completions.delete();
     waits_before = stale_waits;
-    begin_cycle = cycle;
+    begin_cycle  = cycle;
     run_segment(job.ctx, 0, status);
     $display("first row of the job that reuses a stale tag released after %0d cycles",
              cycle - begin_cycle);
