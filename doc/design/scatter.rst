@@ -128,7 +128,7 @@ Test                        Content
 
 A line and branch coverage build of the unit testbench under Verilator, run outside the make targets on the five passing runs before the ring entries carried job tags, reached every line and branch of the unit except the release of an out-of-order start (which the scheduler never sends), the two ``default`` branches of the state machines, and the marking of a read request that is still waiting when its job is dropped. That last case arises in ``scat_displace_starved``, which was not part of that coverage build.
 
-The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. All nineteen pass under both simulators of the test runner (``make test``). The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence, and ``make throughput`` measured 164,434 cycles against the limit of 200,000.
+The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. All nineteen passed under both simulators of the test runner (``make test``) before the ring entries carried job tags, and since then they have been run in the team's simulator, where they pass together with ``blocking_scatter``. The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence. Run alone as ``make throughput`` runs it, under Verilator, it took 157,582 cycles against the limit of 200,000 (164,434 before the job tags, when the first job after reset waited for a scrub of about 9,200 cycles).
 
 Mutants M22 to M24 of the mutant table are the scatter's. All three are killed by ``scat_random`` (``dv/mutants/run_mutants.py --only M22 M23 M24`` with the team's simulator), two of them by the testbench's cycle watchdog.
 

@@ -700,14 +700,19 @@ module tb_asw_scat;
     wr_latency = 30;
   endtask
 
+  // A request that the unit presents but the memory has not taken yet counts
+  // as traffic, or a slow port could let the check pass just before it
+  function automatic bit traffic_left();
+    return reads.size() > 0 || writes.size() > 0 || write_due.size() > 0 || rd_req_valid
+        || wr_req_valid || wr_beat_valid;
+  endfunction
+
   task automatic drain_memory();
     longint limit;
     limit = cycle + 20_000;
-    while ((reads.size() > 0 || writes.size() > 0 || write_due.size() > 0) && cycle < limit) begin
-      @(posedge clk);
-    end
+    while (traffic_left() && cycle < limit) @(posedge clk);
     repeat (50) @(posedge clk);
-    if (reads.size() > 0 || writes.size() > 0 || write_due.size() > 0) fail("memory did not drain");
+    if (traffic_left()) fail("memory did not drain");
   endtask
 
   task automatic phase_stop();
