@@ -4,7 +4,7 @@
 // scales every vector by the phase and splats it into an on-chip ring of
 // destination rows, then writes out the rows that are final, hole-filled. The
 // ring RAM is shared in time by the splat pipeline, the final-row pass and the
-// scrub, which the sequencer never runs together.
+// idle scrub, which the sequencer never runs together.
 module asw_scat
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -62,6 +62,7 @@ module asw_scat
   block_in_t                      block;
   block_t                         row;
   ring_row_t                      ring_row;
+  job_tag_t                       tag;
 
   // Ring users
   logic                           splat_idle;
@@ -69,7 +70,7 @@ module asw_scat
   ring_addr_t                     splat_read_address;
   logic                           splat_write;
   ring_addr_t                     splat_write_address;
-  entry_t                         splat_write_data;
+  ring_word_t                     splat_write_data;
   ring_row_t                      splat_write_row;
   logic                           fill_start;
   ring_row_t                      fill_ring_row;
@@ -82,7 +83,7 @@ module asw_scat
   logic                           fill_idle;
   logic                           scrub_write;
   ring_addr_t                     scrub_address;
-  entry_t                         ring_read_data;
+  ring_word_t                     ring_read_data;
 
   // Write path
   logic                           beat_push;
@@ -102,6 +103,7 @@ module asw_scat
   logic                           record_silent;
   logic                           record_kill;
   logic       [      NUM_CTX-1:0] write_pending;
+  logic       [      NUM_CTX-1:0] read_pending;
 
   asw_scat_ctrl #(
       .BEAT_DEPTH   (BEAT_DEPTH),
@@ -137,6 +139,7 @@ module asw_scat
       .o_fill_ring_row     (fill_ring_row),
       .o_fill_addr         (fill_addr),
       .o_record            (record),
+      .o_tag               (tag),
       .i_fill_done         (fill_done),
       .i_fill_idle         (fill_idle),
       .i_beat_count        (beat_count),
@@ -173,7 +176,8 @@ module asw_scat
       .i_rd_req_ready      (i_rd_req_ready),
       .o_rd_req            (o_rd_req),
       .i_rd_cpl_valid      (i_rd_cpl_valid),
-      .i_rd_cpl            (i_rd_cpl)
+      .i_rd_cpl            (i_rd_cpl),
+      .o_ctx_pending       (read_pending)
   );
 
   asw_scat_splat u_splat (
@@ -181,6 +185,7 @@ module asw_scat
       .i_rst_n             (i_rst_n),
       .i_phase             (job.phase),
       .i_depth_enable      (job.depth_enable),
+      .i_tag               (tag),
       .i_blocks_wide       (job.blocks_wide),
       .i_blocks_high       (job.blocks_high),
       .i_row               (row),
@@ -205,6 +210,7 @@ module asw_scat
       .i_row_addr          (fill_addr),
       .i_blocks_wide       (job.blocks_wide),
       .i_depth_enable      (job.depth_enable),
+      .i_tag               (tag),
       .i_ctx               (job.ctx),
       .i_record            (record),
       .o_ring_read         (fill_read),
@@ -257,17 +263,14 @@ module asw_scat
   );
 
   // Pending work per context
-  always_comb begin
-    o_ctx_pending = write_pending;
-    if (o_rd_req_valid) o_ctx_pending[o_rd_req.ctx] = 1'b1;
-  end
+  assign o_ctx_pending = (write_pending | read_pending) & {NUM_CTX{i_rst_n}};
 
   // Destination ring
   logic       ring_read;
   ring_addr_t ring_read_address;
   logic       ring_write;
   ring_addr_t ring_write_address;
-  entry_t     ring_write_data;
+  ring_word_t ring_write_data;
 
   assign ring_read = splat_read || fill_read;
   assign ring_read_address = splat_read ? splat_read_address : fill_read_address;
@@ -278,7 +281,7 @@ module asw_scat
 
   asw_ram_1r1w #(
       .WORDS(RING_WORDS),
-      .WIDTH($bits(entry_t))
+      .WIDTH($bits(ring_word_t))
   ) u_ring (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
