@@ -20,10 +20,6 @@ FLOW_ROW_CYCLES = 6_500
 SCATTER_ROW_BURSTS = 13  # row "scatter block row"
 SCATTER_ROW_CYCLES = 600
 
-# Scrub of the dirty ring rows that a displaced scatter job leaves, which the specification adds
-# to the wait of the next scatter job after the table
-SCATTER_SCRUB_CYCLES = 34 * 270
-
 BLOCKING_ROWS = {
     "warp": (model.WARP_STRIP_BURSTS, model.WARP_STRIP_CYCLES),
     "stream": (cases_stream.STREAM_STRIP_BURSTS, cases_stream.STREAM_STRIP_CYCLES),
@@ -177,8 +173,6 @@ def scenario_blocking(case):
     latency = case.worst_latency()
     bursts, cycles = BLOCKING_ROWS[unit]
     blocking = cases_stream.blocking_term(case, [holder], bursts, cycles)
-    if unit == "scatter":
-        blocking += SCATTER_SCRUB_CYCLES
     expect = cases_stream.StreamExpect()
 
     # Holder
@@ -261,7 +255,7 @@ def scenario_blocking(case):
         model.program_doorbell(program, drainer.ctx, len(drainer.jobs))
         program.rate_start(drainer.ctx, WARP_READ_STREAMS, WARP_WRITE_STREAMS, *drain_spec["bucket"])
         program.wait(drain_spec["lead"])
-    program.comment(f"holder doorbell; blocking term {blocking} cycles with any scrub, "
+    program.comment(f"holder doorbell; blocking term {blocking} cycles, "
                     f"first read due {limit} cycles after each eye doorbell")
     model.program_doorbell(program, holder.ctx, len(holder.jobs))
     if side:
