@@ -39,6 +39,8 @@ Retired signals waiting for their fence write, per context    at most 2
 
 Because decode is in ring order, a descriptor whose slot is occupied holds back every descriptor behind it in its ring, also those for other units. A job must therefore not wait for a fence value that only a later descriptor of its own context signals when a descriptor for an occupied slot lies between them, because the context then never makes progress.
 
+The block does not detect such a hang. Software sees it as a context whose ``FENCE`` stops moving while ``STATUS`` bit 8 stays set, and recovers it as it would a faulted context: it writes ``ABORT``, waits for ``EVENT.STOPPED``, writes ``RESET`` and then restarts the ring. Because ``RESET`` clears ``RING_HEAD``, ``RING_TAIL``, ``FENCE`` and ``ENABLE``, the new descriptors are written from ring index 0, their fence waits count from 0, and the context is enabled again before its doorbell. The other contexts keep running throughout. The cases ``fence_hang_abort`` and ``fence_hang_reset`` run this sequence while the eyes and a best-effort context run beside the hung one.
+
 Each slot offers its job to the scheduler as ``job_info_t``. ``valid`` rises once the context is active and the job's fence wait is met (or ``WAIT`` is clear), and then stays high until the job is reported done or the context stops. The wait is checked against ``FENCE`` every cycle and is met from at most two cycles after ``FENCE`` reaches the value. Once met, it stays met for that job. The decoded job and its ``job_info_t`` do not change until the slot is freed. ``valid`` falls in the cycle after the ``job_done`` report of the job, and the next job of that slot is offered no earlier than one decode later, so the scheduler never sees two jobs back to back without ``valid`` low between them.
 
 The ``num_segments`` field of ``job_info_t`` is computed during decode, without a divider:
