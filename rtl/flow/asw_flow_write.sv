@@ -1,6 +1,8 @@
 // Field and save-area writes of the flow unit. Words of a block row are packed
 // into beats and cut into bursts at 256-byte boundaries, and a burst is
 // requested only once all of its beats are queued. A save is one full beat.
+// Bursts are counted per context, because responses of different contexts
+// carry different IDs and can return out of order.
 module asw_flow_write
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -38,13 +40,14 @@ module asw_flow_write
     input  wr_cpl_t  i_wr_cpl,
 
     // Progress
-    output logic [ BEAT_COUNT_W-1:0] o_beat_free,
-    output logic [BURST_COUNT_W-1:0] o_closed,
-    output logic [BURST_COUNT_W-1:0] o_completed,
-    output logic                     o_cpl_valid,
-    output logic                     o_cpl_error,
-    output logic                     o_idle,
-    output logic [      NUM_CTX-1:0] o_ctx_busy
+    output logic [BEAT_COUNT_W-1:0]                    o_beat_free,
+    output logic [     NUM_CTX-1:0][BURST_COUNT_W-1:0] o_closed,
+    output logic [     NUM_CTX-1:0][BURST_COUNT_W-1:0] o_completed,
+    output logic                                       o_cpl_valid,
+    output ctx_t                                       o_cpl_ctx,
+    output logic                                       o_cpl_error,
+    output logic                                       o_idle,
+    output logic [     NUM_CTX-1:0]                    o_ctx_busy
 );
 
   localparam int WORDS_PER_BEAT = BEAT_BYTES / 4;
@@ -207,37 +210,40 @@ module asw_flow_write
     end
   end
 
-  // Counts of bursts closed and completed
-  burst_count_t closed_r;
-  burst_count_t completed_r;
-  ctx_t         busy_ctx_r;
+  // Bursts closed and completed, per context
+  burst_count_t [NUM_CTX-1:0] closed_r;
+  burst_count_t [NUM_CTX-1:0] completed_r;
+  logic         [NUM_CTX-1:0] pending;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       closed_r    <= '0;
       completed_r <= '0;
-      busy_ctx_r  <= '0;
     end else begin
       if (req_push) begin
-        closed_r   <= closed_r + 1'b1;
-        busy_ctx_r <= req_in.ctx;
+        closed_r[req_in.ctx] <= closed_r[req_in.ctx] + 1'b1;
       end
       if (i_wr_cpl_valid) begin
-        completed_r <= completed_r + 1'b1;
+        completed_r[i_wr_cpl.ctx] <= completed_r[i_wr_cpl.ctx] + 1'b1;
       end
     end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) pending[c] = closed_r[c] != completed_r[c];
   end
 
   assign o_beat_free = BEAT_COUNT_W'(BEAT_DEPTH) - beat_count;
   assign o_closed = closed_r;
   assign o_completed = completed_r;
   assign o_cpl_valid = i_wr_cpl_valid;
+  assign o_cpl_ctx = i_wr_cpl.ctx;
   assign o_cpl_error = i_wr_cpl.status != CPL_OK;
-  assign o_idle = closed_r == completed_r && !beat_out_valid;
-  assign o_ctx_busy = o_idle ? '0 : NUM_CTX'(1) << busy_ctx_r;
+  assign o_idle = pending == '0 && !beat_out_valid;
+  assign o_ctx_busy = pending;
 
   logic unused;
-  assign unused = ^{i_wr_cpl.ctx, i_wr_cpl.tag, req_count};
+  assign unused = ^{i_wr_cpl.tag, req_count};
 
 `ifndef SYNTHESIS
   a_beat_room :
@@ -250,7 +256,7 @@ module asw_flow_write
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_save_valid && i_word_valid));
 
   a_completion_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_cpl_valid |-> closed_r != completed_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_cpl_valid |-> pending[i_wr_cpl.ctx]);
 `endif
 
 endmodule

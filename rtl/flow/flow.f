@@ -5,4 +5,5 @@ rtl/flow/asw_flow_solve.sv
 rtl/flow/asw_flow_field.sv
 rtl/flow/asw_flow_write.sv
 rtl/flow/asw_flow_geometry.sv
+rtl/flow/asw_flow_segment.sv
 rtl/flow/asw_flow.sv

@@ -36,6 +36,7 @@ module asw_grad_front
   // A block between the two geometry stages, or a surface mark
   typedef struct packed {
     logic                           surface;
+    logic                           invalidate;
     ctx_t                           surface_ctx;
     addr_t                          j_base;
     logic [7:0]                     pitch_high;
@@ -315,6 +316,7 @@ module asw_grad_front
 
     entry                 = '0;
     entry.surface         = coords.surface;
+    entry.invalidate      = coords.invalidate;
     entry.surface_ctx     = coords.surface_ctx;
     entry.j_base          = coords.j_base;
     entry.pitch_high      = coords.pitch_high;
@@ -380,6 +382,7 @@ module asw_grad_front
     end else if (mark_push && j_mark_r) begin
       entry_r             <= '0;
       entry_r.surface     <= 1'b1;
+      entry_r.invalidate  <= row_cmd_r.invalidate;
       entry_r.surface_ctx <= row_ctx_r;
       entry_r.j_base      <= j_surface_base_r;
       entry_r.pitch_high  <= j_surface_pitch_r[LEVEL_PITCH_W-1:8];

@@ -3,6 +3,8 @@
 // every miss (one every two cycles) and requests the 128-byte pair, then moves on to the
 // block FIFO without waiting for the data. Lines count the queued blocks that
 // will read them and are never replaced while a block or a fill is pending.
+// Lines carry their context, so a context that gets the unit back still finds
+// its lines, and an invalidating surface change clears only that context's.
 module asw_grad_jtag
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -81,6 +83,7 @@ module asw_grad_jtag
 
   // Line state
   tag_key_t [  J_LINES-1:0]                  tag_r;
+  ctx_t     [  J_LINES-1:0]                  line_ctx_r;
   logic     [  J_LINES-1:0]                  valid_r;
   logic     [  J_LINES-1:0]                  busy_r;
   logic     [  J_LINES-1:0][J_PENDING_W-1:0] pending_r;
@@ -163,7 +166,7 @@ module asw_grad_jtag
       for (int w = 0; w < J_WAYS; w++) begin
         line_t line;
         line        = line_of(2'(c), set[c], way_t'(w));
-        match[c][w] = valid_r[line] && tag_r[line] == key[c];
+        match[c][w] = valid_r[line] && tag_r[line] == key[c] && line_ctx_r[line] == surface_ctx_r;
         free[c][w]  = !busy_r[line] && pending_r[line] == '0 && !counted_r[line] && !match[c][w];
         if (match[c][w]) hit_way[c] = way_t'(w);
         unused[w] = free[c][w] && !valid_r[line];
@@ -297,7 +300,12 @@ module asw_grad_jtag
         pending_r[n] <= pending_r[n] + J_PENDING_W'(counted_r[n]) - J_PENDING_W'(decrement);
       end
 
-      if (pass_valid_r && pass_r.surface) valid_r <= '0;
+      // Surface change: drop the context's own lines for a new level or job
+      if (pass_valid_r && pass_r.surface && pass_r.invalidate) begin
+        for (int n = 0; n < J_LINES; n++) begin
+          if (line_ctx_r[n] == pass_r.surface_ctx) valid_r[n] <= 1'b0;
+        end
+      end
 
       if (i_rd_cpl_valid) begin
         beat_r[cpl_line] <= beat_r[cpl_line] + 1'b1;
@@ -318,7 +326,10 @@ module asw_grad_jtag
   end
 
   always_ff @(posedge i_clk) begin
-    if (alloc) tag_r[alloc_line] <= alloc_key;
+    if (alloc) begin
+      tag_r[alloc_line]      <= alloc_key;
+      line_ctx_r[alloc_line] <= surface_ctx_r;
+    end
   end
 
   assign o_line_busy = busy_r;

@@ -90,6 +90,7 @@ package asw_grad_pkg;
   // Entry into the J tag stage: a block or a surface change
   typedef struct packed {
     logic       surface;
+    logic       invalidate;
     ctx_t       surface_ctx;
     addr_t      j_base;
     logic [7:0] pitch_high;

@@ -1,0 +1,465 @@
+// Segment control of the flow unit. We take a segment start, decide whether
+// it continues the position we hold, saves another context and restores its
+// own, or opens a new job, and then step the datapath through one block row.
+// A switch waits for the gradient unit and solver to drain but not for write
+// responses: only a restore waits for its own context's writes to return, and
+// a segment completes once every burst it closed is acknowledged.
+module asw_flow_segment
+  import asw_pkg::*;
+  import asw_axi_pkg::*;
+  import asw_seg_pkg::*;
+  import asw_flow_pkg::*;
+#(
+    parameter  int RECORD_DEPTH  = 8,
+    localparam int BURST_COUNT_W = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Segment port
+    input  logic          i_start_valid,
+    output logic          o_start_ready,
+    input  seg_start_t    i_start,
+    output logic          o_release_valid,
+    output seg_release_t  o_release,
+    output logic          o_complete_valid,
+    output seg_complete_t o_complete,
+
+    // Jobs and contexts
+    input flow_job_t [NUM_CTX-1:0] i_flow_job,
+    input ctx_cfg_t  [NUM_CTX-1:0] i_ctx_cfg,
+    input logic      [NUM_CTX-1:0] i_stop,
+
+    // Segment snapshot and row position
+    output ctx_t                o_ctx,
+    output flow_job_t           o_job,
+    output logic         [15:0] o_threshold,
+    output logic         [ 1:0] o_level,
+    output block_index_t        o_row,
+    input  block_index_t        i_level_rows,
+
+    // Datapath steps
+    output logic o_row_open,
+    output logic o_field_fetch,
+    output logic o_fill,
+    output logic o_sweep,
+    output logic o_stop_drain,
+    output logic o_drain_done,
+    output logic o_busy,
+    input  logic i_cmd_ready,
+    input  logic i_sweep_done,
+    input  logic i_pipeline_empty,
+    input  logic i_grad_idle,
+
+    // Field reads and the restore
+    output logic  o_restore,
+    output addr_t o_restore_addr,
+    input  logic  i_field_busy,
+    input  logic  i_field_error,
+    input  logic  i_restore_valid,
+    input  beat_t i_restore_beat,
+
+    // Save write and write progress
+    output logic                                   o_save_valid,
+    output ctx_t                                   o_save_ctx,
+    output addr_t                                  o_save_addr,
+    output beat_t                                  o_save_beat,
+    input  logic                                   i_save_room,
+    input  logic  [NUM_CTX-1:0][BURST_COUNT_W-1:0] i_closed,
+    input  logic  [NUM_CTX-1:0][BURST_COUNT_W-1:0] i_completed,
+    input  logic  [NUM_CTX-1:0]                    i_write_pending,
+    input  logic                                   i_write_cpl_valid,
+    input  ctx_t                                   i_write_cpl_ctx,
+    input  logic                                   i_write_cpl_error
+);
+
+  localparam int GEOMETRY_CYCLES = 10;
+  localparam logic [31:0] SAVE_MAGIC = 32'h464C_4F57;
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_CHECK,
+    S_DRAIN_SWITCH,
+    S_SAVE,
+    S_LOAD,
+    S_RESTORE_WAIT,
+    S_GEOMETRY,
+    S_ROW,
+    S_LEVEL_WAIT,
+    S_FILL,
+    S_SWEEP,
+    S_RELEASE,
+    S_STOP_DRAIN
+  } state_e;
+
+  typedef logic [BURST_COUNT_W-1:0] burst_count_t;
+
+  typedef struct packed {
+    ctx_t         ctx;
+    seg_index_t   index;
+    burst_count_t mark;
+  } record_t;
+
+  state_e state_r;
+  state_e state_nxt;
+  logic   release_valid_r;
+  logic   complete_valid_r;
+  logic   start_accept;
+
+  assign start_accept = i_start_valid && o_start_ready;
+
+  // Segment snapshot
+  ctx_t              seg_ctx_r;
+  seg_index_t        seg_index_r;
+  flow_job_t         job_r;
+  logic       [15:0] threshold_r;
+  addr_t             save_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_ctx_r <= '0;
+    end else if (start_accept) begin
+      seg_ctx_r <= i_start.ctx;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_accept) begin
+      seg_index_r <= i_start.index;
+      job_r       <= i_flow_job[i_start.ctx];
+      threshold_r <= i_ctx_cfg[i_start.ctx].flow_threshold;
+      save_base_r <= i_ctx_cfg[i_start.ctx].save_base;
+    end
+  end
+
+  // Position held between segments, and the per-context saved flags
+  logic         [        1:0] level_r;
+  block_index_t               row_r;
+  logic                       held_valid_r;
+  ctx_t                       held_ctx_r;
+  seg_index_t                 held_index_r;
+  logic         [        1:0] held_level_r;
+  block_index_t               held_row_r;
+  addr_t                      held_save_base_r;
+  logic         [NUM_CTX-1:0] saved_r;
+  logic                       last_row;
+  logic                       last_segment;
+
+  assign last_row = row_r + 1'b1 >= i_level_rows;
+  assign last_segment = last_row && level_r == '0;
+
+  // Save block contents
+  logic restore_match;
+
+  always_comb begin
+    o_save_beat = '0;
+    o_save_beat[31:0] = SAVE_MAGIC;
+    o_save_beat[63:32] = 32'(held_index_r);
+    o_save_beat[95:64] = {14'b0, held_level_r, 7'b0, held_row_r};
+  end
+
+  assign restore_match = i_restore_beat[31:0] == SAVE_MAGIC
+      && i_restore_beat[63:32] == 32'(seg_index_r);
+
+  // Save and restore steps
+  logic save_skip;
+  logic save_push;
+  logic load_done;
+
+  assign save_skip = i_stop[held_ctx_r];
+  assign save_push = state_r == S_SAVE && i_save_room && !save_skip;
+  assign load_done = state_r == S_LOAD && state_nxt != S_LOAD;
+  assign o_restore = state_r == S_LOAD && state_nxt == S_RESTORE_WAIT;
+
+  // Segment records waiting for their writes
+  logic                                      record_push;
+  record_t                                   record_in;
+  logic                                      record_in_ready;
+  logic                                      record_valid;
+  record_t                                   record_head;
+  logic                                      record_pop;
+  logic         [$clog2(RECORD_DEPTH+1)-1:0] record_count;
+  burst_count_t                              record_left;
+  logic         [               NUM_CTX-1:0] write_error_r;
+
+  assign record_push = state_r == S_RELEASE;
+  assign record_in   = '{ctx: seg_ctx_r, index: seg_index_r, mark: i_closed[seg_ctx_r]};
+  assign record_left = record_head.mark - i_completed[record_head.ctx];
+  assign record_pop  = record_valid && (record_left == '0 || record_left[BURST_COUNT_W-1]);
+
+  asw_fifo #(
+      .WIDTH($bits(record_t)),
+      .DEPTH(RECORD_DEPTH)
+  ) u_records (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (1'b0),
+      .i_in_valid (record_push),
+      .o_in_ready (record_in_ready),
+      .i_in_data  (record_in),
+      .o_out_valid(record_valid),
+      .i_out_ready(record_pop),
+      .o_out_data (record_head),
+      .o_count    (record_count)
+  );
+
+  // Write errors gather per context until that context's next record
+  // completes. A completion in the cycle of the pop belongs to the next one.
+  // A context reset clears them, because a save write discarded by the stop
+  // has no record of its own and must not fail the next job's first row.
+  logic [NUM_CTX-1:0] stop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_error_r <= '0;
+      complete_valid_r <= 1'b0;
+      stop_r <= '0;
+    end else begin
+      stop_r <= i_stop;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (stop_r[c] && !i_stop[c]) begin
+          write_error_r[c] <= 1'b0;
+        end else if (record_pop && record_head.ctx == ctx_t'(c)) begin
+          write_error_r[c] <= i_write_cpl_valid && i_write_cpl_error
+              && i_write_cpl_ctx == ctx_t'(c);
+        end else if (i_write_cpl_valid && i_write_cpl_error && i_write_cpl_ctx == ctx_t'(c)) begin
+          write_error_r[c] <= 1'b1;
+        end
+      end
+      complete_valid_r <= record_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (record_pop) begin
+      o_complete.ctx    <= record_head.ctx;
+      o_complete.index  <= record_head.index;
+      o_complete.status <= write_error_r[record_head.ctx] ? SEG_ERROR : SEG_DONE;
+    end
+  end
+
+  // Segment control
+  logic              segment_stopped;
+  logic              release_now;
+  seg_status_e       release_status;
+  logic              geometry_done;
+  logic        [3:0] geometry_count_r;
+
+  assign segment_stopped = i_stop[seg_ctx_r];
+  assign geometry_done   = geometry_count_r == 4'(GEOMETRY_CYCLES - 1);
+
+  always_comb begin
+    state_nxt = state_r;
+    release_now = 1'b0;
+    release_status = SEG_DONE;
+    case (state_r)
+      S_IDLE: begin
+        if (start_accept) state_nxt = S_CHECK;
+      end
+      S_CHECK: begin
+        if (held_valid_r && held_ctx_r == seg_ctx_r && seg_index_r != '0) begin
+          if (held_index_r == seg_index_r) begin
+            state_nxt = S_GEOMETRY;
+          end else begin
+            release_now = 1'b1;
+            release_status = SEG_ERROR;
+            state_nxt = S_STOP_DRAIN;
+          end
+        end else begin
+          state_nxt = S_DRAIN_SWITCH;
+        end
+      end
+      S_DRAIN_SWITCH: begin
+        if (!i_field_busy && i_grad_idle && i_pipeline_empty) begin
+          state_nxt = (held_valid_r && held_ctx_r != seg_ctx_r) ? S_SAVE : S_LOAD;
+        end
+      end
+      S_SAVE: begin
+        if (i_save_room || save_skip) state_nxt = S_LOAD;
+      end
+      S_LOAD: begin
+        // A restore waits for the context's own writes, its save among them
+        if (seg_index_r == '0) begin
+          state_nxt = S_GEOMETRY;
+        end else if (!saved_r[seg_ctx_r]) begin
+          release_now = 1'b1;
+          release_status = SEG_ERROR;
+          state_nxt = S_STOP_DRAIN;
+        end else if (!i_write_pending[seg_ctx_r]) begin
+          state_nxt = S_RESTORE_WAIT;
+        end
+      end
+      S_RESTORE_WAIT: begin
+        if (i_restore_valid) begin
+          if (restore_match && !i_field_error) begin
+            state_nxt = S_GEOMETRY;
+          end else begin
+            release_now = 1'b1;
+            release_status = SEG_ERROR;
+            state_nxt = S_STOP_DRAIN;
+          end
+        end
+      end
+      S_GEOMETRY: begin
+        if (geometry_done) state_nxt = S_ROW;
+      end
+      S_ROW: begin
+        if (i_cmd_ready) begin
+          state_nxt = (level_r != job_r.top_level && row_r == '0) ? S_LEVEL_WAIT : S_FILL;
+        end
+      end
+      S_LEVEL_WAIT: begin
+        // The coarser field was written by this context only
+        if (!i_write_pending[seg_ctx_r]) state_nxt = S_FILL;
+      end
+      S_FILL: begin
+        if (!i_field_busy) begin
+          if (i_field_error) begin
+            release_now = 1'b1;
+            release_status = SEG_ERROR;
+            state_nxt = S_STOP_DRAIN;
+          end else begin
+            state_nxt = S_SWEEP;
+          end
+        end
+      end
+      S_SWEEP: begin
+        if (i_sweep_done) state_nxt = S_RELEASE;
+      end
+      S_RELEASE: begin
+        release_now = 1'b1;
+        state_nxt   = S_IDLE;
+      end
+      S_STOP_DRAIN: begin
+        if (!i_field_busy && i_grad_idle && i_pipeline_empty) state_nxt = S_IDLE;
+      end
+      default: state_nxt = S_IDLE;
+    endcase
+
+    // A stopped context ends its segment at once
+    if (segment_stopped && state_r != S_IDLE && state_r != S_STOP_DRAIN
+        && state_r != S_RELEASE && !release_now) begin
+      release_now = 1'b1;
+      release_status = SEG_STOPPED;
+      state_nxt = S_STOP_DRAIN;
+    end
+  end
+
+  // State, held position and saved flags
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= S_IDLE;
+      held_valid_r <= 1'b0;
+      held_ctx_r <= '0;
+      saved_r <= '0;
+      release_valid_r <= 1'b0;
+      geometry_count_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      release_valid_r <= release_now;
+      geometry_count_r <= (state_r == S_GEOMETRY) ? geometry_count_r + 1'b1 : '0;
+
+      if (state_r == S_DRAIN_SWITCH && state_nxt != S_DRAIN_SWITCH) begin
+        held_valid_r <= 1'b0;
+      end
+      if (state_r == S_RELEASE) begin
+        held_valid_r <= !last_segment;
+        held_ctx_r   <= seg_ctx_r;
+      end
+      if (release_now && release_status != SEG_DONE && held_ctx_r == seg_ctx_r) begin
+        held_valid_r <= 1'b0;
+      end
+      if (held_valid_r && i_stop[held_ctx_r]) begin
+        held_valid_r <= 1'b0;
+      end
+
+      saved_r <= (saved_r | (save_push ? NUM_CTX'(1) << held_ctx_r : '0))
+          & ~(load_done ? NUM_CTX'(1) << seg_ctx_r : '0) & ~i_stop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == S_RELEASE) begin
+      held_index_r <= seg_index_r + 1'b1;
+      held_save_base_r <= save_base_r;
+      if (!last_row) begin
+        held_level_r <= level_r;
+        held_row_r   <= row_r + 1'b1;
+      end else begin
+        held_level_r <= level_r - 1'b1;
+        held_row_r   <= '0;
+      end
+    end
+    if (state_r == S_CHECK) begin
+      level_r <= held_level_r;
+      row_r   <= held_row_r;
+    end
+    if (state_r == S_LOAD) begin
+      level_r <= job_r.top_level;
+      row_r   <= '0;
+    end
+    if (state_r == S_RESTORE_WAIT && i_restore_valid) begin
+      level_r <= i_restore_beat[81:80];
+      row_r   <= i_restore_beat[72:64];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (release_now) begin
+      o_release.ctx <= seg_ctx_r;
+      o_release.status <= release_status;
+      o_release.resume_point <= '0;
+    end
+  end
+
+  // Outputs
+  assign o_ctx = seg_ctx_r;
+  assign o_job = job_r;
+  assign o_threshold = threshold_r;
+  assign o_level = level_r;
+  assign o_row = row_r;
+  assign o_row_open = state_r == S_ROW && i_cmd_ready;
+  assign o_field_fetch = (o_row_open && (level_r == job_r.top_level || row_r != '0))
+      || (state_r == S_LEVEL_WAIT && state_nxt == S_FILL);
+  assign o_fill = state_r == S_FILL;
+  assign o_sweep = state_r == S_SWEEP;
+  assign o_stop_drain = state_r == S_STOP_DRAIN;
+  assign o_drain_done = state_r == S_STOP_DRAIN && state_nxt == S_IDLE;
+  assign o_busy = state_r != S_IDLE;
+  assign o_restore_addr = save_base_r;
+  assign o_save_valid = save_push;
+  assign o_save_ctx = held_ctx_r;
+  assign o_save_addr = held_save_base_r;
+  assign o_release_valid = release_valid_r && i_rst_n;
+  assign o_complete_valid = complete_valid_r && i_rst_n;
+  assign o_start_ready = state_r == S_IDLE && 32'(record_count) < RECORD_DEPTH - 1 && i_rst_n;
+
+  logic unused;
+  assign unused = ^{record_in_ready, i_start.resume, i_start.resume_point, i_restore_beat};
+
+`ifndef SYNTHESIS
+  a_record_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_push |-> record_in_ready);
+
+  a_release_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid);
+
+  // Read after write: no save-area or coarse-field read of a context while a
+  // write of that context is outstanding
+  a_restore_after_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_restore |-> !i_write_pending[seg_ctx_r]);
+
+  a_level_fetch_after_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_LEVEL_WAIT && state_nxt == S_FILL |-> !i_write_pending[seg_ctx_r]);
+
+  a_restore_needs_save :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restore |-> saved_r[seg_ctx_r]);
+
+  a_save_other_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) save_push |-> held_ctx_r != seg_ctx_r);
+
+`endif
+
+endmodule
