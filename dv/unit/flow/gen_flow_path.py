@@ -8,8 +8,8 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 import asw_flow_model as flow  # noqa: E402
 
-MEMORY_BYTES = 1 << 19
-JOB_SPAN = 0x10000
+MEMORY_BYTES = 1 << 20
+JOB_SPAN = 0x20000
 
 # (context, level-0 width, height, top level, threshold, shift x, shift y, seed)
 JOBS = [
@@ -17,6 +17,7 @@ JOBS = [
     (5, 40, 28, 1, 0, -3.4, 0.8, 12),
     (6, 512, 16, 1, 2, 1.7, 0.6, 13),
     (7, 8, 9, 3, 1, 0.9, -0.4, 14),
+    (3, 1080, 32, 1, 2, 1.3, -0.7, 15),
 ]
 
 

@@ -10,8 +10,8 @@ module tb_asw_flow_path;
   /* verilator lint_off BLKSEQ */
 
   localparam string NAME = "tb_asw_flow_path";
-  localparam int MEMORY_WORDS = 1 << 17;
-  localparam int JOBS = 4;
+  localparam int MEMORY_WORDS = 1 << 18;
+  localparam int JOBS = 5;
   localparam int READ_PORTS = 3;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
 
@@ -128,6 +128,7 @@ module tb_asw_flow_path;
   longint save_base[JOBS];
   int latency_max;
   int latency_fixed;
+  int write_latency_extra;
   bit error_reads;
   longint error_low;
   longint error_high;
@@ -223,6 +224,9 @@ module tb_asw_flow_path;
           if (entry.due < last_due[p]) entry.due = last_due[p];
           last_due[p] = entry.due;
           entry.beat  = 0;
+          if (p == 2 && write_outstanding(rd_req[p].addr, int'(rd_req[p].len)))
+            fail($sformatf("field or save read of %h while a write of it is outstanding",
+                           rd_req[p].addr));
           if (rd_req[p].addr[4:0] != '0 || rd_req[p].addr[7:5] + 8'(rd_req[p].len) > 8'd7)
             fail($sformatf(
                  "port %0d read %h len %0d breaks a burst rule", p, rd_req[p].addr, rd_req[p].len));
@@ -273,6 +277,31 @@ module tb_asw_flow_path;
   int save_writes;
   int save_requests;
 
+  // Read after write: any overlap with a write that has not completed
+  function automatic bit write_outstanding(addr_t addr, int len);
+    longint low;
+    longint high;
+    low  = longint'(addr);
+    high = low + 32 * (len + 1);
+    foreach (writes[i]) begin
+      if (longint'(writes[i].req.addr) < high
+          && longint'(writes[i].req.addr) + 32 * (int'(writes[i].req.len) + 1) > low)
+        return 1'b1;
+    end
+    foreach (done_writes[i]) begin
+      if (longint'(done_writes[i].req.addr) < high
+          && longint'(done_writes[i].req.addr) + 32 * (int'(done_writes[i].req.len) + 1) > low)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit save_in_flight(int job);
+    foreach (writes[i]) if (writes[i].req.addr == ADDR_W'(save_base[job])) return 1'b1;
+    foreach (done_writes[i]) if (done_writes[i].req.addr == ADDR_W'(save_base[job])) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic bit allowed_word(int ctx, int index);
     for (int job = 0; job < JOBS; job++) begin
       if (job_ctx[job] == ctx && index >= int'(save_base[job] >> 2)
@@ -311,7 +340,7 @@ module tb_asw_flow_path;
           writes[0].beats++;
           if (writes[0].beats == int'(writes[0].req.len) + 1) begin
             entry = writes.pop_front();
-            entry.due = cycle + latency_fixed + $urandom_range(latency_max);
+            entry.due = cycle + latency_fixed + write_latency_extra + $urandom_range(latency_max);
             if (entry.due < write_last_due) entry.due = write_last_due;
             write_last_due = entry.due;
             done_writes.push_back(entry);
@@ -428,11 +457,70 @@ module tb_asw_flow_path;
   endtask
 
   function automatic int JOB_BASE(int job);
-    return job * 'h4000;
+    return job * 'h8000;
   endfunction
 
   task automatic clear_fields();
     foreach (expected[index]) memory[index] = 32'hDEAD_BEEF;
+  endtask
+
+  task automatic clear_job(int job);
+    foreach (expected[index]) begin
+      if (int'(index) >= JOB_BASE(job) && int'(index) < JOB_BASE(job + 1))
+        memory[index] = 32'hDEAD_BEEF;
+    end
+  endtask
+
+  // Context stop, then context reset once its work has drained
+  task automatic stop_context(int ctx);
+    stop[ctx] = 1'b1;
+    stop_seen[ctx] = 1'b1;
+  endtask
+
+  task automatic reset_context(int ctx);
+    while (ctx_busy[ctx] || !grad_idle) @(negedge clk);
+    repeat (100) @(negedge clk);
+    stop[ctx] = 1'b0;
+    completions[ctx] = 0;
+    stop_seen[ctx] = 1'b0;
+    released[ctx].delete();
+  endtask
+
+  // Segments of two jobs in turns of two rows, from the given next segments
+  task automatic alternate(int job_a, int next_a, int job_b, int next_b);
+    while (next_a < job_segments[job_a] || next_b < job_segments[job_b]) begin
+      for (int k = 0; k < 2 && next_a < job_segments[job_a]; k++) begin
+        run_segment(job_ctx[job_a], next_a, SEG_DONE);
+        next_a++;
+      end
+      for (int k = 0; k < 2 && next_b < job_segments[job_b]; k++) begin
+        run_segment(job_ctx[job_b], next_b, SEG_DONE);
+        next_b++;
+      end
+    end
+  endtask
+
+  // Level-0 row of the wide job, timed from its start to its release
+  longint row_start;
+  int j_fills;
+  int i_reads;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_req_valid[1] && rd_req_ready[1]) j_fills++;
+    if (rst_n && rd_req_valid[0] && rd_req_ready[0]) i_reads++;
+  end
+
+  task automatic timed_segment(int job, int index, output longint cycles, output int fills,
+                               output int rows);
+    int fills_before;
+    int reads_before;
+    fills_before = j_fills;
+    reads_before = i_reads;
+    row_start = cycle;
+    run_segment(job_ctx[job], index, SEG_DONE);
+    cycles = cycle - row_start;
+    fills = j_fills - fills_before;
+    rows = i_reads - reads_before;
   endtask
 
   // Watchdog
@@ -454,6 +542,9 @@ module tb_asw_flow_path;
     stop = '0;
     latency_max = 200;
     latency_fixed = 4;
+    write_latency_extra = 0;
+    j_fills = 0;
+    i_reads = 0;
     error_reads = 1'b0;
     completions = '{default: 0};
     stop_seen = '{default: 0};
@@ -626,6 +717,156 @@ module tb_asw_flow_path;
           fail("fewer than one block iteration every 8 clocks at level 0");
         wait_completions(job_ctx[2], job_segments[2]);
         check_job(2);
+      end
+      "interleave": begin
+        // Two best-effort jobs share the unit two rows at a time. A deadline job
+        // arrives after the first row of the first job's second turn and runs to
+        // its end, then the turns go on.
+        run_segment(job_ctx[0], 0, SEG_DONE);
+        run_segment(job_ctx[0], 1, SEG_DONE);
+        run_segment(job_ctx[1], 0, SEG_DONE);
+        run_segment(job_ctx[1], 1, SEG_DONE);
+        run_segment(job_ctx[0], 2, SEG_DONE);
+        for (int s = 0; s < job_segments[3]; s++) run_segment(job_ctx[3], s, SEG_DONE);
+        run_segment(job_ctx[0], 3, SEG_DONE);
+        alternate(1, 2, 0, 4);
+        foreach (job_ctx[job]) begin
+          if (job == 0 || job == 1 || job == 3) begin
+            wait_completions(job_ctx[job], job_segments[job]);
+            check_job(job);
+          end
+        end
+      end
+      "restore_in_flight": begin
+        // Writes take 4,000 cycles, so the first job's save is still in flight
+        // when it gets the unit back, and its restore waits for the response
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        write_latency_extra = 4000;
+        run_segment(job_ctx[1], 0, SEG_DONE);
+        if (!save_in_flight(0)) fail("the save write was no longer in flight at the restore");
+        run_segment(job_ctx[0], 3, SEG_DONE);
+        write_latency_extra = 0;
+        alternate(1, 1, 0, 4);
+        for (int job = 0; job < 2; job++) begin
+          wait_completions(job_ctx[job], job_segments[job]);
+          check_job(job);
+        end
+      end
+      "abort_switch": begin
+        // The first job's context is stopped while its save write is in flight,
+        // then reset. Its saved position is gone, and its next job starts afresh.
+        int saves;
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        write_latency_extra = 4000;
+        saves = save_requests;
+        fork
+          run_segment(job_ctx[1], 0, SEG_DONE);
+          begin
+            while (save_requests == saves) @(negedge clk);
+            if (!save_in_flight(0)) fail("the save write was not in flight at the stop");
+            stop_context(job_ctx[0]);
+          end
+        join
+        write_latency_extra = 0;
+        reset_context(job_ctx[0]);
+        run_segment(job_ctx[0], 3, SEG_ERROR);
+        clear_job(0);
+        alternate(0, 0, 1, 1);
+
+        for (int job = 0; job < 2; job++) begin
+          wait_completions(job_ctx[job], job_segments[job]);
+          check_job(job);
+        end
+
+        // A context stopped while its restore waits for its own save write is
+        // released SEG_STOPPED, and its job then runs again from the start
+        for (int s = 0; s < 2; s++) run_segment(job_ctx[3], s, SEG_DONE);
+        write_latency_extra = 4000;
+        run_segment(job_ctx[2], 0, SEG_DONE);
+        fork
+          run_segment(job_ctx[3], 2, SEG_STOPPED);
+          begin
+            do @(negedge clk); while (!(start_valid && start_ready));
+            repeat (400) @(negedge clk);
+            if (!save_in_flight(3)) fail("the save write was not in flight at the stop");
+            if (release_seen) fail("the restore did not wait for the save write");
+            stop_context(job_ctx[3]);
+          end
+        join
+        write_latency_extra = 0;
+        reset_context(job_ctx[3]);
+        clear_job(3);
+        alternate(3, 0, 2, 1);
+        for (int job = 2; job < 4; job++) begin
+          wait_completions(job_ctx[job], job_segments[job]);
+          check_job(job);
+        end
+      end
+      "switch_cost": begin
+        // Level-0 rows of the 1080-wide job under a fixed 200-cycle latency,
+        // once uninterrupted and once with a row of another job before each
+        longint cycles;
+        int fills;
+        int rows;
+        int first;
+        longint continued_cycles;
+        longint switched_cycles;
+        int continued_fills;
+        int switched_fills;
+        int continued_rows;
+        int switched_rows;
+        int measured;
+        int other;
+        latency_max = 0;
+        latency_fixed = 200;
+        first = job_segments[4] - (int'(flow_job[job_ctx[4]].height) + 3) / 4;
+        continued_cycles = 0;
+        continued_fills = 0;
+        continued_rows = 0;
+        measured = 0;
+        for (int s = 0; s < job_segments[4]; s++) begin
+          timed_segment(4, s, cycles, fills, rows);
+          if (s > first) begin
+            continued_cycles += cycles;
+            continued_fills += fills;
+            continued_rows += rows;
+            measured++;
+          end
+        end
+        wait_completions(job_ctx[4], job_segments[4]);
+        check_job(4);
+        clear_job(4);
+        completions[job_ctx[4]] = 0;
+
+        switched_cycles = 0;
+        switched_fills = 0;
+        switched_rows = 0;
+        other = 0;
+        for (int s = 0; s < job_segments[4]; s++) begin
+          if (s > first) begin
+            run_segment(job_ctx[0], other, SEG_DONE);
+            other++;
+          end
+          timed_segment(4, s, cycles, fills, rows);
+          if (s > first) begin
+            switched_cycles += cycles;
+            switched_fills += fills;
+            switched_rows += rows;
+          end
+        end
+        for (int s = other; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        wait_completions(job_ctx[4], job_segments[4]);
+        wait_completions(job_ctx[0], job_segments[0]);
+        check_job(4);
+        check_job(0);
+        $display("PERF flow level-0 row, 270 blocks: %0d cycles continued, %0d after a switch",
+                 continued_cycles / measured, switched_cycles / measured);
+        $display("PERF flow level-0 row: J fills %0d continued, %0d after a switch",
+                 continued_fills / measured, switched_fills / measured);
+        $display("PERF flow level-0 row: I row reads %0d continued, %0d after a switch",
+                 continued_rows / measured, switched_rows / measured);
+        $display("PERF flow switch cost at level 0: %0d cycles a switch over %0d switches",
+                 (switched_cycles - continued_cycles) / measured, measured);
       end
       default: fail({"unknown scenario ", scenario});
     endcase
