@@ -225,8 +225,8 @@ module tb_asw_flow_path;
           last_due[p] = entry.due;
           entry.beat  = 0;
           if (p == 2 && write_outstanding(rd_req[p].addr, int'(rd_req[p].len)))
-            fail($sformatf("field or save read of %h while a write of it is outstanding",
-                           rd_req[p].addr));
+            fail($sformatf(
+                 "field or save read of %h while a write of it is outstanding", rd_req[p].addr));
           if (rd_req[p].addr[4:0] != '0 || rd_req[p].addr[7:5] + 8'(rd_req[p].len) > 8'd7)
             fail($sformatf(
                  "port %0d read %h len %0d breaks a burst rule", p, rd_req[p].addr, rd_req[p].len));
@@ -456,6 +456,11 @@ module tb_asw_flow_path;
     $display("job %0d checked, %0d words differ", job, mismatches);
   endtask
 
+  task automatic check_finished(int job);
+    wait_completions(job_ctx[job], job_segments[job]);
+    check_job(job);
+  endtask
+
   function automatic int JOB_BASE(int job);
     return job * 'h8000;
   endfunction
@@ -519,8 +524,8 @@ module tb_asw_flow_path;
     row_start = cycle;
     run_segment(job_ctx[job], index, SEG_DONE);
     cycles = cycle - row_start;
-    fills = j_fills - fills_before;
-    rows = i_reads - reads_before;
+    fills  = j_fills - fills_before;
+    rows   = i_reads - reads_before;
   endtask
 
   // Watchdog
@@ -730,12 +735,9 @@ module tb_asw_flow_path;
         for (int s = 0; s < job_segments[3]; s++) run_segment(job_ctx[3], s, SEG_DONE);
         run_segment(job_ctx[0], 3, SEG_DONE);
         alternate(1, 2, 0, 4);
-        foreach (job_ctx[job]) begin
-          if (job == 0 || job == 1 || job == 3) begin
-            wait_completions(job_ctx[job], job_segments[job]);
-            check_job(job);
-          end
-        end
+        check_finished(0);
+        check_finished(1);
+        check_finished(3);
       end
       "restore_in_flight": begin
         // Writes take 4,000 cycles, so the first job's save is still in flight
@@ -747,10 +749,8 @@ module tb_asw_flow_path;
         run_segment(job_ctx[0], 3, SEG_DONE);
         write_latency_extra = 0;
         alternate(1, 1, 0, 4);
-        for (int job = 0; job < 2; job++) begin
-          wait_completions(job_ctx[job], job_segments[job]);
-          check_job(job);
-        end
+        check_finished(0);
+        check_finished(1);
       end
       "abort_switch": begin
         // The first job's context is stopped while its save write is in flight,
@@ -773,10 +773,8 @@ module tb_asw_flow_path;
         clear_job(0);
         alternate(0, 0, 1, 1);
 
-        for (int job = 0; job < 2; job++) begin
-          wait_completions(job_ctx[job], job_segments[job]);
-          check_job(job);
-        end
+        check_finished(0);
+        check_finished(1);
 
         // A context stopped while its restore waits for its own save write is
         // released SEG_STOPPED, and its job then runs again from the start
@@ -797,10 +795,8 @@ module tb_asw_flow_path;
         reset_context(job_ctx[3]);
         clear_job(3);
         alternate(3, 0, 2, 1);
-        for (int job = 2; job < 4; job++) begin
-          wait_completions(job_ctx[job], job_segments[job]);
-          check_job(job);
-        end
+        check_finished(2);
+        check_finished(3);
       end
       "switch_cost": begin
         // Level-0 rows of the 1080-wide job under a fixed 200-cycle latency,
@@ -833,8 +829,7 @@ module tb_asw_flow_path;
             measured++;
           end
         end
-        wait_completions(job_ctx[4], job_segments[4]);
-        check_job(4);
+        check_finished(4);
         clear_job(4);
         completions[job_ctx[4]] = 0;
 
@@ -855,10 +850,8 @@ module tb_asw_flow_path;
           end
         end
         for (int s = other; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
-        wait_completions(job_ctx[4], job_segments[4]);
-        wait_completions(job_ctx[0], job_segments[0]);
-        check_job(4);
-        check_job(0);
+        check_finished(4);
+        check_finished(0);
         $display("PERF flow level-0 row, 270 blocks: %0d cycles continued, %0d after a switch",
                  continued_cycles / measured, switched_cycles / measured);
         $display("PERF flow level-0 row: J fills %0d continued, %0d after a switch",
