@@ -86,6 +86,7 @@ module asw_flow
   logic                             segment_busy;
   logic                             sweep_done;
   logic                             pipeline_empty;
+  logic                             issue_empty;
   logic                             field_restore;
   addr_t                            restore_addr;
   logic                             save_valid;
@@ -401,8 +402,8 @@ module asw_flow
   );
 
   // Segment control, save and restore
-  assign pipeline_empty = solve_in_flight_r == '0 && side_count == '0 && cmd_count == '0
-      && !issue_s1_r;
+  assign issue_empty = solve_in_flight_r == '0 && cmd_count == '0 && !issue_s1_r;
+  assign pipeline_empty = issue_empty && side_count == '0;
   assign sweep_done = out_count_r == row_iterations;
 
   asw_flow_segment #(
@@ -436,6 +437,7 @@ module asw_flow
       .i_cmd_ready      (cmd_in_ready),
       .i_sweep_done     (sweep_done),
       .i_pipeline_empty (pipeline_empty),
+      .i_issue_empty    (issue_empty),
       .i_grad_idle      (i_grad_idle),
       .o_restore        (field_restore),
       .o_restore_addr   (restore_addr),

@@ -49,6 +49,7 @@ module asw_flow_segment
     input  logic i_cmd_ready,
     input  logic i_sweep_done,
     input  logic i_pipeline_empty,
+    input  logic i_issue_empty,
     input  logic i_grad_idle,
 
     // Field reads and the restore
@@ -331,7 +332,8 @@ module asw_flow_segment
         state_nxt   = S_IDLE;
       end
       S_STOP_DRAIN: begin
-        if (!i_field_busy && i_grad_idle && i_pipeline_empty) state_nxt = S_IDLE;
+        // The side FIFO is flushed on the way out, so only the issue side must be empty
+        if (!i_field_busy && i_grad_idle && i_issue_empty) state_nxt = S_IDLE;
       end
       default: state_nxt = S_IDLE;
     endcase
