@@ -7,7 +7,8 @@ The flow solver (``asw_flow``) runs the flow jobs of ASW_FLOW one segment at a t
 =====================  ======================================================================
 Module                 Job
 =====================  ======================================================================
-``asw_flow``           segment control, save and restore, command issue, row vector RAM
+``asw_flow``           command issue, sweeps, row vector RAM
+``asw_flow_segment``   segment control, save and restore, segment records and completions
 ``asw_flow_geometry``  level sizes, pitches and offsets, the row's addresses
 ``asw_flow_field``     coarse field reads, upsampling, save block read (read stream 7)
 ``asw_flow_solve``     the 2x2 solve, one block a clock, 34 stages
@@ -24,7 +25,7 @@ Take level 1 of a 540x540 level 0: the level is 270x270 pixels, so a row has 68 
 
 The sweeps then issue 204 block commands, column by column and sweep by sweep. Each command carries the block's current vector from the row RAM, and the same vector goes into a side FIFO, because the result that comes back carries only the block column and sweep in its payload. A command for block i of sweep s needs the result of block i of sweep s-1 in the row RAM. Results come back in command order, so this holds exactly when fewer than a row's width of commands are in flight, and that is the issue condition. On short rows (the top levels, and the 2-block rows of small frames) the row therefore waits for the gradient unit and solver latency on every sweep. Wide rows keep up to 63 commands in flight, which covers a 200-cycle read latency.
 
-The row is released with ``SEG_DONE`` once its last result has gone to the writer, and completed once every burst of it has been acknowledged. Completions are matched to rows by counting bursts: each released row records how many bursts had been closed by then, and completes when the write completion count reaches that mark. Write errors and discards seen in the meantime make the completion ``SEG_ERROR``.
+The row is released with ``SEG_DONE`` once its last result has gone to the writer, and completed once every burst of it has been acknowledged. Completions are matched to rows by counting bursts per context, because responses of two contexts carry different IDs and may return in any order. Each released row records how many bursts of its context had been closed by then, and completes when that context's completion count reaches the mark. Records wait in one FIFO of eight, so completions leave in release order. Write errors and discards of the context seen in the meantime make the completion ``SEG_ERROR``.
 
 Solver
 ======
@@ -54,12 +55,27 @@ Level geometry
 
 At every start the unit computes the sizes, pyramid pitches and offsets, scratch pitches and offsets of all four levels from the descriptor over ten cycles, then the row's addresses. All of it comes from small multiplies (a pitch of at most 34 units of 256 bytes times at most 135 tile rows). Only the output row address needs a wide one, the row times the 32-bit field pitch, which goes through ``asw_flow_mul``.
 
-Before the first row of a level below the top is fetched, we wait until every write of the unit has been acknowledged, so the coarser level is read back only after its last write response (DR-7).
+Before the first row of a level below the top is fetched, we wait until every write of the segment's context has been acknowledged, so the coarser level is read back only after its last write response (DR-7). Writes of other contexts never hold this up, because they cannot touch this context's scratch area. Later rows of the level read the same coarse field, which has had no write since.
 
 Save and restore
 ================
 
-The unit holds the position of the last job it ran: context, next segment index, level and row. A start that continues that job (same context, the expected index) goes straight on. Any other start first waits until the unit has drained its writes and reads. Then, if the held job is unfinished and its context is not stopped, its position is written as one 32-byte beat to the held context's save area and the write response is awaited, and that context's saved flag is set. A start with index 0 begins a new job from the top level. A start with a later index restores from its own save area when its context's saved flag is set, and releases ``SEG_ERROR`` otherwise. The flag, not the class, decides, so a best-effort job that becomes deadline class resumes in the same way (DR-6).
+The unit holds the position of the last job it ran: context, next segment index, level and row. A start that continues that job (same context, the expected index) goes straight on. Any other start is a switch. It first waits until the gradient unit is idle, the solver and command FIFOs are empty and the field reader has finished. At a row boundary these are nearly always empty already, because a row is released only after its last result. The switch does not wait for write responses. If the held job is unfinished and its context is not stopped, its position is queued as one 32-byte beat to the held context's save area, and that context's saved flag is set at once. A start with index 0 then begins a new job from the top level. A start with a later index restores from its own save area when its context's saved flag is set, and releases ``SEG_ERROR`` otherwise. The flag, not the class, decides, so a best-effort job that becomes deadline class resumes in the same way (DR-6).
+
+The restore read waits until every write of its own context has been acknowledged. Those writes include the save, so the saved position is never read before it has landed (DR-7). A restore therefore waits only when its context left the unit a short time ago, as in this sequence with a write latency longer than one row of the other context:
+
+=====  ====================================================================================
+Step   Context 2 is saved while its writes are slow
+=====  ====================================================================================
+1      context 2 releases row 3 of its level 1, and its last field bursts are queued
+2      context 5 starts row 0, the unit queues context 2's save beat and starts context 5
+3      context 5's row runs, while context 2's field bursts and save are outstanding
+4      context 2 starts with index 4, its saved flag is set, and the restore waits in the
+       load step until context 2's write count reaches its close count
+5      the save's response arrives, the restore read goes out and row 4 continues
+=====  ====================================================================================
+
+If context 2 is stopped in step 4, the segment is released ``SEG_STOPPED`` from the load step, nothing is read, and the saved flag is dropped. A stop of the held context while its save is queued or in flight lets the save complete as a discard and drops the flag too, so a later start of that job with an index above 0 releases ``SEG_ERROR``, and its next job starts from index 0.
 
 =======  ===========================================
 Word     Save block contents
@@ -70,12 +86,27 @@ Word     Save block contents
 3 to 7   zero
 =======  ===========================================
 
-A restored block whose first two words do not match the start releases ``SEG_ERROR``. Nothing else crosses a segment boundary. The row's start vectors come from the field in memory and the gradient unit reloads its I rows for every row, so a resumed field is bit-identical to an uninterrupted one. The first row after a new job or a restore sets ``invalidate`` on its row command, because another context may have filled the J cache in between.
+A restored block whose first two words do not match the start releases ``SEG_ERROR``. Nothing else crosses a segment boundary in memory. The row's start vectors come from the field in memory and the gradient unit reloads its I rows after every switch, so a resumed field is bit-identical to an uninterrupted one. The J cache keeps its lines across a switch, tagged with their context. The first row of every level sets ``invalidate`` on its row command, which drops that context's own lines, because a new level reads another J surface and a new job may find a new frame in the same buffers. A restore in the middle of a level keeps them.
+
+Switch cost
+-----------
+
+A switch costs the drain of the pipeline (nothing at a row boundary), the save beat (one cycle), the restore read (one read latency) and a fuller reload of the I rows, because the line buffer holds one context. The J cache lines of the resumed context are mostly still there. ``flow_switch_cost`` in ``make test`` times the level-0 rows of a 1080x32 job, 270 blocks wide, under a fixed 200-cycle latency, once uninterrupted and once with a row of another job before each row. The figures are means over the 7 rows after level 0's first.
+
+====================================================  ==================  ==================
+Level-0 row of 270 blocks, 200-cycle latency          continued           after a switch
+====================================================  ==================  ==================
+cycles from start to release                          5,582               5,819
+J pair fills                                          29                  30
+I row bursts                                          14                  63
+====================================================  ==================  ==================
+
+A switch at level 0 therefore costs 237 cycles, about 4.2% of one full-width level-0 row. The best-effort quantum keeps this under 5% when it holds at least 4,740 cycles of flow work. In bytes, the reload of the I rows adds about 12 KiB of reads to the first row after a switch, and a quantum charged in bytes must allow for it.
 
 Stop and errors
 ===============
 
-When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle. The unit then flushes its command FIFO, takes and drops every result, and waits until the gradient unit is idle, the solver is empty and its own reads have completed, before it takes another start. Bursts that were already closed are still requested and complete as discards, because the engine never issues a request of a stopped context. The held position and saved flag of a stopped context are dropped. ``o_ctx_busy`` is high for a context while the unit has a segment, a read, a write or a gradient command of it, and the core adds it to the command processor's unit-busy input, so a context cannot leave ``STOPPING`` while flow work of it is still on its way. The same bits form the flow unit's draining input of the scheduler, so a best-effort context that leaves reads or writes in the unit after its release keeps its boost while a deadline segment waits for the unit.
+When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle. The unit then flushes its command FIFO, takes and drops every result, and waits until the gradient unit is idle, the solver is empty and its own reads have completed, before it takes another start. Bursts that were already closed are still requested and complete as discards, because the engine never issues a request of a stopped context. The held position and saved flag of a stopped context are dropped. Write errors gather per context and are cleared when the context's stop falls, so a discarded save, which belongs to no row, does not fail the first row of the context's next job. ``o_ctx_busy`` is high for a context while the unit has a segment, a read, an unacknowledged write or a gradient command of it, and the core adds it to the command processor's unit-busy input, so a context cannot leave ``STOPPING`` while flow work of it is still on its way. The same bits form the flow unit's draining input of the scheduler, so a best-effort context that leaves reads or writes in the unit after its release keeps its boost while a deadline segment waits for the unit.
 
 A read completion with an error or discard during the row fetch or the restore releases the segment ``SEG_ERROR``.
 
@@ -99,4 +130,6 @@ Limits
 
 * A row releases only after its last result has come back, so the gradient unit's pipeline drains at every row end. Rows of up to 270 blocks amortise this, and the short rows of the top levels spend most of their time waiting for the latency of three sweeps.
 * The solver has not been through ``make synth``. Each stage holds at most one 16x16 partial product or one add, but the widest adds are 45 to 50 bits (det, the discriminant, Nx and Ny, the signed A·R and its rounding), and N is shifted by up to 40 bits in one stage.
+* Write errors are gathered per context, not per row. When two rows of one context wait behind another context's row in the record FIFO, an error on the later row's bursts can be reported on the earlier row and missed on the later one. The job still ends with an error, because an error response faults the context.
+* The I line buffer holds one context, so the first row after a switch reloads both of its tile rows (see `Switch cost`_).
 * The upsampled start vector is clamped to the 12-bit vector range, as the flow model does. The specification gives the doubled sum without a clamp, and an unclamped vector would not fit the field word.

@@ -40,4 +40,28 @@ A level's field goes to the scratch area in the vector word format, in 1/32 leve
 Segments and saving
 -------------------
 
-A pyramid job has one segment for each strip of 8 output rows of each level built. A flow job has one segment for each block row of each level. A scatter job has one segment for each source block row, and its last segment also finishes the remaining destination rows. The flow unit saves its state to the context's save area whenever it leaves a context with its job unfinished, and restores it when the job resumes, keyed on the job's saved state and not on its class, so a resumed field is identical to an uninterrupted one. The save area is the 256-byte block at ``SAVE_BASE``. The flow unit reads and writes nothing else there, its contents are the unit's own, and the context's windows must allow reading and writing it while the context runs flow jobs. A save is written, and its write response has returned, before the state is read back.
+A pyramid job has one segment for each strip of 8 output rows of each level built. A flow job has one segment for each block row of each level. A scatter job has one segment for each source block row, and its last segment also finishes the remaining destination rows. The flow unit saves its state to the context's save area whenever it leaves a context with its job unfinished, and restores it when the job resumes, keyed on the job's saved state and not on its class, so a resumed field is identical to an uninterrupted one. The save area is the 256-byte block at ``SAVE_BASE``. The flow unit reads and writes nothing else there, its contents are the unit's own, and the context's windows must allow reading and writing it while the context runs flow jobs.
+
+When the flow unit moves to another context, it waits for its own pipeline to drain but not for write responses. The next context's reads go ahead while the previous context's field writes and its save are still outstanding, because they never touch the same addresses. The unit counts its outstanding writes per context, and a read waits for them only where it reads back what that context wrote:
+
+* a restore reads the save area only after every write of its context has been acknowledged, the save among them;
+* the first row of a level below the top reads the coarser field only after every write of its context has been acknowledged.
+
+A segment completes once every burst that it wrote has been acknowledged, so a job completes, and may signal its fence, only after its last write response. Write responses of different contexts can return in any order. The unit reports completions in the order of the releases.
+
+The unit keeps J cache lines of several contexts, and a context that gets the unit back finds the lines that were not evicted while it was away. A new job and each new level drop only the lines of their own context, and a restore keeps them. From the start of a flow job until its completion, saved or not, software must therefore not change the job's J pyramid, and must not change its I pyramid, scratch area or save area either. A context abort or reset is the only way to end a flow job early, and its next job starts from segment 0 with its own lines dropped.
+
+============================================================  ================================================================
+Case                                                          Outcome
+============================================================  ================================================================
+restore while the context's save write is outstanding         the restore read waits for the write response
+first row of a level while the context's writes are           the coarse field read waits for the write responses
+outstanding
+the next context reads while the previous context's           the reads go ahead, the order is free
+writes are outstanding
+stop of a context whose save write is in flight               the save completes as a discard, the saved state is dropped, and a
+                                                              later start of that job with an index above 0 is released
+                                                              ``SEG_ERROR``
+stop of a context whose restore waits for its own writes      the segment is released ``SEG_STOPPED``, nothing is read
+two contexts' flow jobs with the same J pyramid               each fills its own lines, nothing is shared
+============================================================  ================================================================

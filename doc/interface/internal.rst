@@ -54,7 +54,7 @@ Gradient command port
 
 The flow solver (``asw_flow``) drives the gradient unit (``asw_grad``) with one ordered stream of ``grad_cmd_t`` commands on a valid and ready pair, and takes ``grad_result_t`` results back on another, both from ``asw_flow_pkg``.
 
-A command with ``row`` set opens a block row: context, the level bases of I and J, the level's pitch, width and height, and the block row. ``invalidate`` on a row command drops every line of the J cache, and the solver sets it on the first row of each job, because a new frame may be rendered into the same buffers. A command with ``row`` clear is one block iteration of the row opened last: the block column, the block's current vector (1/32 level pixel) and a ``GRAD_USER_W``-bit payload. The unit answers every block iteration with exactly one result, in command order, carrying ``Gxx``, ``Gxy``, ``Gyy``, ``bx`` and ``by`` as the Flow section defines them and the payload. Row commands get no result. A row may be swept any number of times, and the next row command may follow at once, so the unit can load the next row's I rows while it finishes the last sweep.
+A command with ``row`` set opens a block row: context, the level bases of I and J, the level's pitch, width and height, and the block row. J cache lines carry the context of the row command that filled them, and a row command hits only lines of its own context. ``invalidate`` on a row command drops every line of its context and no other. The solver sets it on the first row of each level, which also covers the first row of each job, because a new level reads another J surface and a new job may find a new frame rendered into the same buffers. A command with ``row`` clear is one block iteration of the row opened last: the block column, the block's current vector (1/32 level pixel) and a ``GRAD_USER_W``-bit payload. The unit answers every block iteration with exactly one result, in command order, carrying ``Gxx``, ``Gxy``, ``Gyy``, ``bx`` and ``by`` as the Flow section defines them and the payload. Row commands get no result. A row may be swept any number of times, and the next row command may follow at once, so the unit can load the next row's I rows while it finishes the last sweep.
 
 ``i_stop`` (one bit a context) drops every queued and unfinished command of a stopped context without a result. ``o_idle`` is high when the unit holds no command and has no read outstanding. The unit reads I rows on read stream 5 and J tiles on read stream 6.
 

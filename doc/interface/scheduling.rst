@@ -67,8 +67,8 @@ warp        beats in the warp pipeline or the tile cache, segments in the strip 
             transactions in the AXI engine
 scatter     a read request presented, a segment record with bursts queued or not yet acknowledged,
             or transactions in the AXI engine
-flow        a segment, a read, a write or a gradient command in the flow unit, or transactions in
-            the AXI engine
+flow        a segment, a read, an unacknowledged write or a gradient command in the flow unit, or
+            transactions in the AXI engine
 pyramid     transactions in the AXI engine (a strip is released only after its last write beat)
 ==========  ========================================================================================
 
@@ -99,7 +99,7 @@ The wait of a deadline segment for a unit that best-effort work holds is at most
 
 cycles, where ``q`` is the smaller of the boosted context's read and write quotas, ``L`` the worst memory latency in cycles, ``N`` the bursts that the context still has to move on the way to its next preemption point and out of the unit's queues, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. Because a boosted context is served with quotas of at least 32 reads and 16 writes, ``q`` is 16 whatever the context's ``QUOTA`` register holds, and a best-effort quota of 0 or 1 does not lengthen the wait. The boosted context shares the global limits with the deadline contexts' own traffic, so the term assumes that it gets its share of slots in the rotation among deadline-class ports.
 
-The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``L = 200``. For the warp, N counts the fills of the row segment in progress and of about 37 row segments held in the pipeline's queues, and the strip writer's 8 bursts. For the scatter, N counts the reads of the next source row and the writes of the final rows, and C the splat and fill passes at one entry a clock. These figures are estimates from the queue depths, not measurements, and B bounds the delay of the deadline strip's output as well as its start.
+The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``L = 200``. For the warp, N counts the fills of the row segment in progress and of about 37 row segments held in the pipeline's queues, and the strip writer's 8 bursts. For the scatter, N counts the reads of the next source row and the writes of the final rows, and C the splat and fill passes at one entry a clock. For the flow unit the held segment is a level-0 row of 270 blocks that has just been switched to. N counts its reads: 68 bursts for the two I tile rows, at most 136 J pair fills for two tile rows, 6 coarse field reads and the restore. C counts its three sweeps at one block iteration in 8 clocks (6,480 cycles), the upsampling walk of 135 coarse columns at three cycles each, the level geometry and the switch steps of both segments, about 6,920 cycles in all. The row's field writes and the save of the held context are not in N, because the flow unit switches to the next context without waiting for write responses. A deadline flow segment that restores its own job waits for that job's own writes as well, but never for another context's. These figures are estimates from the queue depths, not measurements, and B bounds the delay of the deadline strip's output as well as its start.
 
 ==========================  ========  ========  ==============
 Segment held                ``N``     ``C``     ``B`` (q=16)
@@ -108,7 +108,7 @@ warp strip to memory        132       600       2,424
 warp stream strip (16       780       8,640     18,464
 rows, 2160 wide)
 pyramid strip               1,120     13,000    27,024
-flow block row              250       6,500     9,724
+flow block row              211       7,000     9,824
 scatter block row           13        600       824
 last scatter row of a job   88        4,800     6,024
 (16 final rows written)
