@@ -49,7 +49,7 @@ When the flow unit moves to another context, it waits for its own pipeline to dr
 
 A segment completes once every burst that it wrote has been acknowledged, so a job completes, and may signal its fence, only after its last write response. Write responses of different contexts can return in any order. The unit reports completions in the order of the releases.
 
-The unit keeps J cache lines of several contexts, and a context that gets the unit back finds the lines that were not evicted while it was away. A new job and each new level drop only the lines of their own context, and a restore keeps them. From the start of a flow job until its completion, saved or not, software must therefore not change the job's J pyramid, and must not change its I pyramid, scratch area or save area either. A context abort or reset is the only way to end a flow job early, and its next job starts from segment 0 with its own lines dropped.
+The unit keeps J cache lines of several contexts, and a context that gets the unit back finds the lines that were not evicted while it was away. A new job and each new level drop only the lines of their own context, and a restore keeps them. From the start of a flow job until its completion, saved or not, software must therefore not change the job's J pyramid, and must not change its I pyramid, scratch area or save area either. A flow job that ends early, by an abort, a fault or an error release, is never resumed. The context's next flow job starts from segment 0, which drops that context's lines.
 
 ============================================================  ================================================================
 Case                                                          Outcome
