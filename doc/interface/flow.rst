@@ -42,7 +42,7 @@ Segments and saving
 
 A pyramid job has one segment for each strip of 8 output rows of each level built. A flow job has one segment for each block row of each level. A scatter job has one segment for each source block row, and its last segment also finishes the remaining destination rows. The flow unit saves its state to the context's save area whenever it leaves a context with its job unfinished, and restores it when the job resumes, keyed on the job's saved state and not on its class, so a resumed field is identical to an uninterrupted one. The save area is the 256-byte block at ``SAVE_BASE``. The flow unit reads and writes nothing else there, its contents are the unit's own, and the context's windows must allow reading and writing it while the context runs flow jobs.
 
-When the flow unit moves to another context, it waits for its own pipeline to drain but not for write responses. The next context's reads go ahead while the previous context's field writes and its save are still outstanding, because they never touch the same addresses. The unit counts its outstanding writes per context, and a read waits for them only where it reads back what that context wrote:
+When the flow unit moves to another context, it waits for its own pipeline to drain but not for write responses. The next context's reads go ahead while the previous context's field writes and its save are still outstanding, so two contexts must not share a save area, a scratch area or an output field. The unit counts its outstanding writes per context, and a read waits for them only where it reads back what that context wrote:
 
 * a restore reads the save area only after every write of its context has been acknowledged, the save among them;
 * the first row of a level below the top reads the coarser field only after every write of its context has been acknowledged.
