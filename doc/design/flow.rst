@@ -91,17 +91,17 @@ A restored block whose first two words do not match the start releases ``SEG_ERR
 Switch cost
 -----------
 
-A switch costs the drain of the pipeline (nothing at a row boundary), the save beat (one cycle), the restore read (one read latency) and a fuller reload of the I rows, because the line buffer holds one context. The J cache lines of the resumed context are mostly still there. ``flow_switch_cost`` in ``make test`` times the level-0 rows of a 1080x32 job, 270 blocks wide, under a fixed 200-cycle latency, once uninterrupted and once with a row of another job before each row. The figures are means over the 7 rows after level 0's first.
+A switch costs the drain of the pipeline (nothing at a row boundary), the save beat (one cycle), the restore read (one read latency) and a fuller reload of the I rows, because the line buffer holds one context. The J cache lines of the resumed context are mostly still there. ``flow_switch_cost`` in ``make test`` times the level-0 rows of a 1080x32 job, 270 blocks wide, under a fixed 200-cycle latency, once uninterrupted and once with a row of another job before each row. The figures are means over the 7 rows after level 0's first, in the two simulators.
 
 ====================================================  ==================  ==================
 Level-0 row of 270 blocks, 200-cycle latency          continued           after a switch
 ====================================================  ==================  ==================
-cycles from start to release                          5,582               5,819
+cycles from start to release                          5,582 to 5,594      5,819 to 5,827
 J pair fills                                          29                  30
 I row bursts                                          14                  63
 ====================================================  ==================  ==================
 
-A switch at level 0 therefore costs 237 cycles, about 4.2% of one full-width level-0 row. The best-effort quantum keeps this under 5% when it holds at least 4,740 cycles of flow work. In bytes, the reload of the I rows adds about 12 KiB of reads to the first row after a switch, and a quantum charged in bytes must allow for it.
+A switch at level 0 therefore costs 233 to 237 cycles, about 4.2% of one full-width level-0 row. The best-effort quantum keeps this under 5% when it holds at least 4,740 cycles of flow work. The same testbench on the design that drained and refilled the J cache at every switch measured 934 cycles a switch and 97 J fills in the first row after it. In bytes, the reload of the I rows adds about 12 KiB of reads to the first row after a switch, and a quantum charged in bytes must allow for it.
 
 Stop and errors
 ===============
