@@ -101,7 +101,7 @@ J pair fills                                          29                  30
 I row bursts                                          14                  63
 ====================================================  ==================  ==================
 
-A switch at level 0 therefore costs 233 to 237 cycles, about 4.2% of one full-width level-0 row. The best-effort quantum keeps this under 5% when it holds at least 4,740 cycles of flow work. The same testbench on the design that drained and refilled the J cache at every switch measured 934 cycles a switch and 97 J fills in the first row after it. In bytes, the reload of the I rows adds about 12 KiB of reads to the first row after a switch, and a quantum charged in bytes must allow for it.
+A switch at level 0 therefore costs 233 to 237 cycles, about 4.2% of one full-width level-0 row. The best-effort quantum keeps this under 5% when it holds at least 4,740 cycles of flow work. In bytes, the reload of the I rows adds about 12 KiB of reads to the first row after a switch, and a quantum charged in bytes must allow for it.
 
 Stop and errors
 ===============
