@@ -2,7 +2,7 @@
 // it continues the position we hold, saves another context and restores its
 // own, or opens a new job, and then step the datapath through one block row.
 // A switch waits for the gradient unit and solver to drain but not for write
-// responses: only a restore waits for its own context's writes to return, and
+// responses. Only a restore waits for its own context's writes to return, and
 // a segment completes once every burst it closed is acknowledged.
 module asw_flow_segment
   import asw_pkg::*;
