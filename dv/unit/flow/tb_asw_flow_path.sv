@@ -129,6 +129,7 @@ module tb_asw_flow_path;
   int latency_max;
   int latency_fixed;
   int write_latency_extra;
+  bit write_stall;
   bit error_reads;
   longint error_low;
   longint error_high;
@@ -257,7 +258,7 @@ module tb_asw_flow_path;
 
   always @(negedge clk) begin
     for (int p = 0; p < READ_PORTS; p++) rd_req_ready[p] = rst_n && $urandom_range(99) < 80;
-    wr_req_ready  = rst_n && $urandom_range(99) < 80;
+    wr_req_ready  = rst_n && !write_stall && $urandom_range(99) < 80;
     wr_beat_ready = rst_n && $urandom_range(99) < 80;
   end
 
@@ -548,6 +549,7 @@ module tb_asw_flow_path;
     latency_max = 200;
     latency_fixed = 4;
     write_latency_extra = 0;
+    write_stall = 1'b0;
     j_fills = 0;
     i_reads = 0;
     error_reads = 1'b0;
@@ -797,6 +799,32 @@ module tb_asw_flow_path;
         alternate(3, 0, 2, 1);
         check_finished(2);
         check_finished(3);
+      end
+      "stop_incoming": begin
+        // The write port is held, so the first job's save is still queued in the
+        // unit when the second context is stopped in its first row. The first job's
+        // restore must wait until the save has been written.
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        write_stall = 1'b1;
+        fork
+          run_segment(job_ctx[1], 0, SEG_STOPPED);
+          begin
+            do @(negedge clk); while (!u_flow.save_valid);
+            stop_context(job_ctx[1]);
+          end
+        join
+        fork
+          run_segment(job_ctx[0], 3, SEG_DONE);
+          begin
+            repeat (600) @(negedge clk);
+            if (release_seen) fail("the restore did not wait for the queued save");
+            write_stall = 1'b0;
+          end
+        join
+        reset_context(job_ctx[1]);
+        alternate(0, 4, 1, 0);
+        check_finished(0);
+        check_finished(1);
       end
       "switch_cost": begin
         // Level-0 rows of the 1080-wide job under a fixed 200-cycle latency,
