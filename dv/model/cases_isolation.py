@@ -15,8 +15,8 @@ from asw_model import ctx_reg
 # estimates, so they change here whenever a row of that table is restated.
 PYRAMID_STRIP_BURSTS = 1120  # row "pyramid strip"
 PYRAMID_STRIP_CYCLES = 13_000
-FLOW_ROW_BURSTS = 250  # row "flow block row"
-FLOW_ROW_CYCLES = 6_500
+FLOW_ROW_BURSTS = 211  # row "flow block row"
+FLOW_ROW_CYCLES = 7_000
 SCATTER_ROW_BURSTS = 13  # row "scatter block row"
 SCATTER_ROW_CYCLES = 600
 
