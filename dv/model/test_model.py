@@ -382,7 +382,7 @@ def test_deadline_choice():
 def test_blocking_term_table():
     # Rows of the blocking term table for L = 200; a boosted context's own quotas do not matter
     for bursts, cycles, expected in ((132, 600, 2424), (780, 8640, 18_464), (1120, 13_000, 27_024),
-                                     (250, 6500, 9724), (13, 300, 524)):
+                                     (211, 7000, 9824), (13, 300, 524)):
         for reads, writes in ((0, 0), (1, 1), (1, 0), (8, 8), (32, 16), (63, 31)):
             assert model.blocking_term(reads, writes, 200, bursts, cycles) == expected
     assert model.blocking_term(1, 1, 200) == 2424
