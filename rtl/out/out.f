@@ -1,4 +1,6 @@
 rtl/out/asw_out_tracker.sv
+rtl/out/asw_out_strip_fill.sv
+rtl/out/asw_out_strip_issue.sv
 rtl/out/asw_out_strip.sv
 rtl/out/asw_out_stream_pkg.sv
 rtl/out/asw_out_stream_write.sv

@@ -722,7 +722,7 @@ module tb_asw_out_strip;
       last_request_valid = req_valid;
       last_request_taken = req_valid && req_ready;
       if (req_valid && req_ready) take_request();
-      if (pixel_valid && !pixel_ready && u_dut.fill_valid_r) room_stalls++;
+      if (pixel_valid && !pixel_ready && u_dut.u_fill.fill_valid_r) room_stalls++;
       if (pixel_valid && pixel_ready) begin
         pixel_accepted = 1'b1;
         beats_accepted++;
