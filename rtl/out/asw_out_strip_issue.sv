@@ -104,6 +104,7 @@ module asw_out_strip_issue
     return index;
   endfunction
 
+  // Tracker events
   logic                segment_drop;
   ctx_t                segment_drop_ctx;
   record_t             segment_drop_record;
