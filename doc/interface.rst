@@ -41,7 +41,7 @@ Port                 Dir    Width  Function
 ``i_pprot``          in     3      APB4 protection, ignored
 ``o_prdata``         out    32     APB4 read data
 ``o_pready``         out    1      APB4 ready, high from the second cycle after reset
-``o_pslverr``        out    1      APB4 error, see Registers
+``o_pslverr``        out    1      APB4 error, registered, see Registers
 ``o_awvalid``        out    1      AXI4 write address valid
 ``i_awready``        in     1
 ``o_awid``           out    6      {context, write stream}

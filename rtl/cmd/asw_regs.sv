@@ -378,16 +378,18 @@ module asw_regs
       error_r <= 1'b0;
     end else begin
       pready_r <= 1'b1;
+      error_r <= capture && access_error;
       if (capture) begin
         read_data_r <= i_pwrite ? '0 : read_value;
-        error_r <= access_error;
       end
     end
   end
 
+  // PSLVERR is taken from error_r alone to keep i_psel off the output path. The register is set only
+  // in the cycle after a capture, which is the access phase of a refused access.
   assign o_pready = pready_r && i_rst_n;
   assign o_prdata = read_data_r;
-  assign o_pslverr = access && error_r;
+  assign o_pslverr = error_r;
 
   // Write strobes
   assign write_global = write && is_global;
