@@ -378,7 +378,7 @@ module asw_regs
       error_r <= 1'b0;
     end else begin
       pready_r <= 1'b1;
-      error_r <= capture && access_error;
+      error_r  <= capture && access_error;
       if (capture) begin
         read_data_r <= i_pwrite ? '0 : read_value;
       end
