@@ -1250,11 +1250,23 @@ module asw_tb;
 
   a_known_outputs :
   assert property (@(posedge clk) rst_n |-> !$isunknown(
-      {awvalid, wvalid, arvalid, bready, rready, pready, irq, tvalid, grant_ready, hdr_valid}
+      {
+        awvalid,
+        wvalid,
+        arvalid,
+        bready,
+        rready,
+        pready,
+        pslverr,
+        irq,
+        tvalid,
+        grant_ready,
+        hdr_valid
+      }
   ))
   else begin
     assertion_errors++;
-    $error("a valid, ready or o_irq output is unknown outside reset");
+    $error("a valid, ready, o_pslverr or o_irq output is unknown outside reset");
   end
 `endif
 

@@ -1,6 +1,3 @@
-dv/tb/asw_axi_mem.sv
-dv/tb/asw_apb_bfm.sv
-dv/tb/asw_stream_sink.sv
-dv/tb/asw_tb.sv
+-f dv/tb/tb_ports.f
 -f dv/formal/axi_checks.f
 -f dv/formal/sched_checks.f

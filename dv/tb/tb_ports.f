@@ -1,0 +1,4 @@
+dv/tb/asw_axi_mem.sv
+dv/tb/asw_apb_bfm.sv
+dv/tb/asw_stream_sink.sv
+dv/tb/asw_tb.sv
