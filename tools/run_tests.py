@@ -2,6 +2,7 @@
 """Run the testbench list under Poppy or Verilator and report one line per test."""
 import argparse
 import concurrent.futures
+import glob
 import hashlib
 import os
 import shlex
@@ -56,6 +57,19 @@ TB_FILES = {
     "mv": ["rtl/asw_mv.f", "dv/tb/tb.f"],
 }
 TB_DEFINES = {"flow": [], "mv": ["+define+ASW_TB_MV"]}
+TOPS = {"flow": "asw_flow_top", "mv": "asw_mv_top"}
+
+
+def netlist_files(variant, netlist_dir):
+    """Synthesized top, RAM macro models, ASAP7 cell models and the testbench without its binds."""
+    top = TOPS[variant]
+    cell_dir = os.path.join(os.environ.get("FLOW_HOME", ""), "platforms/asap7/verilog/stdcell")
+    cells = sorted(glob.glob(os.path.join(cell_dir, "asap7sc7p5t_*_RVT_*.v")))
+    files = [os.path.join(netlist_dir, top, top + ".v"), os.path.join(cell_dir, "empty.v")]
+    missing = [path for path in files if not os.path.exists(path)]
+    if not cells:
+        missing.append(os.path.join(cell_dir, "asap7sc7p5t_*_RVT_*.v"))
+    return files + cells + ["rtl/common/macros/macros.f", "dv/tb/tb_ports.f"], missing
 
 
 def run(cmd, log, timeout, cwd=ROOT):
@@ -90,7 +104,7 @@ def verilator_build(name, top, files, defines, args, log):
 
 def simulate(test, args, exe=None):
     build = args.build
-    logdir = os.path.join(build, "logs", args.sim)
+    logdir = os.path.join(build, "logs", args.sim + ("_netlist" if args.netlist else ""))
     os.makedirs(logdir, exist_ok=True)
     log = os.path.join(logdir, test["name"] + ".log")
     if os.path.exists(log):
@@ -102,6 +116,10 @@ def simulate(test, args, exe=None):
         generators = [[sys.executable, "dv/model/gen_case.py", test["name"], case_dir]]
         files, top = TB_FILES[test["variant"]], "asw_tb"
         defines = TB_DEFINES[test["variant"]]
+        if args.netlist:
+            files, missing = netlist_files(test["variant"], args.netlist)
+            if missing:
+                return test["name"], "ERROR", "missing " + " ".join(missing), time.time() - start
     else:
         generators = [[sys.executable, script, case_dir] for script in test["gen"]]
         files, top, defines = test["files"], test["top"], []
@@ -116,6 +134,8 @@ def simulate(test, args, exe=None):
                "--cache", os.path.join(build, "poppy_cache")]
         if args.random_state:
             cmd += ["--two-state=random:%d" % args.seed, "--two-state-module", args.random_state]
+        if args.netlist:
+            cmd += ["-nospecify"]
         cmd += defines + file_args(files) + plus
         status = run(cmd, log, args.timeout)
     else:
@@ -160,8 +180,14 @@ def main():
     parser.add_argument("--coverage", default="",
                         help="Verilator only: build with line and branch coverage, one file a test in DIR")
     parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--netlist", default="",
+                        help="Poppy only: run top-level cases on the netlists DIR/TOP/TOP.v from X")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
+    if args.netlist:
+        if args.sim != "poppy" or args.random_state:
+            raise SystemExit("--netlist needs --sim poppy and no --random-state")
+        args.netlist = os.path.abspath(args.netlist)
     if args.coverage:
         if args.sim != "verilator":
             raise SystemExit("--coverage needs --sim verilator")
@@ -178,6 +204,8 @@ def main():
         missing = set(args.only) - {t["name"] for t in tests}
         if missing:
             raise SystemExit("unknown tests: " + " ".join(sorted(missing)))
+    if args.netlist and any(t["kind"] != "case" for t in tests):
+        raise SystemExit("--netlist runs top-level cases only")
     known = read_known(args.known)
 
     executables = {}

@@ -40,10 +40,34 @@ elab-run:
 mutants-run:
 	python3 dv/mutants/run_mutants.py --runner "$(RUN_TESTS) --sim $(SIMULATOR) --jobs 1"
 
-# Synthesis of the integrated core at 575 MHz
-synth-run:
-	mkdir -p build/synth
-	TMPDIR=/tmp gatesyn tools/synth.tcl $(SYNTH_TOP) build/synth >build/synth/synth.log 2>&1; \
-	  status=$$?; tail -n 20 build/synth/synth.log; exit $$status
+# Synthesis of each top at 575 MHz into build/synth/TOP. The summary takes the
+# FLOW-040 note of each run; a run without one fails.
+SYNTH_TOPS ?= $(TOPS)
+SYNTH_SPARE_PS := 174
 
-.PHONY: sim-test verilator-test coverage-run throughput-run long-run elab-run mutants-run synth-run
+$(addprefix synth-,$(TOPS)): synth-%:
+	@mkdir -p build/synth/$*
+	@echo "synth $*"
+	@TMPDIR=/tmp gatesyn tools/synth.tcl $* build/synth/$* >build/synth/$*/synth.log 2>&1 || \
+	  { tail -n 20 build/synth/$*/synth.log; exit 1; }
+
+synth-run: $(addprefix synth-,$(SYNTH_TOPS))
+	@status=0; for top in $(SYNTH_TOPS); do \
+	  note=$$(grep -h '\[FLOW-040\]' build/synth/$$top/synth.log | tail -n 1); \
+	  spare=$$(echo "$$note" | sed -n 's/.* met with \([0-9]*\) ps to spare.*/\1/p'); \
+	  echo "$$top: $${note:-no FLOW-040 note}"; \
+	  if [ -z "$$spare" ] || [ "$$spare" -lt $(SYNTH_SPARE_PS) ]; then \
+	    echo "MISS $$top: less than $(SYNTH_SPARE_PS) ps to spare"; status=1; \
+	  fi; \
+	done; exit $$status
+
+# Gate-level runs outside CI: one top-level case on each netlist of make synth,
+# started from X with the RAM macro and ASAP7 cell models
+GATE_CASES := identity_copy stream_channels
+GATE_TIMEOUT ?= 14400
+
+gate-run:
+	$(RUN_TESTS) --sim poppy --netlist build/synth --only $(GATE_CASES) --jobs 2 --timeout $(GATE_TIMEOUT)
+
+.PHONY: sim-test verilator-test coverage-run throughput-run long-run elab-run mutants-run synth-run gate-run \
+  $(addprefix synth-,$(TOPS))
