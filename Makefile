@@ -1,10 +1,9 @@
 # Anandpur-ASW build and test targets
 TOPS := asw_flow_top asw_mv_top
-SYNTH_TOP ?= asw_flow_top
 
 include tools/tools.mk
 
-.PHONY: all ci coverage lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab formal mutants mutant-proofs throughput long synth clean
+.PHONY: all ci coverage lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab formal mutants mutant-proofs throughput long synth gate clean
 
 all: lint test elab
 
@@ -76,6 +75,9 @@ throughput: throughput-run
 long: long-run
 
 synth: synth-run
+
+# The synthesized netlists of make synth in the simulator (outside CI)
+gate: gate-run
 
 clean:
 	rm -rf build
