@@ -23,16 +23,16 @@ proc read_list {path} {
 foreach lib [lsort [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_*.lib*]] {
   read_liberty $lib
 }
-foreach lib [lsort [glob -nocomplain $lib_dir/fakeram7_*.lib]] {
-  read_liberty $lib
-}
 
+# Macros stay black boxes with the timing of their Liberty files: the simulation
+# models only give the ports
 set variant [string map {_top ""} $top]
-# Macros stay black boxes: their simulation models only give the ports
 set macro_files [read_list rtl/common/macros/macros.f]
 set blackboxes {}
 foreach file $macro_files {
-  lappend blackboxes -blackbox [file rootname [file tail $file]]
+  set macro [file rootname [file tail $file]]
+  read_liberty $lib_dir/$macro.lib
+  lappend blackboxes -blackbox $macro
 }
 read_rtl -top $top -ignore_assertions -define ASW_ASAP7_MACROS {*}$blackboxes \
   {*}$macro_files {*}[read_list rtl/$variant.f]
