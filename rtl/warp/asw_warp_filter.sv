@@ -28,6 +28,7 @@ module asw_warp_filter
   localparam int WEIGHT_FULL = 256;
   localparam int ROW_SUM_W = CHANNEL_W + FRAC_W;
   localparam int AREA_W = ROW_SUM_W + FRAC_W + 1;
+  localparam int WEIGHT_LOW_W = 4;
   localparam int ROUND_BIT = 15;
   localparam int RESULT_SHIFT = 16;
   localparam int RGBA8_W = 8;
@@ -135,11 +136,12 @@ module asw_warp_filter
     end
   end
 
-  // Vertical products, 18x9 each
-  logic                                         valid_f3_r;
-  beat_meta_t                                   meta_f3_r;
-  texel_format_e                                format_f3_r;
-  area_t         [LANES-1:0][CHANNELS-1:0][1:0] product_f3_r;
+  // Vertical products, 18x9 each. Each is kept as two partial products, by the low four and the
+  // high five weight bits, which the rounding stage adds up, to keep the multiply within a stage.
+  logic                                              valid_f3_r;
+  beat_meta_t                                        meta_f3_r;
+  texel_format_e                                     format_f3_r;
+  area_t         [LANES-1:0][CHANNELS-1:0][1:0][1:0] product_f3_r;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
@@ -147,8 +149,14 @@ module asw_warp_filter
       format_f3_r <= format_f2_r;
       for (int l = 0; l < LANES; l++) begin
         for (int c = 0; c < CHANNELS; c++) begin
-          product_f3_r[l][c][0] <= area_t'(row_f2_r[l][c][0]) * area_t'(row_weight_f2_r[l][0]);
-          product_f3_r[l][c][1] <= area_t'(row_f2_r[l][c][1]) * area_t'(row_weight_f2_r[l][1]);
+          for (int row = 0; row < 2; row++) begin
+            weight_t weight;
+            weight = row_weight_f2_r[l][row];
+            product_f3_r[l][c][row][0] <= area_t'(row_f2_r[l][c][row])
+                * area_t'(weight[WEIGHT_LOW_W-1:0]);
+            product_f3_r[l][c][row][1] <= area_t'(row_f2_r[l][c][row])
+                * area_t'(weight[FRAC_W:WEIGHT_LOW_W]);
+          end
         end
       end
     end
@@ -165,7 +173,9 @@ module asw_warp_filter
         channel_t [CHANNELS-1:0] value;
         for (int c = 0; c < CHANNELS; c++) begin
           area_t sum;
-          sum      = product_f3_r[l][c][0] + product_f3_r[l][c][1] + area_t'(1 << ROUND_BIT);
+          sum = product_f3_r[l][c][0][0] + (product_f3_r[l][c][0][1] << WEIGHT_LOW_W)
+              + product_f3_r[l][c][1][0] + (product_f3_r[l][c][1][1] << WEIGHT_LOW_W)
+              + area_t'(1 << ROUND_BIT);
           value[c] = channel_t'(sum >> RESULT_SHIFT);
         end
         beat_f4_r.pixels[l] <= pack(value, format_f3_r);
