@@ -79,7 +79,7 @@ Payload field         Bits   Meaning
 slot                  94     parameter slot of the strip-run
 ====================  =====  ==============================================
 
-The filter treats every channel as ten bits. The horizontal products (10x9) take one stage, the row sums the next, and the vertical products (18x9) a stage of their own before the rounding and packing in the source format. The weights 256 - ax and 256 - ay are formed a stage ahead of their products.
+The filter treats every channel as ten bits. The horizontal products (10x9) take one stage, the row sums the next, and the vertical products (18x9) a stage of their own before the rounding and packing in the source format. Each vertical product is kept as two partial products, by the low four and the high five weight bits, and the rounding stage adds the four of a channel with the rounding constant. The weights 256 - ax and 256 - ay are formed a stage ahead of their products.
 
 Stall and drain
 ===============
