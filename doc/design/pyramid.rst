@@ -21,7 +21,7 @@ Read order and feed
 
 The strip is read by strip column, 8 input pixels wide and 19 rows deep, from left to right. The planner (``asw_pyr_read``) sends one burst for each tile of a column with only the rows that the strip needs. A colour tile row is one 32-byte beat, so the burst covers beats ``R0 mod 8`` to ``R1 mod 8`` of that tile. A luma tile holds four rows a beat, so the first and last beats may carry rows that the feeder skips. A column of a level-0 strip away from the frame edges is four bursts of 2, 8, 8 and 1 beats.
 
-Every burst reserves its beats in a FIFO of 256 beats (``asw_fifo_ram``) before it is requested, so completions always have room. Completions of one port come back in request order, and the unit runs one context at a time, so beats need no tag. Colour beats pass the completion register and two conversion stages, the weighted sums and then the shift and clamp, before they are stored as 8 bytes of luma.
+Every burst reserves its beats in a FIFO of 256 beats (``asw_fifo_ram``) before it is requested, so completions always have room. Completions of one port come back in request order, and the unit runs one context at a time, so beats need no tag. Colour beats are converted to luma one cycle after they arrive and stored as 8 bytes.
 
 The feeder gives the filter one row of 8 pixels a cycle, taking a new row from the FIFO where the sequence above moves on and repeating the held row at the frame edges. After the last column it feeds one column of zeros, which flushes the horizontal filter. A column is started only when the tile FIFO on the write side has room for two tiles.
 

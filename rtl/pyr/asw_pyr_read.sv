@@ -44,46 +44,32 @@ module asw_pyr_read
 
   localparam int OUTSTANDING_W = BEAT_COUNT_W + 1;
 
-  localparam int LUMA_SUM_W = 19;
-
   typedef logic [BEAT_COUNT_W-1:0] beat_count_t;
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
-  typedef logic [LANES_IN-1:0][LUMA_SUM_W-1:0] luma_sums_t;
-  typedef logic [LANES_IN-1:0][2:0][9:0] colours_t;
 
-  // Red, green and blue of one colour beat (one tile row of eight texels), ten bits each
-  function automatic colours_t split_colours(beat_t beat, texel_format_e format);
-    colours_t colours;
-    for (int lane = 0; lane < LANES_IN; lane++) begin
-      logic [29:0] texel;
-      texel = beat[32*lane+:30];
-      for (int colour = 0; colour < 3; colour++) begin
-        if (format == FMT_RGB10A2) colours[lane][colour] = texel[10*colour+:10];
-        else colours[lane][colour] = {2'b00, texel[8*colour+:8]};
-      end
-    end
-    return colours;
-  endfunction
-
-  // Weighted sums, rounding included
-  function automatic luma_sums_t colour_sums(colours_t colours, logic ten_bit);
-    luma_sums_t sums;
-    for (int lane = 0; lane < LANES_IN; lane++) begin
-      sums[lane] = LUMA_SUM_W'(77) * LUMA_SUM_W'(colours[lane][0])
-          + LUMA_SUM_W'(150) * LUMA_SUM_W'(colours[lane][1])
-          + LUMA_SUM_W'(29) * LUMA_SUM_W'(colours[lane][2])
-          + (ten_bit ? LUMA_SUM_W'(512) : LUMA_SUM_W'(128));
-    end
-    return sums;
-  endfunction
-
-  // Luma of the rounded sums
-  function automatic luma_row_t sums_to_luma(luma_sums_t sums, logic ten_bit);
+  // Luma of one colour beat (one tile row of eight texels)
+  function automatic luma_row_t colour_to_luma(beat_t beat, texel_format_e format);
     luma_row_t row;
     for (int lane = 0; lane < LANES_IN; lane++) begin
-      logic [9:0] luma;
-      if (ten_bit) luma = 10'(sums[lane] >> 10);
-      else luma = 10'(sums[lane] >> 8);
+      logic [29:0] texel;
+      logic [ 9:0] red;
+      logic [ 9:0] green;
+      logic [ 9:0] blue;
+      logic [19:0] sum;
+      logic [ 9:0] luma;
+      texel = beat[32*lane+:30];
+      if (format == FMT_RGB10A2) begin
+        red   = texel[9:0];
+        green = texel[19:10];
+        blue  = texel[29:20];
+      end else begin
+        red   = {2'b00, texel[7:0]};
+        green = {2'b00, texel[15:8]};
+        blue  = {2'b00, texel[23:16]};
+      end
+      sum = 20'd77 * 20'(red) + 20'd150 * 20'(green) + 20'd29 * 20'(blue);
+      if (format == FMT_RGB10A2) luma = 10'((sum + 20'd512) >> 10);
+      else luma = 10'((sum + 20'd128) >> 8);
       // Full-scale RGB10A2 white gives 256, which is held at 255
       row[lane] = (luma > 10'd255) ? 8'hFF : luma[7:0];
     end
@@ -174,44 +160,27 @@ module asw_pyr_read
   assign o_rd_req = req_r;
   assign o_reads_idle = !req_valid_r && outstanding_r == '0;
 
-  // Completions, converted to luma over the next two cycles: weighted sums, then the shift and
-  // clamp. The colours are split on the way in, so the sums do not wait for the strip's format.
-  logic       cpl_valid_r;
-  beat_t      cpl_data_r;
-  colours_t   cpl_colours_r;
-  logic       cpl_ten_bit_r;
-  logic       sum_valid_r;
-  beat_t      sum_data_r;
-  luma_sums_t sums_r;
-  logic       sum_ten_bit_r;
-  logic       push_valid_r;
-  beat_t      push_data_r;
-  logic       error_r;
+  // Completions, converted to luma a cycle later
+  logic  cpl_valid_r;
+  beat_t cpl_data_r;
+  logic  push_valid_r;
+  beat_t push_data_r;
+  logic  error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cpl_valid_r   <= 1'b0;
-      cpl_data_r    <= '0;
-      cpl_colours_r <= '0;
-      cpl_ten_bit_r <= 1'b0;
-      sum_valid_r   <= 1'b0;
-      sum_data_r    <= '0;
-      sums_r        <= '0;
-      sum_ten_bit_r <= 1'b0;
-      push_valid_r  <= 1'b0;
-      push_data_r   <= '0;
-      error_r       <= 1'b0;
+      cpl_valid_r  <= 1'b0;
+      cpl_data_r   <= '0;
+      push_valid_r <= 1'b0;
+      push_data_r  <= '0;
+      error_r      <= 1'b0;
     end else begin
       cpl_valid_r <= i_rd_cpl_valid && i_rd_cpl.status == CPL_OK && !i_abort;
       cpl_data_r <= i_rd_cpl.data;
-      cpl_colours_r <= split_colours(i_rd_cpl.data, i_strip.format);
-      cpl_ten_bit_r <= i_strip.format == FMT_RGB10A2;
-      sum_valid_r <= cpl_valid_r && !i_abort;
-      sum_data_r <= cpl_data_r;
-      sums_r <= colour_sums(cpl_colours_r, cpl_ten_bit_r);
-      sum_ten_bit_r <= cpl_ten_bit_r;
-      push_valid_r <= sum_valid_r && !i_abort;
-      push_data_r <= i_strip.colour ? beat_t'(sums_to_luma(sums_r, sum_ten_bit_r)) : sum_data_r;
+      push_valid_r <= cpl_valid_r && !i_abort;
+      push_data_r <= i_strip.colour ? beat_t'(colour_to_luma(
+          cpl_data_r, i_strip.format
+      )) : cpl_data_r;
       if (i_strip_start) error_r <= 1'b0;
       else if (i_rd_cpl_valid && i_rd_cpl.status != CPL_OK) error_r <= 1'b1;
     end
