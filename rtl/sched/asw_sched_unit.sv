@@ -1,10 +1,11 @@
 // Segment choice and job bookkeeping for one unit.
 //
 // We keep, for every context, the job's next segment, a suspended strip's
-// resume point and the completions still owed. Deadline candidates go through
-// a pipelined comparison tree and best-effort candidates through deficit round
-// robin. A choice is made once the unit has been free long enough for the tree
-// to see the state left by the release, so every start uses a settled snapshot.
+// resume point and the completions still owed. Deadline candidates are ordered
+// by pipelined pairwise comparators and best-effort candidates by deficit round
+// robin. A choice is made once the unit has been free long enough for the
+// comparators to see the state left by the release, so every start uses a
+// settled snapshot.
 module asw_sched_unit
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -46,7 +47,7 @@ module asw_sched_unit
   localparam bit HAS_STREAM = IS_WARP && (VARIANT == VARIANT_MV);
   localparam int HALF_W = 32;
   localparam int AGE_W = 2;
-  localparam int TREE_DEPTH = 1 + 2 * $clog2(NUM_CTX);
+  localparam int EDF_DEPTH = 2;
 
   // Per-context job state
   logic       [     NUM_CTX-1:0]                    open_r;
@@ -83,7 +84,7 @@ module asw_sched_unit
   logic                                             boost_r;
   logic       [     NUM_CTX-1:0]                    leftover_r;
   logic       [     NUM_CTX-1:0]                    drain_boost_r;
-  logic       [  TREE_DEPTH-1:0][      NUM_CTX-1:0] dl_history_r;
+  logic       [   EDF_DEPTH-1:0][      NUM_CTX-1:0] dl_history_r;
   logic       [     NUM_CTX-1:0]                    dl_candidates_r;
   logic       [     NUM_CTX-1:0]                    dl_steady;
   logic       [     NUM_CTX-1:0]                    be_candidates_r;
@@ -118,7 +119,7 @@ module asw_sched_unit
   logic [NUM_CTX-1:0] dl_candidates;
   logic [NUM_CTX-1:0] be_candidates;
   logic lock_active;
-  edf_entry_t [NUM_CTX-1:0] entries;
+  time_t [NUM_CTX-1:0] deadline;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -144,23 +145,20 @@ module asw_sched_unit
           !(lock_active && (holder_r != CTX_W'(c)) && i_deadline_class[holder_r]);
       be_candidates[c] = available[c] && !i_deadline_class[c] &&
           !(lock_active && (holder_r != CTX_W'(c)));
-      entries[c].valid = dl_candidates[c];
-      entries[c].holder = holder_valid_r && (holder_r == CTX_W'(c));
-      entries[c].ctx = CTX_W'(c);
-      entries[c].deadline = (IS_WARP && open_r[c]) ? deadline_r[c] : i_job_info[c].deadline;
+      deadline[c] = (IS_WARP && open_r[c]) ? deadline_r[c] : i_job_info[c].deadline;
     end
   end
 
-  // The tree shows the winner of the candidates of TREE_DEPTH cycles ago. A
-  // winner counts only if it has been a candidate in every cycle since, because
-  // a context that dropped out and came back may have a new job and deadline.
+  // The comparators see the deadlines of EDF_DEPTH cycles ago. A context takes
+  // part only if it has been a candidate in every cycle since, because one that
+  // dropped out and came back may have a new job and deadline.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dl_history_r <= '0;
       be_candidates_r <= '0;
       lock_pick_r <= 1'b0;
     end else begin
-      dl_history_r <= {dl_history_r[TREE_DEPTH-2:0], dl_candidates};
+      dl_history_r <= {dl_history_r[EDF_DEPTH-2:0], dl_candidates};
       be_candidates_r <= be_candidates;
       lock_pick_r <= lock_active && be_candidates[holder_r];
     end
@@ -169,8 +167,8 @@ module asw_sched_unit
   assign dl_candidates_r = dl_history_r[0];
 
   always_comb begin
-    dl_steady = '1;
-    for (int d = 0; d < TREE_DEPTH; d++) begin
+    dl_steady = dl_candidates;
+    for (int d = 0; d < EDF_DEPTH; d++) begin
       dl_steady = dl_steady & dl_history_r[d];
     end
   end
@@ -179,14 +177,15 @@ module asw_sched_unit
   logic winner_valid;
   ctx_t winner_ctx;
 
-  asw_sched_edf_tree #(
-      .N(NUM_CTX)
-  ) u_tree (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_entries(entries),
-      .o_valid  (winner_valid),
-      .o_ctx    (winner_ctx)
+  asw_sched_edf u_edf (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_deadline    (deadline),
+      .i_member      (dl_steady),
+      .i_holder_valid(holder_valid_r),
+      .i_holder      (holder_r),
+      .o_valid       (winner_valid),
+      .o_ctx         (winner_ctx)
   );
 
   // Choice
@@ -205,7 +204,7 @@ module asw_sched_unit
 
   assign free = !running_r && !choice_r && !offer_r;
   assign settled = free_count_r >= FREE_COUNT_W'(SETTLE_CYCLES);
-  assign choose_deadline = free && settled && winner_valid && dl_steady[winner_ctx];
+  assign choose_deadline = free && settled && winner_valid && dl_candidates[winner_ctx];
   assign choose_lock = free && settled && (dl_candidates_r == '0) && lock_pick_r;
   assign drr_choose = free && settled && (dl_candidates_r == '0) && !lock_pick_r;
   assign choose_best_effort = drr_choose && drr_valid;
@@ -311,7 +310,7 @@ module asw_sched_unit
       start_bytes_r <= i_ctx_bytes[start_ctx];
     end
     bytes_now_r <= i_ctx_bytes[run_ctx_r];
-    delta_r <= bytes_now_r - start_bytes_r;
+    delta_r <= BYTE_COUNT_W'(add_split(bytes_now_r, ~start_bytes_r, 1'b1));
     exhausted_r <= $signed({2'b00, delta_r}) >= live_deficit;
   end
 
@@ -484,10 +483,10 @@ module asw_sched_unit
         deadline_r[c] <= i_job_info[c].deadline;
       end else if (step_low_r[c]) begin
         {step_carry_r[c], deadline_r[c][HALF_W-1:0]} <=
-            {1'b0, deadline_r[c][HALF_W-1:0]} + {1'b0, i_job_info[c].strip_interval};
+            add_split(deadline_r[c][HALF_W-1:0], i_job_info[c].strip_interval, 1'b0);
       end else if (step_high_r[c]) begin
         deadline_r[c][2*HALF_W-1:HALF_W] <=
-            deadline_r[c][2*HALF_W-1:HALF_W] + HALF_W'(step_carry_r[c]);
+            HALF_W'(add_split(deadline_r[c][2*HALF_W-1:HALF_W], '0, step_carry_r[c]));
       end
     end
   end

@@ -1,6 +1,5 @@
 rtl/sched/asw_sched_pkg.sv
-rtl/sched/asw_sched_edf_node.sv
-rtl/sched/asw_sched_edf_tree.sv
+rtl/sched/asw_sched_edf.sv
 rtl/sched/asw_sched_drr.sv
 rtl/sched/asw_sched_late.sv
 rtl/sched/asw_sched_unit.sv
