@@ -5,12 +5,13 @@ bind asw_axi_limits asw_axi_limits_check u_limits_check (
     .i_ctx_cfg               (i_ctx_cfg),
     .i_be_read_cap           (i_be_read_cap),
     .i_be_write_cap          (i_be_write_cap),
-    .i_boost                 (i_boost),
     .i_rd_grant_valid        (i_rd_grant_valid),
     .i_rd_grant_kind         (i_rd_grant_kind),
+    .i_rd_grant_boosted      (i_rd_grant_boosted),
     .i_rd_grant_ctx          (i_rd_grant_ctx),
     .i_wr_grant_valid        (i_wr_grant_valid),
     .i_wr_grant_kind         (i_wr_grant_kind),
+    .i_wr_grant_boosted      (i_wr_grant_boosted),
     .i_wr_grant_ctx          (i_wr_grant_ctx),
     .i_rd_refund_valid       (i_rd_refund_valid),
     .i_rd_refund_ctx         (i_rd_refund_ctx),
@@ -25,5 +26,7 @@ bind asw_axi_limits asw_axi_limits_check u_limits_check (
     .i_wr_release_ctx        (i_wr_release_ctx),
     .i_wr_release_best_effort(i_wr_release_best_effort),
     .i_rd_ok                 (o_rd_ok),
-    .i_wr_ok                 (o_wr_ok)
+    .i_wr_ok                 (o_wr_ok),
+    .i_rd_boost_ok           (o_rd_boost_ok),
+    .i_wr_boost_ok           (o_wr_boost_ok)
 );

@@ -9,12 +9,13 @@ module asw_axi_limits_check
     input ctx_cfg_t    [NUM_CTX-1:0] i_ctx_cfg,
     input logic        [        5:0] i_be_read_cap,
     input logic        [        4:0] i_be_write_cap,
-    input logic        [NUM_CTX-1:0] i_boost,
     input logic                      i_rd_grant_valid,
     input grant_kind_e               i_rd_grant_kind,
+    input logic                      i_rd_grant_boosted,
     input ctx_t                      i_rd_grant_ctx,
     input logic                      i_wr_grant_valid,
     input grant_kind_e               i_wr_grant_kind,
+    input logic                      i_wr_grant_boosted,
     input ctx_t                      i_wr_grant_ctx,
     input logic                      i_rd_refund_valid,
     input ctx_t                      i_rd_refund_ctx,
@@ -29,7 +30,9 @@ module asw_axi_limits_check
     input ctx_t                      i_wr_release_ctx,
     input logic                      i_wr_release_best_effort,
     input logic        [NUM_CTX-1:0] i_rd_ok,
-    input logic        [NUM_CTX-1:0] i_wr_ok
+    input logic        [NUM_CTX-1:0] i_wr_ok,
+    input logic        [NUM_CTX-1:0] i_rd_boost_ok,
+    input logic        [NUM_CTX-1:0] i_wr_boost_ok
 );
 
   typedef logic [RD_COUNT_W:0] count_t;
@@ -83,7 +86,8 @@ module asw_axi_limits_check
     end
   end
 
-  // Limits in force, with values above the global limits acting as those
+  // Limits in force, with values above the global limits acting as those. A boosted grant has
+  // the global limits as its quotas.
   function automatic count_t clamp(count_t value, count_t limit);
     return (value > limit) ? limit : value;
   endfunction
@@ -95,10 +99,8 @@ module asw_axi_limits_check
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      read_quota[c] = i_boost[c] ? count_t'(MAX_READS) :
-          clamp(count_t'(i_ctx_cfg[c].read_quota), count_t'(MAX_READS));
-      write_quota[c] = i_boost[c] ? count_t'(MAX_WRITES) :
-          clamp(count_t'(i_ctx_cfg[c].write_quota), count_t'(MAX_WRITES));
+      read_quota[c]  = clamp(count_t'(i_ctx_cfg[c].read_quota), count_t'(MAX_READS));
+      write_quota[c] = clamp(count_t'(i_ctx_cfg[c].write_quota), count_t'(MAX_WRITES));
     end
     read_cap  = clamp(count_t'(i_be_read_cap), count_t'(MAX_READS));
     write_cap = clamp(count_t'(i_be_write_cap), count_t'(MAX_WRITES));
@@ -110,7 +112,6 @@ module asw_axi_limits_check
   count_t [NUM_CTX-1:0] write_quota_r;
   count_t               read_cap_r;
   count_t               write_cap_r;
-  logic   [NUM_CTX-1:0] boost_r;
   count_t               rd_done_r;
   count_t               wr_done_r;
   logic                 primed_r;
@@ -121,7 +122,6 @@ module asw_axi_limits_check
       write_quota_r <= '0;
       read_cap_r    <= '0;
       write_cap_r   <= '0;
-      boost_r       <= '0;
       rd_done_r     <= '0;
       wr_done_r     <= '0;
       primed_r      <= 1'b0;
@@ -130,7 +130,6 @@ module asw_axi_limits_check
       write_quota_r <= write_quota;
       read_cap_r    <= read_cap;
       write_cap_r   <= write_cap;
-      boost_r       <= i_boost;
       rd_done_r     <= rd_done;
       wr_done_r     <= wr_done;
       primed_r      <= 1'b1;
@@ -145,18 +144,20 @@ module asw_axi_limits_check
   logic boost_ok;
 
   assign global_ok = rd_total_r <= count_t'(MAX_READS) && wr_total_r <= count_t'(MAX_WRITES);
-  assign read_quota_ok = !(rd_counted && primed_r &&
-      read_quota[i_rd_grant_ctx] == read_quota_r[i_rd_grant_ctx]) ||
-      rd_count_r[i_rd_grant_ctx] < read_quota[i_rd_grant_ctx];
-  assign write_quota_ok = !(wr_counted && primed_r &&
-      write_quota[i_wr_grant_ctx] == write_quota_r[i_wr_grant_ctx]) ||
-      wr_count_r[i_wr_grant_ctx] < write_quota[i_wr_grant_ctx];
+  assign read_quota_ok = !(rd_counted && primed_r) ||
+      (i_rd_grant_boosted ? rd_count_r[i_rd_grant_ctx] < count_t'(MAX_READS) :
+       read_quota[i_rd_grant_ctx] != read_quota_r[i_rd_grant_ctx] ||
+       rd_count_r[i_rd_grant_ctx] < read_quota[i_rd_grant_ctx]);
+  assign write_quota_ok = !(wr_counted && primed_r) ||
+      (i_wr_grant_boosted ? wr_count_r[i_wr_grant_ctx] < count_t'(MAX_WRITES) :
+       write_quota[i_wr_grant_ctx] != write_quota_r[i_wr_grant_ctx] ||
+       wr_count_r[i_wr_grant_ctx] < write_quota[i_wr_grant_ctx]);
   assign read_cap_ok = !(rd_grant_best_effort && primed_r && read_cap == read_cap_r) ||
       rd_best_effort_r < read_cap;
   assign write_cap_ok = !(wr_grant_best_effort && primed_r && write_cap == write_cap_r) ||
       wr_best_effort_r < write_cap;
 
-  // A boosted context is held back only by the global limits. Releases reach the limits one
+  // A boosted request is held back only by the global limits. Releases reach the limits one
   // cycle late, so the free slots are counted with the releases of the cycle before.
   logic read_free;
   logic write_free;
@@ -167,8 +168,8 @@ module asw_axi_limits_check
   always_comb begin
     boost_ok = 1'b1;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (primed_r && i_boost[c] && boost_r[c]) begin
-        boost_ok = boost_ok && i_rd_ok[c] == read_free && i_wr_ok[c] == write_free;
+      if (primed_r) begin
+        boost_ok = boost_ok && i_rd_boost_ok[c] == read_free && i_wr_boost_ok[c] == write_free;
       end
     end
   end
@@ -191,13 +192,23 @@ module asw_axi_limits_check
 
   a_read_quota :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_counted && primed_r && read_quota[i_rd_grant_ctx] == read_quota_r[i_rd_grant_ctx] |->
+      rd_counted && primed_r && !i_rd_grant_boosted &&
+      read_quota[i_rd_grant_ctx] == read_quota_r[i_rd_grant_ctx] |->
       rd_count_r[i_rd_grant_ctx] < read_quota[i_rd_grant_ctx]);
 
   a_write_quota :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_counted && primed_r && write_quota[i_wr_grant_ctx] == write_quota_r[i_wr_grant_ctx] |->
+      wr_counted && primed_r && !i_wr_grant_boosted &&
+      write_quota[i_wr_grant_ctx] == write_quota_r[i_wr_grant_ctx] |->
       wr_count_r[i_wr_grant_ctx] < write_quota[i_wr_grant_ctx]);
+
+  a_boosted_read_quota :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_counted && i_rd_grant_boosted |-> rd_count_r[i_rd_grant_ctx] < count_t'(MAX_READS));
+
+  a_boosted_write_quota :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_counted && i_wr_grant_boosted |-> wr_count_r[i_wr_grant_ctx] < count_t'(MAX_WRITES));
 
   a_read_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -211,8 +222,7 @@ module asw_axi_limits_check
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_boost
     a_boost :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        primed_r && i_boost[c] && boost_r[c] |->
-        i_rd_ok[c] == read_free && i_wr_ok[c] == write_free);
+        primed_r |-> i_rd_boost_ok[c] == read_free && i_wr_boost_ok[c] == write_free);
   end
 `endif
 

@@ -11,14 +11,16 @@ module asw_axi_limits_formal
     input logic        [NUM_CTX-1:0][4:0] i_write_quota,
     input logic        [        5:0]      i_be_read_cap,
     input logic        [        4:0]      i_be_write_cap,
-    input logic        [NUM_CTX-1:0]      i_boost,
+    input logic        [NUM_CTX-1:0]      i_output_boost,
     input logic        [NUM_CTX-1:0]      i_ctx_stopped,
     input logic                           i_rd_grant_valid,
     input grant_kind_e                    i_rd_grant_kind,
+    input logic                           i_rd_grant_boosted,
     input ctx_t                           i_rd_grant_ctx,
     input logic        [  LEN_W-1:0]      i_rd_grant_len,
     input logic                           i_wr_grant_valid,
     input grant_kind_e                    i_wr_grant_kind,
+    input logic                           i_wr_grant_boosted,
     input ctx_t                           i_wr_grant_ctx,
     input logic        [  LEN_W-1:0]      i_wr_grant_len,
     input logic                           i_rd_refund_valid,
@@ -51,9 +53,12 @@ module asw_axi_limits_formal
   logic [NUM_CTX-1:0]               ctx_deadline;
   logic [NUM_CTX-1:0]               rd_ok;
   logic [NUM_CTX-1:0]               wr_ok;
+  logic [NUM_CTX-1:0]               rd_boost_ok;
+  logic [NUM_CTX-1:0]               wr_boost_ok;
   logic [NUM_CTX-1:0][CREDIT_W-1:0] credit;
   logic [NUM_CTX-1:0]               rd_eligible;
   logic [NUM_CTX-1:0]               wr_eligible;
+  logic [NUM_CTX-1:0]               output_eligible;
 
   asw_axi_limits u_limits (
       .i_clk                   (i_clk),
@@ -62,14 +67,16 @@ module asw_axi_limits_formal
       .i_be_read_cap           (i_be_read_cap),
       .i_be_write_cap          (i_be_write_cap),
       .i_drr_quantum           (24'd0),
-      .i_boost                 (i_boost),
+      .i_output_boost          (i_output_boost),
       .i_ctx_stopped           (i_ctx_stopped),
       .i_rd_grant_valid        (i_rd_grant_valid),
       .i_rd_grant_kind         (i_rd_grant_kind),
+      .i_rd_grant_boosted      (i_rd_grant_boosted),
       .i_rd_grant_ctx          (i_rd_grant_ctx),
       .i_rd_grant_len          (i_rd_grant_len),
       .i_wr_grant_valid        (i_wr_grant_valid),
       .i_wr_grant_kind         (i_wr_grant_kind),
+      .i_wr_grant_boosted      (i_wr_grant_boosted),
       .i_wr_grant_ctx          (i_wr_grant_ctx),
       .i_wr_grant_len          (i_wr_grant_len),
       .i_rd_refund_valid       (i_rd_refund_valid),
@@ -87,9 +94,12 @@ module asw_axi_limits_formal
       .o_ctx_deadline          (ctx_deadline),
       .o_rd_ok                 (rd_ok),
       .o_wr_ok                 (wr_ok),
+      .o_rd_boost_ok           (rd_boost_ok),
+      .o_wr_boost_ok           (wr_boost_ok),
       .o_credit                (credit),
       .o_rd_eligible           (rd_eligible),
-      .o_wr_eligible           (wr_eligible)
+      .o_wr_eligible           (wr_eligible),
+      .o_output_eligible       (output_eligible)
   );
 
   asw_axi_limits_check u_check (
@@ -98,12 +108,13 @@ module asw_axi_limits_formal
       .i_ctx_cfg               (ctx_cfg),
       .i_be_read_cap           (i_be_read_cap),
       .i_be_write_cap          (i_be_write_cap),
-      .i_boost                 (i_boost),
       .i_rd_grant_valid        (i_rd_grant_valid),
       .i_rd_grant_kind         (i_rd_grant_kind),
+      .i_rd_grant_boosted      (i_rd_grant_boosted),
       .i_rd_grant_ctx          (i_rd_grant_ctx),
       .i_wr_grant_valid        (i_wr_grant_valid),
       .i_wr_grant_kind         (i_wr_grant_kind),
+      .i_wr_grant_boosted      (i_wr_grant_boosted),
       .i_wr_grant_ctx          (i_wr_grant_ctx),
       .i_rd_refund_valid       (i_rd_refund_valid),
       .i_rd_refund_ctx         (i_rd_refund_ctx),
@@ -118,7 +129,9 @@ module asw_axi_limits_formal
       .i_wr_release_ctx        (i_wr_release_ctx),
       .i_wr_release_best_effort(i_wr_release_best_effort),
       .i_rd_ok                 (rd_ok),
-      .i_wr_ok                 (wr_ok)
+      .i_wr_ok                 (wr_ok),
+      .i_rd_boost_ok           (rd_boost_ok),
+      .i_wr_boost_ok           (wr_boost_ok)
   );
 
   // Open transactions by context and class, for the release assumptions
@@ -175,16 +188,27 @@ module asw_axi_limits_formal
   always @(*) begin
     if (init_r) assume (!i_rst_n);
     if (i_rst_n) begin
-      // The arbiter grants only what the limits pass, with the class of the context
+      // The arbiter grants only what the limits pass, a boosted request as deadline class and
+      // any other with the class of its context
       if (i_rd_grant_valid && i_rd_grant_kind != GRANT_DRAIN) begin
-        assume (rd_ok[i_rd_grant_ctx]);
-        assume (i_rd_grant_kind == (ctx_deadline[i_rd_grant_ctx] ? GRANT_DEADLINE :
-                                                                   GRANT_BEST_EFFORT));
+        if (i_rd_grant_boosted) begin
+          assume (rd_boost_ok[i_rd_grant_ctx]);
+          assume (i_rd_grant_kind == GRANT_DEADLINE);
+        end else begin
+          assume (rd_ok[i_rd_grant_ctx]);
+          assume (i_rd_grant_kind == (ctx_deadline[i_rd_grant_ctx] ? GRANT_DEADLINE :
+                                                                     GRANT_BEST_EFFORT));
+        end
       end
       if (i_wr_grant_valid && i_wr_grant_kind != GRANT_DRAIN) begin
-        assume (wr_ok[i_wr_grant_ctx]);
-        assume (i_wr_grant_kind == (ctx_deadline[i_wr_grant_ctx] ? GRANT_DEADLINE :
-                                                                   GRANT_BEST_EFFORT));
+        if (i_wr_grant_boosted) begin
+          assume (wr_boost_ok[i_wr_grant_ctx]);
+          assume (i_wr_grant_kind == GRANT_DEADLINE);
+        end else begin
+          assume (wr_ok[i_wr_grant_ctx]);
+          assume (i_wr_grant_kind == (ctx_deadline[i_wr_grant_ctx] ? GRANT_DEADLINE :
+                                                                     GRANT_BEST_EFFORT));
+        end
       end
       assume (i_rd_grant_kind != 2'd3 && i_wr_grant_kind != 2'd3);
 

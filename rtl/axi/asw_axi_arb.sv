@@ -15,9 +15,11 @@ module asw_axi_arb
     input  logic                                   i_rst_n,
     input  logic     [NUM_PORTS-1:0]               i_head_valid,
     input  mem_req_t [NUM_PORTS-1:0]               i_head,
+    input  logic     [NUM_PORTS-1:0]               i_head_boost,
     input  logic     [  NUM_CTX-1:0]               i_ctx_stopped,
     input  logic     [  NUM_CTX-1:0]               i_ctx_deadline,
     input  logic     [  NUM_CTX-1:0]               i_ctx_ok,
+    input  logic     [  NUM_CTX-1:0]               i_ctx_boost_ok,
     input  logic     [  NUM_CTX-1:0][CREDIT_W-1:0] i_credit,
     input  logic                                   i_enable,
     output logic                                   o_grant_valid,
@@ -29,13 +31,19 @@ module asw_axi_arb
 
   // Heads padded to eight ports, so that a port index never reads past the array
   mem_req_t [7:0] head_padded;
+  logic     [7:0] boost_padded;
 
   always_comb begin
-    head_padded = '0;
-    for (int p = 0; p < NUM_PORTS; p++) head_padded[p] = i_head[p];
+    head_padded  = '0;
+    boost_padded = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      head_padded[p]  = i_head[p];
+      boost_padded[p] = i_head_boost[p];
+    end
   end
 
-  // Requests by class
+  // Requests by class. A boosted head is served as deadline class with the boosted limits,
+  // while other heads of the same context keep its own class and limits.
   logic [7:0] drain_request;
   logic [7:0] deadline_request;
   logic [7:0] best_effort_port;
@@ -50,9 +58,10 @@ module asw_axi_arb
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (i_head_valid[p]) begin
         drain_request[p] = i_ctx_stopped[i_head[p].ctx];
-        deadline_request[p] = !i_ctx_stopped[i_head[p].ctx] && i_ctx_deadline[i_head[p].ctx] &&
-            i_ctx_ok[i_head[p].ctx];
-        best_effort_port[p] = !i_ctx_stopped[i_head[p].ctx] &&
+        deadline_request[p] = !i_ctx_stopped[i_head[p].ctx] &&
+            (i_head_boost[p] ? i_ctx_boost_ok[i_head[p].ctx] :
+             i_ctx_deadline[i_head[p].ctx] && i_ctx_ok[i_head[p].ctx]);
+        best_effort_port[p] = !i_ctx_stopped[i_head[p].ctx] && !i_head_boost[p] &&
             !i_ctx_deadline[i_head[p].ctx] && i_ctx_ok[i_head[p].ctx];
       end
       if (best_effort_port[p]) best_effort_ready[i_head[p].ctx] = 1'b1;
@@ -130,9 +139,10 @@ module asw_axi_arb
   end
 
   assign o_grant_valid = i_enable && grant_any;
-  assign o_grant.port  = grant_port;
-  assign o_grant.req   = head_padded[grant_port];
-  assign o_grant.kind  = grant_kind;
+  assign o_grant.port = grant_port;
+  assign o_grant.req = head_padded[grant_port];
+  assign o_grant.kind = grant_kind;
+  assign o_grant.boosted = grant_kind == GRANT_DEADLINE && boost_padded[grant_port];
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) o_grant_pop[p] = o_grant_valid && grant_port == port_t'(p);
@@ -218,8 +228,12 @@ module asw_axi_arb
 
   a_deadline_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_grant_valid && o_grant.kind == GRANT_DEADLINE |->
+      o_grant_valid && o_grant.kind == GRANT_DEADLINE && !o_grant.boosted |->
       i_ctx_ok[o_grant.req.ctx] && i_ctx_deadline[o_grant.req.ctx]);
+
+  a_boosted_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid && o_grant.boosted |-> i_ctx_boost_ok[o_grant.req.ctx]);
 
   a_deficit_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_r[pointer_r] > -deficit_t'(512));

@@ -1,7 +1,8 @@
-// Per-context byte counters and idle flags of the AXI engine.
+// Per-context byte counters, idle flags and per-unit pending flags of the AXI engine.
 //
 // Every accepted request stays open until its completion reaches the port, and a context is
-// idle when none is open and no fault of it waits to be reported. Byte counts are taken from
+// idle when none is open and no fault of it waits to be reported. The same requests are also
+// counted per scheduler unit, from the unit of each port's stream. Byte counts are taken from
 // the issue events one cycle later, to keep the adders off the issue path.
 module asw_axi_ctx_count
   import asw_pkg::*;
@@ -29,6 +30,7 @@ module asw_axi_ctx_count
     input  ctx_t                                        i_wr_issue_ctx,
     input  logic [         LEN_W-1:0]                   i_wr_issue_len,
     output logic [       NUM_CTX-1:0]                   o_ctx_idle,
+    output logic [     NUM_UNITS-1:0][     NUM_CTX-1:0] o_unit_pending,
     output logic [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] o_ctx_bytes
 );
 
@@ -84,6 +86,46 @@ module asw_axi_ctx_count
     end
   end
 
+  // Open requests per unit
+  typedef logic [UNIT_OPEN_W-1:0] unit_open_t;
+
+  unit_open_t [NUM_UNITS-1:0][NUM_CTX-1:0] unit_open_r;
+  unit_open_t [NUM_UNITS-1:0][NUM_CTX-1:0] unit_open_nxt;
+
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        unit_open_nxt[u][c] = unit_open_r[u][c];
+        for (int p = 0; p < NUM_RD_STREAMS; p++) begin
+          if (read_stream_unit(p) [u]) begin
+            unit_open_nxt[u][c] += unit_open_t'(i_rd_accept[p] && i_rd_accept_ctx[p] == ctx_t'(c));
+            unit_open_nxt[u][c] -= unit_open_t'(i_rd_done[p] && i_rd_done_ctx[p] == ctx_t'(c));
+          end
+        end
+        for (int p = 0; p < NUM_WR_STREAMS; p++) begin
+          if (write_stream_unit(p) [u]) begin
+            unit_open_nxt[u][c] += unit_open_t'(i_wr_accept[p] && i_wr_accept_ctx[p] == ctx_t'(c));
+            unit_open_nxt[u][c] -= unit_open_t'(i_wr_done[p] && i_wr_done_ctx[p] == ctx_t'(c));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unit_open_r    <= '0;
+      o_unit_pending <= '0;
+    end else begin
+      unit_open_r <= unit_open_nxt;
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+          o_unit_pending[u][c] <= unit_open_nxt[u][c] != '0;
+        end
+      end
+    end
+  end
+
   // Issue events, registered
   logic             rd_issue_r;
   ctx_t             rd_issue_ctx_r;
@@ -135,6 +177,14 @@ module asw_axi_ctx_count
     a_write_completion_was_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         {1'b0, wr_open_r[c]} + (OPEN_W + 1)'(wr_in[c]) >= (OPEN_W + 1)'(wr_out[c]));
+
+    // A unit's open requests are part of its context's
+    for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
+      a_unit_within_context :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (UNIT_OPEN_W + 1)'(unit_open_r[u][c]) <=
+          (UNIT_OPEN_W + 1)'(rd_open_r[c]) + (UNIT_OPEN_W + 1)'(wr_open_r[c]));
+    end
   end
 `endif
 

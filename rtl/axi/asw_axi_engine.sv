@@ -31,11 +31,13 @@ module asw_axi_engine
     input  logic     [               5:0]                   i_be_read_cap,
     input  logic     [               4:0]                   i_be_write_cap,
     input  logic     [              23:0]                   i_drr_quantum,
-    input  logic     [       NUM_CTX-1:0]                   i_boost,
+    input  logic     [     NUM_UNITS-1:0][     NUM_CTX-1:0] i_boost,
     input  logic     [       NUM_CTX-1:0]                   i_stop,
     output logic     [       NUM_CTX-1:0]                   o_rd_eligible,
     output logic     [       NUM_CTX-1:0]                   o_wr_eligible,
+    output logic     [       NUM_CTX-1:0]                   o_output_eligible,
     output logic     [       NUM_CTX-1:0]                   o_ctx_idle,
+    output logic     [     NUM_UNITS-1:0][     NUM_CTX-1:0] o_unit_pending,
     output logic                                            o_fault_valid,
     output fault_t                                          o_fault,
     output logic                                            o_protocol_error,
@@ -135,10 +137,31 @@ module asw_axi_engine
     /* verilator lint_on PINCONNECTEMPTY */
   end
 
+  // Boost of each port head, from the boost of the stream's unit
+  logic [NUM_RD_STREAMS-1:0] rd_head_boost;
+  logic [NUM_WR_STREAMS-1:0] wr_head_boost;
+
+  always_comb begin
+    for (int p = 0; p < NUM_RD_STREAMS; p++) begin
+      rd_head_boost[p] = 1'b0;
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        rd_head_boost[p] |= read_stream_unit(p) [u] && i_boost[u][rd_head[p].ctx];
+      end
+    end
+    for (int p = 0; p < NUM_WR_STREAMS; p++) begin
+      wr_head_boost[p] = 1'b0;
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        wr_head_boost[p] |= write_stream_unit(p) [u] && i_boost[u][wr_head[p].ctx];
+      end
+    end
+  end
+
   // Limits and buckets
   logic   [NUM_CTX-1:0]               ctx_deadline;
   logic   [NUM_CTX-1:0]               rd_ok;
   logic   [NUM_CTX-1:0]               wr_ok;
+  logic   [NUM_CTX-1:0]               rd_boost_ok;
+  logic   [NUM_CTX-1:0]               wr_boost_ok;
   logic   [NUM_CTX-1:0][CREDIT_W-1:0] credit;
   logic                               rd_grant_valid;
   grant_t                             rd_grant;
@@ -162,14 +185,16 @@ module asw_axi_engine
       .i_be_read_cap           (i_be_read_cap),
       .i_be_write_cap          (i_be_write_cap),
       .i_drr_quantum           (i_drr_quantum),
-      .i_boost                 (i_boost),
+      .i_output_boost          (i_boost[UNIT_WARP]),
       .i_ctx_stopped           (stopped),
       .i_rd_grant_valid        (rd_grant_valid),
       .i_rd_grant_kind         (rd_grant.kind),
+      .i_rd_grant_boosted      (rd_grant.boosted),
       .i_rd_grant_ctx          (rd_grant.req.ctx),
       .i_rd_grant_len          (rd_grant.req.len),
       .i_wr_grant_valid        (wr_grant_valid),
       .i_wr_grant_kind         (wr_grant.kind),
+      .i_wr_grant_boosted      (wr_grant.boosted),
       .i_wr_grant_ctx          (wr_grant.req.ctx),
       .i_wr_grant_len          (wr_grant.req.len),
       .i_rd_refund_valid       (rd_refund_valid),
@@ -187,9 +212,12 @@ module asw_axi_engine
       .o_ctx_deadline          (ctx_deadline),
       .o_rd_ok                 (rd_ok),
       .o_wr_ok                 (wr_ok),
+      .o_rd_boost_ok           (rd_boost_ok),
+      .o_wr_boost_ok           (wr_boost_ok),
       .o_credit                (credit),
       .o_rd_eligible           (o_rd_eligible),
-      .o_wr_eligible           (o_wr_eligible)
+      .o_wr_eligible           (o_wr_eligible),
+      .o_output_eligible       (o_output_eligible)
   );
 
   // Arbiters
@@ -203,9 +231,11 @@ module asw_axi_engine
       .i_rst_n       (i_rst_n),
       .i_head_valid  (rd_head_valid),
       .i_head        (rd_head),
+      .i_head_boost  (rd_head_boost),
       .i_ctx_stopped (stopped),
       .i_ctx_deadline(ctx_deadline),
       .i_ctx_ok      (rd_ok),
+      .i_ctx_boost_ok(rd_boost_ok),
       .i_credit      (credit),
       .i_enable      (rd_enable),
       .o_grant_valid (rd_grant_valid),
@@ -220,9 +250,11 @@ module asw_axi_engine
       .i_rst_n       (i_rst_n),
       .i_head_valid  (wr_head_valid),
       .i_head        (wr_head),
+      .i_head_boost  (wr_head_boost),
       .i_ctx_stopped (stopped),
       .i_ctx_deadline(ctx_deadline),
       .i_ctx_ok      (wr_ok),
+      .i_ctx_boost_ok(wr_boost_ok),
       .i_credit      (credit),
       .i_enable      (wr_enable),
       .o_grant_valid (wr_grant_valid),
@@ -603,6 +635,7 @@ module asw_axi_engine
       .i_wr_issue_ctx     (wr_request.ctx),
       .i_wr_issue_len     (wr_request.len),
       .o_ctx_idle         (o_ctx_idle),
+      .o_unit_pending     (o_unit_pending),
       .o_ctx_bytes        (o_ctx_bytes)
   );
 

@@ -15,13 +15,10 @@ package asw_axi_engine_pkg;
   localparam int DEFICIT_W = 34;
   localparam int TOKEN_W = 34;
   localparam int OPEN_W = 7;
+  localparam int UNIT_OPEN_W = 8;
   localparam int RD_COUNT_W = 6;
   localparam int WR_COUNT_W = 5;
   localparam int WQ_DEPTH = 8;
-
-  // A boosted context is served with at least these quotas, whatever its own registers hold
-  localparam int BOOST_READ_QUOTA = MAX_READS;
-  localparam int BOOST_WRITE_QUOTA = MAX_WRITES;
 
   typedef logic [PORT_W-1:0] port_t;
   typedef logic [LINE_W-1:0] line_t;
@@ -37,6 +34,7 @@ package asw_axi_engine_pkg;
     port_t       port;
     mem_req_t    req;
     grant_kind_e kind;
+    logic        boosted;
   } grant_t;
 
   // Tracker entry of one issued transaction
@@ -87,6 +85,28 @@ package asw_axi_engine_pkg;
     addr_t            addr;
     logic [LEN_W-1:0] len;
   } address_t;
+
+  // Scheduler unit of each stream. The command processor's streams belong to no unit, so
+  // they are never boosted.
+  function automatic logic [NUM_UNITS-1:0] read_stream_unit(int stream);
+    case (stream)
+      RS_TEXEL, RS_VECTOR: return NUM_UNITS'(1) << UNIT_WARP;
+      RS_SCATTER: return NUM_UNITS'(1) << UNIT_SCAT;
+      RS_PYRAMID: return NUM_UNITS'(1) << UNIT_PYR;
+      RS_FLOW_I, RS_FLOW_J, RS_FLOW_FIELD: return NUM_UNITS'(1) << UNIT_FLOW;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [NUM_UNITS-1:0] write_stream_unit(int stream);
+    case (stream)
+      WS_OUTPUT: return NUM_UNITS'(1) << UNIT_WARP;
+      WS_SCATTER: return NUM_UNITS'(1) << UNIT_SCAT;
+      WS_PYRAMID: return NUM_UNITS'(1) << UNIT_PYR;
+      WS_FLOW: return NUM_UNITS'(1) << UNIT_FLOW;
+      default: return '0;
+    endcase
+  endfunction
 
   function automatic bytes_t burst_bytes(logic [LEN_W-1:0] len);
     logic [LEN_W:0] beats;

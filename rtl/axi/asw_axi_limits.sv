@@ -15,15 +15,17 @@ module asw_axi_limits
     input  logic        [        5:0]               i_be_read_cap,
     input  logic        [        4:0]               i_be_write_cap,
     input  logic        [       23:0]               i_drr_quantum,
-    input  logic        [NUM_CTX-1:0]               i_boost,
+    input  logic        [NUM_CTX-1:0]               i_output_boost,
     input  logic        [NUM_CTX-1:0]               i_ctx_stopped,
     // Grants
     input  logic                                    i_rd_grant_valid,
     input  grant_kind_e                             i_rd_grant_kind,
+    input  logic                                    i_rd_grant_boosted,
     input  ctx_t                                    i_rd_grant_ctx,
     input  logic        [  LEN_W-1:0]               i_rd_grant_len,
     input  logic                                    i_wr_grant_valid,
     input  grant_kind_e                             i_wr_grant_kind,
+    input  logic                                    i_wr_grant_boosted,
     input  ctx_t                                    i_wr_grant_ctx,
     input  logic        [  LEN_W-1:0]               i_wr_grant_len,
     // Requests dropped after their grant
@@ -44,10 +46,13 @@ module asw_axi_limits
     output logic        [NUM_CTX-1:0]               o_ctx_deadline,
     output logic        [NUM_CTX-1:0]               o_rd_ok,
     output logic        [NUM_CTX-1:0]               o_wr_ok,
+    output logic        [NUM_CTX-1:0]               o_rd_boost_ok,
+    output logic        [NUM_CTX-1:0]               o_wr_boost_ok,
     output logic        [NUM_CTX-1:0][CREDIT_W-1:0] o_credit,
     // Exported
     output logic        [NUM_CTX-1:0]               o_rd_eligible,
-    output logic        [NUM_CTX-1:0]               o_wr_eligible
+    output logic        [NUM_CTX-1:0]               o_wr_eligible,
+    output logic        [NUM_CTX-1:0]               o_output_eligible
 );
 
   typedef logic [RD_COUNT_W-1:0] rd_count_t;
@@ -67,10 +72,12 @@ module asw_axi_limits
   // Grants are registered and counted in the next cycle. The tests below add a grant that is
   // still pending, so no limit is passed, and the adders stay out of the grant path.
   logic                    rd_pending_r;
+  logic                    rd_pending_boosted_r;
   logic                    rd_pending_best_effort_r;
   ctx_t                    rd_pending_ctx_r;
   logic      [  LEN_W-1:0] rd_pending_len_r;
   logic                    wr_pending_r;
+  logic                    wr_pending_boosted_r;
   logic                    wr_pending_best_effort_r;
   ctx_t                    wr_pending_ctx_r;
   logic      [  LEN_W-1:0] wr_pending_len_r;
@@ -78,19 +85,23 @@ module asw_axi_limits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_pending_r             <= 1'b0;
+      rd_pending_boosted_r     <= 1'b0;
       rd_pending_best_effort_r <= 1'b0;
       rd_pending_ctx_r         <= '0;
       rd_pending_len_r         <= '0;
       wr_pending_r             <= 1'b0;
+      wr_pending_boosted_r     <= 1'b0;
       wr_pending_best_effort_r <= 1'b0;
       wr_pending_ctx_r         <= '0;
       wr_pending_len_r         <= '0;
     end else begin
       rd_pending_r             <= i_rd_grant_valid && i_rd_grant_kind != GRANT_DRAIN;
+      rd_pending_boosted_r     <= i_rd_grant_valid && i_rd_grant_boosted;
       rd_pending_best_effort_r <= i_rd_grant_valid && i_rd_grant_kind == GRANT_BEST_EFFORT;
       rd_pending_ctx_r         <= i_rd_grant_ctx;
       rd_pending_len_r         <= i_rd_grant_len;
       wr_pending_r             <= i_wr_grant_valid && i_wr_grant_kind != GRANT_DRAIN;
+      wr_pending_boosted_r     <= i_wr_grant_valid && i_wr_grant_boosted;
       wr_pending_best_effort_r <= i_wr_grant_valid && i_wr_grant_kind == GRANT_BEST_EFFORT;
       wr_pending_ctx_r         <= i_wr_grant_ctx;
       wr_pending_len_r         <= i_wr_grant_len;
@@ -130,8 +141,8 @@ module asw_axi_limits
     end
   end
 
-  // Token charges of the pending grants. A charge is a whole number of 32-byte beats, so
-  // subtracting it from the rate only touches the bits above bit 12.
+  // Token charges of the pending grants, boosted grants excepted. A charge is a whole number
+  // of 32-byte beats, so subtracting it from the rate only touches the bits above bit 12.
   token_t [NUM_CTX-1:0] rate_less_charge;
   token_t [NUM_CTX-1:0] cap_less_charge;
   token_t [NUM_CTX-1:0] charge;
@@ -147,10 +158,10 @@ module asw_axi_limits
     logic [LEN_W+1:0] beats;
     for (int c = 0; c < NUM_CTX; c++) begin
       beats = '0;
-      if (i_ctx_cfg[c].bucket_enable && !i_boost[c]) begin
-        if (rd_pending_r && rd_pending_ctx_r == ctx_t'(c))
+      if (i_ctx_cfg[c].bucket_enable) begin
+        if (rd_pending_r && !rd_pending_boosted_r && rd_pending_ctx_r == ctx_t'(c))
           beats = beats + {2'b00, rd_pending_len_r} + 1'b1;
-        if (wr_pending_r && wr_pending_ctx_r == ctx_t'(c))
+        if (wr_pending_r && !wr_pending_boosted_r && wr_pending_ctx_r == ctx_t'(c))
           beats = beats + {2'b00, wr_pending_len_r} + 1'b1;
       end
       charge[c] = token_t'({beats, 13'h0000});
@@ -188,16 +199,24 @@ module asw_axi_limits
   end
 
   // Deficit credits, one context a cycle. The 24x8 product is summed from its eight rows over
-  // three stages of one add each, so no stage holds a multiplier.
-  ctx_t                      credit_ctx_r;
-  ctx_t [         2:0]       stage_ctx_r;
-  logic [        23:0]       quantum_r;
-  logic [         7:0]       weight_r;
-  logic [         3:0][25:0] pair_sum_r;
-  logic [         1:0][28:0] quad_sum_r;
-  logic [CREDIT_W-1:0]       credit_r     [NUM_CTX];
+  // three stages of one add each, so no stage holds a multiplier. The last add is split over
+  // two stages at bit 16, because its 32-bit carry chain alone fills the cycle.
+  localparam int CREDIT_HALF_W = CREDIT_W / 2;
+
+  ctx_t                           credit_ctx_r;
+  ctx_t [              3:0]       stage_ctx_r;
+  logic [             23:0]       quantum_r;
+  logic [              7:0]       weight_r;
+  logic [              3:0][25:0] pair_sum_r;
+  logic [              1:0][28:0] quad_sum_r;
+  logic [  CREDIT_HALF_W:0]       low_sum_r;
+  logic [CREDIT_HALF_W-1:0]       high_left_r;
+  logic [CREDIT_HALF_W-1:0]       high_right_r;
+  logic [     CREDIT_W-1:0]       credit_r     [NUM_CTX];
 
   always_ff @(posedge i_clk) begin
+    logic [CREDIT_W-1:0] left;
+    logic [CREDIT_W-1:0] right;
     if (!i_rst_n) begin
       credit_ctx_r <= '0;
       stage_ctx_r  <= '0;
@@ -205,10 +224,13 @@ module asw_axi_limits
       weight_r     <= '0;
       pair_sum_r   <= '0;
       quad_sum_r   <= '0;
+      low_sum_r    <= '0;
+      high_left_r  <= '0;
+      high_right_r <= '0;
       for (int c = 0; c < NUM_CTX; c++) credit_r[c] <= '0;
     end else begin
       credit_ctx_r <= credit_ctx_r + 1'b1;
-      stage_ctx_r <= {stage_ctx_r[1:0], credit_ctx_r};
+      stage_ctx_r <= {stage_ctx_r[2:0], credit_ctx_r};
       quantum_r <= i_drr_quantum;
       weight_r <= (i_ctx_cfg[credit_ctx_r].weight == '0) ? 8'd1 : i_ctx_cfg[credit_ctx_r].weight;
       for (int k = 0; k < 4; k++) begin
@@ -218,7 +240,17 @@ module asw_axi_limits
       for (int k = 0; k < 2; k++) begin
         quad_sum_r[k] <= 29'(pair_sum_r[2*k]) + (29'(pair_sum_r[2*k+1]) << 2);
       end
-      credit_r[stage_ctx_r[2]] <= CREDIT_W'(quad_sum_r[0]) + (CREDIT_W'(quad_sum_r[1]) << 4);
+
+      left  = CREDIT_W'(quad_sum_r[0]);
+      right = CREDIT_W'(quad_sum_r[1]) << 4;
+      low_sum_r <= {1'b0, left[CREDIT_HALF_W-1:0]} + {1'b0, right[CREDIT_HALF_W-1:0]};
+      high_left_r <= left[CREDIT_W-1:CREDIT_HALF_W];
+      high_right_r <= right[CREDIT_W-1:CREDIT_HALF_W];
+
+      credit_r[stage_ctx_r[3]] <= {
+        high_left_r + high_right_r + CREDIT_HALF_W'(low_sum_r[CREDIT_HALF_W]),
+        low_sum_r[CREDIT_HALF_W-1:0]
+      };
     end
   end
 
@@ -250,8 +282,6 @@ module asw_axi_limits
     return result;
   endfunction
 
-  // Boosted quotas. A boosted context holds a unit that deadline work waits for, so its own
-  // quota, which may be 0, is raised to the global limits until the boost falls.
   wide_count_t [NUM_CTX-1:0] read_quota;
   wide_count_t [NUM_CTX-1:0] write_quota;
 
@@ -259,12 +289,6 @@ module asw_axi_limits
     for (int c = 0; c < NUM_CTX; c++) begin
       read_quota[c]  = wide_count_t'(i_ctx_cfg[c].read_quota);
       write_quota[c] = wide_count_t'(i_ctx_cfg[c].write_quota);
-      if (i_boost[c] && read_quota[c] < wide_count_t'(BOOST_READ_QUOTA)) begin
-        read_quota[c] = wide_count_t'(BOOST_READ_QUOTA);
-      end
-      if (i_boost[c] && write_quota[c] < wide_count_t'(BOOST_WRITE_QUOTA)) begin
-        write_quota[c] = wide_count_t'(BOOST_WRITE_QUOTA);
-      end
     end
   end
 
@@ -325,11 +349,20 @@ module asw_axi_limits
           rd_quota_r[c].none;
       wr_quota_ok = (wr_pending_r && wr_pending_ctx_r == ctx_t'(c)) ? wr_quota_r[c].one :
           wr_quota_r[c].none;
-      o_ctx_deadline[c] = i_ctx_cfg[c].deadline_class || i_boost[c];
+      o_ctx_deadline[c] = i_ctx_cfg[c].deadline_class;
       o_rd_ok[c] = rd_global_ok && rd_quota_ok && (o_ctx_deadline[c] || rd_cap_ok) &&
-          (!i_ctx_cfg[c].bucket_enable || i_boost[c] || !tokens_r[c][TOKEN_W-1]);
+          (!i_ctx_cfg[c].bucket_enable || !tokens_r[c][TOKEN_W-1]);
       o_wr_ok[c] = wr_global_ok && wr_quota_ok && (o_ctx_deadline[c] || wr_cap_ok) &&
-          (!i_ctx_cfg[c].bucket_enable || i_boost[c] || !tokens_r[c][TOKEN_W-1]);
+          (!i_ctx_cfg[c].bucket_enable || !tokens_r[c][TOKEN_W-1]);
+    end
+  end
+
+  // A boosted request has the global limits as its quotas, which the global test already
+  // covers, and skips the cap and the bucket.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      o_rd_boost_ok[c] = rd_global_ok;
+      o_wr_boost_ok[c] = wr_global_ok;
     end
   end
 
@@ -338,9 +371,12 @@ module asw_axi_limits
     if (!i_rst_n) begin
       o_rd_eligible <= '0;
       o_wr_eligible <= '0;
+      o_output_eligible <= '0;
     end else begin
       o_rd_eligible <= i_ctx_stopped | o_rd_ok;
       o_wr_eligible <= i_ctx_stopped | o_wr_ok;
+      o_output_eligible <= i_ctx_stopped | (i_output_boost & o_wr_boost_ok) |
+          (~i_output_boost & o_wr_ok);
     end
   end
 
@@ -360,11 +396,13 @@ module asw_axi_limits
 
   a_read_grant_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_grant_counted |-> o_rd_ok[i_rd_grant_ctx]);
+      rd_grant_counted |->
+      (i_rd_grant_boosted ? o_rd_boost_ok[i_rd_grant_ctx] : o_rd_ok[i_rd_grant_ctx]));
 
   a_write_grant_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_grant_counted |-> o_wr_ok[i_wr_grant_ctx]);
+      wr_grant_counted |->
+      (i_wr_grant_boosted ? o_wr_boost_ok[i_wr_grant_ctx] : o_wr_ok[i_wr_grant_ctx]));
 
   a_best_effort_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_best_effort_r <= GLOBAL_READS);

@@ -118,7 +118,9 @@ module asw_core
   logic          [       NUM_CTX-1:0]                   rd_eligible;
   logic          [       NUM_CTX-1:0]                   wr_eligible;
   logic          [       NUM_CTX-1:0]                   cfg_load;
-  logic          [       NUM_CTX-1:0]                   boost;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] boost;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] unit_pending;
+  logic          [       NUM_CTX-1:0]                   output_eligible;
   logic          [       NUM_CTX-1:0]                   unit_busy;
   logic          [       NUM_CTX-1:0]                   flow_ctx_busy;
   logic          [       NUM_CTX-1:0]                   scat_ctx_pending;
@@ -239,75 +241,78 @@ module asw_core
 
   // Memory interface
   asw_axi_engine u_axi (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_rd_req_valid  (rd_req_valid),
-      .o_rd_req_ready  (rd_req_ready),
-      .i_rd_req        (rd_req),
-      .o_rd_cpl_valid  (rd_cpl_valid),
-      .o_rd_cpl        (rd_cpl),
-      .i_wr_req_valid  (wr_req_valid),
-      .o_wr_req_ready  (wr_req_ready),
-      .i_wr_req        (wr_req),
-      .i_wr_beat_valid (wr_beat_valid),
-      .o_wr_beat_ready (wr_beat_ready),
-      .i_wr_beat       (wr_beat),
-      .o_wr_cpl_valid  (wr_cpl_valid),
-      .o_wr_cpl        (wr_cpl),
-      .i_ctx_cfg       (ctx_cfg),
-      .i_be_read_cap   (be_read_cap),
-      .i_be_write_cap  (be_write_cap),
-      .i_drr_quantum   (drr_quantum),
-      .i_boost         (boost),
-      .i_stop          (ctx_stop),
-      .o_rd_eligible   (rd_eligible),
-      .o_wr_eligible   (wr_eligible),
-      .o_ctx_idle      (ctx_idle),
-      .o_fault_valid   (fault_valid),
-      .o_fault         (fault),
-      .o_protocol_error(protocol_error),
-      .o_ctx_bytes     (ctx_bytes),
-      .o_awvalid       (o_awvalid),
-      .i_awready       (i_awready),
-      .o_awid          (o_awid),
-      .o_awaddr        (o_awaddr),
-      .o_awlen         (o_awlen),
-      .o_awsize        (o_awsize),
-      .o_awburst       (o_awburst),
-      .o_awcache       (o_awcache),
-      .o_awprot        (o_awprot),
-      .o_wvalid        (o_wvalid),
-      .i_wready        (i_wready),
-      .o_wdata         (o_wdata),
-      .o_wstrb         (o_wstrb),
-      .o_wlast         (o_wlast),
-      .i_bvalid        (i_bvalid),
-      .o_bready        (o_bready),
-      .i_bid           (i_bid),
-      .i_bresp         (i_bresp),
-      .o_arvalid       (o_arvalid),
-      .i_arready       (i_arready),
-      .o_arid          (o_arid),
-      .o_araddr        (o_araddr),
-      .o_arlen         (o_arlen),
-      .o_arsize        (o_arsize),
-      .o_arburst       (o_arburst),
-      .o_arcache       (o_arcache),
-      .o_arprot        (o_arprot),
-      .i_rvalid        (i_rvalid),
-      .o_rready        (o_rready),
-      .i_rid           (i_rid),
-      .i_rdata         (i_rdata),
-      .i_rresp         (i_rresp),
-      .i_rlast         (i_rlast)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rd_req_valid   (rd_req_valid),
+      .o_rd_req_ready   (rd_req_ready),
+      .i_rd_req         (rd_req),
+      .o_rd_cpl_valid   (rd_cpl_valid),
+      .o_rd_cpl         (rd_cpl),
+      .i_wr_req_valid   (wr_req_valid),
+      .o_wr_req_ready   (wr_req_ready),
+      .i_wr_req         (wr_req),
+      .i_wr_beat_valid  (wr_beat_valid),
+      .o_wr_beat_ready  (wr_beat_ready),
+      .i_wr_beat        (wr_beat),
+      .o_wr_cpl_valid   (wr_cpl_valid),
+      .o_wr_cpl         (wr_cpl),
+      .i_ctx_cfg        (ctx_cfg),
+      .i_be_read_cap    (be_read_cap),
+      .i_be_write_cap   (be_write_cap),
+      .i_drr_quantum    (drr_quantum),
+      .i_boost          (boost),
+      .i_stop           (ctx_stop),
+      .o_rd_eligible    (rd_eligible),
+      .o_wr_eligible    (wr_eligible),
+      .o_output_eligible(output_eligible),
+      .o_ctx_idle       (ctx_idle),
+      .o_unit_pending   (unit_pending),
+      .o_fault_valid    (fault_valid),
+      .o_fault          (fault),
+      .o_protocol_error (protocol_error),
+      .o_ctx_bytes      (ctx_bytes),
+      .o_awvalid        (o_awvalid),
+      .i_awready        (i_awready),
+      .o_awid           (o_awid),
+      .o_awaddr         (o_awaddr),
+      .o_awlen          (o_awlen),
+      .o_awsize         (o_awsize),
+      .o_awburst        (o_awburst),
+      .o_awcache        (o_awcache),
+      .o_awprot         (o_awprot),
+      .o_wvalid         (o_wvalid),
+      .i_wready         (i_wready),
+      .o_wdata          (o_wdata),
+      .o_wstrb          (o_wstrb),
+      .o_wlast          (o_wlast),
+      .i_bvalid         (i_bvalid),
+      .o_bready         (o_bready),
+      .i_bid            (i_bid),
+      .i_bresp          (i_bresp),
+      .o_arvalid        (o_arvalid),
+      .i_arready        (i_arready),
+      .o_arid           (o_arid),
+      .o_araddr         (o_araddr),
+      .o_arlen          (o_arlen),
+      .o_arsize         (o_arsize),
+      .o_arburst        (o_arburst),
+      .o_arcache        (o_arcache),
+      .o_arprot         (o_arprot),
+      .i_rvalid         (i_rvalid),
+      .o_rready         (o_rready),
+      .i_rid            (i_rid),
+      .i_rdata          (i_rdata),
+      .i_rresp          (i_rresp),
+      .i_rlast          (i_rlast)
   );
 
   // Work left per unit and context. The pyramid builder releases a strip only
   // after its last write beat has left, so only the AXI engine holds its work.
-  assign ctx_draining[UNIT_PYR]  = ~ctx_idle;
-  assign ctx_draining[UNIT_FLOW] = flow_ctx_busy | ~ctx_idle;
-  assign ctx_draining[UNIT_SCAT] = scat_ctx_pending | ~ctx_idle;
-  assign ctx_draining[UNIT_WARP] = warp_ctx_busy | out_ctx_pending | stream_ctx_busy | ~ctx_idle;
+  assign ctx_draining[UNIT_PYR] = unit_pending[UNIT_PYR];
+  assign ctx_draining[UNIT_FLOW] = flow_ctx_busy | unit_pending[UNIT_FLOW];
+  assign ctx_draining[UNIT_SCAT] = scat_ctx_pending | unit_pending[UNIT_SCAT];
+  assign ctx_draining[UNIT_WARP] = warp_ctx_busy | out_ctx_pending | stream_ctx_busy |
+      unit_pending[UNIT_WARP];
 
   // Segment scheduler, with the stream grants per channel
   logic [STREAM_CHANNELS-1:0] stream_grant;
@@ -411,7 +416,7 @@ module asw_core
       .i_pixel_valid   (pix_valid && !pix_to_stream),
       .o_pixel_ready   (strip_pix_ready),
       .i_pixel         (pix),
-      .i_wr_eligible   (wr_eligible),
+      .i_wr_eligible   (output_eligible),
       .i_warp_job      (warp_job),
       .i_stop          (ctx_stop),
       .i_deadline_class(deadline_class),

@@ -3,8 +3,9 @@
 // Each unit instance picks its next segment, earliest deadline first for
 // deadline work and by deficit round robin for best effort, and keeps the
 // bookkeeping of its jobs. This level forms the round-robin quanta, merges the
-// configuration loads, boosts and busy flags, and reports ended jobs and late
-// segments one a cycle.
+// configuration loads and busy flags, and reports ended jobs and late segments
+// one a cycle. Boosts stay per unit, so that the AXI engine lifts only the
+// streams of the unit that deadline work waits for.
 module asw_sched
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -30,7 +31,7 @@ module asw_sched
     input  logic          [NUM_UNITS-1:0]                   i_complete_valid,
     input  seg_complete_t [NUM_UNITS-1:0]                   i_complete,
     input  logic          [NUM_UNITS-1:0][     NUM_CTX-1:0] i_ctx_draining,
-    output logic          [  NUM_CTX-1:0]                   o_boost,
+    output logic          [NUM_UNITS-1:0][     NUM_CTX-1:0] o_boost,
     output logic                                            o_job_done_valid,
     output job_done_t                                       o_job_done,
     output logic                                            o_miss_valid,
@@ -65,7 +66,6 @@ module asw_sched
 
   // Units
   logic [NUM_UNITS-1:0][NUM_CTX-1:0] cfg_load;
-  logic [NUM_UNITS-1:0][NUM_CTX-1:0] boost;
   logic [NUM_UNITS-1:0][NUM_CTX-1:0] busy;
   logic [NUM_UNITS-1:0][NUM_CTX-1:0] done_request;
   logic [NUM_UNITS-1:0][NUM_CTX-1:0] done_error;
@@ -97,7 +97,7 @@ module asw_sched
         .i_complete_valid(i_complete_valid[u]),
         .i_complete      (i_complete[u]),
         .i_ctx_draining  (i_ctx_draining[u]),
-        .o_boost         (boost[u]),
+        .o_boost         (o_boost[u]),
         .o_done_request  (done_request[u]),
         .o_done_error    (done_error[u]),
         .i_done_ack      (done_ack[u]),
@@ -108,12 +108,10 @@ module asw_sched
   end
 
   always_comb begin
-    o_cfg_load = '0;
-    o_boost = '0;
+    o_cfg_load  = '0;
     o_unit_busy = '0;
     for (int u = 0; u < NUM_UNITS; u++) begin
-      o_cfg_load = o_cfg_load | cfg_load[u];
-      o_boost = o_boost | boost[u];
+      o_cfg_load  = o_cfg_load | cfg_load[u];
       o_unit_busy = o_unit_busy | busy[u];
     end
   end

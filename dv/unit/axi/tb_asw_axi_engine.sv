@@ -47,10 +47,14 @@ module tb_asw_axi_engine #(
   logic     [           4:0]                   be_write_cap;
   logic     [          23:0]                   drr_quantum;
   logic     [   NUM_CTX-1:0]                   boost;
+  logic     [ NUM_UNITS-1:0]                   boost_units;
+  logic     [ NUM_UNITS-1:0][     NUM_CTX-1:0] unit_boost;
   logic     [   NUM_CTX-1:0]                   stop;
   logic     [   NUM_CTX-1:0]                   rd_eligible;
   logic     [   NUM_CTX-1:0]                   wr_eligible;
+  logic     [   NUM_CTX-1:0]                   output_eligible;
   logic     [   NUM_CTX-1:0]                   ctx_idle;
+  logic     [ NUM_UNITS-1:0][     NUM_CTX-1:0] unit_pending;
   logic                                        fault_valid;
   fault_t                                      fault;
   logic                                        protocol_error;
@@ -117,67 +121,69 @@ module tb_asw_axi_engine #(
   assign bresp = inject_b ? 2'b00 : mem_bresp;
 
   asw_axi_engine u_dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_rd_req_valid  (rd_req_valid),
-      .o_rd_req_ready  (rd_req_ready),
-      .i_rd_req        (rd_req),
-      .o_rd_cpl_valid  (rd_cpl_valid),
-      .o_rd_cpl        (rd_cpl),
-      .i_wr_req_valid  (wr_req_valid),
-      .o_wr_req_ready  (wr_req_ready),
-      .i_wr_req        (wr_req),
-      .i_wr_beat_valid (wr_beat_valid),
-      .o_wr_beat_ready (wr_beat_ready),
-      .i_wr_beat       (wr_beat),
-      .o_wr_cpl_valid  (wr_cpl_valid),
-      .o_wr_cpl        (wr_cpl),
-      .i_ctx_cfg       (cfg),
-      .i_be_read_cap   (be_read_cap),
-      .i_be_write_cap  (be_write_cap),
-      .i_drr_quantum   (drr_quantum),
-      .i_boost         (boost),
-      .i_stop          (stop),
-      .o_rd_eligible   (rd_eligible),
-      .o_wr_eligible   (wr_eligible),
-      .o_ctx_idle      (ctx_idle),
-      .o_fault_valid   (fault_valid),
-      .o_fault         (fault),
-      .o_protocol_error(protocol_error),
-      .o_ctx_bytes     (ctx_bytes),
-      .o_awvalid       (awvalid),
-      .i_awready       (awready),
-      .o_awid          (awid),
-      .o_awaddr        (awaddr),
-      .o_awlen         (awlen),
-      .o_awsize        (awsize),
-      .o_awburst       (awburst),
-      .o_awcache       (awcache),
-      .o_awprot        (awprot),
-      .o_wvalid        (wvalid),
-      .i_wready        (wready),
-      .o_wdata         (wdata),
-      .o_wstrb         (wstrb),
-      .o_wlast         (wlast),
-      .i_bvalid        (bvalid),
-      .o_bready        (bready),
-      .i_bid           (bid),
-      .i_bresp         (bresp),
-      .o_arvalid       (arvalid),
-      .i_arready       (arready),
-      .o_arid          (arid),
-      .o_araddr        (araddr),
-      .o_arlen         (arlen),
-      .o_arsize        (arsize),
-      .o_arburst       (arburst),
-      .o_arcache       (arcache),
-      .o_arprot        (arprot),
-      .i_rvalid        (rvalid),
-      .o_rready        (rready),
-      .i_rid           (rid),
-      .i_rdata         (rdata),
-      .i_rresp         (rresp),
-      .i_rlast         (rlast)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_rd_req_valid   (rd_req_valid),
+      .o_rd_req_ready   (rd_req_ready),
+      .i_rd_req         (rd_req),
+      .o_rd_cpl_valid   (rd_cpl_valid),
+      .o_rd_cpl         (rd_cpl),
+      .i_wr_req_valid   (wr_req_valid),
+      .o_wr_req_ready   (wr_req_ready),
+      .i_wr_req         (wr_req),
+      .i_wr_beat_valid  (wr_beat_valid),
+      .o_wr_beat_ready  (wr_beat_ready),
+      .i_wr_beat        (wr_beat),
+      .o_wr_cpl_valid   (wr_cpl_valid),
+      .o_wr_cpl         (wr_cpl),
+      .i_ctx_cfg        (cfg),
+      .i_be_read_cap    (be_read_cap),
+      .i_be_write_cap   (be_write_cap),
+      .i_drr_quantum    (drr_quantum),
+      .i_boost          (unit_boost),
+      .i_stop           (stop),
+      .o_rd_eligible    (rd_eligible),
+      .o_wr_eligible    (wr_eligible),
+      .o_output_eligible(output_eligible),
+      .o_ctx_idle       (ctx_idle),
+      .o_unit_pending   (unit_pending),
+      .o_fault_valid    (fault_valid),
+      .o_fault          (fault),
+      .o_protocol_error (protocol_error),
+      .o_ctx_bytes      (ctx_bytes),
+      .o_awvalid        (awvalid),
+      .i_awready        (awready),
+      .o_awid           (awid),
+      .o_awaddr         (awaddr),
+      .o_awlen          (awlen),
+      .o_awsize         (awsize),
+      .o_awburst        (awburst),
+      .o_awcache        (awcache),
+      .o_awprot         (awprot),
+      .o_wvalid         (wvalid),
+      .i_wready         (wready),
+      .o_wdata          (wdata),
+      .o_wstrb          (wstrb),
+      .o_wlast          (wlast),
+      .i_bvalid         (bvalid),
+      .o_bready         (bready),
+      .i_bid            (bid),
+      .i_bresp          (bresp),
+      .o_arvalid        (arvalid),
+      .i_arready        (arready),
+      .o_arid           (arid),
+      .o_araddr         (araddr),
+      .o_arlen          (arlen),
+      .o_arsize         (arsize),
+      .o_arburst        (arburst),
+      .o_arcache        (arcache),
+      .o_arprot         (arprot),
+      .i_rvalid         (rvalid),
+      .o_rready         (rready),
+      .i_rid            (rid),
+      .i_rdata          (rdata),
+      .i_rresp          (rresp),
+      .i_rlast          (rlast)
   );
 
   asw_axi_mem #(
@@ -341,6 +347,41 @@ module tb_asw_axi_engine #(
   longint bucket_floor[NUM_CTX];
   longint bucket_start[NUM_CTX];
   bit windows_dirty;
+  // A boosted context is boosted on the units in boost_units. The command
+  // processor's streams belong to no unit.
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) unit_boost[u] = boost & {NUM_CTX{boost_units[u]}};
+  end
+
+  function automatic int stream_unit(bit write, int port);
+    if (write) begin
+      case (port)
+        WS_OUTPUT: return int'(UNIT_WARP);
+        WS_SCATTER: return int'(UNIT_SCAT);
+        WS_PYRAMID: return int'(UNIT_PYR);
+        WS_FLOW: return int'(UNIT_FLOW);
+        default: return -1;
+      endcase
+    end
+    case (port)
+      RS_TEXEL, RS_VECTOR: return int'(UNIT_WARP);
+      RS_SCATTER: return int'(UNIT_SCAT);
+      RS_PYRAMID: return int'(UNIT_PYR);
+      RS_FLOW_I, RS_FLOW_J, RS_FLOW_FIELD: return int'(UNIT_FLOW);
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic bit port_boosted(bit write, int port, int ctx);
+    int unit;
+    unit = stream_unit(write, port);
+    return unit >= 0 && unit_boost[unit][ctx];
+  endfunction
+
+  // Bytes issued per port, all contexts
+  longint unsigned rd_port_bytes[NUM_RD];
+  longint unsigned wr_port_bytes[NUM_WR];
+
   // Contexts that may be boosted in this phase, so the memory checks them at the global limits
   bit [NUM_CTX-1:0] boost_quota;
 
@@ -756,16 +797,18 @@ module tb_asw_axi_engine #(
     if (write) begin
       wr_rec[port][found].issued = 1'b1;
       aw_order.push_back({3'(port), 8'(found)});
-      id_best_effort_wr[id].push_back(!cfg[ctx].deadline_class && !boost[ctx]);
+      id_best_effort_wr[id].push_back(!cfg[ctx].deadline_class && !port_boosted(1'b1, port, ctx));
       writes_out[ctx]++;
       writes_total++;
-      if (!cfg[ctx].deadline_class && !boost[ctx]) be_writes++;
+      if (!cfg[ctx].deadline_class && !port_boosted(1'b1, port, ctx)) be_writes++;
+      wr_port_bytes[port] += (longint'(len) + 1) * 32;
     end else begin
       rd_rec[port][found].issued = 1'b1;
-      id_best_effort_rd[id].push_back(!cfg[ctx].deadline_class && !boost[ctx]);
+      id_best_effort_rd[id].push_back(!cfg[ctx].deadline_class && !port_boosted(1'b0, port, ctx));
       reads_out[ctx]++;
       reads_total++;
-      if (!cfg[ctx].deadline_class && !boost[ctx]) be_reads++;
+      if (!cfg[ctx].deadline_class && !port_boosted(1'b0, port, ctx)) be_reads++;
+      rd_port_bytes[port] += (longint'(len) + 1) * 32;
     end
     bytes_seen[ctx] += (longint'(len) + 1) * 32;
     if (write) write_bytes_seen[ctx] += (longint'(len) + 1) * 32;
@@ -1244,6 +1287,7 @@ module tb_asw_axi_engine #(
     be_write_cap = 5'd12;
     drr_quantum = 24'h1000;
     boost = '0;
+    boost_units = '1;
     boost_quota = '0;
     for (int p = 0; p < rd_ports; p++) begin
       rd_port_mask[p] = '0;
@@ -1668,6 +1712,78 @@ module tb_asw_axi_engine #(
     expect_result("bucket after disable", uid, CPL_OK, 1);
   endtask
 
+  // Boost on one unit leaves the context's other streams to its own limits
+  task automatic test_unit_boost();
+    longint unsigned warp_mark;
+    longint unsigned flow_mark;
+    longint unsigned warp_bytes;
+    longint unsigned bound;
+    bit flow_pending_seen;
+    start_phase("unit_boost");
+    full_bursts = 1'b1;
+    plan_depth = 8;
+
+    // Context 5 reads on a warp and a flow stream and writes on the output stream, at one
+    // byte a cycle and quota 8, and is boosted on the flow unit only
+    cfg[5].bucket_enable = 1'b1;
+    cfg[5].bucket_rate = 16'h0100;
+    cfg[5].bucket_depth = 24'h000800;
+    cfg[5].read_quota = 6'd8;
+    cfg[5].write_quota = 5'd4;
+    boost_quota[5] = 1'b1;
+    windows_dirty = 1'b1;
+    rd_port_mask[RS_TEXEL] = 8'b0010_0000;
+    rd_port_mask[RS_FLOW_I] = 8'b0010_0000;
+    wr_port_mask[WS_OUTPUT] = 8'b0010_0000;
+    rd_rate[RS_TEXEL] = 100;
+    rd_rate[RS_FLOW_I] = 100;
+    wr_rate[WS_OUTPUT] = 100;
+    traffic_on = 1'b1;
+    wait_cycles(3000);
+    boost_units = NUM_UNITS'(1) << UNIT_FLOW;
+    boost[5] = 1'b1;
+    wait_cycles(100);
+    warp_mark = rd_port_bytes[RS_TEXEL] + wr_port_bytes[WS_OUTPUT];
+    flow_mark = rd_port_bytes[RS_FLOW_I];
+    reads_out_max[5] = 0;
+    flow_pending_seen = 1'b0;
+    for (int i = 0; i < 20000; i++) begin
+      @(posedge clk);
+      if (unit_pending[UNIT_FLOW][5]) flow_pending_seen = 1'b1;
+      if (unit_pending[UNIT_PYR][5] || unit_pending[UNIT_SCAT][5]) begin
+        fail("unit_boost: pending on a unit without traffic");
+      end
+    end
+    warp_bytes = rd_port_bytes[RS_TEXEL] + wr_port_bytes[WS_OUTPUT] - warp_mark;
+    bound = 64'h800 + 64'd20000 + 64'd4096;
+    $display(
+        "unit_boost: %0d bytes on the warp streams (bound %0d), %0d on the boosted flow stream",
+        warp_bytes, bound, rd_port_bytes[RS_FLOW_I] - flow_mark);
+    if (warp_bytes > bound) fail("unit_boost: unboosted streams passed the bucket bound");
+    if (warp_bytes < 64'd10000) fail("unit_boost: unboosted streams starved below the rate");
+    if (rd_port_bytes[RS_FLOW_I] - flow_mark < 64'd200000) begin
+      fail("unit_boost: boosted flow stream held back");
+    end
+    if (reads_out_max[5] <= 8) fail("unit_boost: boosted stream kept to the quota");
+    if (!flow_pending_seen) fail("unit_boost: no flow transactions pending");
+
+    // With the bucket empty the command processor's flags are low, and the output stream's
+    // flag follows the boost of the warp unit
+    cfg[5].bucket_rate = 16'h0000;
+    wait_cycles(3000);
+    if (rd_eligible[5] || wr_eligible[5]) fail("unit_boost: eligible with an empty bucket");
+    if (output_eligible[5]) fail("unit_boost: output eligible with an empty bucket");
+    boost_units = NUM_UNITS'(1) << UNIT_WARP;
+    wait_cycles(4);
+    if (wr_eligible[5]) fail("unit_boost: command processor flag follows the warp boost");
+    if (!output_eligible[5]) fail("unit_boost: output flag low with the warp unit boosted");
+    boost[5] = 1'b0;
+    boost_units = '1;
+    cfg[5].bucket_enable = 1'b0;
+    drain("unit_boost", 20000);
+    if (unit_pending != '0) fail("unit_boost: pending after the drain");
+  endtask
+
   // Window edges, permissions and a miss in the middle of a stream
   task automatic test_window();
     longint unsigned uid;
@@ -1999,6 +2115,7 @@ module tb_asw_axi_engine #(
     be_write_cap = '0;
     drr_quantum = '0;
     boost = '0;
+    boost_units = '1;
     stop = '0;
     inject_r = 1'b0;
     inject_rid = '0;
@@ -2022,6 +2139,7 @@ module tb_asw_axi_engine #(
             test_random();
             test_limits();
             test_bucket();
+            test_unit_boost();
             test_window();
             test_error();
             test_stop();
@@ -2031,6 +2149,7 @@ module tb_asw_axi_engine #(
           "random": test_random();
           "limits": test_limits();
           "bucket": test_bucket();
+          "unit_boost": test_unit_boost();
           "window": test_window();
           "error": test_error();
           "stop": test_stop();

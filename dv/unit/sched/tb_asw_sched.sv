@@ -48,6 +48,7 @@ module tb_asw_sched;
   seg_release_t  [   UNITS-1:0]                release_info;
   logic          [   UNITS-1:0]                complete_valid;
   seg_complete_t [   UNITS-1:0]                complete;
+  logic          [   UNITS-1:0][CTXS-1:0]      unit_boost;
   logic          [    CTXS-1:0]                boost;
   logic                                        job_done_valid;
   job_done_t                                   job_done;
@@ -63,6 +64,12 @@ module tb_asw_sched;
   // A forced drain holds on every unit
   always_comb begin
     for (int u = 0; u < UNITS; u++) ctx_draining[u] = stub_draining[u] | drain_force;
+  end
+
+  // Boost of a context on any unit
+  always_comb begin
+    boost = '0;
+    for (int u = 0; u < UNITS; u++) boost |= unit_boost[u];
   end
 
   asw_sched #(
@@ -86,7 +93,7 @@ module tb_asw_sched;
       .i_complete_valid(complete_valid),
       .i_complete      (complete),
       .i_ctx_draining  (ctx_draining),
-      .o_boost         (boost),
+      .o_boost         (unit_boost),
       .o_job_done_valid(job_done_valid),
       .o_job_done      (job_done),
       .o_miss_valid    (miss_valid),
@@ -191,7 +198,6 @@ module tb_asw_sched;
   longint done_count[UNITS][CTXS];
   longint worst_block[UNITS];
   longint block_since[UNITS];
-  bit m_hold[CTXS];
   bit m_hold_on[UNITS][CTXS];
   bit m_left[UNITS][CTXS];
   longint hold_cycles;
@@ -257,7 +263,7 @@ module tb_asw_sched;
     return ctx_bytes[c] - m_start_bytes[u];
   endfunction
 
-  function automatic longint quantum(int c);
+  function automatic longint quantum(int u, int c);
     int weight;
     weight = (ctx_cfg[c].weight == 0) ? 1 : int'(ctx_cfg[c].weight);
     return longint'(drr_quantum) * longint'(weight);
@@ -277,12 +283,12 @@ module tb_asw_sched;
       end
       for (int c = 0; c < CTXS; c++) begin
         if (members[c]) begin
-          need = (-m_deficit[u][c]) / quantum(c) + 1;
+          need = (-m_deficit[u][c]) / quantum(u, c) + 1;
           if (rounds < 0 || need < rounds) rounds = need;
         end
       end
       for (int c = 0; c < CTXS; c++) begin
-        if (members[c]) m_deficit[u][c] += rounds * quantum(c);
+        if (members[c]) m_deficit[u][c] += rounds * quantum(u, c);
       end
     end
     return -1;
@@ -486,7 +492,9 @@ module tb_asw_sched;
         end
       end
       if (m_running[u] && m_run_be[u] && hist_dl[2][u] != '0 && m_run_accept[u] <= cycle - 2) begin
-        if (!boost[m_run_ctx[u]]) fail($sformatf("unit %0d: deadline work waits, no boost", u));
+        if (!unit_boost[u][m_run_ctx[u]]) begin
+          fail($sformatf("unit %0d: deadline work waits, no boost", u));
+        end
         if (!m_run_stream[u] && !preempt[u]) begin
           fail($sformatf("unit %0d: deadline work waits, no preempt", u));
         end
@@ -571,20 +579,25 @@ module tb_asw_sched;
       end
     end
 
-    // Boost belongs to a running best-effort segment, or to a best-effort
-    // context that left work on a unit on which deadline work waits or waited
+    // Boost on a unit belongs to a best-effort segment running there, or to a
+    // best-effort context that left work on that unit while deadline work waits
+    // or waited for it
     for (int c = 0; c < CTXS; c++) begin
-      bit owner;
-      owner = 0;
+      bit held;
+      held = 0;
       for (int u = 0; u < UNITS; u++) begin
-        owner |= (m_running[u] || m_release_at[u] == cycle) && m_run_ctx[u] == ctx_t'(c) &&
+        bit owner;
+        owner = (m_running[u] || m_release_at[u] == cycle) && m_run_ctx[u] == ctx_t'(c) &&
             m_run_be[u];
+        if (unit_boost[u][c] && !owner && !m_hold_on[u][c]) begin
+          fail($sformatf("boost of ctx %0d on unit %0d without a best-effort segment", c, u));
+        end
+        if (m_hold_on[u][c] && !unit_boost[u][c]) begin
+          fail($sformatf("boost of ctx %0d on unit %0d dropped while it drains", c, u));
+        end
+        held |= m_hold_on[u][c] && !owner;
       end
-      if (boost[c] && !owner && !m_hold[c]) begin
-        fail($sformatf("boost of ctx %0d without a best-effort segment", c));
-      end
-      if (m_hold[c] && !boost[c]) fail($sformatf("boost of ctx %0d dropped while it drains", c));
-      if (m_hold[c] && !owner) hold_cycles++;
+      if (held) hold_cycles++;
     end
     for (int u = 0; u < UNITS; u++) begin
       for (int c = 0; c < CTXS; c++) begin
@@ -595,10 +608,6 @@ module tb_asw_sched;
         m_left[u][c] = restart || (was_running[u] && was_ctx[u] == ctx_t'(c)) ||
             (m_left[u][c] && ctx_draining[u][c]);
       end
-    end
-    for (int c = 0; c < CTXS; c++) begin
-      m_hold[c] = 0;
-      for (int u = 0; u < UNITS; u++) m_hold[c] |= m_hold_on[u][c];
     end
 
     // Job reports
@@ -790,7 +799,7 @@ module tb_asw_sched;
   task automatic expect_boost(int c, int u, int limit);
     int n;
     n = 0;
-    while (!boost[c]) begin
+    while (!unit_boost[u][c]) begin
       @(posedge clk);
       n++;
       if (n > limit) begin
@@ -1017,6 +1026,24 @@ module tb_asw_sched;
     wait_done(scat, 2, int'(done_before[2]) + 1, 4000);
     wait_done(scat, 7, int'(done_before[7]) + 1, 10_000);
     if (hold_cycles == 0) fail("no boost held for a drain");
+
+    // A context that runs on two units is boosted only on the one that deadline work waits for
+    drain_force[4] = 1'b1;
+    offer_job(warp, 4, now_time, 0, 2, 0, 0);
+    wait_start(warp, 4, 40, at);
+    offer_job(scat, 4, now_time, 0, 8, 0, 0);
+    wait_start(scat, 4, 100, at);
+    wait_cycles(5);
+    offer_job(scat, 2, now_time + 10_000, 0, 2, 0, 0);
+    expect_boost(4, scat, 4);
+    repeat (40) begin
+      if (unit_boost[warp][4]) fail("boost on the warp unit for deadline work on the scatter");
+      @(posedge clk);
+    end
+    drain_force[4] = 1'b0;
+    wait_done(scat, 2, int'(done_before[2]) + 2, 4000);
+    wait_done(scat, 4, int'(done_before[4]) + 2, 10_000);
+    wait_done(warp, 4, int'(done_count[warp][4]) + 1, 10_000);
   endtask
 
   // Scatter jobs: lock, displacement and restart
@@ -1182,6 +1209,7 @@ module tb_asw_sched;
   endtask
 
   task automatic setup_test();
+    int other;
     setup_defaults();
     for (int u = 0; u < UNITS; u++) setup_stub(u, 1, 8, 8, 2, 32, 0);
     if (test_name inside {"edf", "stop", "reset", "random"}) begin
@@ -1226,15 +1254,16 @@ module tb_asw_sched;
         ctx_cfg[7].weight = 0;
         for (int c = 2; c < 6; c++) job_enable[int'(UNIT_WARP)][c] = 1;
         job_enable[int'(UNIT_WARP)][0] = 1;
-        job_enable[int'(UNIT_PYR)][1] = 1;
-        job_enable[int'(UNIT_PYR)][6] = 1;
-        job_enable[int'(UNIT_PYR)][7] = 1;
+        other = int'(UNIT_PYR);
+        job_enable[other][1] = 1;
+        job_enable[other][6] = 1;
+        job_enable[other][7] = 1;
         seg_min[int'(UNIT_WARP)] = 60_000;
         seg_max[int'(UNIT_WARP)] = 60_000;
-        seg_min[int'(UNIT_PYR)] = 60_000;
-        seg_max[int'(UNIT_PYR)] = 60_000;
+        seg_min[other] = 60_000;
+        seg_max[other] = 60_000;
         setup_stub(int'(UNIT_WARP), 16, 64, 16, 2, 32, 0);
-        setup_stub(int'(UNIT_PYR), 4, 40, 8, 2, 32, 0);
+        setup_stub(other, 4, 40, 8, 2, 32, 0);
         gap_max = 3000;
       end
       "inherit", "scatter", "late", "drain", "drain_scatter": begin
@@ -1299,7 +1328,6 @@ module tb_asw_sched;
       busy_mismatch[c] = 0;
     end
     for (int h = 0; h < 3; h++) stop_recent[h] = '0;
-    for (int c = 0; c < CTXS; c++) m_hold[c] = 0;
     for (int u = 0; u < UNITS; u++) begin
       for (int c = 0; c < CTXS; c++) begin
         m_hold_on[u][c] = 0;
@@ -1356,7 +1384,7 @@ module tb_asw_sched;
       for (int c = 0; c < CTXS; c++) begin
         if (job_enable[u][c] && !ctx_cfg[c].deadline_class) begin
           total += bytes_moved[u][c];
-          weights += quantum(c);
+          weights += quantum(u, c);
         end
       end
       if (total == 0) continue;
@@ -1365,7 +1393,7 @@ module tb_asw_sched;
           real share;
           real expected;
           share = real'(bytes_moved[u][c]) / real'(total);
-          expected = real'(quantum(c)) / real'(weights);
+          expected = real'(quantum(u, c)) / real'(weights);
           $display("unit %0d ctx %0d weight %0d: %0d bytes, share %.4f, expected %.4f", u, c,
                    ctx_cfg[c].weight, bytes_moved[u][c], share, expected);
           if (share < expected * 0.9 || share > expected * 1.1) begin
