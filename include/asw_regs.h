@@ -44,6 +44,9 @@
 
 #define ASW_STREAM_WATCHDOG             0x020u
 
+#define ASW_FLOW_QUANTUM                0x024u
+#define ASW_FLOW_QUANTUM_MASK           0x00FFFFFFu
+
 /* Context blocks, c from 0 to 7 */
 #define ASW_NUM_CONTEXTS                8u
 #define ASW_CTX_BASE(c)                 (0x100u * ((uint32_t)(c) + 1u))

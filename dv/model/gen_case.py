@@ -596,7 +596,7 @@ class Case(ScatterScenarios):
         for address, value in ((model.REG_ID, model.ID_VALUE), (model.REG_CONTROL, 0), (model.REG_STATUS, 1),
                                (model.REG_IRQ_STATUS, 0), (model.REG_IRQ_ENABLE, 0),
                                (model.REG_BE_CAP, 0x000C_0018), (model.REG_DRR_QUANTUM, 0x0000_1000),
-                               (model.REG_STREAM_WATCHDOG, 0)):
+                               (model.REG_STREAM_WATCHDOG, 0), (model.REG_FLOW_QUANTUM, 0x0004_0000)):
             program.read(address, value)
         program.read(model.REG_CONFIG, (8 << 8) | (self.variant == "mv"), 0xF01)
 
@@ -616,7 +616,7 @@ class Case(ScatterScenarios):
                         base + model.CTX_MISS_COUNT):
             program.write_err(address, 0xFFFF_FFFF)
         program.read(model.REG_ID, model.ID_VALUE)
-        for address in (0x024, 0x0FC, base + 0xC4, base + 0xFC, 0x900, 0xFFFC):
+        for address in (0x028, 0x0FC, base + 0xC4, base + 0xFC, 0x900, 0xFFFC):
             program.read_err(address)
             program.write_err(address, 0)
 
@@ -635,10 +635,12 @@ class Case(ScatterScenarios):
                 (base + model.CTX_HOMOGRAPHY + 0x20, 0x8765_4321, 0x8765_4321),
                 (model.REG_IRQ_ENABLE, 0xFFFF_FFFF, 0x3FF),
                 (model.REG_STREAM_WATCHDOG, 0xDEAD_BEEF, 0xDEAD_BEEF),
+                (model.REG_FLOW_QUANTUM, 0xFFFF_FFFF, 0x00FF_FFFF),
                 (model.REG_BE_CAP, 0x0010_0020, 0x0010_0020)):
             program.write(address, value)
             program.read(address, readback)
         program.write(model.REG_IRQ_ENABLE, 0)
+        program.write(model.REG_FLOW_QUANTUM, 0x0004_0000)
         for value, readback in ((0, 1), (12, 12), (13, 12), (15, 12), (3, 3)):
             program.write(base + model.CTX_RING_SIZE, value)
             program.read(base + model.CTX_RING_SIZE, readback)

@@ -60,6 +60,7 @@ module asw_cmd
     output logic     [        4:0] o_be_write_cap,
     output logic     [       23:0] o_drr_quantum,
     output logic     [       31:0] o_stream_watchdog,
+    output logic     [       23:0] o_flow_quantum,
 
     // Scheduler
     input  logic         [  NUM_CTX-1:0]              i_cfg_load,
@@ -152,6 +153,7 @@ module asw_cmd
       .o_be_write_cap         (o_be_write_cap),
       .o_drr_quantum          (o_drr_quantum),
       .o_stream_watchdog      (o_stream_watchdog),
+      .o_flow_quantum         (o_flow_quantum),
       .i_stream_watchdog_event(i_stream_watchdog_event),
       .i_protocol_error       (i_protocol_error),
       .i_block_idle           (block_idle),

@@ -30,6 +30,7 @@ module asw_regs
     output logic [ 4:0] o_be_write_cap,
     output logic [23:0] o_drr_quantum,
     output logic [31:0] o_stream_watchdog,
+    output logic [23:0] o_flow_quantum,
     input  logic        i_stream_watchdog_event,
     input  logic        i_protocol_error,
     input  logic        i_block_idle,
@@ -58,7 +59,7 @@ module asw_regs
     output ctx_cfg_t [NUM_CTX-1:0] o_ctx_cfg
 );
 
-  localparam logic [7:0] GLOBAL_LAST = REG_STREAM_WATCHDOG[7:0];
+  localparam logic [7:0] GLOBAL_LAST = REG_FLOW_QUANTUM[7:0];
   localparam logic [7:0] CTX_LAST = CTX_HOMOGRAPHY + 8'(4 * (H_COEFFS - 1));
   localparam logic [3:0] RING_SIZE_RESET = 4'(RING_LOG2_MIN);
   localparam logic [31:0] H_ONE = 32'h1000_0000;
@@ -202,6 +203,7 @@ module asw_regs
   logic        [        4:0]              be_write_cap_r;
   logic        [       23:0]              drr_quantum_r;
   logic        [       31:0]              stream_watchdog_r;
+  logic        [       23:0]              flow_quantum_r;
 
   // Context registers
   logic        [NUM_CTX-1:0][       31:8] ring_base_lo_r;
@@ -298,7 +300,8 @@ module asw_regs
         REG_IRQ_ENABLE: read_value = 32'(irq_enable_r);
         REG_BE_CAP: read_value = {11'd0, be_write_cap_r, 10'd0, be_read_cap_r};
         REG_DRR_QUANTUM: read_value = {8'd0, drr_quantum_r};
-        default: read_value = stream_watchdog_r;
+        REG_STREAM_WATCHDOG: read_value = stream_watchdog_r;
+        default: read_value = {8'd0, flow_quantum_r};
       endcase
     end else if (is_ctx && offset <= CTX_LAST) begin
       address_ok = 1'b1;
@@ -414,6 +417,7 @@ module asw_regs
       be_write_cap_r <= 5'd12;
       drr_quantum_r <= 24'h00_1000;
       stream_watchdog_r <= '0;
+      flow_quantum_r <= 24'h04_0000;
     end else begin
       if (write_global && offset == REG_CONTROL[7:0] && i_pstrb[0]) begin
         global_enable_r <= i_pwdata[0];
@@ -430,6 +434,9 @@ module asw_regs
       end
       if (write_global && offset == REG_STREAM_WATCHDOG[7:0]) begin
         stream_watchdog_r <= merge(stream_watchdog_r, i_pwdata, i_pstrb);
+      end
+      if (write_global && offset == REG_FLOW_QUANTUM[7:0]) begin
+        flow_quantum_r <= 24'(merge({8'd0, flow_quantum_r}, i_pwdata, i_pstrb));
       end
 
       // W1C flags; a new event in the same cycle wins
@@ -544,6 +551,7 @@ module asw_regs
   assign o_be_write_cap = be_write_cap_r;
   assign o_drr_quantum = drr_quantum_r;
   assign o_stream_watchdog = stream_watchdog_r;
+  assign o_flow_quantum = flow_quantum_r;
 
   logic unused_inputs;
   assign unused_inputs = ^i_pprot;

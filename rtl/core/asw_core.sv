@@ -132,6 +132,7 @@ module asw_core
   logic          [               5:0]                   be_read_cap;
   logic          [               4:0]                   be_write_cap;
   logic          [              23:0]                   drr_quantum;
+  logic          [              23:0]                   flow_quantum;
   logic          [              31:0]                   stream_watchdog;
 
   // Jobs
@@ -224,6 +225,7 @@ module asw_core
       .o_be_read_cap          (be_read_cap),
       .o_be_write_cap         (be_write_cap),
       .o_drr_quantum          (drr_quantum),
+      .o_flow_quantum         (flow_quantum),
       .o_stream_watchdog      (stream_watchdog),
       .i_cfg_load             (cfg_load),
       .o_job_info             (job_info),
@@ -326,6 +328,7 @@ module asw_core
       .i_job_info      (job_info),
       .i_ctx_cfg       (ctx_cfg),
       .i_drr_quantum   (drr_quantum),
+      .i_flow_quantum  (flow_quantum),
       .i_stop          (ctx_stop),
       .i_ctx_bytes     (ctx_bytes),
       .o_cfg_load      (cfg_load),

@@ -197,6 +197,7 @@ package asw_pkg;
   localparam logic [15:0] REG_BE_CAP = 16'h0018;
   localparam logic [15:0] REG_DRR_QUANTUM = 16'h001C;
   localparam logic [15:0] REG_STREAM_WATCHDOG = 16'h0020;
+  localparam logic [15:0] REG_FLOW_QUANTUM = 16'h0024;
   localparam logic [31:0] ID_VALUE = 32'h4153_0100;
 
   // Register map: context blocks at CTX_BLOCK * (ctx + 1)

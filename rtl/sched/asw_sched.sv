@@ -19,6 +19,7 @@ module asw_sched
     input  job_info_t     [NUM_UNITS-1:0][     NUM_CTX-1:0] i_job_info,
     input  ctx_cfg_t      [  NUM_CTX-1:0]                   i_ctx_cfg,
     input  logic          [         23:0]                   i_drr_quantum,
+    input  logic          [         23:0]                   i_flow_quantum,
     input  logic          [  NUM_CTX-1:0]                   i_stop,
     input  logic          [  NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_ctx_bytes,
     output logic          [  NUM_CTX-1:0]                   o_cfg_load,
@@ -42,11 +43,15 @@ module asw_sched
 
   localparam int UNIT_W = 2;
 
-  // Class and round-robin quantum per context
+  // Class and round-robin quanta per context. The flow unit has its own
+  // quantum, because its context switch costs thousands of cycles.
   logic     [NUM_CTX-1:0]       deadline_class;
   logic     [NUM_CTX-1:0][23:0] product_low_r;
   logic     [NUM_CTX-1:0][15:0] product_high_r;
+  logic     [NUM_CTX-1:0][23:0] flow_product_low_r;
+  logic     [NUM_CTX-1:0][15:0] flow_product_high_r;
   quantum_t [NUM_CTX-1:0]       quantum_r;
+  quantum_t [NUM_CTX-1:0]       flow_quantum_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -61,6 +66,9 @@ module asw_sched
       product_low_r[c] <= i_drr_quantum[15:0] * weight;
       product_high_r[c] <= i_drr_quantum[23:16] * weight;
       quantum_r[c] <= QUANTUM_W'(product_low_r[c]) + {product_high_r[c], 16'd0};
+      flow_product_low_r[c] <= i_flow_quantum[15:0] * weight;
+      flow_product_high_r[c] <= i_flow_quantum[23:16] * weight;
+      flow_quantum_r[c] <= QUANTUM_W'(flow_product_low_r[c]) + {flow_product_high_r[c], 16'd0};
     end
   end
 
@@ -83,7 +91,7 @@ module asw_sched
         .i_time          (i_time),
         .i_job_info      (i_job_info[u]),
         .i_deadline_class(deadline_class),
-        .i_quantum       (quantum_r),
+        .i_quantum       ((u == int'(UNIT_FLOW)) ? flow_quantum_r : quantum_r),
         .i_stop          (i_stop),
         .i_ctx_bytes     (i_ctx_bytes),
         .i_stream_grant  (i_stream_grant),

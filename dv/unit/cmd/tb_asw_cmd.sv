@@ -82,6 +82,7 @@ module tb_asw_cmd
   logic [4:0] be_write_cap;
   logic [23:0] drr_quantum;
   logic [31:0] stream_watchdog;
+  logic [23:0] flow_quantum;
 
   logic [NUM_CTX-1:0] cfg_load;
   logic [NUM_CTX-1:0] sched_cfg_load;
@@ -143,6 +144,7 @@ module tb_asw_cmd
       .o_be_write_cap         (be_write_cap),
       .o_drr_quantum          (drr_quantum),
       .o_stream_watchdog      (stream_watchdog),
+      .o_flow_quantum         (flow_quantum),
       .i_cfg_load             (cfg_load),
       .o_job_info             (job_info),
       .o_warp_job             (warp_job),

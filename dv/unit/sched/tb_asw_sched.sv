@@ -36,6 +36,7 @@ module tb_asw_sched;
   job_info_t     [   UNITS-1:0][CTXS-1:0]      job_info;
   ctx_cfg_t      [    CTXS-1:0]                ctx_cfg;
   logic          [        23:0]                drr_quantum;
+  logic          [        23:0]                flow_quantum;
   logic          [    CTXS-1:0]                stop;
   logic          [    CTXS-1:0][    31:0]      ctx_bytes;
   logic          [CHANNELS-1:0]                stream_grant;
@@ -81,6 +82,7 @@ module tb_asw_sched;
       .i_job_info      (job_info),
       .i_ctx_cfg       (ctx_cfg),
       .i_drr_quantum   (drr_quantum),
+      .i_flow_quantum  (flow_quantum),
       .i_stop          (stop),
       .i_ctx_bytes     (ctx_bytes),
       .o_cfg_load      (cfg_load),
@@ -266,7 +268,7 @@ module tb_asw_sched;
   function automatic longint quantum(int u, int c);
     int weight;
     weight = (ctx_cfg[c].weight == 0) ? 1 : int'(ctx_cfg[c].weight);
-    return longint'(drr_quantum) * longint'(weight);
+    return longint'((u == int'(UNIT_FLOW)) ? flow_quantum : drr_quantum) * longint'(weight);
   endfunction
 
   // Expected round-robin choice; applies the refill rounds it needs
@@ -1157,6 +1159,7 @@ module tb_asw_sched;
     check_drr = 0;
     drain_by_stop = 0;
     drr_quantum = 24'h1000;
+    flow_quantum = 24'h4000;
     time_base = 64'd1000;
     for (int u = 0; u < UNITS; u++) begin
       seg_min[u] = 1;
@@ -1235,13 +1238,15 @@ module tb_asw_sched;
         for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 5;
         run_cycles = 60_000;
       end
-      "drr": begin
-        // Unequal and equal weights on the warp and pyramid units
+      "drr", "drr_flow": begin
+        // Unequal and equal weights on the warp unit and on the pyramid or,
+        // with its own quantum, the flow unit
         check_drr = 1;
         drain_by_stop = 1;
         run_cycles = 300_000;
         max_cycles = 340_000;
         drr_quantum = 24'd2048;
+        flow_quantum = 24'd8192;
         dl_seg_max = 3;
         for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = 0;
         ctx_cfg[0].deadline_class = 1;
@@ -1254,7 +1259,7 @@ module tb_asw_sched;
         ctx_cfg[7].weight = 0;
         for (int c = 2; c < 6; c++) job_enable[int'(UNIT_WARP)][c] = 1;
         job_enable[int'(UNIT_WARP)][0] = 1;
-        other = int'(UNIT_PYR);
+        other = (test_name == "drr_flow") ? int'(UNIT_FLOW) : int'(UNIT_PYR);
         job_enable[other][1] = 1;
         job_enable[other][6] = 1;
         job_enable[other][7] = 1;
@@ -1314,6 +1319,7 @@ module tb_asw_sched;
         grant_per_mille = 10;
         stop_per_million = 40;
         drr_quantum = 24'd512;
+        flow_quantum = 24'd2048;
         run_cycles = 120_000;
         max_cycles = 200_000;
       end
