@@ -1,10 +1,9 @@
 // Earliest-deadline choice among the deadline candidates of one unit.
 //
 // Every pair of contexts has its own comparator, two stages deep, so the order of all
-// deadlines is known three cycles after they are presented. The last stage picks the member
-// that goes before every other member, with membership and the holder taken in that same
-// cycle. A context that leaves, for example by a stop, is therefore out of the next choice,
-// and the one behind it takes its place at once.
+// deadlines is known two cycles after they are presented. The choice itself is combinational,
+// with membership and the holder taken in the cycle of the choice. A context that leaves, for
+// example by a stop, is therefore out of that same choice, and the one behind it is chosen.
 module asw_sched_edf
   import asw_pkg::*;
   import asw_sched_pkg::*;
@@ -105,21 +104,8 @@ module asw_sched_edf
     end
   end
 
-  logic winner_valid_r;
-  ctx_t winner_ctx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      winner_valid_r <= 1'b0;
-      winner_ctx_r   <= '0;
-    end else begin
-      winner_valid_r <= i_member != '0;
-      winner_ctx_r   <= (wins != '0) ? win_ctx : lowest_ctx;
-    end
-  end
-
-  assign o_valid = winner_valid_r;
-  assign o_ctx   = winner_ctx_r;
+  assign o_valid = i_member != '0;
+  assign o_ctx   = (wins != '0) ? win_ctx : lowest_ctx;
 
 `ifndef SYNTHESIS
   a_one_winner :

@@ -151,7 +151,9 @@ module asw_sched_unit
 
   // The comparators see the deadlines of EDF_DEPTH cycles ago. A context takes
   // part only if it has been a candidate in every cycle since, because one that
-  // dropped out and came back may have a new job and deadline.
+  // dropped out and came back may have a new job and deadline. In the cycle of
+  // the choice only its stop, class and stream grant are looked at again, which
+  // keeps the rest of the candidate logic off the choice path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dl_history_r <= '0;
@@ -167,7 +169,7 @@ module asw_sched_unit
   assign dl_candidates_r = dl_history_r[0];
 
   always_comb begin
-    dl_steady = dl_candidates;
+    dl_steady = i_deadline_class & ~i_stop & grant_ok;
     for (int d = 0; d < EDF_DEPTH; d++) begin
       dl_steady = dl_steady & dl_history_r[d];
     end
@@ -204,7 +206,7 @@ module asw_sched_unit
 
   assign free = !running_r && !choice_r && !offer_r;
   assign settled = free_count_r >= FREE_COUNT_W'(SETTLE_CYCLES);
-  assign choose_deadline = free && settled && winner_valid && dl_candidates[winner_ctx];
+  assign choose_deadline = free && settled && winner_valid;
   assign choose_lock = free && settled && (dl_candidates_r == '0) && lock_pick_r;
   assign drr_choose = free && settled && (dl_candidates_r == '0) && !lock_pick_r;
   assign choose_best_effort = drr_choose && drr_valid;

@@ -329,11 +329,13 @@ module tb_asw_sched;
     end
 
     if (hist_dl[DECISION_AGE][u][c]) begin
-      // Earliest deadline among those the snapshot must have held
+      // Earliest deadline among those the snapshot must have held. A context
+      // stopped in the cycle of the choice has left it, so the window runs up to
+      // the cycle after the choice.
       for (int o = 0; o < CTXS; o++) begin
         bit steady;
         steady = (o != c);
-        for (int h = DECISION_AGE; h <= SNAPSHOT_AGE; h++) begin
+        for (int h = DECISION_AGE - 2; h <= SNAPSHOT_AGE; h++) begin
           steady &= hist_dl[h][u][o];
         end
         if (steady && goes_before(u, o, c)) begin
