@@ -2,6 +2,20 @@ The AXI engine (``asw_axi_engine``) turns the requests of the units' memory port
 
 Each port buffers up to two requests and serves them in order, so a request that cannot be granted holds back the requests behind it on the same port. The ports become ready in the second cycle after reset is released.
 
+Every stream belongs to one scheduler unit, whose boost it follows. The command processor's streams belong to none and are never boosted.
+
+=========  ==========================================  ==========================
+Unit       Read streams                                Write streams
+=========  ==========================================  ==========================
+warp       1 (texels), 2 (vectors)                     1 (output)
+scatter    3                                           2
+pyramid    4                                           3
+flow       5 (I rows), 6 (J tiles), 7 (fields, state)  4
+none       0 (command processor)                       0 (command processor)
+=========  ==========================================  ==========================
+
+A request is boosted when ``i_boost[u][c]`` is high for its context ``c`` and the unit ``u`` of its stream. We speak of boosted and unboosted streams of a context in that sense. The boost of one unit never changes how the context's requests on other streams are served.
+
 Bursts
 ------
 
@@ -32,22 +46,23 @@ global writes          all writes                                       16
 ``BE_CAP[20:16]``      writes granted as best effort, all contexts      0 to 16, above 16 acts as 16
 =====================  ===============================================  ===================================
 
-A quota of 0 blocks its context in that direction, and a cap of 0 blocks all best-effort traffic in that direction. While ``i_boost[c]`` is high, context ``c`` is served with a read quota of at least 32 and a write quota of at least 16, the global limits, whatever ``QUOTA`` holds. A boosted context holds a unit that deadline work waits for, so its progress must not depend on its own registers. A quota of 0 or 1 therefore cannot stretch the blocking term (see `Blocking term`_). A transaction is best effort when its context has ``CLASS[0]`` clear and ``i_boost`` low at its grant, and it keeps that class until it completes, so the caps keep slots free for the deadline class. A change of quota, class, cap or boost applies to later grants only. A lowered quota therefore holds new requests until enough outstanding transactions have completed. A slot freed by a response can be granted again four cycles after the response's handshake, and a grant and a release of the same counter in one cycle both count.
+A quota of 0 blocks its context in that direction, and a cap of 0 blocks all best-effort traffic in that direction. The quota counts every transaction of the context, boosted or not. A boosted request is tested against the global limits only, so it may pass while the context's count is at or above ``QUOTA``. A boosted stream feeds a unit that deadline work waits for, so its progress must not depend on the context's own registers, and a quota of 0 or 1 cannot stretch the blocking term (see `Blocking term`_). An unboosted request of the same context is still tested against ``QUOTA``, with the boosted transactions in the count, so a boost can hold back the context's other streams but never lets them past their quota. A transaction is best effort when its context has ``CLASS[0]`` clear and its request was not boosted at its grant, and it keeps that class until it completes, so the caps keep slots free for the deadline class. Boosted transactions are not counted against the caps. A change of quota, class, cap or boost applies to later grants only. A lowered quota therefore holds new requests until enough outstanding transactions have completed. A slot freed by a response can be granted again four cycles after the response's handshake, and a grant and a release of the same counter in one cycle both count.
 
 Token bucket
 ------------
 
-Each context has one token bucket for reads and writes together. Its count ``T`` is a signed number of 1/256 bytes, and its cap is ``CAP = BUCKET_DEPTH · 256``. The bucket applies while ``CLASS[1]`` is set and ``i_boost`` is low. Every cycle the engine computes
+Each context has one token bucket for reads and writes together. Its count ``T`` is a signed number of 1/256 bytes, and its cap is ``CAP = BUCKET_DEPTH · 256``. The bucket applies while ``CLASS[1]`` is set, and only to unboosted requests. Every cycle the engine computes
 
 ``T <= min(T + BUCKET_RATE, CAP) - 256 · B``
 
-where ``B`` is the number of bytes granted to the context in the cycle before, ``32 · (len + 1)`` for each read and write burst, counted while the bucket applies. A request passes the bucket test when ``T >= 0``. Because the test sees a grant's charge two cycles later, a context can take one more read and one more write after its count has gone negative, and ``T`` never falls below ``-4 · 65536``.
+where ``B`` is the number of bytes granted to the context without a boost in the cycle before, ``32 · (len + 1)`` for each read and write burst. An unboosted request passes the bucket test when ``T >= 0``, and a boosted request is neither tested nor charged. Because the test sees a grant's charge two cycles later, a context can take one more read and one more write after its count has gone negative, and ``T`` never falls below ``-4 · 65536``.
 
 ====================  ===========================================================================
 Case                  Behaviour
 ====================  ===========================================================================
 bucket disabled       ``T`` is held at ``CAP`` each cycle, so an enabled bucket starts full
-boost                 no test and no charge, and ``T`` keeps filling at the rate
+boost                 no test and no charge for the boosted streams, while the others are tested
+                      and charged as before, and ``T`` keeps filling at the rate
 zero rate             ``T`` only falls, and once it is negative the context gets no grant until
                       the rate is raised, the bucket is disabled or the context is boosted
 full bucket           rate beyond ``CAP`` is lost
@@ -57,7 +72,7 @@ block reset           ``T`` is 0
 
 A request that is dropped by the window check or by a stop keeps its charge. For example, with ``BUCKET_RATE`` 0x0100 (one byte a cycle) a context that keeps requesting 256-byte reads gets one every 256 cycles on average once its bucket is empty.
 
-While the bucket is enabled and the context is not boosted, the bytes of its bursts that complete the ``AR`` or ``AW`` handshake in any ``N`` consecutive cycles are at most ``BUCKET_DEPTH + N · BUCKET_RATE / 256 + 4096``. The last term covers the overdraw above, the charge delay, and the bursts that were granted before the interval and are still in the issue queues. Verification can rely on this bound.
+While the bucket is enabled, the bytes of the context's bursts that were granted without a boost and complete the ``AR`` or ``AW`` handshake in any ``N`` consecutive cycles are at most ``BUCKET_DEPTH + N · BUCKET_RATE / 256 + 4096``, whatever its boosted streams move meanwhile. The last term covers the overdraw above, the charge delay, and the bursts that were granted before the interval and are still in the issue queues. Verification can rely on this bound. For example, a best-effort context that is boosted on the flow unit while it streams through the warp unit moves no more than this on streams 1 and 2 and write stream 1.
 
 Arbitration
 -----------
@@ -65,8 +80,8 @@ Arbitration
 In each direction the engine grants one request a cycle, chosen in this order:
 
 #. A request of a stopped context. It checks no limit and is dropped (see `Stop and drain`_).
-#. A deadline-class request (``CLASS[0]`` set or ``i_boost`` high) that passes its quota, the global limit and its bucket. Ports take turns, starting after the port granted last in this class.
-#. A best-effort request that passes its quota, the best-effort cap, the global limit and its bucket, chosen by deficit round robin among contexts. Among the ports that hold such a request of the chosen context, ports take turns.
+#. A deadline-class request, which is a boosted request that passes the global limit, or an unboosted request of a context with ``CLASS[0]`` set that passes its quota, the global limit and its bucket. Ports take turns, starting after the port granted last in this class.
+#. A best-effort request (unboosted, ``CLASS[0]`` clear) that passes its quota, the best-effort cap, the global limit and its bucket, chosen by deficit round robin among contexts. Among the ports that hold such a request of the chosen context, ports take turns.
 
 Requests that wait in the same cycle, from two ports of one context or from different contexts, are granted one after the other in this order, and the order among equals is free.
 
@@ -75,14 +90,14 @@ The deficit round robin is charged in bytes across all ports of a context, so eq
 * The pointer stays on ``P`` while ``P`` has a best-effort request that passes its limits and ``D[P] > 0``. Each grant subtracts ``32 · (len + 1)`` from ``D[P]``.
 * Otherwise the pointer moves to the next context in increasing order, wrapping around and taking ``P`` itself last, that has such a request. If the deficit of the new context is 0 or less, its credit is added. A move costs two cycles without a best-effort grant in that direction.
 * The deficit test sees a grant one cycle late, so ``D`` can fall to -511. A deficit is kept while its context is idle, and it is at most one credit.
-* Deadline-class and stopped-context requests are not charged.
+* Deadline-class, boosted and stopped-context requests are not charged. A context that is boosted on one unit takes part in the round robin with its other streams only.
 
 A change of ``DRR_QUANTUM`` or ``WEIGHT`` reaches the credit within sixteen cycles. The arbitration order is not specified to the cycle. The requirement on it is that equal-weight best-effort contexts that keep requests waiting get within 10% of each other's bytes over 1,000,000 cycles.
 
 Eligibility
 -----------
 
-``o_rd_eligible[c]`` is high when a read request of context ``c`` at the head of a port would pass its quota, the best-effort cap if ``c`` is best effort, the global read limit and its bucket, or when ``c`` is stopped. ``o_wr_eligible[c]`` says the same for writes. Both are registered and lag the engine's own state by one or two cycles. They do not include other ports' competing requests. A unit that serves several contexts (the command processor and the strip writer) presents a request of a context only while its flag is high, so that no ineligible context waits at the head of its port and blocks the others. A request presented this way can still wait for arbitration or for a slot that another port took in the same cycle.
+``o_rd_eligible[c]`` is high when an unboosted read request of context ``c`` at the head of a port would pass its quota, the best-effort cap if ``c`` is best effort, the global read limit and its bucket, or when ``c`` is stopped. ``o_wr_eligible[c]`` says the same for writes. They describe the command processor's streams, which are never boosted. ``o_output_eligible[c]`` is the write flag of output stream 1. It equals ``o_wr_eligible[c]`` while ``i_boost`` of the warp unit is low for ``c``, and otherwise it is high when the global write limit would pass or ``c`` is stopped. The three are registered and lag the engine's own state and ``i_boost`` by one or two cycles. They do not include other ports' competing requests. A unit that serves several contexts (the command processor and the strip writer) presents a request of a context only while its flag is high, so that no ineligible context waits at the head of its port and blocks the others. A request presented this way can still wait for arbitration or for a slot that another port took in the same cycle.
 
 Responses and completions
 -------------------------
@@ -109,6 +124,7 @@ A context is stopped while ``i_stop[c]`` is high. After a fault of its own, dete
 * A request accepted in or after the cycle in which ``i_stop[c]`` rises is never issued. One accepted earlier may have been issued already.
 * Transactions already issued complete on AXI, and their completions carry ``CPL_DISCARD`` from the cycle in which the stop is seen.
 * ``o_ctx_idle[c]`` is high when every request of ``c`` that the engine has accepted has completed and no fault of ``c`` waits to be reported. It is registered.
+* ``o_unit_pending[u][c]`` is high when a request of ``c`` accepted on a stream of unit ``u`` has not completed yet. It is registered, and the scheduler takes it as the engine's share of the unit's draining bit.
 
 ``i_stop[c]`` must stay high until ``o_ctx_idle[c]`` is high, because a completion that is delivered after the context restarts would reach the new job. The order between a dropped request's completion and the completions of earlier requests of its context is free. A request that meets a stop in the same cycle at the issue step is dropped.
 

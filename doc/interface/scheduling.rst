@@ -1,4 +1,4 @@
-The scheduler (``asw_sched``) decides which context runs next on each of the four units. Work is cut into segments, and a unit runs one segment at a time. Whenever a unit releases a segment, the scheduler chooses the next one for it among the jobs that the command processor offers. Deadline work is chosen earliest deadline first, and best-effort work shares what is left by deficit round robin. A best-effort segment that holds a unit while deadline work waits is told to stop at its next preemption point, and its context is boosted in the AXI engine until it lets go.
+The scheduler (``asw_sched``) decides which context runs next on each of the four units. Work is cut into segments, and a unit runs one segment at a time. Whenever a unit releases a segment, the scheduler chooses the next one for it among the jobs that the command processor offers. Deadline work is chosen earliest deadline first, and best-effort work shares what is left by deficit round robin. A best-effort segment that holds a unit while deadline work waits is told to stop at its next preemption point, and its context is boosted in the AXI engine on that unit's streams until it lets go.
 
 Segments
 --------
@@ -34,20 +34,22 @@ A context is a candidate on a unit when all of these hold:
 
 Deadline candidates always go first. Among them the earliest deadline wins, where deadline ``a`` is earlier than ``b`` when ``a - b``, taken as a signed 64-bit number, is negative. Comparing the difference, rather than the values, keeps the order right when the time base wraps. Equal deadlines go to the context that holds the unit, which is the context of the last segment started on it, and otherwise to the lower context number.
 
-For example, with context 5 holding the warp unit and strips of contexts 2 and 5 both due at time 1000, context 5 keeps the unit. With deadlines 2^64 - 16 (context 2) and 16 (context 0), context 2 goes first, because 2^64 - 16 - 16 is negative as a signed number.
+For example, with context 5 holding the warp unit and strips of contexts 2 and 5 both due at time 1000, context 5 keeps the unit. With deadlines 2^64 - 16 (context 2) and 16 (context 0), context 2 goes first, because 2^64 - 16 - 16 is negative as a signed number. Deadlines that lie more than 2^63 apart can order in a circle, and when no candidate goes before all the others, the lowest context number among them is taken.
 
 When no deadline candidate is waiting, best-effort candidates are chosen by deficit round robin, kept separately for each unit. Each context has a signed deficit in bytes on each unit, and each unit has a turn pointer (context 7 after reset). The choice is made in this order:
 
 #. The context that has the turn keeps the unit if it is a candidate and its deficit is positive.
 #. Otherwise the turn passes to the first candidate with a positive deficit, searching upward from the context after the turn pointer and wrapping around.
-#. If no candidate has a positive deficit, every best-effort candidate's deficit grows by its quantum, ``DRR_QUANTUM · WEIGHT`` (a weight of 0 counts as 1), and step 2 is repeated. Each such round takes two cycles.
+#. If no candidate has a positive deficit, every best-effort candidate's deficit grows by its quantum, and step 2 is repeated. Each such round takes two cycles. The quantum is ``FLOW_QUANTUM · WEIGHT`` on the flow unit and ``DRR_QUANTUM · WEIGHT`` on the other units (a weight of 0 counts as 1).
 
-A best-effort segment is charged when it is released, suspended or stopped. The charge is the difference of the context's ``i_ctx_bytes`` counter between the cycle of the release and the cycle of the start handshake, taken modulo 2^32. The counter counts all of the context's traffic, so a context that runs on two units at once is charged its whole traffic on each of them. This only ever works against that context. A context that has no job offered on a unit loses a positive deficit there (it is set to zero), while a negative one is kept.
+Because the turn stays with a context while its deficit is positive, best-effort work keeps a unit for as many consecutive segments as its quantum pays for. This matters on the flow unit, where a change of context costs a drain, a save, a restore and the refill of the I rows and the J cache, about 3,000 cycles at level 0. ``FLOW_QUANTUM`` resets to 256 KiB so that this cost stays under 5% of a turn at level 0 of a full-eye flow job. A level-0 block row of a 1080-wide level moves about 11.3 KB (4,352 bytes of I tile rows, about the same of J lines, 1,536 bytes of the coarser field and 1,088 bytes of output field) in about 6,000 cycles (three sweeps of 270 blocks at about 7.5 cycles a block iteration). A turn of 262,144 bytes is therefore about 23 rows or 139,000 cycles, and 3,000 cycles are 2.2% of it. If the J lines were read twice over, a turn would still be 17 rows and the switch 3.0%. A deadline flow segment still takes the unit at the next block row, because deadline candidates go first at every boundary. Note that best-effort contexts then share the flow unit in turns of that length, which is coarse against a window of 1,000,000 cycles when several of them run flow jobs, and that a context held back by its token bucket takes longer to use up its turn. ``DRR_QUANTUM`` keeps its 4 KiB reset value, because the warp unit's give-way below and the AXI engine's round robin need the finer grain for their fairness.
+
+A best-effort segment is charged when it is released, suspended or stopped. The charge is the difference of the context's ``i_ctx_bytes`` counter between the cycle of the release and the cycle of the start handshake, taken modulo 2^32. The counter counts all of the context's traffic, so a context that runs on two units at once is charged its whole traffic on each of them, and boosted traffic is charged like any other. This only ever works against that context. A context that has no job offered on a unit loses a positive deficit there (it is set to zero), while a negative one is kept.
 
 Timing of a choice
 ------------------
 
-The choice is pipelined. A start is offered 12 cycles after the unit's release at the earliest, and no later than 24 cycles after it while a deadline candidate waits. A best-effort choice takes two more cycles for each refill round. A job that has been a candidate through the 9 cycles before the start is offered takes part in the choice, and a job that became a candidate later may be left for the unit's next boundary. For example, a deadline strip offered 5 cycles before a best-effort start is offered may see the best-effort strip start, and it then preempts that strip as described below. One cycle before ``o_start_valid`` rises, ``o_cfg_load`` is pulsed for the chosen context.
+The choice is pipelined. A start is offered 12 cycles after the unit's release at the earliest, and no later than 24 cycles after it while a deadline candidate waits. A best-effort choice takes two more cycles for each refill round. A job that has been a candidate through the 9 cycles before the start is offered takes part in the choice, and a job that became a candidate later may be left for the unit's next boundary. For example, a deadline strip offered 5 cycles before a best-effort start is offered may see the best-effort strip start, and it then preempts that strip as described below. A context that is stopped in the cycle of the choice is left out of it, and the earliest of the others is chosen in that same cycle, so stops of the leading candidates do not delay a start. One cycle before ``o_start_valid`` rises, ``o_cfg_load`` is pulsed for the chosen context.
 
 A start, once offered, is held with the same contents until ``i_start_ready`` takes it, even if the context is stopped or its job is withdrawn in the meantime. The unit then ends that segment at once (``SEG_STOPPED``), because its context is stopped.
 
@@ -56,23 +58,24 @@ Preemption and priority inheritance
 
 Deadline segments are never preempted. A deadline segment that finds its unit busy with another deadline segment waits for the end of that segment.
 
-While a best-effort segment runs and a deadline candidate waits for the same unit, ``o_preempt`` of the unit and ``o_boost`` of the running context are raised 2 cycles after the deadline candidate appears. ``o_preempt`` stays high until that segment is released, even if the deadline candidate goes away. While ``o_boost`` is high, the AXI engine serves the context as deadline class, lets it bypass its token bucket and raises its quotas to at least the global limits (32 reads and 16 writes). The running segment then goes on to its next preemption point.
+While a best-effort segment runs and a deadline candidate waits for the same unit ``u``, ``o_preempt[u]`` and ``o_boost[u][c]`` of the running context ``c`` are raised 2 cycles after the deadline candidate appears. ``o_preempt`` stays high until that segment is released, even if the deadline candidate goes away. While ``o_boost[u][c]`` is high, the AXI engine serves the requests of context ``c`` on the streams of unit ``u`` as deadline class, without the token bucket and with the global limits (32 reads and 16 writes) as their quotas. The context's requests on other units' streams keep its own class, quotas and bucket (see the memory chapter). The running segment then goes on to its next preemption point.
 
-A unit can still hold requests of a segment after its release, and they sit ahead of the deadline segment's own requests on the unit's ports or in its pipeline. We therefore keep the boost past the release for as long as that work drains. Each unit ``u`` reports its own bit ``i_ctx_draining[u][c]`` for every context ``c``, as listed below. A best-effort context is boosted for unit ``u`` when it has run on ``u`` since its bit last fell, its bit is high, and a deadline candidate waits for ``u``. The boost then stays until the bit falls or the context starts again on ``u``, even if the deadline candidate goes away or starts. A deadline context is never boosted this way. For example, a best-effort scatter job displaced by a deadline job keeps its boost while its read of the next source row and its final-row bursts are still queued, so the deadline job's first read does not wait for the best-effort context's tokens.
+A unit can still hold requests of a segment after its release, and they sit ahead of the deadline segment's own requests on the unit's ports or in its pipeline. We therefore keep the boost past the release for as long as that work drains. Each unit ``u`` reports its own bit ``i_ctx_draining[u][c]`` for every context ``c``, as listed below. A best-effort context is boosted for unit ``u`` when it has run on ``u`` since its bit last fell, its bit is high, and a deadline candidate waits for ``u``. The boost then stays until the bit falls or the context starts again on ``u``, even if the deadline candidate goes away or starts. A deadline context is never boosted this way, and the boost is raised only in ``o_boost[u]``. For example, a best-effort scatter job displaced by a deadline job keeps its boost while its read of the next source row and its final-row bursts are still queued, so the deadline job's first read does not wait for the best-effort context's tokens.
 
 ==========  ========================================================================================
 Unit        ``i_ctx_draining[u][c]`` is high while the context has
 ==========  ========================================================================================
 warp        beats in the warp pipeline or the tile cache, segments in the strip writer, or
-            transactions in the AXI engine
+            transactions on the warp unit's streams in the AXI engine
 scatter     a read request presented, a segment record with bursts queued or not yet acknowledged,
-            or transactions in the AXI engine
-flow        a segment, a read, a write or a gradient command in the flow unit, or transactions in
-            the AXI engine
-pyramid     transactions in the AXI engine (a strip is released only after its last write beat)
+            or transactions on the scatter's streams in the AXI engine
+flow        a segment, a read, a write or a gradient command in the flow unit, or transactions on
+            the flow unit's streams in the AXI engine
+pyramid     transactions on the pyramid's streams in the AXI engine (a strip is released only
+            after its last write beat)
 ==========  ========================================================================================
 
-The AXI engine's share counts every transaction of the context, whichever unit requested it, so the boost can last longer than the unit's own work. It never starts for a context that has not run on the unit.
+The AXI engine's share is its ``o_unit_pending[u][c]``, which counts only the requests of the unit's own streams. Traffic of the same context on another unit therefore neither earns nor prolongs a boost on ``u``, and a best-effort context that keeps another unit busy gets no bucket bypass there. The boost never starts for a context that has not run on the unit.
 
 ==========================  ==============================================================================
 Segment                     Preemption point
@@ -97,7 +100,7 @@ The wait of a deadline segment for a unit that best-effort work holds is at most
 
 ``B = 24 + C + ceil(N / q) · L``
 
-cycles, where ``q`` is the smaller of the boosted context's read and write quotas, ``L`` the worst memory latency in cycles, ``N`` the bursts that the context still has to move on the way to its next preemption point and out of the unit's queues, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. Because a boosted context is served with quotas of at least 32 reads and 16 writes, ``q`` is 16 whatever the context's ``QUOTA`` register holds, and a best-effort quota of 0 or 1 does not lengthen the wait. The boosted context shares the global limits with the deadline contexts' own traffic, so the term assumes that it gets its share of slots in the rotation among deadline-class ports.
+cycles, where ``q`` is the smaller of the read and write quotas of the boosted streams, ``L`` the worst memory latency in cycles, ``N`` the bursts that the context still has to move on the way to its next preemption point and out of the unit's queues, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. Because boosted streams are served with the global limits as their quotas, ``q`` is 16 whatever the context's ``QUOTA`` register holds, and a best-effort quota of 0 or 1 does not lengthen the wait. The boosted context shares the global limits with the deadline contexts' own traffic, so the term assumes that it gets its share of slots in the rotation among deadline-class ports.
 
 The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``L = 200``. For the warp, N counts the fills of the row segment in progress and of about 37 row segments held in the pipeline's queues, and the strip writer's 8 bursts. For the scatter, N counts the reads of the next source row and the writes of the final rows, and C the splat and fill passes at one entry a clock. These figures are estimates from the queue depths, not measurements, and B bounds the delay of the deadline strip's output as well as its start.
 
@@ -155,7 +158,7 @@ equal deadlines                                      the holder of the unit, the
 the same context is chosen on two units at once      both starts are offered, with one ``o_cfg_load`` pulse
 stop of the running context                          the unit ends the segment at once (``SEG_STOPPED``), the job ends once
                                                      its completions are in, and the unit is chosen for again
-stop in the cycle in which a context is chosen       the context is not started, and the unit chooses again
+stop in the cycle in which a context is chosen       the context is not started, and another candidate is chosen instead
 stop while a start is offered                        the start is held until taken, then ended by the unit at once
 ``job_info`` drops while a start is offered          only allowed with a stop, as above
 release and completion of one context in one cycle   both are taken
@@ -175,6 +178,7 @@ Port                     Dir    Type                         Function
 ``i_job_info``           in     ``job_info_t [4][8]``        offered job per unit and context
 ``i_ctx_cfg``            in     ``ctx_cfg_t [8]``            active copies (class and weight are used)
 ``i_drr_quantum``        in     24 bits                      ``DRR_QUANTUM``
+``i_flow_quantum``       in     24 bits                      ``FLOW_QUANTUM``
 ``i_stop``               in     8 bits                       context stopped
 ``i_ctx_bytes``          in     ``[8][32 bits]``             bytes moved per context, from the AXI engine
 ``i_stream_grant``       in     4 bits                       per channel, a grant is available
@@ -188,7 +192,8 @@ Port                     Dir    Type                         Function
 ``i_release``            in     ``seg_release_t [4]``
 ``i_complete_valid``     in     4 bits
 ``i_complete``           in     ``seg_complete_t [4]``
-``o_boost``              out    8 bits                       inherited deadline class, to the AXI engine
+``o_boost``              out    ``[4][8 bits]``              per unit and context, inherited deadline class of the
+                                                             unit's streams, to the AXI engine
 ``o_job_done_valid``     out    1
 ``o_job_done``           out    ``job_done_t``
 ``o_miss_valid``         out    1                            a segment completed late
