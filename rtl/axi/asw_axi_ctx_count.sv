@@ -93,21 +93,26 @@ module asw_axi_ctx_count
   unit_open_t [NUM_UNITS-1:0][NUM_CTX-1:0] unit_open_nxt;
 
   always_comb begin
+    logic [NUM_RD_STREAMS-1:0] rd_in_mask;
+    logic [NUM_RD_STREAMS-1:0] rd_out_mask;
+    logic [NUM_WR_STREAMS-1:0] wr_in_mask;
+    logic [NUM_WR_STREAMS-1:0] wr_out_mask;
+    logic [     NUM_UNITS-1:0] stream_units;
     for (int u = 0; u < NUM_UNITS; u++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        unit_open_nxt[u][c] = unit_open_r[u][c];
         for (int p = 0; p < NUM_RD_STREAMS; p++) begin
-          if (read_stream_unit(p) [u]) begin
-            unit_open_nxt[u][c] += unit_open_t'(i_rd_accept[p] && i_rd_accept_ctx[p] == ctx_t'(c));
-            unit_open_nxt[u][c] -= unit_open_t'(i_rd_done[p] && i_rd_done_ctx[p] == ctx_t'(c));
-          end
+          stream_units   = read_stream_unit(p);
+          rd_in_mask[p]  = stream_units[u] && i_rd_accept[p] && i_rd_accept_ctx[p] == ctx_t'(c);
+          rd_out_mask[p] = stream_units[u] && i_rd_done[p] && i_rd_done_ctx[p] == ctx_t'(c);
         end
         for (int p = 0; p < NUM_WR_STREAMS; p++) begin
-          if (write_stream_unit(p) [u]) begin
-            unit_open_nxt[u][c] += unit_open_t'(i_wr_accept[p] && i_wr_accept_ctx[p] == ctx_t'(c));
-            unit_open_nxt[u][c] -= unit_open_t'(i_wr_done[p] && i_wr_done_ctx[p] == ctx_t'(c));
-          end
+          stream_units   = write_stream_unit(p);
+          wr_in_mask[p]  = stream_units[u] && i_wr_accept[p] && i_wr_accept_ctx[p] == ctx_t'(c);
+          wr_out_mask[p] = stream_units[u] && i_wr_done[p] && i_wr_done_ctx[p] == ctx_t'(c);
         end
+        unit_open_nxt[u][c] =
+            unit_open_r[u][c] + unit_open_t'($countones(rd_in_mask) + $countones(wr_in_mask)) -
+            unit_open_t'($countones(rd_out_mask) + $countones(wr_out_mask));
       end
     end
   end

@@ -143,16 +143,10 @@ module asw_axi_engine
 
   always_comb begin
     for (int p = 0; p < NUM_RD_STREAMS; p++) begin
-      rd_head_boost[p] = 1'b0;
-      for (int u = 0; u < NUM_UNITS; u++) begin
-        rd_head_boost[p] |= read_stream_unit(p) [u] && i_boost[u][rd_head[p].ctx];
-      end
+      rd_head_boost[p] = stream_boosted(read_stream_unit(p), i_boost, rd_head[p].ctx);
     end
     for (int p = 0; p < NUM_WR_STREAMS; p++) begin
-      wr_head_boost[p] = 1'b0;
-      for (int u = 0; u < NUM_UNITS; u++) begin
-        wr_head_boost[p] |= write_stream_unit(p) [u] && i_boost[u][wr_head[p].ctx];
-      end
+      wr_head_boost[p] = stream_boosted(write_stream_unit(p), i_boost, wr_head[p].ctx);
     end
   end
 

@@ -108,6 +108,15 @@ package asw_axi_engine_pkg;
     endcase
   endfunction
 
+  // Boost of a request, from the boost bits of its stream's unit
+  function automatic logic stream_boosted(logic [NUM_UNITS-1:0] stream_units,
+                                          logic [NUM_UNITS-1:0][NUM_CTX-1:0] boost, ctx_t ctx);
+    logic result;
+    result = 1'b0;
+    for (int u = 0; u < NUM_UNITS; u++) result |= stream_units[u] && boost[u][ctx];
+    return result;
+  endfunction
+
   function automatic bytes_t burst_bytes(logic [LEN_W-1:0] len);
     logic [LEN_W:0] beats;
     beats = {1'b0, len} + 1'b1;
