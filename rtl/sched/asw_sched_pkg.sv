@@ -23,20 +23,4 @@ package asw_sched_pkg;
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic [QUANTUM_W-1:0] quantum_t;
 
-  // 32-bit add with carry in and out, its upper half formed for both carries. A full-width
-  // ripple chain does not fit the cycle at the slow corner.
-  localparam int WORD_W = 32;
-  localparam int WORD_HALF_W = WORD_W / 2;
-
-  function automatic logic [WORD_W:0] add_split(logic [WORD_W-1:0] a, logic [WORD_W-1:0] b,
-                                                logic carry_in);
-    logic [WORD_HALF_W:0] low;
-    logic [WORD_HALF_W:0] high_carry0;
-    logic [WORD_HALF_W:0] high_carry1;
-    low = {1'b0, a[WORD_HALF_W-1:0]} + {1'b0, b[WORD_HALF_W-1:0]} + (WORD_HALF_W + 1)'(carry_in);
-    high_carry0 = {1'b0, a[WORD_W-1:WORD_HALF_W]} + {1'b0, b[WORD_W-1:WORD_HALF_W]};
-    high_carry1 = {1'b0, a[WORD_W-1:WORD_HALF_W]} + {1'b0, b[WORD_W-1:WORD_HALF_W]} + 1'b1;
-    return {low[WORD_HALF_W] ? high_carry1 : high_carry0, low[WORD_HALF_W-1:0]};
-  endfunction
-
 endpackage

@@ -45,8 +45,14 @@ module asw_sched_unit
   localparam bit IS_WARP = (UNIT == int'(UNIT_WARP));
   localparam bit IS_SCAT = (UNIT == int'(UNIT_SCAT));
   localparam bit HAS_STREAM = IS_WARP && (VARIANT == VARIANT_MV);
-  localparam int HALF_W = 32;
-  localparam int AGE_W = 2;
+  localparam int STEP_W = 16;
+  localparam int STEPS = TIME_W / STEP_W;
+  localparam int INTERVAL_STEPS = 32 / STEP_W;
+  localparam int DELTA_HALF_W = BYTE_COUNT_W / 2;
+  localparam int AGE_W = 3;
+  // Cycles from a start until the byte difference of the new segment reaches
+  // the exhausted flag
+  localparam int LIVE_AGE = 4;
   localparam int EDF_DEPTH = 2;
 
   // Per-context job state
@@ -62,10 +68,9 @@ module asw_sched_unit
   logic       [     NUM_CTX-1:0]                    done_error_r;
   logic       [     NUM_CTX-1:0]                    wait_low_r;
 
-  // Warp strip deadlines, stepped by the strip interval in two halves
+  // Warp strip deadlines, stepped by the strip interval 16 bits a cycle
   time_t      [     NUM_CTX-1:0]                    deadline_r;
-  logic       [     NUM_CTX-1:0]                    step_low_r;
-  logic       [     NUM_CTX-1:0]                    step_high_r;
+  logic       [     NUM_CTX-1:0][        STEPS-1:0] step_r;
   logic       [     NUM_CTX-1:0]                    step_carry_r;
 
   // Unit state
@@ -93,10 +98,14 @@ module asw_sched_unit
   // Bytes moved by the running context
   logic       [BYTE_COUNT_W-1:0]                    start_bytes_r;
   logic       [BYTE_COUNT_W-1:0]                    bytes_now_r;
+  logic       [  DELTA_HALF_W:0]                    delta_low_r;
+  logic       [DELTA_HALF_W-1:0]                    now_high_r;
+  logic       [DELTA_HALF_W-1:0]                    start_high_r;
   logic       [BYTE_COUNT_W-1:0]                    delta_r;
   logic                                             exhausted_r;
   logic                                             charge_first_r;
   logic                                             charge_second_r;
+  logic                                             charge_third_r;
 
   logic                                             accept;
   logic                                             release_done;
@@ -130,7 +139,7 @@ module asw_sched_unit
           (HAS_STREAM && i_stream_grant[i_job_info[c].channel]);
       available[c] = i_job_info[c].valid && !i_stop[c] && !wait_low_r[c] &&
           !done_pending_r[c] && !ended_r[c] && has_work[c] && !on_unit[c] && grant_ok[c] &&
-          !step_low_r[c] && !step_high_r[c];
+          (step_r[c] == '0);
     end
   end
 
@@ -233,7 +242,7 @@ module asw_sched_unit
       .i_offered     (offered),
       .i_choose      (drr_choose),
       .i_take        (choose_best_effort && !i_stop[take_ctx]),
-      .i_charge_valid(charge_second_r),
+      .i_charge_valid(charge_third_r),
       .i_charge_ctx  (run_ctx_r),
       .i_charge_bytes(delta_r),
       .i_live_ctx    (run_ctx_r),
@@ -294,7 +303,7 @@ module asw_sched_unit
         holder_r <= start_ctx;
       end else if (i_release_valid) begin
         running_r <= 1'b0;
-      end else if (run_age_r != '1) begin
+      end else if (run_age_r != AGE_W'(LIVE_AGE)) begin
         run_age_r <= run_age_r + 1'b1;
       end
 
@@ -306,13 +315,22 @@ module asw_sched_unit
     end
   end
 
-  // Bytes moved since the start, for the charge and the live deficit
+  // Bytes moved since the start, for the charge and the live deficit. The
+  // difference is formed in two 16-bit halves over two cycles, because a 32-bit
+  // carry chain does not fit the cycle at the slow corner.
   always_ff @(posedge i_clk) begin
     if (accept) begin
       start_bytes_r <= i_ctx_bytes[start_ctx];
     end
     bytes_now_r <= i_ctx_bytes[run_ctx_r];
-    delta_r <= BYTE_COUNT_W'(add_split(bytes_now_r, ~start_bytes_r, 1'b1));
+    delta_low_r <= {1'b0, bytes_now_r[DELTA_HALF_W-1:0]} +
+        {1'b0, ~start_bytes_r[DELTA_HALF_W-1:0]} + (DELTA_HALF_W + 1)'(1);
+    now_high_r <= bytes_now_r[BYTE_COUNT_W-1:DELTA_HALF_W];
+    start_high_r <= start_bytes_r[BYTE_COUNT_W-1:DELTA_HALF_W];
+    delta_r <= {
+      now_high_r + ~start_high_r + DELTA_HALF_W'(delta_low_r[DELTA_HALF_W]),
+      delta_low_r[DELTA_HALF_W-1:0]
+    };
     exhausted_r <= $signed({2'b00, delta_r}) >= live_deficit;
   end
 
@@ -320,9 +338,11 @@ module asw_sched_unit
     if (!i_rst_n) begin
       charge_first_r  <= 1'b0;
       charge_second_r <= 1'b0;
+      charge_third_r  <= 1'b0;
     end else begin
       charge_first_r  <= i_release_valid && run_best_effort_r;
       charge_second_r <= charge_first_r;
+      charge_third_r  <= charge_second_r;
     end
   end
 
@@ -333,7 +353,7 @@ module asw_sched_unit
 
   assign deadline_waits = dl_candidates_r != '0;
   assign others_wait = be_candidates_r != '0;
-  assign live_ready = run_age_r == '1;
+  assign live_ready = run_age_r == AGE_W'(LIVE_AGE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -466,15 +486,18 @@ module asw_sched_unit
     end
   end
 
-  // Strip deadline steps
+  // Strip deadline steps, one 16-bit slice a cycle with the carry in between.
+  // The context is no candidate meanwhile, and the four cycles end before the
+  // choice after the release.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_low_r  <= '0;
-      step_high_r <= '0;
+      step_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        step_low_r[c]  <= IS_WARP && i_release_valid && release_done && (run_ctx_r == CTX_W'(c));
-        step_high_r[c] <= step_low_r[c];
+        step_r[c] <= {
+          step_r[c][STEPS-2:0],
+          IS_WARP && i_release_valid && release_done && (run_ctx_r == CTX_W'(c))
+        };
       end
     end
   end
@@ -483,12 +506,16 @@ module asw_sched_unit
     for (int c = 0; c < NUM_CTX; c++) begin
       if (accept && (start_ctx == CTX_W'(c)) && !open_r[c]) begin
         deadline_r[c] <= i_job_info[c].deadline;
-      end else if (step_low_r[c]) begin
-        {step_carry_r[c], deadline_r[c][HALF_W-1:0]} <=
-            add_split(deadline_r[c][HALF_W-1:0], i_job_info[c].strip_interval, 1'b0);
-      end else if (step_high_r[c]) begin
-        deadline_r[c][2*HALF_W-1:HALF_W] <=
-            HALF_W'(add_split(deadline_r[c][2*HALF_W-1:HALF_W], '0, step_carry_r[c]));
+      end else begin
+        for (int k = 0; k < STEPS; k++) begin
+          if (step_r[c][k]) begin
+            logic [STEP_W-1:0] addend;
+            addend = (k < INTERVAL_STEPS) ? i_job_info[c].strip_interval[k*STEP_W+:STEP_W] : '0;
+            {step_carry_r[c], deadline_r[c][k*STEP_W+:STEP_W]} <=
+                {1'b0, deadline_r[c][k*STEP_W+:STEP_W]} + {1'b0, addend} +
+                (STEP_W + 1)'((k != 0) && step_carry_r[c]);
+          end
+        end
       end
     end
   end
