@@ -3,8 +3,9 @@
 // Each unit instance picks its next segment, earliest deadline first for
 // deadline work and by deficit round robin for best effort, and keeps the
 // bookkeeping of its jobs. This level forms the round-robin quanta, merges the
-// configuration loads, boosts and busy flags, and reports ended jobs and late
-// segments one a cycle.
+// configuration loads and busy flags, and reports ended jobs and late segments
+// one a cycle. Boosts stay per unit, so that the AXI engine lifts only the
+// streams of the unit that deadline work waits for.
 module asw_sched
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -18,6 +19,7 @@ module asw_sched
     input  job_info_t     [NUM_UNITS-1:0][     NUM_CTX-1:0] i_job_info,
     input  ctx_cfg_t      [  NUM_CTX-1:0]                   i_ctx_cfg,
     input  logic          [         23:0]                   i_drr_quantum,
+    input  logic          [         23:0]                   i_flow_quantum,
     input  logic          [  NUM_CTX-1:0]                   i_stop,
     input  logic          [  NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_ctx_bytes,
     output logic          [  NUM_CTX-1:0]                   o_cfg_load,
@@ -30,7 +32,7 @@ module asw_sched
     input  logic          [NUM_UNITS-1:0]                   i_complete_valid,
     input  seg_complete_t [NUM_UNITS-1:0]                   i_complete,
     input  logic          [NUM_UNITS-1:0][     NUM_CTX-1:0] i_ctx_draining,
-    output logic          [  NUM_CTX-1:0]                   o_boost,
+    output logic          [NUM_UNITS-1:0][     NUM_CTX-1:0] o_boost,
     output logic                                            o_job_done_valid,
     output job_done_t                                       o_job_done,
     output logic                                            o_miss_valid,
@@ -41,11 +43,15 @@ module asw_sched
 
   localparam int UNIT_W = 2;
 
-  // Class and round-robin quantum per context
+  // Class and round-robin quanta per context. The flow unit has its own
+  // quantum, because its context switch costs thousands of cycles.
   logic     [NUM_CTX-1:0]       deadline_class;
   logic     [NUM_CTX-1:0][23:0] product_low_r;
   logic     [NUM_CTX-1:0][15:0] product_high_r;
+  logic     [NUM_CTX-1:0][23:0] flow_product_low_r;
+  logic     [NUM_CTX-1:0][15:0] flow_product_high_r;
   quantum_t [NUM_CTX-1:0]       quantum_r;
+  quantum_t [NUM_CTX-1:0]       flow_quantum_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -60,12 +66,14 @@ module asw_sched
       product_low_r[c] <= i_drr_quantum[15:0] * weight;
       product_high_r[c] <= i_drr_quantum[23:16] * weight;
       quantum_r[c] <= QUANTUM_W'(product_low_r[c]) + {product_high_r[c], 16'd0};
+      flow_product_low_r[c] <= i_flow_quantum[15:0] * weight;
+      flow_product_high_r[c] <= i_flow_quantum[23:16] * weight;
+      flow_quantum_r[c] <= QUANTUM_W'(flow_product_low_r[c]) + {flow_product_high_r[c], 16'd0};
     end
   end
 
   // Units
   logic [NUM_UNITS-1:0][NUM_CTX-1:0] cfg_load;
-  logic [NUM_UNITS-1:0][NUM_CTX-1:0] boost;
   logic [NUM_UNITS-1:0][NUM_CTX-1:0] busy;
   logic [NUM_UNITS-1:0][NUM_CTX-1:0] done_request;
   logic [NUM_UNITS-1:0][NUM_CTX-1:0] done_error;
@@ -83,7 +91,7 @@ module asw_sched
         .i_time          (i_time),
         .i_job_info      (i_job_info[u]),
         .i_deadline_class(deadline_class),
-        .i_quantum       (quantum_r),
+        .i_quantum       ((u == int'(UNIT_FLOW)) ? flow_quantum_r : quantum_r),
         .i_stop          (i_stop),
         .i_ctx_bytes     (i_ctx_bytes),
         .i_stream_grant  (i_stream_grant),
@@ -97,7 +105,7 @@ module asw_sched
         .i_complete_valid(i_complete_valid[u]),
         .i_complete      (i_complete[u]),
         .i_ctx_draining  (i_ctx_draining[u]),
-        .o_boost         (boost[u]),
+        .o_boost         (o_boost[u]),
         .o_done_request  (done_request[u]),
         .o_done_error    (done_error[u]),
         .i_done_ack      (done_ack[u]),
@@ -108,12 +116,10 @@ module asw_sched
   end
 
   always_comb begin
-    o_cfg_load = '0;
-    o_boost = '0;
+    o_cfg_load  = '0;
     o_unit_busy = '0;
     for (int u = 0; u < NUM_UNITS; u++) begin
-      o_cfg_load = o_cfg_load | cfg_load[u];
-      o_boost = o_boost | boost[u];
+      o_cfg_load  = o_cfg_load | cfg_load[u];
       o_unit_busy = o_unit_busy | busy[u];
     end
   end

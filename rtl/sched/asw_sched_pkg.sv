@@ -11,8 +11,8 @@ package asw_sched_pkg;
   localparam int OUTSTANDING_W = 5;
   localparam int MISS_COUNT_W = 8;
 
-  // Cycles a unit stays free after a release before it chooses. The comparison
-  // tree must first see the state left by the release.
+  // Cycles a unit stays free after a release before it chooses. The deadline
+  // comparators must first see the state left by the release.
   localparam int SETTLE_CYCLES = 9;
   localparam int FREE_COUNT_W = 4;
 
@@ -22,13 +22,5 @@ package asw_sched_pkg;
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic [QUANTUM_W-1:0] quantum_t;
-
-  // One entry of the deadline comparison tree
-  typedef struct packed {
-    logic  valid;
-    logic  holder;
-    ctx_t  ctx;
-    time_t deadline;
-  } edf_entry_t;
 
 endpackage

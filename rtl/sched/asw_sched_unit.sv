@@ -1,10 +1,11 @@
 // Segment choice and job bookkeeping for one unit.
 //
 // We keep, for every context, the job's next segment, a suspended strip's
-// resume point and the completions still owed. Deadline candidates go through
-// a pipelined comparison tree and best-effort candidates through deficit round
-// robin. A choice is made once the unit has been free long enough for the tree
-// to see the state left by the release, so every start uses a settled snapshot.
+// resume point and the completions still owed. Deadline candidates are ordered
+// by pipelined pairwise comparators and best-effort candidates by deficit round
+// robin. A choice is made once the unit has been free long enough for the
+// comparators to see the state left by the release, so every start uses a
+// settled snapshot.
 module asw_sched_unit
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -44,9 +45,15 @@ module asw_sched_unit
   localparam bit IS_WARP = (UNIT == int'(UNIT_WARP));
   localparam bit IS_SCAT = (UNIT == int'(UNIT_SCAT));
   localparam bit HAS_STREAM = IS_WARP && (VARIANT == VARIANT_MV);
-  localparam int HALF_W = 32;
-  localparam int AGE_W = 2;
-  localparam int TREE_DEPTH = 1 + 2 * $clog2(NUM_CTX);
+  localparam int STEP_W = 16;
+  localparam int STEPS = TIME_W / STEP_W;
+  localparam int INTERVAL_STEPS = 32 / STEP_W;
+  localparam int DELTA_HALF_W = BYTE_COUNT_W / 2;
+  localparam int AGE_W = 3;
+  // Cycles from a start until the byte difference of the new segment reaches
+  // the exhausted flag
+  localparam int LIVE_AGE = 4;
+  localparam int EDF_DEPTH = 2;
 
   // Per-context job state
   logic       [     NUM_CTX-1:0]                    open_r;
@@ -61,10 +68,9 @@ module asw_sched_unit
   logic       [     NUM_CTX-1:0]                    done_error_r;
   logic       [     NUM_CTX-1:0]                    wait_low_r;
 
-  // Warp strip deadlines, stepped by the strip interval in two halves
+  // Warp strip deadlines, stepped by the strip interval 16 bits a cycle
   time_t      [     NUM_CTX-1:0]                    deadline_r;
-  logic       [     NUM_CTX-1:0]                    step_low_r;
-  logic       [     NUM_CTX-1:0]                    step_high_r;
+  logic       [     NUM_CTX-1:0][        STEPS-1:0] step_r;
   logic       [     NUM_CTX-1:0]                    step_carry_r;
 
   // Unit state
@@ -83,7 +89,7 @@ module asw_sched_unit
   logic                                             boost_r;
   logic       [     NUM_CTX-1:0]                    leftover_r;
   logic       [     NUM_CTX-1:0]                    drain_boost_r;
-  logic       [  TREE_DEPTH-1:0][      NUM_CTX-1:0] dl_history_r;
+  logic       [   EDF_DEPTH-1:0][      NUM_CTX-1:0] dl_history_r;
   logic       [     NUM_CTX-1:0]                    dl_candidates_r;
   logic       [     NUM_CTX-1:0]                    dl_steady;
   logic       [     NUM_CTX-1:0]                    be_candidates_r;
@@ -92,10 +98,14 @@ module asw_sched_unit
   // Bytes moved by the running context
   logic       [BYTE_COUNT_W-1:0]                    start_bytes_r;
   logic       [BYTE_COUNT_W-1:0]                    bytes_now_r;
+  logic       [  DELTA_HALF_W:0]                    delta_low_r;
+  logic       [DELTA_HALF_W-1:0]                    now_high_r;
+  logic       [DELTA_HALF_W-1:0]                    start_high_r;
   logic       [BYTE_COUNT_W-1:0]                    delta_r;
   logic                                             exhausted_r;
   logic                                             charge_first_r;
   logic                                             charge_second_r;
+  logic                                             charge_third_r;
 
   logic                                             accept;
   logic                                             release_done;
@@ -118,7 +128,7 @@ module asw_sched_unit
   logic [NUM_CTX-1:0] dl_candidates;
   logic [NUM_CTX-1:0] be_candidates;
   logic lock_active;
-  edf_entry_t [NUM_CTX-1:0] entries;
+  time_t [NUM_CTX-1:0] deadline;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -129,7 +139,7 @@ module asw_sched_unit
           (HAS_STREAM && i_stream_grant[i_job_info[c].channel]);
       available[c] = i_job_info[c].valid && !i_stop[c] && !wait_low_r[c] &&
           !done_pending_r[c] && !ended_r[c] && has_work[c] && !on_unit[c] && grant_ok[c] &&
-          !step_low_r[c] && !step_high_r[c];
+          (step_r[c] == '0);
     end
   end
 
@@ -144,23 +154,22 @@ module asw_sched_unit
           !(lock_active && (holder_r != CTX_W'(c)) && i_deadline_class[holder_r]);
       be_candidates[c] = available[c] && !i_deadline_class[c] &&
           !(lock_active && (holder_r != CTX_W'(c)));
-      entries[c].valid = dl_candidates[c];
-      entries[c].holder = holder_valid_r && (holder_r == CTX_W'(c));
-      entries[c].ctx = CTX_W'(c);
-      entries[c].deadline = (IS_WARP && open_r[c]) ? deadline_r[c] : i_job_info[c].deadline;
+      deadline[c] = (IS_WARP && open_r[c]) ? deadline_r[c] : i_job_info[c].deadline;
     end
   end
 
-  // The tree shows the winner of the candidates of TREE_DEPTH cycles ago. A
-  // winner counts only if it has been a candidate in every cycle since, because
-  // a context that dropped out and came back may have a new job and deadline.
+  // The comparators see the deadlines of EDF_DEPTH cycles ago. A context takes
+  // part only if it has been a candidate in every cycle since, because one that
+  // dropped out and came back may have a new job and deadline. In the cycle of
+  // the choice only its stop, class and stream grant are looked at again, which
+  // keeps the rest of the candidate logic off the choice path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dl_history_r <= '0;
       be_candidates_r <= '0;
       lock_pick_r <= 1'b0;
     end else begin
-      dl_history_r <= {dl_history_r[TREE_DEPTH-2:0], dl_candidates};
+      dl_history_r <= {dl_history_r[EDF_DEPTH-2:0], dl_candidates};
       be_candidates_r <= be_candidates;
       lock_pick_r <= lock_active && be_candidates[holder_r];
     end
@@ -169,8 +178,8 @@ module asw_sched_unit
   assign dl_candidates_r = dl_history_r[0];
 
   always_comb begin
-    dl_steady = '1;
-    for (int d = 0; d < TREE_DEPTH; d++) begin
+    dl_steady = i_deadline_class & ~i_stop & grant_ok;
+    for (int d = 0; d < EDF_DEPTH; d++) begin
       dl_steady = dl_steady & dl_history_r[d];
     end
   end
@@ -179,14 +188,15 @@ module asw_sched_unit
   logic winner_valid;
   ctx_t winner_ctx;
 
-  asw_sched_edf_tree #(
-      .N(NUM_CTX)
-  ) u_tree (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_entries(entries),
-      .o_valid  (winner_valid),
-      .o_ctx    (winner_ctx)
+  asw_sched_edf u_edf (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_deadline    (deadline),
+      .i_member      (dl_steady),
+      .i_holder_valid(holder_valid_r),
+      .i_holder      (holder_r),
+      .o_valid       (winner_valid),
+      .o_ctx         (winner_ctx)
   );
 
   // Choice
@@ -205,7 +215,7 @@ module asw_sched_unit
 
   assign free = !running_r && !choice_r && !offer_r;
   assign settled = free_count_r >= FREE_COUNT_W'(SETTLE_CYCLES);
-  assign choose_deadline = free && settled && winner_valid && dl_steady[winner_ctx];
+  assign choose_deadline = free && settled && winner_valid;
   assign choose_lock = free && settled && (dl_candidates_r == '0) && lock_pick_r;
   assign drr_choose = free && settled && (dl_candidates_r == '0) && !lock_pick_r;
   assign choose_best_effort = drr_choose && drr_valid;
@@ -232,7 +242,7 @@ module asw_sched_unit
       .i_offered     (offered),
       .i_choose      (drr_choose),
       .i_take        (choose_best_effort && !i_stop[take_ctx]),
-      .i_charge_valid(charge_second_r),
+      .i_charge_valid(charge_third_r),
       .i_charge_ctx  (run_ctx_r),
       .i_charge_bytes(delta_r),
       .i_live_ctx    (run_ctx_r),
@@ -293,7 +303,7 @@ module asw_sched_unit
         holder_r <= start_ctx;
       end else if (i_release_valid) begin
         running_r <= 1'b0;
-      end else if (run_age_r != '1) begin
+      end else if (run_age_r != AGE_W'(LIVE_AGE)) begin
         run_age_r <= run_age_r + 1'b1;
       end
 
@@ -305,13 +315,22 @@ module asw_sched_unit
     end
   end
 
-  // Bytes moved since the start, for the charge and the live deficit
+  // Bytes moved since the start, for the charge and the live deficit. The
+  // difference is formed in two 16-bit halves over two cycles, because a 32-bit
+  // carry chain does not fit the cycle at the slow corner.
   always_ff @(posedge i_clk) begin
     if (accept) begin
       start_bytes_r <= i_ctx_bytes[start_ctx];
     end
     bytes_now_r <= i_ctx_bytes[run_ctx_r];
-    delta_r <= bytes_now_r - start_bytes_r;
+    delta_low_r <= {1'b0, bytes_now_r[DELTA_HALF_W-1:0]} +
+        {1'b0, ~start_bytes_r[DELTA_HALF_W-1:0]} + (DELTA_HALF_W + 1)'(1);
+    now_high_r <= bytes_now_r[BYTE_COUNT_W-1:DELTA_HALF_W];
+    start_high_r <= start_bytes_r[BYTE_COUNT_W-1:DELTA_HALF_W];
+    delta_r <= {
+      now_high_r + ~start_high_r + DELTA_HALF_W'(delta_low_r[DELTA_HALF_W]),
+      delta_low_r[DELTA_HALF_W-1:0]
+    };
     exhausted_r <= $signed({2'b00, delta_r}) >= live_deficit;
   end
 
@@ -319,9 +338,11 @@ module asw_sched_unit
     if (!i_rst_n) begin
       charge_first_r  <= 1'b0;
       charge_second_r <= 1'b0;
+      charge_third_r  <= 1'b0;
     end else begin
       charge_first_r  <= i_release_valid && run_best_effort_r;
       charge_second_r <= charge_first_r;
+      charge_third_r  <= charge_second_r;
     end
   end
 
@@ -332,7 +353,7 @@ module asw_sched_unit
 
   assign deadline_waits = dl_candidates_r != '0;
   assign others_wait = be_candidates_r != '0;
-  assign live_ready = run_age_r == '1;
+  assign live_ready = run_age_r == AGE_W'(LIVE_AGE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -465,15 +486,18 @@ module asw_sched_unit
     end
   end
 
-  // Strip deadline steps
+  // Strip deadline steps, one 16-bit slice a cycle with the carry in between.
+  // The context is no candidate meanwhile, and the four cycles end before the
+  // choice after the release.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_low_r  <= '0;
-      step_high_r <= '0;
+      step_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        step_low_r[c]  <= IS_WARP && i_release_valid && release_done && (run_ctx_r == CTX_W'(c));
-        step_high_r[c] <= step_low_r[c];
+        step_r[c] <= {
+          step_r[c][STEPS-2:0],
+          IS_WARP && i_release_valid && release_done && (run_ctx_r == CTX_W'(c))
+        };
       end
     end
   end
@@ -482,12 +506,16 @@ module asw_sched_unit
     for (int c = 0; c < NUM_CTX; c++) begin
       if (accept && (start_ctx == CTX_W'(c)) && !open_r[c]) begin
         deadline_r[c] <= i_job_info[c].deadline;
-      end else if (step_low_r[c]) begin
-        {step_carry_r[c], deadline_r[c][HALF_W-1:0]} <=
-            {1'b0, deadline_r[c][HALF_W-1:0]} + {1'b0, i_job_info[c].strip_interval};
-      end else if (step_high_r[c]) begin
-        deadline_r[c][2*HALF_W-1:HALF_W] <=
-            deadline_r[c][2*HALF_W-1:HALF_W] + HALF_W'(step_carry_r[c]);
+      end else begin
+        for (int k = 0; k < STEPS; k++) begin
+          if (step_r[c][k]) begin
+            logic [STEP_W-1:0] addend;
+            addend = (k < INTERVAL_STEPS) ? i_job_info[c].strip_interval[k*STEP_W+:STEP_W] : '0;
+            {step_carry_r[c], deadline_r[c][k*STEP_W+:STEP_W]} <=
+                {1'b0, deadline_r[c][k*STEP_W+:STEP_W]} + {1'b0, addend} +
+                (STEP_W + 1)'((k != 0) && step_carry_r[c]);
+          end
+        end
       end
     end
   end
