@@ -1,0 +1,25 @@
+# Slack at each corner and wiring of the finished block
+set path $::env(REPORTS_DIR)/6_block_checks.rpt
+set report [open $path w]
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -max -corner $corner]
+  set hold [worst_slack -min -corner $corner]
+  puts $report [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
+}
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "unrouted_nets $unrouted"
+puts $report "wiring_faults [check_wiring]"
+close $report

@@ -1,0 +1,34 @@
+# Layout of one Anandpur-ASW block on ASAP7 (BLOCK names its top module)
+ASW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+BLOCK ?= asw_out_strip
+BLOCK_DIR ?= $(ASW_ROOT)/build/pnr/$(BLOCK)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(BLOCK)
+export DESIGN_NICKNAME = $(BLOCK)
+export SYNTH_NETLIST_FILES = $(BLOCK_DIR)/$(BLOCK).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(ASW_ROOT)/syn/asw.sdc
+
+# Every macro that the RAM wrapper can pick
+MACROS := $(basename $(notdir $(shell grep -v '^#' $(ASW_ROOT)/rtl/common/macros/macros.f)))
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Hooks
+export PRE_CTS_TCL = $(ASW_ROOT)/syn/time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(ASW_ROOT)/syn/block_checks.tcl
+
+export NUM_CORES ?= 4
