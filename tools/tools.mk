@@ -47,3 +47,20 @@ synth-run:
 	  status=$$?; tail -n 20 build/synth/synth.log; exit $$status
 
 .PHONY: sim-test verilator-test coverage-run throughput-run long-run elab-run mutants-run synth-run
+
+# Layout of each block outside CI: gatesyn, laypnr under OpenROAD-flow-scripts
+# and eqcheck, two blocks at a time on four cores each, then the block table.
+# The other units are over the 40,000-cell limit of a whole-block layout.
+PNR_BLOCKS ?= asw_out_stream asw_out_strip asw_scat asw_pyr
+PNR_CORES ?= 4
+
+pnr-run:
+	@mkdir -p build/pnr
+	-@$(MAKE) --no-print-directory -k -j2 $(addprefix pnr-block-,$(PNR_BLOCKS))
+	python3 tools/pnr_table.py $(PNR_BLOCKS)
+
+pnr-block-%:
+	@echo "pnr $*"
+	@NUM_CORES=$(PNR_CORES) tools/pnr_block.sh $*
+
+.PHONY: pnr-run
