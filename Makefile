@@ -4,7 +4,7 @@ SYNTH_TOP ?= asw_flow_top
 
 include tools/tools.mk
 
-.PHONY: all ci coverage lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab formal mutants mutant-proofs throughput long synth clean
+.PHONY: all ci coverage lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab formal mutants mutant-proofs throughput long synth pnr clean
 
 all: lint test elab
 
@@ -76,6 +76,9 @@ throughput: throughput-run
 long: long-run
 
 synth: synth-run
+
+# Layout and equivalence of each block (outside CI)
+pnr: pnr-run
 
 clean:
 	rm -rf build
