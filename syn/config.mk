@@ -27,8 +27,13 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Hold is repaired with 10 ps in hand for the change from estimated to
+# routed wires
+export HOLD_SLACK_MARGIN = 10
+
 # Hooks
-export PRE_CTS_TCL = $(ASW_ROOT)/syn/time_reset.tcl
+export PRE_CTS_TCL = $(ASW_ROOT)/syn/clock_tree_timing.tcl
+export POST_CTS_TCL = $(ASW_ROOT)/syn/cts_hold.tcl
 export POST_FINAL_REPORT_TCL = $(ASW_ROOT)/syn/block_checks.tcl
 
 export NUM_CORES ?= 4
