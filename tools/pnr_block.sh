@@ -57,7 +57,7 @@ done
 start=$(date +%s)
 status=0
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" BLOCK="$block" \
-  WORK_HOME="$out/flow" POST_FLOORPLAN_TCL="$root/tools/pnr_align.tcl" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
+  WORK_HOME="$out/flow" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
   >"$out/flow.log" 2>&1 || status=$?
 elapsed layout "$start"
 if [ $status -ne 0 ]; then
