@@ -4,6 +4,6 @@
 set port_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 unset_input_delay -clock core_clock [all_inputs]
 unset_output_delay -clock core_clock [all_outputs]
-source $::env(SDC_FILE)
+source [file join [file dirname [info script]] asw.sdc]
 
 unset_path_exceptions -from [get_ports i_rst_n]
