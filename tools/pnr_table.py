@@ -83,39 +83,62 @@ def read_times(path):
     return times
 
 
-def block_row(block):
+def block_row(block, errors):
     base = PNR_DIR / block / "flow"
     logs = base / "logs" / "asap7" / block / "base"
     reports = base / "reports" / "asap7" / block / "base"
 
+    # Each report on its own, so a block that stopped early still shows the rest
+    def attempt(read, *paths):
+        try:
+            return read(*paths)
+        except ReportError as error:
+            errors.append(f"{block}: {error}")
+            return None
+
     report_path = logs / "6_report.json"
-    metrics = read_metrics(report_path)
-    cells = metric(metrics, "finish__design__instance__count__stdcell", report_path)
-    macros = metric(metrics, "finish__design__instance__count__macros", report_path)
-    area = metric(metrics, "finish__design__instance__area", report_path)
-    slacks, unrouted, wiring = read_checks(reports / "6_block_checks.rpt")
-    drc = read_drc(logs / "5_2_route.log")
-    equivalence = read_equivalence(PNR_DIR / block / "equivalence.txt")
-    times = read_times(PNR_DIR / block / "times.txt")
+    metrics = attempt(read_metrics, report_path)
+    sizes = None
+    if metrics is not None:
+        sizes = attempt(
+            lambda: [
+                metric(metrics, f"finish__design__instance__{key}", report_path)
+                for key in ("count__stdcell", "count__macros", "area")
+            ]
+        )
+    checks = attempt(read_checks, reports / "6_block_checks.rpt")
+    drc = attempt(read_drc, logs / "5_2_route.log")
+    equivalence = attempt(read_equivalence, PNR_DIR / block / "equivalence.txt")
+    times = attempt(read_times, PNR_DIR / block / "times.txt")
+
+    row = [block]
+    row += [str(sizes[0]), str(sizes[1]), f"{sizes[2]:.0f}"] if sizes else ["-"] * 3
+    if checks:
+        slacks, unrouted, wiring = checks
+        for corner in CORNERS:
+            row += [f"{slacks[corner][0]:.1f}", f"{slacks[corner][1]:.1f}"]
+        row.append(str(drc) if drc is not None else "-")
+        row.append(str(unrouted + wiring))
+    else:
+        row += ["-"] * (2 * len(CORNERS))
+        row.append(str(drc) if drc is not None else "-")
+        row.append("-")
+    if equivalence is None:
+        row.append("not run")
+    elif equivalence == 0:
+        row.append("equal")
+    else:
+        row.append(f"exit {equivalence}")
+    row.append(f"{sum(times.values()) / 60:.0f}" if times else "-")
 
     closed = (
-        all(setup >= 0 and hold >= 0 for setup, hold in slacks.values())
+        checks is not None
+        and all(setup >= 0 and hold >= 0 for setup, hold in checks[0].values())
+        and checks[1] == 0
+        and checks[2] == 0
         and drc == 0
-        and unrouted == 0
-        and wiring == 0
         and equivalence == 0
     )
-    if equivalence is None:
-        equivalence_text = "not run"
-    elif equivalence == 0:
-        equivalence_text = "equal"
-    else:
-        equivalence_text = f"exit {equivalence}"
-    minutes = sum(times.values()) / 60
-    row = [block, str(cells), str(macros), f"{area:.0f}"]
-    for corner in CORNERS:
-        row += [f"{slacks[corner][0]:.1f}", f"{slacks[corner][1]:.1f}"]
-    row += [str(drc), str(unrouted + wiring), equivalence_text, f"{minutes:.0f}"]
     row.append("closed" if closed else "FAIL")
     return row, closed
 
@@ -129,14 +152,10 @@ def main():
     rows = []
     errors = []
     for block in sys.argv[1:]:
-        try:
-            row, closed = block_row(block)
-            rows.append(row)
-            if not closed:
-                errors.append(f"{block}: did not close")
-        except ReportError as error:
-            rows.append([block] + ["-"] * (len(header) - 2) + ["FAIL"])
-            errors.append(f"{block}: {error}")
+        row, closed = block_row(block, errors)
+        rows.append(row)
+        if not closed:
+            errors.append(f"{block}: did not close")
 
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     for row in [header] + rows:
