@@ -23,10 +23,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-# The register-file macros carry all their pins (about 200) on one edge.
-# With 2 um halos the scatter unit's 85 macros were packed with 2.6 um between
-# them, and the router left 7,690 violations at those edges, so we keep 5 um
-# around each macro and a sparser core to make room for the halos.
+# The register-file macros carry all their pins (about 200) on one edge. We
+# keep 5 um around each macro, and a sparser core to hold the halos, to give
+# those edges room. With 2 um halos the scatter unit's 85 macros were packed
+# 2.6 um apart.
 export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 5 5
