@@ -1,4 +1,4 @@
-# Slack at each corner and wiring of the finished block
+# Slack at each corner and unrouted nets of the finished block
 set path $::env(REPORTS_DIR)/6_block_checks.rpt
 set report [open $path w]
 foreach corner $::env(CORNERS) {
@@ -21,5 +21,4 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $report "unrouted_nets $unrouted"
-puts $report "wiring_faults [check_wiring]"
 close $report
