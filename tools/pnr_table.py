@@ -36,24 +36,21 @@ def metric(metrics, key, path):
 def read_checks(path):
     slacks = {}
     unrouted = None
-    wiring = None
     for line in read_text(path).splitlines():
         corner = re.fullmatch(r"corner (\w+) setup (\S+) hold (\S+)", line)
-        count = re.fullmatch(r"(unrouted_nets|wiring_faults) (\d+)", line)
+        count = re.fullmatch(r"unrouted_nets (\d+)", line)
         if corner:
             slacks[corner[1]] = (float(corner[2]), float(corner[3]))
-        elif count and count[1] == "unrouted_nets":
-            unrouted = int(count[2])
         elif count:
-            wiring = int(count[2])
+            unrouted = int(count[1])
         else:
             raise ReportError(f"{path}: cannot parse '{line}'")
     for corner in CORNERS:
         if corner not in slacks:
             raise ReportError(f"{path}: no line for corner {corner}")
-    if unrouted is None or wiring is None:
-        raise ReportError(f"{path}: no unrouted_nets or wiring_faults line")
-    return slacks, unrouted, wiring
+    if unrouted is None:
+        raise ReportError(f"{path}: no unrouted_nets line")
+    return slacks, unrouted
 
 
 def read_drc(path):
@@ -114,11 +111,11 @@ def block_row(block, errors):
     row = [block]
     row += [str(sizes[0]), str(sizes[1]), f"{sizes[2]:.0f}"] if sizes else ["-"] * 3
     if checks:
-        slacks, unrouted, wiring = checks
+        slacks, unrouted = checks
         for corner in CORNERS:
             row += [f"{slacks[corner][0]:.1f}", f"{slacks[corner][1]:.1f}"]
         row.append(str(drc) if drc is not None else "-")
-        row.append(str(unrouted + wiring))
+        row.append(str(unrouted))
     else:
         row += ["-"] * (2 * len(CORNERS))
         row.append(str(drc) if drc is not None else "-")
@@ -135,7 +132,6 @@ def block_row(block, errors):
         checks is not None
         and all(setup >= 0 and hold >= 0 for setup, hold in checks[0].values())
         and checks[1] == 0
-        and checks[2] == 0
         and drc == 0
         and equivalence == 0
     )
