@@ -110,16 +110,13 @@ def block_row(block, errors):
 
     row = [block]
     row += [str(sizes[0]), str(sizes[1]), f"{sizes[2]:.0f}"] if sizes else ["-"] * 3
-    if checks:
-        slacks, unrouted = checks
-        for corner in CORNERS:
-            row += [f"{slacks[corner][0]:.1f}", f"{slacks[corner][1]:.1f}"]
-        row.append(str(drc) if drc is not None else "-")
-        row.append(str(unrouted))
-    else:
-        row += ["-"] * (2 * len(CORNERS))
-        row.append(str(drc) if drc is not None else "-")
-        row.append("-")
+    for corner in CORNERS:
+        if checks:
+            row += [f"{checks[0][corner][0]:.1f}", f"{checks[0][corner][1]:.1f}"]
+        else:
+            row += ["-", "-"]
+    row.append(str(drc) if drc is not None else "-")
+    row.append(str(checks[1]) if checks else "-")
     if equivalence is None:
         row.append("not run")
     elif equivalence == 0:
