@@ -53,10 +53,11 @@ for macro in $(grep -o '^ *fake[a-z0-9_]* ' "$out/$block.v" | sort -u); do
   fi
 done
 
-# Layout
+# Layout. The flow's own make runs alone, without the -j and -k of make pnr,
+# because its stages are not safe to run in parallel.
 start=$(date +%s)
 status=0
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" BLOCK="$block" \
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" BLOCK="$block" \
   WORK_HOME="$out/flow" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
   >"$out/flow.log" 2>&1 || status=$?
 elapsed layout "$start"
