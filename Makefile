@@ -3,7 +3,7 @@ TOPS := asw_flow_top asw_mv_top
 
 include tools/tools.mk
 
-.PHONY: all ci coverage lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab formal mutants mutant-proofs throughput long synth gate clean
+.PHONY: all ci coverage lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab formal mutants mutant-proofs throughput long synth gate pnr clean
 
 all: lint test elab
 
@@ -78,6 +78,9 @@ synth: synth-run
 
 # The synthesized netlists of make synth in the simulator (outside CI)
 gate: gate-run
+
+# Layout and equivalence of each block (outside CI)
+pnr: pnr-run
 
 clean:
 	rm -rf build

@@ -1,0 +1,43 @@
+# Layout of one Anandpur-ASW block on ASAP7 (BLOCK names its top module)
+ASW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+BLOCK ?= asw_out_strip
+BLOCK_DIR ?= $(ASW_ROOT)/build/pnr/$(BLOCK)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(BLOCK)
+export DESIGN_NICKNAME = $(BLOCK)
+export SYNTH_NETLIST_FILES = $(BLOCK_DIR)/$(BLOCK).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(ASW_ROOT)/syn/asw.sdc
+
+# Every macro that the RAM wrapper can pick
+MACROS := $(basename $(notdir $(shell grep -v '^#' $(ASW_ROOT)/rtl/common/macros/macros.f)))
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+# The register-file macros carry all their pins (about 200) on one edge. We
+# keep 5 um around each macro, and a sparser core to hold the halos, to give
+# those edges room. With 2 um halos the scatter unit's 85 macros were packed
+# 2.6 um apart.
+export CORE_UTILIZATION ?= 25
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 5 5
+
+# Hold is repaired with 10 ps in hand for the change from estimated to
+# routed wires
+export HOLD_SLACK_MARGIN = 10
+
+# Hooks
+export PRE_CTS_TCL = $(ASW_ROOT)/syn/clock_tree_timing.tcl
+export POST_CTS_TCL = $(ASW_ROOT)/syn/cts_hold.tcl
+export POST_FINAL_REPORT_TCL = $(ASW_ROOT)/syn/block_checks.tcl
+
+export NUM_CORES ?= 4
