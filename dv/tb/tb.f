@@ -4,3 +4,4 @@ dv/tb/asw_stream_sink.sv
 dv/tb/asw_tb.sv
 -f dv/formal/axi_checks.f
 -f dv/formal/sched_checks.f
+-f dv/coverage/cover.f

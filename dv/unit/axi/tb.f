@@ -5,3 +5,4 @@ rtl/common/asw_fifo.sv
 dv/tb/asw_axi_mem.sv
 dv/unit/axi/tb_asw_axi_engine.sv
 -f dv/formal/axi_checks.f
+-f dv/coverage/axi.f

@@ -6,3 +6,4 @@ rtl/flow/asw_flow_isqrt.sv
 rtl/flow/asw_flow_solve.sv
 dv/unit/common/asw_recip_model_pkg.sv
 dv/unit/flow/tb_asw_flow_solve.sv
+-f dv/coverage/flow.f

@@ -4,3 +4,4 @@ rtl/pkg/asw_seg_pkg.sv
 -f rtl/common/common.f
 -f rtl/scat/scat.f
 dv/unit/scat/tb_asw_scat.sv
+-f dv/coverage/scat.f

@@ -4,3 +4,4 @@ rtl/pkg/asw_seg_pkg.sv
 dv/unit/sched/asw_sched_tb_unit.sv
 dv/unit/sched/tb_asw_sched.sv
 -f dv/formal/sched_checks.f
+-f dv/coverage/sched.f

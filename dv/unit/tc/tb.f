@@ -2,3 +2,4 @@
 -f rtl/common/common.f
 -f rtl/tc/tc.f
 dv/unit/tc/tb_asw_tc.sv
+-f dv/coverage/tc.f

@@ -1,0 +1,24 @@
+// AXI engine cover points
+bind asw_axi_engine asw_axi_cover u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_ctx_cfg    (i_ctx_cfg),
+    .i_stop       (i_stop),
+    .i_fault_valid(o_fault_valid),
+    .i_fault      (o_fault),
+    .i_arvalid    (o_arvalid),
+    .i_arready    (i_arready),
+    .i_arid       (o_arid),
+    .i_rvalid     (i_rvalid),
+    .i_rready     (o_rready),
+    .i_rid        (i_rid),
+    .i_rresp      (i_rresp),
+    .i_rlast      (i_rlast),
+    .i_awvalid    (o_awvalid),
+    .i_awready    (i_awready),
+    .i_awid       (o_awid),
+    .i_bvalid     (i_bvalid),
+    .i_bready     (o_bready),
+    .i_bid        (i_bid),
+    .i_bresp      (i_bresp)
+);

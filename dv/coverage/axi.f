@@ -1,0 +1,2 @@
+dv/coverage/asw_axi_cover.sv
+dv/coverage/asw_axi_cover_bind.sv

@@ -1,0 +1,2 @@
+dv/coverage/asw_sched_cover.sv
+dv/coverage/asw_sched_cover_bind.sv

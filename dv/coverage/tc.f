@@ -1,0 +1,2 @@
+dv/coverage/asw_tc_cover.sv
+dv/coverage/asw_tc_cover_bind.sv
