@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Merge the Verilator coverage files of a test run and report RTL line and branch coverage per unit."""
 import argparse
+import glob
 import os
+import re
 import subprocess
 import sys
 
@@ -81,6 +83,28 @@ def read_points(path):
     return lines, branches, user
 
 
+def read_cover_labels(folder):
+    """Labels of the cover properties in the bind modules, with their files."""
+    labels = {}
+    pattern = re.compile(r"^\s*(\w+)\s*:\s*\n\s*cover\s+property\b", re.M)
+    for name in sorted(glob.glob(os.path.join(folder, "*.sv"))):
+        with open(name) as handle:
+            for label in pattern.findall(handle.read()):
+                if label in labels:
+                    raise SystemExit(f"coverage: cover point {label} in both {labels[label]} and {name}")
+                labels[label] = name
+    return labels
+
+
+def merge_user(user):
+    """Counts of each user point summed over the hierarchies that bind it."""
+    merged = {}
+    for name, line, label, count in user:
+        key = (name, line, label)
+        merged[key] = merged.get(key, 0) + count
+    return [(name, line, label, count) for (name, line, label), count in sorted(merged.items())]
+
+
 def unit_of(name):
     parts = name.split(os.sep)
     return parts[1] if len(parts) > 2 and parts[0] == "rtl" else None
@@ -112,11 +136,13 @@ def main():
     parser.add_argument("--list", default="dv/tests/tests.txt")
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--covers", default="dv/coverage")
     args = parser.parse_args()
 
     tests = read_list(args.list)
     known = read_known(args.known)
     exclusions = read_exclusions(args.exclusions)
+    labels = read_cover_labels(args.covers)
     errors = []
 
     # One data file a test
@@ -144,6 +170,7 @@ def main():
             raise SystemExit(f"coverage: {cmd[0]} {cmd[1]} exited with {status}")
 
     all_lines, all_branches, user = read_points(merged)
+    user = merge_user(user)
     lines = {k: v for k, v in all_lines.items() if unit_of(k[0])}
     branches = {k: v for k, v in all_branches.items() if unit_of(k[0])}
     if not lines:
@@ -190,6 +217,25 @@ def main():
     report.append(f"cover properties and covergroup bins: {sum(c > 0 for *_, c in user)} of {len(user)} hit")
     for name, line, label, count in user:
         report.append(f"  {name}:{line} {label} {count}")
+
+    # Test plan cover points: every label of dv/coverage must be counted and hit
+    counts = {}
+    for _, _, label, count in user:
+        counts[label] = counts.get(label, 0) + count
+    missed = []
+    for label in sorted(labels):
+        if label not in counts:
+            missed.append((label, "not in any build of this run"))
+        elif counts[label] == 0:
+            missed.append((label, "hit by no test"))
+    report.append(f"test plan cover points: {len(labels) - len(missed)} of {len(labels)} hit")
+    for label, why in missed:
+        known_name = "cover_" + label
+        if known_name in known:
+            report.append(f"  KNOWN {label} {why} (known issue: {known[known_name]})")
+        else:
+            report.append(f"  MISSED {label} {why}")
+            errors.append(f"cover point {label} {why}")
 
     # RTL files without points (packages, pure wiring, files that no build reads)
     seen = {n for n, _ in all_lines}
