@@ -387,91 +387,86 @@ module tb_asw_grad;
   end
 
   // Memory model: random latency per request, beats of one context in request order
-  typedef struct {
-    ctx_t   ctx;
-    longint address;
-    int     beats;
-    int     sent;
-    tag_t   tag;
-    longint due;
-    bit     never_issued;
-  } read_t;
+  int ready_percent;
+  int latency_min;
+  int latency_max;
+  int requests   [PORTS];
+  int error_ctx;
+  int error_beats;
 
-  read_t reads           [PORTS] [$];
-  int    ready_percent;
-  int    latency_min;
-  int    latency_max;
-  int    requests        [PORTS];
-  int    outstanding_peak[PORTS];
-  int    error_ctx;
-  int    error_beats;
-
-  function automatic bit oldest_of_context(int port, int index);
-    for (int k = 0; k < index; k++) begin
-      if (reads[port][k].ctx == reads[port][index].ctx) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (int p = 0; p < PORTS; p++) reads[p].delete();
-      req_ready <= '0;
-      cpl_valid <= '0;
-    end else begin
-      for (int p = 0; p < PORTS; p++) begin
-        int candidates[$];
-        if (req_valid[p] && req_ready[p]) begin
-          read_t entry;
-          entry.ctx = req[p].ctx;
-          entry.address = longint'(req[p].addr);
-          entry.beats = int'(req[p].len) + 1;
-          entry.sent = 0;
-          entry.tag = req[p].tag;
-          entry.never_issued = stop[req[p].ctx];
-          entry.due = cycle + (entry.never_issued ? 2 : $urandom_range(latency_min, latency_max));
-          if (req[p].addr[4:0] != 5'd0) fail("read address not 32-byte aligned");
-          if ((req[p].addr & 40'hff) + 40'(entry.beats * 32) > 40'h100)
-            fail("read crosses 256 bytes");
-          reads[p].push_back(entry);
-          requests[p]++;
-          if (reads[p].size() > outstanding_peak[p]) outstanding_peak[p] = reads[p].size();
-        end
-        req_ready[p] <= $urandom_range(1, 100) <= ready_percent;
-
-        cpl_valid[p] <= 1'b0;
-        candidates.delete();
-        for (int k = 0; k < reads[p].size(); k++) begin
-          if (reads[p][k].due <= cycle && oldest_of_context(p, k)) candidates.push_back(k);
-        end
-        if (candidates.size() > 0) begin
-          int      k;
-          rd_cpl_t beat;
-          k = candidates[$urandom_range(0, candidates.size()-1)];
-          beat.ctx = reads[p][k].ctx;
-          beat.tag = reads[p][k].tag;
-          for (int n = 0; n < BEAT_BYTES; n++) begin
-            longint address;
-            address = reads[p][k].address + 32 * reads[p][k].sent + n;
-            beat.data[8*n+:8] = memory.exists(address) ? memory[address] : 8'ha5;
-          end
-          if (reads[p][k].never_issued) begin
-            beat.status = CPL_DISCARD;
-            beat.last   = 1'b1;
-            beat.data   = '0;
-          end else begin
-            beat.status = stop[reads[p][k].ctx] ? CPL_DISCARD :
-                reads[p][k].ctx == error_ctx && p == PORT_J ? CPL_ERROR : CPL_OK;
-            if (beat.status == CPL_ERROR) error_beats++;
-            beat.last = reads[p][k].sent == reads[p][k].beats - 1;
-          end
-          cpl_valid[p] <= 1'b1;
-          cpl[p]       <= beat;
-          reads[p][k].sent++;
-          if (beat.last) reads[p].delete(k);
-        end
+  class grad_store extends asw_unit_mem_pkg::asw_unit_mem_store;
+    virtual function beat_t read_beat(int port, mem_req_t req, int beat);
+      beat_t data;
+      for (int n = 0; n < BEAT_BYTES; n++) begin
+        longint address;
+        address = longint'(req.addr) + 32 * beat + n;
+        data[8*n+:8] = memory.exists(address) ? memory[address] : 8'ha5;
       end
-    end
+      return data;
+    endfunction
+
+    // The gradient unit does not write
+    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data, cpl_status_e status);
+      error("write on a read-only port");
+    endfunction
+
+    // The body of fail, which is a task
+    virtual function void error(string message);
+      errors++;
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    endfunction
+
+    virtual function cpl_status_e accept_read(int port, mem_req_t req);
+      requests[port]++;
+      return CPL_OK;
+    endfunction
+
+    virtual function cpl_status_e read_status(int port, mem_req_t req, int beat,
+                                              cpl_status_e status);
+      if (status == CPL_OK && int'(req.ctx) == error_ctx && port == PORT_J) begin
+        error_beats++;
+        return CPL_ERROR;
+      end
+      return status;
+    endfunction
+  endclass
+
+  asw_unit_mem #(
+      .READ_PORTS(PORTS)
+  ) u_mem (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_stop          (stop),
+      .i_rd_latency_min(latency_min),
+      .i_rd_latency_max(latency_max),
+      .i_wr_latency_min(0),
+      .i_wr_latency_max(0),
+      .i_ready_percent (ready_percent),
+      .i_max_reads     (0),
+      .i_max_writes    (0),
+      .i_reorder       (1'b1),
+      .i_raw_hazard    (1'b0),
+      .i_rd_hold       ('0),
+      .i_wr_hold       (1'b0),
+      .i_rd_req_valid  (req_valid),
+      .o_rd_req_ready  (req_ready),
+      .i_rd_req        (req),
+      .o_rd_cpl_valid  (cpl_valid),
+      .o_rd_cpl        (cpl),
+      .i_wr_req_valid  (1'b0),
+      .o_wr_req_ready  (),
+      .i_wr_req        ('0),
+      .i_wr_beat_valid (1'b0),
+      .o_wr_beat_ready (),
+      .i_wr_beat       ('0),
+      .o_wr_cpl_valid  (),
+      .o_wr_cpl        ()
+  );
+
+  initial begin
+    grad_store store;
+    store = new;
+    u_mem.store = store;
   end
 
   // Checks on the ports
@@ -498,7 +493,7 @@ module tb_asw_grad;
       int owed;
       owed = 0;
       foreach (expected[k]) if (!expected[k].may_drop && !stop[expected[k].ctx]) owed++;
-      if (reads[PORT_I].size() + reads[PORT_J].size() > 0) fail("idle with reads outstanding");
+      if (u_mem.outstanding_reads() > 0) fail("idle with reads outstanding");
       if (owed > 0 && commands.size() == 0 && !cmd_valid)
         fail($sformatf("idle with %0d results owed", owed));
     end
@@ -590,7 +585,9 @@ module tb_asw_grad;
   function automatic int reads_of(int port, ctx_t ctx);
     int count;
     count = 0;
-    foreach (reads[port][k]) if (reads[port][k].ctx == ctx) count++;
+    for (int k = 0; k < u_mem.reads[port].size(); k++) begin
+      if (u_mem.reads[port][k].req.ctx == ctx) count++;
+    end
     return count;
   endfunction
 
@@ -702,7 +699,7 @@ module tb_asw_grad;
     $display("PERF grad_unit cycles=%0d blocks=%0d blocks_per_clock=%.4f target=%.4f",
              end_cycle - start_cycle, checked - start_count, rate, TARGET_RATE);
     $display("J reads %0d, I reads %0d, peak outstanding J %0d I %0d", requests[PORT_J],
-             requests[PORT_I], outstanding_peak[PORT_J], outstanding_peak[PORT_I]);
+             requests[PORT_I], u_mem.outstanding_peak[PORT_J], u_mem.outstanding_peak[PORT_I]);
     if (rate < TARGET_RATE)
       fail($sformatf("%.4f block iterations a clock, below one every 8", rate));
     wait_drained();
@@ -728,7 +725,6 @@ module tb_asw_grad;
     error_beats         = 0;
     present_after_reset = 1'b0;
     requests            = '{default: 0};
-    outstanding_peak    = '{default: 0};
     set_traffic(70, 70, 80, 1, 250);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
