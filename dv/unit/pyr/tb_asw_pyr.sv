@@ -292,29 +292,6 @@ module tb_asw_pyr;
 
   // ---------------------------------------------------------------------------------------------
   // Memory port models, in the manner of the AXI engine's ports
-
-  typedef struct {
-    mem_req_t req;
-    longint due;
-    int beat;
-    cpl_status_e status;
-  } read_t;
-
-  typedef struct {
-    mem_req_t req;
-    int beat;
-    cpl_status_e status;
-  } write_t;
-
-  typedef struct {
-    wr_cpl_t cpl;
-    longint due;
-    longint unsigned block;
-  } write_cpl_t;
-
-  read_t reads[$];
-  write_t writes[$];
-  write_cpl_t write_cpls[$];
   int pending_blocks[longint unsigned];
   int latency_low = 20;
   int latency_high = 80;
@@ -327,145 +304,122 @@ module tb_asw_pyr;
   int levels_allowed;
   longint reads_accepted;
 
-  function automatic longint pick_latency();
-    return longint'($urandom_range(latency_high, latency_low));
-  endfunction
+  class pyr_store extends asw_unit_mem_pkg::asw_unit_mem_store;
+    virtual function beat_t read_beat(int port, mem_req_t req, int beat);
+      beat_t data;
+      for (int b = 0; b < 32; b++) data[8*b+:8] = mem_byte(longint'(req.addr) + 32 * beat + b);
+      return data;
+    endfunction
+
+    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data, cpl_status_e status);
+      longint unsigned addr = longint'(req.addr) + 32 * longint'(beat);
+      if (status != CPL_OK || stop[req.ctx]) return;
+      for (int b = 0; b < 32; b++) begin
+        if (data.strobe[b]) begin
+          automatic longint unsigned byte_addr = addr + 64'(b);
+          if (!expected.exists(byte_addr))
+            error($sformatf("write of byte %h, which is no pixel of a level", byte_addr));
+          mem[byte_addr] = data.data[8*b+:8];
+          if (!writes_seen.exists(byte_addr)) writes_seen[byte_addr] = 0;
+          writes_seen[byte_addr]++;
+        end
+      end
+    endfunction
+
+    // The body of fail, which is a task
+    virtual function void error(string message);
+      errors++;
+      if (errors <= 50) $display("ERROR cycle %0d: %s", cycle, message);
+    endfunction
+
+    virtual function cpl_status_e accept_read(int port, mem_req_t req);
+      longint unsigned addr = longint'(req.addr);
+      cpl_status_e status = CPL_OK;
+      reads_accepted++;
+      if (int'(req.ctx) != running_ctx)
+        error($sformatf("read of context %0d while %0d runs", req.ctx, running_ctx));
+      else if (!in_source(running_ctx, addr) && !in_levels(running_ctx, addr, levels_allowed))
+        error($sformatf("read %h outside the job's surfaces", addr));
+      for (longint unsigned a = addr; a < addr + 32 * (longint'(req.len) + 1); a += 64) begin
+        if (pending_blocks.exists(a >> 6) && pending_blocks[a>>6] > 0)
+          error($sformatf("read %h before the write of that tile was acknowledged", addr));
+      end
+      if (faulted[req.ctx]) status = CPL_DISCARD;
+      else if (error_after == 0) status = CPL_ERROR;
+      if (error_after >= 0) error_after--;
+      return status;
+    endfunction
+
+    virtual function cpl_status_e accept_write(mem_req_t req);
+      longint unsigned addr = longint'(req.addr);
+      if (req.len != 3'd1 || addr[5:0] != 0)
+        error($sformatf("write %h len %0d is not one 64-byte tile", addr, req.len));
+      if (int'(req.ctx) != running_ctx)
+        error($sformatf("write of context %0d while %0d runs", req.ctx, running_ctx));
+      else if (!in_levels(running_ctx, addr, levels_allowed))
+        error($sformatf("write %h outside the levels of the job", addr));
+      if (stop[req.ctx] || faulted[req.ctx]) return CPL_DISCARD;
+      if (!pending_blocks.exists(addr >> 6)) pending_blocks[addr>>6] = 0;
+      pending_blocks[addr>>6]++;
+      return CPL_OK;
+    endfunction
+
+    virtual function cpl_status_e read_status(int port, mem_req_t req, int beat,
+                                              cpl_status_e status);
+      if (status == CPL_ERROR) faulted[req.ctx] = 1'b1;
+      return (status == CPL_OK && faulted[req.ctx]) ? CPL_DISCARD : status;
+    endfunction
+
+    virtual function cpl_status_e write_status(mem_req_t req, cpl_status_e status);
+      if (status == CPL_OK) pending_blocks[longint'(req.addr)>>6]--;
+      return status;
+    endfunction
+  endclass
+
+  asw_unit_mem u_mem (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_stop          (stop),
+      .i_rd_latency_min(latency_low),
+      .i_rd_latency_max(latency_high),
+      .i_wr_latency_min(latency_low),
+      .i_wr_latency_max(latency_high),
+      .i_ready_percent (100 - backpressure),
+      .i_max_reads     (max_reads),
+      .i_max_writes    (max_writes),
+      .i_reorder       (1'b0),
+      .i_raw_hazard    (1'b0),
+      .i_rd_hold       (1'b0),
+      .i_wr_hold       (1'b0),
+      .i_rd_req_valid  (rd_req_valid),
+      .o_rd_req_ready  (rd_req_ready),
+      .i_rd_req        (rd_req),
+      .o_rd_cpl_valid  (rd_cpl_valid),
+      .o_rd_cpl        (rd_cpl),
+      .i_wr_req_valid  (wr_req_valid),
+      .o_wr_req_ready  (wr_req_ready),
+      .i_wr_req        (wr_req),
+      .i_wr_beat_valid (wr_beat_valid),
+      .o_wr_beat_ready (wr_beat_ready),
+      .i_wr_beat       (wr_beat),
+      .o_wr_cpl_valid  (wr_cpl_valid),
+      .o_wr_cpl        (wr_cpl)
+  );
+
+  initial begin
+    pyr_store store;
+    store = new;
+    u_mem.store = store;
+  end
 
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
-      reads.delete();
-      writes.delete();
-      write_cpls.delete();
       pending_blocks.delete();
-      rd_req_ready  <= 1'b0;
-      wr_req_ready  <= 1'b0;
-      wr_beat_ready <= 1'b0;
-      rd_cpl_valid  <= 1'b0;
-      wr_cpl_valid  <= 1'b0;
       if (start_ready || rd_req_valid || wr_req_valid || wr_beat_valid || release_valid ||
           complete_valid) begin
         if (cycle > 2) fail("valid or ready output high in reset");
       end
-    end else begin
-      // Read requests
-      if (rd_req_valid && rd_req_ready) begin
-        automatic read_t r;
-        automatic longint unsigned addr = longint'(rd_req.addr);
-        r.req = rd_req;
-        r.beat = 0;
-        r.due = cycle + pick_latency();
-        r.status = CPL_OK;
-        reads_accepted++;
-        if (addr[4:0] != 0 || int'(addr[7:5]) + int'(rd_req.len) > 7)
-          fail($sformatf("read %h len %0d breaks the burst rules", addr, rd_req.len));
-        if (int'(rd_req.ctx) != running_ctx)
-          fail($sformatf("read of context %0d while %0d runs", rd_req.ctx, running_ctx));
-        else if (!in_source(running_ctx, addr) && !in_levels(running_ctx, addr, levels_allowed))
-          fail($sformatf("read %h outside the job's surfaces", addr));
-        for (longint unsigned a = addr; a < addr + 32 * (longint'(rd_req.len) + 1); a += 64) begin
-          if (pending_blocks.exists(a >> 6) && pending_blocks[a>>6] > 0)
-            fail($sformatf("read %h before the write of that tile was acknowledged", addr));
-        end
-        if (stop[rd_req.ctx] || faulted[rd_req.ctx]) begin
-          r.status = CPL_DISCARD;
-          r.req.len = '0;
-          r.due = cycle + 1;
-        end else if (error_after == 0) begin
-          r.status = CPL_ERROR;
-        end
-        if (error_after >= 0) error_after--;
-        reads.push_back(r);
-      end
-
-      // Read beats, in request order, one a cycle
-      rd_cpl_valid <= 1'b0;
-      if (reads.size() > 0 && reads[0].due <= cycle) begin
-        automatic read_t r = reads[0];
-        automatic beat_t data;
-        automatic longint unsigned addr = longint'(r.req.addr) + 32 * longint'(r.beat);
-        for (int b = 0; b < 32; b++) data[8*b+:8] = mem_byte(addr + 64'(b));
-        if (r.status == CPL_ERROR) faulted[r.req.ctx] = 1'b1;
-        rd_cpl_valid <= 1'b1;
-        rd_cpl.ctx <= r.req.ctx;
-        rd_cpl.tag <= r.req.tag;
-        rd_cpl.data <= data;
-        rd_cpl.last <= r.beat == int'(r.req.len);
-        rd_cpl.status <= (r.status == CPL_OK && (stop[r.req.ctx] || faulted[r.req.ctx])) ?
-            CPL_DISCARD : r.status;
-        if (r.beat == int'(r.req.len)) void'(reads.pop_front());
-        else reads[0].beat++;
-      end
-
-      // Write requests and beats
-      if (wr_req_valid && wr_req_ready) begin
-        automatic write_t w;
-        automatic longint unsigned addr = longint'(wr_req.addr);
-        w.req = wr_req;
-        w.beat = 0;
-        w.status = (stop[wr_req.ctx] || faulted[wr_req.ctx]) ? CPL_DISCARD : CPL_OK;
-        if (wr_req.len != 3'd1 || addr[5:0] != 0)
-          fail($sformatf("write %h len %0d is not one 64-byte tile", addr, wr_req.len));
-        if (int'(wr_req.ctx) != running_ctx)
-          fail($sformatf("write of context %0d while %0d runs", wr_req.ctx, running_ctx));
-        else if (!in_levels(running_ctx, addr, levels_allowed))
-          fail($sformatf("write %h outside the levels of the job", addr));
-        writes.push_back(w);
-        if (w.status == CPL_OK) begin
-          if (!pending_blocks.exists(addr >> 6)) pending_blocks[addr>>6] = 0;
-          pending_blocks[addr>>6]++;
-        end
-      end
-      if (wr_beat_valid && wr_beat_ready) begin
-        if (writes.size() == 0) begin
-          fail("write beat without a request");
-        end else begin
-          automatic
-          longint unsigned
-          addr = longint'(writes[0].req.addr) + 32 * longint'(writes[0].beat);
-          if (wr_beat.last != (writes[0].beat == int'(writes[0].req.len)))
-            fail("write last misplaced");
-          if (writes[0].status == CPL_OK && !stop[writes[0].req.ctx]) begin
-            for (int b = 0; b < 32; b++) begin
-              if (wr_beat.strobe[b]) begin
-                automatic longint unsigned byte_addr = addr + 64'(b);
-                if (!expected.exists(byte_addr))
-                  fail($sformatf("write of byte %h, which is no pixel of a level", byte_addr));
-                mem[byte_addr] = wr_beat.data[8*b+:8];
-                if (!writes_seen.exists(byte_addr)) writes_seen[byte_addr] = 0;
-                writes_seen[byte_addr]++;
-              end
-            end
-          end
-          if (writes[0].beat == int'(writes[0].req.len)) begin
-            automatic write_cpl_t c;
-            c.cpl.ctx = writes[0].req.ctx;
-            c.cpl.tag = writes[0].req.tag;
-            c.cpl.status = writes[0].status;
-            c.due = cycle + pick_latency();
-            c.block = (writes[0].status == CPL_OK) ? longint'(writes[0].req.addr) >> 6 : 0;
-            write_cpls.push_back(c);
-            void'(writes.pop_front());
-          end else begin
-            writes[0].beat++;
-          end
-        end
-      end
-
-      // Write completions in order
-      wr_cpl_valid <= 1'b0;
-      if (write_cpls.size() > 0 && write_cpls[0].due <= cycle) begin
-        automatic write_cpl_t c = write_cpls.pop_front();
-        wr_cpl_valid <= 1'b1;
-        wr_cpl <= c.cpl;
-        if (c.cpl.status == CPL_OK) pending_blocks[c.block]--;
-      end
-
-      rd_req_ready <= reads.size() < max_reads && $urandom_range(99) >= backpressure;
-      wr_req_ready <= writes.size() + write_cpls.size() < max_writes && $urandom_range(
-          99
-      ) >= backpressure;
-      wr_beat_ready <= $urandom_range(99) >= backpressure;
     end
   end
 
@@ -708,7 +662,7 @@ module tb_asw_pyr;
       if (result.status != SEG_STOPPED) fail($sformatf("abort: release status %0d", result.status));
       wait_cycles(3);
       // Write responses of the strip released before may still be on their way
-      if (reads.size() != 0 || writes.size() != 0)
+      if (u_mem.reads[0].size() != 0 || u_mem.writes.size() != 0)
         fail("abort: released with reads or write beats outstanding");
       if (rd_req_valid || wr_req_valid || wr_beat_valid) fail("abort: requests after the release");
       wait_cycles(20);
@@ -731,7 +685,7 @@ module tb_asw_pyr;
     offer(6, 0);
     wait_release("error", result);
     if (result.status != SEG_ERROR) fail($sformatf("error: release status %0d", result.status));
-    if (reads.size() != 0 || writes.size() != 0 || write_cpls.size() != 0)
+    if (!u_mem.idle())
       fail("error: released with requests outstanding");
     wait_completions("error");
     wait_cycles(3);
@@ -755,7 +709,7 @@ module tb_asw_pyr;
     run_segments(7, 0, 0, "reset first strip");
     offer(7, 1);
     wait_cycles(120);
-    if (reads.size() == 0) fail("reset: no reads in flight at the reset");
+    if (u_mem.reads[0].size() == 0) fail("reset: no reads in flight at the reset");
     block_reset(3);
     releases.delete();
     writes_seen.delete();
