@@ -18,28 +18,34 @@ module asw_sched_cover
     input logic                                         i_miss_valid
 );
 
-  // Segment ended early, then its job went on after another context
-  logic [NUM_UNITS-1:0] preempted;
-  logic [NUM_UNITS-1:0] resumed;
-  logic [NUM_UNITS-1:0] last_valid_r;
-  ctx_t [NUM_UNITS-1:0] last_ctx_r;
+  // A context preempted or suspended on a unit, and its next start there. The
+  // scatter unit restarts a displaced job from its first segment, so that
+  // start counts as well.
+  logic [NUM_UNITS-1:0]              preempted;
+  logic [NUM_UNITS-1:0]              resumed;
+  logic [NUM_UNITS-1:0][NUM_CTX-1:0] waiting_r;
+  ctx_t [NUM_UNITS-1:0]              last_ctx_r;
 
   always_comb begin
     for (int u = 0; u < NUM_UNITS; u++) begin
       preempted[u] = i_preempt[u] || (i_release_valid[u] && i_release[u].status == SEG_SUSPENDED);
-      resumed[u] = i_start_valid[u] && i_start_ready[u] && (i_start[u].resume
-          || (i_start[u].index != '0 && last_valid_r[u] && i_start[u].ctx != last_ctx_r[u]));
+      resumed[u] = i_start_valid[u] && i_start_ready[u] && waiting_r[u][i_start[u].ctx];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_valid_r <= '0;
+      waiting_r  <= '0;
+      last_ctx_r <= '0;
     end else begin
       for (int u = 0; u < NUM_UNITS; u++) begin
         if (i_start_valid[u] && i_start_ready[u]) begin
-          last_valid_r[u] <= 1'b1;
-          last_ctx_r[u]   <= i_start[u].ctx;
+          last_ctx_r[u] <= i_start[u].ctx;
+          waiting_r[u][i_start[u].ctx] <= 1'b0;
+        end
+        if (i_preempt[u]) waiting_r[u][last_ctx_r[u]] <= 1'b1;
+        if (i_release_valid[u] && i_release[u].status == SEG_SUSPENDED) begin
+          waiting_r[u][i_release[u].ctx] <= 1'b1;
         end
       end
     end
