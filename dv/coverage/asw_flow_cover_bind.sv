@@ -1,17 +1,17 @@
 // Flow path cover points. The level, save and restore points read the flow
-// unit's state register and its save and restore beats, which the segment
-// port does not show.
+// unit's geometry level and the save and restore beats at its write and field
+// blocks, which the segment port does not show.
 bind asw_flow asw_flow_cover u_cover (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_singular     (solve_take && solve_singular),
-    .i_level        (level_r),
-    .i_save         (state_r == S_SAVE),
-    .i_save_level   (save_beat[81:80]),
-    .i_save_row     (save_beat[72:64]),
-    .i_restore      (state_r == S_RESTORE_WAIT && restore_valid && restore_match),
-    .i_restore_level(restore_beat[81:80]),
-    .i_restore_row  (restore_beat[72:64])
+    .i_level        (u_geometry.i_level),
+    .i_save         (u_write.i_save_valid),
+    .i_save_level   (u_write.i_save_beat[81:80]),
+    .i_save_row     (u_write.i_save_beat[72:64]),
+    .i_restore      (u_field.o_restore_valid && u_field.o_restore_beat[31:0] == 32'h464C_4F57),
+    .i_restore_level(u_field.o_restore_beat[81:80]),
+    .i_restore_row  (u_field.o_restore_beat[72:64])
 );
 
 bind asw_flow_solve asw_flow_solve_cover u_cover (
