@@ -1,3 +1,4 @@
 -f dv/tb/tb_ports.f
 -f dv/formal/axi_checks.f
 -f dv/formal/sched_checks.f
+-f dv/coverage/cover.f
