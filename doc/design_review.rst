@@ -19,7 +19,7 @@ First review
    * - DR-1
      - A best-effort overlay warping 64-row, 2160-wide strips at a token rate of one byte a clock (or a read quota of 1) holds the warp unit for 0.5 M to 2.5 M cycles, while eye strips fall due every 35 k to 71 k cycles.
      - high
-     - Best-effort warp strips are suspended at 64-pixel row segments, pyramid strips are 8 rows, scatter segments are source block rows, and a best-effort context holding a unit that a deadline segment waits for inherits deadline class and bypasses its bucket. The boost is kept past the release while the unit still holds work of that context. The blocking term is stated in the scheduling specification.
+     - Best-effort warp strips are suspended at 64-pixel row segments, pyramid strips are 8 rows, scatter segments are source block rows, and a best-effort context holding a unit that a deadline segment waits for inherits deadline class and bypasses its bucket for the requests of that unit only. The boost is kept past the release while the unit still holds work of that context. The blocking term is stated in the scheduling specification.
      - ``dr1_blocking``, ``isolation_suspend`` and ``dr1_stream_quota1`` (top-level cases with the blocking term measured, ``make test``), ``dr1_quota0`` and the blocking cases ``blocking_scatter``, ``blocking_pyramid`` and ``blocking_flow``, the scheduler tests ``sched_inherit``, ``sched_drain`` and ``sched_drain_scatter``, and the scatter test ``scat_displace_starved``
    * - DR-2
      - With a display FIFO of a few lines, the reorder buffer drains at scanout rate, so the warp unit is held for the whole frame and two eyes on one buffer each get half their strip rate.
@@ -142,15 +142,50 @@ These findings came from reading the landed RTL against the specification, from 
    * - LF-2
      - The strip writer shared its eight segment buffers without limit. A best-effort context whose writes were not eligible could fill all of them while the warp kept producing its pixels, and the next eye strip's pixels then waited at the pixel port.
      - high
-     - Every context holds at most six buffers, and best-effort contexts together at most five. Two best-effort contexts can still fill those five between them.
-     - ``out_strip`` (a throttled context ahead of a deadline strip) and ``isolation_suspend`` (``make test``)
+     - Every context holds at most six buffers, best-effort contexts together at most five, and one best-effort context at most four, so a second best-effort context always finds a buffer. The pixel port stays in order, so the beats behind a throttled context's fifth segment still wait, and three or more best-effort contexts share the one buffer kept back.
+     - ``out_strip`` (a throttled context ahead of a deadline strip, and two best-effort contexts with one throttled), ``isolation_suspend`` and ``strip_writer_share`` (``make test``)
    * - LF-3
      - A deadline scatter job that displaced a best-effort one waited about 50,000 cycles at token rate 1/256 byte, because the displaced context's read and queued writes stayed ahead of it on the scatter's ports without a boost after the release.
      - high
-     - Every unit reports its per-context leftovers, and the scheduler keeps the boost of a released best-effort context while it has leftovers on a unit that a deadline candidate waits for. The displacing job still waits for the scatter's ring scrub of up to 9,180 cycles, which is a known issue.
-     - ``sched_drain_scatter`` (``make test``); ``scat_displace_starved``, ``scatter_bucket_wait`` and ``blocking_scatter`` fail on the scrub and are listed as known issues
+     - Every unit reports its per-context leftovers, and the scheduler keeps the boost of a released best-effort context while it has leftovers on a unit that a deadline candidate waits for. The scatter keeps its pending bit high between the bursts of a job's reads, so the boost no longer drops between two reads. Ring entries carry a job tag, so a new job no longer scrubs the rows that a displaced job left.
+     - ``sched_drain_scatter``, ``scat_displace_starved``, ``scatter_bucket_wait`` and ``blocking_scatter`` (``make test``)
    * - LF-4
      - With all eight contexts deadline class, stopping the leading candidates one after another delays the warp unit's next start to 26 cycles after the release, past the 24 cycles that the specification states.
      - medium
-     - None yet. The comparison tree shows a stopped context for up to seven cycles, and each stop restarts the choice.
-     - ``formal-sched_warp_stop`` (``make formal``), listed as a known issue
+     - The comparison tree was replaced by a registered pairwise deadline order. The choice itself is made in the choice cycle with that cycle's stops, so a stop never delays a start.
+     - ``formal-sched_warp_stop`` (``make formal``) and the scheduler unit tests
+
+Review of the context switch changes
+====================================
+
+The context switches of the flow unit, the scope of the boost and the best-effort quantum were changed after the first release with every unit. Before the flow unit was rebuilt, the new rules were worked through by a reviewer who had no part in the change and read only the requirements and the scheduling, flow, memory and command chapters. The draft rules were: best-effort work keeps a unit for consecutive segments while its deficit lasts, a switch waits only for the read-after-write rule and not for the leaving context's write responses, the J cache keeps the context in its tags, and a stop drops a context's held position and saved flag. The review found four faults, and one of them stands as a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CS-1
+     - A flow quantum sized from the switch cost alone (about 590 KB, a 63,000-cycle turn) gives six equal-weight best-effort flow contexts two or three turns each in 1,000,000 cycles, a ratio of about 0.67, and a context at one byte a cycle holds the unit for about 590,000 cycles a turn.
+     - high
+     - The switch was made cheap first: it no longer waits for write responses and J lines survive it, so it costs 233 to 237 cycles at level 0 (``flow_switch_cost``), against 934 before. The flow unit then got its own quantum register, ``FLOW_QUANTUM``, which resets to 32 KiB, about two level-0 rows a turn.
+     - ``iso_flow_long`` and ``iso_flow_bucket_long`` (``make long``), ``flow_switch_cost`` and ``flow_interleave`` (``make test``)
+   * - CS-2
+     - A restore could overtake the save write of the same context while that write still waited in the flow unit's queue, because a write only counts as outstanding in the AXI engine from its grant. A context aborted while its start was held made the unit switch back at once, and the restore read the previous position.
+     - high
+     - A write counts as pending from the cycle the flow unit queues it until its completion, per context. The restore and the coarse field read of the first row of a level wait only for their own context's pending writes.
+     - ``flow_stop_incoming``, ``flow_restore_in_flight`` and ``flow_abort_switch`` (unit), ``flow_raw_switch`` and ``flow_raw_small`` at the top level with the memory model's read-order check (``make test``)
+   * - CS-3
+     - The leaving context's writes that cannot be granted (write quota 0 committed in mid-row) sit at the head of the flow unit's shared write queue, so the next context's field writes wait behind them and all best-effort flow work stops until the quota comes back.
+     - medium
+     - None yet. The leaving context's writes would need a queue of their own, presented only while the context is eligible. A bucket at rate 0 does not show it, because the engine charges the bucket only at the grant.
+     - ``flow_leave_quota0`` fails and is listed as a known issue; ``flow_leave_bucket0`` passes (``make test``)
+   * - CS-4
+     - The flow unit's draining bit counted every AXI transaction of the context, so a best-effort context that ran one flow job and then flooded the warp unit stayed boosted, outside its bucket and at the global limits, for as long as it kept other units busy.
+     - high
+     - The boost is kept per unit and context. The AXI engine lifts the quota and bucket only for the streams of the boosted unit and reports pending transactions per unit, and each unit's draining bits use only its own.
+     - ``boost_scope`` and ``boost_scope_drain`` at the top level, the AXI engine and scheduler unit tests, ``make formal`` (limits proof per unit)
