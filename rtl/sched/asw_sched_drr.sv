@@ -70,6 +70,32 @@ module asw_sched_drr
     end
   end
 
+  // Deficit sums in two halves. The upper half is built for both carries and
+  // picked by the lower half's carry, which halves the carry chain into the
+  // deficit registers.
+  localparam int LOW_W = DEFICIT_W / 2;
+  localparam int HIGH_W = DEFICIT_W - LOW_W;
+
+  function automatic deficit_t split_add(deficit_t base, deficit_t step);
+    logic [ LOW_W:0] low;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_carry;
+    low = {1'b0, base[LOW_W-1:0]} + {1'b0, step[LOW_W-1:0]};
+    high = base[DEFICIT_W-1:LOW_W] + step[DEFICIT_W-1:LOW_W];
+    high_carry = base[DEFICIT_W-1:LOW_W] + step[DEFICIT_W-1:LOW_W] + HIGH_W'(1);
+    return {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
+  endfunction
+
+  function automatic deficit_t split_subtract(deficit_t base, deficit_t step);
+    logic [ LOW_W:0] low;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_borrow;
+    low = {1'b0, base[LOW_W-1:0]} - {1'b0, step[LOW_W-1:0]};
+    high = base[DEFICIT_W-1:LOW_W] - step[DEFICIT_W-1:LOW_W];
+    high_borrow = base[DEFICIT_W-1:LOW_W] - step[DEFICIT_W-1:LOW_W] - HIGH_W'(1);
+    return {low[LOW_W] ? high_borrow : high, low[LOW_W-1:0]};
+  endfunction
+
   // Charge, refill round and forfeit of unused credit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -77,9 +103,9 @@ module asw_sched_drr
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (i_charge_valid && (i_charge_ctx == CTX_W'(c))) begin
-          deficit_r[c] <= deficit_r[c] - DEFICIT_W'(i_charge_bytes);
+          deficit_r[c] <= split_subtract(deficit_r[c], DEFICIT_W'(i_charge_bytes));
         end else if (refill_r && refill_members_r[c]) begin
-          deficit_r[c] <= deficit_r[c] + DEFICIT_W'(i_quantum[c]);
+          deficit_r[c] <= split_add(deficit_r[c], DEFICIT_W'(i_quantum[c]));
         end else if (!i_offered[c] && positive[c]) begin
           deficit_r[c] <= '0;
         end
