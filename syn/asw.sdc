@@ -29,3 +29,14 @@ set_input_delay -min 20 {*}$port_timing [get_ports i_rst_n]
 # tree step removes this exception (syn/clock_tree_timing.tcl), and every
 # later step times the reset with the delays above.
 set_false_path -from [get_ports i_rst_n]
+
+# The stream grant handshake answers its channel in the same cycle, because
+# o_grant_ready picks the registered full flag of i_grant_channel. The display
+# controller drives the channel from a register and takes ready straight into
+# one, so this port pair gets a fifth of the period on each side instead of
+# 40%. Only the stream variant and its stream output block have these ports.
+set grant_channel [get_ports -quiet {i_grant_channel*}]
+if {[llength $grant_channel] > 0} {
+  set_input_delay -max [expr {0.2 * $period}] {*}$port_timing $grant_channel
+  set_output_delay -max [expr {0.2 * $period}] {*}$port_timing [get_ports o_grant_ready]
+}
