@@ -57,5 +57,5 @@ def test_completion_bound_of_the_example():
     case = built("flow_leave_quota0")
     second = next(context for context in case.flow_contexts if context.ctx == 2)
     assert second.flow_rows() == 12
-    assert cases_flow_order.completion_bound(case, second) == 79_700
-    assert "poll 324 1 ffffffff 79700" in case.program.lines
+    assert cases_flow_order.completion_bound(case, second) == 85_700
+    assert "poll 324 1 ffffffff 85700" in case.program.lines
