@@ -1,6 +1,9 @@
 // Flow path cover points. The level, save and restore points read the flow
 // unit's geometry level and the save and restore beats at its write and field
 // blocks, which the segment port does not show.
+// The stream variant has no flow unit, and its build cannot resolve the
+// hierarchical names of this bind even without a target.
+`ifndef ASW_TB_MV
 bind asw_flow asw_flow_cover u_cover (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
@@ -13,6 +16,7 @@ bind asw_flow asw_flow_cover u_cover (
     .i_restore_level(u_field.o_restore_beat[81:80]),
     .i_restore_row  (u_field.o_restore_beat[72:64])
 );
+`endif
 
 bind asw_flow_solve asw_flow_solve_cover u_cover (
     .i_clk     (i_clk),
