@@ -158,7 +158,7 @@ These findings came from reading the landed RTL against the specification, from 
 Review of the context switch changes
 ====================================
 
-The context switches of the flow unit, the scope of the boost and the best-effort quantum were changed after the first release with every unit. Before the flow unit was rebuilt, the new rules were worked through by a reviewer who had no part in the change and read only the requirements and the scheduling, flow, memory and command chapters. The draft rules were: best-effort work keeps a unit for consecutive segments while its deficit lasts, a switch waits only for the read-after-write rule and not for the leaving context's write responses, the J cache keeps the context in its tags, and a stop drops a context's held position and saved flag. The review found four faults, and one of them stands as a known issue.
+The context switches of the flow unit, the scope of the boost and the best-effort quantum were changed after the first release with every unit. Before the flow unit was rebuilt, the new rules were worked through concrete sequences against the requirements and the scheduling, flow, memory and command chapters alone, without the RTL or the design notes, and apart from the change itself. The draft rules were: best-effort work keeps a unit for consecutive segments while its deficit lasts, a switch waits only for the read-after-write rule and not for the leaving context's write responses, the J cache keeps the context in its tags, and a stop drops a context's held position and saved flag. The review found four faults, and one of them stands as a known issue.
 
 .. list-table::
    :header-rows: 1

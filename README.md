@@ -55,48 +55,70 @@ This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (P
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are the requirements' figures.
+Each figure names the make target that measured it. Targets are the requirements' figures. The figures of `make throughput` and `make long` were taken on the RTL of this release, except that the scheduler's deficit sums were later split into two halves for timing. That change builds the same sums and moves no cycle (`sr6_warp_drr` and the scheduler tests gave the same figures before and after).
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
-| Warp output over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% backpressure (`full_eye_throughput`) | at least 3.4 pixels a clock | 3.757 pixels a clock (1,241,986 cycles) | `make throughput` |
-| Warp output to the stream over a full eye, the same with 20% backpressure on TREADY as well (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.174 pixels a clock (1,469,912 cycles), missed: the stream carries at most 3.2 under that backpressure | `make throughput` |
-| Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations (`flow_full_eye`, doorbell to fence) | one block iteration every 8 clocks (0.125) | 0.134 (290,715 block iterations in 2,172,664 cycles) | `make throughput` |
-| Vector scatter job over a full eye (270x270 blocks), 200-cycle latency (`scatter_full_eye`, doorbell to fence) | at most 200,000 cycles | 164,434 cycles | `make throughput` |
-| Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency (`pyr_perf`) | four pixels a clock | 4.46 pixels a clock | `make test` |
-| Whole chain over a full eye (`flow_chain_full_eye`): pyramids of two 2160x2160 frames, flow, scatter and warp with fences, under Verilator | output equal to the model | 5,620,942 words equal, 0 mismatches, in about 6.0 million cycles (the case prints no cycle count, so this is the simulator's time at 10 ps a cycle) | `make long` (this case alone) |
-| Mean endpoint error of the bit-exact flow against the float64 model and against ground truth, six 256x256 and six 512x512 textures moved up to 24 pixels | at most 0.1 and 0.3 pixel | 0.076 and 0.178 pixel | `make flow-accuracy` |
-| The same on four full-eye frames | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel | `make flow-accuracy-full` |
+| Warp output over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% memory backpressure (`full_eye_throughput`) | at least 3.4 pixels a clock | 3.757 pixels a clock (1,241,986 cycles) | `make throughput` |
+| Warp output to the stream over a full eye, the same with TREADY always high (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | @STREAM@ | `make throughput` |
+| The same with 20% TREADY drops as well (`stream_full_eye_tready_drops`) | the port's ceiling of 3.2 pixels a clock (four pixels a beat) | @STREAMDROPS@ | `make throughput` |
+| Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations (`flow_full_eye`, doorbell to fence) | one block iteration every 8 clocks (0.125) | 0.134 (290,715 block iterations in 2,172,660 cycles) | `make throughput` |
+| Vector scatter job over a full eye (270x270 blocks), 200-cycle latency (`scatter_full_eye`, doorbell to fence) | at most 200,000 cycles | 157,582 cycles | `make throughput` |
+| Pyramid job over a full eye, 2160x2160 RGBA8 to four levels of luma, fixed 200-cycle latency (`pyr_full_eye`, doorbell to fence) | at most 1,560,000 cycles | 1,296,124 cycles, every pyramid word equal to the model | `make throughput` |
+| The same at the unit, starts 12 cycles after each release (`pyr_unit_full_eye`) | at most 1,560,000 cycles | 1,247,989 cycles, level 0 at 4.94 pixels a clock | `make throughput` |
+| Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency (`pyr_perf`) | four pixels a clock | 4.98 pixels a clock | `make test` |
+| Flow unit's context switch at level 0, 270-block rows, 200-cycle latency (`flow_switch_cost`) | under 5% of a best-effort flow quantum (`FLOW_QUANTUM`, 32 KiB, about two level-0 rows) | 237 cycles a switch, 2.0% of a quantum | `make test` |
+| Whole chain over a full eye (`flow_chain_full_eye`): pyramids of two 2160x2160 frames, flow, scatter and warp with fences | output equal to the model | @CHAIN@ | `make long` |
+| Mean endpoint error of the bit-exact flow against the float64 model and against ground truth, six 256x256 and six 512x512 textures moved up to 24 pixels | at most 0.1 and 0.3 pixel | @ACC@ | `make flow-accuracy` |
+| The same on four full-eye frames (earlier release, the flow arithmetic is unchanged) | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel | `make flow-accuracy-full` |
 | Eye deadlines missed with both eyes running the whole chain beside six best-effort chains, one flooding and one faulting (`iso_chain`; `iso_stream` for ASW_MV) | none | none | `make test` |
-| The same over 1,000,000 cycles (`iso_chain_long`) | none | none over nine eye frames | `make long` |
-| Spread of bytes among the five equal-weight best-effort chain contexts that do not fault, over 1,000,000 cycles (`iso_chain_long`) | within 10% | 34.3% (2,153,088 to 3,275,872 bytes), missed after two attempts | `make long` |
-| Spread of bytes among six equal-weight best-effort warp contexts (`sr6_warp_drr`, 134,000 cycles) | within 10% | 5.6% (444,928 to 471,296 bytes) | `make test` |
-| Wait of an eye behind best-effort work at quota 0 or 1 and token rate 1/256 byte, first eye read after the doorbell (`isolation_suspend`, `dr1_quota0`, `dr1_stream_quota1`, `blocking_pyramid`, `blocking_flow`) | the blocking term of the specification plus fetch and start | warp 583 to 815 cycles (limit 2,924), stream strip 8,901 and 9,295 (18,964), pyramid strip 5,765 and 7,104 (27,524), flow row 29,807 (10,224, missed) | `make test` |
-| Synthesis of `asw_flow_top` at the slow corner, aimed at 90% of the period | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | 81 ps to spare (878,271 cells, 154,745 registers, 242,528 µm²), missed after two attempts | `make synth` |
-| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 99.2% of lines (5,733 of 5,782) and 98.5% of branches (1,835 of 1,862), with 47 lines and 14 branches excluded | `make coverage` |
-| Bounded proofs of the AXI tracker's order, the quotas, caps and global limits, and the warp unit's start bound | every proof passes | three pass (depths 14, 9 and 48), one fails with a counterexample (known issue) | `make formal` |
-| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`) | every mutant killed or shown equivalent | 33 mutants: 30 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
+| The same over 1,000,000 cycles with every best-effort context keeping a job queued on every unit (`iso_chain_long`) | none | @ISOLATE@ | `make long` |
+| Spread of bytes among the five equal-weight best-effort chain contexts that do not fault, over 1,000,000 cycles (`iso_chain_long`) | within 10% | @ISOSPREAD@ | `make long` |
+| Spread of bytes among six equal-weight best-effort flow contexts beside both eyes, over 1,000,000 cycles (`iso_flow_long`; `iso_flow_bucket_long` with one context throttled by its bucket) | within 10% | @FLOWSPREAD@ | `make long` |
+| Spread of bytes among six best-effort contexts beside both eyes with one faulting (`dr5_fairness`), and among equal-weight AXI ports (`axi_fairness`) | within 10% | 3.4% (2,510,976 to 2,599,040 bytes); reads 0.09%, writes 0.18% | `make long` |
+| Spread of bytes among six equal-weight best-effort warp contexts (`sr6_warp_drr`, 134,000 cycles) | within 10% | 3.9% (450,048 to 468,480 bytes) | `make test` |
+| Wait of an eye behind best-effort work at quota 0 or 1 and token rate 1/256 byte, first eye read after the doorbell (`isolation_suspend`, `dr1_quota0`, `dr1_stream_quota1`, `blocking_pyramid`, `blocking_flow`, `blocking_scatter`) | the blocking term of the specification plus fetch and start | warp 582 to 815 cycles (limit 2,924), stream strip 8,901 and 9,295 (18,964), pyramid strip 5,767 and 7,106 (27,524), flow row 4,958 and 5,997 (10,324), scatter row 704 and 934 (1,324) | `make test` |
+| Bytes of a best-effort context on the warp unit while it is boosted for the pyramid unit (`boost_scope`) and while its flow leftovers drain (`boost_scope_drain`), above its bucket's rate | within the bucket bound of the specification | 256 bytes (limit 4,352) and 5,056 bytes (limit 8,192) | `make test` |
+| Synthesis at the slow corner, aimed at 90% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | `asw_flow_top` 150 ps (908,399 cells, 154,716 registers, 287,726 µm²), `asw_mv_top` 102 ps (725,084 cells, 109,706 registers, 270,415 µm²), both missed after two attempts; the best runs kept 176 ps and 109 ps | `make synth` |
+| Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass, on the netlists of an earlier merge of this release; not repeated on the final RTL | `make gate` |
+| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | @COV@ | `make coverage` |
+| Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | @COVPTS@ | `make coverage` |
+| Bounded proofs of the AXI tracker's order, the quotas, caps and global limits, and the warp unit's start bound with and without stops | every proof passes | @FORMAL@ | `make formal` |
+| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`) | every mutant killed or shown equivalent | @MUT@ | `make mutants` |
 
-No layout has been run (`make pnr` is not set up), so the timing margin after placement and routing is unknown. `dr5_fairness` and `axi_fairness` (`make long`, 3.3% and 0.03% in an earlier release) were not run for this release.
+### Layout
+
+The block is far past the 40,000 cells of a whole-block layout, so `make pnr` lays out units as blocks of their own, from one `syn/config.mk` and one `syn/asw.sdc`. It runs the four units under 40,000 cells: the stream output, the strip writer, the vector scatter and the pyramid builder. The seven larger units (command processor, AXI engine, scheduler, tile cache, warp pipeline, gradient unit and flow solver, 55,000 to 310,000 cells each) have no reduced-size parameter yet and were not laid out. No block closes. The figures below are from `make pnr` on the units as they stood before the last strip writer, scatter and pyramid changes of this release.
+
+| Block | Cells | Setup / hold at WC (ps) | Setup / hold at BC (ps) | Router DRC | Unrouted nets | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- |
+| `asw_out_strip` | 22,181 and 5 macros, 3,687 µm² | -19.7 / 46.6 | 134.0 / 8.6 | 0 | 0 | equal |
+| `asw_out_stream` | 67,822 after global route (136 macros) | -80.9 / 10.0 after global route | not reached | 14,426 | some | not run |
+| `asw_scat` | 66,947 after global route (85 macros) | 157.9 / 10.0 after global route | not reached | 7,964 | not reached | not run |
+| `asw_pyr` | 47,857 after global route (8 macros) | 140.6 / 10.1 after global route | not reached | 627 | not reached | not run |
 
 ## Known issues
 
-- The isolation target's 10% spread is missed when every best-effort context runs the whole chain (34.3% in `iso_chain_long`). The chains wait on their fences and on the single flow unit, and no best-effort flow job had finished after 400,000 cycles, so the flow unit's save, restore and J cache refill at every block row under round robin is the first suspect.
-- `blocking_flow`: a deadline flow job waits 29,807 cycles behind a best-effort flow row at token rate 1/256 byte, three times the flow row of the blocking term. The flow unit drains the gradient unit and solver and waits for every write response at each context switch, and the term does not count that.
-- A deadline scatter job that displaces a best-effort one waits for the ring scrub of up to 9,180 cycles before its first splat (`scat_displace_starved`, `scatter_bucket_wait`, `blocking_scatter`). A job tag in each ring entry would make the scrub unnecessary.
-- `formal-sched_warp_stop`: with all eight contexts deadline class, stopping the leading candidates one after another delays the warp unit's next start to 26 cycles after a release, past the 24 cycles of the specification.
-- `make synth` keeps 81 ps of the period against 174 ps. The latest paths are the AXI engine's 33-bit credit sum and, in other builds, the scheduler's 32-bit deadline step and `delta_r` subtract, each built as a ripple chain and each needing a second stage. `o_pslverr` follows `i_psel` through one gate and could come from a register. `asw_mv_top` has not been synthesized with the 90% aim.
-- The warp target of 3.4 pixels a clock cannot hold on the stream with 20% backpressure on TREADY, because a beat carries four pixels. The miss is a limit of the stream width.
-- A released context keeps its boost while the AXI engine holds any of its transactions, whichever unit requested them, and bypasses its bucket meanwhile. Found by reasoning.
-- Two best-effort contexts can fill the five strip writer buffers that best effort may hold between them, so one throttled best-effort context can hold up another's pixels. Found by reasoning.
+This release is not release 1.0. The layout does not close, synthesis keeps less than the 10% margin, and two best-effort cases below can stop another best-effort context's flow work without bound.
+
+- `flow_leave_quota0`: a best-effort context whose write quota is committed to 0 in mid-row leaves its unacknowledged flow writes at the head of the flow unit's shared write queue, and the next context's flow writes wait behind them until the quota comes back. The leaving context's writes would need a queue of their own, presented only while the context is eligible.
+- `flow_leave_bucket0`: a best-effort context whose bucket is empty in mid-row holds the flow unit until a deadline candidate boosts it, so another best-effort context's flow job waits without bound. More generally, a quantum is counted in bytes, so a best-effort context throttled by its bucket holds a flow turn or a warp strip for longer in cycles (`strip_writer_share` shows a full-rate best-effort warp context finishing no strip until the throttled one's bucket is raised). Found by these cases and by reasoning.
+- The isolation target's 10% spread: @ISOKNOWN@
+- The strip writer keeps a buffer free for a second best-effort context, but its pixel port is in order, so the beats behind a throttled context's fifth segment still wait, and three or more best-effort contexts share the one buffer kept back. Found by reasoning.
+- `make synth` keeps 150 ps (`asw_flow_top`) and 102 ps (`asw_mv_top`) of the period against 174 ps. The latest paths are the scheduler's deficit charge from `delta_r`, the warp homography's coefficient sums and, in `asw_mv_top`, the stream's output queue to `o_tdata`. The estimate moves by tens of picoseconds between runs of the same text.
+- `make pnr` closes no block. The router leaves shorts and spacing faults at the pin edges of dense register-file macro arrays (scatter, stream output, pyramid), and `o_pixel_ready` of the strip writer and of the stream output follows the pixel input through logic, so the strip writer misses setup by 19.7 ps as a block. A skid buffer on the pixel input would take ready from a register. The seven units over 40,000 cells need a reduced-size parameter before they can be laid out.
+- `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason.
+- Test-plan cover points not hit (`cover_flow_save_level_3`, `cover_flow_restore_level_3`, `cover_sched_time_wrap`): no case preempts a flow job inside level 3, and no test runs the time base itself across 2^64.
+- Only the gradient unit's testbench uses the shared unit memory model (`dv/unit/common/asw_unit_mem.sv`). The scatter, pyramid and flow testbenches still carry their own, because their memory parts changed in this release at the same time.
+- A committed register change loads only at a segment start of its context, so a context that cannot move data (an empty bucket in mid-segment, a blocked descriptor fetch) may never load the commit that would free it. Only an abort recovers it.
+- The flow unit completes rows in release order across contexts, so a deadline row's completion can wait behind a boosted best-effort context's writes, and a write error can be reported on a later row of the same context (the job still ends with an error). The J tag stage relies on `invalidate` at every change of a context's J surface, as the specification states.
+- The pyramid builder reads ahead only within a level, so the first strip of each level and a strip after another context's strip pay the read latency. Scatter job tags wrap after four jobs, so a job waits for the clear of a stopped job four starts back (at most 2,312 cycles), and the whole ring is cleared in about 2,350 cycles after a block reset.
 - In cases with deadline work, the memory model checks best-effort contexts against the global limits rather than their own quotas, because it cannot see the boost. The AXI engine's unit test and `make formal` check the quotas exactly.
 - The specification does not say what the scatter stores for a scaled component of +2048, or whether the hole fill breaks a depth tie by motion. The unit and the model take the left neighbour, and the cases avoid +2048.
 - The flow as specified does not track a 64-pixel object that moves 32 pixels (the float64 model fails the same way), so `flow_leading_edge` checks the leading edge at 16 pixels and compares the rest word for word. One 512x512 texture alone scores 0.40 pixel against ground truth; the mean meets the target.
-- The gradient unit's J tags hold no context, so two contexts alternating rows refill the J cache at every row. The flow unit drains at the end of each block row, so the short rows of the top levels run at the latency of three sweeps.
-- The pyramid builder pays the read latency once a strip, and above level 0 the write latency too. Its full-eye pyramids ran only inside `flow_chain_full_eye`, which reports no pixels a clock.
-- The command processor decodes in ring order, so a fence wait on a later descriptor of the same context can deadlock that context (the specification states this).
+- The command processor decodes in ring order, so a fence wait on a later descriptor of the same context hangs that context. The specification states how software recovers it with `ABORT` and `RESET`, and `fence_hang_abort` and `fence_hang_reset` run that recovery beside the eyes.
 - The AXI engine keeps one holding register a read port for completions of dropped reads, so a second dropped read on a busy port waits for a gap. The tile cache stalls a whole tag pass when one tile class has no free line.
 - Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock.
-- Verilator does not count an `if` arm that ends in `return` inside a function, and gives no branch points to case items, so some function arms show as missed and case items count as lines only. No test-plan cover point is written as a cover property yet.
+- Verilator does not count an `if` arm that ends in `return` inside a function, and gives no branch points to case items, so some function arms show as missed and case items count as lines only.
 - `make elab` warns that reads of the gradient unit's three-entry slot arrays and of the RAM wrappers' non-power-of-two arrays could pass their ends. The indices are bounded by design and asserted in simulation.
-- `rtl/flow/asw_flow.sv` has about 780 lines with its declarations and port maps, above the 600-line guide.
+- `rtl/axi/asw_axi_engine.sv` (710 lines), `rtl/core/asw_core.sv` (689), `rtl/out/asw_out_strip_issue.sv` (675, about 400 of logic) and `rtl/sched/asw_sched_unit.sv` (664) are above the 600-line guide with their declarations, port maps and assertions.
