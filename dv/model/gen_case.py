@@ -600,7 +600,7 @@ class Case(ScatterScenarios):
         for address, value in ((model.REG_ID, model.ID_VALUE), (model.REG_CONTROL, 0), (model.REG_STATUS, 1),
                                (model.REG_IRQ_STATUS, 0), (model.REG_IRQ_ENABLE, 0),
                                (model.REG_BE_CAP, 0x000C_0018), (model.REG_DRR_QUANTUM, 0x0000_1000),
-                               (model.REG_STREAM_WATCHDOG, 0), (model.REG_FLOW_QUANTUM, 0x0000_8000)):
+                               (model.REG_STREAM_WATCHDOG, 0), (model.REG_FLOW_QUANTUM, 0x0000_2000)):
             program.read(address, value)
         program.read(model.REG_CONFIG, (8 << 8) | (self.variant == "mv"), 0xF01)
 
@@ -644,7 +644,7 @@ class Case(ScatterScenarios):
             program.write(address, value)
             program.read(address, readback)
         program.write(model.REG_IRQ_ENABLE, 0)
-        program.write(model.REG_FLOW_QUANTUM, 0x0000_8000)
+        program.write(model.REG_FLOW_QUANTUM, 0x0000_2000)
         for value, readback in ((0, 1), (12, 12), (13, 12), (15, 12), (3, 3)):
             program.write(base + model.CTX_RING_SIZE, value)
             program.read(base + model.CTX_RING_SIZE, readback)

@@ -419,7 +419,7 @@ module asw_regs
       be_write_cap_r <= 5'd12;
       drr_quantum_r <= 24'h00_1000;
       stream_watchdog_r <= '0;
-      flow_quantum_r <= 24'h00_8000;
+      flow_quantum_r <= 24'h00_2000;
     end else begin
       if (write_global && offset == REG_CONTROL[7:0] && i_pstrb[0]) begin
         global_enable_r <= i_pwdata[0];

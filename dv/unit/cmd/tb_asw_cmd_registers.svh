@@ -49,7 +49,7 @@ task automatic test_reset_values();
   apb_check(REG_BE_CAP, 32'h000C_0018, '1, "BE_CAP");
   apb_check(REG_DRR_QUANTUM, 32'h0000_1000, '1, "DRR_QUANTUM");
   apb_check(REG_STREAM_WATCHDOG, 32'd0, '1, "STREAM_WATCHDOG");
-  apb_check(REG_FLOW_QUANTUM, 32'h0000_8000, '1, "FLOW_QUANTUM");
+  apb_check(REG_FLOW_QUANTUM, 32'h0000_2000, '1, "FLOW_QUANTUM");
   for (int c = 0; c < NUM_CTX; c++) begin
     for (int offset = 0; offset <= 'hC0; offset += 4) begin
       apb_check(ctx_reg(c, 8'(offset)), ctx_reset_value(8'(offset)), '1, $sformatf(
@@ -58,7 +58,7 @@ task automatic test_reset_values();
     if (ctx_cfg[c] != cfg_reset()) fail($sformatf("ctx %0d active copy after reset", c));
   end
   if (be_read_cap != 6'd24 || be_write_cap != 5'd12 || drr_quantum != 24'h1000
-      || stream_watchdog != '0 || flow_quantum != 24'h00_8000 || stop != '0) begin
+      || stream_watchdog != '0 || flow_quantum != 24'h00_2000 || stop != '0) begin
     fail("global outputs after reset");
   end
 endtask
@@ -98,7 +98,7 @@ task automatic test_access_types();
   check_rw(REG_DRR_QUANTUM, 32'h00FF_FFFF);
   check_rw(REG_STREAM_WATCHDOG, 32'hFFFF_FFFF);
   check_rw(REG_FLOW_QUANTUM, 32'h00FF_FFFF);
-  apb_write(REG_FLOW_QUANTUM, 32'h0000_8000);
+  apb_write(REG_FLOW_QUANTUM, 32'h0000_2000);
   check_read_only(REG_ID);
   check_read_only(REG_CONFIG);
   check_read_only(REG_STATUS);
