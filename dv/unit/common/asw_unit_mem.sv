@@ -2,13 +2,16 @@
 // ports. Reads complete after a random latency, in request order on each port
 // or, with i_reorder, in request order per context only. Writes complete in
 // order. With i_raw_hazard the written data lands in memory only with the
-// write completion, so a read issued before that sees the old data.
+// write completion, so a read issued before that sees the old data. A port
+// named in ORDER_CHECK reports every read that overlaps an unacknowledged
+// write, which is how a unit that skips its wait for write responses shows.
 module asw_unit_mem
   import asw_pkg::*;
   import asw_axi_pkg::*;
   import asw_unit_mem_pkg::*;
 #(
-    parameter int READ_PORTS = 1
+    parameter int READ_PORTS = 1,
+    parameter logic [READ_PORTS-1:0] ORDER_CHECK = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -94,6 +97,26 @@ module asw_unit_mem
     return req.addr[4:0] == '0 && 32'(req.addr[7:0]) + 32 * (32'(req.len) + 1) <= 256;
   endfunction
 
+  function automatic bit overlaps(mem_req_t first, mem_req_t second);
+    longint first_low;
+    longint second_low;
+    first_low  = longint'(first.addr);
+    second_low = longint'(second.addr);
+    return first_low < second_low + 32 * (longint'(second.len) + 1)
+        && second_low < first_low + 32 * (longint'(first.len) + 1);
+  endfunction
+
+  // A discarded write never lands, so it is no hazard
+  function automatic bit write_pending(mem_req_t req);
+    foreach (writes[k]) begin
+      if (writes[k].status != CPL_DISCARD && overlaps(writes[k].req, req)) return 1'b1;
+    end
+    foreach (write_done[k]) begin
+      if (write_done[k].status != CPL_DISCARD && overlaps(write_done[k].req, req)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Ready gates, drawn each cycle with the outstanding limits
   logic [READ_PORTS-1:0] rd_gate_r;
   logic                  wr_gate_r;
@@ -114,7 +137,10 @@ module asw_unit_mem
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
-      for (int p = 0; p < READ_PORTS; p++) reads[p].delete();
+      for (int p = 0; p < READ_PORTS; p++) begin
+        reads[p].delete();
+        read_last_due[p] = 0;
+      end
       o_rd_cpl_valid <= '0;
       rd_gate_r <= '0;
     end else begin
@@ -129,6 +155,10 @@ module asw_unit_mem
           if (i_stop[i_rd_req[p].ctx]) entry.status = CPL_DISCARD;
           if (!burst_ok(i_rd_req[p])) begin
             store.error($sformatf("port %0d read %h len %0d breaks a burst rule", p,
+                                  i_rd_req[p].addr, i_rd_req[p].len));
+          end
+          if (ORDER_CHECK[p] && write_pending(i_rd_req[p])) begin
+            store.error($sformatf("port %0d read %h len %0d overlaps an unacknowledged write", p,
                                   i_rd_req[p].addr, i_rd_req[p].len));
           end
 
@@ -193,6 +223,7 @@ module asw_unit_mem
     if (!rst_n) begin
       writes.delete();
       write_done.delete();
+      write_last_due = 0;
       o_wr_cpl_valid <= 1'b0;
       wr_gate_r <= 1'b0;
       beat_gate_r <= 1'b0;
