@@ -107,10 +107,6 @@ module tb_asw_scat;
   int wr_latency = 30;
   int ready_percent = 100;
 
-  function automatic bit chance(int percent);
-    return int'($urandom_range(99)) < percent;
-  endfunction
-
   // Bursts starting inside the error range complete with an error
   longint error_low = 0;
   longint error_high = 0;
@@ -139,19 +135,17 @@ module tb_asw_scat;
   int     dst_rows    [NUM_CTX];
   int     dst_cols    [NUM_CTX];
 
-  // Read side of the memory model: in order, with a latency per burst
-  typedef struct {
-    mem_req_t req;
-    longint   due;
-  } read_t;
-
-  read_t reads           [$];
-  int    read_beat;
-  int    reads_accepted;
-  int    reads_completed;
-
-  logic  ready_gate;
-  always_ff @(posedge clk) ready_gate <= chance(ready_percent);
+  function automatic void check_write_address(ctx_t ctx, longint address);
+    longint offset;
+    longint row;
+    longint column;
+    offset = address - dst_low[ctx];
+    row = offset / dst_pitch_of[ctx];
+    column = (offset % dst_pitch_of[ctx]) / 4;
+    if (offset < 0 || row >= dst_rows[ctx] || column >= dst_cols[ctx]) begin
+      fail($sformatf("write of context %0d at %h outside its destination field", ctx, address));
+    end
+  endfunction
 
   // A starved context stands for one without tokens: the AXI engine's port
   // then holds its request, and the requests behind it, in order. A boost lifts
@@ -180,138 +174,85 @@ module tb_asw_scat;
       fail("write request without pending work");
   end
 
-  assign rd_req_ready = rst_n && ready_gate && !starved[rd_req.ctx];
+  // Memory port model
+  class scat_store extends asw_unit_mem_pkg::asw_unit_mem_store;
+    virtual function beat_t read_beat(int port, mem_req_t req, int beat);
+      beat_t  data;
+      longint address;
+      address = longint'(req.addr) + 32 * beat;
+      for (int w = 0; w < 8; w++) data[32*w+:32] = read_word(address + 4 * w);
+      return data;
+    endfunction
 
-  always @(posedge clk) begin
-    rd_cpl_valid <= 1'b0;
-    if (!rst_n) begin
-      reads.delete();
-      read_beat <= 0;
-    end else begin
-      if (rd_req_valid && rd_req_ready) begin
-        read_t entry;
-        entry.req = rd_req;
-        entry.due = cycle + longint'($urandom_range(rd_latency_max, rd_latency_min));
-        if (reads.size() > 0 && entry.due < reads[$].due) entry.due = reads[$].due;
-        reads.push_back(entry);
-        reads_accepted++;
-        if (rd_req.addr[4:0] != '0 || 32'(rd_req.addr[7:0]) + 32 * (32'(rd_req.len) + 1) > 256) begin
-          fail($sformatf("read burst at %h len %0d breaks alignment", rd_req.addr, rd_req.len));
+    // Words land as their beats arrive, unless the write was dropped by a stop
+    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data,
+                                     cpl_status_e status);
+      longint address;
+      address = longint'(req.addr) + 32 * beat;
+      for (int w = 0; w < 8; w++) begin
+        if (data.strobe[4*w+:4] == 4'hF) begin
+          check_write_address(req.ctx, address + 4 * w);
+          if (status != CPL_DISCARD) memory[(address+4*w)>>2] = data.data[32*w+:32];
+        end else if (data.strobe[4*w+:4] != 4'h0) begin
+          fail("partial word strobe");
         end
       end
-      if (reads.size() > 0 && reads[0].due <= cycle) begin
-        rd_cpl_t beat;
-        longint  address;
-        beat.ctx = reads[0].req.ctx;
-        beat.tag = reads[0].req.tag;
-        beat.last = read_beat == int'(reads[0].req.len);
-        beat.status = stop[reads[0].req.ctx] ? CPL_DISCARD :
-            in_error(reads[0].req.addr) ? CPL_ERROR : CPL_OK;
-        address = longint'(reads[0].req.addr) + 32 * read_beat;
-        for (int w = 0; w < 8; w++) beat.data[32*w+:32] = read_word(address + 4 * w);
-        rd_cpl <= beat;
-        rd_cpl_valid <= 1'b1;
-        if (beat.last) begin
-          void'(reads.pop_front());
-          read_beat <= 0;
-          reads_completed++;
-        end else begin
-          read_beat <= read_beat + 1;
-        end
-      end
-    end
+    endfunction
+
+    virtual function void error(string message);
+      fail(message);
+    endfunction
+
+    virtual function cpl_status_e accept_write(mem_req_t req);
+      if (req.addr[7:0] != '0) fail($sformatf("write burst at %h not on 256 bytes", req.addr));
+      return CPL_OK;
+    endfunction
+
+    virtual function cpl_status_e read_status(int port, mem_req_t req, int beat,
+                                              cpl_status_e status);
+      return (status == CPL_OK && in_error(req.addr)) ? CPL_ERROR : status;
+    endfunction
+
+    virtual function cpl_status_e write_status(mem_req_t req, cpl_status_e status);
+      return (status == CPL_OK && in_error(req.addr)) ? CPL_ERROR : status;
+    endfunction
+  endclass
+
+  asw_unit_mem u_mem (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_stop          (stop),
+      .i_rd_latency_min(rd_latency_min),
+      .i_rd_latency_max(rd_latency_max),
+      .i_wr_latency_min(wr_latency),
+      .i_wr_latency_max(wr_latency),
+      .i_ready_percent (ready_percent),
+      .i_max_reads     (0),
+      .i_max_writes    (0),
+      .i_reorder       (1'b0),
+      .i_raw_hazard    (1'b0),
+      .i_rd_hold       (starved[rd_req.ctx]),
+      .i_wr_hold       (starved[wr_req.ctx]),
+      .i_rd_req_valid  (rd_req_valid),
+      .o_rd_req_ready  (rd_req_ready),
+      .i_rd_req        (rd_req),
+      .o_rd_cpl_valid  (rd_cpl_valid),
+      .o_rd_cpl        (rd_cpl),
+      .i_wr_req_valid  (wr_req_valid),
+      .o_wr_req_ready  (wr_req_ready),
+      .i_wr_req        (wr_req),
+      .i_wr_beat_valid (wr_beat_valid),
+      .o_wr_beat_ready (wr_beat_ready),
+      .i_wr_beat       (wr_beat),
+      .o_wr_cpl_valid  (wr_cpl_valid),
+      .o_wr_cpl        (wr_cpl)
+  );
+
+  initial begin
+    scat_store store;
+    store = new;
+    u_mem.store = store;
   end
-
-  // Write side: beats follow their requests in order
-  typedef struct {
-    mem_req_t req;
-    int       beats;
-    bit       dropped;
-  } write_t;
-
-  write_t  writes           [$];
-  longint  write_due        [$];
-  wr_cpl_t write_done       [$];
-  int      writes_accepted;
-  int      writes_completed;
-  int      write_words;
-
-  assign wr_req_ready  = rst_n && ready_gate && !starved[wr_req.ctx];
-  assign wr_beat_ready = rst_n && ready_gate;
-
-  always @(posedge clk) begin
-    wr_cpl_valid <= 1'b0;
-    if (!rst_n) begin
-      writes.delete();
-      write_due.delete();
-      write_done.delete();
-    end else begin
-      if (wr_req_valid && wr_req_ready) begin
-        write_t entry;
-        entry.req = wr_req;
-        entry.beats = 0;
-        entry.dropped = stop[wr_req.ctx];
-        writes.push_back(entry);
-        writes_accepted++;
-        if (wr_req.addr[7:0] != '0)
-          fail($sformatf("write burst at %h not on 256 bytes", wr_req.addr));
-      end
-      if (wr_beat_valid && wr_beat_ready) begin
-        int index;
-        longint address;
-        index = -1;
-        for (int i = 0; i < writes.size(); i++) begin
-          if (index < 0 && writes[i].beats <= int'(writes[i].req.len)) index = i;
-        end
-        if (index < 0) begin
-          fail("write beat without a request");
-        end else begin
-          address = longint'(writes[index].req.addr) + 32 * writes[index].beats;
-          if (wr_beat.last != (writes[index].beats == int'(writes[index].req.len))) begin
-            fail("write beat last flag");
-          end
-          for (int w = 0; w < 8; w++) begin
-            if (wr_beat.strobe[4*w+:4] == 4'hF) begin
-              check_write_address(writes[index].req.ctx, address + 4 * w);
-              if (!writes[index].dropped) memory[(address+4*w)>>2] = wr_beat.data[32*w+:32];
-              write_words++;
-            end else if (wr_beat.strobe[4*w+:4] != 4'h0) begin
-              fail("partial word strobe");
-            end
-          end
-          writes[index].beats++;
-          if (writes[index].beats > int'(writes[index].req.len)) begin
-            wr_cpl_t done;
-            done.ctx = writes[index].req.ctx;
-            done.tag = writes[index].req.tag;
-            done.status = writes[index].dropped ? CPL_DISCARD :
-                in_error(writes[index].req.addr) ? CPL_ERROR : CPL_OK;
-            write_done.push_back(done);
-            write_due.push_back(cycle + longint'(wr_latency));
-            writes.delete(index);
-          end
-        end
-      end
-      if (write_due.size() > 0 && write_due[0] <= cycle) begin
-        wr_cpl <= write_done.pop_front();
-        void'(write_due.pop_front());
-        wr_cpl_valid <= 1'b1;
-        writes_completed++;
-      end
-    end
-  end
-
-  function automatic void check_write_address(ctx_t ctx, longint address);
-    longint offset;
-    longint row;
-    longint column;
-    offset = address - dst_low[ctx];
-    row = offset / dst_pitch_of[ctx];
-    column = (offset % dst_pitch_of[ctx]) / 4;
-    if (offset < 0 || row >= dst_rows[ctx] || column >= dst_cols[ctx]) begin
-      fail($sformatf("write of context %0d at %h outside its destination field", ctx, address));
-    end
-  endfunction
 
   // Paths reached, read from the design only to count them
   int forwards;
@@ -703,8 +644,7 @@ module tb_asw_scat;
   // A request that the unit presents but the memory has not taken yet counts
   // as traffic, or a slow port could let the check pass just before it
   function automatic bit traffic_left();
-    return reads.size() > 0 || writes.size() > 0 || write_due.size() > 0 || rd_req_valid
-        || wr_req_valid || wr_beat_valid;
+    return !u_mem.idle() || rd_req_valid || wr_req_valid || wr_beat_valid;
   endfunction
 
   task automatic drain_memory();
@@ -758,9 +698,9 @@ module tb_asw_scat;
         wait_completions(done_segments);
         stop[job.ctx] <= 1'b0;
         @(posedge clk);
-        writes_before = writes_accepted;
+        writes_before = u_mem.writes_accepted;
         repeat (1000) @(posedge clk);
-        if (writes_accepted != writes_before) begin
+        if (u_mem.writes_accepted != writes_before) begin
           fail("write of a stopped segment after its context was restarted");
         end
       end else begin
@@ -1055,11 +995,6 @@ module tb_asw_scat;
     cycle = 0;
     errors = 0;
     checked_words = 0;
-    reads_accepted = 0;
-    reads_completed = 0;
-    writes_accepted = 0;
-    writes_completed = 0;
-    write_words = 0;
     forwards = 0;
     stopped_segments = 0;
     rst_n = 1'b0;
@@ -1096,7 +1031,7 @@ module tb_asw_scat;
     endcase
 
     $display("checked %0d destination words; %0d reads, %0d writes", checked_words,
-             reads_completed, writes_completed);
+             u_mem.reads_done, u_mem.writes_completed);
     $display("%0d forwarded splats, %0d stopped segments", forwards, stopped_segments);
     if (test == "collide" && forwards == 0) fail("no splat was forwarded");
     if (test == "stop" && stopped_segments == 0) fail("no segment was stopped");
