@@ -77,10 +77,10 @@ module tb_asw_pyr;
   int errors;
   longint cycle;
 
-  task automatic fail(string message);
+  function automatic void fail(string message);
     errors++;
     if (errors <= 50) $display("ERROR cycle %0d: %s", cycle, message);
-  endtask
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Reference pyramid from the specification's formulas
@@ -300,183 +300,126 @@ module tb_asw_pyr;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // Memory port models, in the manner of the AXI engine's ports
+  // Memory port model, in the manner of the AXI engine's ports
 
-  typedef struct {
-    mem_req_t req;
-    longint due;
-    int beat;
-    cpl_status_e status;
-  } read_t;
-
-  typedef struct {
-    mem_req_t req;
-    int beat;
-    cpl_status_e status;
-  } write_t;
-
-  typedef struct {
-    wr_cpl_t cpl;
-    longint due;
-    longint unsigned block;
-  } write_cpl_t;
-
-  read_t reads[$];
-  write_t writes[$];
-  write_cpl_t write_cpls[$];
-  int pending_blocks[longint unsigned];
   int latency_low = 20;
   int latency_high = 80;
   int backpressure = 0;
-  int max_reads = MAX_READS;
-  int max_writes = MAX_WRITES;
   int error_after = -1;
   logic [NUM_CTX-1:0] faulted;
   int running_ctx;
   int levels_allowed;
-  longint reads_accepted;
   longint unsigned last_read_addr;
 
-  function automatic longint pick_latency();
-    return longint'($urandom_range(latency_high, latency_low));
-  endfunction
+  // Reads check the job's surfaces. The read after error_after more reads fails, and its
+  // context then gets every later burst discarded until the testbench clears the fault.
+  class pyr_store extends asw_unit_mem_pkg::asw_unit_mem_store;
+    virtual function beat_t read_beat(int port, mem_req_t req, int beat);
+      beat_t data;
+      longint unsigned addr;
+      addr = longint'(req.addr) + 32 * longint'(beat);
+      for (int b = 0; b < 32; b++) data[8*b+:8] = mem_byte(addr + 64'(b));
+      return data;
+    endfunction
+
+    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data,
+                                     cpl_status_e status);
+      longint unsigned addr;
+      if (status != CPL_OK || stop[req.ctx]) return;
+      addr = longint'(req.addr) + 32 * longint'(beat);
+      for (int b = 0; b < 32; b++) begin
+        if (data.strobe[b]) begin
+          longint unsigned byte_addr;
+          byte_addr = addr + 64'(b);
+          if (!expected.exists(byte_addr))
+            fail($sformatf("write of byte %h, which is no pixel of a level", byte_addr));
+          mem[byte_addr] = data.data[8*b+:8];
+          if (!writes_seen.exists(byte_addr)) writes_seen[byte_addr] = 0;
+          writes_seen[byte_addr]++;
+        end
+      end
+    endfunction
+
+    virtual function void error(string message);
+      fail(message);
+    endfunction
+
+    virtual function cpl_status_e accept_read(int port, mem_req_t req);
+      cpl_status_e status;
+      longint unsigned addr;
+      addr = longint'(req.addr);
+      last_read_addr = addr;
+      if (int'(req.ctx) != running_ctx)
+        fail($sformatf("read of context %0d while %0d runs", req.ctx, running_ctx));
+      else if (!in_source(running_ctx, addr) && !in_levels(running_ctx, addr, levels_allowed))
+        fail($sformatf("read %h outside the job's surfaces", addr));
+      status = faulted[req.ctx] ? CPL_DISCARD : error_after == 0 ? CPL_ERROR : CPL_OK;
+      if (error_after >= 0) error_after--;
+      return status;
+    endfunction
+
+    virtual function cpl_status_e accept_write(mem_req_t req);
+      longint unsigned addr;
+      addr = longint'(req.addr);
+      if (req.len != 3'd1 || addr[5:0] != 0)
+        fail($sformatf("write %h len %0d is not one 64-byte tile", addr, req.len));
+      if (int'(req.ctx) != running_ctx)
+        fail($sformatf("write of context %0d while %0d runs", req.ctx, running_ctx));
+      else if (!in_levels(running_ctx, addr, levels_allowed))
+        fail($sformatf("write %h outside the levels of the job", addr));
+      return faulted[req.ctx] ? CPL_DISCARD : CPL_OK;
+    endfunction
+
+    virtual function cpl_status_e read_status(int port, mem_req_t req, int beat,
+                                              cpl_status_e status);
+      if (status == CPL_ERROR) faulted[req.ctx] = 1'b1;
+      return (status == CPL_OK && faulted[req.ctx]) ? CPL_DISCARD : status;
+    endfunction
+  endclass
+
+  asw_unit_mem #(
+      .ORDER_CHECK(1'b1)
+  ) u_mem (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_stop          (stop),
+      .i_rd_latency_min(latency_low),
+      .i_rd_latency_max(latency_high),
+      .i_wr_latency_min(latency_low),
+      .i_wr_latency_max(latency_high),
+      .i_ready_percent (100 - backpressure),
+      .i_max_reads     (MAX_READS),
+      .i_max_writes    (MAX_WRITES),
+      .i_reorder       (1'b0),
+      .i_raw_hazard    (1'b0),
+      .i_rd_hold       (1'b0),
+      .i_wr_hold       (1'b0),
+      .i_rd_req_valid  (rd_req_valid),
+      .o_rd_req_ready  (rd_req_ready),
+      .i_rd_req        (rd_req),
+      .o_rd_cpl_valid  (rd_cpl_valid),
+      .o_rd_cpl        (rd_cpl),
+      .i_wr_req_valid  (wr_req_valid),
+      .o_wr_req_ready  (wr_req_ready),
+      .i_wr_req        (wr_req),
+      .i_wr_beat_valid (wr_beat_valid),
+      .o_wr_beat_ready (wr_beat_ready),
+      .i_wr_beat       (wr_beat),
+      .o_wr_cpl_valid  (wr_cpl_valid),
+      .o_wr_cpl        (wr_cpl)
+  );
+
+  initial begin
+    pyr_store store;
+    store = new;
+    u_mem.store = store;
+  end
 
   always @(posedge clk) begin
     cycle++;
-    if (!rst_n) begin
-      reads.delete();
-      writes.delete();
-      write_cpls.delete();
-      pending_blocks.delete();
-      rd_req_ready  <= 1'b0;
-      wr_req_ready  <= 1'b0;
-      wr_beat_ready <= 1'b0;
-      rd_cpl_valid  <= 1'b0;
-      wr_cpl_valid  <= 1'b0;
-      if (start_ready || rd_req_valid || wr_req_valid || wr_beat_valid || release_valid ||
-          complete_valid) begin
-        if (cycle > 2) fail("valid or ready output high in reset");
-      end
-    end else begin
-      // Read requests
-      if (rd_req_valid && rd_req_ready) begin
-        automatic read_t r;
-        automatic longint unsigned addr = longint'(rd_req.addr);
-        r.req = rd_req;
-        r.beat = 0;
-        r.due = cycle + pick_latency();
-        r.status = CPL_OK;
-        reads_accepted++;
-        last_read_addr = addr;
-        if (addr[4:0] != 0 || int'(addr[7:5]) + int'(rd_req.len) > 7)
-          fail($sformatf("read %h len %0d breaks the burst rules", addr, rd_req.len));
-        if (int'(rd_req.ctx) != running_ctx)
-          fail($sformatf("read of context %0d while %0d runs", rd_req.ctx, running_ctx));
-        else if (!in_source(running_ctx, addr) && !in_levels(running_ctx, addr, levels_allowed))
-          fail($sformatf("read %h outside the job's surfaces", addr));
-        for (longint unsigned a = addr; a < addr + 32 * (longint'(rd_req.len) + 1); a += 64) begin
-          if (pending_blocks.exists(a >> 6) && pending_blocks[a>>6] > 0)
-            fail($sformatf("read %h before the write of that tile was acknowledged", addr));
-        end
-        if (stop[rd_req.ctx] || faulted[rd_req.ctx]) begin
-          r.status = CPL_DISCARD;
-          r.req.len = '0;
-          r.due = cycle + 1;
-        end else if (error_after == 0) begin
-          r.status = CPL_ERROR;
-        end
-        if (error_after >= 0) error_after--;
-        reads.push_back(r);
-      end
-
-      // Read beats, in request order, one a cycle
-      rd_cpl_valid <= 1'b0;
-      if (reads.size() > 0 && reads[0].due <= cycle) begin
-        automatic read_t r = reads[0];
-        automatic beat_t data;
-        automatic longint unsigned addr = longint'(r.req.addr) + 32 * longint'(r.beat);
-        for (int b = 0; b < 32; b++) data[8*b+:8] = mem_byte(addr + 64'(b));
-        if (r.status == CPL_ERROR) faulted[r.req.ctx] = 1'b1;
-        rd_cpl_valid <= 1'b1;
-        rd_cpl.ctx <= r.req.ctx;
-        rd_cpl.tag <= r.req.tag;
-        rd_cpl.data <= data;
-        rd_cpl.last <= r.beat == int'(r.req.len);
-        rd_cpl.status <= (r.status == CPL_OK && (stop[r.req.ctx] || faulted[r.req.ctx])) ?
-            CPL_DISCARD : r.status;
-        if (r.beat == int'(r.req.len)) void'(reads.pop_front());
-        else reads[0].beat++;
-      end
-
-      // Write requests and beats
-      if (wr_req_valid && wr_req_ready) begin
-        automatic write_t w;
-        automatic longint unsigned addr = longint'(wr_req.addr);
-        w.req = wr_req;
-        w.beat = 0;
-        w.status = (stop[wr_req.ctx] || faulted[wr_req.ctx]) ? CPL_DISCARD : CPL_OK;
-        if (wr_req.len != 3'd1 || addr[5:0] != 0)
-          fail($sformatf("write %h len %0d is not one 64-byte tile", addr, wr_req.len));
-        if (int'(wr_req.ctx) != running_ctx)
-          fail($sformatf("write of context %0d while %0d runs", wr_req.ctx, running_ctx));
-        else if (!in_levels(running_ctx, addr, levels_allowed))
-          fail($sformatf("write %h outside the levels of the job", addr));
-        writes.push_back(w);
-        if (w.status == CPL_OK) begin
-          if (!pending_blocks.exists(addr >> 6)) pending_blocks[addr>>6] = 0;
-          pending_blocks[addr>>6]++;
-        end
-      end
-      if (wr_beat_valid && wr_beat_ready) begin
-        if (writes.size() == 0) begin
-          fail("write beat without a request");
-        end else begin
-          automatic
-          longint unsigned
-          addr = longint'(writes[0].req.addr) + 32 * longint'(writes[0].beat);
-          if (wr_beat.last != (writes[0].beat == int'(writes[0].req.len)))
-            fail("write last misplaced");
-          if (writes[0].status == CPL_OK && !stop[writes[0].req.ctx]) begin
-            for (int b = 0; b < 32; b++) begin
-              if (wr_beat.strobe[b]) begin
-                automatic longint unsigned byte_addr = addr + 64'(b);
-                if (!expected.exists(byte_addr))
-                  fail($sformatf("write of byte %h, which is no pixel of a level", byte_addr));
-                mem[byte_addr] = wr_beat.data[8*b+:8];
-                if (!writes_seen.exists(byte_addr)) writes_seen[byte_addr] = 0;
-                writes_seen[byte_addr]++;
-              end
-            end
-          end
-          if (writes[0].beat == int'(writes[0].req.len)) begin
-            automatic write_cpl_t c;
-            c.cpl.ctx = writes[0].req.ctx;
-            c.cpl.tag = writes[0].req.tag;
-            c.cpl.status = writes[0].status;
-            c.due = cycle + pick_latency();
-            c.block = (writes[0].status == CPL_OK) ? longint'(writes[0].req.addr) >> 6 : 0;
-            write_cpls.push_back(c);
-            void'(writes.pop_front());
-          end else begin
-            writes[0].beat++;
-          end
-        end
-      end
-
-      // Write completions in order
-      wr_cpl_valid <= 1'b0;
-      if (write_cpls.size() > 0 && write_cpls[0].due <= cycle) begin
-        automatic write_cpl_t c = write_cpls.pop_front();
-        wr_cpl_valid <= 1'b1;
-        wr_cpl <= c.cpl;
-        if (c.cpl.status == CPL_OK) pending_blocks[c.block]--;
-      end
-
-      rd_req_ready <= reads.size() < max_reads && $urandom_range(99) >= backpressure;
-      wr_req_ready <= writes.size() + write_cpls.size() < max_writes && $urandom_range(
-          99
-      ) >= backpressure;
-      wr_beat_ready <= $urandom_range(99) >= backpressure;
+    if (!rst_n && cycle > 2 && (start_ready || rd_req_valid || wr_req_valid || wr_beat_valid ||
+                                release_valid || complete_valid)) begin
+      fail("valid or ready output high in reset");
     end
   end
 
@@ -522,7 +465,7 @@ module tb_asw_pyr;
         release_cycle = cycle;
         if (release_info.status == SEG_DONE) begin
           automatic seg_complete_t due;
-          if (reads.size() > 0) released_reading++;
+          if (u_mem.outstanding_reads() > 0) released_reading++;
           due.ctx = ctx_t'(running_ctx);
           due.index = seg_index_t'(running_index);
           due.status = SEG_DONE;
@@ -760,11 +703,11 @@ module tb_asw_pyr;
     offer(3, 3);
     while (last_read_addr < model[3].src_base + 9 * model[3].src_pitch) @(negedge clk);
     preempt = 1'b1;
-    held_reads = reads_accepted;
+    held_reads = u_mem.requests[0];
     wait_release("ahead late preempt", result);
     preempt = 1'b0;
-    if (reads_accepted > held_reads + 2)
-      fail($sformatf("ahead: %0d reads ahead under preempt", reads_accepted - held_reads));
+    if (u_mem.requests[0] > held_reads + 2)
+      fail($sformatf("ahead: %0d reads ahead under preempt", u_mem.requests[0] - held_reads));
     run_segments(3, 4, 4, "ahead after preempt");
     run_segments(3, 0, 2, "ahead before stop");
 
@@ -775,7 +718,7 @@ module tb_asw_pyr;
     wait_release("ahead stop", result);
     if (result.status != SEG_STOPPED)
       fail($sformatf("ahead stop: release status %0d", result.status));
-    if (reads.size() != 0) fail("ahead stop: released with reads in flight");
+    if (u_mem.outstanding_reads() != 0) fail("ahead stop: released with reads in flight");
     wait_completions("ahead stop");
     wait_cycles(20);
     stop[3] = 1'b0;
@@ -795,13 +738,13 @@ module tb_asw_pyr;
       errored = result.status == SEG_ERROR;
     end
     if (!errored) fail("ahead error: no strip ended SEG_ERROR");
-    if (reads.size() != 0) fail("ahead error: released with reads in flight");
+    if (u_mem.outstanding_reads() != 0) fail("ahead error: released with reads in flight");
     wait_completions("ahead error");
     clear_fault(3);
 
     // Block reset while the next strip is read ahead
     run_segments(3, 0, 1, "ahead before reset");
-    if (reads.size() == 0) fail("ahead reset: no reads in flight at the reset");
+    if (u_mem.outstanding_reads() == 0) fail("ahead reset: no reads in flight at the reset");
     block_reset(3);
     releases.delete();
     writes_seen.delete();
@@ -850,7 +793,7 @@ module tb_asw_pyr;
       if (result.status != SEG_STOPPED) fail($sformatf("abort: release status %0d", result.status));
       wait_cycles(3);
       // Write responses of the strip released before may still be on their way
-      if (reads.size() != 0 || writes.size() != 0)
+      if (u_mem.outstanding_reads() != 0 || u_mem.writes.size() != 0)
         fail("abort: released with reads or write beats outstanding");
       if (rd_req_valid || wr_req_valid || wr_beat_valid) fail("abort: requests after the release");
       wait_cycles(20);
@@ -873,7 +816,7 @@ module tb_asw_pyr;
     offer(6, 0);
     wait_release("error", result);
     if (result.status != SEG_ERROR) fail($sformatf("error: release status %0d", result.status));
-    if (reads.size() != 0 || writes.size() != 0 || write_cpls.size() != 0)
+    if (!u_mem.idle())
       fail("error: released with requests outstanding");
     wait_completions("error");
     wait_cycles(3);
@@ -893,7 +836,7 @@ module tb_asw_pyr;
     run_segments(7, 0, 0, "reset first strip");
     offer(7, 1);
     wait_cycles(120);
-    if (reads.size() == 0) fail("reset: no reads in flight at the reset");
+    if (u_mem.outstanding_reads() == 0) fail("reset: no reads in flight at the reset");
     block_reset(3);
     releases.delete();
     writes_seen.delete();
@@ -924,7 +867,6 @@ module tb_asw_pyr;
     faulted = '0;
     running_ctx = 0;
     levels_allowed = 0;
-    reads_accepted = 0;
     start_gap = 0;
     pattern_source = 1'b0;
     released_reading = 0;
