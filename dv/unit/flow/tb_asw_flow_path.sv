@@ -134,10 +134,10 @@ module tb_asw_flow_path;
   longint error_low;
   longint error_high;
 
-  task automatic fail(string message);
+  function automatic void fail(string message);
     errors++;
     if (errors < 30) $display("ERROR cycle %0d: %s", cycle, message);
-  endtask
+  endfunction
 
   task automatic load_case();
     int file;
@@ -200,106 +200,16 @@ module tb_asw_flow_path;
     $fclose(file);
   endtask
 
-  // Read ports: in-order bursts after a random latency
-  typedef struct {
-    mem_req_t req;
-    longint   due;
-    bit       discard;
-    int       beat;
-  } read_t;
-
-  read_t reads[READ_PORTS][$];
-  longint last_due[READ_PORTS];
-
-  always @(posedge clk) begin
-    read_t entry;
-    if (!rst_n) begin
-      foreach (reads[p]) reads[p].delete();
-      rd_cpl_valid <= '0;
-    end else begin
-      for (int p = 0; p < READ_PORTS; p++) begin
-        if (rd_req_valid[p] && rd_req_ready[p]) begin
-          entry.req = rd_req[p];
-          entry.discard = stop[rd_req[p].ctx];
-          entry.due = cycle + latency_fixed + $urandom_range(latency_max);
-          if (entry.due < last_due[p]) entry.due = last_due[p];
-          last_due[p] = entry.due;
-          entry.beat  = 0;
-          if (p == 2 && write_outstanding(rd_req[p].addr, int'(rd_req[p].len)))
-            fail($sformatf(
-                 "field or save read of %h while a write of it is outstanding", rd_req[p].addr));
-          if (rd_req[p].addr[4:0] != '0 || rd_req[p].addr[7:5] + 8'(rd_req[p].len) > 8'd7)
-            fail($sformatf(
-                 "port %0d read %h len %0d breaks a burst rule", p, rd_req[p].addr, rd_req[p].len));
-          reads[p].push_back(entry);
-        end
-        rd_cpl_valid[p] <= 1'b0;
-        if (reads[p].size() != 0 && reads[p][0].due <= cycle) begin
-          entry = reads[p][0];
-          rd_cpl_valid[p] <= 1'b1;
-          rd_cpl[p].ctx   <= entry.req.ctx;
-          rd_cpl[p].tag   <= entry.req.tag;
-          for (int w = 0; w < 8; w++) begin
-            rd_cpl[p].data[w*32+:32] <= memory[((entry.req.addr>>2)+8*entry.beat+w)%MEMORY_WORDS];
-          end
-          rd_cpl[p].status <= (entry.discard || stop[entry.req.ctx]) ? CPL_DISCARD
-              : (p == 2 && error_reads && entry.req.addr >= ADDR_W'(error_low)
-                 && entry.req.addr < ADDR_W'(error_high)) ? CPL_ERROR : CPL_OK;
-          rd_cpl[p].last <= entry.discard || entry.beat == int'(entry.req.len);
-          if (entry.discard || entry.beat == int'(entry.req.len)) begin
-            void'(reads[p].pop_front());
-          end else begin
-            reads[p][0].beat++;
-          end
-        end
-      end
-    end
-  end
-
-  always @(negedge clk) begin
-    for (int p = 0; p < READ_PORTS; p++) rd_req_ready[p] = rst_n && $urandom_range(99) < 80;
-    wr_req_ready  = rst_n && !write_stall && $urandom_range(99) < 80;
-    wr_beat_ready = rst_n && $urandom_range(99) < 80;
-  end
-
-  // Write port: writes reach memory with their completion, after a random latency
-  typedef struct {
-    mem_req_t         req;
-    bit               discard;
-    int               beats;
-    logic [8*256-1:0] data;
-    logic [8*32-1:0]  strobe;
-    longint           due;
-  } write_t;
-
-  write_t writes[$];
-  write_t done_writes[$];
-  longint write_last_due;
-  int save_writes;
-  int save_requests;
-
-  // Read after write: any overlap with a write that has not completed
-  function automatic bit write_outstanding(addr_t addr, int len);
-    longint low;
-    longint high;
-    low  = longint'(addr);
-    high = low + 32 * (len + 1);
-    foreach (writes[i]) begin
-      if (longint'(writes[i].req.addr) < high
-          && longint'(writes[i].req.addr) + 32 * (int'(writes[i].req.len) + 1) > low)
-        return 1'b1;
-    end
-    foreach (done_writes[i]) begin
-      if (longint'(done_writes[i].req.addr) < high
-          && longint'(done_writes[i].req.addr) + 32 * (int'(done_writes[i].req.len) + 1) > low)
-        return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
+  // Memory port model. Writes reach memory with their completion, so a field
+  // or save read that runs ahead of its write response sees old data, and the
+  // model's read-order check flags it on the flow unit's port.
   function automatic bit save_in_flight(int job);
-    foreach (writes[i]) if (writes[i].req.addr == ADDR_W'(save_base[job])) return 1'b1;
-    foreach (done_writes[i]) if (done_writes[i].req.addr == ADDR_W'(save_base[job])) return 1'b1;
+    for (int i = 0; i < u_mem.writes.size(); i++) begin
+      if (u_mem.writes[i].req.addr == ADDR_W'(save_base[job])) return 1'b1;
+    end
+    for (int i = 0; i < u_mem.write_done.size(); i++) begin
+      if (u_mem.write_done[i].req.addr == ADDR_W'(save_base[job])) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -312,69 +222,99 @@ module tb_asw_flow_path;
     return expected.exists(index);
   endfunction
 
-  always @(posedge clk) begin
-    write_t entry;
-    if (!rst_n) begin
-      writes.delete();
-      done_writes.delete();
-      wr_cpl_valid <= 1'b0;
-    end else begin
-      if (wr_req_valid && wr_req_ready) begin
-        for (int job = 0; job < JOBS; job++) begin
-          if (wr_req.addr == ADDR_W'(save_base[job])) save_requests++;
-        end
-        entry.req = wr_req;
-        entry.discard = stop[wr_req.ctx];
-        entry.beats = 0;
-        entry.data = '0;
-        entry.strobe = '0;
-        writes.push_back(entry);
+  int save_writes;
+  int save_requests;
+
+  class flow_store extends asw_unit_mem_pkg::asw_unit_mem_store;
+    virtual function beat_t read_beat(int port, mem_req_t req, int beat);
+      beat_t data;
+      for (int w = 0; w < 8; w++) begin
+        data[w*32+:32] = memory[((req.addr>>2)+8*beat+w)%MEMORY_WORDS];
       end
-      if (wr_beat_valid && wr_beat_ready) begin
-        if (writes.size() == 0) begin
-          fail("write beat without a request");
-        end else begin
-          writes[0].data[writes[0].beats*256+:256] = wr_beat.data;
-          writes[0].strobe[writes[0].beats*32+:32] = wr_beat.strobe;
-          if (wr_beat.last != (writes[0].beats == int'(writes[0].req.len)))
-            fail("write beat last flag out of place");
-          writes[0].beats++;
-          if (writes[0].beats == int'(writes[0].req.len) + 1) begin
-            entry = writes.pop_front();
-            entry.due = cycle + latency_fixed + write_latency_extra + $urandom_range(latency_max);
-            if (entry.due < write_last_due) entry.due = write_last_due;
-            write_last_due = entry.due;
-            done_writes.push_back(entry);
-          end
+      return data;
+    endfunction
+
+    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data,
+                                     cpl_status_e status);
+      for (int w = 0; w < 8; w++) begin
+        int index;
+        index = int'(req.addr >> 2) + 8 * beat + w;
+        if (data.strobe[w*4+:4] != '0) begin
+          if (!expected.exists(index)) save_writes++;
+          if (data.strobe[w*4+:4] != 4'hF) fail("partial word strobe");
+          if (!allowed_word(int'(req.ctx), index))
+            fail($sformatf(
+                 "context %0d writes word %h outside its field, scratch and save area",
+                 req.ctx,
+                 index
+                 ));
+          if (status != CPL_DISCARD) memory[index%MEMORY_WORDS] = data.data[w*32+:32];
         end
       end
-      wr_cpl_valid <= 1'b0;
-      if (done_writes.size() != 0 && done_writes[0].due <= cycle) begin
-        entry = done_writes.pop_front();
-        if (stop[entry.req.ctx]) entry.discard = 1'b1;
-        for (int w = 0; w < 64; w++) begin
-          int index;
-          index = int'(entry.req.addr >> 2) + w;
-          if (entry.strobe[w*4+:4] != '0) begin
-            if (!expected.exists(index)) save_writes++;
-            if (entry.strobe[w*4+:4] != 4'hF) fail("partial word strobe");
-            if (!allowed_word(int'(entry.req.ctx), index))
-              fail($sformatf(
-                   "context %0d writes word %h outside its field, scratch and save area",
-                   entry.req.ctx,
-                   index
-                   ));
-            if (!entry.discard)
-              memory[index%MEMORY_WORDS] = entry.strobe[w*4+:4] != '0
-                ? entry.data[w*32+:32] : memory[index%MEMORY_WORDS];
-          end
-        end
-        wr_cpl_valid <= 1'b1;
-        wr_cpl.ctx <= entry.req.ctx;
-        wr_cpl.tag <= entry.req.tag;
-        wr_cpl.status <= entry.discard ? CPL_DISCARD : CPL_OK;
+    endfunction
+
+    virtual function void error(string message);
+      fail(message);
+    endfunction
+
+    virtual function cpl_status_e accept_write(mem_req_t req);
+      for (int job = 0; job < JOBS; job++) begin
+        if (req.addr == ADDR_W'(save_base[job])) save_requests++;
       end
-    end
+      return CPL_OK;
+    endfunction
+
+    virtual function cpl_status_e read_status(int port, mem_req_t req, int beat,
+                                              cpl_status_e status);
+      if (status == CPL_OK && port == 2 && error_reads && req.addr >= ADDR_W'(error_low)
+          && req.addr < ADDR_W'(error_high))
+        return CPL_ERROR;
+      return status;
+    endfunction
+
+    // A stop that comes while the write waits for its completion drops it too
+    virtual function cpl_status_e write_status(mem_req_t req, cpl_status_e status);
+      return stop[req.ctx] ? CPL_DISCARD : status;
+    endfunction
+  endclass
+
+  asw_unit_mem #(
+      .READ_PORTS (READ_PORTS),
+      .ORDER_CHECK(3'b100)
+  ) u_mem (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_stop          (stop),
+      .i_rd_latency_min(latency_fixed),
+      .i_rd_latency_max(latency_fixed + latency_max),
+      .i_wr_latency_min(latency_fixed + write_latency_extra),
+      .i_wr_latency_max(latency_fixed + write_latency_extra + latency_max),
+      .i_ready_percent (80),
+      .i_max_reads     (0),
+      .i_max_writes    (0),
+      .i_reorder       (1'b0),
+      .i_raw_hazard    (1'b1),
+      .i_rd_hold       ('0),
+      .i_wr_hold       (write_stall),
+      .i_rd_req_valid  (rd_req_valid),
+      .o_rd_req_ready  (rd_req_ready),
+      .i_rd_req        (rd_req),
+      .o_rd_cpl_valid  (rd_cpl_valid),
+      .o_rd_cpl        (rd_cpl),
+      .i_wr_req_valid  (wr_req_valid),
+      .o_wr_req_ready  (wr_req_ready),
+      .i_wr_req        (wr_req),
+      .i_wr_beat_valid (wr_beat_valid),
+      .o_wr_beat_ready (wr_beat_ready),
+      .i_wr_beat       (wr_beat),
+      .o_wr_cpl_valid  (wr_cpl_valid),
+      .o_wr_cpl        (wr_cpl)
+  );
+
+  initial begin
+    flow_store store;
+    store = new;
+    u_mem.store = store;
   end
 
   // Segment bookkeeping
@@ -555,8 +495,6 @@ module tb_asw_flow_path;
     error_reads = 1'b0;
     completions = '{default: 0};
     stop_seen = '{default: 0};
-    foreach (last_due[p]) last_due[p] = 0;
-    write_last_due = 0;
     save_writes = 0;
     save_requests = 0;
     if (!$value$plusargs("test=%s", scenario)) scenario = "plain";
@@ -651,9 +589,9 @@ module tb_asw_flow_path;
           begin
             // Wait for the segment to start and its row reads to be on their way
             do @(negedge clk); while (!(start_valid && start_ready));
-            do @(negedge clk); while (reads[0].size() == 0 && reads[2].size() == 0);
+            do @(negedge clk); while (u_mem.reads[0].size() == 0 && u_mem.reads[2].size() == 0);
             repeat (5) @(negedge clk);
-            if (reads[0].size() + reads[1].size() + reads[2].size() == 0)
+            if (u_mem.outstanding_reads() == 0)
               fail("no read in flight at the stop");
             stop[job_ctx[0]] = 1'b1;
             stop_seen[job_ctx[0]] = 1'b1;
@@ -677,9 +615,9 @@ module tb_asw_flow_path;
         fork
           run_segment(job_ctx[0], 3, SEG_DONE);
         join_none
-        do @(negedge clk); while (reads[0].size() + reads[1].size() + reads[2].size() == 0);
+        do @(negedge clk); while (u_mem.outstanding_reads() == 0);
         repeat (20) @(negedge clk);
-        if (reads[0].size() + reads[1].size() + reads[2].size() + writes.size() == 0)
+        if (u_mem.outstanding_reads() + u_mem.writes.size() == 0)
           fail("nothing in flight at the reset");
         disable fork;
         start_valid = 1'b0;
