@@ -96,12 +96,12 @@ A switch costs the drain of the pipeline (nothing at a row boundary), the save b
 ====================================================  ==================  ==================
 Level-0 row of 270 blocks, 200-cycle latency          continued           after a switch
 ====================================================  ==================  ==================
-cycles from start to release                          5,582 to 5,594      5,819 to 5,827
+cycles from start to release                          5,579 to 5,594      5,834
 J pair fills                                          29                  30
 I row bursts                                          14                  63
 ====================================================  ==================  ==================
 
-A switch at level 0 therefore costs 233 to 237 cycles, about 4.2% of one full-width level-0 row. The best-effort quantum keeps this under 5% when it holds at least 4,740 cycles of flow work. In bytes, the reload of the I rows adds about 12 KiB of reads to the first row after a switch, and a quantum charged in bytes must allow for it.
+A switch at level 0 therefore costs 240 to 254 cycles, 4.3% to 4.6% of one full-width level-0 row. The figure moves with the random request backpressure of the testbench's memory model, and with seeds 2 to 4 the same test gives 246 to 255 cycles (run in one of the two simulators only). The best-effort quantum keeps the switch under 5% when it holds at least 5,080 cycles of flow work. In bytes, the reload of the I rows adds about 12 KiB of reads to the first row after a switch, and a quantum charged in bytes must allow for it.
 
 Stop and errors
 ===============
@@ -118,7 +118,7 @@ The flow path testbench (``tb_asw_flow_path``) runs ``asw_flow`` and ``asw_grad`
 ==============================================  ==========  ==================================  ===================
 Figure                                          Target      Measured                            Target run
 ==============================================  ==========  ==================================  ===================
-block iterations a clock at level 0, rows of    0.125       0.137 (1,536 in 11,181 to 11,184    ``make test``
+block iterations a clock at level 0, rows of    0.125       0.137 (1,536 in 11,170 to 11,206    ``make test``
 128 blocks, fixed 200-cycle read latency                    cycles in the two simulators)       (``flow_perf``)
 block iterations a clock over a full-eye job,   0.125       0.134 (290,715 in 2,172,664         ``make throughput``
 1080x1080 at level 0, four levels, 100 to                   cycles)                             (``flow_full_eye``)

@@ -42,7 +42,7 @@ When no deadline candidate is waiting, best-effort candidates are chosen by defi
 #. Otherwise the turn passes to the first candidate with a positive deficit, searching upward from the context after the turn pointer and wrapping around.
 #. If no candidate has a positive deficit, every best-effort candidate's deficit grows by its quantum, and step 2 is repeated. Each such round takes two cycles. The quantum is ``FLOW_QUANTUM · WEIGHT`` on the flow unit and ``DRR_QUANTUM · WEIGHT`` on the other units (a weight of 0 counts as 1).
 
-Because the turn stays with a context while its deficit is positive, best-effort work keeps a unit for as many consecutive segments as its quantum pays for. This matters on the flow unit, where a change of context costs the save beat, the restore read and a fuller reload of the I rows. The flow unit's design notes (Switch cost) give 233 to 237 cycles for a level-0 switch, measured by ``flow_switch_cost`` in ``make test``, and about 12 KiB of extra I reads in the first row after it. ``FLOW_QUANTUM`` resets to 8 KiB. A level-0 block row of a 1080-wide level moves about 11.3 KB (4,352 bytes of I tile rows, about the same of J lines, 1,536 bytes of the coarser field and 1,088 bytes of output field), and the first row after a switch about 23.3 KB with its reload, so at level 0 of a full-eye flow job one row uses up a turn. A row takes about 5,600 cycles there (5,582 in ``flow_switch_cost``), and 237 cycles are 4.2% of it, under the 5% that the switch may cost. A larger quantum would lower that share but coarsen the round robin. Small jobs move only some tens of KB each, and with a 32 KiB quantum six best-effort flow contexts of 128x128 jobs got 150,560 to 181,856 bytes in 1,000,000 cycles (``iso_flow_long``), a spread of 17%. A deadline flow segment still takes the unit at the next block row, because deadline candidates go first at every boundary. Note that a context held back by its token bucket takes longer to use up its turn. ``DRR_QUANTUM`` keeps its 4 KiB reset value, because the warp unit's give-way below and the AXI engine's round robin need the finer grain for their fairness.
+Because the turn stays with a context while its deficit is positive, best-effort work keeps a unit for as many consecutive segments as its quantum pays for. This matters on the flow unit, where a change of context costs the save beat, the restore read and a fuller reload of the I rows. The flow unit's design notes (Switch cost) give 240 to 254 cycles for a level-0 switch, measured by ``flow_switch_cost`` in ``make test``, and about 12 KiB of extra I reads in the first row after it. ``FLOW_QUANTUM`` resets to 8 KiB. A level-0 block row of a 1080-wide level moves about 11.3 KB (4,352 bytes of I tile rows, about the same of J lines, 1,536 bytes of the coarser field and 1,088 bytes of output field), and the first row after a switch about 23.3 KB with its reload, so at level 0 of a full-eye flow job one row uses up a turn. A row takes about 5,600 cycles there (5,579 to 5,594 in ``flow_switch_cost``), and 254 cycles are 4.6% of it, under the 5% that the switch may cost. A larger quantum would lower that share but coarsen the round robin. Small jobs move only some tens of KB each, and with a 32 KiB quantum six best-effort flow contexts of 128x128 jobs got 150,560 to 181,856 bytes in 1,000,000 cycles (``iso_flow_long``), a spread of 17%. A deadline flow segment still takes the unit at the next block row, because deadline candidates go first at every boundary. Note that a context held back by its token bucket takes longer to use up its turn. ``DRR_QUANTUM`` keeps its 4 KiB reset value, because the warp unit's give-way below and the AXI engine's round robin need the finer grain for their fairness.
 
 A best-effort segment is charged when it is released, suspended or stopped. The charge is the difference of the context's ``i_ctx_bytes`` counter between the cycle of the release and the cycle of the start handshake, taken modulo 2^32. The counter counts all of the context's traffic, so a context that runs on two units at once is charged its whole traffic on each of them, and boosted traffic is charged like any other. This only ever works against that context. A context that has no job offered on a unit loses a positive deficit there (it is set to zero), while a negative one is kept.
 
