@@ -66,15 +66,15 @@ module asw_unit_mem
   } write_t;
 
   longint cycle;
-  read_t  reads[READ_PORTS][$];
-  longint read_last_due[READ_PORTS];
-  write_t writes[$];
-  write_t write_done[$];
+  read_t  reads            [READ_PORTS] [$];
+  longint read_last_due    [READ_PORTS];
+  write_t writes           [         $];
+  write_t write_done       [         $];
   longint write_last_due;
 
   // Counts for the testbench's reports
-  int     requests[READ_PORTS];
-  int     outstanding_peak[READ_PORTS];
+  int     requests         [READ_PORTS];
+  int     outstanding_peak [READ_PORTS];
   int     reads_done;
   int     writes_accepted;
   int     writes_completed;
@@ -154,12 +154,18 @@ module asw_unit_mem
           entry.status = store.accept_read(p, i_rd_req[p]);
           if (i_stop[i_rd_req[p].ctx]) entry.status = CPL_DISCARD;
           if (!burst_ok(i_rd_req[p])) begin
-            store.error($sformatf("port %0d read %h len %0d breaks a burst rule", p,
-                                  i_rd_req[p].addr, i_rd_req[p].len));
+            store.error(
+                $sformatf(
+                "port %0d read %h len %0d breaks a burst rule", p, i_rd_req[p].addr, i_rd_req[p].len
+                ));
           end
           if (ORDER_CHECK[p] && write_pending(i_rd_req[p])) begin
-            store.error($sformatf("port %0d read %h len %0d overlaps an unacknowledged write", p,
-                                  i_rd_req[p].addr, i_rd_req[p].len));
+            store.error($sformatf(
+                        "port %0d read %h len %0d overlaps an unacknowledged write",
+                        p,
+                        i_rd_req[p].addr,
+                        i_rd_req[p].len
+                        ));
           end
 
           // A burst that is never issued completes at once with a single beat
@@ -187,7 +193,7 @@ module asw_unit_mem
             if (!seen[reads[p][k].req.ctx] && reads[p][k].due <= cycle) candidates.push_back(k);
             seen[reads[p][k].req.ctx] = 1'b1;
           end
-          if (candidates.size() > 0) pick_index = candidates[$urandom_range(candidates.size() - 1)];
+          if (candidates.size() > 0) pick_index = candidates[$urandom_range(candidates.size()-1)];
         end else if (reads[p].size() > 0 && reads[p][0].due <= cycle) begin
           pick_index = 0;
         end
@@ -203,7 +209,8 @@ module asw_unit_mem
           beat.status = entry.status;
           if (beat.status == CPL_OK && i_stop[entry.req.ctx]) beat.status = CPL_DISCARD;
           beat.status = store.read_status(p, entry.req, entry.beat, beat.status);
-          beat.data = (entry.status == CPL_DISCARD) ? '0 : store.read_beat(p, entry.req, entry.beat);
+          beat.data = (entry.status == CPL_DISCARD) ? '0 :
+              store.read_beat(p, entry.req, entry.beat);
           o_rd_cpl[p] <= beat;
           o_rd_cpl_valid[p] <= 1'b1;
           if (beat.last) begin
@@ -235,8 +242,8 @@ module asw_unit_mem
         entry.status = store.accept_write(i_wr_req);
         if (i_stop[i_wr_req.ctx]) entry.status = CPL_DISCARD;
         if (!burst_ok(i_wr_req)) begin
-          store.error($sformatf("write %h len %0d breaks a burst rule", i_wr_req.addr,
-                                i_wr_req.len));
+          store.error($sformatf("write %h len %0d breaks a burst rule", i_wr_req.addr, i_wr_req.len
+                      ));
         end
         writes.push_back(entry);
         writes_accepted++;

@@ -29,35 +29,35 @@ module tb_asw_unit_mem;
   endfunction
 
   // Settings and ports
-  int                          rd_latency_min;
-  int                          rd_latency_max;
-  int                          wr_latency_min;
-  int                          wr_latency_max;
-  int                          ready_percent;
-  int                          max_reads;
-  int                          max_writes;
-  bit                          reorder;
-  bit                          raw_hazard;
-  logic     [       PORTS-1:0] rd_hold;
-  logic                        wr_hold;
-  logic     [     NUM_CTX-1:0] stop;
-  logic     [       PORTS-1:0] rd_req_valid;
-  logic     [       PORTS-1:0] rd_req_ready;
-  mem_req_t [       PORTS-1:0] rd_req;
-  logic     [       PORTS-1:0] rd_cpl_valid;
-  rd_cpl_t  [       PORTS-1:0] rd_cpl;
-  logic                        wr_req_valid;
-  logic                        wr_req_ready;
-  mem_req_t                    wr_req;
-  logic                        wr_beat_valid;
-  logic                        wr_beat_ready;
-  wr_beat_t                    wr_beat;
-  logic                        wr_cpl_valid;
-  wr_cpl_t                     wr_cpl;
+  int                     rd_latency_min;
+  int                     rd_latency_max;
+  int                     wr_latency_min;
+  int                     wr_latency_max;
+  int                     ready_percent;
+  int                     max_reads;
+  int                     max_writes;
+  bit                     reorder;
+  bit                     raw_hazard;
+  logic     [  PORTS-1:0] rd_hold;
+  logic                   wr_hold;
+  logic     [NUM_CTX-1:0] stop;
+  logic     [  PORTS-1:0] rd_req_valid;
+  logic     [  PORTS-1:0] rd_req_ready;
+  mem_req_t [  PORTS-1:0] rd_req;
+  logic     [  PORTS-1:0] rd_cpl_valid;
+  rd_cpl_t  [  PORTS-1:0] rd_cpl;
+  logic                   wr_req_valid;
+  logic                   wr_req_ready;
+  mem_req_t               wr_req;
+  logic                   wr_beat_valid;
+  logic                   wr_beat_ready;
+  wr_beat_t               wr_beat;
+  logic                   wr_cpl_valid;
+  wr_cpl_t                wr_cpl;
 
   // Memory image, and the messages the model reports
-  logic     [             7:0] memory       [longint];
-  string                       reported     [$];
+  logic     [        7:0] memory         [longint];
+  string                  reported       [$];
 
   function automatic logic [7:0] byte_at(longint address);
     return memory.exists(address) ? memory[address] : 8'(address * 7 + 3);
@@ -70,8 +70,7 @@ module tb_asw_unit_mem;
       return data;
     endfunction
 
-    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data,
-                                     cpl_status_e status);
+    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data, cpl_status_e status);
       if (status == CPL_DISCARD) return;
       for (int b = 0; b < 32; b++) begin
         if (data.strobe[b]) memory[longint'(req.addr)+32*beat+b] = data.data[8*b+:8];
@@ -129,9 +128,9 @@ module tb_asw_unit_mem;
     beat_t    data[$];
   } read_t;
 
-  read_t   issued       [PORTS][$];
-  read_t   finished     [PORTS][$];
-  wr_cpl_t write_cpls   [$];
+  read_t   issued           [PORTS] [$];
+  read_t   finished         [PORTS] [$];
+  wr_cpl_t write_cpls       [    $];
   int      reorders;
   int      outstanding_peak;
   int      latency_low_seen;
@@ -160,15 +159,24 @@ module tb_asw_unit_mem;
           int k;
           k = issued_index(p, rd_cpl[p]);
           if (k < 0) begin
-            fail($sformatf("port %0d completion of ctx %0d tag %0d never requested", p,
-                           rd_cpl[p].ctx, rd_cpl[p].tag));
+            fail($sformatf(
+                 "port %0d completion of ctx %0d tag %0d never requested",
+                 p,
+                 rd_cpl[p].ctx,
+                 rd_cpl[p].tag
+                 ));
           end else begin
             if (issued[p][k].data.size() == 0 && cycle - issued[p][k].accepted < latency_low_seen)
               latency_low_seen = int'(cycle - issued[p][k].accepted);
             for (int j = 0; j < k; j++) begin
               if (issued[p][j].req.ctx == rd_cpl[p].ctx)
-                fail($sformatf("port %0d ctx %0d tag %0d overtook tag %0d", p, rd_cpl[p].ctx,
-                               rd_cpl[p].tag, issued[p][j].req.tag));
+                fail($sformatf(
+                     "port %0d ctx %0d tag %0d overtook tag %0d",
+                     p,
+                     rd_cpl[p].ctx,
+                     rd_cpl[p].tag,
+                     issued[p][j].req.tag
+                     ));
             end
             if (k > 0) reorders++;
             issued[p][k].data.push_back(rd_cpl[p].data);
@@ -186,10 +194,10 @@ module tb_asw_unit_mem;
   // Requester
   task automatic read(int port, int ctx, longint address, int len, int tag);
     rd_req_valid[port] = 1'b1;
-    rd_req[port].ctx = ctx_t'(ctx);
-    rd_req[port].addr = addr_t'(address);
-    rd_req[port].len = LEN_W'(len);
-    rd_req[port].tag = tag_t'(tag);
+    rd_req[port].ctx   = ctx_t'(ctx);
+    rd_req[port].addr  = addr_t'(address);
+    rd_req[port].len   = LEN_W'(len);
+    rd_req[port].tag   = tag_t'(tag);
     do @(posedge clk); while (!rd_req_ready[port]);
     begin
       read_t entry;
@@ -203,18 +211,18 @@ module tb_asw_unit_mem;
 
   task automatic write(int ctx, longint address, int len, int tag, logic [7:0] fill);
     wr_req_valid = 1'b1;
-    wr_req.ctx = ctx_t'(ctx);
-    wr_req.addr = addr_t'(address);
-    wr_req.len = LEN_W'(len);
-    wr_req.tag = tag_t'(tag);
+    wr_req.ctx   = ctx_t'(ctx);
+    wr_req.addr  = addr_t'(address);
+    wr_req.len   = LEN_W'(len);
+    wr_req.tag   = tag_t'(tag);
     do @(posedge clk); while (!wr_req_ready);
     @(negedge clk);
     wr_req_valid = 1'b0;
     for (int beat = 0; beat <= len; beat++) begin
-      wr_beat_valid = 1'b1;
-      wr_beat.data = {32{fill}};
+      wr_beat_valid  = 1'b1;
+      wr_beat.data   = {32{fill}};
       wr_beat.strobe = '1;
-      wr_beat.last = beat == len;
+      wr_beat.last   = beat == len;
       do @(posedge clk); while (!wr_beat_ready);
       @(negedge clk);
     end
@@ -238,8 +246,15 @@ module tb_asw_unit_mem;
         logic [7:0] expected;
         expected = byte_at(longint'(entry.req.addr) + 32 * beat + b);
         if (entry.data[beat][8*b+:8] !== expected) begin
-          fail($sformatf("%s: read %h beat %0d byte %0d is %h, expected %h", name, entry.req.addr,
-                         beat, b, entry.data[beat][8*b+:8], expected));
+          fail($sformatf(
+               "%s: read %h beat %0d byte %0d is %h, expected %h",
+               name,
+               entry.req.addr,
+               beat,
+               b,
+               entry.data[beat][8*b+:8],
+               expected
+               ));
           return;
         end
       end
@@ -261,18 +276,19 @@ module tb_asw_unit_mem;
     ready_percent = 50;
     reorders = 0;
     fork
-      for (int n = 0; n < 40; n++) read(CHECKED_PORT, n % 4, 64'h1000 + 128 * n, n % 8 > 3 ? 3 : 0, n);
+      for (int n = 0; n < 40; n++)
+      read(CHECKED_PORT, n % 4, 64'h1000 + 128 * n, n % 8 > 3 ? 3 : 0, n);
       for (int n = 0; n < 40; n++) read(PLAIN_PORT, n % 3, 64'h8000 + 256 * n, 7, n);
     join
     wait_idle();
     if (reorders != 0) fail("order: completions out of request order without reordering");
     for (int p = 0; p < PORTS; p++) begin
-      if (finished[p].size() != 40) fail($sformatf("order: port %0d finished %0d reads", p,
-                                                   finished[p].size()));
+      if (finished[p].size() != 40)
+        fail($sformatf("order: port %0d finished %0d reads", p, finished[p].size()));
       for (int k = 0; k < finished[p].size(); k++) begin
         if (finished[p][k].data.size() != int'(finished[p][k].req.len) + 1)
-          fail($sformatf("order: port %0d read %0d had %0d beats", p, k,
-                         finished[p][k].data.size()));
+          fail($sformatf("order: port %0d read %0d had %0d beats", p, k, finished[p][k].data.size()
+               ));
         check_data(finished[p][k], "order");
       end
       finished[p].delete();

@@ -234,8 +234,7 @@ module tb_asw_flow_path;
       return data;
     endfunction
 
-    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data,
-                                     cpl_status_e status);
+    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data, cpl_status_e status);
       for (int w = 0; w < 8; w++) begin
         int index;
         index = int'(req.addr >> 2) + 8 * beat + w;
@@ -591,8 +590,7 @@ module tb_asw_flow_path;
             do @(negedge clk); while (!(start_valid && start_ready));
             do @(negedge clk); while (u_mem.reads[0].size() == 0 && u_mem.reads[2].size() == 0);
             repeat (5) @(negedge clk);
-            if (u_mem.outstanding_reads() == 0)
-              fail("no read in flight at the stop");
+            if (u_mem.outstanding_reads() == 0) fail("no read in flight at the stop");
             stop[job_ctx[0]] = 1'b1;
             stop_seen[job_ctx[0]] = 1'b1;
           end

@@ -322,8 +322,7 @@ module tb_asw_pyr;
       return data;
     endfunction
 
-    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data,
-                                     cpl_status_e status);
+    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data, cpl_status_e status);
       longint unsigned addr;
       if (status != CPL_OK || stop[req.ctx]) return;
       addr = longint'(req.addr) + 32 * longint'(beat);
@@ -816,8 +815,7 @@ module tb_asw_pyr;
     offer(6, 0);
     wait_release("error", result);
     if (result.status != SEG_ERROR) fail($sformatf("error: release status %0d", result.status));
-    if (!u_mem.idle())
-      fail("error: released with requests outstanding");
+    if (!u_mem.idle()) fail("error: released with requests outstanding");
     wait_completions("error");
     wait_cycles(3);
     clear_fault(6);

@@ -185,8 +185,7 @@ module tb_asw_scat;
     endfunction
 
     // Words land as their beats arrive, unless the write was dropped by a stop
-    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data,
-                                     cpl_status_e status);
+    virtual function void write_beat(mem_req_t req, int beat, wr_beat_t data, cpl_status_e status);
       longint address;
       address = longint'(req.addr) + 32 * beat;
       for (int w = 0; w < 8; w++) begin
