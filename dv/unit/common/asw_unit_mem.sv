@@ -2,13 +2,16 @@
 // ports. Reads complete after a random latency, in request order on each port
 // or, with i_reorder, in request order per context only. Writes complete in
 // order. With i_raw_hazard the written data lands in memory only with the
-// write completion, so a read issued before that sees the old data.
+// write completion, so a read issued before that sees the old data. A port
+// named in ORDER_CHECK reports every read that overlaps an unacknowledged
+// write, which is how a unit that skips its wait for write responses shows.
 module asw_unit_mem
   import asw_pkg::*;
   import asw_axi_pkg::*;
   import asw_unit_mem_pkg::*;
 #(
-    parameter int READ_PORTS = 1
+    parameter int READ_PORTS = 1,
+    parameter logic [READ_PORTS-1:0] ORDER_CHECK = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,15 +66,15 @@ module asw_unit_mem
   } write_t;
 
   longint cycle;
-  read_t  reads[READ_PORTS][$];
-  longint read_last_due[READ_PORTS];
-  write_t writes[$];
-  write_t write_done[$];
+  read_t  reads            [READ_PORTS] [$];
+  longint read_last_due    [READ_PORTS];
+  write_t writes           [         $];
+  write_t write_done       [         $];
   longint write_last_due;
 
   // Counts for the testbench's reports
-  int     requests[READ_PORTS];
-  int     outstanding_peak[READ_PORTS];
+  int     requests         [READ_PORTS];
+  int     outstanding_peak [READ_PORTS];
   int     reads_done;
   int     writes_accepted;
   int     writes_completed;
@@ -94,6 +97,26 @@ module asw_unit_mem
     return req.addr[4:0] == '0 && 32'(req.addr[7:0]) + 32 * (32'(req.len) + 1) <= 256;
   endfunction
 
+  function automatic bit overlaps(mem_req_t first, mem_req_t second);
+    longint first_low;
+    longint second_low;
+    first_low  = longint'(first.addr);
+    second_low = longint'(second.addr);
+    return first_low < second_low + 32 * (longint'(second.len) + 1)
+        && second_low < first_low + 32 * (longint'(first.len) + 1);
+  endfunction
+
+  // A discarded write never lands, so it is no hazard
+  function automatic bit write_pending(mem_req_t req);
+    foreach (writes[k]) begin
+      if (writes[k].status != CPL_DISCARD && overlaps(writes[k].req, req)) return 1'b1;
+    end
+    foreach (write_done[k]) begin
+      if (write_done[k].status != CPL_DISCARD && overlaps(write_done[k].req, req)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Ready gates, drawn each cycle with the outstanding limits
   logic [READ_PORTS-1:0] rd_gate_r;
   logic                  wr_gate_r;
@@ -114,7 +137,10 @@ module asw_unit_mem
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
-      for (int p = 0; p < READ_PORTS; p++) reads[p].delete();
+      for (int p = 0; p < READ_PORTS; p++) begin
+        reads[p].delete();
+        read_last_due[p] = 0;
+      end
       o_rd_cpl_valid <= '0;
       rd_gate_r <= '0;
     end else begin
@@ -128,8 +154,18 @@ module asw_unit_mem
           entry.status = store.accept_read(p, i_rd_req[p]);
           if (i_stop[i_rd_req[p].ctx]) entry.status = CPL_DISCARD;
           if (!burst_ok(i_rd_req[p])) begin
-            store.error($sformatf("port %0d read %h len %0d breaks a burst rule", p,
-                                  i_rd_req[p].addr, i_rd_req[p].len));
+            store.error(
+                $sformatf(
+                "port %0d read %h len %0d breaks a burst rule", p, i_rd_req[p].addr, i_rd_req[p].len
+                ));
+          end
+          if (ORDER_CHECK[p] && write_pending(i_rd_req[p])) begin
+            store.error($sformatf(
+                        "port %0d read %h len %0d overlaps an unacknowledged write",
+                        p,
+                        i_rd_req[p].addr,
+                        i_rd_req[p].len
+                        ));
           end
 
           // A burst that is never issued completes at once with a single beat
@@ -157,7 +193,7 @@ module asw_unit_mem
             if (!seen[reads[p][k].req.ctx] && reads[p][k].due <= cycle) candidates.push_back(k);
             seen[reads[p][k].req.ctx] = 1'b1;
           end
-          if (candidates.size() > 0) pick_index = candidates[$urandom_range(candidates.size() - 1)];
+          if (candidates.size() > 0) pick_index = candidates[$urandom_range(candidates.size()-1)];
         end else if (reads[p].size() > 0 && reads[p][0].due <= cycle) begin
           pick_index = 0;
         end
@@ -173,7 +209,8 @@ module asw_unit_mem
           beat.status = entry.status;
           if (beat.status == CPL_OK && i_stop[entry.req.ctx]) beat.status = CPL_DISCARD;
           beat.status = store.read_status(p, entry.req, entry.beat, beat.status);
-          beat.data = (entry.status == CPL_DISCARD) ? '0 : store.read_beat(p, entry.req, entry.beat);
+          beat.data = (entry.status == CPL_DISCARD) ? '0 :
+              store.read_beat(p, entry.req, entry.beat);
           o_rd_cpl[p] <= beat;
           o_rd_cpl_valid[p] <= 1'b1;
           if (beat.last) begin
@@ -193,6 +230,7 @@ module asw_unit_mem
     if (!rst_n) begin
       writes.delete();
       write_done.delete();
+      write_last_due = 0;
       o_wr_cpl_valid <= 1'b0;
       wr_gate_r <= 1'b0;
       beat_gate_r <= 1'b0;
@@ -204,8 +242,8 @@ module asw_unit_mem
         entry.status = store.accept_write(i_wr_req);
         if (i_stop[i_wr_req.ctx]) entry.status = CPL_DISCARD;
         if (!burst_ok(i_wr_req)) begin
-          store.error($sformatf("write %h len %0d breaks a burst rule", i_wr_req.addr,
-                                i_wr_req.len));
+          store.error($sformatf("write %h len %0d breaks a burst rule", i_wr_req.addr, i_wr_req.len
+                      ));
         end
         writes.push_back(entry);
         writes_accepted++;
