@@ -23,6 +23,7 @@ module asw_tb;
   logic clk;
   logic rst_n;
   logic [63:0] time_base;
+  logic [63:0] time_start;
   longint unsigned cycle;
 
   initial begin
@@ -366,7 +367,7 @@ module asw_tb;
     forever begin
       @(posedge clk);
       cycle++;
-      time_base <= 64'(cycle);
+      time_base <= time_start + 64'(cycle);
       if (max_cycles != 0 && cycle >= max_cycles && !finished) begin
         fail($sformatf("cycle watchdog: %0d cycles reached during '%s'", max_cycles, current_command
              ));
@@ -769,6 +770,11 @@ module asw_tb;
         end
         "max_cycles": begin
           if (count_fields(line) != 2 || $sscanf(line, "%s %d", key, max_cycles) != 2) begin
+            fail($sformatf("config.txt:%0d: unparsed: %s", line_number, line));
+          end
+        end
+        "time_start": begin
+          if (count_fields(line) != 2 || $sscanf(line, "%s %h", key, time_start) != 2) begin
             fail($sformatf("config.txt:%0d: unparsed: %s", line_number, line));
           end
         end
@@ -1239,6 +1245,7 @@ module asw_tb;
     errors = 0;
     assertion_errors = 0;
     max_cycles = 0;
+    time_start = '0;
     finished = 1'b0;
     num_strip_checks = 0;
     current_command = "reset";
