@@ -1130,6 +1130,87 @@ class Case(ScatterScenarios):
             self.strip_checked.add(context.ctx)
         self.max_cycles = 4 * budget
 
+    def scenario_time_wrap(self):
+        """Eye frames run while the time base crosses 2^64, beside a best-effort flood. The
+        early job is due after the wrap and completes before it, so it is on time. The late
+        job's first strip is due before the wrap and completes after it, so it is late."""
+        params = self.params
+        program = self.program
+        eyes = [c for c in self.contexts if c.params.get("role") == "eye"]
+        flood = [c for c in self.contexts if c.params.get("role") == "flood"]
+        early = next(c for c in self.contexts if c.params.get("role") == "early")
+        late = next(c for c in self.contexts if c.params.get("role") == "late")
+        frames = params["eyes"]["frames"]
+        plan = self.eye_plan(eyes, flood)
+        budget = self.budget()
+        for context in flood:
+            for _ in range(context.params.get("jobs", 1)):
+                context.job()
+
+        # i_time is time_start plus the cycle, and crosses 2^64 between two eye strips of the wrap frame
+        begin = program.cycle + params.get("settle", 2000)
+        frames_begin = begin + params["early_room"]
+        wrap_cycle = (frames_begin + params["wrap_frame"] * plan["period"] + plan["lead"]
+                      + 2 * plan["interval"] - plan["interval"] // 4)
+        time_start = (1 << 64) - wrap_cycle
+        self.config_extra.append(f"time_start {time_start:x}")
+
+        def time_of(cycle: int) -> int:
+            return (time_start + cycle) & model.TIME_MASK
+
+        prologue(program, self.variant)
+        for context in self.contexts:
+            model.program_context(program, context.setup())
+        program.comment("best-effort doorbells")
+        for context in flood:
+            model.program_doorbell(program, context.ctx, len(context.runs))
+
+        program.wait_until(begin)
+        program.comment(f"early job due {params['early_after']} cycles after the wrap at cycle {wrap_cycle}")
+        early.job(deadline=time_of(wrap_cycle + params["early_after"]), interval=FAR_INTERVAL)
+        model.program_doorbell(program, early.ctx, 1)
+        program.wait_until(frames_begin - 100)
+        program.comment("the early job completed before the wrap")
+        program.read(ctx_reg(early.ctx, model.CTX_FENCE), 1)
+        program.read(ctx_reg(early.ctx, model.CTX_MISS_COUNT), 0)
+
+        for frame in range(frames):
+            start_cycle = frames_begin + frame * plan["period"]
+            program.wait_until(start_cycle)
+            program.comment(f"eye frame {frame}, strips due from time {time_of(start_cycle + plan['lead']):x}")
+            for index, eye in enumerate(eyes):
+                eye.job(deadline=time_of(program.cycle + plan["lead"] + index * plan["strip"]),
+                        interval=plan["interval"])
+                model.program_doorbell(program, eye.ctx, frame + 1)
+            program.wait_until(start_cycle + plan["check"])
+            program.comment(f"eye frame {frame} complete, no strip late")
+            for eye in eyes:
+                program.read(ctx_reg(eye.ctx, model.CTX_FENCE), frame + 1)
+                program.read(ctx_reg(eye.ctx, model.CTX_MISS_COUNT), 0)
+                program.frame(eye.ctx)
+            for context in flood:
+                program.report(f"{self.name}_frame{frame}_ctx{context.ctx}_fence", ctx_reg(context.ctx, model.CTX_FENCE))
+        assert program.cycle > wrap_cycle
+
+        program.comment(f"late job, due {params['late_before']} cycles before the wrap, rung after it")
+        late.job(deadline=time_of(wrap_cycle - params["late_before"]), interval=FAR_INTERVAL)
+        assert late.runs[0].job.strips == 2
+        model.program_doorbell(program, late.ctx, 1)
+
+        program.comment("completion")
+        for context in flood + [late]:
+            model.program_wait_fence(program, context.ctx, len(context.runs), budget)
+        model.program_wait_idle(program, budget)
+        for context in self.contexts:
+            misses = 1 if context is late else 0
+            program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), misses)
+            program.read(ctx_reg(context.ctx, model.CTX_EVENT), model.EVENT_MISS if misses else 0,
+                         model.EVENT_MISS | model.EVENT_FAULT)
+            program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+            context.add_expected(self.expect, len(context.runs))
+        self.strip_checked.update(eye.ctx for eye in eyes)
+        self.max_cycles = frames_begin + frames * plan["period"] + 3 * budget
+
     # Output
 
     def build(self):
