@@ -99,6 +99,11 @@ def step_drr_quantum(case, contexts, signalled, quantum: int):
     case.program.write(model.REG_DRR_QUANTUM, quantum)
 
 
+def step_flow_quantum(case, contexts, signalled, quantum: int):
+    case.program.comment(f"flow unit quantum of {quantum} bytes")
+    case.program.write(model.REG_FLOW_QUANTUM, quantum)
+
+
 def step_quota(case, contexts, signalled, ctx: int, reads: int, writes: int):
     program = case.program
     program.comment(f"context {ctx} commits quotas of {reads} reads and {writes} writes")
@@ -165,6 +170,7 @@ def step_abort_sweep(case, contexts, signalled, ctx: int, first: int, step: int,
 cases_flow.STEPS.update({
     "be_cap": step_be_cap,
     "drr_quantum": step_drr_quantum,
+    "flow_quantum": step_flow_quantum,
     "quota": step_quota,
     "bucket": step_bucket,
     "latency_start": step_latency_start,
