@@ -172,6 +172,8 @@ class Context:
         self.untouched = False
         self.malform = params.get("malform")
         self.expected_cache: dict[tuple, np.ndarray] = {}
+        # Jobs placed in the ring by memory.txt, the rest are written by the program
+        self.ring_jobs: int | None = None
 
     def default_windows(self) -> list[model.Window]:
         if self.exact_windows:
@@ -255,7 +257,8 @@ class Context:
         return np.uint32(HOLE_CANARY) | (np.uint32(self.ctx) << 20) | (index & 0xFFFFF)
 
     def add_memory(self, memory: model.MemoryImage):
-        memory.add(self.ring_base, model.ring_words([run.job.words() for run in self.runs], self.ring_log2))
+        ring_runs = self.runs if self.ring_jobs is None else self.runs[:self.ring_jobs]
+        memory.add(self.ring_base, model.ring_words([run.job.words() for run in ring_runs], self.ring_log2))
         memory.add(self.src_base, self.src_words)
         memory.add(self.field_base, model.field_words(self.field, self.field_pitch))
         out = model.linear_words(self.initial_output(), self.out_pitch, self.pad_canary())
@@ -465,12 +468,32 @@ class Case(ScatterScenarios):
         self.expect.add(hole, victim.hole_canary())
 
     def scenario_error_response(self):
+        """An error response on one 256-byte block of the victim's source tiles, output rows or
+        ring, or a ring that no window covers."""
         spec = self.params["error"]
         victim = self.context(spec["ctx"])
-        tile_x, tile_y = spec["tile"]
-        tile = victim.src_base + tile_y * victim.src_pitch + tile_x * 256
-        self.config_extra.append(f"error_region {tile:x} {tile + 255:x} rd")
-        self.faulting_run(victim, model.FAULT_RESP_RD, tile)
+        surface = spec.get("surface", "source")
+        if surface == "source":
+            tile_x, tile_y = spec["tile"]
+            block = victim.src_base + tile_y * victim.src_pitch + tile_x * 256
+            self.config_extra.append(f"error_region {block:x} {block + 255:x} rd")
+            self.faulting_run(victim, model.FAULT_RESP_RD, block)
+        elif surface == "output":
+            column, row = spec["block"]
+            assert (column + 1) * 64 <= victim.width and row < victim.height
+            block = victim.out_base + row * victim.out_pitch + column * 256
+            self.config_extra.append(f"error_region {block:x} {block + 255:x} wr")
+            self.faulting_run(victim, model.FAULT_RESP_WR, block)
+        elif surface == "ring":
+            self.config_extra.append(f"error_region {victim.ring_base:x} {victim.ring_base + 127:x} rd")
+            self.faulting_run(victim, model.FAULT_RESP_RD, victim.ring_base)
+            self.program.read(ctx_reg(victim.ctx, model.CTX_RING_HEAD), 0)
+        elif surface == "ring_window":
+            victim.windows = victim.windows[1:]
+            self.faulting_run(victim, model.FAULT_WINDOW_RD, victim.ring_base)
+            self.program.read(ctx_reg(victim.ctx, model.CTX_RING_HEAD), 0)
+        else:
+            raise ValueError(f"unknown error surface {surface}")
 
     def scenario_abort(self):
         """ABORT while the tile fills are in flight, then a context reset and a clean re-run."""
@@ -1210,6 +1233,42 @@ class Case(ScatterScenarios):
             context.add_expected(self.expect, len(context.runs))
         self.strip_checked.update(eye.ctx for eye in eyes)
         self.max_cycles = frames_begin + frames * plan["period"] + 3 * budget
+
+    def scenario_ring_wrap(self):
+        """Jobs of one context over consecutive row bands, rung in batches that carry the ring
+        index past its end. The program writes the later descriptors into the ring once the
+        entries are free, and the last doorbell gives a tail above the ring size."""
+        program = self.program
+        context = self.contexts[0]
+        entries = 1 << context.ring_log2
+        batches = self.params["batches"]
+        rows = context.height // sum(batches)
+        for index in range(sum(batches)):
+            context.job(first_row=index * rows, rows=rows)
+        context.ring_jobs = batches[0]
+        budget = self.budget()
+
+        prologue(program, self.variant)
+        model.program_context(program, context.setup())
+        done = 0
+        for number, batch in enumerate(batches):
+            assert batch < entries
+            program.comment(f"batch {number}: ring entries {done % entries} to {(done + batch - 1) % entries}")
+            if number > 0:
+                for index in range(done, done + batch):
+                    entry = context.ring_base + (index % entries) * model.DESC_BYTES
+                    for offset, word in enumerate(context.runs[index].job.words()):
+                        program.mem_write(entry + 4 * offset, word)
+            done += batch
+            last = number == len(batches) - 1
+            tail = done % entries + (entries if last else 0)
+            model.program_doorbell(program, context.ctx, tail)
+            model.program_wait_fence(program, context.ctx, done, budget)
+            program.read(ctx_reg(context.ctx, model.CTX_RING_HEAD), done % entries)
+        finish(program, [context], {context.ctx: done}, budget)
+        context.add_expected(self.expect, done)
+        self.strip_checked.add(context.ctx)
+        self.max_cycles = 3 * budget
 
     # Output
 
