@@ -158,6 +158,10 @@ class Context:
         else:
             self.fence_addr = allocator.take(256 + self.out_span)
             self.out_base = self.fence_addr + 256
+        # The fence word can sit in any 32-bit lane of its beat, with canaries in the others
+        self.fence_lane = params.get("fence_lane")
+        if self.fence_lane is not None:
+            self.fence_addr += 4 * self.fence_lane
         self.allocator = allocator
 
         # Content
@@ -187,7 +191,7 @@ class Context:
             model.Window(self.ring_base, self.ring_base + max(256, (1 << self.ring_log2) * 128) - 1, True, False),
             model.Window(self.src_base, self.src_base + len(self.src_words) * 4 - 1, True, False),
             model.Window(self.field_base, self.field_base + self.field_span - 1, True, False),
-            model.Window(self.fence_addr, self.out_base + self.out_span - 1, False, True),
+            model.Window(self.fence_addr & ~0xFF, self.out_base + self.out_span - 1, False, True),
         ]
 
     def job(self, homography=None, first_row: int = 0, rows: int | None = None, deadline: int | None = None,
@@ -266,6 +270,13 @@ class Context:
             start = (self.hole - self.out_base) // 4
             out[start:start + 64] = self.hole_canary()
         memory.add(self.out_base, out)
+        if self.fence_lane is not None:
+            memory.add(self.fence_addr & ~31, self.fence_beat_canary())
+
+    def fence_beat_canary(self) -> np.ndarray:
+        words = np.uint32(PAD_CANARY) | np.uint32(0xF0000 | self.ctx << 8) | np.arange(8, dtype=np.uint32)
+        words[self.fence_lane] = 0
+        return words
 
     def hole_canary(self) -> np.ndarray:
         return np.arange(64, dtype=np.uint32) | np.uint32(HOLE_CANARY)
@@ -278,6 +289,12 @@ class Context:
     def add_expected(self, expect: model.MemoryImage, fence_value: int | None):
         """Expected output and fence word; fence_value None leaves the fence word unchecked."""
         expect.add(self.out_base, model.linear_words(self.output(), self.out_pitch, self.pad_canary()))
+        if self.fence_lane is not None:
+            canary = self.fence_beat_canary()
+            if self.fence_lane > 0:
+                expect.add(self.fence_addr & ~31, canary[:self.fence_lane])
+            if self.fence_lane < 7:
+                expect.add(self.fence_addr + 4, canary[self.fence_lane + 1:])
         if fence_value is not None:
             expect.add(self.fence_addr, [fence_value])
 
@@ -1181,7 +1198,8 @@ class Case(ScatterScenarios):
         def time_of(cycle: int) -> int:
             return (time_start + cycle) & model.TIME_MASK
 
-        prologue(program, self.variant)
+        late.event_enable = model.EVENT_MISS
+        prologue(program, self.variant, 1 << late.ctx)
         for context in self.contexts:
             model.program_context(program, context.setup())
         program.comment("best-effort doorbells")
@@ -1219,16 +1237,22 @@ class Case(ScatterScenarios):
         late.job(deadline=time_of(wrap_cycle - params["late_before"]), interval=FAR_INTERVAL)
         assert late.runs[0].job.strips == 2
         model.program_doorbell(program, late.ctx, 1)
+        program.comment("the late strip's miss raises the interrupt")
+        program.wait_irq(budget)
+        program.read(model.REG_IRQ_STATUS, 1 << late.ctx, 0x3FF)
+        program.read(ctx_reg(late.ctx, model.CTX_MISS_COUNT), 1)
+        program.write(ctx_reg(late.ctx, model.CTX_EVENT), model.EVENT_MISS)
+        program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
 
         program.comment("completion")
         for context in flood + [late]:
             model.program_wait_fence(program, context.ctx, len(context.runs), budget)
         model.program_wait_idle(program, budget)
         for context in self.contexts:
+            # The late job's MISS event was cleared after its interrupt
             misses = 1 if context is late else 0
             program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), misses)
-            program.read(ctx_reg(context.ctx, model.CTX_EVENT), model.EVENT_MISS if misses else 0,
-                         model.EVENT_MISS | model.EVENT_FAULT)
+            program.read(ctx_reg(context.ctx, model.CTX_EVENT), 0, model.EVENT_MISS | model.EVENT_FAULT)
             program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
             context.add_expected(self.expect, len(context.runs))
         self.strip_checked.update(eye.ctx for eye in eyes)
@@ -1250,6 +1274,10 @@ class Case(ScatterScenarios):
 
         prologue(program, self.variant)
         model.program_context(program, context.setup())
+        pause = self.params.get("pause", 0)
+        if pause:
+            program.comment("global enable clear: the doorbell fetches nothing until it is set again")
+            program.write(model.REG_CONTROL, 0)
         done = 0
         for number, batch in enumerate(batches):
             assert batch < entries
@@ -1263,6 +1291,12 @@ class Case(ScatterScenarios):
             last = number == len(batches) - 1
             tail = done % entries + (entries if last else 0)
             model.program_doorbell(program, context.ctx, tail)
+            if pause and number == 0:
+                program.wait(pause)
+                program.read(ctx_reg(context.ctx, model.CTX_RING_HEAD), 0)
+                program.read(ctx_reg(context.ctx, model.CTX_STATUS), model.STATE_RUN, 0x103)
+                program.read(ctx_reg(context.ctx, model.CTX_FENCE), 0)
+                program.write(model.REG_CONTROL, 1)
             model.program_wait_fence(program, context.ctx, done, budget)
             program.read(ctx_reg(context.ctx, model.CTX_RING_HEAD), done % entries)
         finish(program, [context], {context.ctx: done}, budget)
