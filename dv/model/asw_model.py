@@ -66,6 +66,7 @@ EVENT_FENCE = 1 << 0
 EVENT_FAULT = 1 << 1
 EVENT_STOPPED = 1 << 2
 EVENT_MISS = 1 << 3
+IRQ_AXI_PROTOCOL = 1 << 9
 
 FAULT_NONE = 0
 FAULT_WINDOW_RD = 1
@@ -656,6 +657,9 @@ class Program:
 
     def mem_write(self, address: int, word: int):
         self.lines.append(f"mem_write {address:x} {word:x}")
+
+    def stray_b(self, axi_id: int):
+        self.lines.append(f"stray_b {axi_id:x}")
 
     def mem_mode(self, key: str, *values):
         self.lines.append("mem_mode " + " ".join([key] + [str(v) for v in values]))

@@ -1304,6 +1304,38 @@ class Case(ScatterScenarios):
         self.strip_checked.add(context.ctx)
         self.max_cycles = 3 * budget
 
+    def scenario_protocol(self):
+        """B responses for IDs with no write outstanding, first with the interrupt masked and
+        then enabled, while every context runs its job, which must not notice them."""
+        program = self.program
+        for context in self.contexts:
+            context.job()
+        stray = self.params["stray_id"]
+        assert all(context.ctx != stray >> 3 for context in self.contexts)
+        budget = self.budget()
+        prologue(program, self.variant)
+        start(program, self.contexts)
+        program.wait(self.params.get("first_after", 500))
+        program.comment(f"B response for ID {stray:02x} with the interrupt masked")
+        program.stray_b(stray)
+        program.wait(20)
+        program.read(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL, model.IRQ_AXI_PROTOCOL)
+        program.write(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL)
+        program.read(model.REG_IRQ_STATUS, 0, model.IRQ_AXI_PROTOCOL)
+        program.comment("the same with the interrupt enabled")
+        program.write(model.REG_IRQ_ENABLE, model.IRQ_AXI_PROTOCOL)
+        program.wait(self.params.get("second_after", 1000))
+        program.stray_b(stray)
+        program.wait_irq(200)
+        program.read(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL, model.IRQ_AXI_PROTOCOL)
+        program.write(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL)
+        program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
+        finish(program, self.contexts, {c.ctx: 1 for c in self.contexts}, budget)
+        for context in self.contexts:
+            context.add_expected(self.expect, 1)
+            self.strip_checked.add(context.ctx)
+        self.max_cycles = 3 * budget
+
     # Output
 
     def build(self):

@@ -156,6 +156,10 @@ module asw_axi_mem #(
   int unsigned r_seq = 0;
   int unsigned b_seq = 0;
 
+  // B responses for IDs with no write outstanding, sent ahead of the real ones
+  localparam int unsigned STRAY_SEQ = 32'hFFFF_FFFF;
+  logic [ID_W-1:0] stray_b_ids[$];
+
   // Handshake stability trackers
   bit aw_hold = 1'b0;
   bit w_hold = 1'b0;
@@ -804,9 +808,25 @@ module asw_axi_mem #(
     return index >= 0 && reads[index].sent != 0;
   endfunction
 
+  function automatic bit write_outstanding(input logic [ID_W-1:0] id);
+    foreach (writes[i]) if (writes[i].id == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic send_stray_b(input logic [ID_W-1:0] id);
+    stray_b_ids.push_back(id);
+  endtask
+
   task automatic choose_write_response();
     int candidates[$];
     int index;
+    if (stray_b_ids.size() > 0) begin
+      b_seq = STRAY_SEQ;
+      o_bvalid <= 1'b1;
+      o_bid <= stray_b_ids.pop_front();
+      o_bresp <= RESP_OKAY;
+      return;
+    end
     for (int i = 0; i < writes.size(); i++) if (write_eligible(i)) candidates.push_back(i);
     if (candidates.size() == 0) begin
       o_bvalid <= 1'b0;
@@ -824,6 +844,7 @@ module asw_axi_mem #(
     reads.delete();
     writes.delete();
     write_beats.delete();
+    stray_b_ids.delete();
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_reads[c]  = 0;
       ctx_writes[c] = 0;

@@ -620,9 +620,15 @@ module asw_tb;
     end
   endfunction
 
+  int strays_expected = 0;
+
   function automatic void monitor_response();
     int check;
     int strip;
+    if (monitor_b_check[bid].size() == 0 && strays_expected > 0) begin
+      strays_expected--;
+      return;
+    end
     if (monitor_b_check[bid].size() == 0) begin
       fail($sformatf("B response for ID %h with no write outstanding", bid));
       return;
@@ -836,6 +842,7 @@ module asw_tb;
   endtask
 
   task automatic block_reset(input int cycles);
+    strays_expected = 0;
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
@@ -954,6 +961,16 @@ module asw_tb;
           fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
         end else begin
           mem.write_word(addr[39:0], data);
+        end
+      end
+      "stray_b": begin
+        if (fields != 2 || $sscanf(line, "%s %h", command, data) != 2 || data > 63) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else if (mem.write_outstanding(data[5:0])) begin
+          fail($sformatf("program.txt:%0d: stray_b: ID %h has a write outstanding", line_number, data));
+        end else begin
+          strays_expected++;
+          mem.send_stray_b(data[5:0]);
         end
       end
       "mem_mode": begin
