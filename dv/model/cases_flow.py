@@ -61,6 +61,10 @@ class PyramidJob(Common):
         words[13], words[14] = self.pyramid_base & 0xFFFF_FFFF, self.pyramid_base >> 32
         return words
 
+    def segments(self) -> int:
+        """One segment for each strip of 8 output rows of each level built."""
+        return sum(-(-self.height // (1 << (level + 4))) for level in range(self.last_level + 1))
+
 
 @dataclasses.dataclass
 class FlowJob(Common):
@@ -83,6 +87,11 @@ class FlowJob(Common):
         words[16], words[17] = self.out_base & 0xFFFF_FFFF, self.out_base >> 32
         words[18] = self.out_pitch
         return words
+
+    def segments(self) -> int:
+        """One segment for each block row of each level."""
+        return sum(flow.blocks(width, height)[1]
+                   for width, height in flow.level_sizes(self.width, self.height)[:self.top_level + 1])
 
     def block_iterations(self) -> int:
         total = 0
@@ -227,6 +236,9 @@ class FlowContext:
     def place_job(self, spec: dict, inputs: dict) -> Common:
         common = {key: spec[key] for key in ("wait", "wait_value", "signal", "irq") if key in spec}
         common["deadline"] = FAR_DEADLINE + spec.get("deadline", 0)
+        if spec.get("late"):
+            # Due at time 0, so every segment of the job completes late
+            common["deadline"] = 0
         if spec["kind"] == "pyramid":
             width, height = spec["frame"]
             last_level = spec.get("last_level", 3)
@@ -385,6 +397,12 @@ class FlowContext:
             lines.append(f"error_region {self.inputs_end - self.params['error_inputs']:x} {self.inputs_end - 1:x} rd")
         return lines
 
+    def misses(self) -> int:
+        """Late segments, one for each segment of a job that is due at time 0."""
+        if not self.deadline_class:
+            return 0
+        return sum(job.segments() for job, spec in zip(self.jobs, self.params["jobs"]) if spec.get("late"))
+
     def budget(self) -> int:
         """Generous cycle budget of all jobs: 24 clocks a block iteration, one a full-resolution
         pyramid pixel, and the warp and scatter models' own budgets."""
@@ -517,7 +535,9 @@ def scenario_flow_steps(case):
         else:
             program.read(ctx_reg(ctx, model.CTX_STATUS), 0, model.STATUS_JOBS)
             program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
-            program.read(ctx_reg(ctx, model.CTX_MISS_COUNT), 0)
+            misses = context.misses()
+            program.read(ctx_reg(ctx, model.CTX_MISS_COUNT), misses)
+            program.read(ctx_reg(ctx, model.CTX_EVENT), model.EVENT_MISS if misses else 0, model.EVENT_MISS)
             context.add_expected(case.expect, signalled[ctx])
         case.config_extra += context.config(any(c.deadline_class for c in contexts.values()))
     case.max_cycles = case.params.get("max_cycles", 3 * budget)

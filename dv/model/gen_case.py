@@ -490,19 +490,27 @@ class Case(ScatterScenarios):
         spec = self.params["error"]
         victim = self.context(spec["ctx"])
         surface = spec.get("surface", "source")
+        response = spec.get("response", "slverr")
+        for ctx in self.params.get("exokay", []):
+            # EXOKAY on every source and output burst of a context that must complete as with OKAY
+            context = self.context(ctx)
+            self.config_extra.append(f"error_region {context.src_base:x} "
+                                     f"{context.src_base + len(context.src_words) * 4 - 1:x} rd exokay")
+            self.config_extra.append(f"error_region {context.out_base:x} "
+                                     f"{context.out_base + context.out_span - 1:x} wr exokay")
         if surface == "source":
             tile_x, tile_y = spec["tile"]
             block = victim.src_base + tile_y * victim.src_pitch + tile_x * 256
-            self.config_extra.append(f"error_region {block:x} {block + 255:x} rd")
+            self.config_extra.append(f"error_region {block:x} {block + 255:x} rd {response}")
             self.faulting_run(victim, model.FAULT_RESP_RD, block)
         elif surface == "output":
             column, row = spec["block"]
             assert (column + 1) * 64 <= victim.width and row < victim.height
             block = victim.out_base + row * victim.out_pitch + column * 256
-            self.config_extra.append(f"error_region {block:x} {block + 255:x} wr")
+            self.config_extra.append(f"error_region {block:x} {block + 255:x} wr {response}")
             self.faulting_run(victim, model.FAULT_RESP_WR, block)
         elif surface == "ring":
-            self.config_extra.append(f"error_region {victim.ring_base:x} {victim.ring_base + 127:x} rd")
+            self.config_extra.append(f"error_region {victim.ring_base:x} {victim.ring_base + 127:x} rd {response}")
             self.faulting_run(victim, model.FAULT_RESP_RD, victim.ring_base)
             self.program.read(ctx_reg(victim.ctx, model.CTX_RING_HEAD), 0)
         elif surface == "ring_window":

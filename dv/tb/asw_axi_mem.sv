@@ -66,7 +66,9 @@ module asw_axi_mem #(
   localparam int MAX_MESSAGES = 200;
   localparam int LINE_W = ADDR_W - 5;
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_EXOKAY = 2'b01;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [LINE_W-1:0] line_t;
@@ -122,6 +124,7 @@ module asw_axi_mem #(
   addr_t region_hi[MAX_ERROR_REGIONS];
   bit region_read[MAX_ERROR_REGIONS];
   bit region_write[MAX_ERROR_REGIONS];
+  logic [1:0] region_resp[MAX_ERROR_REGIONS];
   int num_regions = 0;
 
   addr_t order_lo[MAX_ORDER_REGIONS];
@@ -201,7 +204,7 @@ module asw_axi_mem #(
   endtask
 
   task automatic add_error_region(input addr_t lo, input addr_t hi, input bit on_read,
-                                  input bit on_write);
+                                  input bit on_write, input logic [1:0] resp = RESP_SLVERR);
     if (num_regions == MAX_ERROR_REGIONS) begin
       report("more error regions than the model holds");
       return;
@@ -210,6 +213,7 @@ module asw_axi_mem #(
     region_hi[num_regions] = hi;
     region_read[num_regions] = on_read;
     region_write[num_regions] = on_write;
+    region_resp[num_regions] = resp;
     num_regions++;
   endtask
 
@@ -279,6 +283,7 @@ module asw_axi_mem #(
   task automatic apply_config(input string line, output bit known);
     string key;
     string text;
+    string kind;
     int count;
     int a;
     int b;
@@ -322,12 +327,18 @@ module asw_axi_mem #(
         else set_raw_hazard(a != 0);
       end
       "error_region": begin
-        if ($sscanf(
-                line, "%s %h %h %s", key, lo, hi, text
-            ) != 4 || !(text == "rd" || text == "wr" || text == "rw")) begin
+        // An optional fifth field picks the response, SLVERR by default
+        kind  = "slverr";
+        count = count_fields(line);
+        if (!(count inside {4, 5}) || $sscanf(
+                line, "%s %h %h %s %s", key, lo, hi, text, kind
+            ) != count || !(text inside {"rd", "wr", "rw"}) ||
+                !(kind inside {"slverr", "decerr", "exokay"})) begin
           report({"bad config line: ", line});
         end else begin
-          add_error_region(lo, hi, text != "wr", text != "rd");
+          add_error_region(
+              lo, hi, text != "wr", text != "rd",
+              kind == "decerr" ? RESP_DECERR : kind == "exokay" ? RESP_EXOKAY : RESP_SLVERR);
         end
       end
       "order_region": begin
@@ -533,12 +544,14 @@ module asw_axi_mem #(
     return addr + ((addr_t'(len) + addr_t'(1)) << 5) - addr_t'(1);
   endfunction
 
-  function automatic bit touches_region(input addr_t lo, input addr_t hi, input bit is_write);
+  // Response of the first region that a burst touches, OKAY outside every region
+  function automatic logic [1:0] region_response(input addr_t lo, input addr_t hi,
+                                                 input bit is_write);
     for (int r = 0; r < num_regions; r++) begin
       if ((is_write ? region_write[r] : region_read[r]) && lo <= region_hi[r] && hi >= region_lo[r])
-        return 1'b1;
+        return region_resp[r];
     end
-    return 1'b0;
+    return RESP_OKAY;
   endfunction
 
   task automatic check_request(input bit is_write, input logic [ID_W-1:0] id, input addr_t addr,
@@ -685,11 +698,11 @@ module asw_axi_mem #(
     txn.id = i_arid;
     txn.addr = i_araddr;
     txn.len = (i_arlen > 8'd7) ? 8'd7 : i_arlen;
-    txn.resp = touches_region(i_araddr, last, 1'b0) ? RESP_SLVERR : RESP_OKAY;
+    txn.resp = region_response(i_araddr, last, 1'b0);
     txn.due = cycle + 64'(pick_latency());
     txn.seq = next_seq++;
     for (int beat = 0; beat < BEATS; beat++) begin
-      if (txn.resp == RESP_OKAY && beat <= int'(txn.len))
+      if (!txn.resp[1] && beat <= int'(txn.len))
         txn.data[beat] = line_value(i_araddr + addr_t'(beat * BEAT_BYTES));
     end
     reads.push_back(txn);
@@ -704,8 +717,7 @@ module asw_axi_mem #(
     txn.id = i_awid;
     txn.addr = i_awaddr;
     txn.len = (i_awlen > 8'd7) ? 8'd7 : i_awlen;
-    txn.resp = touches_region(i_awaddr, burst_end(i_awaddr, i_awlen), 1'b1) ? RESP_SLVERR :
-        RESP_OKAY;
+    txn.resp = region_response(i_awaddr, burst_end(i_awaddr, i_awlen), 1'b1);
     txn.seq = next_seq++;
     writes.push_back(txn);
     ctx_writes[i_awid[5:3]]++;
@@ -742,7 +754,7 @@ module asw_axi_mem #(
       if (writes[target].beats == writes[target].len + 1) begin
         writes[target].data_done = 1'b1;
         writes[target].due = cycle + 64'(pick_latency());
-        if (!raw_hazard && writes[target].resp == RESP_OKAY) commit_write(target);
+        if (!raw_hazard && !writes[target].resp[1]) commit_write(target);
       end
     end
   endtask
@@ -938,7 +950,7 @@ module asw_axi_mem #(
     if (o_bvalid && i_bready) begin
       index = find_write(b_seq);
       if (index >= 0) begin
-        if (raw_hazard && writes[index].resp == RESP_OKAY) commit_write(index);
+        if (raw_hazard && !writes[index].resp[1]) commit_write(index);
         ctx_writes[writes[index].id[5:3]]--;
         writes.delete(index);
       end

@@ -967,7 +967,8 @@ module asw_tb;
         if (fields != 2 || $sscanf(line, "%s %h", command, data) != 2 || data > 63) begin
           fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
         end else if (mem.write_outstanding(data[5:0])) begin
-          fail($sformatf("program.txt:%0d: stray_b: ID %h has a write outstanding", line_number, data));
+          fail($sformatf(
+               "program.txt:%0d: stray_b: ID %h has a write outstanding", line_number, data));
         end else begin
           strays_expected++;
           mem.send_stray_b(data[5:0]);
