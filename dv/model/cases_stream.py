@@ -328,6 +328,10 @@ def scenario_stream_jobs(case):
                 {int(k): v for k, v in sink.get("scanout", {}).items()})
 
     prologue(case, contexts)
+    for channel, held in params.get("grants_held", {}).items():
+        case.program.comment(f"channel {channel} takes {held} grants before any strip starts")
+        case.program.wait(params.get("grant_wait", 500))
+        case.program.lines.append(f"stream_granted {channel} {held}")
     case.program.comment("doorbells")
     for context in contexts:
         model.program_doorbell(case.program, context.ctx, len(context.jobs))

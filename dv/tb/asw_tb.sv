@@ -1026,7 +1026,7 @@ module asw_tb;
       "latency_check": latency_check(line_number, line);
       "rate_start", "rate_check", "report": rate_command(line_number, line);
       "stream_grants", "stream_backpressure", "stream_stall", "stream_wait", "stream_count",
-          "stream_errors":
+          "stream_errors", "stream_granted":
       stream_command(line_number, line);
       "bytes_report": begin
         if (fields < 3 || $sscanf(line, "%s %s", command, text) != 2) begin
@@ -1167,6 +1167,14 @@ module asw_tb;
         end else if (sink.channel_strips[values[0]] != values[1]) begin
           fail($sformatf("program.txt:%0d: channel %0d has %0d strips, expected %0d", line_number,
                          values[0], sink.channel_strips[values[0]], values[1]));
+        end
+      end
+      "stream_granted": begin
+        if (fields != 3 || values[0] < 0 || values[0] > 3) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else if (sink.grants[values[0]] != values[1]) begin
+          fail($sformatf("program.txt:%0d: channel %0d holds %0d grants, expected %0d", line_number,
+                         values[0], sink.grants[values[0]], values[1]));
         end
       end
       "stream_errors": begin
