@@ -383,3 +383,10 @@ def test_flow_case_builds(name):
         assert any(int(w[1]) == context.ctx and int(w[3], 16) <= context.save_base
                    and context.save_base + flow.SAVE_BYTES - 1 <= int(w[4], 16) and w[5] == "rw" for w in windows)
     assert case.max_cycles > 0
+
+
+def test_segment_counts_of_the_command_table():
+    import cases_flow
+
+    assert cases_flow.PyramidJob(width=2160, height=2160, last_level=3).segments() == 135 + 68 + 34 + 17
+    assert cases_flow.FlowJob(width=1080, height=1080, top_level=3).segments() == 270 + 135 + 68 + 34

@@ -475,3 +475,31 @@ def test_blocking_case_deadlines():
         for run, cycle in zip(eye.runs, doorbells):
             assert run.job.deadline == cycle + lead + index * allowance
             assert run.job.strip_interval == 2 * allowance
+
+
+def test_time_wrap_case_deadlines():
+    import json
+
+    import gen_case
+
+    params = json.loads((gen_case.CASE_DIR / "sched_time_wrap.json").read_text())
+    case = gen_case.Case("sched_time_wrap", params)
+    case.build()
+    assert any(line.startswith("time_start ") for line in case.config_extra)
+    by_role = {c.params["role"]: c for c in case.contexts}
+
+    # The early job is due after the wrap, and its fence is read before it
+    early = by_role["early"].runs[0].job
+    assert 0 < early.deadline < 1 << 32
+
+    # The late job's first strip was due before the wrap, its second after it
+    late = by_role["late"].runs[0].job
+    first, second = (model.strip_deadline(late.deadline, late.strip_interval, s) for s in range(2))
+    assert first >> 63 and not second >> 63
+    assert model.is_late(1000, first) and not model.is_late(1000, second)
+
+    # The strips of the wrap frame are due on both sides of the wrap
+    eye = by_role["eye"]
+    wrap_run = eye.runs[params["wrap_frame"]].job
+    due = [model.strip_deadline(wrap_run.deadline, wrap_run.strip_interval, s) for s in range(wrap_run.strips)]
+    assert any(d >> 63 for d in due) and any(not d >> 63 for d in due)
