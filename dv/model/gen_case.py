@@ -376,10 +376,18 @@ class Case(ScatterScenarios):
     # Scenario bodies
 
     def scenario_run(self):
-        """Every context runs its job once."""
+        """Every context runs its job once, optionally under best-effort caps that the memory
+        model checks on the contexts' sum."""
         for context in self.contexts:
             context.job()
         prologue(self.program, self.variant, self.irq_mask())
+        cap = self.params.get("be_cap")
+        if cap:
+            assert not any(context.deadline_class for context in self.contexts), "a boost escapes the cap"
+            self.program.comment(f"best-effort caps of {cap[0]} reads and {cap[1]} writes")
+            self.program.write(model.REG_BE_CAP, cap[0] | (cap[1] << 16))
+            mask = sum(1 << context.ctx for context in self.contexts)
+            self.config_extra.append(f"shared_cap {mask:x} {cap[0]} {cap[1]}")
         start(self.program, self.contexts)
         finish(self.program, self.contexts, {c.ctx: 1 for c in self.contexts}, self.budget())
         for context in self.contexts:

@@ -142,6 +142,11 @@ module asw_axi_mem #(
   int quota_read[NUM_CTX] = '{default: READ_LIMIT};
   int quota_write[NUM_CTX] = '{default: WRITE_LIMIT};
 
+  // Shared limit of the contexts in cap_mask, checked only when a case names them
+  logic [NUM_CTX-1:0] cap_mask = '0;
+  int cap_read = READ_LIMIT;
+  int cap_write = WRITE_LIMIT;
+
   // Counters that testbenches read
   int error_count = 0;
   int expected_error_count = 0;
@@ -364,6 +369,16 @@ module asw_axi_mem #(
           set_quota(a, b, c);
         end
       end
+      "shared_cap": begin
+        count = $sscanf(line, "%s %h %d %d", key, a, b, c);
+        if (count != 4 || count_fields(line) != 4 || a <= 0 || a >= (1 << NUM_CTX)) begin
+          report({"bad config line: ", line});
+        end else begin
+          cap_mask  = NUM_CTX'(a);
+          cap_read  = b;
+          cap_write = c;
+        end
+      end
       default: known = 1'b0;
     endcase
   endtask
@@ -563,6 +578,7 @@ module asw_axi_mem #(
     addr_t last = burst_end(addr, len);
     bit covered = 1'b0;
     int stream = int'(id[2:0]);
+    int shared = shared_count(cap_mask, is_write) + 1;
 
     if (burst != 2'b01)
       report($sformatf("%s id %h addr %h: burst %0d, not INCR", kind, id, addr, burst));
@@ -604,6 +620,14 @@ module asw_axi_mem #(
 
     // Quotas, counted with this request
     if (is_write) begin
+      if (cap_mask[ctx] && shared > cap_write) begin
+        report($sformatf(
+               "write id %h: %0d writes of the capped contexts outstanding, cap %0d",
+               id,
+               shared,
+               cap_write
+               ));
+      end
       if (ctx_writes[ctx] + 1 > quota_write[ctx]) begin
         report($sformatf(
                "write id %h: context %0d has %0d writes outstanding, quota %0d",
@@ -619,6 +643,14 @@ module asw_axi_mem #(
                ));
       end
     end else begin
+      if (cap_mask[ctx] && shared > cap_read) begin
+        report($sformatf(
+               "read id %h: %0d reads of the capped contexts outstanding, cap %0d",
+               id,
+               shared,
+               cap_read
+               ));
+      end
       if (ctx_reads[ctx] + 1 > quota_read[ctx]) begin
         report($sformatf(
                "read id %h: context %0d has %0d reads outstanding, quota %0d",
@@ -634,6 +666,12 @@ module asw_axi_mem #(
       end
     end
   endtask
+
+  function automatic int shared_count(input logic [NUM_CTX-1:0] mask, input bit is_write);
+    int total = 0;
+    for (int c = 0; c < NUM_CTX; c++) if (mask[c]) total += is_write ? ctx_writes[c] : ctx_reads[c];
+    return total;
+  endfunction
 
   // A read that touches an order region must not overtake an earlier write to the same bytes
   // whose B response has not been sent yet
