@@ -23,6 +23,7 @@ module asw_tb;
   logic clk;
   logic rst_n;
   logic [63:0] time_base;
+  logic [63:0] time_start;
   longint unsigned cycle;
 
   initial begin
@@ -366,7 +367,7 @@ module asw_tb;
     forever begin
       @(posedge clk);
       cycle++;
-      time_base <= 64'(cycle);
+      time_base <= time_start + 64'(cycle);
       if (max_cycles != 0 && cycle >= max_cycles && !finished) begin
         fail($sformatf("cycle watchdog: %0d cycles reached during '%s'", max_cycles, current_command
              ));
@@ -619,9 +620,15 @@ module asw_tb;
     end
   endfunction
 
+  int strays_expected = 0;
+
   function automatic void monitor_response();
     int check;
     int strip;
+    if (monitor_b_check[bid].size() == 0 && strays_expected > 0) begin
+      strays_expected--;
+      return;
+    end
     if (monitor_b_check[bid].size() == 0) begin
       fail($sformatf("B response for ID %h with no write outstanding", bid));
       return;
@@ -772,6 +779,11 @@ module asw_tb;
             fail($sformatf("config.txt:%0d: unparsed: %s", line_number, line));
           end
         end
+        "time_start": begin
+          if (count_fields(line) != 2 || $sscanf(line, "%s %h", key, time_start) != 2) begin
+            fail($sformatf("config.txt:%0d: unparsed: %s", line_number, line));
+          end
+        end
         "strip_check": begin
           if (count_fields(
                   line
@@ -830,6 +842,7 @@ module asw_tb;
   endtask
 
   task automatic block_reset(input int cycles);
+    strays_expected = 0;
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
@@ -950,6 +963,17 @@ module asw_tb;
           mem.write_word(addr[39:0], data);
         end
       end
+      "stray_b": begin
+        if (fields != 2 || $sscanf(line, "%s %h", command, data) != 2 || data > 63) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else if (mem.write_outstanding(data[5:0])) begin
+          fail($sformatf(
+               "program.txt:%0d: stray_b: ID %h has a write outstanding", line_number, data));
+        end else begin
+          strays_expected++;
+          mem.send_stray_b(data[5:0]);
+        end
+      end
       "mem_mode": begin
         text = after_first_field(line);
         void'($sscanf(text, "%s", command));
@@ -1002,7 +1026,7 @@ module asw_tb;
       "latency_check": latency_check(line_number, line);
       "rate_start", "rate_check", "report": rate_command(line_number, line);
       "stream_grants", "stream_backpressure", "stream_stall", "stream_wait", "stream_count",
-          "stream_errors":
+          "stream_errors", "stream_granted":
       stream_command(line_number, line);
       "bytes_report": begin
         if (fields < 3 || $sscanf(line, "%s %s", command, text) != 2) begin
@@ -1145,6 +1169,14 @@ module asw_tb;
                          values[0], sink.channel_strips[values[0]], values[1]));
         end
       end
+      "stream_granted": begin
+        if (fields != 3 || values[0] < 0 || values[0] > 3) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else if (sink.grants[values[0]] != values[1]) begin
+          fail($sformatf("program.txt:%0d: channel %0d holds %0d grants, expected %0d", line_number,
+                         values[0], sink.grants[values[0]], values[1]));
+        end
+      end
       "stream_errors": begin
         if (fields != 4 || values[0] < 0 || values[0] > 3) begin
           fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
@@ -1239,6 +1271,7 @@ module asw_tb;
     errors = 0;
     assertion_errors = 0;
     max_cycles = 0;
+    time_start = '0;
     finished = 1'b0;
     num_strip_checks = 0;
     current_command = "reset";
