@@ -99,7 +99,7 @@ def verilator_build(name, top, files, defines, args, log):
     if args.coverage:
         cmd += ["--coverage-line", "--coverage-user"]
     cmd += defines + file_args(files)
-    return run(cmd, log, 1200), os.path.join(obj, "sim")
+    return run(cmd, log, args.build_timeout), os.path.join(obj, "sim")
 
 
 def simulate(test, args, exe=None):
@@ -180,6 +180,8 @@ def main():
     parser.add_argument("--coverage", default="",
                         help="Verilator only: build with line and branch coverage, one file a test in DIR")
     parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--build-timeout", type=int, default=3600,
+                        help="Verilator only: wall-clock limit of one build in seconds")
     parser.add_argument("--netlist", default="",
                         help="Poppy only: run top-level cases on the netlists DIR/TOP/TOP.v from X")
     args = parser.parse_args()
