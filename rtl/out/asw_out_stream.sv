@@ -184,7 +184,26 @@ module asw_out_stream
       .o_count    (start_count)
   );
 
-  // Contexts holding a strip that is started and not yet closed
+  // Pixel input buffer
+  logic                      pixel_valid;
+  logic                      pixel_ready;
+  pixel_beat_t               pixel;
+  logic        [NUM_CTX-1:0] input_held;
+
+  asw_out_pixel_input u_input (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_pixel_valid(i_pixel_valid),
+      .o_pixel_ready(o_pixel_ready),
+      .i_pixel      (i_pixel),
+      .o_pixel_valid(pixel_valid),
+      .i_pixel_ready(pixel_ready),
+      .o_pixel      (pixel),
+      .o_ctx_held   (input_held)
+  );
+
+  // Contexts holding a strip that is started and not yet closed, or a beat
+  // in the input buffer
   localparam int HELD_W = $clog2(OPEN_LIMIT + 2);
 
   logic [HELD_W-1:0] held_r    [NUM_CTX];
@@ -202,7 +221,9 @@ module asw_out_stream
   end
 
   always_comb begin
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) o_ctx_busy[ctx] = i_rst_n && held_r[ctx] != '0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      o_ctx_busy[ctx] = i_rst_n && (held_r[ctx] != '0 || input_held[ctx]);
+    end
   end
 
   // Reorder buffer
@@ -226,9 +247,9 @@ module asw_out_stream
       .i_open_valid    (open_valid),
       .o_open_ready    (open_ready),
       .i_open          (open_entry),
-      .i_pixel_valid   (i_pixel_valid),
-      .o_pixel_ready   (o_pixel_ready),
-      .i_pixel         (i_pixel),
+      .i_pixel_valid   (pixel_valid),
+      .o_pixel_ready   (pixel_ready),
+      .i_pixel         (pixel),
       .i_stop          (i_stop),
       .i_read_active   (read_active),
       .i_read_segments (read_segments),
@@ -331,7 +352,7 @@ module asw_out_stream
   );
 
   assign o_complete_valid = complete_take != '0 && i_rst_n;
-  assign o_complete = complete_take[0] ? complete_head[0] : complete_head[1];
+  assign o_complete = complete_queued[0] ? complete_head[0] : complete_head[1];
 
 `ifndef SYNTHESIS
   a_take_has_grant :

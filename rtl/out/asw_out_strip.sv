@@ -1,5 +1,5 @@
-// Strip writer. Pixel beats are collected into 256-byte buffers, one a row
-// segment, and each closed buffer is written as one burst to its context's
+// Strip writer. Pixel beats pass a two-beat input buffer and are collected
+// into 256-byte buffers, one a row segment, and each closed buffer is written as one burst to its context's
 // output surface (asw_out_strip_fill and asw_out_strip_issue). The tracker
 // completes each strip once every segment of it has been acknowledged or
 // dropped.
@@ -46,6 +46,24 @@ module asw_out_strip
   typedef logic [BUFFER_W-1:0] buffer_t;
   typedef logic [RECORD_W-1:0] record_t;
 
+  // Pixel input buffer
+  logic                      pixel_valid;
+  logic                      pixel_ready;
+  pixel_beat_t               pixel;
+  logic        [NUM_CTX-1:0] input_held;
+
+  asw_out_pixel_input u_input (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_pixel_valid(i_pixel_valid),
+      .o_pixel_ready(o_pixel_ready),
+      .i_pixel      (i_pixel),
+      .o_pixel_valid(pixel_valid),
+      .i_pixel_ready(pixel_ready),
+      .o_pixel      (pixel),
+      .o_ctx_held   (input_held)
+  );
+
   // Segment collection
   logic                        pixel_room;
   record_t                     pixel_record;
@@ -70,9 +88,9 @@ module asw_out_strip
   ) u_fill (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
-      .i_pixel_valid         (i_pixel_valid),
-      .o_pixel_ready         (o_pixel_ready),
-      .i_pixel               (i_pixel),
+      .i_pixel_valid         (pixel_valid),
+      .o_pixel_ready         (pixel_ready),
+      .i_pixel               (pixel),
       .i_warp_job            (i_warp_job),
       .i_stop                (i_stop),
       .i_deadline_class      (i_deadline_class),
@@ -110,14 +128,14 @@ module asw_out_strip
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_stop               (i_stop),
-      .i_pixel_ctx          (i_pixel.ctx),
+      .i_pixel_ctx          (pixel.ctx),
       .o_pixel_room         (pixel_room),
       .o_pixel_record       (pixel_record),
       .i_pixel_accept       (accept),
       .i_pixel_drop         (beat_drop),
       .i_segment_close      (close),
-      .i_strip_last         (i_pixel.strip_last),
-      .i_strip              (i_pixel.strip),
+      .i_strip_last         (pixel.strip_last),
+      .i_strip              (pixel.strip),
       .i_segment_drop_valid (segment_drop),
       .i_segment_drop_ctx   (segment_drop_ctx),
       .i_segment_drop_record(segment_drop_record),
@@ -144,7 +162,7 @@ module asw_out_strip
       .i_wr_eligible         (i_wr_eligible),
       .i_close               (close),
       .i_close_buffer        (close_buffer),
-      .i_close_ctx           (i_pixel.ctx),
+      .i_close_ctx           (pixel.ctx),
       .i_close_len           (close_len),
       .i_close_record        (pixel_record),
       .i_close_x             (close_x),
@@ -174,19 +192,19 @@ module asw_out_strip
   );
 
   // Pending contexts. Everything held in a cycle was held in the cycle before
-  // or arrived with a beat accepted then, so the registered bit is never late.
-  logic [NUM_CTX-1:0] beat_arrival;
+  // or arrived at the port then, so the registered bit is never late.
+  logic [NUM_CTX-1:0] port_arrival;
   logic [NUM_CTX-1:0] ctx_held;
   logic [NUM_CTX-1:0] ctx_pending_r;
 
-  assign beat_arrival = accept ? NUM_CTX'(1) << i_pixel.ctx : '0;
-  assign ctx_held     = tracker_held | fill_held | sender_held;
+  assign port_arrival = (i_pixel_valid && o_pixel_ready) ? NUM_CTX'(1) << i_pixel.ctx : '0;
+  assign ctx_held     = input_held | tracker_held | fill_held | sender_held;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_pending_r <= '0;
     end else begin
-      ctx_pending_r <= ctx_held | beat_arrival;
+      ctx_pending_r <= ctx_held | port_arrival;
     end
   end
 

@@ -1,3 +1,4 @@
+rtl/out/asw_out_pixel_input.sv
 rtl/out/asw_out_tracker.sv
 rtl/out/asw_out_strip_fill.sv
 rtl/out/asw_out_strip_issue.sv

@@ -127,6 +127,9 @@ module tb_asw_out_stream;
   strip_t       headed              [       $];
   completion_t  completions         [       $];
   pixel_beat_t  source              [       $];
+  // Beats taken at the port and not yet at the write side behind the input
+  // buffer, where the stream path decides whether to keep or drop them
+  pixel_beat_t  input_beats         [       $];
   stream_data_t kept_beats          [longint];
   int           grants              [CHANNELS];
   bit           channel_open        [CHANNELS];
@@ -578,32 +581,32 @@ module tb_asw_out_stream;
     end
   endtask
 
-  task automatic note_pixel();
+  task automatic note_pixel(pixel_beat_t beat);
     strip_t entry;
     stream_data_t value;
     int index;
     index = -1;
     for (int i = started.size() - 1; i >= 0; i--) begin
-      if (started[i].ctx == int'(pixel.ctx) && started[i].strip == int'(pixel.strip)
-          && started[i].epoch == jobs[pixel.ctx].epoch) begin
+      if (started[i].ctx == int'(beat.ctx) && started[i].strip == int'(beat.strip)
+          && started[i].epoch == jobs[beat.ctx].epoch) begin
         index = i;
       end
     end
-    if (pixel.strip_last && stop[pixel.ctx]) begin
-      completions.push_back('{ctx: int'(pixel.ctx), strip: int'(pixel.strip), status: SEG_STOPPED
+    if (beat.strip_last && stop[beat.ctx]) begin
+      completions.push_back('{ctx: int'(beat.ctx), strip: int'(beat.strip), status: SEG_STOPPED
                             });
     end
-    if (stop[pixel.ctx]) return;
+    if (stop[beat.ctx]) return;
     if (index < 0) begin
       fail($sformatf(
-           "beat of ctx %0d strip %0d taken with its strip not open", pixel.ctx, pixel.strip));
+           "beat of ctx %0d strip %0d taken with its strip not open", beat.ctx, beat.strip));
       return;
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      value[lane*32+:32] = pixel.lane_valid[lane] ?
-          reference_pixel(pixel.pixels[lane], jobs[pixel.ctx].format) : 32'd0;
+      value[lane*32+:32] = beat.lane_valid[lane] ?
+          reference_pixel(beat.pixels[lane], jobs[beat.ctx].format) : 32'd0;
     end
-    kept_beats[beat_key(pixel.ctx, jobs[pixel.ctx].epoch, pixel.strip, pixel.x, pixel.y)] = value;
+    kept_beats[beat_key(beat.ctx, jobs[beat.ctx].epoch, beat.strip, beat.x, beat.y)] = value;
     started[index].kept++;
   endtask
 
@@ -640,6 +643,7 @@ module tb_asw_out_stream;
     headed.delete();
     completions.delete();
     source.delete();
+    input_beats.delete();
     strips_in_source = 0;
     serial_of_start.delete();
     strip_step.delete();
@@ -751,9 +755,17 @@ module tb_asw_out_stream;
       end
       if (grant_valid && grant_ready) grants[grant_channel]++;
       if (start_valid && start_ready) note_start();
+      if (u_dut.u_write.i_pixel_valid && u_dut.u_write.o_pixel_ready) begin
+        if (input_beats.size() == 0) begin
+          fail("beat at the write side that the port never took");
+        end else begin
+          if (u_dut.u_write.i_pixel != input_beats[0]) fail("beat changed in the input buffer");
+          note_pixel(input_beats.pop_front());
+        end
+      end
       if (pixel_valid && pixel_ready) begin
         pixel_taken = 1'b1;
-        note_pixel();
+        input_beats.push_back(pixel);
       end
     end
   end

@@ -113,6 +113,9 @@ module tb_asw_out_strip;
 
   // Traffic and expectations
   pixel_beat_t               source               [      $];
+  // Beats taken at the port and not yet at the segment fill behind the
+  // input buffer, where the writer decides whether to keep or drop them
+  pixel_beat_t               input_beats          [      $];
   burst_t                    beat_bursts          [      $];
   burst_t                    pending              [      $];
   strip_seen_t               strips               [NUM_CTX] [$];
@@ -144,7 +147,7 @@ module tb_asw_out_strip;
   int                        error_burst_countdown[NUM_CTX];
   bit                        pixel_accepted;
 
-  // What the writer holds of each context, as seen at its ports
+  // What the writer holds of each context, as seen at its ports and the fill
   bit                        open_segment         [NUM_CTX];
   int                        segments_waiting     [NUM_CTX];
   int                        last_busy            [NUM_CTX];
@@ -202,6 +205,11 @@ module tb_asw_out_strip;
     return 1'b0;
   endfunction
 
+  function automatic bit input_held(int c);
+    foreach (input_beats[i]) if (int'(input_beats[i].ctx) == c) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic bit strip_owed(int c);
     for (int i = 0; i < strips[c].size(); i++) if (strips[c][i].closed) return 1'b1;
     return 1'b0;
@@ -210,7 +218,7 @@ module tb_asw_out_strip;
   // Something of the context is in the writer for certain. Segments of a
   // stopped context that wait for a request may have been dropped unseen.
   function automatic bit context_held(int c);
-    return open_segment[c] || (segments_waiting[c] > 0 && !stop[c])
+    return input_held(c) || open_segment[c] || (segments_waiting[c] > 0 && !stop[c])
         || (req_valid && int'(req.ctx) == c) || bursts_held(c) || strip_owed(c);
   endfunction
 
@@ -575,6 +583,7 @@ module tb_asw_out_strip;
 
   task automatic clear_traffic();
     source.delete();
+    input_beats.delete();
     beat_bursts.delete();
     pending.delete();
     foreach (outstanding[c]) begin
@@ -722,11 +731,20 @@ module tb_asw_out_strip;
       last_request_valid = req_valid;
       last_request_taken = req_valid && req_ready;
       if (req_valid && req_ready) take_request();
-      if (pixel_valid && !pixel_ready && u_dut.u_fill.fill_valid_r) room_stalls++;
+      if (u_dut.u_fill.i_pixel_valid && !u_dut.u_fill.o_pixel_ready && u_dut.u_fill.fill_valid_r)
+        room_stalls++;
+      if (u_dut.u_fill.i_pixel_valid && u_dut.u_fill.o_pixel_ready) begin
+        if (input_beats.size() == 0) begin
+          fail("beat at the segment fill that the port never took");
+        end else begin
+          if (u_dut.u_fill.i_pixel != input_beats[0]) fail("beat changed in the input buffer");
+          note_beat(input_beats.pop_front());
+        end
+      end
       if (pixel_valid && pixel_ready) begin
         pixel_accepted = 1'b1;
         beats_accepted++;
-        note_beat(pixel);
+        input_beats.push_back(pixel);
       end
       for (int c = 0; c < NUM_CTX; c++) begin
         if (stop[c]) open_segment[c] = 1'b0;
