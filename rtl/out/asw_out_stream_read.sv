@@ -1,8 +1,9 @@
 // Stream read side. A closed strip is offered on the header port once the
 // beats of the strip before have left, and after the header handshake its
 // lines are read from the reorder buffer in line order into a three-beat
-// queue that drives the stream. The read sequence uses the step of the next
-// strip, so each read frees the address that the next strip writes next.
+// queue and an output register that drives the stream. The read sequence uses
+// the step of the next strip, so each read frees the address that the next
+// strip writes next.
 module asw_out_stream_read
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -68,9 +69,11 @@ module asw_out_stream_read
   out_beat_t                      in_flight_meta_r;
   logic         [OUT_COUNT_W-1:0] queue_count;
   logic                           queue_ready;
+  logic                           stream_valid_r;
 
   assign header_taken = o_hdr_valid && i_hdr_ready;
-  assign room = 32'(queue_count) + 32'(in_flight_r) < OUT_DEPTH;
+  // The output register is one more place behind the queue
+  assign room = 32'(queue_count) + 32'(in_flight_r) + 32'(stream_valid_r) < OUT_DEPTH + 1;
   assign ram_read = reading_r && room;
   assign last_block = block_r == strip_r.blocks - 1'b1;
   assign segment_beats = last_block ? strip_r.last_beats : beat_count_t'(SEGMENT_BEATS);
@@ -118,23 +121,25 @@ module asw_out_stream_read
     end
   end
 
-  assign o_read_active   = loaded_r;
+  assign o_read_active = loaded_r;
   assign o_read_segments = index_r;
-  assign o_ram_read      = ram_read;
-  assign o_ram_address   = {address_r, beat_r};
+  assign o_ram_read = ram_read;
+  assign o_ram_address = {address_r, beat_r};
 
   // Header, offered once the previous strip has left the queue
-  assign o_hdr_valid     = i_rst_n && header_r && queue_count == '0 && !in_flight_r;
-  assign o_hdr_channel   = strip_r.channel;
-  assign o_hdr_strip     = strip_r.strip;
-  assign o_hdr_lines     = strip_r.lines;
-  assign o_hdr_width     = strip_r.width;
-  assign o_hdr_error     = strip_r.error;
+  assign o_hdr_valid = i_rst_n && header_r && queue_count == '0 && !in_flight_r && !stream_valid_r;
+  assign o_hdr_channel = strip_r.channel;
+  assign o_hdr_strip = strip_r.strip;
+  assign o_hdr_lines = strip_r.lines;
+  assign o_hdr_width = strip_r.width;
+  assign o_hdr_error = strip_r.error;
 
   // Output queue
   out_beat_t queue_in;
   out_beat_t queue_out;
   logic      queue_valid;
+  logic      stream_free;
+  out_beat_t stream_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -172,16 +177,31 @@ module asw_out_stream_read
       .o_in_ready (queue_ready),
       .i_in_data  (queue_in),
       .o_out_valid(queue_valid),
-      .i_out_ready(i_tready),
+      .i_out_ready(stream_free),
       .o_out_data (queue_out),
       .o_count    (queue_count)
   );
 
-  assign o_tvalid = queue_valid && i_rst_n;
-  assign o_tdata  = queue_out.data;
-  assign o_tuser  = queue_out.user;
-  assign o_tlast  = queue_out.last;
-  assign o_tdest  = queue_out.dest;
+  // Stream outputs straight from a register
+  assign stream_free = !stream_valid_r || i_tready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_valid_r <= 1'b0;
+    end else if (stream_free) begin
+      stream_valid_r <= queue_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stream_free && queue_valid) stream_r <= queue_out;
+  end
+
+  assign o_tvalid = stream_valid_r && i_rst_n;
+  assign o_tdata  = stream_r.data;
+  assign o_tuser  = stream_r.user;
+  assign o_tlast  = stream_r.last;
+  assign o_tdest  = stream_r.dest;
 
   // Completion once the last beat of a strip that was not stopped has left.
   // The next strip can be loaded before that, so its identity is kept here.
@@ -189,7 +209,7 @@ module asw_out_stream_read
   seg_index_t done_strip_r;
   logic       done_taken;
 
-  assign done_taken = o_tvalid && i_tready && queue_out.strip_last;
+  assign done_taken = o_tvalid && i_tready && stream_r.strip_last;
 
   always_ff @(posedge i_clk) begin
     if (ram_read && strip_end) begin
