@@ -1,5 +1,5 @@
-// Burst issue of the strip writer. A closed segment gets its burst address in
-// three stages and joins its context's list of buffers. A round robin among the
+// Burst issue of the strip writer. A closed segment gets its burst address
+// (asw_out_strip_address) and joins its context's list of buffers. A round robin among the
 // contexts whose write eligibility is high takes the head of a list into one
 // write burst, streamed from the buffer RAM, and a stopped context's segments
 // are dropped from the head of its list instead.
@@ -62,8 +62,6 @@ module asw_out_strip_issue
   localparam int RAM_W = WORD_PIXELS + AXI_DATA_W;
   localparam int NUM_SLOTS = MAX_WRITES;
   localparam int SLOT_W = $clog2(NUM_SLOTS);
-  localparam int PITCH_HALF_W = 16;
-  localparam int PRODUCT_W = COORD_W + PITCH_HALF_W;
   localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int RECORD_W = $clog2(NUM_STRIPS);
@@ -113,119 +111,47 @@ module asw_out_strip_issue
   record_t             burst_done_record_r;
   logic                burst_failed_r;
 
-  // Job fields of the closed segment
-  logic                addr1_valid_r;
-  buffer_t             addr1_buffer_r;
-  ctx_t                addr1_ctx_r;
-  logic    [LEN_W-1:0] addr1_len_r;
-  record_t             addr1_record_r;
-  coord_t              addr1_x_r;
-  coord_t              addr1_y_r;
-  addr_t               addr1_base_r;
-  logic    [     31:0] addr1_pitch_r;
+  // Burst address
+  logic                append;
+  buffer_t             append_buffer;
+  ctx_t                append_ctx;
+  addr_t               append_addr;
+  logic    [LEN_W-1:0] append_len;
+  record_t             append_record;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      addr1_valid_r <= 1'b0;
-    end else begin
-      addr1_valid_r <= i_close;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_close) begin
-      addr1_buffer_r <= i_close_buffer;
-      addr1_ctx_r    <= i_close_ctx;
-      addr1_len_r    <= i_close_len;
-      addr1_record_r <= i_close_record;
-      addr1_x_r      <= i_close_x;
-      addr1_y_r      <= i_close_y;
-      addr1_base_r   <= i_warp_job[i_close_ctx].out_base;
-      addr1_pitch_r  <= i_warp_job[i_close_ctx].out_pitch;
-    end
-  end
-
-  // Row times pitch as two 12x16 partial products
-  logic                    addr2_valid_r;
-  buffer_t                 addr2_buffer_r;
-  ctx_t                    addr2_ctx_r;
-  logic    [    LEN_W-1:0] addr2_len_r;
-  record_t                 addr2_record_r;
-  coord_t                  addr2_x_r;
-  addr_t                   addr2_base_r;
-  logic    [PRODUCT_W-1:0] addr2_low_r;
-  logic    [PRODUCT_W-1:0] addr2_high_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      addr2_valid_r <= 1'b0;
-    end else begin
-      addr2_valid_r <= addr1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (addr1_valid_r) begin
-      addr2_buffer_r <= addr1_buffer_r;
-      addr2_ctx_r    <= addr1_ctx_r;
-      addr2_len_r    <= addr1_len_r;
-      addr2_record_r <= addr1_record_r;
-      addr2_x_r      <= addr1_x_r;
-      addr2_base_r   <= addr1_base_r;
-      addr2_low_r    <= PRODUCT_W'(addr1_y_r) * PRODUCT_W'(addr1_pitch_r[PITCH_HALF_W-1:0]);
-      addr2_high_r   <= PRODUCT_W'(addr1_y_r) * PRODUCT_W'(addr1_pitch_r[31:PITCH_HALF_W]);
-    end
-  end
-
-  // Row offset, and base plus column
-  logic                  addr3_valid_r;
-  buffer_t               addr3_buffer_r;
-  ctx_t                  addr3_ctx_r;
-  logic    [  LEN_W-1:0] addr3_len_r;
-  record_t               addr3_record_r;
-  addr_t                 addr3_column_r;
-  addr_t                 addr3_row_r;
-  logic    [PRODUCT_W:0] row_high;
-
-  assign row_high = (PRODUCT_W + 1)'(addr2_high_r)
-      + (PRODUCT_W + 1)'(addr2_low_r[PRODUCT_W-1:PITCH_HALF_W]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      addr3_valid_r <= 1'b0;
-    end else begin
-      addr3_valid_r <= addr2_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (addr2_valid_r) begin
-      addr3_buffer_r <= addr2_buffer_r;
-      addr3_ctx_r    <= addr2_ctx_r;
-      addr3_len_r    <= addr2_len_r;
-      addr3_record_r <= addr2_record_r;
-      addr3_column_r <= addr2_base_r + ADDR_W'({addr2_x_r, 2'b00});
-      addr3_row_r    <= ADDR_W'({row_high, addr2_low_r[PITCH_HALF_W-1:0]});
-    end
-  end
+  asw_out_strip_address #(
+      .NUM_BUFFERS(NUM_BUFFERS),
+      .NUM_STRIPS (NUM_STRIPS)
+  ) u_address (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_warp_job     (i_warp_job),
+      .i_close        (i_close),
+      .i_close_buffer (i_close_buffer),
+      .i_close_ctx    (i_close_ctx),
+      .i_close_len    (i_close_len),
+      .i_close_record (i_close_record),
+      .i_close_x      (i_close_x),
+      .i_close_y      (i_close_y),
+      .o_append       (append),
+      .o_append_buffer(append_buffer),
+      .o_append_ctx   (append_ctx),
+      .o_append_addr  (append_addr),
+      .o_append_len   (append_len),
+      .o_append_record(append_record),
+      .i_ctx_pending  (i_ctx_pending)
+  );
 
   // Burst address, stored with the buffer as it joins its list
-  logic           append;
-  buffer_t        append_buffer;
-  ctx_t           append_ctx;
-  segment_entry_t entry_r       [NUM_BUFFERS];
-
-  assign append        = addr3_valid_r;
-  assign append_buffer = addr3_buffer_r;
-  assign append_ctx    = addr3_ctx_r;
+  segment_entry_t entry_r[NUM_BUFFERS];
 
   always_ff @(posedge i_clk) begin
     if (append) begin
       entry_r[append_buffer] <= '{
-          ctx: addr3_ctx_r,
-          addr: addr3_column_r + addr3_row_r,
-          len: addr3_len_r,
-          record: addr3_record_r
+          ctx: append_ctx,
+          addr: append_addr,
+          len: append_len,
+          record: append_record
       };
     end
   end
@@ -638,15 +564,13 @@ module asw_out_strip_issue
       i_wr_cpl_valid |-> !slot_free_r[completion_slot] && i_wr_cpl.tag < TAG_W'(NUM_SLOTS)
       && i_wr_cpl.ctx == completion_entry.ctx);
 
-  // Pending contexts against the lists, slots and address stages directly
+  // Pending contexts against the lists and slots directly
   logic [NUM_CTX-1:0] listed_ctx;
   logic [NUM_CTX-1:0] slot_ctx;
-  logic [NUM_CTX-1:0] address_ctx;
 
   always_comb begin
-    listed_ctx  = '0;
-    slot_ctx    = '0;
-    address_ctx = '0;
+    listed_ctx = '0;
+    slot_ctx   = '0;
     for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
       if (listed_r[buffer]) listed_ctx[entry_r[buffer].ctx] = 1'b1;
     end
@@ -655,14 +579,11 @@ module asw_out_strip_issue
     end
     if (request_valid_r) slot_ctx[request_r.ctx] = 1'b1;
     if (burst_done_valid_r) slot_ctx[burst_done_ctx_r] = 1'b1;
-    if (addr1_valid_r) address_ctx[addr1_ctx_r] = 1'b1;
-    if (addr2_valid_r) address_ctx[addr2_ctx_r] = 1'b1;
-    if (addr3_valid_r) address_ctx[addr3_ctx_r] = 1'b1;
   end
 
   a_pending_covers_lists :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((listed_ctx | slot_ctx | address_ctx) & ~i_ctx_pending) == '0);
+      ((listed_ctx | slot_ctx) & ~i_ctx_pending) == '0);
 
   a_sender_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) request_accept |-> sender_ready);
