@@ -5,7 +5,6 @@
 module asw_out_strip_address
   import asw_pkg::*;
   import asw_axi_pkg::*;
-  import asw_seg_pkg::*;
 #(
     parameter int NUM_BUFFERS = 8,
     parameter int NUM_STRIPS  = 4
