@@ -20,7 +20,7 @@ For example, a 2160-pixel-wide job with 8-row strips has N = 272. The first stri
 Stopped strips and the watchdog
 -------------------------------
 
-A stream strip whose job is stopped by an abort or fault is still closed: its unwritten segments are filled with the value 0x0000_0000 and it is offered with the error flag set, so the buffer order, S and the handshakes always advance. Beats that were written before the stop stay, and every later beat of the strip, including the rest of a segment in progress, is zero. This also holds for a strip that was started after its context stopped and never received a beat. A context that has a stream strip started and not yet complete in the buffer counts as held by the warp unit, so it stays ``STOPPING`` until its strip is closed.
+A stream strip whose job is stopped by an abort or fault is still closed: its unwritten segments are filled with the value 0x0000_0000 and it is offered with the error flag set, so the buffer order, S and the handshakes always advance. Beats that were written before the stop stay, and every later beat of the strip, including the rest of a segment in progress, is zero. This also holds for a strip that was started after its context stopped and never received a beat. A context that has a stream strip started and not yet complete in the buffer counts as held by the warp unit, so it stays ``STOPPING`` until its strip is closed. So does a context with a beat in the stream path's two-beat input buffer, where ``stop`` is applied as the beat leaves it.
 
 A stream strip is completed towards the scheduler, and checked against its deadline, when the last beat of its last line has been taken on the stream, so a job signals its fence only once the display has all of it. A strip whose last beat reaches the stream path after its context stopped is completed ``SEG_STOPPED`` at once, and a strip whose last beat never arrives is not completed. Such a ``SEG_STOPPED`` completion can pass the ``SEG_DONE`` completion of an earlier strip of the same context that is still in the buffer.
 
