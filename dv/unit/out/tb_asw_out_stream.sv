@@ -598,8 +598,8 @@ module tb_asw_out_stream;
     end
     if (stop[beat.ctx]) return;
     if (index < 0) begin
-      fail($sformatf(
-           "beat of ctx %0d strip %0d taken with its strip not open", beat.ctx, beat.strip));
+      fail($sformatf("beat of ctx %0d strip %0d taken with its strip not open", beat.ctx, beat.strip
+           ));
       return;
     end
     for (int lane = 0; lane < LANES; lane++) begin

@@ -218,8 +218,8 @@ module tb_asw_out_strip;
   // Something of the context is in the writer for certain. Segments of a
   // stopped context that wait for a request may have been dropped unseen.
   function automatic bit context_held(int c);
-    return input_held(c) || open_segment[c] || (segments_waiting[c] > 0 && !stop[c])
-        || (req_valid && int'(req.ctx) == c) || bursts_held(c) || strip_owed(c);
+    return input_held(c) || open_segment[c] || (segments_waiting[c] > 0 && !stop[c]) ||
+        (req_valid && int'(req.ctx) == c) || bursts_held(c) || strip_owed(c);
   endfunction
 
   task automatic fail(string message);
@@ -849,6 +849,7 @@ module tb_asw_out_strip;
       if (int'(source[i].ctx) == c) fail($sformatf("ctx %0d beats left at its reset", c));
     end
     repeat (10) @(negedge clk);
+    if (input_held(c)) fail($sformatf("ctx %0d beats left in the input buffer at its reset", c));
     if (strips[c].size() != 0 && !strips[c][$].closed) void'(strips[c].pop_back());
     segments_waiting[c] = 0;
     stop[c] = 1'b0;
