@@ -8,10 +8,13 @@ The stream path (``asw_out_stream``, ASW_MV only) takes the warp's stream strips
 Module                    Job
 ========================  ======================================================================
 ``asw_out_stream``        grant counters, start queue, busy contexts, completion queue, buffer RAM
+``asw_out_pixel_input``   pixel port, two-beat input buffer, beats held per context
 ``asw_out_stream_write``  opens started strips, writes beats in place, fills stopped strips
-``asw_out_stream_read``   header, line-order reads, output queue, TREADY watchdog
+``asw_out_stream_read``   header, line-order reads, output queue and register, TREADY watchdog
 ``asw_out_stream_pkg``    sizes, strip records, modular address step, RGB10A2 conversion
 ========================  ======================================================================
+
+The pixel port ends in the same two-beat input buffer as the strip writer's (``asw_out_pixel_input``), so ``o_pixel_ready`` comes from a register rather than from the comparison of the beat's context and strip with the open strip. A context with a beat in the buffer is busy, and ``stop`` is applied as the beat leaves the buffer.
 
 Grants and starts
 =================
@@ -32,21 +35,21 @@ Here is a small case. A 130-pixel-wide job with 8-row strips has three column bl
 Reading and headers
 ===================
 
-A closed strip moves to the read side, which is always idle at that moment, because the close of a strip needs the last read of the strip before. The header is offered once the output queue is empty, so the last beats of the previous strip have left first. After the header handshake the read side walks rows, column blocks and beats, reading one word a cycle while its three-entry output queue has room, and marks TUSER on the first beat and TLAST on the last beat of every line. Its read address uses the next strip's step, which the write side hands over with the strip.
+A closed strip moves to the read side, which is always idle at that moment, because the close of a strip needs the last read of the strip before. The header is offered once the output queue and the output register are empty, so the last beats of the previous strip have left first. After the header handshake the read side walks rows, column blocks and beats, reading one word a cycle while its three-entry output queue and the output register behind it have room, and marks TUSER on the first beat and TLAST on the last beat of every line. Its read address uses the next strip's step, which the write side hands over with the strip. Every AXI4-Stream output comes straight from the output register, which loads from the queue whenever it is empty or TREADY is high, so the queue's read multiplexer stays out of the path to the display controller.
 
 The watchdog counts consecutive cycles with ``o_tvalid`` high and ``i_tready`` low, saturating at 2^32 - 1, and pulses ``o_watchdog_event`` in the cycle in which the count reaches ``STREAM_WATCHDOG``. The register block sets the interrupt bit one cycle later.
 
 Stopped strips
 ==============
 
-Beats of a stopped context are accepted and dropped at the pixel port, whichever strip they belong to, so nothing behind them waits. If the open strip's context stops, the write side latches the stop and writes zero beats from where it was to the end of the strip, under the same in-place rule, and closes the strip with the error flag. A strip started for a context that was already stopped is filled the same way from its first beat. The context stays busy (``o_ctx_busy``, which the core adds to the warp unit's busy bits) until its strip is closed, so a context reset can never meet a strip that is half written.
+Beats of a stopped context are dropped as they leave the input buffer, whichever strip they belong to, so nothing behind them waits. If the open strip's context stops, the write side latches the stop and writes zero beats from where it was to the end of the strip, under the same in-place rule, and closes the strip with the error flag. A strip started for a context that was already stopped is filled the same way from its first beat. The context stays busy (``o_ctx_busy``, which the core adds to the warp unit's busy bits) until its strip is closed, so a context reset can never meet a strip that is half written.
 
-A strip that was written whole completes ``SEG_DONE`` one cycle after its last beat leaves on the stream, because that is when the display has it and the deadline means something. A strip whose last beat is dropped at the pixel port completes ``SEG_STOPPED`` right there, since it may still be waiting in the buffer or never reach it. Each kind waits in a four-entry queue of its own until the strip writer sends no completion, delivered strips first. An assertion checks that the queues never overflow, which would take five stream strips ending while the strip writer completes a strip in every cycle. This is not proven.
+A strip that was written whole completes ``SEG_DONE`` one cycle after its last beat leaves on the stream, because that is when the display has it and the deadline means something. A strip whose last beat is dropped completes ``SEG_STOPPED`` right there, since it may still be waiting in the buffer or never reach it. Each kind waits in a four-entry queue of its own until the strip writer sends no completion, delivered strips first. An assertion checks that the queues never overflow, which would take five stream strips ending while the strip writer completes a strip in every cycle. This is not proven.
 
 Performance and size
 ====================
 
-With no backpressure the stream carries 0.996 beats a cycle over 2160-pixel-wide 8-row strips (3.98 pixels a clock), and 3.18 pixels a clock with 20% random backpressure on TREADY and on the pixel port. Both figures come from the unit testbench (``out_stream`` in ``make test``). Over a full 2160x2160 eye with 20% backpressure on AXI and TREADY the block streams 3.174 pixels a clock (``stream_full_eye_throughput`` in ``make throughput``). With TREADY low on 20% of the cycles the stream cannot carry more than 3.2 pixels a clock, so the 3.4 pixels a clock of the warp target cannot hold on the stream under that backpressure. The loss per strip is a few cycles at the header, while the last beats of the strip before leave the output queue.
+With no backpressure the stream carries 0.996 beats a cycle over 2160-pixel-wide 8-row strips (3.98 pixels a clock), and 3.18 pixels a clock with 20% random backpressure on TREADY and on the pixel port. Both figures come from the unit testbench (``out_stream`` in ``make test``). Over a full 2160x2160 eye the block streams 3.681 pixels a clock with TREADY always high (``stream_full_eye_throughput``) and 3.174 pixels a clock with TREADY low on 20% of the cycles as well (``stream_full_eye_tready_drops``), both in ``make throughput``. With TREADY low on 20% of the cycles the stream cannot carry more than 3.2 pixels a clock, so the 3.4 pixels a clock of the warp target cannot hold on the stream under that backpressure. The loss per strip is a few cycles at the header, while the last beats of the strip before leave the output queue, and one more cycle for the output register.
 
 The buffer is one ``asw_ram_1r1w`` of 8,704 words of 128 bits, which the wrapper builds from 136 register-file macros of 128 x 64 bits. That is large, and a pair of one-port banks written and read on alternate segments would be smaller. This has not been tried.
 
@@ -58,5 +61,7 @@ Verification
 * every RAM write and read address against t·S mod (N - 1), with S worked out per strip from the rule for an empty buffer, and a shadow of the buffer that fails on a word overwritten before it was read or read before it was written;
 * every header, beat, TUSER, TLAST and TDEST, and the pixels against the beats that were taken at the port (converted from RGB10A2 by the testbench's own function), zero past the width and in filled beats;
 * every completion with its status, the grant counters and ``o_grant_ready``, and the watchdog cycle.
+
+The reference takes a beat as kept or dropped where it leaves the input buffer, which it reads from the write side's handshake, and checks that it left unchanged and in order.
 
 It runs 47 strips at 2160 wide with S continuing past its period of 45, widths of 8, 64, 72, 130, 136, 200, 256, 520, 1000 and 2100 in RGBA8 and RGB10A2, width and height changes between strips, short last strips, a channel without grants while another streams, a stop in mid-strip, a strip started after its context stopped, a stop after a strip's last beat was issued, the watchdog on and off, grant counters at 15, and a reset in mid-strip with a grant handshake in the first cycle after it. At the top level the stream cases of ``dv/tests/tests.txt`` compare every header and line with the model, and all of them pass.
