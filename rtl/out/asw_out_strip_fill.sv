@@ -2,7 +2,7 @@
 // current buffer of a pool of NUM_BUFFERS and write them to the buffer RAM two
 // beats to a word. A closed segment is handed on with its buffer and position,
 // and a new buffer is taken at once. The per-context and best-effort buffer
-// limits gate the pixel port.
+// limits gate the beats from the input buffer.
 module asw_out_strip_fill
   import asw_pkg::*;
   import asw_axi_pkg::*;

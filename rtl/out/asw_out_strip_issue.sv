@@ -1,8 +1,8 @@
 // Burst issue of the strip writer. A closed segment gets its burst address
-// (asw_out_strip_address) and joins its context's list of buffers. A round robin among the
-// contexts whose write eligibility is high takes the head of a list into one
-// write burst, streamed from the buffer RAM, and a stopped context's segments
-// are dropped from the head of its list instead.
+// (asw_out_strip_address) and joins its context's list of buffers. A round
+// robin among the contexts whose write eligibility is high takes the head of a
+// list into one write burst, streamed from the buffer RAM, and a stopped
+// context's segments are dropped from the head of its list instead.
 module asw_out_strip_issue
   import asw_pkg::*;
   import asw_axi_pkg::*;
