@@ -1,7 +1,8 @@
 // APB4 register block with shadowed context configuration.
 // An access is decoded in its setup phase, so the read data and PSLVERR are registered and the
 // access phase completes with no wait states. Shadowed registers are copied to the active copy on
-// cfg_load while a commit is pending, and at once on a context reset.
+// cfg_load while a commit is pending, or COMMIT_WAIT cycles after the COMMIT when no cfg_load has
+// come by then, and at once on a context reset.
 module asw_regs
   import asw_pkg::*;
   import asw_cmd_pkg::*;
@@ -63,6 +64,11 @@ module asw_regs
   localparam logic [7:0] CTX_LAST = CTX_HOMOGRAPHY + 8'(4 * (H_COEFFS - 1));
   localparam logic [3:0] RING_SIZE_RESET = 4'(RING_LOG2_MIN);
   localparam logic [31:0] H_ONE = 32'h1000_0000;
+
+  // A context that cannot reach a segment start still loads its commit after this many cycles
+  localparam int COMMIT_WAIT = 1024;
+  localparam int COMMIT_WAIT_W = $clog2(COMMIT_WAIT);
+  typedef logic [COMMIT_WAIT_W-1:0] wait_count_t;
 
   // Reset value of one context's shadowed block
   function automatic ctx_cfg_t cfg_reset_value();
@@ -216,6 +222,7 @@ module asw_regs
   logic        [NUM_CTX-1:0][       31:2] fence_addr_lo_r;
   logic        [NUM_CTX-1:0][        7:0] fence_addr_hi_r;
   logic        [NUM_CTX-1:0]              commit_r;
+  wait_count_t [NUM_CTX-1:0]              commit_wait_r;
   ctx_cfg_t    [NUM_CTX-1:0]              shadow_r;
   ctx_cfg_t    [NUM_CTX-1:0]              active_r;
 
@@ -247,6 +254,7 @@ module asw_regs
   logic                                   write_shadow;
   logic        [NUM_CTX-1:0]              control_write;
   logic        [NUM_CTX-1:0]              commit_write;
+  logic        [NUM_CTX-1:0]              commit_expired;
   logic        [NUM_CTX-1:0]              load_active;
   logic        [  IRQ_W-1:0]              irq_status;
   logic        [NUM_CTX-1:0]              ctx_summary;
@@ -405,7 +413,8 @@ module asw_regs
       o_ctx_reset[c] = control_write[c] && i_pwdata[CONTROL_RESET];
       o_abort[c] = control_write[c] && i_pwdata[CONTROL_ABORT] && !i_pwdata[CONTROL_RESET];
       commit_write[c] = control_write[c] && i_pwdata[CONTROL_COMMIT] && !i_pwdata[CONTROL_RESET];
-      load_active[c] = o_ctx_reset[c] || (i_cfg_load[c] && commit_r[c]);
+      commit_expired[c] = commit_r[c] && commit_wait_r[c] == wait_count_t'(COMMIT_WAIT - 1);
+      load_active[c] = o_ctx_reset[c] || (commit_r[c] && (i_cfg_load[c] || commit_expired[c]));
     end
   end
 
@@ -463,6 +472,7 @@ module asw_regs
       fence_addr_lo_r <= '0;
       fence_addr_hi_r <= '0;
       commit_r <= '0;
+      commit_wait_r <= '0;
       for (int c = 0; c < NUM_CTX; c++) begin
         ring_size_r[c] <= RING_SIZE_RESET;
         shadow_r[c] <= cfg_reset_value();
@@ -511,8 +521,10 @@ module asw_regs
           event_r[c] <= event_r[c] | i_event_set[c];
         end
 
-        // The load takes the flag as it was before this cycle's COMMIT
+        // The load takes the flag as it was before this cycle's COMMIT, and a COMMIT in the cycle
+        // of a load starts a new wait. A further COMMIT while one is pending does not restart it.
         commit_r[c] <= (commit_r[c] && !load_active[c]) || commit_write[c];
+        commit_wait_r[c] <= (commit_r[c] && !load_active[c]) ? commit_wait_r[c] + 1'b1 : '0;
         if (load_active[c]) active_r[c] <= shadow_r[c];
 
         if (o_ctx_reset[c]) begin
@@ -595,6 +607,15 @@ module asw_regs
     a_commit_consumed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_cfg_load[c] && commit_r[c] && !commit_write[c] |=> !commit_r[c]);
+
+    a_commit_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        commit_r[c] && commit_wait_r[c] == wait_count_t'(COMMIT_WAIT - 1) && !commit_write[c]
+        |=> !commit_r[c]);
+
+    a_commit_wait_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !commit_r[c] |-> commit_wait_r[c] == '0);
 
     a_active_follows_shadow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
