@@ -188,7 +188,11 @@ Shadow and commit
 
 A context is set up by writing its shadow registers and then ``RESET``, which loads the active copy at once, so the descriptor fetch that follows ``ENABLE`` already uses the new windows, quotas and bucket. Later changes go through ``COMMIT``.
 
-Writing ``COMMIT`` sets the context's commit pending flag. The scheduler asks the register block to load a context's active copy in the cycle before it starts any segment of that context on any unit. If commit is pending at that moment, every shadowed register of the context is copied to its active copy and the flag is cleared. Writes to the shadow copy after ``COMMIT`` and before that load are taken with it. A unit takes its own copy of the fields it uses (the warp unit its homography) when its segment starts and keeps that copy until the segment ends, including across a suspension, so a commit that lands through another unit's segment start never changes a strip in progress. The AXI engine and the scheduler always use the active copy. A context reset loads the active copy from the shadow copy at once.
+Writing ``COMMIT`` sets the context's commit pending flag. The scheduler asks the register block to load a context's active copy in the cycle before it starts any segment of that context on any unit (``cfg_load``). If commit is pending at that moment, every shadowed register of the context is copied to its active copy and the flag is cleared.
+
+A context that cannot reach a segment start would never take its commit that way. An example is a best-effort flow row that waits for tokens from a bucket of rate 0, where only the commit of a new rate could let the row finish. The register block therefore also loads a pending commit 1,024 cycles after the access phase of the ``COMMIT`` write that set the flag, if no ``cfg_load`` has taken it by then. This load behaves exactly like one through ``cfg_load``, and it happens in every state of the context. A ``COMMIT`` written while the flag is already set does not restart the wait, so the flag never reads as set for more than 1,024 cycles after the ``COMMIT`` that set it.
+
+Writes to the shadow copy after ``COMMIT`` and before the load are taken with it. Every shadowed register is copied in the same cycle, so a commit is taken whole. A unit takes its own copy of the fields it uses (the warp unit its homography, the flow unit its threshold and save area base) when its segment starts and keeps that copy until the segment ends, including across a suspension. A load through another unit's segment start or at the end of the wait therefore never changes a strip in progress. The AXI engine and the scheduler always use the active copy, so a load reaches their windows, quotas, bucket, class and weight while segments of the context run. In the example above, the stalled row goes on with the new rate at most 1,024 cycles after the ``COMMIT``. A context reset loads the active copy from the shadow copy at once.
 
 Contexts, rings and jobs
 ========================

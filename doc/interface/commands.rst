@@ -119,10 +119,16 @@ in one cycle
 ``RESET`` followed by a doorbell                                   ``RESET`` clears ``ENABLE``, so the new ``RING_TAIL`` is stored
                                                                    and the fetch starts when ``ENABLE`` is set. A write with
                                                                    ``RESET`` set does nothing else, whatever its other bits.
-``COMMIT`` written in the cycle in which ``cfg_load`` of the       The load does not take the commit. The flag is set and the next
-context arrives                                                    load copies the shadow.
-A shadow write in the cycle in which a ``cfg_load`` takes a        The active copy gets the value from before the write, and the
-pending commit                                                     write waits for the next ``COMMIT``.
+``COMMIT`` written in the cycle in which ``cfg_load`` of the       That cycle loads only a commit that was already pending. The
+context arrives or its commit wait ends                            flag is set after it, and a new 1,024-cycle wait starts.
+``COMMIT`` written while a commit is pending                       The flag stays set, and the wait goes on from the first
+                                                                   ``COMMIT``. Its load takes the shadow writes of both.
+``cfg_load`` of the context in the cycle in which its commit       One load.
+wait ends
+A shadow write in the cycle in which a load takes a pending        The active copy gets the value from before the write, and the
+commit (``cfg_load`` or the end of the wait)                       write waits for the next ``COMMIT``.
+``ABORT`` or a fault while a commit is pending                     The wait goes on, and the commit is loaded at its end unless a
+                                                                   ``RESET`` loads the active copy first.
 Two units finish jobs of one context in one cycle                  ``job_done`` reports them in two cycles. Signals still retire in
                                                                    ring order.
 A W1C write clears a bit of ``EVENT`` or ``IRQ_STATUS`` in the     The new event wins and the bit stays set.
