@@ -282,6 +282,7 @@ endtask
 
 task automatic test_shadow_commit();
   localparam int C = 5;
+  localparam int COMMIT_WAIT = 1024;
   ctx_cfg_t expected;
   logic [31:0] value;
 
@@ -407,6 +408,46 @@ task automatic test_shadow_commit();
   if (ctx_cfg[C].weight != 8'h44) fail("RESET did not load the active copy");
   apb_check(ctx_reg(C, CTX_STATUS), 32'h0, 32'h10, "RESET clears the commit flag");
   apb_check(ctx_reg(C, CTX_WEIGHT), 32'h44, '1, "RESET keeps the shadow copy");
+
+  // Without cfg_load a commit loads 1,024 cycles after the access phase of its COMMIT
+  apb_write(ctx_reg(C, CTX_WEIGHT), 32'h21);
+  apb_write(ctx_reg(C, CTX_CONTROL), 32'h8);
+  repeat (COMMIT_WAIT - 1) @(posedge clk);
+  #1;
+  if (ctx_cfg[C].weight != 8'h44) fail("commit loaded before its wait ended");
+  @(posedge clk);
+  #1;
+  if (ctx_cfg[C].weight != 8'h21) fail("commit not loaded at the end of its wait");
+  apb_check(ctx_reg(C, CTX_STATUS), 32'h0, 32'h10, "commit taken by the wait");
+
+  // A second COMMIT during the wait does not restart it, and the load takes both
+  apb_write(ctx_reg(C, CTX_WEIGHT), 32'h22);
+  apb_write(ctx_reg(C, CTX_CONTROL), 32'h8);
+  idle(400);
+  apb_write(ctx_reg(C, CTX_WEIGHT), 32'h23);
+  apb_write(ctx_reg(C, CTX_CONTROL), 32'h8);
+  repeat (COMMIT_WAIT - 405) @(posedge clk);
+  #1;
+  if (ctx_cfg[C].weight != 8'h21) fail("second COMMIT: loaded early");
+  @(posedge clk);
+  #1;
+  if (ctx_cfg[C].weight != 8'h23) fail("second COMMIT restarted the wait");
+
+  // A COMMIT in the cycle in which the wait ends starts a new wait
+  apb_write(ctx_reg(C, CTX_WEIGHT), 32'h24);
+  apb_write(ctx_reg(C, CTX_CONTROL), 32'h8);
+  repeat (COMMIT_WAIT - 2) @(posedge clk);
+  #1;
+  apb_write(ctx_reg(C, CTX_CONTROL), 32'h8);
+  if (ctx_cfg[C].weight != 8'h24) fail("wait did not end with the COMMIT");
+  apb_check(ctx_reg(C, CTX_STATUS), 32'h10, 32'h10, "COMMIT at the end of the wait kept");
+  apb_write(ctx_reg(C, CTX_WEIGHT), 32'h25);
+  repeat (COMMIT_WAIT - 5) @(posedge clk);
+  #1;
+  if (ctx_cfg[C].weight != 8'h24) fail("new wait ended early");
+  @(posedge clk);
+  #1;
+  if (ctx_cfg[C].weight != 8'h25) fail("new wait did not load");
 endtask
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on PROCASSINIT */
