@@ -61,6 +61,8 @@ STATE_STOPPING = 2
 STATE_STOPPED = 3
 STATUS_COMMIT_PENDING = 1 << 4
 STATUS_JOBS = 1 << 8
+# Cycles after COMMIT at which the register block loads a commit that no segment start has taken
+COMMIT_WAIT_CYCLES = 1024
 
 EVENT_FENCE = 1 << 0
 EVENT_FAULT = 1 << 1

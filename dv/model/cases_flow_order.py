@@ -125,6 +125,14 @@ def step_commit_loaded(case, contexts, signalled, ctx: int):
     case.program.poll(ctx_reg(ctx, model.CTX_STATUS), 0, model.STATUS_COMMIT_PENDING, COMMIT_LOAD_CYCLES)
 
 
+def step_commit_wait(case, contexts, signalled, ctx: int):
+    """Waits for a commit that no segment start will take, which the register block must load
+    within its wait. Four APB reads cover the poll's own round trip."""
+    limit = model.COMMIT_WAIT_CYCLES + 4 * model.APB_CYCLES
+    case.program.comment(f"context {ctx} must load its commit within {limit} cycles")
+    case.program.poll(ctx_reg(ctx, model.CTX_STATUS), 0, model.STATUS_COMMIT_PENDING, limit)
+
+
 def step_first_access(case, contexts, signalled, label: str, ctx: int, direction: str, stream: int,
                       limit: int):
     """Waits from the last latency_start for the context's first address handshake on a stream."""
@@ -176,6 +184,7 @@ cases_flow.STEPS.update({
     "latency_start": step_latency_start,
     "first_access": step_first_access,
     "commit_loaded": step_commit_loaded,
+    "commit_wait": step_commit_wait,
     "flow_row_bound": step_flow_row_bound,
     "fence_bound": step_fence_bound,
     "abort_sweep": step_abort_sweep,
