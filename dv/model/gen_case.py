@@ -1004,8 +1004,9 @@ class Case(ScatterScenarios):
     def scenario_suspend_commit(self):
         """A best-effort strip 0 that needs far longer than the commit delay, even at four pixels
         a clock, is suspended by an eye job. A new homography committed while it waits is loaded
-        at its resume, so the rest of strip 0 keeps the old matrix and the later strips take the
-        new one. A commit landing at any time before strip 1 starts gives the same frame."""
+        by the register block's wait or at the resume, and the rest of strip 0 keeps the old matrix
+        either way, while the later strips take the new one. A commit landing at any time before
+        strip 1 starts gives the same frame."""
         program = self.program
         eye = next(c for c in self.contexts if c.params.get("role") == "eye")
         suspended = next(c for c in self.contexts if c.params.get("role") != "eye")
@@ -1035,7 +1036,7 @@ class Case(ScatterScenarios):
         program.read(ctx_reg(suspended.ctx, model.CTX_STATUS), model.STATUS_COMMIT_PENDING | model.STATE_RUN,
                      model.STATUS_COMMIT_PENDING | 3)
         model.program_wait_fence(program, eye.ctx, 1, budget)
-        program.comment("the resume after the eye job has loaded the commit")
+        program.comment("the commit is loaded once the eye job is done")
         program.wait(50)
         program.read(ctx_reg(suspended.ctx, model.CTX_STATUS), 0, model.STATUS_COMMIT_PENDING)
         program.frame(eye.ctx)
