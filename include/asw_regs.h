@@ -76,6 +76,8 @@
 #define ASW_CTX_STATE_RUN               1u
 #define ASW_CTX_STATE_STOPPING          2u
 #define ASW_CTX_STATE_STOPPED           3u
+/* Longest time a commit stays pending, in clocks */
+#define ASW_CTX_COMMIT_WAIT_CYCLES      1024u
 
 #define ASW_CTX_EVENT                   0x1Cu
 #define ASW_CTX_EVENT_ENABLE            0x20u
