@@ -10,13 +10,13 @@ The pipeline is cut into three sections that stall independently. Each section a
 Section     Stages                                          Stalls on
 ==========  ==============================================  ==================================
 front       walk, dot products, normalize, reciprocal,      beat FIFO in front of the vector
-            Px and Py, block coordinates (21 stages)        tag stage (8 entries)
+            Px and Py, block coordinates (22 stages)        tag stage (8 entries)
 middle      vector data stage, interpolation, sample and    tile cache request FIFO (4 entries)
             edge clamp (7 stages)
 back        texel filter (5 stages)                         pixel FIFO (4 entries)
 ==========  ==============================================  ==================================
 
-The vector tag stage sits between the front and middle sections, with a pass FIFO of 256 entries behind it, and the tile cache sits between the middle and back sections. With nothing stalling, the first beat of a strip is issued 39 cycles after the start handshake, reaches the tile cache 32 cycles later and leaves the pixel port about 7 cycles after its tile cache response.
+The vector tag stage sits between the front and middle sections, with a pass FIFO of 256 entries behind it, and the tile cache sits between the middle and back sections. With nothing stalling, the first beat of a strip is issued 39 cycles after the start handshake, reaches the tile cache 33 cycles later and leaves the pixel port about 7 cycles after its tile cache response.
 
 Walk and homography
 ===================
@@ -25,7 +25,7 @@ The walk (``asw_warp_walk``) covers a strip in column blocks of 64 pixels, row b
 
 At a start the control (``asw_warp_ctrl``) takes the strip's first row as the strip index times the strip rows, clamps the row count at the frame bottom and, for a resume, splits t into column block and row by a six-step restoring division. The homography is taken from ``i_ctx_cfg`` on a start with ``resume`` low and written to a per-context snapshot (an ``asw_ram_1p`` of 8 x 288 bits). A resume reloads its own context's snapshot, so a commit that lands while a strip is suspended does not reach it.
 
-The dot products are exact integers and are never multiplied out per pixel. We keep X, Y and D at the top of the current column block, at the start of the current row and at the current beat, and step them by 8·h\ :sub:`c0` from beat to beat, 2·h\ :sub:`c1` from row to row and 128·h\ :sub:`c0` from block to block. The four lanes add 0, 2, 4 and 6 times h\ :sub:`c0`. The start values come from a bit-serial multiply-accumulate over the column block, the first row and the row in the block, 26 cycles in all, which is where most of the 39 cycles of a start go.
+The dot products are exact integers and are never multiplied out per pixel. We keep X, Y and D at the top of the current column block, at the start of the current row and at the current beat, and step them by 8·h\ :sub:`c0` from beat to beat, 2·h\ :sub:`c1` from row to row and 128·h\ :sub:`c0` from block to block. The four lanes add 0, 2, 4 and 6 times h\ :sub:`c0`. A 48-bit sum does not fit a stage, so every sum is kept as two 24-bit halves, and the carry out of the lower half is held in a register and added into the upper half by the next step. One more stage after the lane sums takes the held carry into the upper half of each lane, so X, Y and D leave the homography as plain 48-bit words. The start values come from a bit-serial multiply-accumulate over the column block, the first row and the row in the block, 26 cycles in all, which is where most of the 39 cycles of a start go.
 
 Projection
 ==========
@@ -79,7 +79,7 @@ Payload field         Bits   Meaning
 slot                  94     parameter slot of the strip-run
 ====================  =====  ==============================================
 
-The filter treats every channel as ten bits. The horizontal products (10x9) take one stage, the row sums the next, and the vertical products (18x9) a stage of their own before the rounding and packing in the source format. Each vertical product is kept as two partial products, by the low four and the high five weight bits, and the rounding stage adds the four of a channel with the rounding constant. The weights 256 - ax and 256 - ay are formed a stage ahead of their products.
+The filter treats every channel as ten bits. The horizontal products (10x9) take one stage, the row sums the next, and the vertical products (18x9) a stage of their own before the rounding and packing in the source format. Every product is kept as two partial products, by the low four and the high five weight bits. The row sums add the four horizontal ones of a row, and the rounding stage adds the four vertical ones of a channel with the rounding constant. The weights 256 - ax and 256 - ay are formed a stage ahead of their products.
 
 Stall and drain
 ===============

@@ -107,6 +107,8 @@ module asw_warp
   logic                   step_block;
   logic                   walk_valid;
   beat_meta_t             walk_meta;
+  logic                   dot_valid;
+  beat_meta_t             dot_meta;
   dot_t       [LANES-1:0] dot_x;
   dot_t       [LANES-1:0] dot_y;
   dot_t       [LANES-1:0] dot_d;
@@ -144,9 +146,14 @@ module asw_warp
       .i_setup_top  (setup_top),
       .i_setup_row  (setup_row),
       .o_setup_done (setup_done),
+      .i_advance    (advance_a),
       .i_issue      (issue),
       .i_step_row   (step_row),
       .i_step_block (step_block),
+      .i_valid      (walk_valid),
+      .i_meta       (walk_meta),
+      .o_valid      (dot_valid),
+      .o_meta       (dot_meta),
       .o_x          (dot_x),
       .o_y          (dot_y),
       .o_d          (dot_d)
@@ -156,8 +163,8 @@ module asw_warp
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_advance(advance_a),
-      .i_valid  (walk_valid),
-      .i_meta   (walk_meta),
+      .i_valid  (dot_valid),
+      .i_meta   (dot_meta),
       .i_x      (dot_x),
       .i_y      (dot_y),
       .i_d      (dot_d),

@@ -77,12 +77,13 @@ module asw_warp_filter
     end
   end
 
-  // Horizontal products
-  logic                                         valid_f1_r;
-  beat_meta_t                                   meta_f1_r;
-  texel_format_e                                format_f1_r;
-  weight_t       [LANES-1:0][         1:0]      row_weight_f1_r;
-  line_sum_t     [LANES-1:0][CHANNELS-1:0][3:0] product_f1_r;
+  // Horizontal products, 10x9 each, kept as two partial products by the low
+  // four and the high five weight bits like the vertical ones below
+  logic                                              valid_f1_r;
+  beat_meta_t                                        meta_f1_r;
+  texel_format_e                                     format_f1_r;
+  weight_t       [LANES-1:0][         1:0]           row_weight_f1_r;
+  line_sum_t     [LANES-1:0][CHANNELS-1:0][3:0][1:0] product_f1_r;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
@@ -91,25 +92,17 @@ module asw_warp_filter
       meta_f1_r   <= meta_d0_r;
       format_f1_r <= format;
       for (int l = 0; l < LANES; l++) begin
-        weight_t left;
-        weight_t right;
-        left  = column_weight_d0_r[l][0];
-        right = column_weight_d0_r[l][1];
         row_weight_f1_r[l][0] <= weight_t'(WEIGHT_FULL) - weight_t'(ay_d0_r[l]);
         row_weight_f1_r[l][1] <= weight_t'(ay_d0_r[l]);
         for (int c = 0; c < CHANNELS; c++) begin
-          product_f1_r[l][c][0] <= line_sum_t'(channel(
-              texels_d0_r[4*l+0], format, c
-          )) * line_sum_t'(left);
-          product_f1_r[l][c][1] <= line_sum_t'(channel(
-              texels_d0_r[4*l+1], format, c
-          )) * line_sum_t'(right);
-          product_f1_r[l][c][2] <= line_sum_t'(channel(
-              texels_d0_r[4*l+2], format, c
-          )) * line_sum_t'(left);
-          product_f1_r[l][c][3] <= line_sum_t'(channel(
-              texels_d0_r[4*l+3], format, c
-          )) * line_sum_t'(right);
+          for (int t = 0; t < 4; t++) begin
+            line_sum_t value;
+            weight_t   weight;
+            value  = line_sum_t'(channel(texels_d0_r[4*l+t], format, c));
+            weight = column_weight_d0_r[l][t%2];
+            product_f1_r[l][c][t][0] <= value * line_sum_t'(weight[WEIGHT_LOW_W-1:0]);
+            product_f1_r[l][c][t][1] <= value * line_sum_t'(weight[FRAC_W:WEIGHT_LOW_W]);
+          end
         end
       end
     end
@@ -122,6 +115,10 @@ module asw_warp_filter
   weight_t       [LANES-1:0][         1:0]      row_weight_f2_r;
   line_sum_t     [LANES-1:0][CHANNELS-1:0][1:0] row_f2_r;
 
+  function automatic line_sum_t weighted(line_sum_t [1:0] part);
+    return part[0] + (part[1] << WEIGHT_LOW_W);
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (advance) begin
       meta_f2_r <= meta_f1_r;
@@ -129,8 +126,8 @@ module asw_warp_filter
       row_weight_f2_r <= row_weight_f1_r;
       for (int l = 0; l < LANES; l++) begin
         for (int c = 0; c < CHANNELS; c++) begin
-          row_f2_r[l][c][0] <= product_f1_r[l][c][0] + product_f1_r[l][c][1];
-          row_f2_r[l][c][1] <= product_f1_r[l][c][2] + product_f1_r[l][c][3];
+          row_f2_r[l][c][0] <= weighted(product_f1_r[l][c][0]) + weighted(product_f1_r[l][c][1]);
+          row_f2_r[l][c][1] <= weighted(product_f1_r[l][c][2]) + weighted(product_f1_r[l][c][3]);
         end
       end
     end
