@@ -2,6 +2,9 @@
 set top [lindex $argv 0]
 set out [lindex $argv 1]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+}
 
 # Read a .f file list, following nested -f lists
 proc read_list {path} {
@@ -39,8 +42,10 @@ read_rtl -top $top -ignore_assertions -define ASW_ASAP7_MACROS {*}$blackboxes \
 read_sdc syn/asw.sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-# Aim at 90% of the period: placement and the clock tree take the rest
-set aim 0.9
+# Aim at 88% of the period. Placement and the clock tree take 10%, and gatesyn
+# trades any time beyond the aim for area, so the rest keeps the 10% clear of
+# the spread of the estimate from run to run.
+set aim 0.88
 set_layout_estimate -figures [list aim $aim]
 synthesize -effort low
 report_results > $out/results.txt

@@ -44,11 +44,12 @@ mutants-run:
 # FLOW-040 note of each run; a run without one fails.
 SYNTH_TOPS ?= $(TOPS)
 SYNTH_SPARE_PS := 174
+SYNTH_THREADS ?= 2
 
 $(addprefix synth-,$(TOPS)): synth-%:
 	@mkdir -p build/synth/$*
 	@echo "synth $*"
-	@TMPDIR=/tmp gatesyn tools/synth.tcl $* build/synth/$* >build/synth/$*/synth.log 2>&1 || \
+	@TMPDIR=/tmp SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl $* build/synth/$* >build/synth/$*/synth.log 2>&1 || \
 	  { tail -n 20 build/synth/$*/synth.log; exit 1; }
 
 synth-run: $(addprefix synth-,$(SYNTH_TOPS))
