@@ -10,13 +10,13 @@ The pipeline is cut into three sections that stall independently. Each section a
 Section     Stages                                          Stalls on
 ==========  ==============================================  ==================================
 front       walk, dot products, normalize, reciprocal,      beat FIFO in front of the vector
-            Px and Py, block coordinates (22 stages)        tag stage (8 entries)
+            Px and Py, block coordinates (23 stages)        tag stage (8 entries)
 middle      vector data stage, interpolation, sample and    tile cache request FIFO (4 entries)
             edge clamp (7 stages)
 back        texel filter (5 stages)                         pixel FIFO (4 entries)
 ==========  ==============================================  ==================================
 
-The vector tag stage sits between the front and middle sections, with a pass FIFO of 256 entries behind it, and the tile cache sits between the middle and back sections. With nothing stalling, the first beat of a strip is issued 39 cycles after the start handshake, reaches the tile cache 33 cycles later and leaves the pixel port about 7 cycles after its tile cache response.
+The vector tag stage sits between the front and middle sections, with a pass FIFO of 256 entries behind it, and the tile cache sits between the middle and back sections. With nothing stalling, the first beat of a strip is issued 39 cycles after the start handshake, reaches the tile cache 34 cycles later and leaves the pixel port about 7 cycles after its tile cache response.
 
 Walk and homography
 ===================
@@ -30,7 +30,7 @@ The dot products are exact integers and are never multiplied out per pixel. We k
 Projection
 ==========
 
-``asw_warp_project`` clamps D, finds its leading one, and shifts D, X and Y by the same exponent in the next stage. A and B are saturated in a third stage and travel as user bits through the four ``asw_recip`` units (one a lane, ``asw_recip_pkg::LATENCY`` stages). The products A·R and B·R are split into four partial products each (16x16, 16x9, 8x16 and 8x9) in one stage, summed with the rounding constant over the next two, and cut to Px and Py. Px and Py fit in 24 bits because the reciprocal never exceeds 2\ :sup:`24`.
+``asw_warp_project`` clamps D, finds its leading one, and shifts D, X and Y by the same exponent in the next stage. A and B are saturated in a third stage and travel as user bits through the four ``asw_recip`` units (one a lane, ``asw_recip_pkg::LATENCY`` stages). The products A·R and B·R are split into six partial products each in one stage, by the three bytes of A and the low 16 and high 9 bits of R, so that none is wider than 8x17 bits. The next stage adds the products of the two low bytes into the 16x16 and 16x9 partial products of A's low half, and the two stages after it sum everything with the rounding constant and cut it to Px and Py. Px and Py fit in 24 bits because the reciprocal never exceeds 2\ :sup:`24`.
 
 Vector cache
 ============

@@ -1,8 +1,8 @@
 // Projection of the four lanes to source positions Px and Py in 1/256 pixel.
 // D is clamped and normalized to a 24-bit mantissa for the reciprocal units,
 // while X and Y are shifted by the same exponent and saturated to A and B.
-// The products A*R and B*R are split into 16x16 partial products, summed over
-// the next two stages, and rounded.
+// The products A*R and B*R are built from 8-bit slices of A, put together as
+// 16x16 partial products in the next stage, summed over two more, and rounded.
 module asw_warp_project
   import asw_pkg::*;
   import asw_warp_pkg::*;
@@ -22,7 +22,7 @@ module asw_warp_project
 );
 
   localparam int RECIP_LATENCY = asw_recip_pkg::LATENCY;
-  localparam int STAGES = 3 + RECIP_LATENCY + 3;
+  localparam int STAGES = 3 + RECIP_LATENCY + 4;
   localparam int K_MIN = 37;
   localparam int K_STEPS = 10;
   localparam int K_INDEX_W = 4;
@@ -38,6 +38,7 @@ module asw_warp_project
   localparam int UPPER_W = 34;
   localparam int TOTAL_W = UPPER_W + HALF_W;
   localparam int LOWER_W = 2 * HALF_W + RECIP_HI_W + 1;
+  localparam int BYTE_W = 8;
 
   typedef logic signed [AB_W-1:0] ab_t;
   typedef logic signed [AB_RAW_W-1:0] ab_raw_t;
@@ -147,11 +148,12 @@ module asw_warp_project
     );
   end
 
-  // Partial products of A*R and B*R
-  logic       [LANES-1:0][1:0][         2*HALF_W-1:0] ll_r1_r;
-  logic       [LANES-1:0][1:0][HALF_W+RECIP_HI_W-1:0] lh_r1_r;
-  high_low_t  [LANES-1:0][1:0]                        hl_r1_r;
-  high_high_t [LANES-1:0][1:0]                        hh_r1_r;
+  // Partial products of A*R and B*R. The low 16 bits of A go in as two bytes,
+  // so no product of this stage is wider than 8x17 bits.
+  logic       [LANES-1:0][1:0][1:0][    BYTE_W+HALF_W-1:0] low_low_r1_r;
+  logic       [LANES-1:0][1:0][1:0][BYTE_W+RECIP_HI_W-1:0] low_high_r1_r;
+  high_low_t  [LANES-1:0][1:0]                             hl_r1_r;
+  high_high_t [LANES-1:0][1:0]                             hh_r1_r;
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
@@ -159,9 +161,12 @@ module asw_warp_project
         for (int c = 0; c < 2; c++) begin
           logic [AB_W-1:0] operand;
           operand = c == 0 ? recip_user[l][2*AB_W-1:AB_W] : recip_user[l][AB_W-1:0];
-          ll_r1_r[l][c] <= (2 * HALF_W)'(operand[HALF_W-1:0]) * (2 * HALF_W)'(recip[l][HALF_W-1:0]);
-          lh_r1_r[l][c] <= (HALF_W + RECIP_HI_W)'(operand[HALF_W-1:0])
-              * (HALF_W + RECIP_HI_W)'(recip[l][RECIP_W-1:HALF_W]);
+          for (int b = 0; b < 2; b++) begin
+            low_low_r1_r[l][c][b] <= (BYTE_W + HALF_W)'(operand[BYTE_W*b+:BYTE_W])
+                * (BYTE_W + HALF_W)'(recip[l][HALF_W-1:0]);
+            low_high_r1_r[l][c][b] <= (BYTE_W + RECIP_HI_W)'(operand[BYTE_W*b+:BYTE_W])
+                * (BYTE_W + RECIP_HI_W)'(recip[l][RECIP_W-1:HALF_W]);
+          end
           hl_r1_r[l][c] <= high_low_t'(signed'(operand[AB_W-1:HALF_W]))
               * high_low_t'(signed'({1'b0, recip[l][HALF_W-1:0]}));
           hh_r1_r[l][c] <= high_high_t'(signed'(operand[AB_W-1:HALF_W]))
@@ -171,17 +176,38 @@ module asw_warp_project
     end
   end
 
+  // Low 16 bits of A put together
+  logic       [LANES-1:0][1:0][         2*HALF_W-1:0] ll_r2_r;
+  logic       [LANES-1:0][1:0][HALF_W+RECIP_HI_W-1:0] lh_r2_r;
+  high_low_t  [LANES-1:0][1:0]                        hl_r2_r;
+  high_high_t [LANES-1:0][1:0]                        hh_r2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      hl_r2_r <= hl_r1_r;
+      hh_r2_r <= hh_r1_r;
+      for (int l = 0; l < LANES; l++) begin
+        for (int c = 0; c < 2; c++) begin
+          ll_r2_r[l][c] <= (2 * HALF_W)'(low_low_r1_r[l][c][0])
+              + ((2 * HALF_W)'(low_low_r1_r[l][c][1]) << BYTE_W);
+          lh_r2_r[l][c] <= (HALF_W + RECIP_HI_W)'(low_high_r1_r[l][c][0])
+              + ((HALF_W + RECIP_HI_W)'(low_high_r1_r[l][c][1]) << BYTE_W);
+        end
+      end
+    end
+  end
+
   // Upper and lower sums with the rounding constant
   // LH goes with LL rather than with HL, to keep each sum at two variable terms
-  upper_t [LANES-1:0][1:0]              upper_r2_r;
-  logic   [LANES-1:0][1:0][LOWER_W-1:0] lower_r2_r;
+  upper_t [LANES-1:0][1:0]              upper_r3_r;
+  logic   [LANES-1:0][1:0][LOWER_W-1:0] lower_r3_r;
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
       for (int l = 0; l < LANES; l++) begin
         for (int c = 0; c < 2; c++) begin
-          upper_r2_r[l][c] <= (upper_t'(hh_r1_r[l][c]) <<< HALF_W) + upper_t'(hl_r1_r[l][c]);
-          lower_r2_r[l][c] <= (LOWER_W'(lh_r1_r[l][c]) << HALF_W) + LOWER_W'(ll_r1_r[l][c])
+          upper_r3_r[l][c] <= (upper_t'(hh_r2_r[l][c]) <<< HALF_W) + upper_t'(hl_r2_r[l][c]);
+          lower_r3_r[l][c] <= (LOWER_W'(lh_r2_r[l][c]) << HALF_W) + LOWER_W'(ll_r2_r[l][c])
               + LOWER_W'(1 << ROUND_BIT);
         end
       end
@@ -189,8 +215,8 @@ module asw_warp_project
   end
 
   // Px and Py
-  pos_t [LANES-1:0] px_r3_r;
-  pos_t [LANES-1:0] py_r3_r;
+  pos_t [LANES-1:0] px_r4_r;
+  pos_t [LANES-1:0] py_r4_r;
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
@@ -200,18 +226,18 @@ module asw_warp_project
         logic signed [TOTAL_W-1:0] total_x;
         logic signed [TOTAL_W-1:0] total_y;
         /* verilator lint_on UNUSEDSIGNAL */
-        total_x = (TOTAL_W'(upper_r2_r[l][0]) <<< HALF_W) + TOTAL_W'(lower_r2_r[l][0]);
-        total_y = (TOTAL_W'(upper_r2_r[l][1]) <<< HALF_W) + TOTAL_W'(lower_r2_r[l][1]);
-        px_r3_r[l] <= total_x[POS_SHIFT+:POS_W];
-        py_r3_r[l] <= total_y[POS_SHIFT+:POS_W];
+        total_x = (TOTAL_W'(upper_r3_r[l][0]) <<< HALF_W) + TOTAL_W'(lower_r3_r[l][0]);
+        total_y = (TOTAL_W'(upper_r3_r[l][1]) <<< HALF_W) + TOTAL_W'(lower_r3_r[l][1]);
+        px_r4_r[l] <= total_x[POS_SHIFT+:POS_W];
+        py_r4_r[l] <= total_y[POS_SHIFT+:POS_W];
       end
     end
   end
 
   assign o_valid = valid_r[STAGES-1];
   assign o_meta  = meta_r[STAGES-1];
-  assign o_px    = px_r3_r;
-  assign o_py    = py_r3_r;
+  assign o_px    = px_r4_r;
+  assign o_py    = py_r4_r;
 
 `ifndef SYNTHESIS
   // Checks
