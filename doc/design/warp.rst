@@ -25,7 +25,7 @@ The walk (``asw_warp_walk``) covers a strip in column blocks of 64 pixels, row b
 
 At a start the control (``asw_warp_ctrl``) takes the strip's first row as the strip index times the strip rows, clamps the row count at the frame bottom and, for a resume, splits t into column block and row by a six-step restoring division. The homography is taken from ``i_ctx_cfg`` on a start with ``resume`` low and written to a per-context snapshot (an ``asw_ram_1p`` of 8 x 288 bits). A resume reloads its own context's snapshot, so a commit that lands while a strip is suspended does not reach it.
 
-The dot products are exact integers and are never multiplied out per pixel. We keep X, Y and D at the top of the current column block, at the start of the current row and at the current beat, and step them by 8·h\ :sub:`c0` from beat to beat, 2·h\ :sub:`c1` from row to row and 128·h\ :sub:`c0` from block to block. The four lanes add 0, 2, 4 and 6 times h\ :sub:`c0`. A 48-bit sum does not fit a stage, so every sum is kept as two 24-bit halves, and the carry out of the lower half is held in a register and added into the upper half by the next step. One more stage after the lane sums takes the held carry into the upper half of each lane, so X, Y and D leave the homography as plain 48-bit words. The start values come from a bit-serial multiply-accumulate over the column block, the first row and the row in the block, 26 cycles in all, which is where most of the 39 cycles of a start go.
+The dot products are exact integers and are never multiplied out per pixel. We keep X, Y and D at the top of the current column block, at the start of the current row and at the current beat, and step them by 8·h\ :sub:`c0` from beat to beat, 2·h\ :sub:`c1` from row to row and 128·h\ :sub:`c0` from block to block. The four lanes add 0, 2, 4 and 6 times h\ :sub:`c0`. A 48-bit sum does not fit a stage, so every sum is kept as three 16-bit parts, and the carry out of each part is held in a register and added into the part above by the next step. One more stage after the lane sums takes the held carries into the parts above them, so X, Y and D leave the homography as plain 48-bit words. The start values come from a bit-serial multiply-accumulate over the column block, the first row and the row in the block, 26 cycles in all, which is where most of the 39 cycles of a start go.
 
 Projection
 ==========

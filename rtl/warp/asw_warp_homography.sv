@@ -3,8 +3,8 @@
 // beat to beat, 2*h_1 from row to row, 128*h_0 from one column block to the
 // next). The start values of a run come from a bit-serial multiply-accumulate
 // of 26 cycles, so no wide multiplier is needed. Every 48-bit sum is kept as
-// two 24-bit halves with the carry between them held over, and a last stage
-// takes the carry into the upper half of each lane.
+// three 16-bit parts with the carries between them held over, and a last stage
+// takes the carries into the parts above them for each lane.
 module asw_warp_homography
   import asw_pkg::*;
   import asw_warp_pkg::*;
@@ -36,33 +36,53 @@ module asw_warp_homography
   localparam int BEAT_SHIFT = 3;
   localparam int MULTIPLIER_W = COORD_W;
   localparam int COUNT_W = 4;
-  localparam int HALF_W = DOT_W / 2;
+  localparam int PART_W = DOT_W / 3;
 
-  // A 48-bit value as (high + carry) * 2^24 + low. The carry out of the lower
-  // half goes to a register instead of into the upper half, so no carry chain
-  // is longer than 24 bits.
+  // A 48-bit value in three 16-bit parts, each with the carry of the part
+  // below held beside it instead of added in, so no carry chain of a step is
+  // longer than 17 bits. The value is
+  // (high + high_carry) * 2^32 + (middle + middle_carry) * 2^16 + low.
   typedef struct packed {
-    logic [HALF_W-1:0] high;
-    logic              carry;
-    logic [HALF_W-1:0] low;
+    logic [PART_W-1:0] high;
+    logic              high_carry;
+    logic [PART_W-1:0] middle;
+    logic              middle_carry;
+    logic [PART_W-1:0] low;
   } split_t;
 
   function automatic split_t split_of(dot_t value);
-    return '{high: value[DOT_W-1:HALF_W], carry: 1'b0, low: value[HALF_W-1:0]};
+    split_t split;
+    split.high         = value[3*PART_W-1:2*PART_W];
+    split.high_carry   = 1'b0;
+    split.middle       = value[2*PART_W-1:PART_W];
+    split.middle_carry = 1'b0;
+    split.low          = value[PART_W-1:0];
+    return split;
   endfunction
 
   function automatic split_t split_add(split_t value, dot_t step);
-    logic   [HALF_W:0] low_sum;
+    logic   [PART_W:0] low_sum;
+    logic   [PART_W:0] middle_sum;
     split_t            sum;
-    low_sum   = {1'b0, value.low} + {1'b0, step[HALF_W-1:0]};
-    sum.low   = low_sum[HALF_W-1:0];
-    sum.carry = low_sum[HALF_W];
-    sum.high  = value.high + step[DOT_W-1:HALF_W] + HALF_W'(value.carry);
+    low_sum = {1'b0, value.low} + {1'b0, step[PART_W-1:0]};
+    middle_sum = {1'b0, value.middle} + {1'b0, step[2*PART_W-1:PART_W]}
+        + (PART_W + 1)'(value.middle_carry);
+    sum.low = low_sum[PART_W-1:0];
+    sum.middle_carry = low_sum[PART_W];
+    sum.middle = middle_sum[PART_W-1:0];
+    sum.high_carry = middle_sum[PART_W];
+    sum.high = value.high + step[3*PART_W-1:2*PART_W] + PART_W'(value.high_carry);
     return sum;
   endfunction
 
   function automatic dot_t resolve(split_t value);
-    return {value.high + HALF_W'(value.carry), value.low};
+    logic [PART_W:0] middle_sum;
+    middle_sum = {1'b0, value.middle} + (PART_W + 1)'(value.middle_carry);
+    return {
+      value.high + PART_W'(value.high_carry) + PART_W'(middle_sum[PART_W]),
+      middle_sum[PART_W-1:0],
+      value.low
+    };
   endfunction
 
   typedef enum logic [2:0] {
@@ -219,7 +239,7 @@ module asw_warp_homography
     end
   end
 
-  // Carry into the upper halves
+  // Carries into the parts above
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
