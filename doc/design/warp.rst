@@ -105,8 +105,8 @@ tall field                 a 24x640 frame with more block rows than lines, so li
 pinned lines               a vertical zoom that pins every line of a group and stalls the tag stage
 rotation                   random camera rotations to 5 degrees with perspective, both formats, random
                            frame sizes and strip rows, first without and then with backpressure
-wild                       arbitrary coefficients (planes behind the eye, clamped D) and zoom out,
-                           which splits beats into lane passes
+wild                       arbitrary coefficients (planes behind the eye, clamped D) and zoom out on
+                           the phase's largest frame, which splits beats into lane passes
 suspend and resume         a best-effort strip preempted at random and resumed after a strip of another
                            context, with the context's homography register changed while it waits
 stop                       a stop with vector reads in flight, then a new job on the same context
@@ -119,8 +119,8 @@ Backpressure means ready at 80% on the tile cache request, response and pixel po
 ====================================  ==================  ===================  ========================
 Result                                The simulator       Verilator            Measured by
 ====================================  ==================  ===================  ========================
-pixels a clock, throughput phase      3.982               4.000                ``tb_asw_warp``, seed 1
-pixels checked against the reference  125,362             152,635              ``tb_asw_warp``, seed 1
+pixels a clock, throughput phase      3.983               3.994                ``tb_asw_warp``, seed 1
+pixels checked against the reference  142,645             155,219              ``tb_asw_warp``, seed 1
 ====================================  ==================  ===================  ========================
 
 The target for the throughput phase is 4 pixels a clock. The two simulators draw different random sequences from the same seed, so their jobs and counts differ. The full-eye throughput target with 20% backpressure is measured at the top level and not here.

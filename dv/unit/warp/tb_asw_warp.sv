@@ -1060,8 +1060,12 @@ module tb_asw_warp;
       job_view_t job;
       width  = int'($urandom_range(max_width, 8));
       height = int'($urandom_range(max_height, 8));
-      if (wild && j % 2 == 1) zoom_coeff(width, height, random_real(2.5, 4.0), coeff);
-      else if (wild) wild_coeff(coeff);
+      // Zoom jobs take the largest frame, so that some beats are split into lane passes
+      if (wild && j % 2 == 1) begin
+        width  = max_width;
+        height = max_height;
+        zoom_coeff(width, height, random_real(2.5, 4.0), coeff);
+      end else if (wild) wild_coeff(coeff);
       else rotation_coeff(width, height, 5.0, 20.0, coeff);
       job = make_job(
           int'($urandom_range(
