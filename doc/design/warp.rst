@@ -10,13 +10,13 @@ The pipeline is cut into three sections that stall independently. Each section a
 Section     Stages                                          Stalls on
 ==========  ==============================================  ==================================
 front       walk, dot products, normalize, reciprocal,      beat FIFO in front of the vector
-            Px and Py, block coordinates (21 stages)        tag stage (8 entries)
+            Px and Py, block coordinates (23 stages)        tag stage (8 entries)
 middle      vector data stage, interpolation, sample and    tile cache request FIFO (4 entries)
             edge clamp (7 stages)
 back        texel filter (5 stages)                         pixel FIFO (4 entries)
 ==========  ==============================================  ==================================
 
-The vector tag stage sits between the front and middle sections, with a pass FIFO of 256 entries behind it, and the tile cache sits between the middle and back sections. With nothing stalling, the first beat of a strip is issued 39 cycles after the start handshake, reaches the tile cache 32 cycles later and leaves the pixel port about 7 cycles after its tile cache response.
+The vector tag stage sits between the front and middle sections, with a pass FIFO of 256 entries behind it, and the tile cache sits between the middle and back sections. With nothing stalling, the first beat of a strip is issued 39 cycles after the start handshake, reaches the tile cache 34 cycles later and leaves the pixel port about 7 cycles after its tile cache response.
 
 Walk and homography
 ===================
@@ -25,12 +25,12 @@ The walk (``asw_warp_walk``) covers a strip in column blocks of 64 pixels, row b
 
 At a start the control (``asw_warp_ctrl``) takes the strip's first row as the strip index times the strip rows, clamps the row count at the frame bottom and, for a resume, splits t into column block and row by a six-step restoring division. The homography is taken from ``i_ctx_cfg`` on a start with ``resume`` low and written to a per-context snapshot (an ``asw_ram_1p`` of 8 x 288 bits). A resume reloads its own context's snapshot, so a commit that lands while a strip is suspended does not reach it.
 
-The dot products are exact integers and are never multiplied out per pixel. We keep X, Y and D at the top of the current column block, at the start of the current row and at the current beat, and step them by 8·h\ :sub:`c0` from beat to beat, 2·h\ :sub:`c1` from row to row and 128·h\ :sub:`c0` from block to block. The four lanes add 0, 2, 4 and 6 times h\ :sub:`c0`. The start values come from a bit-serial multiply-accumulate over the column block, the first row and the row in the block, 26 cycles in all, which is where most of the 39 cycles of a start go.
+The dot products are exact integers and are never multiplied out per pixel. We keep X, Y and D at the top of the current column block, at the start of the current row and at the current beat, and step them by 8·h\ :sub:`c0` from beat to beat, 2·h\ :sub:`c1` from row to row and 128·h\ :sub:`c0` from block to block. The four lanes add 0, 2, 4 and 6 times h\ :sub:`c0`. A 48-bit sum does not fit a stage, so every sum is kept as three 16-bit parts, and the carry out of each part is held in a register and added into the part above by the next step. One more stage after the lane sums takes the held carries into the parts above them, so X, Y and D leave the homography as plain 48-bit words. The start values come from a bit-serial multiply-accumulate over the column block, the first row and the row in the block, 26 cycles in all, which is where most of the 39 cycles of a start go.
 
 Projection
 ==========
 
-``asw_warp_project`` clamps D, finds its leading one, and shifts D, X and Y by the same exponent in the next stage. A and B are saturated in a third stage and travel as user bits through the four ``asw_recip`` units (one a lane, ``asw_recip_pkg::LATENCY`` stages). The products A·R and B·R are split into four partial products each (16x16, 16x9, 8x16 and 8x9) in one stage, summed with the rounding constant over the next two, and cut to Px and Py. Px and Py fit in 24 bits because the reciprocal never exceeds 2\ :sup:`24`.
+``asw_warp_project`` clamps D, finds its leading one, and shifts D, X and Y by the same exponent in the next stage. A and B are saturated in a third stage and travel as user bits through the four ``asw_recip`` units (one a lane, ``asw_recip_pkg::LATENCY`` stages). The products A·R and B·R are split into six partial products each in one stage, by the three bytes of A and the low 16 and high 9 bits of R, so that none is wider than 8x17 bits. The next stage adds the products of the two low bytes into the 16x16 and 16x9 partial products of A's low half, and the two stages after it sum everything with the rounding constant and cut it to Px and Py. Px and Py fit in 24 bits because the reciprocal never exceeds 2\ :sup:`24`.
 
 Vector cache
 ============
@@ -79,7 +79,7 @@ Payload field         Bits   Meaning
 slot                  94     parameter slot of the strip-run
 ====================  =====  ==============================================
 
-The filter treats every channel as ten bits. The horizontal products (10x9) take one stage, the row sums the next, and the vertical products (18x9) a stage of their own before the rounding and packing in the source format. Each vertical product is kept as two partial products, by the low four and the high five weight bits, and the rounding stage adds the four of a channel with the rounding constant. The weights 256 - ax and 256 - ay are formed a stage ahead of their products.
+The filter treats every channel as ten bits. The horizontal products (10x9) take one stage, the row sums the next, and the vertical products (18x9) a stage of their own before the rounding and packing in the source format. Every product is kept as two partial products, by the low four and the high five weight bits. The row sums add the four horizontal ones of a row, and the rounding stage adds the four vertical ones of a channel with the rounding constant. The weights 256 - ax and 256 - ay are formed a stage ahead of their products.
 
 Stall and drain
 ===============
@@ -105,8 +105,8 @@ tall field                 a 24x640 frame with more block rows than lines, so li
 pinned lines               a vertical zoom that pins every line of a group and stalls the tag stage
 rotation                   random camera rotations to 5 degrees with perspective, both formats, random
                            frame sizes and strip rows, first without and then with backpressure
-wild                       arbitrary coefficients (planes behind the eye, clamped D) and zoom out,
-                           which splits beats into lane passes
+wild                       arbitrary coefficients (planes behind the eye, clamped D) and zoom out on
+                           the phase's largest frame, which splits beats into lane passes
 suspend and resume         a best-effort strip preempted at random and resumed after a strip of another
                            context, with the context's homography register changed while it waits
 stop                       a stop with vector reads in flight, then a new job on the same context
@@ -119,8 +119,8 @@ Backpressure means ready at 80% on the tile cache request, response and pixel po
 ====================================  ==================  ===================  ========================
 Result                                The simulator       Verilator            Measured by
 ====================================  ==================  ===================  ========================
-pixels a clock, throughput phase      3.982               4.000                ``tb_asw_warp``, seed 1
-pixels checked against the reference  125,362             152,635              ``tb_asw_warp``, seed 1
+pixels a clock, throughput phase      3.983               3.994                ``tb_asw_warp``, seed 1
+pixels checked against the reference  142,645             155,219              ``tb_asw_warp``, seed 1
 ====================================  ==================  ===================  ========================
 
 The target for the throughput phase is 4 pixels a clock. The two simulators draw different random sequences from the same seed, so their jobs and counts differ. The full-eye throughput target with 20% backpressure is measured at the top level and not here.
