@@ -31,8 +31,8 @@ module asw_axi_limits_check
     input logic                      i_wr_release_best_effort,
     input logic        [NUM_CTX-1:0] i_rd_ok,
     input logic        [NUM_CTX-1:0] i_wr_ok,
-    input logic        [NUM_CTX-1:0] i_rd_boost_ok,
-    input logic        [NUM_CTX-1:0] i_wr_boost_ok
+    input logic                      i_rd_boost_ok,
+    input logic                      i_wr_boost_ok
 );
 
   typedef logic [RD_COUNT_W:0] count_t;
@@ -165,14 +165,7 @@ module asw_axi_limits_check
   assign read_free  = rd_total_r + rd_done_r < count_t'(MAX_READS);
   assign write_free = wr_total_r + wr_done_r < count_t'(MAX_WRITES);
 
-  always_comb begin
-    boost_ok = 1'b1;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (primed_r) begin
-        boost_ok = boost_ok && i_rd_boost_ok[c] == read_free && i_wr_boost_ok[c] == write_free;
-      end
-    end
-  end
+  assign boost_ok   = !primed_r || (i_rd_boost_ok == read_free && i_wr_boost_ok == write_free);
 
 `ifdef FORMAL
   always @(posedge i_clk) begin
@@ -219,11 +212,9 @@ module asw_axi_limits_check
       wr_grant_best_effort && primed_r && write_cap == write_cap_r |->
       wr_best_effort_r < write_cap);
 
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_boost
-    a_boost :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        primed_r |-> i_rd_boost_ok[c] == read_free && i_wr_boost_ok[c] == write_free);
-  end
+  a_boost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      primed_r |-> i_rd_boost_ok == read_free && i_wr_boost_ok == write_free);
 `endif
 
 endmodule

@@ -53,12 +53,13 @@ module asw_axi_limits_formal
   logic [NUM_CTX-1:0]               ctx_deadline;
   logic [NUM_CTX-1:0]               rd_ok;
   logic [NUM_CTX-1:0]               wr_ok;
-  logic [NUM_CTX-1:0]               rd_boost_ok;
-  logic [NUM_CTX-1:0]               wr_boost_ok;
+  logic                             rd_boost_ok;
+  logic                             wr_boost_ok;
   logic [NUM_CTX-1:0][CREDIT_W-1:0] credit;
   logic [NUM_CTX-1:0]               rd_eligible;
   logic [NUM_CTX-1:0]               wr_eligible;
   logic [NUM_CTX-1:0]               output_eligible;
+  logic [NUM_CTX-1:0]               flow_eligible;
 
   asw_axi_limits u_limits (
       .i_clk                   (i_clk),
@@ -68,6 +69,7 @@ module asw_axi_limits_formal
       .i_be_write_cap          (i_be_write_cap),
       .i_drr_quantum           (24'd0),
       .i_output_boost          (i_output_boost),
+      .i_flow_boost            (i_output_boost),
       .i_ctx_stopped           (i_ctx_stopped),
       .i_rd_grant_valid        (i_rd_grant_valid),
       .i_rd_grant_kind         (i_rd_grant_kind),
@@ -99,7 +101,8 @@ module asw_axi_limits_formal
       .o_credit                (credit),
       .o_rd_eligible           (rd_eligible),
       .o_wr_eligible           (wr_eligible),
-      .o_output_eligible       (output_eligible)
+      .o_output_eligible       (output_eligible),
+      .o_flow_eligible         (flow_eligible)
   );
 
   asw_axi_limits_check u_check (
@@ -192,7 +195,7 @@ module asw_axi_limits_formal
       // any other with the class of its context
       if (i_rd_grant_valid && i_rd_grant_kind != GRANT_DRAIN) begin
         if (i_rd_grant_boosted) begin
-          assume (rd_boost_ok[i_rd_grant_ctx]);
+          assume (rd_boost_ok);
           assume (i_rd_grant_kind == GRANT_DEADLINE);
         end else begin
           assume (rd_ok[i_rd_grant_ctx]);
@@ -202,7 +205,7 @@ module asw_axi_limits_formal
       end
       if (i_wr_grant_valid && i_wr_grant_kind != GRANT_DRAIN) begin
         if (i_wr_grant_boosted) begin
-          assume (wr_boost_ok[i_wr_grant_ctx]);
+          assume (wr_boost_ok);
           assume (i_wr_grant_kind == GRANT_DEADLINE);
         end else begin
           assume (wr_ok[i_wr_grant_ctx]);

@@ -19,7 +19,7 @@ module asw_axi_arb
     input  logic     [  NUM_CTX-1:0]               i_ctx_stopped,
     input  logic     [  NUM_CTX-1:0]               i_ctx_deadline,
     input  logic     [  NUM_CTX-1:0]               i_ctx_ok,
-    input  logic     [  NUM_CTX-1:0]               i_ctx_boost_ok,
+    input  logic                                   i_boost_ok,
     input  logic     [  NUM_CTX-1:0][CREDIT_W-1:0] i_credit,
     input  logic                                   i_enable,
     output logic                                   o_grant_valid,
@@ -59,7 +59,7 @@ module asw_axi_arb
       if (i_head_valid[p]) begin
         drain_request[p] = i_ctx_stopped[i_head[p].ctx];
         deadline_request[p] = !i_ctx_stopped[i_head[p].ctx] &&
-            (i_head_boost[p] ? i_ctx_boost_ok[i_head[p].ctx] :
+            (i_head_boost[p] ? i_boost_ok :
              i_ctx_deadline[i_head[p].ctx] && i_ctx_ok[i_head[p].ctx]);
         best_effort_port[p] = !i_ctx_stopped[i_head[p].ctx] && !i_head_boost[p] &&
             !i_ctx_deadline[i_head[p].ctx] && i_ctx_ok[i_head[p].ctx];
@@ -233,7 +233,7 @@ module asw_axi_arb
 
   a_boosted_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_grant_valid && o_grant.boosted |-> i_ctx_boost_ok[o_grant.req.ctx]);
+      o_grant_valid && o_grant.boosted |-> i_boost_ok);
 
   a_deficit_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_r[pointer_r] > -deficit_t'(512));

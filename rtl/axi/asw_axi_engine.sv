@@ -36,6 +36,7 @@ module asw_axi_engine
     output logic     [       NUM_CTX-1:0]                   o_rd_eligible,
     output logic     [       NUM_CTX-1:0]                   o_wr_eligible,
     output logic     [       NUM_CTX-1:0]                   o_output_eligible,
+    output logic     [       NUM_CTX-1:0]                   o_flow_eligible,
     output logic     [       NUM_CTX-1:0]                   o_ctx_idle,
     output logic     [     NUM_UNITS-1:0][     NUM_CTX-1:0] o_unit_pending,
     output logic                                            o_fault_valid,
@@ -77,10 +78,6 @@ module asw_axi_engine
     input  logic     [               1:0]                   i_rresp,
     input  logic                                            i_rlast
 );
-
-  localparam logic [2:0] AXSIZE_32_BYTES = 3'd5;
-  localparam logic [1:0] AXBURST_INCR = 2'b01;
-  localparam logic [3:0] AXCACHE_MODIFIABLE = 4'b0011;
 
   logic [NUM_CTX-1:0] fault_stop;
   logic [NUM_CTX-1:0] stopped;
@@ -154,8 +151,8 @@ module asw_axi_engine
   logic   [NUM_CTX-1:0]               ctx_deadline;
   logic   [NUM_CTX-1:0]               rd_ok;
   logic   [NUM_CTX-1:0]               wr_ok;
-  logic   [NUM_CTX-1:0]               rd_boost_ok;
-  logic   [NUM_CTX-1:0]               wr_boost_ok;
+  logic                               rd_boost_ok;
+  logic                               wr_boost_ok;
   logic   [NUM_CTX-1:0][CREDIT_W-1:0] credit;
   logic                               rd_grant_valid;
   grant_t                             rd_grant;
@@ -180,6 +177,7 @@ module asw_axi_engine
       .i_be_write_cap          (i_be_write_cap),
       .i_drr_quantum           (i_drr_quantum),
       .i_output_boost          (i_boost[UNIT_WARP]),
+      .i_flow_boost            (i_boost[UNIT_FLOW]),
       .i_ctx_stopped           (stopped),
       .i_rd_grant_valid        (rd_grant_valid),
       .i_rd_grant_kind         (rd_grant.kind),
@@ -211,7 +209,8 @@ module asw_axi_engine
       .o_credit                (credit),
       .o_rd_eligible           (o_rd_eligible),
       .o_wr_eligible           (o_wr_eligible),
-      .o_output_eligible       (o_output_eligible)
+      .o_output_eligible       (o_output_eligible),
+      .o_flow_eligible         (o_flow_eligible)
   );
 
   // Arbiters
@@ -229,7 +228,7 @@ module asw_axi_engine
       .i_ctx_stopped (stopped),
       .i_ctx_deadline(ctx_deadline),
       .i_ctx_ok      (rd_ok),
-      .i_ctx_boost_ok(rd_boost_ok),
+      .i_boost_ok    (rd_boost_ok),
       .i_credit      (credit),
       .i_enable      (rd_enable),
       .o_grant_valid (rd_grant_valid),
@@ -248,7 +247,7 @@ module asw_axi_engine
       .i_ctx_stopped (stopped),
       .i_ctx_deadline(ctx_deadline),
       .i_ctx_ok      (wr_ok),
-      .i_ctx_boost_ok(wr_boost_ok),
+      .i_boost_ok    (wr_boost_ok),
       .i_credit      (credit),
       .i_enable      (wr_enable),
       .o_grant_valid (wr_grant_valid),
@@ -268,8 +267,6 @@ module asw_axi_engine
   logic  wr_drop_valid;
   logic  wr_window_fault;
   addr_t wr_window_addr;
-  logic  ar_ready;
-  logic  aw_ready;
   logic  wq_ready;
 
   asw_axi_issue #(
@@ -312,143 +309,26 @@ module asw_axi_engine
       .o_fault_addr  (wr_window_addr)
   );
 
-  assign rd_issue_ready = ar_ready;
-  assign wr_issue_ready = aw_ready && wq_ready;
-
   logic rd_issue_fire;
   logic wr_issue_fire;
 
   assign rd_issue_fire = rd_issue_valid && rd_issue_ready;
-  assign wr_issue_fire = wr_issue_valid && wr_issue_ready;
 
-  // Address queues
-  address_t ar_entry;
-  address_t aw_entry;
-  address_t ar_head;
-  address_t aw_head;
+  // Read address and responses
+  logic  rd_fault_valid;
+  ctx_t  rd_fault_ctx;
+  addr_t rd_fault_addr;
+  logic  rd_protocol_error;
 
-  assign ar_entry.id   = make_id(rd_request.ctx, rd_request.port);
-  assign ar_entry.addr = {rd_request.line, 5'b00000};
-  assign ar_entry.len  = rd_request.len;
-  assign aw_entry.id   = make_id(wr_request.ctx, wr_request.port);
-  assign aw_entry.addr = {wr_request.line, 5'b00000};
-  assign aw_entry.len  = wr_request.len;
-
-  // Queue occupancy is not needed here
-  /* verilator lint_off PINCONNECTEMPTY */
-  asw_fifo #(
-      .WIDTH($bits(address_t)),
-      .DEPTH(2)
-  ) u_ar_queue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (1'b0),
-      .i_in_valid (rd_issue_valid),
-      .o_in_ready (ar_ready),
-      .i_in_data  (ar_entry),
-      .o_out_valid(o_arvalid),
-      .i_out_ready(i_arready),
-      .o_out_data (ar_head),
-      .o_count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Queue occupancy is not needed here
-  /* verilator lint_off PINCONNECTEMPTY */
-  asw_fifo #(
-      .WIDTH($bits(address_t)),
-      .DEPTH(2)
-  ) u_aw_queue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (1'b0),
-      .i_in_valid (wr_issue_valid && wq_ready),
-      .o_in_ready (aw_ready),
-      .i_in_data  (aw_entry),
-      .o_out_valid(o_awvalid),
-      .i_out_ready(i_awready),
-      .o_out_data (aw_head),
-      .o_count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign o_arid = ar_head.id;
-  assign o_araddr = ar_head.addr;
-  assign o_arlen = AXI_LEN_W'(ar_head.len);
-  assign o_arsize = AXSIZE_32_BYTES;
-  assign o_arburst = AXBURST_INCR;
-  assign o_arcache = AXCACHE_MODIFIABLE;
-  assign o_arprot = '0;
-  assign o_awid = aw_head.id;
-  assign o_awaddr = aw_head.addr;
-  assign o_awlen = AXI_LEN_W'(aw_head.len);
-  assign o_awsize = AXSIZE_32_BYTES;
-  assign o_awburst = AXBURST_INCR;
-  assign o_awcache = AXCACHE_MODIFIABLE;
-  assign o_awprot = '0;
-
-  // Read tracker and responses
-  axi_id_t   rd_lookup_id;
-  logic      rd_lookup_valid;
-  tag_t      rd_lookup_tag;
-  logic      rd_lookup_best_effort;
-  line_t     rd_lookup_line;
-  logic      rd_lookup_last;
-  logic      rd_advance;
-  txn_info_t rd_alloc_info;
-  logic      rd_fault_valid;
-  ctx_t      rd_fault_ctx;
-  addr_t     rd_fault_addr;
-  logic      rd_protocol_error;
-
-  drop_cpl_t rd_drop_cpl;
-
-  assign rd_drop_cpl.port = rd_request.port;
-  assign rd_drop_cpl.ctx = rd_request.ctx;
-  assign rd_drop_cpl.tag = rd_request.tag;
-  assign rd_drop_cpl.status = rd_request.status;
-
-  assign rd_alloc_info.tag = rd_request.tag;
-  assign rd_alloc_info.len = rd_request.len;
-  assign rd_alloc_info.best_effort = rd_request.best_effort;
-  assign rd_alloc_info.line = rd_request.line;
-
-  asw_axi_tracker #(
-      .SLOTS(RD_SLOTS)
-  ) u_rd_tracker (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_alloc_valid       (rd_issue_fire),
-      .i_alloc_id          (ar_entry.id),
-      .i_alloc_info        (rd_alloc_info),
-      .i_lookup_id         (rd_lookup_id),
-      .o_lookup_valid      (rd_lookup_valid),
-      .o_lookup_tag        (rd_lookup_tag),
-      .o_lookup_best_effort(rd_lookup_best_effort),
-      .o_lookup_line       (rd_lookup_line),
-      .o_lookup_last       (rd_lookup_last),
-      .i_advance           (rd_advance)
-  );
-
-  asw_axi_rd_resp u_rd_resp (
+  asw_axi_rd_path u_rd_path (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
-      .i_rvalid             (i_rvalid && i_rst_n),
-      .i_rid                (i_rid),
-      .i_rdata              (i_rdata),
-      .i_rresp              (i_rresp),
-      .i_rlast              (i_rlast),
-      .o_lookup_id          (rd_lookup_id),
-      .i_lookup_valid       (rd_lookup_valid),
-      .i_lookup_tag         (rd_lookup_tag),
-      .i_lookup_best_effort (rd_lookup_best_effort),
-      .i_lookup_line        (rd_lookup_line),
-      .i_lookup_last        (rd_lookup_last),
-      .o_advance            (rd_advance),
-      .i_ctx_stopped        (stopped),
+      .i_issue_valid        (rd_issue_valid),
+      .o_issue_ready        (rd_issue_ready),
       .i_drop_valid         (rd_drop_valid),
       .o_drop_ready         (rd_drop_ready),
-      .i_drop               (rd_drop_cpl),
+      .i_request            (rd_request),
+      .i_ctx_stopped        (stopped),
       .o_cpl_valid          (o_rd_cpl_valid),
       .o_cpl                (o_rd_cpl),
       .o_release_valid      (rd_release_valid),
@@ -457,94 +337,41 @@ module asw_axi_engine
       .o_fault_valid        (rd_fault_valid),
       .o_fault_ctx          (rd_fault_ctx),
       .o_fault_addr         (rd_fault_addr),
-      .o_protocol_error     (rd_protocol_error)
+      .o_protocol_error     (rd_protocol_error),
+      .o_arvalid            (o_arvalid),
+      .i_arready            (i_arready),
+      .o_arid               (o_arid),
+      .o_araddr             (o_araddr),
+      .o_arlen              (o_arlen),
+      .o_arsize             (o_arsize),
+      .o_arburst            (o_arburst),
+      .o_arcache            (o_arcache),
+      .o_arprot             (o_arprot),
+      .i_rvalid             (i_rvalid && i_rst_n),
+      .i_rid                (i_rid),
+      .i_rdata              (i_rdata),
+      .i_rresp              (i_rresp),
+      .i_rlast              (i_rlast)
   );
 
-  // Write data
-  wq_entry_t                      wq_entry;
-  logic      [NUM_WR_STREAMS-1:0] wr_port_busy;
-  logic                           wr_drop_cpl_valid;
-  drop_cpl_t                      wr_drop_cpl;
+  // Write address, data and responses
+  logic  wr_fault_valid;
+  ctx_t  wr_fault_ctx;
+  addr_t wr_fault_addr;
+  logic  wr_protocol_error;
 
-  assign wq_entry.port = wr_request.port;
-  assign wq_entry.send = !wr_drop_valid;
-  assign wq_entry.ctx = wr_request.ctx;
-  assign wq_entry.tag = wr_request.tag;
-  assign wq_entry.len = wr_request.len;
-  assign wq_entry.status = wr_request.status;
-
-  asw_axi_wr_data u_wr_data (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid((wr_issue_valid && aw_ready) || wr_drop_valid),
-      .o_push_ready(wq_ready),
-      .i_push      (wq_entry),
-      .i_beat_valid(i_wr_beat_valid),
-      .o_beat_ready(o_wr_beat_ready),
-      .i_beat      (i_wr_beat),
-      .i_port_busy (wr_port_busy),
-      .o_drop_valid(wr_drop_cpl_valid),
-      .o_drop      (wr_drop_cpl),
-      .o_wvalid    (o_wvalid),
-      .i_wready    (i_wready),
-      .o_wdata     (o_wdata),
-      .o_wstrb     (o_wstrb),
-      .o_wlast     (o_wlast)
-  );
-
-  // Write tracker and responses
-  axi_id_t   wr_lookup_id;
-  logic      wr_lookup_valid;
-  tag_t      wr_lookup_tag;
-  logic      wr_lookup_best_effort;
-  line_t     wr_lookup_line;
-  logic      wr_lookup_last;
-  logic      wr_advance;
-  txn_info_t wr_alloc_info;
-  logic      wr_fault_valid;
-  ctx_t      wr_fault_ctx;
-  addr_t     wr_fault_addr;
-  logic      wr_protocol_error;
-
-  // A write completes with its one response, so its slot is entered with no further beats
-  assign wr_alloc_info.tag = wr_request.tag;
-  assign wr_alloc_info.len = '0;
-  assign wr_alloc_info.best_effort = wr_request.best_effort;
-  assign wr_alloc_info.line = wr_request.line;
-
-  asw_axi_tracker #(
-      .SLOTS(WR_SLOTS)
-  ) u_wr_tracker (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_alloc_valid       (wr_issue_fire),
-      .i_alloc_id          (aw_entry.id),
-      .i_alloc_info        (wr_alloc_info),
-      .i_lookup_id         (wr_lookup_id),
-      .o_lookup_valid      (wr_lookup_valid),
-      .o_lookup_tag        (wr_lookup_tag),
-      .o_lookup_best_effort(wr_lookup_best_effort),
-      .o_lookup_line       (wr_lookup_line),
-      .o_lookup_last       (wr_lookup_last),
-      .i_advance           (wr_advance)
-  );
-
-  asw_axi_wr_resp u_wr_resp (
+  asw_axi_wr_path u_wr_path (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
-      .i_bvalid             (i_bvalid && i_rst_n),
-      .i_bid                (i_bid),
-      .i_bresp              (i_bresp),
-      .o_lookup_id          (wr_lookup_id),
-      .i_lookup_valid       (wr_lookup_valid),
-      .i_lookup_tag         (wr_lookup_tag),
-      .i_lookup_best_effort (wr_lookup_best_effort),
-      .i_lookup_line        (wr_lookup_line),
-      .o_advance            (wr_advance),
+      .i_issue_valid        (wr_issue_valid),
+      .o_issue_ready        (wr_issue_ready),
+      .i_drop_valid         (wr_drop_valid),
+      .o_drop_ready         (wq_ready),
+      .i_request            (wr_request),
       .i_ctx_stopped        (stopped),
-      .o_port_busy          (wr_port_busy),
-      .i_drop_valid         (wr_drop_cpl_valid),
-      .i_drop               (wr_drop_cpl),
+      .i_beat_valid         (i_wr_beat_valid),
+      .o_beat_ready         (o_wr_beat_ready),
+      .i_beat               (i_wr_beat),
       .o_cpl_valid          (o_wr_cpl_valid),
       .o_cpl                (o_wr_cpl),
       .o_release_valid      (wr_release_valid),
@@ -553,8 +380,27 @@ module asw_axi_engine
       .o_fault_valid        (wr_fault_valid),
       .o_fault_ctx          (wr_fault_ctx),
       .o_fault_addr         (wr_fault_addr),
-      .o_protocol_error     (wr_protocol_error)
+      .o_protocol_error     (wr_protocol_error),
+      .o_awvalid            (o_awvalid),
+      .i_awready            (i_awready),
+      .o_awid               (o_awid),
+      .o_awaddr             (o_awaddr),
+      .o_awlen              (o_awlen),
+      .o_awsize             (o_awsize),
+      .o_awburst            (o_awburst),
+      .o_awcache            (o_awcache),
+      .o_awprot             (o_awprot),
+      .o_wvalid             (o_wvalid),
+      .i_wready             (i_wready),
+      .o_wdata              (o_wdata),
+      .o_wstrb              (o_wstrb),
+      .o_wlast              (o_wlast),
+      .i_bvalid             (i_bvalid && i_rst_n),
+      .i_bid                (i_bid),
+      .i_bresp              (i_bresp)
   );
+
+  assign wr_issue_fire = wr_issue_valid && wr_issue_ready;
 
   // Response readies rise in the second cycle after reset
   logic response_ready_r;
@@ -670,9 +516,6 @@ module asw_axi_engine
   assert property (@(posedge i_clk) !i_rst_n |-> !o_arvalid && !o_awvalid && !o_wvalid &&
       !o_rready && !o_bready && o_rd_req_ready == '0 && o_wr_req_ready == '0 &&
       o_wr_beat_ready == '0 && o_rd_cpl_valid == '0 && o_wr_cpl_valid == '0);
-
-  a_write_single_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_advance |-> wr_lookup_last);
 
   // Exactly one completion per accepted request
   logic [NUM_RD_STREAMS-1:0][OPEN_W-1:0] rd_port_open_r;

@@ -18,6 +18,11 @@ package asw_axi_engine_pkg;
   localparam int UNIT_OPEN_W = 8;
   localparam int RD_COUNT_W = 6;
   localparam int WR_COUNT_W = 5;
+
+  // Fixed AXI burst attributes
+  localparam logic [2:0] AXSIZE_32_BYTES = 3'd5;
+  localparam logic [1:0] AXBURST_INCR = 2'b01;
+  localparam logic [3:0] AXCACHE_MODIFIABLE = 4'b0011;
   localparam int WQ_DEPTH = 8;
 
   typedef logic [PORT_W-1:0] port_t;

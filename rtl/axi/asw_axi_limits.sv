@@ -16,6 +16,7 @@ module asw_axi_limits
     input  logic        [        4:0]               i_be_write_cap,
     input  logic        [       23:0]               i_drr_quantum,
     input  logic        [NUM_CTX-1:0]               i_output_boost,
+    input  logic        [NUM_CTX-1:0]               i_flow_boost,
     input  logic        [NUM_CTX-1:0]               i_ctx_stopped,
     // Grants
     input  logic                                    i_rd_grant_valid,
@@ -46,13 +47,14 @@ module asw_axi_limits
     output logic        [NUM_CTX-1:0]               o_ctx_deadline,
     output logic        [NUM_CTX-1:0]               o_rd_ok,
     output logic        [NUM_CTX-1:0]               o_wr_ok,
-    output logic        [NUM_CTX-1:0]               o_rd_boost_ok,
-    output logic        [NUM_CTX-1:0]               o_wr_boost_ok,
+    output logic                                    o_rd_boost_ok,
+    output logic                                    o_wr_boost_ok,
     output logic        [NUM_CTX-1:0][CREDIT_W-1:0] o_credit,
     // Exported
     output logic        [NUM_CTX-1:0]               o_rd_eligible,
     output logic        [NUM_CTX-1:0]               o_wr_eligible,
-    output logic        [NUM_CTX-1:0]               o_output_eligible
+    output logic        [NUM_CTX-1:0]               o_output_eligible,
+    output logic        [NUM_CTX-1:0]               o_flow_eligible
 );
 
   typedef logic [RD_COUNT_W-1:0] rd_count_t;
@@ -358,13 +360,9 @@ module asw_axi_limits
   end
 
   // A boosted request has the global limits as its quotas, which the global test already
-  // covers, and skips the cap and the bucket.
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      o_rd_boost_ok[c] = rd_global_ok;
-      o_wr_boost_ok[c] = wr_global_ok;
-    end
-  end
+  // covers, and skips the cap and the bucket, so one test serves every context
+  assign o_rd_boost_ok = rd_global_ok;
+  assign o_wr_boost_ok = wr_global_ok;
 
   // Eligibility export
   always_ff @(posedge i_clk) begin
@@ -372,11 +370,14 @@ module asw_axi_limits
       o_rd_eligible <= '0;
       o_wr_eligible <= '0;
       o_output_eligible <= '0;
+      o_flow_eligible <= '0;
     end else begin
       o_rd_eligible <= i_ctx_stopped | o_rd_ok;
       o_wr_eligible <= i_ctx_stopped | o_wr_ok;
-      o_output_eligible <= i_ctx_stopped | (i_output_boost & o_wr_boost_ok) |
+      o_output_eligible <= i_ctx_stopped | (i_output_boost & {NUM_CTX{o_wr_boost_ok}}) |
           (~i_output_boost & o_wr_ok);
+      o_flow_eligible <= i_ctx_stopped | (i_flow_boost & {NUM_CTX{o_wr_boost_ok}}) |
+          (~i_flow_boost & o_wr_ok);
     end
   end
 
@@ -397,12 +398,12 @@ module asw_axi_limits
   a_read_grant_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_grant_counted |->
-      (i_rd_grant_boosted ? o_rd_boost_ok[i_rd_grant_ctx] : o_rd_ok[i_rd_grant_ctx]));
+      (i_rd_grant_boosted ? o_rd_boost_ok : o_rd_ok[i_rd_grant_ctx]));
 
   a_write_grant_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_grant_counted |->
-      (i_wr_grant_boosted ? o_wr_boost_ok[i_wr_grant_ctx] : o_wr_ok[i_wr_grant_ctx]));
+      (i_wr_grant_boosted ? o_wr_boost_ok : o_wr_ok[i_wr_grant_ctx]));
 
   a_best_effort_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_best_effort_r <= GLOBAL_READS);

@@ -8,4 +8,6 @@ rtl/axi/asw_axi_wr_data.sv
 rtl/axi/asw_axi_wr_resp.sv
 rtl/axi/asw_axi_fault.sv
 rtl/axi/asw_axi_ctx_count.sv
+rtl/axi/asw_axi_rd_path.sv
+rtl/axi/asw_axi_wr_path.sv
 rtl/axi/asw_axi_engine.sv
