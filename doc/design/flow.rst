@@ -25,7 +25,16 @@ Take level 1 of a 540x540 level 0: the level is 270x270 pixels, so a row has 68 
 
 The sweeps then issue 204 block commands, column by column and sweep by sweep. Each command carries the block's current vector from the row RAM, and the same vector goes into a side FIFO, because the result that comes back carries only the block column and sweep in its payload. A command for block i of sweep s needs the result of block i of sweep s-1 in the row RAM. Results come back in command order, so this holds exactly when fewer than a row's width of commands are in flight, and that is the issue condition. On short rows (the top levels, and the 2-block rows of small frames) the row therefore waits for the gradient unit and solver latency on every sweep. Wide rows keep up to 63 commands in flight, which covers a 200-cycle read latency.
 
-The row is released with ``SEG_DONE`` once its last result has gone to the writer, and completed once every burst of it has been acknowledged. Completions are matched to rows by counting bursts per context, because responses of two contexts carry different IDs and may return in any order. Each released row records how many bursts of its context had been closed by then, and completes when that context's completion count reaches the mark. Records wait in one FIFO of eight, so completions leave in release order. Write errors and discards of the context seen in the meantime make the completion ``SEG_ERROR``.
+The row is released with ``SEG_DONE`` once its last result has gone to the writer, and completed once every burst of it has been acknowledged. Completions are matched to rows by counting bursts per context, because responses of two contexts carry different IDs and may return in any order. Each released row records how many bursts of its context had been closed by then, and completes when that context's completion count reaches the mark. The eight records are kept packed in release order, and each cycle the oldest record whose mark has been reached retires. A context's marks only grow, so its own rows complete in order, while a row of another context is not held up behind a context whose writes are waiting. Write errors and discards of the context seen in the meantime make the completion ``SEG_ERROR``.
+
+Writes
+======
+
+``asw_flow_write`` packs the last sweep's words eight to a beat and cuts a row into bursts at 256-byte boundaries. A burst is requested only once its last beat is queued. The 32-beat RAM is split into two lanes of 16 beats, and each lane holds the beats and requests of one context in closing order. A row or save takes the lane its context already holds, or a free one, and a lane is free again once its last beat has left. The next request of a lane goes to a request register only while the engine's ``flow_eligible`` bit of the lane's context is high, and the two lanes take turns. Accepted requests are noted in an order FIFO, and the beats are read out of their lanes in that order, so the engine sees each burst's beats right after the earlier bursts of the port.
+
+For example, take context 1 in mid-row when its write quota is committed to 0. Its row finishes into lane 0, its save follows it there at the switch, and none of it is presented while the quota is 0. Context 2 then opens its row in lane 1, and its bursts go out as they close. Context 1's restore, whenever it gets the unit back, waits until its writes have been acknowledged. If a third context starts while both lanes are held by contexts that cannot write, its first row waits for a lane, which is the limit of two lanes.
+
+The sweep issues a block of the last sweep only while its row's lane has room for the words in flight and two beats more, so a row never finds its lane full, and a save at the next switch always finds a beat free.
 
 Solver
 ======
@@ -106,7 +115,7 @@ A switch at level 0 therefore costs 233 to 237 cycles, about 4.2% of one full-wi
 Stop and errors
 ===============
 
-When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle. The unit then flushes its command FIFO, takes and drops every result, and waits until the gradient unit is idle, the solver is empty and its own reads have completed, before it takes another start. Bursts that were already closed are still requested and complete as discards, because the engine never issues a request of a stopped context. The held position and saved flag of a stopped context are dropped. Write errors gather per context and are cleared when the context's stop falls, so a discarded save, which belongs to no row, does not fail the first row of the context's next job. ``o_ctx_busy`` is high for a context while the unit has a segment, a read, an unacknowledged write or a gradient command of it, and the core adds it to the command processor's unit-busy input, so a context cannot leave ``STOPPING`` while flow work of it is still on its way. The same bits form the flow unit's draining input of the scheduler, so a best-effort context that leaves reads or writes in the unit after its release keeps its boost while a deadline segment waits for the unit.
+When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle. The unit then flushes its command FIFO, takes and drops every result, and waits until the gradient unit is idle, the solver is empty and its own reads have completed, before it takes another start. Bursts that were already closed are still requested and complete as discards, because the engine never issues a request of a stopped context. Beats of the row's open burst are already queued in the lane, so the writer closes that burst with one beat of strobe 0 and requests it too. Without this the orphan beats would be sent as the first beats of the next burst on the port, which is another context's (``flow_stop_sweep`` covers it). The held position and saved flag of a stopped context are dropped. Write errors gather per context and are cleared when the context's stop falls, so a discarded save, which belongs to no row, does not fail the first row of the context's next job. ``o_ctx_busy`` is high for a context while the unit has a segment, a read, an unacknowledged write, an open row in the writer or a gradient command of it, and the core adds it to the command processor's unit-busy input, so a context cannot leave ``STOPPING`` while flow work of it is still on its way. The same bits form the flow unit's draining input of the scheduler, so a best-effort context that leaves reads or writes in the unit after its release keeps its boost while a deadline segment waits for the unit.
 
 A read completion with an error or discard during the row fetch or the restore releases the segment ``SEG_ERROR``.
 

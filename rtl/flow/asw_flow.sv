@@ -45,14 +45,15 @@ module asw_flow
     input  rd_cpl_t  i_rd_cpl,
 
     // Field and save writes (stream 4)
-    output logic     o_wr_req_valid,
-    input  logic     i_wr_req_ready,
-    output mem_req_t o_wr_req,
-    output logic     o_wr_beat_valid,
-    input  logic     i_wr_beat_ready,
-    output wr_beat_t o_wr_beat,
-    input  logic     i_wr_cpl_valid,
-    input  wr_cpl_t  i_wr_cpl,
+    output logic                   o_wr_req_valid,
+    input  logic                   i_wr_req_ready,
+    output mem_req_t               o_wr_req,
+    output logic                   o_wr_beat_valid,
+    input  logic                   i_wr_beat_ready,
+    output wr_beat_t               o_wr_beat,
+    input  logic                   i_wr_cpl_valid,
+    input  wr_cpl_t                i_wr_cpl,
+    input  logic     [NUM_CTX-1:0] i_wr_eligible,
 
     output logic [NUM_CTX-1:0] o_ctx_busy
 );
@@ -94,6 +95,8 @@ module asw_flow
   addr_t                            save_addr;
   beat_t                            save_beat;
   logic                             cmd_in_ready;
+  logic                             write_row_ready;
+  logic                             save_room;
 
   // Row geometry
   level_dim_t                       level_width;
@@ -367,6 +370,7 @@ module asw_flow
   logic                                  write_cpl_error;
   logic                                  write_idle;
   logic [NUM_CTX-1:0]                    write_pending;
+  logic [NUM_CTX-1:0]                    write_busy;
 
   asw_flow_write #(
       .BEAT_DEPTH(BEAT_DEPTH)
@@ -374,15 +378,19 @@ module asw_flow
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_row_open     (row_cmd_push),
+      .o_row_ready    (write_row_ready),
       .i_row_ctx      (seg_ctx),
       .i_row_base     (out_base),
       .i_row_words    (row_blocks),
       .i_word_valid   (word_valid),
       .i_word         (word),
+      .i_row_abort    (stop_drain),
       .i_save_valid   (save_valid),
+      .o_save_room    (save_room),
       .i_save_ctx     (save_ctx),
       .i_save_addr    (save_addr),
       .i_save_beat    (save_beat),
+      .i_wr_eligible  (i_wr_eligible),
       .o_wr_req_valid (o_wr_req_valid),
       .i_wr_req_ready (i_wr_req_ready),
       .o_wr_req       (o_wr_req),
@@ -398,7 +406,8 @@ module asw_flow
       .o_cpl_ctx      (write_cpl_ctx),
       .o_cpl_error    (write_cpl_error),
       .o_idle         (write_idle),
-      .o_ctx_busy     (write_pending)
+      .o_ctx_pending  (write_pending),
+      .o_ctx_busy     (write_busy)
   );
 
   // Segment control, save and restore
@@ -435,6 +444,7 @@ module asw_flow
       .o_drain_done     (drain_done),
       .o_busy           (segment_busy),
       .i_cmd_ready      (cmd_in_ready),
+      .i_write_ready    (write_row_ready),
       .i_sweep_done     (sweep_done),
       .i_pipeline_empty (pipeline_empty),
       .i_issue_empty    (issue_empty),
@@ -449,7 +459,7 @@ module asw_flow
       .o_save_ctx       (save_ctx),
       .o_save_addr      (save_addr),
       .o_save_beat      (save_beat),
-      .i_save_room      (beat_free != '0),
+      .i_save_room      (save_room),
       .i_closed         (closed),
       .i_completed      (completed),
       .i_write_pending  (write_pending),
@@ -481,7 +491,7 @@ module asw_flow
     end
   end
 
-  assign o_ctx_busy = field_ctx_busy | write_pending
+  assign o_ctx_busy = field_ctx_busy | write_busy
       | ((segment_busy || !pipeline_empty || !i_grad_idle) ? NUM_CTX'(1) << seg_ctx : '0);
 
   logic unused;

@@ -47,6 +47,7 @@ module asw_flow_segment
     output logic o_drain_done,
     output logic o_busy,
     input  logic i_cmd_ready,
+    input  logic i_write_ready,
     input  logic i_sweep_done,
     input  logic i_pipeline_empty,
     input  logic i_issue_empty,
@@ -172,37 +173,77 @@ module asw_flow_segment
   assign load_done = state_r == S_LOAD && state_nxt != S_LOAD;
   assign o_restore = state_r == S_LOAD && state_nxt == S_RESTORE_WAIT;
 
-  // Segment records waiting for their writes
-  logic                                      record_push;
-  record_t                                   record_in;
-  logic                                      record_in_ready;
-  logic                                      record_valid;
-  record_t                                   record_head;
-  logic                                      record_pop;
-  logic         [$clog2(RECORD_DEPTH+1)-1:0] record_count;
-  burst_count_t                              record_left;
-  logic         [               NUM_CTX-1:0] write_error_r;
+  // Segment records waiting for their writes. The records stay packed from
+  // entry 0 in release order, and we retire the oldest one whose writes are all
+  // acknowledged. Marks only grow within a context, so each context's records
+  // retire in order, while a context whose writes are held back by the AXI
+  // engine does not delay the completions of others.
+  localparam int RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
+  localparam int RECORD_INDEX_W = $clog2(RECORD_DEPTH);
+
+  logic                              record_push;
+  record_t                           record_in;
+  record_t      [  RECORD_DEPTH-1:0] record_r;
+  logic         [  RECORD_DEPTH-1:0] record_valid_r;
+  logic         [  RECORD_DEPTH-1:0] record_ready;
+  burst_count_t [  RECORD_DEPTH-1:0] record_left;
+  record_t                           record_head;
+  logic                              record_pop;
+  logic         [RECORD_INDEX_W-1:0] pop_index;
+  logic         [RECORD_COUNT_W-1:0] record_count;
+  logic         [       NUM_CTX-1:0] write_error_r;
 
   assign record_push = state_r == S_RELEASE;
   assign record_in   = '{ctx: seg_ctx_r, index: seg_index_r, mark: i_closed[seg_ctx_r]};
-  assign record_left = record_head.mark - i_completed[record_head.ctx];
-  assign record_pop  = record_valid && (record_left == '0 || record_left[BURST_COUNT_W-1]);
 
-  asw_fifo #(
-      .WIDTH($bits(record_t)),
-      .DEPTH(RECORD_DEPTH)
-  ) u_records (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (1'b0),
-      .i_in_valid (record_push),
-      .o_in_ready (record_in_ready),
-      .i_in_data  (record_in),
-      .o_out_valid(record_valid),
-      .i_out_ready(record_pop),
-      .o_out_data (record_head),
-      .o_count    (record_count)
-  );
+  always_comb begin
+    pop_index = '0;
+    record_count = '0;
+    for (int r = RECORD_DEPTH - 1; r >= 0; r--) begin
+      record_left[r] = record_r[r].mark - i_completed[record_r[r].ctx];
+      record_ready[r] = record_valid_r[r]
+          && (record_left[r] == '0 || record_left[r][BURST_COUNT_W-1]);
+      if (record_ready[r]) pop_index = RECORD_INDEX_W'(r);
+    end
+    for (int r = 0; r < RECORD_DEPTH; r++) begin
+      record_count = record_count + RECORD_COUNT_W'(record_valid_r[r]);
+    end
+  end
+
+  assign record_pop  = record_ready != '0;
+  assign record_head = record_r[pop_index];
+
+  always_ff @(posedge i_clk) begin
+    logic                      shift;
+    logic [RECORD_COUNT_W-1:0] push_slot;
+    push_slot = record_count - RECORD_COUNT_W'(record_pop);
+    if (!i_rst_n) begin
+      record_valid_r <= '0;
+    end else begin
+      for (int r = 0; r < RECORD_DEPTH; r++) begin
+        shift = record_pop && RECORD_INDEX_W'(r) >= pop_index;
+        if (record_push && RECORD_COUNT_W'(r) == push_slot) begin
+          record_valid_r[r] <= 1'b1;
+        end else if (shift) begin
+          record_valid_r[r] <= (r < RECORD_DEPTH - 1) ? record_valid_r[(r+1)%RECORD_DEPTH] : 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic                      shift;
+    logic [RECORD_COUNT_W-1:0] push_slot;
+    push_slot = record_count - RECORD_COUNT_W'(record_pop);
+    for (int r = 0; r < RECORD_DEPTH; r++) begin
+      shift = record_pop && RECORD_INDEX_W'(r) >= pop_index;
+      if (record_push && RECORD_COUNT_W'(r) == push_slot) begin
+        record_r[r] <= record_in;
+      end else if (shift && r < RECORD_DEPTH - 1) begin
+        record_r[r] <= record_r[(r+1)%RECORD_DEPTH];
+      end
+    end
+  end
 
   // Write errors gather per context until that context's next record
   // completes. A completion in the cycle of the pop belongs to the next one.
@@ -305,7 +346,8 @@ module asw_flow_segment
         if (geometry_done) state_nxt = S_ROW;
       end
       S_ROW: begin
-        if (i_cmd_ready) begin
+        // The write block must have a lane for this context before the row opens
+        if (i_cmd_ready && i_write_ready) begin
           state_nxt = (level_r != job_r.top_level && row_r == '0) ? S_LEVEL_WAIT : S_FILL;
         end
       end
@@ -420,7 +462,7 @@ module asw_flow_segment
   assign o_threshold = threshold_r;
   assign o_level = level_r;
   assign o_row = row_r;
-  assign o_row_open = state_r == S_ROW && i_cmd_ready;
+  assign o_row_open = state_r == S_ROW && i_cmd_ready && i_write_ready;
   assign o_field_fetch = (o_row_open && (level_r == job_r.top_level || row_r != '0))
       || (state_r == S_LEVEL_WAIT && state_nxt == S_FILL);
   assign o_fill = state_r == S_FILL;
@@ -437,11 +479,16 @@ module asw_flow_segment
   assign o_start_ready = state_r == S_IDLE && 32'(record_count) < RECORD_DEPTH - 1 && i_rst_n;
 
   logic unused;
-  assign unused = ^{record_in_ready, i_start.resume, i_start.resume_point, i_restore_beat};
+  assign unused = ^{record_head.mark, i_start.resume, i_start.resume_point, i_restore_beat};
 
 `ifndef SYNTHESIS
   a_record_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_push |-> record_in_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_push |-> 32'(record_count) < RECORD_DEPTH || record_pop);
+
+  a_records_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (record_valid_r & (record_valid_r + 1'b1)) == '0);
 
   a_release_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid);

@@ -59,6 +59,7 @@ module tb_asw_flow_path;
   logic                           wr_cpl_valid;
   wr_cpl_t                        wr_cpl;
   logic          [   NUM_CTX-1:0] ctx_busy;
+  logic          [   NUM_CTX-1:0] write_blocked;
 
   asw_flow u_flow (
       .i_clk              (clk),
@@ -94,6 +95,7 @@ module tb_asw_flow_path;
       .o_wr_beat          (wr_beat),
       .i_wr_cpl_valid     (wr_cpl_valid),
       .i_wr_cpl           (wr_cpl),
+      .i_wr_eligible      (~write_blocked | stop),
       .o_ctx_busy         (ctx_busy)
   );
 
@@ -274,6 +276,11 @@ module tb_asw_flow_path;
 
   write_t writes[$];
   write_t done_writes[$];
+  longint blocked_since[NUM_CTX];
+  int other_writes;
+  int pads;
+
+  always @(posedge clk) if (rst_n && u_flow.u_write.pad_push) pads++;
   longint write_last_due;
   int save_writes;
   int save_requests;
@@ -320,6 +327,10 @@ module tb_asw_flow_path;
       wr_cpl_valid <= 1'b0;
     end else begin
       if (wr_req_valid && wr_req_ready) begin
+        if (write_blocked[wr_req.ctx] && !stop[wr_req.ctx]
+            && cycle > blocked_since[wr_req.ctx] + 20)
+          fail($sformatf("write of context %0d while it is not eligible", wr_req.ctx));
+        if (wr_req.ctx != ctx_t'(job_ctx[0]) && write_blocked[job_ctx[0]]) other_writes++;
         for (int job = 0; job < JOBS; job++) begin
           if (wr_req.addr == ADDR_W'(save_base[job])) save_requests++;
         end
@@ -550,6 +561,10 @@ module tb_asw_flow_path;
     latency_fixed = 4;
     write_latency_extra = 0;
     write_stall = 1'b0;
+    write_blocked = '0;
+    other_writes = 0;
+    pads = 0;
+    foreach (blocked_since[c]) blocked_since[c] = 0;
     j_fills = 0;
     i_reads = 0;
     error_reads = 1'b0;
@@ -670,6 +685,51 @@ module tb_asw_flow_path;
         for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
         for (int job = 0; job < 2; job++) wait_completions(job_ctx[job], job_segments[job]);
         check_job(0);
+      end
+      "leave_blocked": begin
+        // The first job's context loses write eligibility in mid-row and leaves
+        // the unit with its writes held. The second job must run to its end on
+        // the unit meanwhile, and the first resumes once it may write again.
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        fork
+          run_segment(job_ctx[0], 3, SEG_DONE);
+          begin
+            do @(negedge clk); while (!(start_valid && start_ready));
+            do @(negedge clk); while (reads[2].size() == 0);
+            write_blocked[job_ctx[0]] = 1'b1;
+            blocked_since[job_ctx[0]] = cycle;
+          end
+        join
+        for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
+        check_finished(1);
+        if (!ctx_busy[job_ctx[0]]) fail("the first job's writes were no longer held");
+        if (other_writes == 0) fail("no write of the second job while the first was held");
+        $display("%0d writes of the second job while the first job's writes were held",
+                 other_writes);
+        write_blocked[job_ctx[0]] = 1'b0;
+        for (int s = 4; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        check_finished(0);
+      end
+      "stop_sweep": begin
+        // Stop the first job's context in the last sweep of its last row, once
+        // beats of an open burst are queued, then run the second job on the unit
+        int last;
+        last = job_segments[0] - 1;
+        for (int s = 0; s < last; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        fork
+          run_segment(job_ctx[0], last, SEG_STOPPED);
+          begin
+            do @(negedge clk); while (u_flow.u_write.burst_beats_r == '0);
+            stop_context(job_ctx[0]);
+          end
+        join
+        reset_context(job_ctx[0]);
+        if (pads == 0) fail("the stop found no open burst to close");
+        for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
+        check_finished(1);
+        clear_job(0);
+        for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        check_finished(0);
       end
       "reset": begin
         // Block reset in mid-traffic, then a start in the first cycle after it
