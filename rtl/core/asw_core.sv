@@ -121,6 +121,7 @@ module asw_core
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] boost;
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] unit_pending;
   logic          [       NUM_CTX-1:0]                   output_eligible;
+  logic          [       NUM_CTX-1:0]                   flow_eligible;
   logic          [       NUM_CTX-1:0]                   unit_busy;
   logic          [       NUM_CTX-1:0]                   flow_ctx_busy;
   logic          [       NUM_CTX-1:0]                   scat_ctx_pending;
@@ -267,6 +268,7 @@ module asw_core
       .o_rd_eligible    (rd_eligible),
       .o_wr_eligible    (wr_eligible),
       .o_output_eligible(output_eligible),
+      .o_flow_eligible  (flow_eligible),
       .o_ctx_idle       (ctx_idle),
       .o_unit_pending   (unit_pending),
       .o_fault_valid    (fault_valid),
@@ -442,158 +444,41 @@ module asw_core
   assign complete_valid[UNIT_WARP] = strip_complete_valid || stream_complete_valid;
   assign complete[UNIT_WARP] = strip_complete_valid ? strip_complete : stream_complete;
 
-  // Pyramid builder
-  if (HAS_PYRAMID && HAS_FLOW_PATH) begin : g_pyramid
-    asw_pyr u_pyr (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_start_valid   (start_valid[UNIT_PYR]),
-        .o_start_ready   (start_ready[UNIT_PYR]),
-        .i_start         (start[UNIT_PYR]),
-        .i_preempt       (preempt[UNIT_PYR]),
-        .o_release_valid (release_valid[UNIT_PYR]),
-        .o_release       (release_info[UNIT_PYR]),
-        .o_complete_valid(complete_valid[UNIT_PYR]),
-        .o_complete      (complete[UNIT_PYR]),
-        .i_pyramid_job   (pyramid_job),
-        .i_stop          (ctx_stop),
-        .o_rd_req_valid  (rd_req_valid[RS_PYRAMID]),
-        .i_rd_req_ready  (rd_req_ready[RS_PYRAMID]),
-        .o_rd_req        (rd_req[RS_PYRAMID]),
-        .i_rd_cpl_valid  (rd_cpl_valid[RS_PYRAMID]),
-        .i_rd_cpl        (rd_cpl[RS_PYRAMID]),
-        .o_wr_req_valid  (wr_req_valid[WS_PYRAMID]),
-        .i_wr_req_ready  (wr_req_ready[WS_PYRAMID]),
-        .o_wr_req        (wr_req[WS_PYRAMID]),
-        .o_wr_beat_valid (wr_beat_valid[WS_PYRAMID]),
-        .i_wr_beat_ready (wr_beat_ready[WS_PYRAMID]),
-        .o_wr_beat       (wr_beat[WS_PYRAMID]),
-        .i_wr_cpl_valid  (wr_cpl_valid[WS_PYRAMID]),
-        .i_wr_cpl        (wr_cpl[WS_PYRAMID])
-    );
-  end else begin : g_no_pyramid
-    assign start_ready[UNIT_PYR] = 1'b0;
-    assign release_valid[UNIT_PYR] = 1'b0;
-    assign release_info[UNIT_PYR] = '0;
-    assign complete_valid[UNIT_PYR] = 1'b0;
-    assign complete[UNIT_PYR] = '0;
-    assign rd_req_valid[RS_PYRAMID] = 1'b0;
-    assign rd_req[RS_PYRAMID] = '0;
-    assign wr_req_valid[WS_PYRAMID] = 1'b0;
-    assign wr_req[WS_PYRAMID] = '0;
-    assign wr_beat_valid[WS_PYRAMID] = 1'b0;
-    assign wr_beat[WS_PYRAMID] = '0;
-
-    logic unused_pyramid;
-    assign unused_pyramid = ^{pyramid_job,
-                              start_valid[UNIT_PYR],
-                              start[UNIT_PYR],
-                              preempt[UNIT_PYR],
-                              rd_req_ready[RS_PYRAMID],
-                              rd_cpl_valid[RS_PYRAMID],
-                              rd_cpl[RS_PYRAMID],
-                              wr_req_ready[WS_PYRAMID],
-                              wr_beat_ready[WS_PYRAMID],
-                              wr_cpl_valid[WS_PYRAMID],
-                              wr_cpl[WS_PYRAMID]};
-  end
-
-  // Gradient unit and flow solver
-  if (HAS_FLOW && HAS_FLOW_PATH) begin : g_flow
-    logic                       grad_cmd_valid;
-    logic                       grad_cmd_ready;
-    asw_flow_pkg::grad_cmd_t    grad_cmd;
-    logic                       grad_result_valid;
-    logic                       grad_result_ready;
-    asw_flow_pkg::grad_result_t grad_result;
-    logic                       grad_idle;
-
-    asw_flow u_flow (
-        .i_clk              (i_clk),
-        .i_rst_n            (i_rst_n),
-        .i_start_valid      (start_valid[UNIT_FLOW]),
-        .o_start_ready      (start_ready[UNIT_FLOW]),
-        .i_start            (start[UNIT_FLOW]),
-        .i_preempt          (preempt[UNIT_FLOW]),
-        .o_release_valid    (release_valid[UNIT_FLOW]),
-        .o_release          (release_info[UNIT_FLOW]),
-        .o_complete_valid   (complete_valid[UNIT_FLOW]),
-        .o_complete         (complete[UNIT_FLOW]),
-        .i_flow_job         (flow_job),
-        .i_ctx_cfg          (ctx_cfg),
-        .i_stop             (ctx_stop),
-        .o_grad_cmd_valid   (grad_cmd_valid),
-        .i_grad_cmd_ready   (grad_cmd_ready),
-        .o_grad_cmd         (grad_cmd),
-        .i_grad_result_valid(grad_result_valid),
-        .o_grad_result_ready(grad_result_ready),
-        .i_grad_result      (grad_result),
-        .i_grad_idle        (grad_idle),
-        .o_rd_req_valid     (rd_req_valid[RS_FLOW_FIELD]),
-        .i_rd_req_ready     (rd_req_ready[RS_FLOW_FIELD]),
-        .o_rd_req           (rd_req[RS_FLOW_FIELD]),
-        .i_rd_cpl_valid     (rd_cpl_valid[RS_FLOW_FIELD]),
-        .i_rd_cpl           (rd_cpl[RS_FLOW_FIELD]),
-        .o_wr_req_valid     (wr_req_valid[WS_FLOW]),
-        .i_wr_req_ready     (wr_req_ready[WS_FLOW]),
-        .o_wr_req           (wr_req[WS_FLOW]),
-        .o_wr_beat_valid    (wr_beat_valid[WS_FLOW]),
-        .i_wr_beat_ready    (wr_beat_ready[WS_FLOW]),
-        .o_wr_beat          (wr_beat[WS_FLOW]),
-        .i_wr_cpl_valid     (wr_cpl_valid[WS_FLOW]),
-        .i_wr_cpl           (wr_cpl[WS_FLOW]),
-        .o_ctx_busy         (flow_ctx_busy)
-    );
-
-    asw_grad u_grad (
-        .i_clk               (i_clk),
-        .i_rst_n             (i_rst_n),
-        .i_cmd_valid         (grad_cmd_valid),
-        .o_cmd_ready         (grad_cmd_ready),
-        .i_cmd               (grad_cmd),
-        .o_result_valid      (grad_result_valid),
-        .i_result_ready      (grad_result_ready),
-        .o_result            (grad_result),
-        .i_stop              (ctx_stop),
-        .o_idle              (grad_idle),
-        .o_irow_rd_req_valid (rd_req_valid[RS_FLOW_I]),
-        .i_irow_rd_req_ready (rd_req_ready[RS_FLOW_I]),
-        .o_irow_rd_req       (rd_req[RS_FLOW_I]),
-        .i_irow_rd_cpl_valid (rd_cpl_valid[RS_FLOW_I]),
-        .i_irow_rd_cpl       (rd_cpl[RS_FLOW_I]),
-        .o_jtile_rd_req_valid(rd_req_valid[RS_FLOW_J]),
-        .i_jtile_rd_req_ready(rd_req_ready[RS_FLOW_J]),
-        .o_jtile_rd_req      (rd_req[RS_FLOW_J]),
-        .i_jtile_rd_cpl_valid(rd_cpl_valid[RS_FLOW_J]),
-        .i_jtile_rd_cpl      (rd_cpl[RS_FLOW_J])
-    );
-  end else begin : g_no_flow
-    assign start_ready[UNIT_FLOW] = 1'b0;
-    assign release_valid[UNIT_FLOW] = 1'b0;
-    assign release_info[UNIT_FLOW] = '0;
-    assign complete_valid[UNIT_FLOW] = 1'b0;
-    assign complete[UNIT_FLOW] = '0;
-    assign rd_req_valid[RS_FLOW_FIELD:RS_FLOW_I] = '0;
-    assign rd_req[RS_FLOW_FIELD:RS_FLOW_I] = '0;
-    assign wr_req_valid[WS_FLOW] = 1'b0;
-    assign wr_req[WS_FLOW] = '0;
-    assign wr_beat_valid[WS_FLOW] = 1'b0;
-    assign wr_beat[WS_FLOW] = '0;
-    assign flow_ctx_busy = '0;
-
-    logic unused_flow;
-    assign unused_flow = ^{flow_job,
-                           start_valid[UNIT_FLOW],
-                           start[UNIT_FLOW],
-                           preempt[UNIT_FLOW],
-                           rd_req_ready[RS_FLOW_FIELD:RS_FLOW_I],
-                           rd_cpl_valid[RS_FLOW_FIELD:RS_FLOW_I],
-                           rd_cpl[RS_FLOW_FIELD:RS_FLOW_I],
-                           wr_req_ready[WS_FLOW],
-                           wr_beat_ready[WS_FLOW],
-                           wr_cpl_valid[WS_FLOW],
-                           wr_cpl[WS_FLOW]};
-  end
+  // Pyramid builder, gradient unit and flow solver
+  asw_core_flow_path #(
+      .PYRAMID(HAS_PYRAMID && HAS_FLOW_PATH),
+      .FLOW   (HAS_FLOW && HAS_FLOW_PATH)
+  ) u_flow_path (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start_valid     (start_valid[UNIT_FLOW:UNIT_PYR]),
+      .o_start_ready     (start_ready[UNIT_FLOW:UNIT_PYR]),
+      .i_start           (start[UNIT_FLOW:UNIT_PYR]),
+      .i_preempt         (preempt[UNIT_FLOW:UNIT_PYR]),
+      .o_release_valid   (release_valid[UNIT_FLOW:UNIT_PYR]),
+      .o_release         (release_info[UNIT_FLOW:UNIT_PYR]),
+      .o_complete_valid  (complete_valid[UNIT_FLOW:UNIT_PYR]),
+      .o_complete        (complete[UNIT_FLOW:UNIT_PYR]),
+      .i_pyramid_job     (pyramid_job),
+      .i_flow_job        (flow_job),
+      .i_ctx_cfg         (ctx_cfg),
+      .i_stop            (ctx_stop),
+      .i_flow_wr_eligible(flow_eligible),
+      .o_flow_ctx_busy   (flow_ctx_busy),
+      .o_rd_req_valid    (rd_req_valid[RS_FLOW_FIELD:RS_PYRAMID]),
+      .i_rd_req_ready    (rd_req_ready[RS_FLOW_FIELD:RS_PYRAMID]),
+      .o_rd_req          (rd_req[RS_FLOW_FIELD:RS_PYRAMID]),
+      .i_rd_cpl_valid    (rd_cpl_valid[RS_FLOW_FIELD:RS_PYRAMID]),
+      .i_rd_cpl          (rd_cpl[RS_FLOW_FIELD:RS_PYRAMID]),
+      .o_wr_req_valid    (wr_req_valid[WS_FLOW:WS_PYRAMID]),
+      .i_wr_req_ready    (wr_req_ready[WS_FLOW:WS_PYRAMID]),
+      .o_wr_req          (wr_req[WS_FLOW:WS_PYRAMID]),
+      .o_wr_beat_valid   (wr_beat_valid[WS_FLOW:WS_PYRAMID]),
+      .i_wr_beat_ready   (wr_beat_ready[WS_FLOW:WS_PYRAMID]),
+      .o_wr_beat         (wr_beat[WS_FLOW:WS_PYRAMID]),
+      .i_wr_cpl_valid    (wr_cpl_valid[WS_FLOW:WS_PYRAMID]),
+      .i_wr_cpl          (wr_cpl[WS_FLOW:WS_PYRAMID])
+  );
 
   // Vector scatter
   asw_scat u_scat (
