@@ -105,12 +105,12 @@ A switch costs the drain of the pipeline (nothing at a row boundary), the save b
 ====================================================  ==================  ==================
 Level-0 row of 270 blocks, 200-cycle latency          continued           after a switch
 ====================================================  ==================  ==================
-cycles from start to release                          5,582 to 5,594      5,819 to 5,827
+cycles from start to release                          5,579 to 5,583      5,819 to 5,828
 J pair fills                                          29                  30
 I row bursts                                          14                  63
 ====================================================  ==================  ==================
 
-A switch at level 0 therefore costs 233 to 237 cycles, about 4.2% of one full-width level-0 row. The best-effort quantum keeps this under 5% when it holds at least 4,740 cycles of flow work. In bytes, the reload of the I rows adds about 12 KiB of reads to the first row after a switch, and a quantum charged in bytes must allow for it.
+A switch at level 0 therefore costs 240 to 245 cycles, about 4.4% of one full-width level-0 row. The best-effort quantum keeps this under 5% when it holds at least 4,900 cycles of flow work. In bytes, the reload of the I rows adds about 12 KiB of reads to the first row after a switch, and a quantum charged in bytes must allow for it.
 
 Stop and errors
 ===============
