@@ -2,8 +2,9 @@
 //
 // The command processor and register block feed jobs to the scheduler, which
 // starts segments on the units. Every unit reaches memory through the AXI
-// engine. Units that this build does not carry yet have their ports tied off
-// here and their job types are refused by the command processor.
+// engine. Units that this build does not carry have their ports tied off
+// (the flow path's in asw_core_flow_path) and their job types are refused by
+// the command processor.
 module asw_core
   import asw_pkg::*;
   import asw_axi_pkg::*;
