@@ -710,6 +710,39 @@ module tb_asw_flow_path;
         for (int s = 4; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
         check_finished(0);
       end
+      "lanes_held": begin
+        // Both write lanes hold a context that may not write: the first job's
+        // from mid-row, the second job's from its first row. A third job's
+        // first row must wait until one of them may write again.
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        fork
+          run_segment(job_ctx[0], 3, SEG_DONE);
+          begin
+            do @(negedge clk); while (!(start_valid && start_ready));
+            do @(negedge clk); while (reads[2].size() == 0);
+            write_blocked[job_ctx[0]] = 1'b1;
+            blocked_since[job_ctx[0]] = cycle;
+          end
+        join
+        write_blocked[job_ctx[1]] = 1'b1;
+        blocked_since[job_ctx[1]] = cycle;
+        run_segment(job_ctx[1], 0, SEG_DONE);
+        fork
+          run_segment(job_ctx[3], 0, SEG_DONE);
+          begin
+            repeat (3000) @(negedge clk);
+            if (release_seen) fail("the third job's row ran with both lanes held");
+            write_blocked[job_ctx[1]] = 1'b0;
+          end
+        join
+        for (int s = 1; s < job_segments[3]; s++) run_segment(job_ctx[3], s, SEG_DONE);
+        for (int s = 1; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
+        write_blocked[job_ctx[0]] = 1'b0;
+        for (int s = 4; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        check_finished(0);
+        check_finished(1);
+        check_finished(3);
+      end
       "stop_sweep": begin
         // Stop the first job's context in the last sweep of its last row, once
         // beats of an open burst are queued, then run the second job on the unit
