@@ -503,6 +503,21 @@ module tb_asw_flow_path;
     released[ctx].delete();
   endtask
 
+  // Rows 0 to 3 of a job, whose context loses write eligibility in row 3 once
+  // its field reads are on their way, so the row ends with its writes held
+  task automatic leave_held(int job);
+    for (int s = 0; s < 3; s++) run_segment(job_ctx[job], s, SEG_DONE);
+    fork
+      run_segment(job_ctx[job], 3, SEG_DONE);
+      begin
+        do @(negedge clk); while (!(start_valid && start_ready));
+        do @(negedge clk); while (reads[2].size() == 0);
+        write_blocked[job_ctx[job]] = 1'b1;
+        blocked_since[job_ctx[job]] = cycle;
+      end
+    join
+  endtask
+
   // Segments of two jobs in turns of two rows, from the given next segments
   task automatic alternate(int job_a, int next_a, int job_b, int next_b);
     while (next_a < job_segments[job_a] || next_b < job_segments[job_b]) begin
@@ -690,16 +705,7 @@ module tb_asw_flow_path;
         // The first job's context loses write eligibility in mid-row and leaves
         // the unit with its writes held. The second job must run to its end on
         // the unit meanwhile, and the first resumes once it may write again.
-        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
-        fork
-          run_segment(job_ctx[0], 3, SEG_DONE);
-          begin
-            do @(negedge clk); while (!(start_valid && start_ready));
-            do @(negedge clk); while (reads[2].size() == 0);
-            write_blocked[job_ctx[0]] = 1'b1;
-            blocked_since[job_ctx[0]] = cycle;
-          end
-        join
+        leave_held(0);
         for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
         check_finished(1);
         if (!ctx_busy[job_ctx[0]]) fail("the first job's writes were no longer held");
@@ -714,16 +720,7 @@ module tb_asw_flow_path;
         // Both write lanes hold a context that may not write: the first job's
         // from mid-row, the second job's from its first row. A third job's
         // first row must wait until one of them may write again.
-        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
-        fork
-          run_segment(job_ctx[0], 3, SEG_DONE);
-          begin
-            do @(negedge clk); while (!(start_valid && start_ready));
-            do @(negedge clk); while (reads[2].size() == 0);
-            write_blocked[job_ctx[0]] = 1'b1;
-            blocked_since[job_ctx[0]] = cycle;
-          end
-        join
+        leave_held(0);
         write_blocked[job_ctx[1]] = 1'b1;
         blocked_since[job_ctx[1]] = cycle;
         run_segment(job_ctx[1], 0, SEG_DONE);
