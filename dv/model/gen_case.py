@@ -158,6 +158,10 @@ class Context:
         else:
             self.fence_addr = allocator.take(256 + self.out_span)
             self.out_base = self.fence_addr + 256
+        # The fence word can sit in any 32-bit lane of its beat, with canaries in the others
+        self.fence_lane = params.get("fence_lane")
+        if self.fence_lane is not None:
+            self.fence_addr += 4 * self.fence_lane
         self.allocator = allocator
 
         # Content
@@ -172,6 +176,8 @@ class Context:
         self.untouched = False
         self.malform = params.get("malform")
         self.expected_cache: dict[tuple, np.ndarray] = {}
+        # Jobs placed in the ring by memory.txt, the rest are written by the program
+        self.ring_jobs: int | None = None
 
     def default_windows(self) -> list[model.Window]:
         if self.exact_windows:
@@ -185,7 +191,7 @@ class Context:
             model.Window(self.ring_base, self.ring_base + max(256, (1 << self.ring_log2) * 128) - 1, True, False),
             model.Window(self.src_base, self.src_base + len(self.src_words) * 4 - 1, True, False),
             model.Window(self.field_base, self.field_base + self.field_span - 1, True, False),
-            model.Window(self.fence_addr, self.out_base + self.out_span - 1, False, True),
+            model.Window(self.fence_addr & ~0xFF, self.out_base + self.out_span - 1, False, True),
         ]
 
     def job(self, homography=None, first_row: int = 0, rows: int | None = None, deadline: int | None = None,
@@ -255,7 +261,8 @@ class Context:
         return np.uint32(HOLE_CANARY) | (np.uint32(self.ctx) << 20) | (index & 0xFFFFF)
 
     def add_memory(self, memory: model.MemoryImage):
-        memory.add(self.ring_base, model.ring_words([run.job.words() for run in self.runs], self.ring_log2))
+        ring_runs = self.runs if self.ring_jobs is None else self.runs[:self.ring_jobs]
+        memory.add(self.ring_base, model.ring_words([run.job.words() for run in ring_runs], self.ring_log2))
         memory.add(self.src_base, self.src_words)
         memory.add(self.field_base, model.field_words(self.field, self.field_pitch))
         out = model.linear_words(self.initial_output(), self.out_pitch, self.pad_canary())
@@ -263,6 +270,13 @@ class Context:
             start = (self.hole - self.out_base) // 4
             out[start:start + 64] = self.hole_canary()
         memory.add(self.out_base, out)
+        if self.fence_lane is not None:
+            memory.add(self.fence_addr & ~31, self.fence_beat_canary())
+
+    def fence_beat_canary(self) -> np.ndarray:
+        words = np.uint32(PAD_CANARY) | np.uint32(0xF0000 | self.ctx << 8) | np.arange(8, dtype=np.uint32)
+        words[self.fence_lane] = 0
+        return words
 
     def hole_canary(self) -> np.ndarray:
         return np.arange(64, dtype=np.uint32) | np.uint32(HOLE_CANARY)
@@ -275,6 +289,12 @@ class Context:
     def add_expected(self, expect: model.MemoryImage, fence_value: int | None):
         """Expected output and fence word; fence_value None leaves the fence word unchecked."""
         expect.add(self.out_base, model.linear_words(self.output(), self.out_pitch, self.pad_canary()))
+        if self.fence_lane is not None:
+            canary = self.fence_beat_canary()
+            if self.fence_lane > 0:
+                expect.add(self.fence_addr & ~31, canary[:self.fence_lane])
+            if self.fence_lane < 7:
+                expect.add(self.fence_addr + 4, canary[self.fence_lane + 1:])
         if fence_value is not None:
             expect.add(self.fence_addr, [fence_value])
 
@@ -356,10 +376,18 @@ class Case(ScatterScenarios):
     # Scenario bodies
 
     def scenario_run(self):
-        """Every context runs its job once."""
+        """Every context runs its job once, optionally under best-effort caps that the memory
+        model checks on the contexts' sum."""
         for context in self.contexts:
             context.job()
         prologue(self.program, self.variant, self.irq_mask())
+        cap = self.params.get("be_cap")
+        if cap:
+            assert not any(context.deadline_class for context in self.contexts), "a boost escapes the cap"
+            self.program.comment(f"best-effort caps of {cap[0]} reads and {cap[1]} writes")
+            self.program.write(model.REG_BE_CAP, cap[0] | (cap[1] << 16))
+            mask = sum(1 << context.ctx for context in self.contexts)
+            self.config_extra.append(f"shared_cap {mask:x} {cap[0]} {cap[1]}")
         start(self.program, self.contexts)
         finish(self.program, self.contexts, {c.ctx: 1 for c in self.contexts}, self.budget())
         for context in self.contexts:
@@ -465,12 +493,40 @@ class Case(ScatterScenarios):
         self.expect.add(hole, victim.hole_canary())
 
     def scenario_error_response(self):
+        """An error response on one 256-byte block of the victim's source tiles, output rows or
+        ring, or a ring that no window covers."""
         spec = self.params["error"]
         victim = self.context(spec["ctx"])
-        tile_x, tile_y = spec["tile"]
-        tile = victim.src_base + tile_y * victim.src_pitch + tile_x * 256
-        self.config_extra.append(f"error_region {tile:x} {tile + 255:x} rd")
-        self.faulting_run(victim, model.FAULT_RESP_RD, tile)
+        surface = spec.get("surface", "source")
+        response = spec.get("response", "slverr")
+        for ctx in self.params.get("exokay", []):
+            # EXOKAY on every source and output burst of a context that must complete as with OKAY
+            context = self.context(ctx)
+            self.config_extra.append(f"error_region {context.src_base:x} "
+                                     f"{context.src_base + len(context.src_words) * 4 - 1:x} rd exokay")
+            self.config_extra.append(f"error_region {context.out_base:x} "
+                                     f"{context.out_base + context.out_span - 1:x} wr exokay")
+        if surface == "source":
+            tile_x, tile_y = spec["tile"]
+            block = victim.src_base + tile_y * victim.src_pitch + tile_x * 256
+            self.config_extra.append(f"error_region {block:x} {block + 255:x} rd {response}")
+            self.faulting_run(victim, model.FAULT_RESP_RD, block)
+        elif surface == "output":
+            column, row = spec["block"]
+            assert (column + 1) * 64 <= victim.width and row < victim.height
+            block = victim.out_base + row * victim.out_pitch + column * 256
+            self.config_extra.append(f"error_region {block:x} {block + 255:x} wr {response}")
+            self.faulting_run(victim, model.FAULT_RESP_WR, block)
+        elif surface == "ring":
+            self.config_extra.append(f"error_region {victim.ring_base:x} {victim.ring_base + 127:x} rd {response}")
+            self.faulting_run(victim, model.FAULT_RESP_RD, victim.ring_base)
+            self.program.read(ctx_reg(victim.ctx, model.CTX_RING_HEAD), 0)
+        elif surface == "ring_window":
+            victim.windows = victim.windows[1:]
+            self.faulting_run(victim, model.FAULT_WINDOW_RD, victim.ring_base)
+            self.program.read(ctx_reg(victim.ctx, model.CTX_RING_HEAD), 0)
+        else:
+            raise ValueError(f"unknown error surface {surface}")
 
     def scenario_abort(self):
         """ABORT while the tile fills are in flight, then a context reset and a clean re-run."""
@@ -1129,6 +1185,172 @@ class Case(ScatterScenarios):
             context.add_expected(self.expect, len(context.runs))
             self.strip_checked.add(context.ctx)
         self.max_cycles = 4 * budget
+
+    def scenario_time_wrap(self):
+        """Eye frames run while the time base crosses 2^64, beside a best-effort flood. The
+        early job is due after the wrap and completes before it, so it is on time. The late
+        job's first strip is due before the wrap and completes after it, so it is late."""
+        params = self.params
+        program = self.program
+        eyes = [c for c in self.contexts if c.params.get("role") == "eye"]
+        flood = [c for c in self.contexts if c.params.get("role") == "flood"]
+        early = next(c for c in self.contexts if c.params.get("role") == "early")
+        late = next(c for c in self.contexts if c.params.get("role") == "late")
+        frames = params["eyes"]["frames"]
+        plan = self.eye_plan(eyes, flood)
+        budget = self.budget()
+        for context in flood:
+            for _ in range(context.params.get("jobs", 1)):
+                context.job()
+
+        # i_time is time_start plus the cycle, and crosses 2^64 between two eye strips of the wrap frame
+        begin = program.cycle + params.get("settle", 2000)
+        frames_begin = begin + params["early_room"]
+        wrap_cycle = (frames_begin + params["wrap_frame"] * plan["period"] + plan["lead"]
+                      + 2 * plan["interval"] - plan["interval"] // 4)
+        time_start = (1 << 64) - wrap_cycle
+        self.config_extra.append(f"time_start {time_start:x}")
+
+        def time_of(cycle: int) -> int:
+            return (time_start + cycle) & model.TIME_MASK
+
+        late.event_enable = model.EVENT_MISS
+        prologue(program, self.variant, 1 << late.ctx)
+        for context in self.contexts:
+            model.program_context(program, context.setup())
+        program.comment("best-effort doorbells")
+        for context in flood:
+            model.program_doorbell(program, context.ctx, len(context.runs))
+
+        program.wait_until(begin)
+        program.comment(f"early job due {params['early_after']} cycles after the wrap at cycle {wrap_cycle}")
+        early.job(deadline=time_of(wrap_cycle + params["early_after"]), interval=FAR_INTERVAL)
+        model.program_doorbell(program, early.ctx, 1)
+        program.wait_until(frames_begin - 100)
+        program.comment("the early job completed before the wrap")
+        program.read(ctx_reg(early.ctx, model.CTX_FENCE), 1)
+        program.read(ctx_reg(early.ctx, model.CTX_MISS_COUNT), 0)
+
+        for frame in range(frames):
+            start_cycle = frames_begin + frame * plan["period"]
+            program.wait_until(start_cycle)
+            program.comment(f"eye frame {frame}, strips due from time {time_of(start_cycle + plan['lead']):x}")
+            for index, eye in enumerate(eyes):
+                eye.job(deadline=time_of(program.cycle + plan["lead"] + index * plan["strip"]),
+                        interval=plan["interval"])
+                model.program_doorbell(program, eye.ctx, frame + 1)
+            program.wait_until(start_cycle + plan["check"])
+            program.comment(f"eye frame {frame} complete, no strip late")
+            for eye in eyes:
+                program.read(ctx_reg(eye.ctx, model.CTX_FENCE), frame + 1)
+                program.read(ctx_reg(eye.ctx, model.CTX_MISS_COUNT), 0)
+                program.frame(eye.ctx)
+            for context in flood:
+                program.report(f"{self.name}_frame{frame}_ctx{context.ctx}_fence", ctx_reg(context.ctx, model.CTX_FENCE))
+        assert program.cycle > wrap_cycle
+
+        program.comment(f"late job, due {params['late_before']} cycles before the wrap, rung after it")
+        late.job(deadline=time_of(wrap_cycle - params["late_before"]), interval=FAR_INTERVAL)
+        assert late.runs[0].job.strips == 2
+        model.program_doorbell(program, late.ctx, 1)
+        program.comment("the late strip's miss raises the interrupt")
+        program.wait_irq(budget)
+        program.read(model.REG_IRQ_STATUS, 1 << late.ctx, 0x3FF)
+        program.read(ctx_reg(late.ctx, model.CTX_MISS_COUNT), 1)
+        program.write(ctx_reg(late.ctx, model.CTX_EVENT), model.EVENT_MISS)
+        program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
+
+        program.comment("completion")
+        for context in flood + [late]:
+            model.program_wait_fence(program, context.ctx, len(context.runs), budget)
+        model.program_wait_idle(program, budget)
+        for context in self.contexts:
+            # The late job's MISS event was cleared after its interrupt
+            misses = 1 if context is late else 0
+            program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), misses)
+            program.read(ctx_reg(context.ctx, model.CTX_EVENT), 0, model.EVENT_MISS | model.EVENT_FAULT)
+            program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+            context.add_expected(self.expect, len(context.runs))
+        self.strip_checked.update(eye.ctx for eye in eyes)
+        self.max_cycles = frames_begin + frames * plan["period"] + 3 * budget
+
+    def scenario_ring_wrap(self):
+        """Jobs of one context over consecutive row bands, rung in batches that carry the ring
+        index past its end. The program writes the later descriptors into the ring once the
+        entries are free, and the last doorbell gives a tail above the ring size."""
+        program = self.program
+        context = self.contexts[0]
+        entries = 1 << context.ring_log2
+        batches = self.params["batches"]
+        rows = context.height // sum(batches)
+        for index in range(sum(batches)):
+            context.job(first_row=index * rows, rows=rows)
+        context.ring_jobs = batches[0]
+        budget = self.budget()
+
+        prologue(program, self.variant)
+        model.program_context(program, context.setup())
+        pause = self.params.get("pause", 0)
+        if pause:
+            program.comment("global enable clear: the doorbell fetches nothing until it is set again")
+            program.write(model.REG_CONTROL, 0)
+        done = 0
+        for number, batch in enumerate(batches):
+            assert batch < entries
+            program.comment(f"batch {number}: ring entries {done % entries} to {(done + batch - 1) % entries}")
+            if number > 0:
+                for index in range(done, done + batch):
+                    entry = context.ring_base + (index % entries) * model.DESC_BYTES
+                    for offset, word in enumerate(context.runs[index].job.words()):
+                        program.mem_write(entry + 4 * offset, word)
+            done += batch
+            last = number == len(batches) - 1
+            tail = done % entries + (entries if last else 0)
+            model.program_doorbell(program, context.ctx, tail)
+            if pause and number == 0:
+                program.wait(pause)
+                program.read(ctx_reg(context.ctx, model.CTX_RING_HEAD), 0)
+                program.read(ctx_reg(context.ctx, model.CTX_STATUS), model.STATE_RUN, 0x103)
+                program.read(ctx_reg(context.ctx, model.CTX_FENCE), 0)
+                program.write(model.REG_CONTROL, 1)
+            model.program_wait_fence(program, context.ctx, done, budget)
+            program.read(ctx_reg(context.ctx, model.CTX_RING_HEAD), done % entries)
+        finish(program, [context], {context.ctx: done}, budget)
+        context.add_expected(self.expect, done)
+        self.strip_checked.add(context.ctx)
+        self.max_cycles = 3 * budget
+
+    def scenario_protocol(self):
+        """B responses for IDs with no write outstanding, first with the interrupt masked and
+        then enabled, while every context runs its job, which must not notice them."""
+        program = self.program
+        for context in self.contexts:
+            context.job()
+        stray = self.params["stray_id"]
+        assert all(context.ctx != stray >> 3 for context in self.contexts)
+        budget = self.budget()
+        prologue(program, self.variant)
+        start(program, self.contexts)
+        program.wait(self.params.get("first_after", 500))
+        program.comment(f"B response for ID {stray:02x} with the interrupt masked")
+        program.stray_b(stray)
+        program.wait(20)
+        program.read(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL, model.IRQ_AXI_PROTOCOL)
+        program.write(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL)
+        program.read(model.REG_IRQ_STATUS, 0, model.IRQ_AXI_PROTOCOL)
+        program.comment("the same with the interrupt enabled")
+        program.write(model.REG_IRQ_ENABLE, model.IRQ_AXI_PROTOCOL)
+        program.wait(self.params.get("second_after", 1000))
+        program.stray_b(stray)
+        program.wait_irq(200)
+        program.read(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL, model.IRQ_AXI_PROTOCOL)
+        program.write(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL)
+        program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
+        finish(program, self.contexts, {c.ctx: 1 for c in self.contexts}, budget)
+        for context in self.contexts:
+            context.add_expected(self.expect, 1)
+            self.strip_checked.add(context.ctx)
+        self.max_cycles = 3 * budget
 
     # Output
 

@@ -66,7 +66,9 @@ module asw_axi_mem #(
   localparam int MAX_MESSAGES = 200;
   localparam int LINE_W = ADDR_W - 5;
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_EXOKAY = 2'b01;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [LINE_W-1:0] line_t;
@@ -122,6 +124,7 @@ module asw_axi_mem #(
   addr_t region_hi[MAX_ERROR_REGIONS];
   bit region_read[MAX_ERROR_REGIONS];
   bit region_write[MAX_ERROR_REGIONS];
+  logic [1:0] region_resp[MAX_ERROR_REGIONS];
   int num_regions = 0;
 
   addr_t order_lo[MAX_ORDER_REGIONS];
@@ -139,6 +142,11 @@ module asw_axi_mem #(
   int quota_read[NUM_CTX] = '{default: READ_LIMIT};
   int quota_write[NUM_CTX] = '{default: WRITE_LIMIT};
 
+  // Shared limit of the contexts in cap_mask, checked only when a case names them
+  logic [NUM_CTX-1:0] cap_mask = '0;
+  int cap_read = READ_LIMIT;
+  int cap_write = WRITE_LIMIT;
+
   // Counters that testbenches read
   int error_count = 0;
   int expected_error_count = 0;
@@ -155,6 +163,10 @@ module asw_axi_mem #(
   int unsigned next_seq = 0;
   int unsigned r_seq = 0;
   int unsigned b_seq = 0;
+
+  // B responses for IDs with no write outstanding, sent ahead of the real ones
+  localparam int unsigned STRAY_SEQ = 32'hFFFF_FFFF;
+  logic [ID_W-1:0] stray_b_ids[$];
 
   // Handshake stability trackers
   bit aw_hold = 1'b0;
@@ -197,7 +209,7 @@ module asw_axi_mem #(
   endtask
 
   task automatic add_error_region(input addr_t lo, input addr_t hi, input bit on_read,
-                                  input bit on_write);
+                                  input bit on_write, input logic [1:0] resp = RESP_SLVERR);
     if (num_regions == MAX_ERROR_REGIONS) begin
       report("more error regions than the model holds");
       return;
@@ -206,6 +218,7 @@ module asw_axi_mem #(
     region_hi[num_regions] = hi;
     region_read[num_regions] = on_read;
     region_write[num_regions] = on_write;
+    region_resp[num_regions] = resp;
     num_regions++;
   endtask
 
@@ -275,6 +288,7 @@ module asw_axi_mem #(
   task automatic apply_config(input string line, output bit known);
     string key;
     string text;
+    string kind;
     int count;
     int a;
     int b;
@@ -318,12 +332,18 @@ module asw_axi_mem #(
         else set_raw_hazard(a != 0);
       end
       "error_region": begin
-        if ($sscanf(
-                line, "%s %h %h %s", key, lo, hi, text
-            ) != 4 || !(text == "rd" || text == "wr" || text == "rw")) begin
+        // An optional fifth field picks the response, SLVERR by default
+        kind  = "slverr";
+        count = count_fields(line);
+        if (!(count inside {4, 5}) || $sscanf(
+                line, "%s %h %h %s %s", key, lo, hi, text, kind
+            ) != count || !(text inside {"rd", "wr", "rw"}) ||
+                !(kind inside {"slverr", "decerr", "exokay"})) begin
           report({"bad config line: ", line});
         end else begin
-          add_error_region(lo, hi, text != "wr", text != "rd");
+          add_error_region(
+              lo, hi, text != "wr", text != "rd",
+              kind == "decerr" ? RESP_DECERR : kind == "exokay" ? RESP_EXOKAY : RESP_SLVERR);
         end
       end
       "order_region": begin
@@ -347,6 +367,16 @@ module asw_axi_mem #(
           report({"bad config line: ", line});
         end else begin
           set_quota(a, b, c);
+        end
+      end
+      "shared_cap": begin
+        count = $sscanf(line, "%s %h %d %d", key, a, b, c);
+        if (count != 4 || count_fields(line) != 4 || a <= 0 || a >= (1 << NUM_CTX)) begin
+          report({"bad config line: ", line});
+        end else begin
+          cap_mask  = NUM_CTX'(a);
+          cap_read  = b;
+          cap_write = c;
         end
       end
       default: known = 1'b0;
@@ -529,12 +559,14 @@ module asw_axi_mem #(
     return addr + ((addr_t'(len) + addr_t'(1)) << 5) - addr_t'(1);
   endfunction
 
-  function automatic bit touches_region(input addr_t lo, input addr_t hi, input bit is_write);
+  // Response of the first region that a burst touches, OKAY outside every region
+  function automatic logic [1:0] region_response(input addr_t lo, input addr_t hi,
+                                                 input bit is_write);
     for (int r = 0; r < num_regions; r++) begin
       if ((is_write ? region_write[r] : region_read[r]) && lo <= region_hi[r] && hi >= region_lo[r])
-        return 1'b1;
+        return region_resp[r];
     end
-    return 1'b0;
+    return RESP_OKAY;
   endfunction
 
   task automatic check_request(input bit is_write, input logic [ID_W-1:0] id, input addr_t addr,
@@ -546,6 +578,7 @@ module asw_axi_mem #(
     addr_t last = burst_end(addr, len);
     bit covered = 1'b0;
     int stream = int'(id[2:0]);
+    int shared = shared_count(cap_mask, is_write) + 1;
 
     if (burst != 2'b01)
       report($sformatf("%s id %h addr %h: burst %0d, not INCR", kind, id, addr, burst));
@@ -587,6 +620,14 @@ module asw_axi_mem #(
 
     // Quotas, counted with this request
     if (is_write) begin
+      if (cap_mask[ctx] && shared > cap_write) begin
+        report($sformatf(
+               "write id %h: %0d writes of the capped contexts outstanding, cap %0d",
+               id,
+               shared,
+               cap_write
+               ));
+      end
       if (ctx_writes[ctx] + 1 > quota_write[ctx]) begin
         report($sformatf(
                "write id %h: context %0d has %0d writes outstanding, quota %0d",
@@ -602,6 +643,14 @@ module asw_axi_mem #(
                ));
       end
     end else begin
+      if (cap_mask[ctx] && shared > cap_read) begin
+        report($sformatf(
+               "read id %h: %0d reads of the capped contexts outstanding, cap %0d",
+               id,
+               shared,
+               cap_read
+               ));
+      end
       if (ctx_reads[ctx] + 1 > quota_read[ctx]) begin
         report($sformatf(
                "read id %h: context %0d has %0d reads outstanding, quota %0d",
@@ -617,6 +666,12 @@ module asw_axi_mem #(
       end
     end
   endtask
+
+  function automatic int shared_count(input logic [NUM_CTX-1:0] mask, input bit is_write);
+    int total = 0;
+    for (int c = 0; c < NUM_CTX; c++) if (mask[c]) total += is_write ? ctx_writes[c] : ctx_reads[c];
+    return total;
+  endfunction
 
   // A read that touches an order region must not overtake an earlier write to the same bytes
   // whose B response has not been sent yet
@@ -681,11 +736,11 @@ module asw_axi_mem #(
     txn.id = i_arid;
     txn.addr = i_araddr;
     txn.len = (i_arlen > 8'd7) ? 8'd7 : i_arlen;
-    txn.resp = touches_region(i_araddr, last, 1'b0) ? RESP_SLVERR : RESP_OKAY;
+    txn.resp = region_response(i_araddr, last, 1'b0);
     txn.due = cycle + 64'(pick_latency());
     txn.seq = next_seq++;
     for (int beat = 0; beat < BEATS; beat++) begin
-      if (txn.resp == RESP_OKAY && beat <= int'(txn.len))
+      if (!txn.resp[1] && beat <= int'(txn.len))
         txn.data[beat] = line_value(i_araddr + addr_t'(beat * BEAT_BYTES));
     end
     reads.push_back(txn);
@@ -700,8 +755,7 @@ module asw_axi_mem #(
     txn.id = i_awid;
     txn.addr = i_awaddr;
     txn.len = (i_awlen > 8'd7) ? 8'd7 : i_awlen;
-    txn.resp = touches_region(i_awaddr, burst_end(i_awaddr, i_awlen), 1'b1) ? RESP_SLVERR :
-        RESP_OKAY;
+    txn.resp = region_response(i_awaddr, burst_end(i_awaddr, i_awlen), 1'b1);
     txn.seq = next_seq++;
     writes.push_back(txn);
     ctx_writes[i_awid[5:3]]++;
@@ -738,7 +792,7 @@ module asw_axi_mem #(
       if (writes[target].beats == writes[target].len + 1) begin
         writes[target].data_done = 1'b1;
         writes[target].due = cycle + 64'(pick_latency());
-        if (!raw_hazard && writes[target].resp == RESP_OKAY) commit_write(target);
+        if (!raw_hazard && !writes[target].resp[1]) commit_write(target);
       end
     end
   endtask
@@ -804,9 +858,25 @@ module asw_axi_mem #(
     return index >= 0 && reads[index].sent != 0;
   endfunction
 
+  function automatic bit write_outstanding(input logic [ID_W-1:0] id);
+    foreach (writes[i]) if (writes[i].id == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic send_stray_b(input logic [ID_W-1:0] id);
+    stray_b_ids.push_back(id);
+  endtask
+
   task automatic choose_write_response();
     int candidates[$];
     int index;
+    if (stray_b_ids.size() > 0) begin
+      b_seq = STRAY_SEQ;
+      o_bvalid <= 1'b1;
+      o_bid <= stray_b_ids.pop_front();
+      o_bresp <= RESP_OKAY;
+      return;
+    end
     for (int i = 0; i < writes.size(); i++) if (write_eligible(i)) candidates.push_back(i);
     if (candidates.size() == 0) begin
       o_bvalid <= 1'b0;
@@ -824,6 +894,7 @@ module asw_axi_mem #(
     reads.delete();
     writes.delete();
     write_beats.delete();
+    stray_b_ids.delete();
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_reads[c]  = 0;
       ctx_writes[c] = 0;
@@ -917,7 +988,7 @@ module asw_axi_mem #(
     if (o_bvalid && i_bready) begin
       index = find_write(b_seq);
       if (index >= 0) begin
-        if (raw_hazard && writes[index].resp == RESP_OKAY) commit_write(index);
+        if (raw_hazard && !writes[index].resp[1]) commit_write(index);
         ctx_writes[writes[index].id[5:3]]--;
         writes.delete(index);
       end
