@@ -105,7 +105,7 @@ A switch costs the drain of the pipeline (nothing at a row boundary), the save b
 ====================================================  ==================  ==================
 Level-0 row of 270 blocks, 200-cycle latency          continued           after a switch
 ====================================================  ==================  ==================
-cycles from start to release                          5,579 to 5,594      5,834
+cycles from start to release                          5,576 to 5,594      5,826 to 5,834
 J pair fills                                          29                  30
 I row bursts                                          14                  63
 ====================================================  ==================  ==================
