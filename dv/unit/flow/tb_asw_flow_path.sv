@@ -59,6 +59,7 @@ module tb_asw_flow_path;
   logic                           wr_cpl_valid;
   wr_cpl_t                        wr_cpl;
   logic          [   NUM_CTX-1:0] ctx_busy;
+  logic          [   NUM_CTX-1:0] write_blocked;
 
   asw_flow u_flow (
       .i_clk              (clk),
@@ -94,6 +95,7 @@ module tb_asw_flow_path;
       .o_wr_beat          (wr_beat),
       .i_wr_cpl_valid     (wr_cpl_valid),
       .i_wr_cpl           (wr_cpl),
+      .i_wr_eligible      (~write_blocked | stop),
       .o_ctx_busy         (ctx_busy)
   );
 
@@ -316,6 +318,20 @@ module tb_asw_flow_path;
     u_mem.store = store;
   end
 
+  // Writes of a context whose eligibility is low, and empty beats that close a stopped row
+  longint blocked_since[NUM_CTX];
+  int other_writes;
+  int pads;
+
+  always @(posedge clk) begin
+    if (rst_n && wr_req_valid && wr_req_ready) begin
+      if (write_blocked[wr_req.ctx] && !stop[wr_req.ctx] && cycle > blocked_since[wr_req.ctx] + 20)
+        fail($sformatf("write of context %0d while it is not eligible", wr_req.ctx));
+      if (wr_req.ctx != ctx_t'(job_ctx[0]) && write_blocked[job_ctx[0]]) other_writes++;
+    end
+    if (rst_n && u_flow.u_write.pad_push) pads++;
+  end
+
   // Segment bookkeeping
   seg_index_t released[NUM_CTX][$];
   int completions[NUM_CTX];
@@ -431,6 +447,21 @@ module tb_asw_flow_path;
     released[ctx].delete();
   endtask
 
+  // Rows 0 to 3 of a job, whose context loses write eligibility in row 3 once
+  // its field reads are on their way, so the row ends with its writes held
+  task automatic leave_held(int job);
+    for (int s = 0; s < 3; s++) run_segment(job_ctx[job], s, SEG_DONE);
+    fork
+      run_segment(job_ctx[job], 3, SEG_DONE);
+      begin
+        do @(negedge clk); while (!(start_valid && start_ready));
+        do @(negedge clk); while (u_mem.reads[2].size() == 0);
+        write_blocked[job_ctx[job]] = 1'b1;
+        blocked_since[job_ctx[job]] = cycle;
+      end
+    join
+  endtask
+
   // Segments of two jobs in turns of two rows, from the given next segments
   task automatic alternate(int job_a, int next_a, int job_b, int next_b);
     while (next_a < job_segments[job_a] || next_b < job_segments[job_b]) begin
@@ -489,6 +520,10 @@ module tb_asw_flow_path;
     latency_fixed = 4;
     write_latency_extra = 0;
     write_stall = 1'b0;
+    write_blocked = '0;
+    other_writes = 0;
+    pads = 0;
+    foreach (blocked_since[c]) blocked_since[c] = 0;
     j_fills = 0;
     i_reads = 0;
     error_reads = 1'b0;
@@ -606,6 +641,66 @@ module tb_asw_flow_path;
         for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
         for (int job = 0; job < 2; job++) wait_completions(job_ctx[job], job_segments[job]);
         check_job(0);
+      end
+      "leave_blocked": begin
+        // The first job's context loses write eligibility in mid-row and leaves
+        // the unit with its writes held. The second job must run to its end on
+        // the unit meanwhile, and the first resumes once it may write again.
+        leave_held(0);
+        for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
+        check_finished(1);
+        if (!ctx_busy[job_ctx[0]]) fail("the first job's writes were no longer held");
+        if (other_writes == 0) fail("no write of the second job while the first was held");
+        $display("%0d writes of the second job while the first job's writes were held",
+                 other_writes);
+        write_blocked[job_ctx[0]] = 1'b0;
+        for (int s = 4; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        check_finished(0);
+      end
+      "lanes_held": begin
+        // Both write lanes hold a context that may not write: the first job's
+        // from mid-row, the second job's from its first row. A third job's
+        // first row must wait until one of them may write again.
+        leave_held(0);
+        write_blocked[job_ctx[1]] = 1'b1;
+        blocked_since[job_ctx[1]] = cycle;
+        run_segment(job_ctx[1], 0, SEG_DONE);
+        fork
+          run_segment(job_ctx[3], 0, SEG_DONE);
+          begin
+            repeat (3000) @(negedge clk);
+            if (release_seen) fail("the third job's row ran with both lanes held");
+            write_blocked[job_ctx[1]] = 1'b0;
+          end
+        join
+        for (int s = 1; s < job_segments[3]; s++) run_segment(job_ctx[3], s, SEG_DONE);
+        for (int s = 1; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
+        write_blocked[job_ctx[0]] = 1'b0;
+        for (int s = 4; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        check_finished(0);
+        check_finished(1);
+        check_finished(3);
+      end
+      "stop_sweep": begin
+        // Stop the first job's context in the last sweep of its last row, once
+        // beats of an open burst are queued, then run the second job on the unit
+        int last;
+        last = job_segments[0] - 1;
+        for (int s = 0; s < last; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        fork
+          run_segment(job_ctx[0], last, SEG_STOPPED);
+          begin
+            do @(negedge clk); while (u_flow.u_write.burst_beats_r == '0);
+            stop_context(job_ctx[0]);
+          end
+        join
+        reset_context(job_ctx[0]);
+        if (pads == 0) fail("the stop found no open burst to close");
+        for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
+        check_finished(1);
+        clear_job(0);
+        for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        check_finished(0);
       end
       "reset": begin
         // Block reset in mid-traffic, then a start in the first cycle after it
