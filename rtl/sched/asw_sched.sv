@@ -43,32 +43,37 @@ module asw_sched
 
   localparam int UNIT_W = 2;
 
-  // Class and round-robin quanta per context. The flow unit has its own
-  // quantum, because its context switch costs thousands of cycles.
-  logic     [NUM_CTX-1:0]       deadline_class;
-  logic     [NUM_CTX-1:0][23:0] product_low_r;
-  logic     [NUM_CTX-1:0][15:0] product_high_r;
-  logic     [NUM_CTX-1:0][23:0] flow_product_low_r;
-  logic     [NUM_CTX-1:0][15:0] flow_product_high_r;
-  quantum_t [NUM_CTX-1:0]       quantum_r;
-  quantum_t [NUM_CTX-1:0]       flow_quantum_r;
+  // Class, weight and round-robin quanta per context. The flow unit has its
+  // own quantum, because its context switch costs thousands of cycles.
+  localparam int QUANTA = 2;
+  localparam int QUANTUM_DRR = 0;
+  localparam int QUANTUM_FLOW = 1;
+
+  logic     [NUM_CTX-1:0]                    deadline_class;
+  weight_t  [NUM_CTX-1:0]                    weight;
+  logic     [ QUANTA-1:0][       23:0]       quantum_base;
+  logic     [ QUANTA-1:0][NUM_CTX-1:0][23:0] product_low_r;
+  logic     [ QUANTA-1:0][NUM_CTX-1:0][15:0] product_high_r;
+  quantum_t [ QUANTA-1:0][NUM_CTX-1:0]       quantum_r;
+
+  assign quantum_base[QUANTUM_DRR]  = i_drr_quantum;
+  assign quantum_base[QUANTUM_FLOW] = i_flow_quantum;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       deadline_class[c] = i_ctx_cfg[c].deadline_class;
+      weight[c] = (i_ctx_cfg[c].weight == '0) ? weight_t'(1) : i_ctx_cfg[c].weight;
     end
   end
 
+  // Quantum times weight, in two partial products and a sum stage
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      logic [7:0] weight;
-      weight = (i_ctx_cfg[c].weight == '0) ? 8'd1 : i_ctx_cfg[c].weight;
-      product_low_r[c] <= i_drr_quantum[15:0] * weight;
-      product_high_r[c] <= i_drr_quantum[23:16] * weight;
-      quantum_r[c] <= QUANTUM_W'(product_low_r[c]) + {product_high_r[c], 16'd0};
-      flow_product_low_r[c] <= i_flow_quantum[15:0] * weight;
-      flow_product_high_r[c] <= i_flow_quantum[23:16] * weight;
-      flow_quantum_r[c] <= QUANTUM_W'(flow_product_low_r[c]) + {flow_product_high_r[c], 16'd0};
+    for (int q = 0; q < QUANTA; q++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        product_low_r[q][c] <= quantum_base[q][15:0] * weight[c];
+        product_high_r[q][c] <= quantum_base[q][23:16] * weight[c];
+        quantum_r[q][c] <= QUANTUM_W'(product_low_r[q][c]) + {product_high_r[q][c], 16'd0};
+      end
     end
   end
 
@@ -82,6 +87,8 @@ module asw_sched
   ctx_t [NUM_UNITS-1:0] late_ctx;
 
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
+    localparam int QUANTUM_SEL = (u == int'(UNIT_FLOW)) ? QUANTUM_FLOW : QUANTUM_DRR;
+
     asw_sched_unit #(
         .UNIT   (u),
         .VARIANT(VARIANT)
@@ -91,7 +98,8 @@ module asw_sched
         .i_time          (i_time),
         .i_job_info      (i_job_info[u]),
         .i_deadline_class(deadline_class),
-        .i_quantum       ((u == int'(UNIT_FLOW)) ? flow_quantum_r : quantum_r),
+        .i_quantum       (quantum_r[QUANTUM_SEL]),
+        .i_weight        (weight),
         .i_stop          (i_stop),
         .i_ctx_bytes     (i_ctx_bytes),
         .i_stream_grant  (i_stream_grant),

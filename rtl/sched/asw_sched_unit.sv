@@ -20,6 +20,7 @@ module asw_sched_unit
     input  job_info_t     [NUM_CTX-1:0]                   i_job_info,
     input  logic          [NUM_CTX-1:0]                   i_deadline_class,
     input  quantum_t      [NUM_CTX-1:0]                   i_quantum,
+    input  weight_t       [NUM_CTX-1:0]                   i_weight,
     input  logic          [NUM_CTX-1:0]                   i_stop,
     input  logic          [NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_ctx_bytes,
     input  logic          [        3:0]                   i_stream_grant,
@@ -48,11 +49,6 @@ module asw_sched_unit
   localparam int STEP_W = 16;
   localparam int STEPS = TIME_W / STEP_W;
   localparam int INTERVAL_STEPS = 32 / STEP_W;
-  localparam int DELTA_HALF_W = BYTE_COUNT_W / 2;
-  localparam int AGE_W = 3;
-  // Cycles from a start until the byte difference of the new segment reaches
-  // the exhausted flag
-  localparam int LIVE_AGE = 4;
   localparam int EDF_DEPTH = 2;
 
   // Per-context job state
@@ -78,34 +74,17 @@ module asw_sched_unit
   ctx_t                                             run_ctx_r;
   logic                                             run_best_effort_r;
   logic                                             run_stream_r;
-  logic       [       AGE_W-1:0]                    run_age_r;
   logic                                             choice_r;
   logic                                             offer_r;
   seg_start_t                                       start_r;
   logic                                             holder_valid_r;
   ctx_t                                             holder_r;
   logic       [FREE_COUNT_W-1:0]                    free_count_r;
-  logic                                             preempt_r;
-  logic                                             boost_r;
-  logic       [     NUM_CTX-1:0]                    leftover_r;
-  logic       [     NUM_CTX-1:0]                    drain_boost_r;
   logic       [   EDF_DEPTH-1:0][      NUM_CTX-1:0] dl_history_r;
   logic       [     NUM_CTX-1:0]                    dl_candidates_r;
   logic       [     NUM_CTX-1:0]                    dl_steady;
   logic       [     NUM_CTX-1:0]                    be_candidates_r;
   logic                                             lock_pick_r;
-
-  // Bytes moved by the running context
-  logic       [BYTE_COUNT_W-1:0]                    start_bytes_r;
-  logic       [BYTE_COUNT_W-1:0]                    bytes_now_r;
-  logic       [  DELTA_HALF_W:0]                    delta_low_r;
-  logic       [DELTA_HALF_W-1:0]                    now_high_r;
-  logic       [DELTA_HALF_W-1:0]                    start_high_r;
-  logic       [BYTE_COUNT_W-1:0]                    delta_r;
-  logic                                             exhausted_r;
-  logic                                             charge_first_r;
-  logic                                             charge_second_r;
-  logic                                             charge_third_r;
 
   logic                                             accept;
   logic                                             release_done;
@@ -211,6 +190,10 @@ module asw_sched_unit
   logic take;
   ctx_t take_ctx;
   deficit_t live_deficit;
+  logic turn_expired;
+  logic contested;
+  logic charge_valid;
+  logic [BYTE_COUNT_W-1:0] charge_bytes;
   logic [NUM_CTX-1:0] offered;
 
   assign free = !running_r && !choice_r && !offer_r;
@@ -238,15 +221,18 @@ module asw_sched_unit
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_quantum     (i_quantum),
+      .i_weight      (i_weight),
       .i_candidates  (be_candidates_r),
       .i_offered     (offered),
       .i_choose      (drr_choose),
       .i_take        (choose_best_effort && !i_stop[take_ctx]),
-      .i_charge_valid(charge_third_r),
+      .i_contested   (contested),
+      .i_charge_valid(charge_valid),
       .i_charge_ctx  (run_ctx_r),
-      .i_charge_bytes(delta_r),
+      .i_charge_bytes(charge_bytes),
       .i_live_ctx    (run_ctx_r),
       .o_live_deficit(live_deficit),
+      .o_turn_expired(turn_expired),
       .o_choice_valid(drr_valid),
       .o_choice_ctx  (drr_ctx)
   );
@@ -288,7 +274,6 @@ module asw_sched_unit
       run_ctx_r <= '0;
       run_best_effort_r <= 1'b0;
       run_stream_r <= 1'b0;
-      run_age_r <= '0;
       holder_valid_r <= 1'b0;
       holder_r <= '0;
       free_count_r <= '0;
@@ -298,13 +283,10 @@ module asw_sched_unit
         run_ctx_r <= start_ctx;
         run_best_effort_r <= !i_deadline_class[start_ctx];
         run_stream_r <= HAS_STREAM && i_job_info[start_ctx].to_stream;
-        run_age_r <= '0;
         holder_valid_r <= 1'b1;
         holder_r <= start_ctx;
       end else if (i_release_valid) begin
         running_r <= 1'b0;
-      end else if (run_age_r != AGE_W'(LIVE_AGE)) begin
-        run_age_r <= run_age_r + 1'b1;
       end
 
       if (i_release_valid) begin
@@ -315,84 +297,42 @@ module asw_sched_unit
     end
   end
 
-  // Bytes moved since the start, for the charge and the live deficit. The
-  // difference is formed in two 16-bit halves over two cycles, because a 32-bit
-  // carry chain does not fit the cycle at the slow corner.
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      start_bytes_r <= i_ctx_bytes[start_ctx];
-    end
-    bytes_now_r <= i_ctx_bytes[run_ctx_r];
-    delta_low_r <= {1'b0, bytes_now_r[DELTA_HALF_W-1:0]} +
-        {1'b0, ~start_bytes_r[DELTA_HALF_W-1:0]} + (DELTA_HALF_W + 1)'(1);
-    now_high_r <= bytes_now_r[BYTE_COUNT_W-1:DELTA_HALF_W];
-    start_high_r <= start_bytes_r[BYTE_COUNT_W-1:DELTA_HALF_W];
-    delta_r <= {
-      now_high_r + ~start_high_r + DELTA_HALF_W'(delta_low_r[DELTA_HALF_W]),
-      delta_low_r[DELTA_HALF_W-1:0]
-    };
-    exhausted_r <= $signed({2'b00, delta_r}) >= live_deficit;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      charge_first_r  <= 1'b0;
-      charge_second_r <= 1'b0;
-      charge_third_r  <= 1'b0;
-    end else begin
-      charge_first_r  <= i_release_valid && run_best_effort_r;
-      charge_second_r <= charge_first_r;
-      charge_third_r  <= charge_second_r;
-    end
-  end
-
-  // Preemption and inheritance, held until the release
+  // Charge, give-way and inheritance of the running segment
+  logic preempt;
+  logic boost;
+  logic [NUM_CTX-1:0] drain_boost;
   logic deadline_waits;
   logic others_wait;
-  logic live_ready;
 
   assign deadline_waits = dl_candidates_r != '0;
   assign others_wait = be_candidates_r != '0;
-  assign live_ready = run_age_r == AGE_W'(LIVE_AGE);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      preempt_r <= 1'b0;
-      boost_r   <= 1'b0;
-    end else if (i_release_valid || !running_r) begin
-      preempt_r <= 1'b0;
-      boost_r   <= 1'b0;
-    end else if (run_best_effort_r) begin
-      if (deadline_waits) begin
-        boost_r <= 1'b1;
-      end
-      if (!run_stream_r && deadline_waits) begin
-        preempt_r <= 1'b1;
-      end
-      if (IS_WARP && !run_stream_r && others_wait && live_ready && exhausted_r) begin
-        preempt_r <= 1'b1;
-      end
-    end
-  end
-
-  // A unit can hold requests of a context after its release, ahead of the
-  // deadline work that takes the unit next. Such a context is boosted while
-  // deadline work waits, and keeps the boost until its work has drained or it
-  // starts again. Only a context that ran here since its draining bit last fell
-  // counts, so traffic of other units does not earn a boost on this one.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      leftover_r <= '0;
-      drain_boost_r <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        leftover_r[c] <= (accept && (start_ctx == CTX_W'(c))) ||
-            (running_r && (run_ctx_r == CTX_W'(c))) || (leftover_r[c] && i_ctx_draining[c]);
-        drain_boost_r[c] <= leftover_r[c] && i_ctx_draining[c] && !i_deadline_class[c] &&
-            (deadline_waits || drain_boost_r[c]) && !(accept && (start_ctx == CTX_W'(c)));
-      end
-    end
-  end
+  asw_sched_running #(
+      .UNIT(UNIT)
+  ) u_running (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_ctx_bytes      (i_ctx_bytes),
+      .i_deadline_class (i_deadline_class),
+      .i_ctx_draining   (i_ctx_draining),
+      .i_accept         (accept),
+      .i_start_ctx      (start_ctx),
+      .i_release_valid  (i_release_valid),
+      .i_running        (running_r),
+      .i_run_ctx        (run_ctx_r),
+      .i_run_best_effort(run_best_effort_r),
+      .i_run_stream     (run_stream_r),
+      .i_deadline_waits (deadline_waits),
+      .i_others_wait    (others_wait),
+      .i_live_deficit   (live_deficit),
+      .i_turn_expired   (turn_expired),
+      .o_contested      (contested),
+      .o_charge_valid   (charge_valid),
+      .o_charge_bytes   (charge_bytes),
+      .o_preempt        (preempt),
+      .o_boost          (boost),
+      .o_drain_boost    (drain_boost)
+  );
 
   // Job bookkeeping
   logic [NUM_CTX-1:0] job_end;
@@ -542,11 +482,11 @@ module asw_sched_unit
     if (choice_r && i_rst_n) begin
       o_cfg_load[start_ctx] = 1'b1;
     end
-    if (boost_r && i_rst_n) begin
+    if (boost && i_rst_n) begin
       o_boost[run_ctx_r] = 1'b1;
     end
     if (i_rst_n) begin
-      o_boost = o_boost | drain_boost_r;
+      o_boost = o_boost | drain_boost;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       o_busy[c] = open_r[c] || done_pending_r[c] ||
@@ -556,30 +496,19 @@ module asw_sched_unit
 
   assign o_start_valid = offer_r && i_rst_n;
   assign o_start = start_r;
-  assign o_preempt = preempt_r && i_rst_n;
+  assign o_preempt = preempt && i_rst_n;
   assign o_done_request = done_pending_r;
   assign o_done_error = done_error_r;
 
 `ifndef SYNTHESIS
   // Progress counters for the bounds below
   logic [7:0] deadline_wait_r;
-  logic [7:0] boost_wait_r;
-  logic [NUM_CTX-1:0] draining_q;
-  logic [NUM_CTX-1:0] leftover_q;
-
-  always_ff @(posedge i_clk) begin
-    draining_q <= i_ctx_draining;
-    leftover_q <= leftover_r;
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       deadline_wait_r <= '0;
-      boost_wait_r <= '0;
     end else begin
       deadline_wait_r <= (free && deadline_waits && !take) ? deadline_wait_r + 1'b1 : '0;
-      boost_wait_r <= (running_r && run_best_effort_r && deadline_waits && !boost_r) ?
-          boost_wait_r + 1'b1 : '0;
     end
   end
 
@@ -616,18 +545,6 @@ module asw_sched_unit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_done |-> outstanding_r[run_ctx_r] != '1);
 
-  a_preempt_best_effort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_preempt |-> running_r && run_best_effort_r && !run_stream_r);
-
-  a_boost_best_effort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      boost_r |-> running_r && run_best_effort_r);
-
-  a_drain_boost_draining :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (drain_boost_r & ~draining_q) == '0 && (drain_boost_r & ~leftover_q) == '0);
-
   a_start_has_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       choice_r |-> start_r.resume || (start_r.index < i_job_info[start_ctx].num_segments));
@@ -635,9 +552,6 @@ module asw_sched_unit
   a_deadline_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       deadline_wait_r <= 8'(DEADLINE_START_BOUND));
-
-  a_boost_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) boost_wait_r <= 8'(BOOST_BOUND));
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_job_assert
     // The command processor drops its jobs in the cycle in which reset is asserted,
