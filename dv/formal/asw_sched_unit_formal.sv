@@ -24,11 +24,13 @@ module asw_sched_unit_formal
   job_info_t [NUM_CTX-1:0] job_info;
   logic      [NUM_CTX-1:0] deadline_class;
   quantum_t  [NUM_CTX-1:0] quantum;
+  weight_t   [NUM_CTX-1:0] weight;
 
   always_ff @(posedge i_clk) begin
     job_info       <= job_info;
     deadline_class <= deadline_class;
     quantum        <= quantum;
+    weight         <= weight;
   end
 
   logic       [NUM_CTX-1:0] cfg_load;
@@ -52,6 +54,7 @@ module asw_sched_unit_formal
       .i_job_info      (job_info),
       .i_deadline_class(deadline_class),
       .i_quantum       (quantum),
+      .i_weight        (weight),
       .i_stop          (i_stop),
       .i_ctx_bytes     (i_ctx_bytes),
       .i_stream_grant  (4'b0000),
@@ -109,6 +112,7 @@ module asw_sched_unit_formal
         else assume (i_stop == stop_r);
     end
     for (int c = 0; c < NUM_CTX; c++) begin
+      assume (weight[c] != '0);
       if (job_info[c].valid) assume (job_info[c].num_segments != '0);
       assume (!job_info[c].to_stream);
     end

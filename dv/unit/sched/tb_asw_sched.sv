@@ -21,6 +21,8 @@ module tb_asw_sched;
   localparam int CHANNELS = 4;
   localparam int MISS_LATENCY = 9;
   localparam int EARLIEST_START = 12;
+  localparam int TURN_CYCLES = 4096;
+  localparam int TURN_SLACK = 40;
 
   // Clock, reset and time
   logic   clk;
@@ -277,8 +279,9 @@ module tb_asw_sched;
     longint need;
     rounds = -1;
     for (int pass = 0; pass < 2; pass++) begin
-      if (members[m_turn[u]] && m_deficit[u][m_turn[u]] > 0) return m_turn[u];
-      for (int step = 1; step < CTXS; step++) begin
+      // After a refill round the turn holder comes last
+      if (pass == 0 && members[m_turn[u]] && m_deficit[u][m_turn[u]] > 0) return m_turn[u];
+      for (int step = 1; step <= CTXS; step++) begin
         int c;
         c = (m_turn[u] + step) % CTXS;
         if (members[c] && m_deficit[u][c] > 0) return c;
@@ -1145,6 +1148,86 @@ module tb_asw_sched;
     if (observed_miss[3] != 1) fail($sformatf("%0d misses reported, 1 expected", observed_miss[3]));
   endtask
 
+  // Best-effort turns that end by time: a context too slow to use up its
+  // quantum gives way once it has held the unit for its weight times the turn
+  // length while another best-effort context waited
+  task automatic scenario_turn();
+    longint at;
+    longint offered;
+    longint released;
+    longint limit;
+    seg_status_e status;
+    int flow;
+    int warp;
+    longint done_before[CTXS];
+    flow = int'(UNIT_FLOW);
+    warp = int'(UNIT_WARP);
+
+    // Flow unit, weight 1 each way
+    limit = longint'(TURN_CYCLES + 2 * 400 + TURN_SLACK);
+    offer_job(flow, 4, now_time, 0, 12, 0, 0);
+    wait_start(flow, 4, 40, at);
+    wait_cycles(1000);
+    offered = cycle;
+    offer_job(flow, 5, now_time, 0, 12, 0, 0);
+    wait_start(flow, 5, int'(limit), at);
+    if (at - offered < longint'(TURN_CYCLES)) begin
+      fail($sformatf("flow turn of ctx 4 ended after %0d cycles, before its length", at - offered));
+    end
+    offered = at;
+    wait_start(flow, 4, int'(limit), at);
+    if (at - offered < longint'(TURN_CYCLES)) begin
+      fail($sformatf("flow turn of ctx 5 ended after %0d cycles, before its length", at - offered));
+    end
+    stop[4] <= 1'b1;
+    stop[5] <= 1'b1;
+    job_info[flow][4].valid <= 1'b0;
+    job_info[flow][5].valid <= 1'b0;
+    wait_cycles(2);
+    while (unit_busy[4] || unit_busy[5]) @(posedge clk);
+    stop[4] <= 1'b0;
+    stop[5] <= 1'b0;
+    wait_cycles(2);
+
+    // Weight 2 holds the turn twice as long
+    for (int c = 0; c < CTXS; c++) done_before[c] = done_count[flow][c];
+    ctx_cfg[4].weight = 8'd2;
+    offer_job(flow, 4, now_time, 0, 20, 0, 0);
+    wait_start(flow, 4, 40, at);
+    wait_cycles(500);
+    offered = cycle;
+    offer_job(flow, 5, now_time, 0, 4, 0, 0);
+    wait_start(flow, 5, int'(limit) + TURN_CYCLES, at);
+    if (at - offered < longint'(2 * TURN_CYCLES)) begin
+      fail($sformatf("weight-2 turn ended after %0d cycles", at - offered));
+    end
+    stop[4] <= 1'b1;
+    job_info[flow][4].valid <= 1'b0;
+    wait_done(flow, 5, int'(done_before[5]) + 1, 10_000);
+    while (unit_busy[4]) @(posedge clk);
+    stop[4] <= 1'b0;
+    ctx_cfg[4].weight = 8'd1;
+    wait_cycles(2);
+
+    // A throttled warp strip is suspended at its row boundary
+    for (int c = 0; c < CTXS; c++) done_before[c] = done_count[warp][c];
+    offer_job(warp, 4, now_time, 0, 1, 0, 0);
+    wait_start(warp, 4, 40, at);
+    wait_cycles(500);
+    offered = cycle;
+    offer_job(warp, 5, now_time, 0, 1, 0, 0);
+    wait_release(warp, 4, TURN_CYCLES + 300 + TURN_SLACK, status, released);
+    if (status != SEG_SUSPENDED) fail("throttled warp strip was not suspended");
+    if (released - offered < longint'(TURN_CYCLES)) begin
+      fail($sformatf("warp turn ended after %0d cycles, before its length", released - offered));
+    end
+    wait_start(warp, 5, 40, at);
+    wait_start(warp, 4, TURN_CYCLES + 300 + 2 * TURN_SLACK, at);
+    if (!start[warp].resume) fail("suspended warp strip not resumed");
+    wait_done(warp, 5, int'(done_before[5]) + 1, 20_000);
+    wait_done(warp, 4, int'(done_before[4]) + 1, 20_000);
+  endtask
+
   // Test setup
   task automatic setup_defaults();
     max_cycles = 200_000;
@@ -1217,7 +1300,7 @@ module tb_asw_sched;
     int other;
     setup_defaults();
     for (int u = 0; u < UNITS; u++) setup_stub(u, 1, 8, 8, 2, 32, 0);
-    if (test_name inside {"edf", "stop", "reset", "random"}) begin
+    if (test_name inside {"edf", "time_wrap", "stop", "reset", "random"}) begin
       g_stub[UNIT_PYR].u_stub.drain_min  = 0;
       g_stub[UNIT_PYR].u_stub.drain_max  = 300;
       g_stub[UNIT_FLOW].u_stub.drain_min = 0;
@@ -1284,6 +1367,27 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_PYR), 3, 3, 10, 0, 16, 0);
         g_stub[0].u_stub.complete_min = 17;
         g_stub[0].u_stub.complete_max = 17;
+      end
+      "turn": begin
+        // Slow segments and quanta too large to be used up within a turn
+        run_cycles = 0;
+        max_cycles = 120_000;
+        drr_quantum = 24'h10000;
+        flow_quantum = 24'd8192;
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 3;
+        setup_stub(int'(UNIT_FLOW), 2, 2, 400, 0, 1, 0);
+        setup_stub(int'(UNIT_WARP), 30, 30, 300, 0, 1, 0);
+      end
+      "time_wrap": begin
+        // Work on every unit while the time base runs across 2^64
+        time_base = 64'hFFFF_FFFF_FFFF_FFFF - 64'd20_000;
+        slack_min = -8192;
+        slack_max = 65_536;
+        for (int u = 0; u < UNITS; u++) begin
+          for (int c = 0; c < CTXS; c++) job_enable[u][c] = 1;
+        end
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 5;
+        run_cycles = 40_000;
       end
       "stop": begin
         // Stops in mid-segment and while starts are offered, and failed segments
@@ -1463,6 +1567,7 @@ module tb_asw_sched;
       "sched_drain_scatter": scenario_drain_scatter();
       "sched_scatter": scenario_scatter();
       "sched_late": scenario_late();
+      "sched_turn": scenario_turn();
       "sched_reset": begin
         // Resets in mid-traffic, each followed by a job in its first free cycle
         generating = 1;
@@ -1499,6 +1604,7 @@ module tb_asw_sched;
     // Drain
     while (!all_idle()) @(posedge clk);
     wait_cycles(40);
+    if (test_name == "sched_time_wrap" && now_time >= time_base) fail("time base did not wrap");
     for (int c = 0; c < CTXS; c++) begin
       if (observed_miss[c] != expected_miss[c]) begin
         fail($sformatf(
