@@ -40,11 +40,27 @@ When no deadline candidate is waiting, best-effort candidates are chosen by defi
 
 #. The context that has the turn keeps the unit if it is a candidate and its deficit is positive.
 #. Otherwise the turn passes to the first candidate with a positive deficit, searching upward from the context after the turn pointer and wrapping around.
-#. If no candidate has a positive deficit, every best-effort candidate's deficit grows by its quantum, and step 2 is repeated. Each such round takes two cycles. The quantum is ``FLOW_QUANTUM · WEIGHT`` on the flow unit and ``DRR_QUANTUM · WEIGHT`` on the other units (a weight of 0 counts as 1).
+#. If no candidate has a positive deficit, every best-effort candidate's deficit grows by its quantum, and step 2 is repeated, so the context that had the turn is searched last. Each such round takes two cycles. The quantum is ``FLOW_QUANTUM · WEIGHT`` on the flow unit and ``DRR_QUANTUM · WEIGHT`` on the other units (a weight of 0 counts as 1).
 
-Because the turn stays with a context while its deficit is positive, best-effort work keeps a unit for as many consecutive segments as its quantum pays for. This matters on the flow unit, where a change of context costs the save beat, the restore read and a fuller reload of the I rows. The flow unit's design notes (Switch cost) give 240 to 254 cycles for a level-0 switch, measured by ``flow_switch_cost`` in ``make test``, and about 12 KiB of extra I reads in the first row after it. ``FLOW_QUANTUM`` resets to 8 KiB. A level-0 block row of a 1080-wide level moves about 11.3 KB (4,352 bytes of I tile rows, about the same of J lines, 1,536 bytes of the coarser field and 1,088 bytes of output field), and the first row after a switch about 23.3 KB with its reload, so at level 0 of a full-eye flow job one row uses up a turn. A row takes about 5,600 cycles there (5,579 to 5,594 in ``flow_switch_cost``), and 254 cycles are 4.6% of it, under the 5% that the switch may cost. A larger quantum would lower that share but coarsen the round robin. Small jobs move only some tens of KB each, and with a 32 KiB quantum six best-effort flow contexts of 128x128 jobs got 150,560 to 181,856 bytes in 1,000,000 cycles (``iso_flow_long``), a spread of 17%. A deadline flow segment still takes the unit at the next block row, because deadline candidates go first at every boundary. Note that a context held back by its token bucket takes longer to use up its turn. ``DRR_QUANTUM`` keeps its 4 KiB reset value, because the warp unit's give-way below and the AXI engine's round robin need the finer grain for their fairness.
+Because the turn stays with a context while its deficit is positive, best-effort work keeps a unit for as many consecutive segments as its quantum pays for. This matters on the flow unit, where a change of context costs the save beat, the restore read and a fuller reload of the I rows. The flow unit's design notes (Switch cost) give 240 to 254 cycles for a level-0 switch, measured by ``flow_switch_cost`` in ``make test``, and about 12 KiB of extra I reads in the first row after it. ``FLOW_QUANTUM`` resets to 8 KiB. A level-0 block row of a 1080-wide level moves about 11.3 KB (4,352 bytes of I tile rows, about the same of J lines, 1,536 bytes of the coarser field and 1,088 bytes of output field), and the first row after a switch about 23.3 KB with its reload, so at level 0 of a full-eye flow job one row uses up a turn. A row takes about 5,600 cycles there (5,579 to 5,594 in ``flow_switch_cost``), and 254 cycles are 4.6% of it, under the 5% that the switch may cost. A larger quantum would lower that share but coarsen the round robin. Small jobs move only some tens of KB each, and with a 32 KiB quantum six best-effort flow contexts of 128x128 jobs got 150,560 to 181,856 bytes in 1,000,000 cycles (``iso_flow_long``), a spread of 17%. A deadline flow segment still takes the unit at the next block row, because deadline candidates go first at every boundary. ``DRR_QUANTUM`` keeps its 4 KiB reset value, because the warp unit's give-way below and the AXI engine's round robin need the finer grain for their fairness.
 
-A best-effort segment is charged when it is released, suspended or stopped. The charge is the difference of the context's ``i_ctx_bytes`` counter between the cycle of the release and the cycle of the start handshake, taken modulo 2^32. The counter counts all of the context's traffic, so a context that runs on two units at once is charged its whole traffic on each of them, and boosted traffic is charged like any other. This only ever works against that context. A context that has no job offered on a unit loses a positive deficit there (it is set to zero), while a negative one is kept.
+Turn length
+~~~~~~~~~~~
+
+A turn also ends by time. While another best-effort candidate waits for the unit, we count the cycles in which the turn holder runs a best-effort segment there, and once the count reaches ``WEIGHT · 4,096`` (a weight of 0 counts as 1) the turn ends at the holder's next boundary. At the next choice the holder is left out, its positive deficit is set to zero, and the turn passes as in step 2 (with a refill round if no other candidate has credit). If no other best-effort candidate is left by then, the holder goes on. The count starts again from zero whenever the turn passes to another context or a refill round begins, and cycles in which nobody else waits, or in which deadline work holds the unit, are not counted. Turns on the scatter unit are not timed, because its lock keeps a job on the unit until the job ends.
+
+We need this because the quantum is counted in bytes. A context that its token bucket, its quota or the best-effort cap holds back moves few bytes a cycle and would otherwise keep the unit until its quantum was used up, however many cycles that took. In ``flow_leave_bucket0`` (``make test``), a weight-1 flow context on a 512-wide job moves about one byte a cycle, so its 8 KiB quantum lasted about 8,000 cycles, and another best-effort flow context's first read came 15,088 cycles after its doorbell. With the turn length it comes after 4,842 cycles.
+
+A best-effort candidate that is next in the round therefore waits at most ``WEIGHT · 4,096`` cycles of the holder's segments, plus the rest of the holder's segment in progress and the 24 cycles of the choice. On the warp unit the end of a turn raises ``o_preempt`` as described below, so the segment in progress is one row segment. On the pyramid and flow units it is the whole segment. When other contexts come before the waiting one in the round, each of them takes at most one such turn first.
+
+The holder's segment in progress still runs at its own context's pace. A flow row of a context whose bucket holds no tokens at rate 0 never reaches its end, and best-effort work inherits nothing from other best-effort work, so a best-effort candidate behind such a row waits until software gives the bucket tokens or stops the context. Deadline work is not held up this way, because it boosts the running segment.
+
+A turn that ends by time gives up its credit, so a context that cannot move its quantum within its turn gets less than its byte share and about its weighted share of the unit's time instead. A context that moves at least one quantum in ``WEIGHT · 4,096`` cycles, such as a warp context at the 4 KiB reset value of ``DRR_QUANTUM`` or a flow context on level-0 rows of a full eye (about 2 bytes a cycle against 8 KiB), uses up its quantum before its time, and equal weights still give equal bytes.
+
+Charge
+~~~~~~
+
+A best-effort segment is charged when it is released, suspended or stopped. The charge is the difference of the context's ``i_ctx_bytes`` counter between the cycle of the release and the cycle of the start handshake, taken modulo 2^32. The counter counts all of the context's traffic, so a context that runs on two units at once is charged its whole traffic on each of them, and boosted traffic is charged like any other. This only ever works against that context. A context that has no job offered on a unit loses a positive deficit there (it is set to zero), while a negative one is kept. A charge reaches the deficit 5 cycles after the release, before the next choice can be made.
 
 Timing of a choice
 ------------------
@@ -91,7 +107,7 @@ A stream strip that has started is never suspended, because the reorder buffer h
 
 A suspended strip is resumed later on the same unit with ``resume`` set, the same index and the resume point from its release. It stays a candidate of its class in the meantime, with the strip's own deadline, and its job takes no other strip until it is finished.
 
-Best-effort warp strips also give way to each other. While a best-effort warp strip to memory runs, another best-effort candidate waits for the warp unit and the running context has moved at least its deficit in bytes since the strip started, ``o_preempt`` is raised. The strip is then suspended at the end of its row segment and charged the bytes moved so far. A context therefore overdraws its deficit by at most one row segment and the few cycles of the preempt, even with 32-row strips at full width, so equal weights give equal shares well inside 10%. This preemption does not boost the context.
+Best-effort warp strips also give way to each other. While a best-effort warp strip to memory runs, another best-effort candidate waits for the warp unit and either the running context has moved at least its deficit in bytes since the strip started or its turn has run out (see `Turn length`_), ``o_preempt`` is raised. The strip is then suspended at the end of its row segment and charged the bytes moved so far. A context that runs out of deficit therefore overdraws it by at most one row segment and the few cycles of the preempt, even with 32-row strips at full width, so equal weights give equal shares well inside 10%. This preemption does not boost the context.
 
 Blocking term
 -------------
