@@ -1160,8 +1160,8 @@ module tb_asw_sched;
     int flow;
     int warp;
     longint done_before[CTXS];
-    flow = int'(UNIT_FLOW);
-    warp = int'(UNIT_WARP);
+    flow  = int'(UNIT_FLOW);
+    warp  = int'(UNIT_WARP);
 
     // Flow unit, weight 1 each way
     limit = longint'(TURN_CYCLES + 2 * 400 + TURN_SLACK);
@@ -1311,17 +1311,19 @@ module tb_asw_sched;
       g_stub[UNIT_WARP].u_stub.drain_max = 300;
     end
     case (test_name)
-      "edf": begin
-        // Deadlines in coarse steps for ties, and a time base that wraps
-        time_base = 64'hFFFF_FFFF_FFFF_0000;
-        tie_step  = 4096;
+      "edf", "time_wrap": begin
+        // Deadlines in coarse steps for ties, and a time base near the wrap.
+        // The edf run ends just before the wrap, and the time_wrap run goes
+        // across it with work in flight.
+        time_base = (test_name == "edf") ? 64'hFFFF_FFFF_FFFF_0000 : 64'hFFFF_FFFF_FFFF_FFFF - 64'd20_000;
+        tie_step = 4096;
         slack_min = -8192;
         slack_max = 65_536;
         for (int u = 0; u < UNITS; u++) begin
           for (int c = 0; c < CTXS; c++) job_enable[u][c] = 1;
         end
         for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 5;
-        run_cycles = 60_000;
+        run_cycles = (test_name == "edf") ? 60_000 : 40_000;
       end
       "drr", "drr_flow": begin
         // Unequal and equal weights on the warp unit and on the pyramid or,
@@ -1370,24 +1372,13 @@ module tb_asw_sched;
       end
       "turn": begin
         // Slow segments and quanta too large to be used up within a turn
-        run_cycles = 0;
-        max_cycles = 120_000;
-        drr_quantum = 24'h10000;
+        run_cycles   = 0;
+        max_cycles   = 120_000;
+        drr_quantum  = 24'h10000;
         flow_quantum = 24'd8192;
         for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 3;
         setup_stub(int'(UNIT_FLOW), 2, 2, 400, 0, 1, 0);
         setup_stub(int'(UNIT_WARP), 30, 30, 300, 0, 1, 0);
-      end
-      "time_wrap": begin
-        // Work on every unit while the time base runs across 2^64
-        time_base = 64'hFFFF_FFFF_FFFF_FFFF - 64'd20_000;
-        slack_min = -8192;
-        slack_max = 65_536;
-        for (int u = 0; u < UNITS; u++) begin
-          for (int c = 0; c < CTXS; c++) job_enable[u][c] = 1;
-        end
-        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 5;
-        run_cycles = 40_000;
       end
       "stop": begin
         // Stops in mid-segment and while starts are offered, and failed segments
