@@ -85,7 +85,7 @@ module asw_sched_drr
       refill_members_r <= '0;
     end else begin
       refill_r <= refill;
-      refill_members_r <= i_candidates;
+      refill_members_r <= i_candidates & ~positive;
     end
   end
 
@@ -138,11 +138,9 @@ module asw_sched_drr
   end
 
   // Charge, refill round and forfeit of unused credit. The context being
-  // charged keeps its deficit until the charge lands.
-  logic forfeit_turn;
-
-  assign forfeit_turn = i_choose && pass_over;
-
+  // charged keeps its deficit until the charge lands. A holder passed over
+  // with credit left keeps it and gains nothing in the refill round, so it
+  // never holds more than one quantum.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       deficit_r <= '0;
@@ -154,7 +152,7 @@ module asw_sched_drr
           deficit_r[c] <= deficit_r[c];
         end else if (refill_r && refill_members_r[c]) begin
           deficit_r[c] <= join_sum(split_sum(deficit_r[c], DEFICIT_W'(i_quantum[c]), 1'b0));
-        end else if (positive[c] && (!i_offered[c] || (forfeit_turn && (turn_r == CTX_W'(c))))) begin
+        end else if (positive[c] && !i_offered[c]) begin
           deficit_r[c] <= '0;
         end
       end
@@ -203,7 +201,7 @@ module asw_sched_drr
   a_take_has_choice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_choice_valid);
 
-  a_pass_over_forfeits :
+  a_pass_over :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_take && pass_over |-> o_choice_ctx != turn_r);
 
