@@ -47,7 +47,7 @@ Because the turn stays with a context while its deficit is positive, best-effort
 Turn length
 ~~~~~~~~~~~
 
-A turn also ends by time. While another best-effort candidate waits for the unit, we count the cycles in which the turn holder runs a best-effort segment there, and once the count reaches ``WEIGHT · 4,096`` (a weight of 0 counts as 1) the turn ends at the holder's next boundary. At the next choice the holder is left out, its positive deficit is set to zero, and the turn passes as in step 2 (with a refill round if no other candidate has credit). If no other best-effort candidate is left by then, the holder goes on. The count starts again from zero whenever the turn passes to another context or a refill round begins, and cycles in which nobody else waits, or in which deadline work holds the unit, are not counted. Turns on the scatter unit are not timed, because its lock keeps a job on the unit until the job ends.
+A turn also ends by time. While another best-effort candidate waits for the unit, we count the cycles in which the turn holder runs a best-effort segment there, and once the count reaches ``WEIGHT · 4,096`` (a weight of 0 counts as 1) the turn ends at the holder's next boundary. At the next choice the holder is left out and keeps its credit, and the turn passes as in step 2. If no other candidate has credit, a refill round comes first, in which only candidates without credit gain their quantum, so the holder never holds more than one quantum. If no other best-effort candidate is left by then, the holder goes on. The count starts again from zero whenever the turn passes to another context or a refill round begins, and cycles in which nobody else waits, or in which deadline work holds the unit, are not counted. Turns on the scatter unit are not timed, because its lock keeps a job on the unit until the job ends.
 
 We need this because the quantum is counted in bytes. A context that its token bucket, its quota or the best-effort cap holds back moves few bytes a cycle and would otherwise keep the unit until its quantum was used up, however many cycles that took. In ``flow_leave_bucket0`` (``make test``), a weight-1 flow context on a 512-wide job, beside four best-effort warp contexts that keep the best-effort write cap full, moved about one byte a cycle, so its 8 KiB quantum lasted about 8,500 cycles. The refill round then gave the turn back to it, and another best-effort flow context's first read came 15,088 cycles after its doorbell. With the turn length, and the refill round searching the turn holder last, it comes after 4,842 cycles.
 
@@ -55,7 +55,7 @@ A best-effort candidate that is next in the round therefore waits at most ``WEIG
 
 The holder's segment in progress still runs at its own context's pace. A flow row of a context whose bucket holds no tokens at rate 0 never reaches its end, and best-effort work inherits nothing from other best-effort work, so a best-effort candidate behind such a row waits until software gives the bucket tokens or stops the context. Deadline work is not held up this way, because it boosts the running segment.
 
-A turn that ends by time gives up its credit, so a context that cannot move its quantum within its turn gets less than its byte share and about its weighted share of the unit's time instead. A context that moves its quantum in fewer than ``WEIGHT · 4,096`` cycles, such as a warp context at the 4 KiB reset value of ``DRR_QUANTUM``, uses up its quantum before its time, so equal weights still give equal bytes. On level-0 rows of a full eye a flow context uses up its 8 KiB quantum in one row of about 5,600 cycles, and the turn ends after that row either way.
+A turn that ends by time only splits the context's quantum over several turns. While every best-effort candidate still has credit, each one moves its quantum between two refill rounds as before, so equal weights give equal bytes. A context that is held back by its own limits can still hold credit when all the others have used theirs, and they are then refilled without waiting for it, so such a context gets less than its byte share, about its weighted share of the unit's time. On level-0 rows of a full eye a flow context uses up its 8 KiB quantum in one row of about 5,600 cycles, and the turn ends after that row either way.
 
 Charge
 ~~~~~~
