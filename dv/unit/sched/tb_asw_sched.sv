@@ -1300,7 +1300,7 @@ module tb_asw_sched;
     int other;
     setup_defaults();
     for (int u = 0; u < UNITS; u++) setup_stub(u, 1, 8, 8, 2, 32, 0);
-    if (test_name inside {"edf", "time_wrap", "stop", "reset", "random"}) begin
+    if (test_name inside {"edf", "edf_wrap", "stop", "reset", "random"}) begin
       g_stub[UNIT_PYR].u_stub.drain_min  = 0;
       g_stub[UNIT_PYR].u_stub.drain_max  = 300;
       g_stub[UNIT_FLOW].u_stub.drain_min = 0;
@@ -1311,9 +1311,9 @@ module tb_asw_sched;
       g_stub[UNIT_WARP].u_stub.drain_max = 300;
     end
     case (test_name)
-      "edf", "time_wrap": begin
+      "edf", "edf_wrap": begin
         // Deadlines in coarse steps for ties, and a time base near the wrap.
-        // The edf run ends just before the wrap, and the time_wrap run goes
+        // The edf run ends just before the wrap, and the edf_wrap run goes
         // across it with work in flight.
         time_base = (test_name == "edf") ? 64'hFFFF_FFFF_FFFF_0000 : 64'hFFFF_FFFF_FFFF_FFFF - 64'd20_000;
         tie_step = 4096;
@@ -1595,7 +1595,7 @@ module tb_asw_sched;
     // Drain
     while (!all_idle()) @(posedge clk);
     wait_cycles(40);
-    if (test_name == "sched_time_wrap" && now_time >= time_base) fail("time base did not wrap");
+    if (test_name == "sched_edf_wrap" && now_time >= time_base) fail("time base did not wrap");
     for (int c = 0; c < CTXS; c++) begin
       if (observed_miss[c] != expected_miss[c]) begin
         fail($sformatf(
