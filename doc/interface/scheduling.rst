@@ -49,7 +49,7 @@ Turn length
 
 A turn also ends by time. While another best-effort candidate waits for the unit, we count the cycles in which the turn holder runs a best-effort segment there, and once the count reaches ``WEIGHT · 4,096`` (a weight of 0 counts as 1) the turn ends at the holder's next boundary. At the next choice the holder is left out and keeps its credit, and the turn passes as in step 2. If no other candidate has credit, a refill round comes first, in which only candidates without credit gain their quantum, so the holder never holds more than one quantum. If no other best-effort candidate is left by then, the holder goes on. The count starts again from zero whenever the turn passes to another context or a refill round begins, and cycles in which nobody else waits, or in which deadline work holds the unit, are not counted. Turns on the scatter unit are not timed, because its lock keeps a job on the unit until the job ends.
 
-We need this because the quantum is counted in bytes. A context that its token bucket, its quota or the best-effort cap holds back moves few bytes a cycle and would otherwise keep the unit until its quantum was used up, however many cycles that took. In ``flow_leave_bucket0`` (``make test``), a weight-1 flow context on a 512-wide job, beside four best-effort warp contexts that keep the best-effort write cap full, moved about one byte a cycle, so its 8 KiB quantum lasted about 8,500 cycles. The refill round then gave the turn back to it, and another best-effort flow context's first read came 15,088 cycles after its doorbell. With the turn length, and the refill round searching the turn holder last, it comes after 4,842 cycles.
+We need this because the quantum is counted in bytes. A context that its token bucket, its quota or the best-effort cap holds back moves few bytes a cycle and would otherwise keep the unit until its quantum was used up, however many cycles that took. In ``flow_leave_bucket0`` (``make test``), a weight-1 flow context on a 512-wide job, beside four best-effort warp contexts that keep the best-effort write cap full, moved about one byte a cycle, so its 8 KiB quantum lasted about 8,500 cycles. The refill round then gave the turn back to it, and another best-effort flow context's first read came 15,088 cycles after its doorbell. With the turn length, and the refill round searching the turn holder last, it comes after 4,825 cycles.
 
 A best-effort candidate that is next in the round therefore waits at most ``WEIGHT · 4,096`` cycles of the holder's segments, plus the rest of the holder's segment in progress and the 24 cycles of the choice. On the warp unit the end of a turn raises ``o_preempt`` as described below, so the segment in progress is one row segment. On the pyramid and flow units it is the whole segment. When other contexts come before the waiting one in the round, each of them takes at most one such turn first.
 
