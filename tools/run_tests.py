@@ -30,6 +30,8 @@ def read_list(path):
                 tests.append({"kind": "case", "name": words[1], "variant": words[2]})
             else:
                 raise SystemExit(f"{path}: unparsed line: {line}")
+            if any(test["name"] == tests[-1]["name"] for test in tests[:-1]):
+                raise SystemExit(f"{path}: {tests[-1]['name']} is listed twice")
     return tests
 
 
