@@ -1,5 +1,5 @@
 [options]
-timeout 240
+timeout 900
 mode bmc
 depth 48
 
