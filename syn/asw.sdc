@@ -14,7 +14,11 @@ if {[info exists port_reference]} {
 
 set inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
 
-# Ports are registered on the other side; give them 40% of the period
+# Each port leaves 40% of the period to the logic on the far side. A submodule
+# laid out on its own gets the same budgets at ports that are internal nets of
+# its unit, which assumes that its neighbours spend no more than that between
+# their registers and the port. A path from an input straight to an output is
+# left 20% of the period.
 set_input_delay -max [expr {0.4 * $period}] {*}$port_timing $inputs
 set_input_delay -min 20 {*}$port_timing $inputs
 set_output_delay -max [expr {0.4 * $period}] {*}$port_timing [all_outputs]

@@ -36,6 +36,7 @@ export MACRO_PLACE_HALO = 5 5
 export HOLD_SLACK_MARGIN = 10
 
 # Hooks
+export POST_MACRO_PLACE_TCL = $(ASW_ROOT)/syn/macro_pin_tracks.tcl
 export PRE_CTS_TCL = $(ASW_ROOT)/syn/clock_tree_timing.tcl
 export POST_CTS_TCL = $(ASW_ROOT)/syn/cts_hold.tcl
 export POST_FINAL_REPORT_TCL = $(ASW_ROOT)/syn/block_checks.tcl
