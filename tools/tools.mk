@@ -73,10 +73,14 @@ gate-run:
   $(addprefix synth-,$(TOPS))
 
 # Layout of each block outside CI: gatesyn, laypnr under OpenROAD-flow-scripts
-# and eqcheck, two blocks at a time on four cores each, then the block table.
-# The other units are over the 40,000-cell limit of a whole-block layout.
-PNR_BLOCKS ?= asw_out_stream asw_out_strip asw_scat asw_pyr
-PNR_CORES ?= 4
+# and eqcheck, two blocks at a time on three cores each, then the block table.
+# Units over the 40,000-cell limit of a whole-block layout are laid out by
+# their submodules, under the submodules' default parameters.
+PNR_UNIT_BLOCKS := asw_out_stream asw_out_strip asw_scat asw_pyr
+PNR_SUBMODULE_BLOCKS := asw_axi_tracker asw_tc_front asw_sched_unit asw_flow_solve asw_warp_filter \
+  asw_cmd_slots asw_grad_jtag
+PNR_BLOCKS ?= $(PNR_UNIT_BLOCKS) $(PNR_SUBMODULE_BLOCKS)
+PNR_CORES ?= 3
 
 pnr-run:
 	@mkdir -p build/pnr
@@ -87,4 +91,15 @@ pnr-block-%:
 	@echo "pnr $*"
 	@NUM_CORES=$(PNR_CORES) tools/pnr_block.sh $*
 
-.PHONY: pnr-run
+# Cells of each submodule of the large units, to pick their blocks
+PNR_LARGE_UNITS ?= asw_cmd asw_axi_engine asw_sched asw_tc asw_warp asw_grad asw_flow
+
+pnr-cells: $(addprefix pnr-cells-,$(PNR_LARGE_UNITS))
+
+pnr-cells-%:
+	@mkdir -p build/units/$*
+	@echo "cells $*"
+	@TMPDIR=/tmp gatesyn tools/unit_cells.tcl $* build/units/$* >build/units/$*/cells.log 2>&1 || \
+	  { tail -n 20 build/units/$*/cells.log; exit 1; }
+
+.PHONY: pnr-run pnr-cells
