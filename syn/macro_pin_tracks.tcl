@@ -67,4 +67,19 @@ foreach inst [$block getInsts] {
   $inst setLocation [expr {$x + $shift}] $y
   $inst setPlacementStatus $status
   puts "macro_pin_tracks: [$inst getName] moved by $shift in x"
+
+  # Keep the upper layer out of a strip just inside the pin column, so the
+  # pins are reached from the track outside the macro or along M4, and never
+  # from vias over the macro beside its power straps
+  set bbox [$inst getBBox]
+  set gap [expr {$pitch / 2}]
+  set depth [expr {6 * $pitch}]
+  if {$xlo + $shift - [$bbox xMin] < [$bbox xMax] - $xhi - $shift} {
+    set strip_lo [expr {$xhi + $shift + $gap}]
+    set strip_hi [expr {$xhi + $shift + $gap + $depth}]
+  } else {
+    set strip_lo [expr {$xlo + $shift - $gap - $depth}]
+    set strip_hi [expr {$xlo + $shift - $gap}]
+  }
+  odb::dbObstruction_create $block $upper $strip_lo [$bbox yMin] $strip_hi [$bbox yMax]
 }
