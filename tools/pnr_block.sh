@@ -75,6 +75,11 @@ cp -r "$out/stages" "$out/eq/in/stages"
 gatesyn ref --top "$block" "${cell_libs[@]}" "${boxes[@]}" -D ASW_ASAP7_MACROS \
   --ignore-assertions --findings "$out/eq/findings.txt" -o "$out/eq/in/ref.v" \
   "${macro_files[@]}" -f "$file_list" >"$out/eq/ref.log" 2>&1
+# The stage netlists name the macros without defining them, and eqcheck reads
+# none of its stage hints unless each holds the black boxes
+for stage in "$out"/eq/in/stages/*.v; do
+  cat "$out/eq/in/ref.v.boxes" >>"$stage"
+done
 lib_list=$(printf "'%s', " $(printf '%s\n' "${cell_libs[@]}" | grep -v '^--lib$'))
 cat >"$out/eq/job.yaml" <<JOB
 input_paths:
