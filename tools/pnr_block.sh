@@ -3,6 +3,8 @@
 set -euo pipefail
 
 block=$1
+# A second word "equivalence" proves an existing layout again, alone
+steps=${2:-all}
 cores=${NUM_CORES:-4}
 root=$(pwd -P)
 out=$root/build/pnr/$block
@@ -15,7 +17,12 @@ if [ "$block" = asw_out_stream ]; then
   file_list=rtl/asw_mv.f
 fi
 
-rm -rf "$out"
+if [ "$steps" = all ]; then
+  rm -rf "$out"
+else
+  rm -rf "$out/eq" "$out/equivalence.txt"
+  sed -i '/^equivalence /d' "$out/times.txt"
+fi
 mkdir -p "$out/eq/in"
 
 # Slow-corner cells first, macros last
@@ -36,35 +43,37 @@ elapsed() {
   echo "$1 $(( $(date +%s) - $2 ))" >>"$out/times.txt"
 }
 
-# Synthesis
-start=$(date +%s)
-gatesyn --top "$block" "${libs[@]}" --threads "$cores" \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --sdc syn/asw.sdc --same-polarity --stages "$out/stages" \
-  -D ASW_ASAP7_MACROS "${boxes[@]}" --ignore-assertions \
-  -o "$out/$block.v" "${macro_files[@]}" -f "$file_list" >"$out/synth.log" 2>&1
-elapsed synthesis "$start"
+if [ "$steps" = all ]; then
+  # Synthesis
+  start=$(date +%s)
+  gatesyn --top "$block" "${libs[@]}" --threads "$cores" \
+    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+    --sdc syn/asw.sdc --same-polarity --stages "$out/stages" \
+    -D ASW_ASAP7_MACROS "${boxes[@]}" --ignore-assertions \
+    -o "$out/$block.v" "${macro_files[@]}" -f "$file_list" >"$out/synth.log" 2>&1
+  elapsed synthesis "$start"
 
-# Every macro in the netlist must be one that config.mk lists
-for macro in $(grep -o '^ *fake[a-z0-9_]* ' "$out/$block.v" | sort -u); do
-  if ! grep -q "/$macro.sv$" rtl/common/macros/macros.f; then
-    echo "$block: macro $macro is not in rtl/common/macros/macros.f" >&2
+  # Every macro in the netlist must be one that config.mk lists
+  for macro in $(grep -o '^ *fake[a-z0-9_]* ' "$out/$block.v" | sort -u); do
+    if ! grep -q "/$macro.sv$" rtl/common/macros/macros.f; then
+      echo "$block: macro $macro is not in rtl/common/macros/macros.f" >&2
+      exit 1
+    fi
+  done
+
+  # Layout. The flow's own make runs alone, without the -j and -k of make pnr,
+  # because its stages are not safe to run in parallel.
+  start=$(date +%s)
+  status=0
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" BLOCK="$block" \
+    WORK_HOME="$out/flow" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
+    >"$out/flow.log" 2>&1 || status=$?
+  elapsed layout "$start"
+  if [ $status -ne 0 ]; then
+    echo "$block: layout failed (make exit $status), see $out/flow.log" >&2
+    echo "not_run layout_failed" >"$out/equivalence.txt"
     exit 1
   fi
-done
-
-# Layout. The flow's own make runs alone, without the -j and -k of make pnr,
-# because its stages are not safe to run in parallel.
-start=$(date +%s)
-status=0
-env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" BLOCK="$block" \
-  WORK_HOME="$out/flow" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
-  >"$out/flow.log" 2>&1 || status=$?
-elapsed layout "$start"
-if [ $status -ne 0 ]; then
-  echo "$block: layout failed (make exit $status), see $out/flow.log" >&2
-  echo "not_run layout_failed" >"$out/equivalence.txt"
-  exit 1
 fi
 
 # Equivalence of the routed netlist with the RTL, macros at their pins.
