@@ -1,10 +1,11 @@
-# Macro pin columns between the tracks of the layer above
+# Macro pin columns clear of the tracks above
 # The ASAP7 register-file macros have their signal pins in one 24 nm column on
-# M4, with the macro's own wide M4 power straps ending 24 nm from some of them.
-# Where an M5 track crosses that column, the router drops vias into the pins and
-# their landing pads break the spacing to those straps. We move every macro
-# sideways by at most half an M5 pitch, so that its pin column sits midway
-# between two M5 tracks and each pin is reached along its own M4 track instead.
+# M4, and the macro's own wide M4 power straps end 24 nm from some of them.
+# Where an M5 track crosses that column, or runs just inside it, the router
+# lands vias on the pins whose M4 pads break the spacing to those straps. We
+# move every macro sideways by at most half an M5 pitch, so that its pin column
+# sits midway between two M5 tracks, and keep M5 out of a strip just inside the
+# column. A pin is then reached from the M5 track outside the macro or along M4.
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
 set core [$block getCoreArea]
@@ -68,9 +69,7 @@ foreach inst [$block getInsts] {
   $inst setPlacementStatus $status
   puts "macro_pin_tracks: [$inst getName] moved by $shift in x"
 
-  # Keep the upper layer out of a strip just inside the pin column, so the
-  # pins are reached from the track outside the macro or along M4, and never
-  # from vias over the macro beside its power straps
+  # Upper layer kept out beside the column
   set bbox [$inst getBBox]
   set gap [expr {$pitch / 2}]
   set depth [expr {6 * $pitch}]
