@@ -101,6 +101,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['i_clk']
+reset: {i_rst_n: 0}
 hints: ['in/stages']
 threads: $cores
 budget_wall_s: 1800
