@@ -102,6 +102,7 @@ golden_x: free
 coarse_cells: true
 clock: ['i_clk']
 reset: {i_rst_n: 0}
+reset_cycles: 4
 hints: ['in/stages']
 threads: $cores
 budget_wall_s: 1800
