@@ -78,7 +78,7 @@ gate-run:
 # their submodules, under the submodules' default parameters.
 PNR_UNIT_BLOCKS := asw_out_stream asw_out_strip asw_scat asw_pyr
 PNR_SUBMODULE_BLOCKS := asw_axi_tracker asw_tc_front asw_sched_unit asw_flow_solve asw_warp_filter \
-  asw_cmd_slots asw_grad_jtag
+  asw_cmd_slots asw_grad_jtag asw_grad_sums
 PNR_BLOCKS ?= $(PNR_UNIT_BLOCKS) $(PNR_SUBMODULE_BLOCKS)
 PNR_CORES ?= 3
 
