@@ -44,3 +44,13 @@ if {[llength $grant_channel] > 0} {
   set_input_delay -max [expr {0.2 * $period}] {*}$port_timing $grant_channel
   set_output_delay -max [expr {0.2 * $period}] {*}$port_timing [get_ports o_grant_ready]
 }
+
+# The stream's TREADY watchdog compares its stall count with i_watchdog, which
+# comes straight from a configuration register, and o_watchdog_event sets the
+# interrupt flag register directly. Like the grant pair, these ports get a
+# fifth of the period on each side.
+set watchdog [get_ports -quiet {i_watchdog*}]
+if {[llength $watchdog] > 0} {
+  set_input_delay -max [expr {0.2 * $period}] {*}$port_timing $watchdog
+  set_output_delay -max [expr {0.2 * $period}] {*}$port_timing [get_ports o_watchdog_event]
+}
