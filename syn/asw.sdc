@@ -14,7 +14,11 @@ if {[info exists port_reference]} {
 
 set inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
 
-# Ports are registered on the other side; give them 40% of the period
+# Each port leaves 40% of the period to the logic on the far side. A submodule
+# laid out on its own gets the same budgets at ports that are internal nets of
+# its unit, which assumes that its neighbours spend no more than that between
+# their registers and the port. A path from an input straight to an output is
+# left 20% of the period.
 set_input_delay -max [expr {0.4 * $period}] {*}$port_timing $inputs
 set_input_delay -min 20 {*}$port_timing $inputs
 set_output_delay -max [expr {0.4 * $period}] {*}$port_timing [all_outputs]
@@ -39,4 +43,14 @@ set grant_channel [get_ports -quiet {i_grant_channel*}]
 if {[llength $grant_channel] > 0} {
   set_input_delay -max [expr {0.2 * $period}] {*}$port_timing $grant_channel
   set_output_delay -max [expr {0.2 * $period}] {*}$port_timing [get_ports o_grant_ready]
+}
+
+# The stream's TREADY watchdog compares its stall count with i_watchdog, which
+# comes straight from a configuration register, and o_watchdog_event sets the
+# interrupt flag register directly. Like the grant pair, these ports get a
+# fifth of the period on each side.
+set watchdog [get_ports -quiet {i_watchdog*}]
+if {[llength $watchdog] > 0} {
+  set_input_delay -max [expr {0.2 * $period}] {*}$port_timing $watchdog
+  set_output_delay -max [expr {0.2 * $period}] {*}$port_timing [get_ports o_watchdog_event]
 }
