@@ -125,6 +125,7 @@ module asw_core
   logic          [       NUM_CTX-1:0]                   flow_eligible;
   logic          [       NUM_CTX-1:0]                   unit_busy;
   logic          [       NUM_CTX-1:0]                   flow_ctx_busy;
+  logic          [       NUM_CTX-1:0]                   flow_ctx_held;
   logic          [       NUM_CTX-1:0]                   scat_ctx_pending;
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] ctx_draining;
   logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
@@ -350,6 +351,7 @@ module asw_core
       .o_miss_ctx      (miss_ctx),
       .o_unit_busy     (unit_busy),
       .i_ctx_draining  (ctx_draining),
+      .i_flow_held     (flow_ctx_held),
       .i_stream_grant  (stream_grant)
   );
 
@@ -466,6 +468,7 @@ module asw_core
       .i_stop            (ctx_stop),
       .i_flow_wr_eligible(flow_eligible),
       .o_flow_ctx_busy   (flow_ctx_busy),
+      .o_flow_ctx_held   (flow_ctx_held),
       .o_rd_req_valid    (rd_req_valid[RS_FLOW_FIELD:RS_PYRAMID]),
       .i_rd_req_ready    (rd_req_ready[RS_FLOW_FIELD:RS_PYRAMID]),
       .o_rd_req          (rd_req[RS_FLOW_FIELD:RS_PYRAMID]),

@@ -30,6 +30,7 @@ module asw_core_flow_path
     input  logic         [NUM_CTX-1:0] i_stop,
     input  logic         [NUM_CTX-1:0] i_flow_wr_eligible,
     output logic         [NUM_CTX-1:0] o_flow_ctx_busy,
+    output logic         [NUM_CTX-1:0] o_flow_ctx_held,
 
     // Read streams 4 to 7
     output logic     [RS_FLOW_FIELD:RS_PYRAMID] o_rd_req_valid,
@@ -150,7 +151,8 @@ module asw_core_flow_path
         .i_wr_cpl_valid     (i_wr_cpl_valid[WS_FLOW]),
         .i_wr_cpl           (i_wr_cpl[WS_FLOW]),
         .i_wr_eligible      (i_flow_wr_eligible),
-        .o_ctx_busy         (o_flow_ctx_busy)
+        .o_ctx_busy         (o_flow_ctx_busy),
+        .o_ctx_held         (o_flow_ctx_held)
     );
 
     asw_grad u_grad (
@@ -188,6 +190,7 @@ module asw_core_flow_path
     assign o_wr_beat_valid[WS_FLOW] = 1'b0;
     assign o_wr_beat[WS_FLOW] = '0;
     assign o_flow_ctx_busy = '0;
+    assign o_flow_ctx_held = '0;
 
     logic unused_flow;
     assign unused_flow = ^{i_clk,

@@ -55,7 +55,8 @@ module asw_flow
     input  wr_cpl_t                i_wr_cpl,
     input  logic     [NUM_CTX-1:0] i_wr_eligible,
 
-    output logic [NUM_CTX-1:0] o_ctx_busy
+    output logic [NUM_CTX-1:0] o_ctx_busy,
+    output logic [NUM_CTX-1:0] o_ctx_held
 );
 
   localparam int SWEEPS = 3;
@@ -407,7 +408,8 @@ module asw_flow
       .o_cpl_error    (write_cpl_error),
       .o_idle         (write_idle),
       .o_ctx_pending  (write_pending),
-      .o_ctx_busy     (write_busy)
+      .o_ctx_busy     (write_busy),
+      .o_ctx_held     (o_ctx_held)
   );
 
   // Segment control, save and restore

@@ -34,6 +34,7 @@ module asw_sched_unit
     input  logic                                          i_complete_valid,
     input  seg_complete_t                                 i_complete,
     input  logic          [NUM_CTX-1:0]                   i_ctx_draining,
+    input  logic          [NUM_CTX-1:0]                   i_held,
     output logic          [NUM_CTX-1:0]                   o_boost,
     output logic          [NUM_CTX-1:0]                   o_done_request,
     output logic          [NUM_CTX-1:0]                   o_done_error,
@@ -131,7 +132,7 @@ module asw_sched_unit
     for (int c = 0; c < NUM_CTX; c++) begin
       dl_candidates[c] = available[c] && i_deadline_class[c] &&
           !(lock_active && (holder_r != CTX_W'(c)) && i_deadline_class[holder_r]);
-      be_candidates[c] = available[c] && !i_deadline_class[c] &&
+      be_candidates[c] = available[c] && !i_deadline_class[c] && !i_held[c] &&
           !(lock_active && (holder_r != CTX_W'(c)));
       deadline[c] = (IS_WARP && open_r[c]) ? deadline_r[c] : i_job_info[c].deadline;
     end
