@@ -62,6 +62,7 @@ module tb_asw_sched;
   logic          [   UNITS-1:0][CTXS-1:0][7:0] bytes_step;
   logic          [   UNITS-1:0][CTXS-1:0]      stub_draining;
   logic          [    CTXS-1:0]                drain_force;
+  logic          [    CTXS-1:0]                flow_held;
   logic          [   UNITS-1:0][CTXS-1:0]      ctx_draining;
 
   // A forced drain holds on every unit
@@ -97,6 +98,7 @@ module tb_asw_sched;
       .i_complete_valid(complete_valid),
       .i_complete      (complete),
       .i_ctx_draining  (ctx_draining),
+      .i_flow_held     (flow_held),
       .o_boost         (unit_boost),
       .o_job_done_valid(job_done_valid),
       .o_job_done      (job_done),
@@ -396,7 +398,8 @@ module tb_asw_sched;
         bit avail;
         avail = available(u, c);
         dl_now[u][c] = avail && is_deadline(c) && !(lock && c != h && is_deadline(h));
-        be_now[u][c] = avail && !is_deadline(c) && !(lock && c != h);
+        be_now[u][c] = avail && !is_deadline(c) && !(lock && c != h) &&
+            !(u == int'(UNIT_FLOW) && flow_held[c]);
       end
     end
     for (int h = HIST - 1; h > 0; h--) begin
@@ -1228,6 +1231,44 @@ module tb_asw_sched;
     wait_done(warp, 4, int'(done_before[4]) + 1, 20_000);
   endtask
 
+  task automatic scenario_held();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int flow;
+    longint done_before[CTXS];
+    flow = int'(UNIT_FLOW);
+
+    // A held best-effort context gives the unit up at its boundary
+    offer_job(flow, 4, now_time, 0, 12, 0, 0);
+    wait_start(flow, 4, 40, at);
+    wait_cycles(100);
+    for (int c = 0; c < CTXS; c++) done_before[c] = done_count[flow][c];
+    offer_job(flow, 5, now_time, 0, 2, 0, 0);
+    flow_held[4] <= 1'b1;
+    wait_release(flow, 4, 2000, status, released);
+    wait_start(flow, 5, START_BOUND, at);
+
+    // Alone and held, it is not started until the flag falls
+    wait_done(flow, 5, int'(done_before[5]) + 1, 10_000);
+    wait_cycles(1000);
+    flow_held[4] <= 1'b0;
+    wait_start(flow, 4, START_BOUND, at);
+
+    // A held deadline context still gets the unit
+    for (int c = 0; c < CTXS; c++) done_before[c] = done_count[flow][c];
+    flow_held[1] <= 1'b1;
+    offer_job(flow, 1, now_time + 100_000, 0, 1, 0, 0);
+    wait_start(flow, 1, 2000, at);
+    wait_done(flow, 1, int'(done_before[1]) + 1, 10_000);
+    flow_held[1] <= 1'b0;
+    stop[4] <= 1'b1;
+    job_info[flow][4].valid <= 1'b0;
+    wait_cycles(2);
+    while (unit_busy[4]) @(posedge clk);
+    stop[4] <= 1'b0;
+  endtask
+
   // Test setup
   task automatic setup_defaults();
     max_cycles = 200_000;
@@ -1370,7 +1411,7 @@ module tb_asw_sched;
         g_stub[0].u_stub.complete_min = 17;
         g_stub[0].u_stub.complete_max = 17;
       end
-      "turn": begin
+      "turn", "held": begin
         // Slow segments and quanta too large to be used up within a turn
         run_cycles   = 0;
         max_cycles   = 120_000;
@@ -1533,6 +1574,7 @@ module tb_asw_sched;
     generating = 0;
     stop = '0;
     drain_force = '0;
+    flow_held = '0;
     hold_cycles = 0;
     stream_grant = '0;
     job_info = '0;
@@ -1559,6 +1601,7 @@ module tb_asw_sched;
       "sched_scatter": scenario_scatter();
       "sched_late": scenario_late();
       "sched_turn": scenario_turn();
+      "sched_held": scenario_held();
       "sched_reset": begin
         // Resets in mid-traffic, each followed by a job in its first free cycle
         generating = 1;
