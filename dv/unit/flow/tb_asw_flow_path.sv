@@ -59,6 +59,7 @@ module tb_asw_flow_path;
   logic                           wr_cpl_valid;
   wr_cpl_t                        wr_cpl;
   logic          [   NUM_CTX-1:0] ctx_busy;
+  logic          [   NUM_CTX-1:0] ctx_held;
   logic          [   NUM_CTX-1:0] write_blocked;
 
   asw_flow u_flow (
@@ -96,7 +97,8 @@ module tb_asw_flow_path;
       .i_wr_cpl_valid     (wr_cpl_valid),
       .i_wr_cpl           (wr_cpl),
       .i_wr_eligible      (~write_blocked | stop),
-      .o_ctx_busy         (ctx_busy)
+      .o_ctx_busy         (ctx_busy),
+      .o_ctx_held         (ctx_held)
   );
 
   asw_grad u_grad (
@@ -330,6 +332,21 @@ module tb_asw_flow_path;
       if (wr_req.ctx != ctx_t'(job_ctx[0]) && write_blocked[job_ctx[0]]) other_writes++;
     end
     if (rst_n && u_flow.u_write.pad_push) pads++;
+  end
+
+  // A held flag needs a write blocked for the hold time
+  localparam int HOLD_CYCLES = 512;
+  logic [NUM_CTX-1:0] held_before;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (rst_n && ctx_held[c] && !held_before[c] &&
+          (!write_blocked[c] || cycle < blocked_since[c] + HOLD_CYCLES)) begin
+        fail($sformatf("context %0d flagged held without a write blocked for %0d cycles", c,
+                       HOLD_CYCLES));
+      end
+    end
+    held_before <= rst_n ? ctx_held : '0;
   end
 
   // Segment bookkeeping
@@ -650,12 +667,16 @@ module tb_asw_flow_path;
         for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
         check_finished(1);
         if (!ctx_busy[job_ctx[0]]) fail("the first job's writes were no longer held");
+        if (ctx_held != NUM_CTX'(1) << job_ctx[0]) begin
+          fail($sformatf("held flags %b, expected the first job's context alone", ctx_held));
+        end
         if (other_writes == 0) fail("no write of the second job while the first was held");
         $display("%0d writes of the second job while the first job's writes were held",
                  other_writes);
         write_blocked[job_ctx[0]] = 1'b0;
         for (int s = 4; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
         check_finished(0);
+        if (ctx_held != '0) fail("held flag still set after the lane drained");
       end
       "lanes_held": begin
         // Both write lanes hold a context that may not write: the first job's
