@@ -53,6 +53,8 @@ A segment completes once every burst that it wrote has been acknowledged, so a j
 
 The unit queues its writes in two lanes, each holding the writes of one context in the order they were closed, and it offers the next burst of a lane to the AXI engine only while ``o_flow_eligible`` of the lane's context is high (see the memory chapter). A context that leaves the unit while its writes cannot be granted, for example because its write quota was set to 0 in the middle of its row, therefore holds back only its own lane, and the next context's writes go ahead in the other. A context's writes take the lane it already holds, or a free one. The first row of a segment waits until its context has a lane, so with two contexts' writes held at once a third context waits until one of them may write again. A burst is requested only once all its beats are queued. When a stop ends a row while beats of an open burst are queued, the unit closes that burst with one beat of strobe 0, so the engine drops it with the rest of the stopped context's requests and no beat of it reaches another context's burst.
 
+The unit also tells the scheduler which contexts' writes are held. ``o_ctx_held`` of a context is raised once the next burst of its lane has waited ``HOLD_CYCLES`` (512) consecutive cycles without being let out, and it stays high until the lane is empty. The count starts again whenever a burst leaves the lane, so a context that is only held back by its quota for the length of a write response never raises it. The scheduler leaves a best-effort context with the bit high out of the flow unit's choice (see the scheduling chapter), because its next row could be the first row of a level, which waits for those writes with the unit held.
+
 The unit keeps J cache lines of several contexts, and a context that gets the unit back finds the lines that were not evicted while it was away. A new job and each new level drop only the lines of their own context, and a restore keeps them. From the start of a flow job until its completion, saved or not, software must therefore not change the job's J pyramid, and must not change its I pyramid, scratch area or save area either. A flow job that ends early, by an abort, a fault or an error release, is never resumed. The context's next flow job starts from segment 0, which drops that context's lines.
 
 ============================================================  ================================================================
@@ -71,5 +73,6 @@ two contexts' flow jobs with the same J pyramid               each fills its own
 the previous context's writes cannot be granted               the next context's writes go ahead in the other lane
 writes of two other contexts held in both lanes               the next segment's first row waits for a free lane
 a context gets the unit back while its own writes are held    its restore or coarse field read waits for them, and the unit with it
+a lane's next burst waits 512 cycles                          ``o_ctx_held`` of its context rises until the lane is empty
 stop of a context with beats of an open burst queued          the burst is closed with an empty beat and completes as a discard
 ============================================================  ================================================================

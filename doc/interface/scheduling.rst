@@ -30,7 +30,8 @@ A context is a candidate on a unit when all of these hold:
 * the job has a segment left to start or a suspended strip to resume;
 * none of its segments is running on that unit or offered to it;
 * for a stream strip (warp, ``to_stream``), ``i_stream_grant`` of the job's channel is high;
-* for scatter, the unit is not locked to another context's job (see `Scatter jobs`_).
+* for scatter, the unit is not locked to another context's job (see `Scatter jobs`_);
+* for a best-effort context on the flow unit, ``i_flow_held`` of the context is low (see `Held flow writes`_).
 
 Deadline candidates always go first. Among them the earliest deadline wins, where deadline ``a`` is earlier than ``b`` when ``a - b``, taken as a signed 64-bit number, is negative. Comparing the difference, rather than the values, keeps the order right when the time base wraps. Equal deadlines go to the context that holds the unit, which is the context of the last segment started on it, and otherwise to the lower context number.
 
@@ -53,9 +54,18 @@ We need this because the quantum is counted in bytes. A context that its token b
 
 A best-effort candidate that is next in the round therefore waits at most ``WEIGHT · 4,096`` cycles of the holder's segments, plus the rest of the holder's segment in progress and the 24 cycles of the choice. On the warp unit the end of a turn raises ``o_preempt`` as described below, so the segment in progress is one row segment. On the pyramid and flow units it is the whole segment. When other contexts come before the waiting one in the round, each of them takes at most one such turn first.
 
-The holder's segment in progress still runs at its own context's pace. A flow row of a context whose bucket holds no tokens at rate 0 never reaches its end, and best-effort work inherits nothing from other best-effort work, so a best-effort candidate behind such a row waits until software gives the bucket tokens or stops the context. Deadline work is not held up this way, because it boosts the running segment.
+The holder's segment in progress still runs at its own context's pace. A flow row of a context whose bucket holds no tokens at rate 0 never reaches its end, and best-effort work inherits nothing from other best-effort work, so a best-effort candidate behind such a row waits until software gives the bucket tokens or stops the context. The same holds behind the first row of a level that waits for held writes (see `Held flow writes`_). Leaving held contexts out of the choice only removes candidates, so it never lengthens the wait of a candidate that is not held. Deadline work is not held up this way, because it boosts the running segment.
 
 A turn that ends by time only splits the context's quantum over several turns. While every best-effort candidate still has credit, each one moves its quantum between two refill rounds as before, so equal weights give equal bytes. A context that is held back by its own limits can still hold credit when all the others have used theirs, and they are then refilled without waiting for it, so such a context gets less than its byte share, about its weighted share of the unit's time. On level-0 rows of a full eye a flow context uses up its 8 KiB quantum in one row of about 5,600 cycles, and the turn ends after that row either way.
+
+Held flow writes
+~~~~~~~~~~~~~~~~
+
+The flow unit raises ``i_flow_held`` of a context while one of its write lanes holds that context's writes and the lane's next burst has once waited 512 cycles in a row without being let out by the AXI engine. The bit falls when the lane is empty. While it is high, a best-effort context is no candidate on the flow unit, in the same way as a stopped one, so at the next boundary the unit goes to another best-effort candidate, or stays free if there is none. Deadline contexts are never left out, because their segments are boosted and their writes are let out. The bit is registered before the choice, so a bit that rises in the cycle before a choice is seen at the next boundary.
+
+We need this because a flow row of a context whose writes cannot be granted (a write quota of 0, for example) can still end, but the first row of the next level waits for the context's own writes before it reads the coarser field, and would then hold the unit until the writes were granted. The 512 cycles lie well above the write latency of a context that only touches its quota in normal streaming, so such a context is never passed over. In ``flow_leave_quota0`` (``make test``), context 1 has its write quota committed to 0 in its first level-3 row, and context 2 made its first flow read 1,049 cycles and its first flow write 1,440 cycles after its doorbell. Without the rule it made neither within 17,400 cycles.
+
+The rule acts only at boundaries. If a context's writes stop being granted less than 512 cycles before the end of the last row of a level, its next segment can already be the first row of the next level, which then waits for those writes with the unit held. A best-effort candidate behind it then waits until the writes are granted or the context is stopped, as behind a row whose bucket holds no tokens. No test covers this timing yet.
 
 Charge
 ~~~~~~
@@ -201,6 +211,7 @@ Port                     Dir    Type                         Function
 ``i_ctx_bytes``          in     ``[8][32 bits]``             bytes moved per context, from the AXI engine
 ``i_stream_grant``       in     4 bits                       per channel, a grant is available
 ``i_ctx_draining``       in     ``[4][8 bits]``              per unit and context, work left after a release
+``i_flow_held``          in     8 bits                       per context, flow writes held (from the flow unit)
 ``o_cfg_load``           out    8 bits                       load the active copy, one cycle before a start
 ``o_start_valid``        out    4 bits                       per unit
 ``i_start_ready``        in     4 bits
