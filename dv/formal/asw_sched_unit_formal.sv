@@ -68,6 +68,7 @@ module asw_sched_unit_formal
       .i_complete_valid(1'b0),
       .i_complete      ('0),
       .i_ctx_draining  (i_ctx_draining),
+      .i_held          ('0),
       .o_boost         (boost),
       .o_done_request  (done_request),
       .o_done_error    (done_error),
