@@ -123,7 +123,7 @@ Second review
 Finding from the landed design
 ==============================
 
-These findings came from reading the landed RTL against the specification, from the isolation cases and from the formal proofs. The first three change the architecture, and none has been through a review of its own.
+These findings came from reading the landed RTL against the specification, from the isolation cases, from the formal proofs and from the unit and top-level cases. The first three change the architecture, and none has been through a review of its own.
 
 .. list-table::
    :header-rows: 1
@@ -154,11 +154,31 @@ These findings came from reading the landed RTL against the specification, from 
      - medium
      - The comparison tree was replaced by a registered pairwise deadline order. The choice itself is made in the choice cycle with that cycle's stops, so a stop never delays a start.
      - ``formal-sched_warp_stop`` (``make formal``) and the scheduler unit tests
+   * - LF-5
+     - A stop in the last sweep of a flow row left the beats of an open burst in the write queue, and they went out as the first beats of the next burst, which could belong to another context. The other context's field then held words of the stopped one.
+     - high
+     - A stopped row's open burst is closed with one empty beat (no strobes), so no beat outlives its burst.
+     - ``flow_stop_sweep`` (flow unit, ``make test``), which fails on the earlier RTL
+   * - LF-6
+     - The flow unit retired its segment records in start order across contexts. Completions of other contexts queued behind a context whose writes were held, and after seven rows the unit took no more starts.
+     - high
+     - Records retire oldest-ready first, in order within each context, so contexts can pass each other.
+     - ``flow_leave_blocked`` (flow unit, ``make test``)
+   * - LF-7
+     - The best-effort quantum is counted in bytes, so a context held back by its bucket or by the best-effort cap kept the flow unit or a warp strip for as long as its quantum took to move. In ``flow_leave_bucket0`` another best-effort flow context's first read came 15,088 cycles after its doorbell, against 8,700.
+     - medium
+     - A best-effort turn also ends after ``WEIGHT`` x 4,096 cycles while another best-effort candidate waits, at the holder's next boundary, and the refill round searches the holder last. The first read now comes after 4,825 cycles.
+     - ``flow_leave_bucket0``, ``strip_writer_share`` (``make test``), ``sched_turn`` (scheduler unit)
+   * - LF-8
+     - A commit was loaded only at a segment start of its context, so a context whose running segment could not finish (a bucket committed to rate 0 in mid-row) never loaded the commit that would have given it tokens again, and only an abort freed it.
+     - medium
+     - A pending commit is also loaded 1,024 cycles after ``COMMIT`` when no segment start has taken it.
+     - ``commit_stalled_flow`` (``make test``), which fails on the earlier RTL, and the register block's unit test
 
 Review of the context switch changes
 ====================================
 
-The context switches of the flow unit, the scope of the boost and the best-effort quantum were changed after the first release with every unit. Before the flow unit was rebuilt, the new rules were worked through concrete sequences against the requirements and the scheduling, flow, memory and command chapters alone, without the RTL or the design notes, and apart from the change itself. The draft rules were: best-effort work keeps a unit for consecutive segments while its deficit lasts, a switch waits only for the read-after-write rule and not for the leaving context's write responses, the J cache keeps the context in its tags, and a stop drops a context's held position and saved flag. The review found four faults, and one of them stands as a known issue.
+The context switches of the flow unit, the scope of the boost and the best-effort quantum were changed after the first release with every unit. Before the flow unit was rebuilt, the new rules were worked through concrete sequences against the requirements and the scheduling, flow, memory and command chapters alone, without the RTL or the design notes, and apart from the change itself. The draft rules were: best-effort work keeps a unit for consecutive segments while its deficit lasts, a switch waits only for the read-after-write rule and not for the leaving context's write responses, the J cache keeps the context in its tags, and a stop drops a context's held position and saved flag. The review found four faults. All four are fixed, CS-3 with the gap that its row states.
 
 .. list-table::
    :header-rows: 1
@@ -182,8 +202,8 @@ The context switches of the flow unit, the scope of the boost and the best-effor
    * - CS-3
      - The leaving context's writes that cannot be granted (write quota 0 committed in mid-row) sit at the head of the flow unit's shared write queue, so the next context's field writes wait behind them and all best-effort flow work stops until the quota comes back.
      - medium
-     - None yet. The leaving context's writes would need a queue of their own, presented only while the context is eligible. A bucket at rate 0 does not show it, because the engine charges the bucket only at the grant.
-     - ``flow_leave_quota0`` fails and is listed as a known issue; ``flow_leave_bucket0`` passes (``make test``)
+     - The flow unit keeps two write lanes of one context each, and a lane's bursts are offered only while its context may write, so held writes block only their own lane. A context whose lane has waited 512 cycles is left out of the flow unit's best-effort choice until the lane drains, because its next level's first row would otherwise wait on the unit for those writes. A quota that drops less than 512 cycles before the end of a level still lets that first row hold the unit, and no case makes that timing.
+     - ``flow_leave_quota0`` (context 2's first flow read after 1,049 cycles) and ``flow_leave_bucket0`` (``make test``), ``flow_leave_blocked`` and ``flow_lanes_held`` (flow unit), ``sched_held`` (scheduler unit)
    * - CS-4
      - The flow unit's draining bit counted every AXI transaction of the context, so a best-effort context that ran one flow job and then flooded the warp unit stayed boosted, outside its bucket and at the global limits, for as long as it kept other units busy.
      - high
