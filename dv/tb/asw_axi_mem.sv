@@ -290,6 +290,7 @@ module asw_axi_mem #(
     string text;
     string kind;
     int count;
+    int scanned;
     int a;
     int b;
     int c;
@@ -332,12 +333,13 @@ module asw_axi_mem #(
         else set_raw_hazard(a != 0);
       end
       "error_region": begin
-        // An optional fifth field picks the response, SLVERR by default
+        // An optional fifth field picks the response, SLVERR by default. Each form is scanned
+        // with its own format, because a simulator may clear a string that finds no field.
         kind  = "slverr";
         count = count_fields(line);
-        if (!(count inside {4, 5}) || $sscanf(
-                line, "%s %h %h %s %s", key, lo, hi, text, kind
-            ) != count || !(text inside {"rd", "wr", "rw"}) ||
+        if (count == 4) scanned = $sscanf(line, "%s %h %h %s", key, lo, hi, text);
+        else scanned = $sscanf(line, "%s %h %h %s %s", key, lo, hi, text, kind);
+        if (!(count inside {4, 5}) || scanned != count || !(text inside {"rd", "wr", "rw"}) ||
                 !(kind inside {"slverr", "decerr", "exokay"})) begin
           report({"bad config line: ", line});
         end else begin
