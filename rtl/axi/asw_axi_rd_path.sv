@@ -60,24 +60,19 @@ module asw_axi_rd_path
   assign ar_entry.addr = {i_request.line, 5'b00000};
   assign ar_entry.len  = i_request.len;
 
-  // Queue occupancy is not needed here
-  /* verilator lint_off PINCONNECTEMPTY */
-  asw_fifo #(
-      .WIDTH($bits(address_t)),
-      .DEPTH(2)
+  // Two entries, and the AXI address outputs come straight from a register
+  asw_skid #(
+      .WIDTH($bits(address_t))
   ) u_ar_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_flush    (1'b0),
       .i_in_valid (i_issue_valid),
       .o_in_ready (ar_ready),
       .i_in_data  (ar_entry),
       .o_out_valid(o_arvalid),
       .i_out_ready(i_arready),
-      .o_out_data (ar_head),
-      .o_count    ()
+      .o_out_data (ar_head)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_arid = ar_head.id;
   assign o_araddr = ar_head.addr;

@@ -67,24 +67,19 @@ module asw_axi_wr_path
   assign aw_entry.addr = {i_request.line, 5'b00000};
   assign aw_entry.len  = i_request.len;
 
-  // Queue occupancy is not needed here
-  /* verilator lint_off PINCONNECTEMPTY */
-  asw_fifo #(
-      .WIDTH($bits(address_t)),
-      .DEPTH(2)
+  // Two entries, and the AXI address outputs come straight from a register
+  asw_skid #(
+      .WIDTH($bits(address_t))
   ) u_aw_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_flush    (1'b0),
       .i_in_valid (i_issue_valid && wq_ready),
       .o_in_ready (aw_ready),
       .i_in_data  (aw_entry),
       .o_out_valid(o_awvalid),
       .i_out_ready(i_awready),
-      .o_out_data (aw_head),
-      .o_count    ()
+      .o_out_data (aw_head)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_awid = aw_head.id;
   assign o_awaddr = aw_head.addr;
