@@ -51,7 +51,7 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (bounded proofs in `dv/formal`), `make mutants`, `make flow-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run on a clean clone with an empty `HOME` took 28 minutes 42 seconds on an 8-core machine that was running other simulations at the same time. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (bounded proofs in `dv/formal`), `make mutants`, `make flow-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run on a clean clone of this release with an empty `HOME` took 27 minutes 33 seconds on an 8-core machine and passed: 208 model tests, 174 tests in each simulator, four of four proofs, every mutant killed or shown equivalent, and both accuracy and both coverage targets. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
 
 ## Measured results
 
@@ -118,9 +118,9 @@ This release is not release 1.0. A best-effort context whose bucket runs dry in 
 - The strip writer keeps a buffer free for a second best-effort context, but its pixel port is in order, so the beats behind a throttled context's fifth segment still wait, and three or more best-effort contexts share the one buffer kept back. Found by reasoning.
 - A best-effort turn that ends by time keeps its credit, so a context that cannot move its quantum within `WEIGHT` x 4,096 cycles gets about its weighted share of the unit's time rather than of the bytes. `iso_flow_bucket_long`, with one context throttled by its bucket, comes to 9.3%, close to the 10% target.
 - A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port. The memory chapter states it.
-- `make synth` meets its margin, but the estimate moves by about 40 ps between runs of nearly the same text (205, 161 and 223 ps on `asw_flow_top` in three runs this release), because synthesis spends time beyond its aim on area. The latest paths end within about 25 ps of the aim, so a small change can take a top below 174 ps again.
+- `make synth` meets its margin, but the estimate moves by tens of picoseconds between runs of small changes (`asw_flow_top` kept 205 ps before the held flow writes, 161 ps with them and 223 ps once the AXI address queues were skid buffers), because synthesis spends time beyond its aim on area. The latest paths end within about 25 ps of the aim, so a small change can take a top below 174 ps again.
 - `make pnr`: see Layout above. `asw_scat` and `asw_out_stream` route with no violation and meet timing at both corners, but the equivalence check reached no verdict within its 1,800 s budget. `asw_cmd_slots` and `asw_grad_jtag` were not run, `asw_grad_sums` has no equivalence result, and the submodules over 40,000 cells, the smaller submodules and each unit's own top-level logic were not laid out. Every block but the strip writer ran on the RTL before this release's timing and scheduling changes. This was the second attempt at the layout.
-- `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason.
+- `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason. The stream output's `i_watchdog` to `o_watchdog_event`, which are internal nets of `asw_mv_top` but ports of the stream block, get the same budget, and no layout has run with it yet.
 - A flow write error can be reported on a later row of the same context (the job still ends with an error). The J tag stage relies on `invalidate` at every change of a context's J surface, as the specification states.
 - The pyramid builder reads ahead only within a level, so the first strip of each level and a strip after another context's strip pay the read latency. Scatter job tags wrap after four jobs, so a job waits for the clear of a stopped job four starts back (at most 2,312 cycles), and the whole ring is cleared in about 2,350 cycles after a block reset.
 - In cases with deadline work, the memory model checks best-effort contexts against the global limits rather than their own quotas, because it cannot see the boost. The AXI engine's unit test and `make formal` check the quotas exactly.
