@@ -193,7 +193,7 @@ module asw_sched_drr
   assign o_live_deficit = live_deficit_r;
 
 `ifndef SYNTHESIS
-  // A charge lands four cycles after a release and a choice waits longer
+  // A charge reaches the deficit five cycles after a release and a choice waits longer
   a_charge_not_in_refill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !((i_charge_valid || charge_r) && (refill_r || i_choose)));
