@@ -27,12 +27,14 @@ Signal                  Dir    Meaning
 ======================  =====  ===================================================================
 ``start_valid/ready``   s→u    ``seg_start_t``: context, segment index, resume flag and resume point
 ``preempt``             s→u    level, stop the running segment at its next preemption point
+``give_up``             s→u    level, give the running best-effort segment up now and release it ``SEG_SUSPENDED``
+                               at its restart point
 ``release_valid``       u→s    ``seg_release_t``: the unit can take another start; status ``SEG_DONE``,
                                ``SEG_SUSPENDED`` with the resume point, ``SEG_STOPPED`` or ``SEG_ERROR``
 ``complete_valid``      u→s    ``seg_complete_t``: the segment's writes have all been acknowledged
 ======================  =====  ===================================================================
 
-A unit honours ``preempt`` only once the running segment has made progress (for the warp unit, one row segment), so every start moves its job forward, and the scheduler drops ``preempt`` in the cycle after it sees the release. For the warp unit the release comes from the warp pipeline and the completion from the strip writer. For the other units both come from the unit. Completions of one context on one unit arrive in the order in which its segments were finished, and completions of different contexts may pass each other. A suspended segment is completed only after it has been resumed and finished. A segment released ``SEG_STOPPED`` or ``SEG_ERROR`` is never completed. The warp pipeline delivers every beat of a strip that it released ``SEG_DONE``, also when its context is stopped. Every strip whose last beat reaches the strip writer is completed exactly once, in order per context, once every burst requested for it has completed: ``SEG_ERROR`` if a burst completed ``CPL_ERROR`` or ``CPL_DISCARD``, otherwise ``SEG_STOPPED`` if pixels were dropped because ``stop`` was high, otherwise ``SEG_DONE``. While ``stop`` of a context is high the writer drops its pixels and requests no new burst for them, and bursts already requested complete normally. The writer takes beats into a two-beat input buffer and applies ``stop`` as a beat leaves it, so a beat taken at the port before ``stop`` rose can still be dropped. No beat of a context reaches the strip writer after its ``stop`` has fallen. To make sure of that, the warp unit reports ``ctx_busy`` for every context that has a beat anywhere between its issue stage and its pixel port, tile cache requests included. The command processor counts a context as held by a unit while this is high, so the context reaches ``STOPPED`` only once its pixels have drained. The flow unit reports ``ctx_busy`` in the same way for every context of which it holds a segment, a read, a write or a gradient command, so a stopped context's flow writes are requested before it can restart. A row whose burst is still open counts as a write of its context. The strip writer drives ``ctx_pending`` (one bit a context), high while it holds a beat in its input buffer, a segment being filled, a closed segment not yet acknowledged or dropped, a burst whose last write beat has not left, or a strip whose last beat has arrived and whose completion has not been sent. It falls at most 3 cycles after the context's last write completion, write beat or strip completion, and an open strip with nothing else held does not keep it high. The writer collects row segments in eight buffers of 256 bytes. A buffer is held from the first beat of a segment until its last write beat has left or the segment is dropped. Every context holds at most six buffers, best-effort contexts (``i_deadline_class`` low) together hold at most five, and one best-effort context holds at most four. A beat that would open a segment beyond any of these limits waits at the head of the input buffer, which takes one more beat before the pixel port stalls. A throttled best-effort context therefore leaves three buffers to the deadline contexts and one to a second best-effort context, and an eye at its write quota leaves two to the other eye. With three or more best-effort contexts that one buffer is shared, so a best-effort context can find none while two others hold five. The context and class are taken when the segment opens. Note that the limits keep a buffer free, not the port, because beats arrive in order: once a throttled best-effort context presents a segment beyond its own four buffers, the beats behind it wait until one of its buffers has been written. The vector scatter drives ``ctx_pending`` (one bit a context), high while a segment record of the context is in use, which is from the cycle after the segment's start until the record retires, while a read request of the context is presented, and while a job of the context has source rows that are not fully requested, which is from the third cycle after its first segment's start until the last burst of its last row is taken or the job is dropped. The bit therefore stays high between the bursts and rows of a job's reads. Records retire in order, each once its segment has been released and every burst of it has been acknowledged or dropped. Every request that the scatter presents on its read or write port is covered by the bit of the request's context in the same cycle. The scheduler keeps a boost for a best-effort context past its release while its work drains from the unit it ran on, as "Preemption and priority inheritance" in the scheduling chapter states, because the leftovers of that context would otherwise wait for tokens ahead of the deadline work. The core forms the draining bits of each unit from these reports (``ctx_busy`` and ``ctx_pending`` of the warp path, ``ctx_busy`` of the flow unit, ``ctx_pending`` of the scatter) and from the AXI engine's ``unit_pending`` of that unit, which counts only the unit's own streams. The flow unit's ``ctx_held`` goes to the scheduler, which leaves a best-effort context with its bit high out of the flow unit's choice. The strip writer takes the engine's ``output_eligible``, which follows the warp unit's boost, the flow unit takes ``flow_eligible``, which follows the flow unit's boost, and the command processor takes ``rd_eligible`` and ``wr_eligible``. One cycle before each start the scheduler pulses ``cfg_load`` for the context, so that the register block can load its active copy, and the unit samples the active copy in the cycle of the start handshake.
+A unit that sees ``give_up`` stops making requests for the segment, drops those it has not presented, drains its reads in flight and releases the segment ``SEG_SUSPENDED`` with the restart point that the scheduling chapter gives for it. Writes that it has already requested complete, and the redo writes the same words. A unit honours ``preempt`` only once the running segment has made progress (for the warp unit, one row segment), so every start moves its job forward, and the scheduler drops ``preempt`` in the cycle after it sees the release. For the warp unit the release comes from the warp pipeline and the completion from the strip writer. For the other units both come from the unit. Completions of one context on one unit arrive in the order in which its segments were finished, and completions of different contexts may pass each other. A suspended segment is completed only after it has been resumed and finished. A segment released ``SEG_STOPPED`` or ``SEG_ERROR`` is never completed. The warp pipeline delivers every beat of a strip that it released ``SEG_DONE``, also when its context is stopped. Every strip whose last beat reaches the strip writer is completed exactly once, in order per context, once every burst requested for it has completed: ``SEG_ERROR`` if a burst completed ``CPL_ERROR`` or ``CPL_DISCARD``, otherwise ``SEG_STOPPED`` if pixels were dropped because ``stop`` was high, otherwise ``SEG_DONE``. While ``stop`` of a context is high the writer drops its pixels and requests no new burst for them, and bursts already requested complete normally. The writer takes beats into a two-beat input buffer and applies ``stop`` as a beat leaves it, so a beat taken at the port before ``stop`` rose can still be dropped. No beat of a context reaches the strip writer after its ``stop`` has fallen. To make sure of that, the warp unit reports ``ctx_busy`` for every context that has a beat anywhere between its issue stage and its pixel port, tile cache requests included. The command processor counts a context as held by a unit while this is high, so the context reaches ``STOPPED`` only once its pixels have drained. The flow unit reports ``ctx_busy`` in the same way for every context of which it holds a segment, a read, a write or a gradient command, so a stopped context's flow writes are requested before it can restart. A row whose burst is still open counts as a write of its context. The strip writer drives ``ctx_pending`` (one bit a context), high while it holds a beat in its input buffer, a segment being filled, a closed segment not yet acknowledged or dropped, a burst whose last write beat has not left, or a strip whose last beat has arrived and whose completion has not been sent. It falls at most 3 cycles after the context's last write completion, write beat or strip completion, and an open strip with nothing else held does not keep it high. The writer collects row segments in eight buffers of 256 bytes. A buffer is held from the first beat of a segment until its last write beat has left or the segment is dropped. Every context holds at most six buffers, best-effort contexts (``i_deadline_class`` low) together hold at most five, and one best-effort context holds at most four. A beat that would open a segment beyond any of these limits waits at the head of the input buffer, which takes one more beat before the pixel port stalls. A throttled best-effort context therefore leaves three buffers to the deadline contexts and one to a second best-effort context, and an eye at its write quota leaves two to the other eye. With three or more best-effort contexts that one buffer is shared, so a best-effort context can find none while two others hold five. The context and class are taken when the segment opens. Note that the limits keep a buffer free, not the port, because beats arrive in order: once a throttled best-effort context presents a segment beyond its own four buffers, the beats behind it wait until one of its buffers has been written. The vector scatter drives ``ctx_pending`` (one bit a context), high while a segment record of the context is in use, which is from the cycle after the segment's start until the record retires, while a read request of the context is presented, and while a job of the context has source rows that are not fully requested, which is from the third cycle after its first segment's start until the last burst of its last row is taken or the job is dropped. The bit therefore stays high between the bursts and rows of a job's reads. Records retire in order, each once its segment has been released and every burst of it has been acknowledged or dropped. Every request that the scatter presents on its read or write port is covered by the bit of the request's context in the same cycle. The scheduler keeps a boost for a best-effort context past its release while its work drains from the unit it ran on, as "Preemption and priority inheritance" in the scheduling chapter states, because the leftovers of that context would otherwise wait for tokens ahead of the deadline work. The core forms the draining bits of each unit from these reports (``ctx_busy`` and ``ctx_pending`` of the warp path, ``ctx_busy`` of the flow unit, ``ctx_pending`` of the scatter) and from the AXI engine's ``unit_pending`` of that unit, which counts only the unit's own streams. The flow unit's ``ctx_held`` goes to the scheduler, which leaves a best-effort context with its bit high out of the flow unit's choice. The strip writer takes the engine's ``output_eligible``, which follows the warp unit's boost, the flow unit takes ``flow_eligible``, which follows the flow unit's boost, and the command processor takes ``rd_eligible`` and ``wr_eligible``. One cycle before each start the scheduler pulses ``cfg_load`` for the context, so that the register block can load its active copy, and the unit samples the active copy in the cycle of the start handshake.
 
 Jobs and contexts
 -----------------

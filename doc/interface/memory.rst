@@ -128,6 +128,16 @@ A context is stopped while ``i_stop[c]`` is high. After a fault of its own, dete
 
 ``i_stop[c]`` must stay high until ``o_ctx_idle[c]`` is high, because a completion that is delivered after the context restarts would reach the new job. The order between a dropped request's completion and the completions of earlier requests of its context is free. A request that meets a stop in the same cycle at the issue step is dropped.
 
+Given-up segments
+-----------------
+
+The scheduler gives up a stalled best-effort segment (see the scheduling chapter) and tells the engine which context of which unit with ``i_give_up[u][c]``. While it is high, a request of ``c`` that is at the head of one of unit ``u``'s given-up ports, or reaches it, is completed with ``CPL_DISCARD`` without being issued, in the same way as a request of a stopped context, except that no other request of the context is affected and the context is not stopped. The given-up ports are every read port of the unit and the write ports of the pyramid (write stream 3) and the scatter (write stream 2). The engine still takes the beats of a discarded write. Transactions already issued complete normally with their own status.
+
+For the give-up rule the engine reports two flags per unit and context. Both are registered.
+
+* ``o_unit_waiting[u][c]`` is high when a request of ``c`` on one of unit ``u``'s streams is presented at its port or accepted and not yet through its ``AR`` or ``AW`` handshake.
+* ``o_unit_issued[u][c]`` is high for one cycle after each burst of ``c`` on one of unit ``u``'s streams completes its address handshake.
+
 Faults and protocol errors
 --------------------------
 

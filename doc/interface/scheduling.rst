@@ -37,26 +37,51 @@ Deadline candidates always go first. Among them the earliest deadline wins, wher
 
 For example, with context 5 holding the warp unit and strips of contexts 2 and 5 both due at time 1000, context 5 keeps the unit. With deadlines 2^64 - 16 (context 2) and 16 (context 0), context 2 goes first, because 2^64 - 16 - 16 is negative as a signed number. Deadlines that lie more than 2^63 apart can order in a circle, and when no candidate goes before all the others, the lowest context number among them is taken.
 
-When no deadline candidate is waiting, best-effort candidates are chosen by deficit round robin, kept separately for each unit. Each context has a signed deficit in bytes on each unit, and each unit has a turn pointer (context 7 after reset). The choice is made in this order:
+When no deadline candidate is waiting, best-effort candidates share the units by deficit round robin at the level of the context. Each best-effort context has one signed byte deficit ``D[c]``, shared by the choices of all four units and charged with the bytes of all of its traffic, so that equal-weight contexts move equal bytes whichever units they use and however their jobs wait on their own fences. A context has credit when ``D[c]`` is above zero. Each unit keeps its own turn pointer (context 7 after reset), and the context of the last best-effort segment started on a unit holds the turn there. The choice on a unit is made in this order:
 
-#. The context that has the turn keeps the unit if it is a candidate and its deficit is positive.
-#. Otherwise the turn passes to the first candidate with a positive deficit, searching upward from the context after the turn pointer and wrapping around.
-#. If no candidate has a positive deficit, every best-effort candidate's deficit grows by its quantum, and step 2 is repeated, so the context that had the turn is searched last. Each such round takes two cycles. The quantum is ``FLOW_QUANTUM · WEIGHT`` on the flow unit and ``DRR_QUANTUM · WEIGHT`` on the other units (a weight of 0 counts as 1).
+#. The context that holds the turn keeps the unit if it is a candidate, has credit and its turn has not ended by time (see `Turn length`_). On the flow unit it also keeps the unit, with or without credit, while it has moved fewer than ``FLOW_QUANTUM · WEIGHT`` bytes since its turn there began and its turn has not ended by time.
+#. Otherwise the turn passes to the first candidate with credit, searching upward from the context after the turn pointer and wrapping around, so the context that held the turn is searched last.
+#. If no candidate of the unit has credit but a best-effort candidate of another unit has, the turn passes to the first candidate in the same order without credit. A unit therefore never idles while best-effort work waits for it.
+#. If no best-effort candidate of any unit has credit, a refill round comes first and step 2 is repeated.
 
-Because the turn stays with a context while its deficit is positive, best-effort work keeps a unit for as many consecutive segments as its quantum pays for. This matters on the flow unit, where a change of context costs the save beat, the restore read and a fuller reload of the I rows. The flow unit's design notes (Switch cost) give 240 to 254 cycles for a level-0 switch, measured by ``flow_switch_cost`` in ``make test``, and about 12 KiB of extra I reads in the first row after it. ``FLOW_QUANTUM`` resets to 8 KiB. A level-0 block row of a 1080-wide level moves about 11.3 KB (4,352 bytes of I tile rows, about the same of J lines, 1,536 bytes of the coarser field and 1,088 bytes of output field), and the first row after a switch about 23.3 KB with its reload, so at level 0 of a full-eye flow job one row uses up a turn. A row takes about 5,600 cycles there (5,579 to 5,594 in ``flow_switch_cost``), and 254 cycles are 4.6% of it, under the 5% that the switch may cost. A larger quantum would lower that share but coarsen the round robin. Small jobs move only some tens of KB each, and with a 32 KiB quantum six best-effort flow contexts of 128x128 jobs got 150,560 to 181,856 bytes in 1,000,000 cycles (``iso_flow_long``), a spread of 17%. A deadline flow segment still takes the unit at the next block row, because deadline candidates go first at every boundary. ``DRR_QUANTUM`` keeps its 4 KiB reset value, because the warp unit's give-way below and the AXI engine's round robin need the finer grain for their fairness.
+A weight of 0 counts as 1 everywhere. The quantum of context ``c`` is ``Q[c] = DRR_QUANTUM · WEIGHT[c]``.
+
+Refill rounds
+~~~~~~~~~~~~~
+
+A refill round is due whenever at least one best-effort candidate waits on some unit and no best-effort candidate on any unit has credit. Running segments do not count as candidates. A round adds ``Q[c]`` to the deficit of every best-effort context that is not stopped, whether or not it has work, and the sum is held to the bounds below. Stopped contexts and deadline contexts gain nothing. A round is applied 2 cycles after the condition is seen, and the next round can follow only once the first has reached every unit's choice, 4 cycles after it. A unit whose choice waits for a round therefore starts at most 4 cycles later than it would have, and a round due while a deadline candidate waits delays nothing, because deadline candidates go first.
+
+The deficit of a best-effort context is kept between ``D_MIN[c] = -16 · Q[c]`` and ``D_MAX[c] = 16 · Q[c]`` (at the reset values, -64 KiB and 64 KiB for weight 1). A refill that would pass ``D_MAX`` leaves the deficit at ``D_MAX``, and a charge that would pass ``D_MIN`` leaves it at ``D_MIN``. The bounds decide what a context is owed or owes for time in which it did not compete:
+
+* A context that sits idle, or waits on its own fences, while others run is owed at most ``D_MAX``. When it returns it has precedence on every unit until it has moved that much, after which it shares equally again.
+* A context that runs alone on a unit that no other best-effort context wants, while the others have credit, owes at most ``|D_MIN|``. When the others then compete with it on a unit, it waits at most until they have moved that much more than it has, after which it shares equally again.
+
+Over an interval in which the deficits stay inside the bounds, each context's bytes differ from its weighted share by at most ``D_MAX - D_MIN`` plus one segment's overdraw, 128 KiB and a segment at weight 1, which is under 1% of the 15 to 40 MB that a best-effort context moves in 1,000,000 cycles beside both eyes. A context that waits longer than the bounds cover can be short of its share by more, because a unit never idles to let it catch up.
+
+Charge
+~~~~~~
+
+A best-effort context is charged every byte that ``i_ctx_bytes`` counts for it, whichever unit or stream moved it, boosted or not, at most 4 cycles after the count. Charges of one context from several units in the same cycle arrive as one difference of its counter. A deadline context's deficit is held at 0, so a context that a commit makes best effort starts from zero. A context reset (``RESET``) sets the deficit to zero, and an abort leaves it as it is. A change of ``DRR_QUANTUM`` or ``WEIGHT`` takes effect at the next refill round, and a deficit outside the new bounds is brought inside them then.
+
+Because the deficit falls while the segment runs, a unit sees a context run out of credit in mid-segment. The warp unit then gives way at the next row segment (see `Preemption and priority inheritance`_), and the other units at the end of the segment.
+
+``FLOW_QUANTUM`` (reset value 8 KiB) no longer credits anything. It sets how long a best-effort turn on the flow unit lasts at least, because a change of context costs the save beat, the restore read and a fuller reload of the I rows there. The flow unit's design notes (Switch cost) give 240 to 254 cycles for a level-0 switch, measured by ``flow_switch_cost`` in ``make test``. A level-0 block row of a 1080-wide level moves about 11.3 KB (4,352 bytes of I tile rows, about the same of J lines, 1,536 bytes of the coarser field and 1,088 bytes of output field), and the first row after a switch about 23.3 KB with its reload, so at level 0 of a full-eye job one row uses up an 8 KiB turn. A row takes about 5,600 cycles there, and 254 cycles are 4.5% of it, under the 5% that the switch may cost. At coarser levels a turn takes several rows. ``DRR_QUANTUM`` keeps its 4 KiB reset value. The refill quantum only sets how often rounds come, and with the deficit bounded at 16 quanta a round costs nothing in fairness.
 
 Turn length
 ~~~~~~~~~~~
 
-A turn also ends by time. While another best-effort candidate waits for the unit, we count the cycles in which the turn holder runs a best-effort segment there, and once the count reaches ``WEIGHT · 4,096`` (a weight of 0 counts as 1) the turn ends at the holder's next boundary. At the next choice the holder is left out and keeps its credit, and the turn passes as in step 2. If no other candidate has credit, a refill round comes first, in which only candidates without credit gain their quantum, so the holder never holds more than one quantum. If no other best-effort candidate is left by then, the holder goes on. The count starts again from zero whenever the turn passes to another context or a refill round begins, and cycles in which nobody else waits, or in which deadline work holds the unit, are not counted. Turns on the scatter unit are not timed, because its lock keeps a job on the unit until the job ends.
+A turn also ends by time. While another best-effort candidate waits for the unit, we count the cycles in which the turn holder runs a best-effort segment there, and once the count reaches ``WEIGHT · 4,096`` the turn has ended by time. At the next choice the holder is left out even if it has credit, and the turn passes as in step 2, or as in step 3 when no other candidate of the unit has credit. If no other best-effort candidate is left by then, the holder goes on. The count starts again from zero whenever the turn passes to another context, and cycles in which nobody else waits, or in which deadline work holds the unit, are not counted. Turns on the scatter unit are not timed, because its lock keeps a job on the unit until the job ends.
 
-We need this because the quantum is counted in bytes. A context that its token bucket, its quota or the best-effort cap holds back moves few bytes a cycle and would otherwise keep the unit until its quantum was used up, however many cycles that took. In ``flow_leave_bucket0`` (``make test``), a weight-1 flow context on a 512-wide job, beside four best-effort warp contexts that keep the best-effort write cap full, moved about one byte a cycle, so its 8 KiB quantum lasted about 8,500 cycles. The refill round then gave the turn back to it, and another best-effort flow context's first read came 15,088 cycles after its doorbell. With the turn length, and the refill round searching the turn holder last, it comes after 4,825 cycles.
+We need this because the deficit is counted in bytes. A context that its token bucket, its quota or the best-effort cap holds back moves few bytes a cycle and would otherwise keep the unit until its credit was used up, however many cycles that took.
 
-A best-effort candidate that is next in the round therefore waits at most ``WEIGHT · 4,096`` cycles of the holder's segments, plus the rest of the holder's segment in progress and the 24 cycles of the choice. On the warp unit the end of a turn raises ``o_preempt`` as described below, so the segment in progress is one row segment. On the pyramid and flow units it is the whole segment. When other contexts come before the waiting one in the round, each of them takes at most one such turn first.
+The turn of the holder of unit ``u`` has ended when it runs a best-effort segment on ``u``, another best-effort candidate waits for ``u``, and one of these holds:
 
-The holder's segment in progress still runs at its own context's pace. A flow row of a context whose bucket holds no tokens at rate 0 never reaches its end, and best-effort work inherits nothing from other best-effort work, so a best-effort candidate behind such a row waits until software gives the bucket tokens or stops the context. The same holds behind the first row of a level that waits for held writes (see `Held flow writes`_). Leaving held contexts out of the choice only removes candidates, so it never lengthens the wait of a candidate that is not held. Deadline work is not held up this way, because it boosts the running segment.
+* its turn has ended by time;
+* it has no credit, another candidate of ``u`` has credit, and on the flow unit it has moved at least ``FLOW_QUANTUM · WEIGHT`` bytes since its turn began.
 
-A turn that ends by time only splits the context's quantum over several turns. While every best-effort candidate still has credit, each one moves its quantum between two refill rounds as before, so equal weights give equal bytes. A context that is held back by its own limits can still hold credit when all the others have used theirs, and they are then refilled without waiting for it, so such a context gets less than its byte share, about its weighted share of the unit's time. On level-0 rows of a full eye a flow context uses up its 8 KiB quantum in one row of about 5,600 cycles, and the turn ends after that row either way.
+An ended turn raises ``o_preempt[u]`` on the warp unit (see `Preemption and priority inheritance`_), and on every unit it lets a stalled segment be given up (see `Giving up a stalled segment`_).
+
+A best-effort candidate that is next in the round therefore waits at most ``WEIGHT · 4,096`` cycles of the holder's segments, plus the rest of the holder's segment in progress or its give-up, and the 24 cycles of the choice. When other contexts come before the waiting one in the round, each of them takes at most one such turn first.
 
 Held flow writes
 ~~~~~~~~~~~~~~~~
@@ -65,12 +90,7 @@ The flow unit raises ``i_flow_held`` of a context while one of its write lanes h
 
 We need this because a flow row of a context whose writes cannot be granted (a write quota of 0, for example) can still end, but the first row of the next level waits for the context's own writes before it reads the coarser field, and would then hold the unit until the writes were granted. The 512 cycles lie well above the write latency of a context that only touches its quota in normal streaming, so such a context is never passed over. In ``flow_leave_quota0`` (``make test``), context 1 has its write quota committed to 0 in its first level-3 row, and context 2 made its first flow read 1,049 cycles and its first flow write 1,440 cycles after its doorbell. Without the rule it made neither within 17,400 cycles.
 
-The rule acts only at boundaries. If a context's writes stop being granted less than 512 cycles before the end of the last row of a level, its next segment can already be the first row of the next level, which then waits for those writes with the unit held. A best-effort candidate behind it then waits until the writes are granted or the context is stopped, as behind a row whose bucket holds no tokens. No test covers this timing yet.
-
-Charge
-~~~~~~
-
-A best-effort segment is charged when it is released, suspended or stopped. The charge is the difference of the context's ``i_ctx_bytes`` counter between the cycle of the release and the cycle of the start handshake, taken modulo 2^32. The counter counts all of the context's traffic, so a context that runs on two units at once is charged its whole traffic on each of them, and boosted traffic is charged like any other. This only ever works against that context. A context that has no job offered on a unit loses a positive deficit there (it is set to zero), while a negative one is kept. A charge reaches the deficit 5 cycles after the release, before the next choice can be made.
+The rule acts only at boundaries. If a context's writes stop being granted less than 512 cycles before the end of the last row of a level, its next segment can already be the first row of the next level. The flow unit closes that gap itself, because it checks ``o_ctx_held`` before that row reads the coarser field and gives the row up (see `Giving up a stalled segment`_).
 
 Timing of a choice
 ------------------
@@ -117,7 +137,36 @@ A stream strip that has started is never suspended, because the reorder buffer h
 
 A suspended strip is resumed later on the same unit with ``resume`` set, the same index and the resume point from its release. It stays a candidate of its class in the meantime, with the strip's own deadline, and its job takes no other strip until it is finished.
 
-Best-effort warp strips also give way to each other. While a best-effort warp strip to memory runs, another best-effort candidate waits for the warp unit and either the running context has moved at least its deficit in bytes since the strip started or its turn has run out (see `Turn length`_), ``o_preempt`` is raised. The strip is then suspended at the end of its row segment and charged the bytes moved so far. A context that runs out of deficit therefore overdraws it by at most one row segment and the few cycles of the preempt, even with 32-row strips at full width, so equal weights give equal shares well inside 10%. This preemption does not boost the context.
+Best-effort warp strips also give way to each other. While a best-effort warp strip to memory runs and the turn of its context has ended (see `Turn length`_), ``o_preempt`` is raised. The strip is then suspended at the end of its row segment. The deficit is charged as the bytes move, so a context that runs out of credit overdraws it by at most one row segment and the few cycles of the preempt, even with 32-row strips at full width. This preemption does not boost the context.
+
+Giving up a stalled segment
+---------------------------
+
+A best-effort segment whose context cannot move data (a bucket at rate 0, a quota of 0, writes that the engine does not let out) would hold its unit until software frees the context, because units give way only at their preemption points. Such a segment is given up instead. Its unit drops its unissued requests, lets its reads in flight drain, lets writes already issued complete, and releases it ``SEG_SUSPENDED``. The segment is redone from its restart point when the context next holds the unit, and the redo writes the same words again, so the output is bit-identical to an uninterrupted run.
+
+The AXI engine reports for each unit ``u`` and context ``c`` whether a request of ``c`` on one of the unit's streams waits to be issued (``i_unit_waiting[u][c]``, a request at the head of one of the unit's ports or queued in the engine and not yet through its address handshake) and whether one was issued (``i_unit_issued[u][c]``, a burst through its ``AR`` or ``AW`` handshake). The scheduler counts the cycles in which the running best-effort context of ``u`` has a request waiting on ``u`` and none issued there, and clears the count whenever one is issued or none waits. ``o_give_up[u]`` is raised once the count reaches ``GIVE_UP_CYCLES`` (1,024) while the turn of that context on ``u`` has ended, and stays high until the segment is released. The count runs whether or not the turn has ended, so a context that was already stalled when its turn ended is given up at once. A context that moves at least one burst every 1,024 cycles is never given up, however slowly it runs, so a slow context always finishes its segment. A flow sweep that hits the J cache for thousands of cycles has nothing waiting and is not given up either.
+
+``o_give_up`` is raised only for best-effort segments and never while a deadline candidate waits for the unit, because the boost then lets the context move. A deadline candidate that appears while ``o_give_up`` is high boosts the context as usual, and the give-up goes on. A stream strip is never given up, because the reorder buffer holds part of it.
+
+While ``o_give_up[u]`` is high for context ``c``, the AXI engine completes the requests of ``c`` that reach the heads of the unit's given-up ports without issuing them, as ``CPL_DISCARD``, so a request that waits at a port for tokens does not block the next context. These ports are every read port of the unit and the write ports of the pyramid and the scatter. The strip writer's and the flow unit's writes are not discarded, because they present a context's writes only while the engine would let them out, and the writes they hold belong to row segments and rows that are not redone.
+
+==========  =================================================  ================================================
+Unit        Restart point of a given-up segment                Released
+==========  =================================================  ================================================
+warp        the row segment in progress at the strip writer's  ``SEG_SUSPENDED``, resume point that row segment
+            pixel port, from its first beat
+flow        the block row from its start, with the state that  ``SEG_SUSPENDED``, resume point 0
+            the row started from (saved as for a switch)
+pyramid     the strip from its first row                       ``SEG_SUSPENDED``, resume point 0
+scatter     the job from its first source row, as a            ``SEG_SUSPENDED``, resume point 0
+            displaced job
+==========  =================================================  ================================================
+
+A given-up segment is resumed like a suspended strip: with ``resume`` set, the same index and the resume point, and it stays a candidate of its class with its own deadline. A given-up scatter job restarts from row 0 and, like a displaced job, its rows released so far are still completed. A given-up segment is completed only after it has been redone and finished.
+
+The unit releases a given-up segment once it holds nothing of it but writes already issued: no request of it presented, no read of it outstanding, no beat of it in its pipeline. On the warp unit the strip writer drops every beat of the strip from the restart row segment on, until the strip is resumed, so the pixel port is free for the next context, and the row segments it has already closed are written when their context may write again, within the writer's per-context limit. The flow unit also makes a check of its own before a level's first row reads the coarser field. If the segment is best effort and its context's writes are held (``o_ctx_held``), it releases the row ``SEG_SUSPENDED`` at once, without reading, and the scheduler leaves the context out of the flow unit's choice until its writes drain.
+
+A best-effort candidate behind a stalled segment therefore waits at most the turn (``WEIGHT · 4,096`` cycles of contested holding, or the turn's end by credit), ``GIVE_UP_CYCLES``, the drain of the given-up segment's reads in flight (at most 32 reads at the memory latency), and the 24 cycles of the choice. At weight 1 and 200 cycles of latency that is about 5,600 cycles after the turn began plus the drain, which for the flow unit includes the pipeline's sweep in progress (at most 2,200 cycles at level 0).
 
 Blocking term
 -------------
@@ -192,6 +241,14 @@ stop while a start is offered                        the start is held until tak
 release and completion of one context in one cycle   both are taken
 a deadline candidate goes away after ``o_preempt``   preempt and boost stay high until the release
 new deadline candidate during a refill round         it wins the unit at the next cycle in which the choice is made
+charges of one context from several units            summed in the context's byte counter, one charge a cycle
+a charge and a refill round for one context          both are applied
+give-up count reached while a deadline candidate     ``o_give_up`` is not raised, the context is boosted instead
+waits
+the given-up segment reaches its preemption point     the unit's release stands as it is (``SEG_DONE`` or suspended at its
+as ``o_give_up`` rises                               preemption point), nothing is redone
+stop of a context whose segment is being given up    the segment is released ``SEG_STOPPED``
+tokens of a context return while it is given up      the give-up goes on
 ===================================================  ======================================================================
 
 Ports
@@ -211,12 +268,17 @@ Port                     Dir    Type                         Function
 ``i_ctx_bytes``          in     ``[8][32 bits]``             bytes moved per context, from the AXI engine
 ``i_stream_grant``       in     4 bits                       per channel, a grant is available
 ``i_ctx_draining``       in     ``[4][8 bits]``              per unit and context, work left after a release
+``i_unit_waiting``       in     ``[4][8 bits]``              per unit and context, a request waits to be issued
+``i_unit_issued``        in     ``[4][8 bits]``              per unit and context, a burst was issued (pulse)
 ``i_flow_held``          in     8 bits                       per context, flow writes held (from the flow unit)
 ``o_cfg_load``           out    8 bits                       load the active copy, one cycle before a start
 ``o_start_valid``        out    4 bits                       per unit
 ``i_start_ready``        in     4 bits
 ``o_start``              out    ``seg_start_t [4]``
 ``o_preempt``            out    4 bits                       stop at the next preemption point (level)
+``o_give_up``            out    4 bits                       give the running segment up now (level)
+``o_give_up_ctx``        out    ``[4][8 bits]``              per unit, the context of a raised ``o_give_up``, to the
+                                                             AXI engine
 ``i_release_valid``      in     4 bits
 ``i_release``            in     ``seg_release_t [4]``
 ``i_complete_valid``     in     4 bits
@@ -230,4 +292,4 @@ Port                     Dir    Type                         Function
 ``o_unit_busy``          out    8 bits
 =======================  =====  ===========================  ==========================================================
 
-While ``i_rst_n`` is low, ``o_start_valid``, ``o_cfg_load``, ``o_preempt``, ``o_boost``, ``o_job_done_valid`` and ``o_miss_valid`` are low from its first cycle, and a reset drops every job, deficit and pending report. A job offered in the first cycle after reset is taken like any other.
+While ``i_rst_n`` is low, ``o_start_valid``, ``o_cfg_load``, ``o_preempt``, ``o_give_up``, ``o_boost``, ``o_job_done_valid`` and ``o_miss_valid`` are low from its first cycle, and a reset drops every job, deficit and pending report. A job offered in the first cycle after reset is taken like any other.
