@@ -76,7 +76,7 @@ a context gets the unit back while its own writes are held    its restore or coa
 a lane's next burst waits 512 cycles                          ``o_ctx_held`` of its context rises until the lane is empty
 stop of a context with beats of an open burst queued          the burst is closed with an empty beat and completes as a
                                                               discard
-``give_up`` in the middle of a row                           the row's unissued reads are dropped, its reads in flight drain,
+``give_up`` in the middle of a row                            the row's unissued reads are dropped, its reads in flight drain,
                                                               its queued and issued writes go out as their lane allows, and
                                                               the row is released ``SEG_SUSPENDED``. The redo starts from the
                                                               state the row started from
