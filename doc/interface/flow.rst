@@ -5,13 +5,13 @@ Vector scatter
 
 The scatter reads the source field (and the depth, when enabled) in source block rows and splats each block's vector forward by the phase p (in 1/256, -256 to 256). For source block (bx, by) with vector (vx, vy) in 1/16 pixel:
 
-* the scaled vector is ``sx = (vx · p + 128) >>> 8``, likewise ``sy``;
+* the scaled vector is ``sx = min((vx · p + 128) >>> 8, 2047)``, likewise ``sy``. Only ``vx = -2048`` at ``p = -256`` reaches 2048, and it is held at 2047 so that it fits the vector format. The held value is used everywhere below;
 * the moved block centre in 1/16 pixel is ``cx = 128·bx + 64 + sx``, and the destination block is ``dx = cx >>> 7``, likewise ``dy``;
 * a splat whose destination lies outside the field is dropped.
 
 The destination entry stores the scaled vector, its depth and a valid bit. Every job starts from an empty grid, whatever a stopped or displaced job left behind. When a splat meets a valid entry, the entry is replaced only if the new splat is nearer (smaller depth) with depth enabled, or if both depths are equal or depth is disabled and the new splat moves more, measured as ``|sx| + |sy|``. On a full tie the entry already there is kept, so among equal splats the first in source raster order wins.
 
-With at most 128 pixels of motion a splat lands within 16 block rows of its source row, so destination row ``r`` is final once source row ``r + 16`` (or the last source row) is done. A final row is hole-filled and written. A run of one to four empty entries takes the vector of its background neighbour: with depth, the neighbour with the larger depth, otherwise the neighbour with the smaller ``|sx| + |sy|``, the left one on a tie. A run at the start or end of the row takes its only neighbour. Fills use the row as it was before filling. Longer runs, and rows with no valid entry, stay empty. The destination word holds the vector with flags 0 for a splat, bit 6 set for a filled entry, and a zero vector with bit 7 set for an empty one.
+With at most 128 pixels of motion a splat lands within 16 block rows of its source row, so destination row ``r`` is final once source row ``r + 16`` (or the last source row) is done. A final row is hole-filled and written. A run of one to four empty entries takes the vector of its background neighbour: with depth, the neighbour with the larger depth and the left one on equal depths, otherwise the neighbour with the smaller ``|sx| + |sy|``, the left one on a tie. A run at the start or end of the row takes its only neighbour. Fills use the row as it was before filling. Longer runs, and rows with no valid entry, stay empty. The destination word holds the vector with flags 0 for a splat, bit 6 set for a filled entry, and a zero vector with bit 7 set for an empty one.
 
 Pyramid
 -------
