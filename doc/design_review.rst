@@ -235,7 +235,7 @@ The per-unit deficits were replaced by one byte deficit a best-effort context, s
      - A ``DRR_QUANTUM`` below 256 acts as 256, in the register table and in the engine's credit alike.
      - ``sched_quantum_zero`` (scheduler unit), planned
    * - SD-3
-     - A lone candidate at ``D_MIN = -16·Q`` needs 17 rounds before it has credit, so its choice waits 2 + 16·4 = 66 cycles, against the "at most 4 cycles later" stated under `Refill rounds`.
+     - A lone candidate at ``D_MIN = -16·Q`` needs 17 rounds before it has credit, so its choice waits 2 + 16·4 = 66 cycles, against the "at most 4 cycles later" stated under "Refill rounds" in the scheduling chapter.
      - low
      - The chapter states that a best-effort choice waits for at most 17 rounds, 66 cycles, and the progress proof uses that bound.
      - ``formal-sched_refill`` (``make formal``), planned
