@@ -227,7 +227,7 @@ The per-unit deficits were replaced by one byte deficit a best-effort context, s
    * - SD-1
      - ``iso_chain_long``: chain context A reaches the warp unit with 64 KiB of credit, spends it in about 3,300 cycles at 20 bytes a clock, and then neither A nor the flooder F (at ``D_MIN``) has credit. Chain context B waits for the flow unit behind another chain's 5,600-cycle rows with credit, so no refill round is due, and step 3 hands the warp unit to A and F in turn, 4,096 contested cycles each, whatever their deficits. F takes half of every contested stretch and all of every uncontested one, and the ``D_MIN`` clamp forgives every byte past 64 KiB of it. F ends near twice a chain context's bytes, far outside 10%.
      - high
-     - A refill round is due when a unit's best-effort choice finds no candidate of that unit with credit, and step 3 is removed. Rounds repeat until a candidate of the unit has credit, so the unit still never idles, and the candidate least in debt wins. The target is stated for contexts that keep candidates waiting, and ``iso_chain_long`` keeps several frames of jobs queued per chain context.
+     - A refill round is due when a unit's best-effort choice finds no candidate of that unit with credit, and step 3 is removed. Rounds repeat until a candidate of the unit has credit, so the unit still never idles, and the candidate least in debt wins. The target is stated for contexts that keep candidates waiting. ``iso_chain_long`` keeps its shape, one frame of chained jobs queued per context, so its chain contexts leave units without candidates while they wait on their own fences.
      - ``iso_chain_long`` (``make long``) and the scheduler unit test ``sched_drr_shared``, planned
    * - SD-2
      - ``DRR_QUANTUM`` written as 0 makes every ``Q[c]``, ``D_MIN`` and ``D_MAX`` zero. At the next round every deficit is brought to 0, no context ever has credit, rounds are due every 4 cycles and add nothing, and step 4 never ends, so no best-effort segment starts again on any unit.
@@ -262,7 +262,7 @@ The per-unit deficits were replaced by one byte deficit a best-effort context, s
    * - SD-8
      - A context at a ``BUCKET_RATE`` of 0x30 (0.19 bytes a clock) and a ``BUCKET_DEPTH`` of 4 KiB needs 1,365 cycles of tokens per burst, so its count reaches 1,024 between bursts, and it is given up at every turn end. A turn moves about 4.8 KB, and the first level-0 row after a switch needs 23.3 KB, so with other flow work waiting the row is redone forever. A given-up scatter job loses the whole job each time.
      - high
-     - A redo of a given-up segment is given up only while its context is blocked by a zero bucket rate with ``T`` below 0, a zero quota in the waiting direction, or writes held for 512 cycles. A slow context's redo keeps the unit to its boundary, and the chapter states that wait.
+     - A redo of a given-up segment is given up only while its context is blocked by a zero bucket rate with ``T`` below 0, a read or write quota of 0, or writes held for 512 cycles. A slow context's redo keeps the unit to its boundary, and the chapter states that wait.
      - ``flow_giveup_slow`` (top level), planned
    * - SD-9
      - The scatter lock makes the locked job the only candidate and scatter turns are not timed, so a scatter turn never ends and a scatter job at bucket rate 0 is never given up. If it were, the lock would hand the unit straight back to it.

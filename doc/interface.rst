@@ -135,9 +135,9 @@ Offset   Name                 Access  Reset         Fields
 0x010    ``IRQ_STATUS``       mixed   0             [7:0] per-context summary (RO), [8] ``STREAM_WATCHDOG`` (W1C), [9] ``AXI_PROTOCOL`` (W1C)
 0x014    ``IRQ_ENABLE``       RW      0             [9:0] enables for ``IRQ_STATUS``
 0x018    ``BE_CAP``           RW      0x000C_0018   [5:0] best-effort read cap (0 to 32), [20:16] best-effort write cap (0 to 16)
-0x01C    ``DRR_QUANTUM``      RW      0x0000_1000   [23:0] bytes credited per weight unit each round
+0x01C    ``DRR_QUANTUM``      RW      0x0000_1000   [23:0] bytes credited per weight unit each round, at least 256
 0x020    ``STREAM_WATCHDOG``  RW      0             [31:0] cycles without TREADY inside an accepted strip before the interrupt, 0 off
-0x024    ``FLOW_QUANTUM``     RW      0x0000_2000   [23:0] bytes credited per weight unit each round on the flow unit
+0x024    ``FLOW_QUANTUM``     RW      0x0000_2000   [23:0] least bytes of a best-effort flow turn per weight unit
 =======  ===================  ======  ============  ============================================================
 
 ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. Summary bit ``c`` is set while ``CTX_EVENT & CTX_EVENT_ENABLE`` of context ``c`` is non-zero.

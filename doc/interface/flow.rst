@@ -77,11 +77,13 @@ a lane's next burst waits 512 cycles                          ``o_ctx_held`` of 
 stop of a context with beats of an open burst queued          the burst is closed with an empty beat and completes as a
                                                               discard
 ``give_up`` in the middle of a row                            the row's unissued reads are dropped, its reads in flight drain,
-                                                              its queued and issued writes go out as their lane allows, and
+                                                              an open output burst is closed with one beat of strobe 0, its
+                                                              queued and issued writes go out as their lane allows, and
                                                               the row is released ``SEG_SUSPENDED``. The redo starts from the
                                                               state the row started from
 ``give_up`` while the save write or the coarse field read     the save write completes as usual, the read drains and its
 is in flight                                                  data is dropped, and the row is redone from its start
-first row of a level of a best-effort segment whose           released ``SEG_SUSPENDED`` before the coarse field read
-``o_ctx_held`` is high
+best-effort restore or coarse field read that waits for its   released ``SEG_SUSPENDED`` without reading, as soon as
+own context's writes while ``o_ctx_held`` of the context is   ``o_ctx_held`` is high
+high
 ============================================================  ================================================================

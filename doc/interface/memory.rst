@@ -85,7 +85,7 @@ In each direction the engine grants one request a cycle, chosen in this order:
 
 Requests that wait in the same cycle, from two ports of one context or from different contexts, are granted one after the other in this order, and the order among equals is free.
 
-The deficit round robin is charged in bytes across all ports of a context, so equal-weight contexts get equal bandwidth whichever units they use. Each direction keeps its own pointer ``P`` and its own deficit ``D`` for every context. The credit of context ``c`` is ``DRR_QUANTUM · max(WEIGHT, 1)`` bytes.
+The deficit round robin is charged in bytes across all ports of a context, so equal-weight contexts get equal bandwidth whichever units they use. Each direction keeps its own pointer ``P`` and its own deficit ``D`` for every context. The credit of context ``c`` is ``max(DRR_QUANTUM, 256) · max(WEIGHT, 1)`` bytes, so a ``DRR_QUANTUM`` below 256 acts as 256.
 
 * The pointer stays on ``P`` while ``P`` has a best-effort request that passes its limits and ``D[P] > 0``. Each grant subtracts ``32 · (len + 1)`` from ``D[P]``.
 * Otherwise the pointer moves to the next context in increasing order, wrapping around and taking ``P`` itself last, that has such a request. If the deficit of the new context is 0 or less, its credit is added. A move costs two cycles without a best-effort grant in that direction.
@@ -133,10 +133,11 @@ Given-up segments
 
 The scheduler gives up a stalled best-effort segment (see the scheduling chapter) and tells the engine which context of which unit with ``i_give_up[u][c]``. While it is high, a request of ``c`` that is at the head of one of unit ``u``'s given-up ports, or reaches it, is completed with ``CPL_DISCARD`` without being issued, in the same way as a request of a stopped context, except that no other request of the context is affected and the context is not stopped. The given-up ports are every read port of the unit and the write ports of the pyramid (write stream 3) and the scatter (write stream 2). The engine still takes the beats of a discarded write. Transactions already issued complete normally with their own status.
 
-For the give-up rule the engine reports two flags per unit and context. Both are registered.
+For the give-up rule the engine reports these flags. All are registered.
 
 * ``o_unit_waiting[u][c]`` is high when a request of ``c`` on one of unit ``u``'s streams is presented at its port or accepted and not yet through its ``AR`` or ``AW`` handshake.
 * ``o_unit_issued[u][c]`` is high for one cycle after each burst of ``c`` on one of unit ``u``'s streams completes its address handshake.
+* ``o_ctx_blocked[c]`` is high while ``c``'s bucket is enabled with ``BUCKET_RATE`` 0 and its count ``T`` is below zero, or while its read or write quota is 0. It ignores boosts.
 
 Faults and protocol errors
 --------------------------
@@ -151,4 +152,4 @@ Faults and protocol errors
 Byte counters
 -------------
 
-``o_ctx_bytes[c]`` counts ``32 · (len + 1)`` bytes for every read and write burst of context ``c`` that the engine issues, whatever its class. It wraps at 2^32 and is cleared by block reset only. A burst is counted no later than the cycle after its address handshake. Dropped requests are not counted.
+``o_ctx_bytes[c]`` counts ``32 · (len + 1)`` bytes for every read and write burst of context ``c`` that the engine issues, whatever its class. It wraps at 2^32 and is cleared by block reset only. A burst is counted no later than the cycle after its address handshake. Dropped requests are not counted. ``o_flow_bytes[c]`` counts the same for the bursts of ``c`` on the flow unit's streams alone (read streams 5, 6 and 7 and write stream 4), in the same cycle as ``o_ctx_bytes[c]``.

@@ -39,47 +39,51 @@ For example, with context 5 holding the warp unit and strips of contexts 2 and 5
 
 When no deadline candidate is waiting, best-effort candidates share the units by deficit round robin at the level of the context. Each best-effort context has one signed byte deficit ``D[c]``, shared by the choices of all four units and charged with the bytes of all of its traffic, so that equal-weight contexts move equal bytes whichever units they use and however their jobs wait on their own fences. A context has credit when ``D[c]`` is above zero. Each unit keeps its own turn pointer (context 7 after reset), and the context of the last best-effort segment started on a unit holds the turn there. The choice on a unit is made in this order:
 
-#. The context that holds the turn keeps the unit if it is a candidate, has credit and its turn has not ended by time (see `Turn length`_). On the flow unit it also keeps the unit, with or without credit, while it has moved fewer than ``FLOW_QUANTUM · WEIGHT`` bytes since its turn there began and its turn has not ended by time.
+#. The context that holds the turn keeps the unit if it is a candidate, has credit and its turn has not ended by time (see `Turn length`_). On the flow unit it also keeps the unit, with or without credit, while it has moved fewer than ``FLOW_QUANTUM · WEIGHT`` bytes on the flow unit's streams since its turn there began and its turn has not ended by time.
 #. Otherwise the turn passes to the first candidate with credit, searching upward from the context after the turn pointer and wrapping around, so the context that held the turn is searched last.
-#. If no candidate of the unit has credit but a best-effort candidate of another unit has, the turn passes to the first candidate in the same order without credit. A unit therefore never idles while best-effort work waits for it.
-#. If no best-effort candidate of any unit has credit, a refill round comes first and step 2 is repeated.
+#. If no candidate of the unit has credit, refill rounds come first, one after another, until one of the unit's candidates has credit, and step 2 is repeated. A unit therefore never idles while best-effort work waits for it, and among candidates that are all in debt the one least in debt runs first.
 
-A weight of 0 counts as 1 everywhere. The quantum of context ``c`` is ``Q[c] = DRR_QUANTUM · WEIGHT[c]``.
+A weight of 0 counts as 1 everywhere. The quantum of context ``c`` is ``Q[c] = max(DRR_QUANTUM, 256) · WEIGHT[c]``, so a ``DRR_QUANTUM`` below 256 acts as 256.
 
 Refill rounds
 ~~~~~~~~~~~~~
 
-A refill round is due whenever at least one best-effort candidate waits on some unit and no best-effort candidate on any unit has credit. Running segments do not count as candidates. A round adds ``Q[c]`` to the deficit of every best-effort context that is not stopped, whether or not it has work, and the sum is held to the bounds below. Stopped contexts and deadline contexts gain nothing. A round is applied 2 cycles after the condition is seen, and the next round can follow only once the first has reached every unit's choice, 4 cycles after it. A unit whose choice waits for a round therefore starts at most 4 cycles later than it would have, and a round due while a deadline candidate waits delays nothing, because deadline candidates go first.
+A refill round is due when a unit's best-effort choice finds no candidate of that unit with credit (step 3). Rounds are shared by the four units, so a round asked for by one unit serves every unit that waits for one. A round adds ``Q[c]`` to the deficit of every best-effort context that is not stopped, whether or not it has work. Stopped contexts and deadline contexts gain nothing. A round is applied 2 cycles after it is asked for, and the next round can follow 4 cycles after the first, once the first has reached every unit's choice. A candidate at ``D_MIN`` has credit after at most 17 rounds, so a choice that waits for rounds starts at most ``2 + 16 · 4 = 66`` cycles later than it would have. A round due while a deadline candidate waits delays nothing, because deadline candidates go first.
 
-The deficit of a best-effort context is kept between ``D_MIN[c] = -16 · Q[c]`` and ``D_MAX[c] = 16 · Q[c]`` (at the reset values, -64 KiB and 64 KiB for weight 1). A refill that would pass ``D_MAX`` leaves the deficit at ``D_MAX``, and a charge that would pass ``D_MIN`` leaves it at ``D_MIN``. The bounds decide what a context is owed or owes for time in which it did not compete:
+Each cycle the deficit of a best-effort context becomes
+
+``D[c] = clamp(D[c] + r · Q[c] - charge[c], D_MIN[c], D_MAX[c])``
+
+where ``r`` is 1 in the cycle in which a round is applied and 0 otherwise, ``charge[c]`` is the charge that lands in that cycle (see `Charge`_), and the bounds are ``D_MIN[c] = -16 · Q[c]`` and ``D_MAX[c] = 16 · Q[c]`` (at the reset values, -64 KiB and 64 KiB for weight 1). ``Q``, ``D_MIN`` and ``D_MAX`` are taken from ``DRR_QUANTUM`` and ``WEIGHT`` at each round and held until the next, so a change of either takes effect at the next round, and a deficit outside the new bounds is brought inside them by the clamp in the cycles after it. The bounds decide what a context is owed or owes for time in which it did not compete:
 
 * A context that sits idle, or waits on its own fences, while others run is owed at most ``D_MAX``. When it returns it has precedence on every unit until it has moved that much, after which it shares equally again.
-* A context that runs alone on a unit that no other best-effort context wants, while the others have credit, owes at most ``|D_MIN|``. When the others then compete with it on a unit, it waits at most until they have moved that much more than it has, after which it shares equally again.
+* A context that runs alone on a unit that no other best-effort context wants owes at most ``|D_MIN|``. When the others then compete with it on a unit, it waits at most until they have moved that much more than it has, after which it shares equally again.
 
-Over an interval in which the deficits stay inside the bounds, each context's bytes differ from its weighted share by at most ``D_MAX - D_MIN`` plus one segment's overdraw, 128 KiB and a segment at weight 1, which is under 1% of the 15 to 40 MB that a best-effort context moves in 1,000,000 cycles beside both eyes. A context that waits longer than the bounds cover can be short of its share by more, because a unit never idles to let it catch up.
+Over an interval in which every best-effort context keeps candidates waiting and the deficits stay inside the bounds, each context's bytes differ from its weighted share by at most ``D_MAX - D_MIN`` plus one segment's overdraw, 128 KiB and a segment at weight 1, which is under 1% of the 15 to 40 MB that a best-effort context moves in 1,000,000 cycles beside both eyes. This is the case the isolation target speaks of. A context that leaves its units without candidates for longer than its ``D_MAX`` covers, because its own jobs wait on its fences, can be short of its share by more, because a unit never idles to let it catch up.
 
 Charge
 ~~~~~~
 
-A best-effort context is charged every byte that ``i_ctx_bytes`` counts for it, whichever unit or stream moved it, boosted or not, at most 4 cycles after the count. Charges of one context from several units in the same cycle arrive as one difference of its counter. A deadline context's deficit is held at 0, so a context that a commit makes best effort starts from zero. A context reset (``RESET``) sets the deficit to zero, and an abort leaves it as it is. A change of ``DRR_QUANTUM`` or ``WEIGHT`` takes effect at the next refill round, and a deficit outside the new bounds is brought inside them then.
+A best-effort context is charged every byte that ``i_ctx_bytes`` counts for it, whichever unit or stream moved it, boosted or not, at most 4 cycles after the count. Charges of one context from several units in the same cycle arrive as one difference of its counter. A deadline context's deficit is held at 0, so a context that a commit makes best effort starts from zero. A context reset (``RESET``) sets the deficit to zero, and an abort leaves it as it is.
 
 Because the deficit falls while the segment runs, a unit sees a context run out of credit in mid-segment. The warp unit then gives way at the next row segment (see `Preemption and priority inheritance`_), and the other units at the end of the segment.
 
-``FLOW_QUANTUM`` (reset value 8 KiB) no longer credits anything. It sets how long a best-effort turn on the flow unit lasts at least, because a change of context costs the save beat, the restore read and a fuller reload of the I rows there. The flow unit's design notes (Switch cost) give 240 to 254 cycles for a level-0 switch, measured by ``flow_switch_cost`` in ``make test``. A level-0 block row of a 1080-wide level moves about 11.3 KB (4,352 bytes of I tile rows, about the same of J lines, 1,536 bytes of the coarser field and 1,088 bytes of output field), and the first row after a switch about 23.3 KB with its reload, so at level 0 of a full-eye job one row uses up an 8 KiB turn. A row takes about 5,600 cycles there, and 254 cycles are 4.5% of it, under the 5% that the switch may cost. At coarser levels a turn takes several rows. ``DRR_QUANTUM`` keeps its 4 KiB reset value. The refill quantum only sets how often rounds come, and with the deficit bounded at 16 quanta a round costs nothing in fairness.
+``FLOW_QUANTUM`` (reset value 8 KiB) no longer credits anything. It sets how long a best-effort turn on the flow unit lasts at least, because a change of context costs the save beat, the restore read and a fuller reload of the I rows there. The turn is counted in the bytes of the flow unit's own streams (``i_flow_bytes``, read streams 5 to 7 and write stream 4), so a context that moves much on other units at the same time does not cut its flow turns short. The flow unit's design notes (Switch cost) give 240 to 254 cycles for a level-0 switch, measured by ``flow_switch_cost`` in ``make test``. A level-0 block row of a 1080-wide level moves about 11.3 KB (4,352 bytes of I tile rows, about the same of J lines, 1,536 bytes of the coarser field and 1,088 bytes of output field), and the first row after a switch about 23.3 KB with its reload, so at level 0 of a full-eye job one row uses up an 8 KiB turn. A row takes about 5,600 cycles there, and 254 cycles are 4.5% of it, under the 5% that the switch may cost. At coarser levels a turn takes several rows. ``DRR_QUANTUM`` keeps its 4 KiB reset value. The refill quantum only sets how often rounds come, and with the deficit bounded at 16 quanta a round costs nothing in fairness.
 
 Turn length
 ~~~~~~~~~~~
 
-A turn also ends by time. While another best-effort candidate waits for the unit, we count the cycles in which the turn holder runs a best-effort segment there, and once the count reaches ``WEIGHT · 4,096`` the turn has ended by time. At the next choice the holder is left out even if it has credit, and the turn passes as in step 2, or as in step 3 when no other candidate of the unit has credit. If no other best-effort candidate is left by then, the holder goes on. The count starts again from zero whenever the turn passes to another context, and cycles in which nobody else waits, or in which deadline work holds the unit, are not counted. Turns on the scatter unit are not timed, because its lock keeps a job on the unit until the job ends.
+A turn also ends by time. While another best-effort candidate waits for the unit, we count the cycles in which the turn holder runs a best-effort segment there, and once the count reaches ``WEIGHT · 4,096`` the turn has ended by time. At the next choice the holder is left out even if it has credit, and the turn passes as in step 2, after refill rounds if no other candidate of the unit has credit. If no other best-effort candidate is left by then, the holder goes on. The count starts again from zero whenever the turn passes to another context, and cycles in which nobody else waits, or in which deadline work holds the unit, are not counted. Turns on the scatter unit are not timed, because its lock keeps a job on the unit until the job ends.
 
 We need this because the deficit is counted in bytes. A context that its token bucket, its quota or the best-effort cap holds back moves few bytes a cycle and would otherwise keep the unit until its credit was used up, however many cycles that took.
 
 The turn of the holder of unit ``u`` has ended when it runs a best-effort segment on ``u``, another best-effort candidate waits for ``u``, and one of these holds:
 
 * its turn has ended by time;
-* it has no credit, another candidate of ``u`` has credit, and on the flow unit it has moved at least ``FLOW_QUANTUM · WEIGHT`` bytes since its turn began.
+* it has no credit, another candidate of ``u`` has credit, and on the flow unit it has moved at least ``FLOW_QUANTUM · WEIGHT`` bytes on the flow unit's streams since its turn began;
+* on the scatter unit, another best-effort context offers a scatter job, whether or not the unit is locked to the running job.
 
-An ended turn raises ``o_preempt[u]`` on the warp unit (see `Preemption and priority inheritance`_), and on every unit it lets a stalled segment be given up (see `Giving up a stalled segment`_).
+An ended turn raises ``o_preempt[u]`` (see `Preemption and priority inheritance`_). The warp unit then gives way at the next row segment, the pyramid makes no more reads ahead for its next strip, and the flow and scatter units go on to the end of their segment. On every unit an ended turn lets a stalled segment be given up (see `Giving up a stalled segment`_). On the scatter unit the turn ends only for the give-up, and the lock still keeps a job that is not given up until it ends.
 
 A best-effort candidate that is next in the round therefore waits at most ``WEIGHT · 4,096`` cycles of the holder's segments, plus the rest of the holder's segment in progress or its give-up, and the 24 cycles of the choice. When other contexts come before the waiting one in the round, each of them takes at most one such turn first.
 
@@ -144,17 +148,32 @@ Giving up a stalled segment
 
 A best-effort segment whose context cannot move data (a bucket at rate 0, a quota of 0, writes that the engine does not let out) would hold its unit until software frees the context, because units give way only at their preemption points. Such a segment is given up instead. Its unit drops its unissued requests, lets its reads in flight drain, lets writes already issued complete, and releases it ``SEG_SUSPENDED``. The segment is redone from its restart point when the context next holds the unit, and the redo writes the same words again, so the output is bit-identical to an uninterrupted run.
 
-The AXI engine reports for each unit ``u`` and context ``c`` whether a request of ``c`` on one of the unit's streams waits to be issued (``i_unit_waiting[u][c]``, a request at the head of one of the unit's ports or queued in the engine and not yet through its address handshake) and whether one was issued (``i_unit_issued[u][c]``, a burst through its ``AR`` or ``AW`` handshake). The scheduler counts the cycles in which the running best-effort context of ``u`` has a request waiting on ``u`` and none issued there, and clears the count whenever one is issued or none waits. ``o_give_up[u]`` is raised once the count reaches ``GIVE_UP_CYCLES`` (1,024) while the turn of that context on ``u`` has ended, and stays high until the segment is released. The count runs whether or not the turn has ended, so a context that was already stalled when its turn ended is given up at once. A context that moves at least one burst every 1,024 cycles is never given up, however slowly it runs, so a slow context always finishes its segment. A flow sweep that hits the J cache for thousands of cycles has nothing waiting and is not given up either.
+A context is stalled on unit ``u`` while ``i_unit_waiting[u][c]`` is high and ``i_unit_issued[u][c]`` is low. The core forms ``i_unit_waiting[u][c]`` as the OR of the AXI engine's ``o_unit_waiting[u][c]`` (a request of ``c`` on one of the unit's streams at the head of a port or queued in the engine, not yet through its ``AR`` or ``AW`` handshake) and the unit's own ``o_ctx_stalled[c]``, which the strip writer and the flow unit drive for work that they hold back before it reaches the engine:
+
+===============  ======================================================================================
+Unit             ``o_ctx_stalled[c]`` is high while
+===============  ======================================================================================
+strip writer     it holds a closed row segment of ``c`` whose burst it does not present because
+                 ``o_output_eligible[c]`` is low
+flow             a lane holds a burst of ``c`` that it does not present because ``o_flow_eligible[c]``
+                 is low, or a restore or coarse field read of ``c`` waits for ``c``'s own writes
+pyramid,         low, because their requests wait in the engine, where ``o_unit_waiting`` sees them
+scatter
+===============  ======================================================================================
+
+``i_unit_issued[u][c]`` is the engine's pulse for each burst of ``c`` on the unit's streams that completes its address handshake. The scheduler counts the cycles in which the running best-effort context of ``u`` is stalled on ``u``, and clears the count whenever a burst of it is issued there or it is not stalled. ``o_give_up[u]`` is raised once the count reaches ``GIVE_UP_CYCLES`` (1,024) while the turn of that context on ``u`` has ended, and stays high until the segment is released. The count runs whether or not the turn has ended, so a context that was already stalled when its turn ended is given up at once. A context that moves at least one burst every 1,024 cycles is never given up, however slowly it runs. A flow sweep that hits the J cache for thousands of cycles has nothing waiting and is not given up either.
+
+A segment is given up at most once unless its context is blocked. The redo of a given-up segment is given up again only while ``i_ctx_blocked[c]`` from the AXI engine is high, which it is while the context's bucket is enabled with ``BUCKET_RATE`` 0 and its count below zero, or while its read or write quota is 0, or while the flow unit's ``o_ctx_held`` of the context is high. Otherwise the redo keeps the unit to its boundary like any segment. Without this rule a context that is slow but not blocked (a bucket rate of 0x30, about 0.19 bytes a clock, with a 4 KiB depth needs about 1,365 cycles of tokens a burst) would be given up at every turn and redo its first row forever. The cost is that a best-effort candidate can wait behind such a redo for as long as the redo takes at the context's rate, as before this rule existed.
 
 ``o_give_up`` is raised only for best-effort segments and never while a deadline candidate waits for the unit, because the boost then lets the context move. A deadline candidate that appears while ``o_give_up`` is high boosts the context as usual, and the give-up goes on. A stream strip is never given up, because the reorder buffer holds part of it.
 
-While ``o_give_up[u]`` is high for context ``c``, the AXI engine completes the requests of ``c`` that reach the heads of the unit's given-up ports without issuing them, as ``CPL_DISCARD``, so a request that waits at a port for tokens does not block the next context. These ports are every read port of the unit and the write ports of the pyramid and the scatter. The strip writer's and the flow unit's writes are not discarded, because they present a context's writes only while the engine would let them out, and the writes they hold belong to row segments and rows that are not redone.
+While ``o_give_up[u]`` is high for context ``c``, the AXI engine completes the requests of ``c`` that reach the heads of the unit's given-up ports without issuing them, as ``CPL_DISCARD``, so a request that waits at a port for tokens does not block the next context. These ports are every read port of the unit and the write ports of the pyramid and the scatter. The strip writer's and the flow unit's writes are not discarded, because they present a context's writes only while the engine would let them out. A ``CPL_DISCARD`` completion of a context that is not stopped comes only from a give-up, and a unit never counts it as an error.
 
 ==========  =================================================  ================================================
 Unit        Restart point of a given-up segment                Released
 ==========  =================================================  ================================================
-warp        the row segment in progress at the strip writer's  ``SEG_SUSPENDED``, resume point that row segment
-            pixel port, from its first beat
+warp        the first row segment of the strip whose burst     ``SEG_SUSPENDED``, resume point that row segment
+            the strip writer has not requested
 flow        the block row from its start, with the state that  ``SEG_SUSPENDED``, resume point 0
             the row started from (saved as for a switch)
 pyramid     the strip from its first row                       ``SEG_SUSPENDED``, resume point 0
@@ -162,11 +181,15 @@ scatter     the job from its first source row, as a            ``SEG_SUSPENDED``
             displaced job
 ==========  =================================================  ================================================
 
-A given-up segment is resumed like a suspended strip: with ``resume`` set, the same index and the resume point, and it stays a candidate of its class with its own deadline. A given-up scatter job restarts from row 0 and, like a displaced job, its rows released so far are still completed. A given-up segment is completed only after it has been redone and finished.
+A given-up segment is resumed like a suspended strip: with ``resume`` set, the same index and the resume point, and it stays a candidate of its class with its own deadline. A given-up segment is completed only after it has been redone and finished.
 
-The unit releases a given-up segment once it holds nothing of it but writes already issued: no request of it presented, no read of it outstanding, no beat of it in its pipeline. On the warp unit the strip writer drops every beat of the strip from the restart row segment on, until the strip is resumed, so the pixel port is free for the next context, and the row segments it has already closed are written when their context may write again, within the writer's per-context limit. The flow unit also makes a check of its own before a level's first row reads the coarser field. If the segment is best effort and its context's writes are held (``o_ctx_held``), it releases the row ``SEG_SUSPENDED`` at once, without reading, and the scheduler leaves the context out of the flow unit's choice until its writes drain.
+The unit releases a given-up segment once it holds nothing of it but writes already requested: no request of it presented, no read of it outstanding, no beat of it in its pipeline. A unit that sees ``give_up`` also drops the reads that it made ahead for its next segment, even if its segment ends in the same cycle, and the next segment then reads again what it needs. If the segment reaches its preemption point or its end in the cycle in which ``give_up`` rises, the release stands as it is and nothing is redone. The units differ in what they hold:
 
-A best-effort candidate behind a stalled segment therefore waits at most the turn (``WEIGHT · 4,096`` cycles of contested holding, or the turn's end by credit), ``GIVE_UP_CYCLES``, the drain of the given-up segment's reads in flight (at most 32 reads at the memory latency), and the 24 cycles of the choice. At weight 1 and 200 cycles of latency that is about 5,600 cycles after the turn began plus the drain, which for the flow unit includes the pipeline's sweep in progress (at most 2,200 cycles at level 0).
+* The strip writer drops every beat of the given-up strip from the restart row segment on, and the closed row segments of that strip whose bursts it has not requested, until the strip is resumed. The pixel port is then free for the next context. Row segments of the context's earlier strips that are closed and not yet requested stay, within the writer's per-context limit, and are written when the context may write again.
+* The flow unit closes a row's open output burst with one beat of strobe 0, as on a stop, and requests it as usual, so its lane drains once the context may write. Writes of the given-up row already in a lane go out as the lane allows. Before a level's first row reads the coarser field, and whenever a best-effort restore or coarse field read waits for its own context's writes, the unit releases the row ``SEG_SUSPENDED`` at once, without reading, as soon as the context's ``o_ctx_held`` is high, and the scheduler leaves the context out of the flow unit's choice until its writes drain.
+* The scatter unit loses a given-up job like a displaced one. The lock is released, the job restarts from row 0 when it is chosen again, its rows released so far are still completed, and it is left out of the next choice while another candidate waits.
+
+A best-effort candidate behind a stalled segment therefore waits at most the turn (``WEIGHT · 4,096`` cycles of contested holding, or the turn's end by credit), ``GIVE_UP_CYCLES``, the drain of the given-up segment's reads in flight (at most 32 reads at the memory latency), and the 24 cycles of the choice, unless the segment is a redo whose context is not blocked. At weight 1 and 200 cycles of latency that is about 5,600 cycles after the turn began plus the drain, which for the flow unit includes the pipeline's sweep in progress (at most 2,200 cycles at level 0).
 
 Blocking term
 -------------
@@ -268,8 +291,11 @@ Port                     Dir    Type                         Function
 ``i_ctx_bytes``          in     ``[8][32 bits]``             bytes moved per context, from the AXI engine
 ``i_stream_grant``       in     4 bits                       per channel, a grant is available
 ``i_ctx_draining``       in     ``[4][8 bits]``              per unit and context, work left after a release
-``i_unit_waiting``       in     ``[4][8 bits]``              per unit and context, a request waits to be issued
+``i_unit_waiting``       in     ``[4][8 bits]``              per unit and context, a request waits to be issued or is
+                                                             held back by the unit
 ``i_unit_issued``        in     ``[4][8 bits]``              per unit and context, a burst was issued (pulse)
+``i_ctx_blocked``        in     8 bits                       per context, bucket at rate 0 and empty or a quota of 0
+``i_flow_bytes``         in     ``[8][32 bits]``             bytes moved per context on the flow unit's streams
 ``i_flow_held``          in     8 bits                       per context, flow writes held (from the flow unit)
 ``o_cfg_load``           out    8 bits                       load the active copy, one cycle before a start
 ``o_start_valid``        out    4 bits                       per unit
