@@ -314,6 +314,35 @@ module asw_tb;
       .o_rlast  (rlast)
   );
 
+  asw_quota_check #(
+      .NAME("quota_check")
+  ) quota (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_psel   (psel),
+      .i_penable(penable),
+      .i_pwrite (pwrite),
+      .i_paddr  (paddr),
+      .i_pwdata (pwdata),
+      .i_pstrb  (pstrb),
+      .i_pready (pready),
+      .i_pslverr(pslverr),
+      .i_arvalid(arvalid),
+      .i_arready(arready),
+      .i_arid   (arid),
+      .i_arlen  (arlen),
+      .i_rvalid (rvalid),
+      .i_rready (rready),
+      .i_rid    (rid),
+      .i_awvalid(awvalid),
+      .i_awready(awready),
+      .i_awid   (awid),
+      .i_awlen  (awlen),
+      .i_bvalid (bvalid),
+      .i_bready (bready),
+      .i_bid    (bid)
+  );
+
   // Test state
   string case_dir;
   string case_name;
@@ -338,7 +367,7 @@ module asw_tb;
   endfunction
 
   function automatic int total_errors();
-    int count = errors + assertion_errors + mem.error_count + apb.error_count;
+    int count = errors + assertion_errors + mem.error_count + apb.error_count + quota.error_count;
 `ifdef ASW_TB_MV
     count += sink.error_count;
 `endif
@@ -1261,6 +1290,7 @@ module asw_tb;
     sink.final_check();
 `endif
     mem.final_check();
+    quota.summary();
     mem.compare_expect({case_dir, "/expect.txt"}, mismatches);
     if (mismatches != 0) $display("asw_tb: expect.txt: %0d words differ", mismatches);
   endtask

@@ -2,3 +2,4 @@
 -f dv/formal/axi_checks.f
 -f dv/formal/sched_checks.f
 -f dv/coverage/cover.f
+dv/tb/asw_boost_probe.sv
