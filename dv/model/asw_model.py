@@ -685,6 +685,9 @@ class Program:
     def bytes_within(self, percent: int, contexts: list[int]):
         self.lines.append(f"bytes_within {percent} " + " ".join(str(ctx) for ctx in contexts))
 
+    def bytes_share(self, percent: int, weights: dict[int, int]):
+        self.lines.append(f"bytes_share {percent} " + " ".join(f"{ctx} {weight}" for ctx, weight in weights.items()))
+
     def bytes_report(self, label: str, contexts: list[int]):
         self.lines.append(f"bytes_report {label} " + " ".join(str(ctx) for ctx in contexts))
 

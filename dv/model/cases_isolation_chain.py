@@ -286,7 +286,11 @@ def scenario_isolation_chain(case):
             program.bytes_start()
         elif action == "bytes_within":
             program.comment(f"bytes over {measure['window']} cycles, with work still queued in every measured ring")
-            program.bytes_within(measure.get("percent", 10), measure["contexts"])
+            if measure.get("weighted"):
+                weights = {c.ctx: max(c.params.get("weight", 1), 1) for c in others if c.ctx in measured}
+                program.bytes_share(measure.get("percent", 10), dict(sorted(weights.items())))
+            else:
+                program.bytes_within(measure.get("percent", 10), measure["contexts"])
             for ctx in sorted(measured):
                 program.report(f"{case.name}_window_ctx{ctx}_fence", ctx_reg(ctx, model.CTX_FENCE))
             for ctx in sorted(measured):

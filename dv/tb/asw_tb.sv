@@ -1064,6 +1064,13 @@ module asw_tb;
           check_bandwidth(line_number, 0, after_first_field(after_first_field(line)), 1'b0, text);
         end
       end
+      "bytes_share": begin
+        if (fields < 4 || fields % 2 != 0 || $sscanf(line, "%s %d", command, count) != 2) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          check_share(line_number, count, after_first_field(after_first_field(line)));
+        end
+      end
       "bytes_within": begin
         if (fields < 3 || $sscanf(line, "%s %d", command, count) != 2) begin
           fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
@@ -1251,6 +1258,47 @@ module asw_tb;
     end else if ((high - low) * 100 > longint'(percent) * high) begin
       fail($sformatf(
            "program.txt:%0d: bytes differ by more than %0d%%:%s", line_number, percent, report));
+    end
+  endfunction
+
+  // Each listed context's bytes within percent of its weighted share of the listed contexts' total
+  function automatic void check_share(input int line_number, input int percent, input string list);
+    string text = list;
+    string report = "";
+    int ctx[NUM_CTX];
+    int weight[NUM_CTX];
+    int count = 0;
+    longint unsigned total = 0;
+    longint unsigned weights = 0;
+    real share;
+    real spread;
+    real worst = 0.0;
+    while (count_fields(text) >= 2) begin
+      if (count == NUM_CTX || $sscanf(text, "%d %d", ctx[count], weight[count]) != 2 ||
+          ctx[count] < 0 || ctx[count] >= NUM_CTX || weight[count] <= 0) begin
+        fail($sformatf("program.txt:%0d: unparsed context and weight list: %s", line_number, list));
+        return;
+      end
+      total += ctx_bytes[ctx[count]];
+      weights += longint'(weight[count]);
+      text = after_first_field(after_first_field(text));
+      count++;
+    end
+    if (total == 0) begin
+      fail($sformatf("program.txt:%0d: no bytes moved by the listed contexts", line_number));
+      return;
+    end
+    for (int i = 0; i < count; i++) begin
+      share  = real'(total) * real'(weight[i]) / real'(weights);
+      spread = (real'(ctx_bytes[ctx[i]]) - share) / share * 100.0;
+      if (spread < 0.0) spread = -spread;
+      if (spread > worst) worst = spread;
+      report = {report, $sformatf(" ctx%0d=%0d share=%0.0f", ctx[i], ctx_bytes[ctx[i]], share)};
+    end
+    $display("BYTES%s worst=%0.1f%%", report, worst);
+    if (worst > real'(percent)) begin
+      fail($sformatf("program.txt:%0d: a context is %0.1f%% off its weighted share, above %0d%%:%s",
+                     line_number, worst, percent, report));
     end
   endfunction
 
