@@ -109,6 +109,11 @@ A_MAX = (1 << 23) - 1
 # Time base and scheduling
 TIME_MASK = (1 << 64) - 1
 CHOICE_CYCLES = 24
+# Give-up of a stalled best-effort segment: the stall count, a turn per weight unit, and the
+# flow unit's sweep in progress at level 0
+GIVE_UP_CYCLES = 1024
+TURN_CYCLES = 4096
+FLOW_SWEEP_CYCLES = 2200
 WARP_STRIP_BURSTS = 132
 WARP_STRIP_CYCLES = 600
 MAX_READS = 32

@@ -15,6 +15,7 @@ BOUND_MARGIN_LATENCIES = 6
 BOUND_MARGIN_FIXED = 500
 # A one-strip job's descriptor fetch and start, which loads a commit
 COMMIT_LOAD_CYCLES = 5_000
+GIVE_UP_MARGIN_FIXED = 300
 
 
 class OrderContext(cases_flow.FlowContext):
@@ -84,6 +85,22 @@ def completion_bound(case, context: OrderContext) -> int:
     """The context's flow rows at the blocking table's C each, and the margin."""
     margin = BOUND_MARGIN_LATENCIES * worst_latency(case) + BOUND_MARGIN_FIXED
     return context.flow_rows() * flow_row_cycles() + margin
+
+
+def give_up_wait(case, unit: str, weight: int) -> int:
+    """Longest wait of a best-effort candidate behind a stalled segment: the holder's turn (none on
+    the scatter unit, where another context's job ends it), GIVE_UP_CYCLES, the drain of 32 reads
+    of 8 beats at the worst latency, the flow unit's sweep in progress and the choice."""
+    turn = 0 if unit == "scatter" else weight * model.TURN_CYCLES
+    drain = worst_latency(case) + model.MAX_READS * 8
+    sweep = model.FLOW_SWEEP_CYCLES if unit == "flow" else 0
+    return turn + model.GIVE_UP_CYCLES + drain + sweep + model.CHOICE_CYCLES
+
+
+def give_up_margin(case) -> int:
+    """Descriptor fetch and decode at the worst latency before the candidate waits, and the
+    unit's first request after its start."""
+    return 2 * worst_latency(case) + GIVE_UP_MARGIN_FIXED
 
 
 # Steps that the flow scenario hands on, each called with the case, the contexts by number,
@@ -156,6 +173,38 @@ def step_flow_row_bound(case, contexts, signalled, label: str, ctx: int, directi
     step_first_access(case, contexts, signalled, label, ctx, direction, stream, limit)
 
 
+def step_give_up_bound(case, contexts, signalled, label: str, ctx: int, direction: str, stream: int,
+                       unit: str, weight: int, holders: int = 1):
+    """First access of a waiting context on a stream within the give-up wait behind each of
+    holders stalled contexts that come before it in the round, and the margin."""
+    limit = holders * give_up_wait(case, unit, weight) + give_up_margin(case)
+    case.program.comment(f"context {ctx} waits behind {holders} stalled {unit} segment(s) of weight {weight}")
+    step_first_access(case, contexts, signalled, label, ctx, direction, stream, limit)
+
+
+def step_fence_give_up_bound(case, contexts, signalled, ctx: int, unit: str, weight: int):
+    """The context's flow rows, one give-up wait and the margins."""
+    bound = completion_bound(case, contexts[ctx]) + give_up_wait(case, unit, weight) + give_up_margin(case)
+    case.program.comment(f"context {ctx} must signal within its flow rows and one give-up wait, {bound} cycles")
+    model.program_wait_fence(case.program, ctx, signalled[ctx], bound)
+
+
+def step_blocking_bound(case, contexts, signalled, label: str, ctx: int, direction: str, stream: int):
+    """First access of a deadline context within the warp strip's blocking term and the margin."""
+    latency = worst_latency(case)
+    limit = model.blocking_term(16, 16, latency) + give_up_margin(case)
+    step_first_access(case, contexts, signalled, label, ctx, direction, stream, limit)
+
+
+def step_bucket_shadow(case, contexts, signalled, ctx: int, enable: int, rate: int, depth: int):
+    """Bucket registers written without COMMIT, for a context reset to load."""
+    program = case.program
+    program.comment(f"context {ctx} bucket of rate {rate} and depth {depth}, enable {enable}, in the shadow copy")
+    program.write(ctx_reg(ctx, model.CTX_CLASS), int(contexts[ctx].deadline_class) | (enable << 1))
+    program.write(ctx_reg(ctx, model.CTX_BUCKET_RATE), rate)
+    program.write(ctx_reg(ctx, model.CTX_BUCKET_DEPTH), depth)
+
+
 def step_abort_sweep(case, contexts, signalled, ctx: int, first: int, step: int, count: int):
     """Rings the context's doorbell and aborts it after a delay, count times with growing delays,
     so that some aborts land while its flow start is held or just after it was taken."""
@@ -188,6 +237,10 @@ cases_flow.STEPS.update({
     "flow_row_bound": step_flow_row_bound,
     "fence_bound": step_fence_bound,
     "abort_sweep": step_abort_sweep,
+    "give_up_bound": step_give_up_bound,
+    "fence_give_up_bound": step_fence_give_up_bound,
+    "blocking_bound": step_blocking_bound,
+    "bucket_shadow": step_bucket_shadow,
 })
 
 
