@@ -351,6 +351,27 @@ def memory_quota(quota: list[int], deadline_class: bool, boostable: bool) -> lis
     return list(quota)
 
 
+def drr_quantum(drr_quantum: int, weight: int) -> int:
+    """Q[c], with DRR_QUANTUM at least 256 and a weight of 0 counted as 1."""
+    return max(drr_quantum, 256) * max(weight, 1)
+
+
+def deficit_step(deficit: int, quantum: int, round_applied: bool, charge: int) -> int:
+    """One cycle of a best-effort context's shared deficit: the round and the charge of the cycle
+    are summed and clamped once to the bounds latched at the last round, 16 quanta either side."""
+    return min(max(deficit + (quantum if round_applied else 0) - charge, -16 * quantum), 16 * quantum)
+
+
+def refill_wait(deficit: int, quantum: int) -> int:
+    """Cycles that refill rounds add to a choice that finds every candidate of a unit in debt:
+    a round is applied 2 cycles after it is asked for and the next one 4 cycles later."""
+    rounds = 0
+    while deficit <= 0:
+        deficit = deficit_step(deficit, quantum, True, 0)
+        rounds += 1
+    return 0 if rounds == 0 else 2 + 4 * (rounds - 1)
+
+
 def blocking_term(read_quota: int, write_quota: int, latency: int, bursts: int = WARP_STRIP_BURSTS,
                   cycles: int = WARP_STRIP_CYCLES) -> int:
     """Longest wait of a deadline segment for a unit held by best-effort work, in cycles.

@@ -389,6 +389,30 @@ def test_blocking_term_table():
     assert model.boosted_quota(0, 0) == 16
 
 
+def test_shared_deficit_bounds():
+    quantum = model.drr_quantum(0x1000, 1)
+    assert quantum == 4096 and model.drr_quantum(0, 0) == 256 and model.drr_quantum(100, 4) == 1024
+    # A round and a charge in one cycle at D_MAX are clamped once, as their sum
+    assert model.deficit_step(16 * quantum, quantum, True, 512) == 16 * quantum
+    assert model.deficit_step(-16 * quantum, quantum, False, 4096) == -16 * quantum
+    # A lone candidate at D_MIN has credit after 17 rounds, 66 cycles
+    assert model.refill_wait(-16 * quantum, quantum) == 66
+    assert model.refill_wait(1, quantum) == 0
+
+
+def test_give_up_wait():
+    import cases_flow_order
+
+    class Case:
+        params = {"memory": {"latency": [100, 200]}}
+
+    # At weight 1 and 200 cycles about 5,600 cycles after the turn began, drain included
+    assert cases_flow_order.give_up_wait(Case, "warp", 1) == 4096 + 1024 + 200 + 256 + 24 == 5600
+    assert cases_flow_order.give_up_wait(Case, "flow", 1) == 5600 + 2200
+    assert cases_flow_order.give_up_wait(Case, "scatter", 4) == 5600 - 4096
+    assert cases_flow_order.give_up_wait(Case, "pyramid", 2) == 5600 + 4096
+
+
 # Surfaces shared between jobs
 
 
