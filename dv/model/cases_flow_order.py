@@ -47,7 +47,8 @@ class OrderContext(cases_flow.FlowContext):
         field = np.zeros((-(-height // 8), -(-width // 8)), dtype=np.uint32)
         pixels = model.warp_frame(inputs["frame"], inputs["fmt"], field, model.IDENTITY, strip_rows)
         self.expect_rows(base, pitch, pixels)
-        self.strip_check = f"strip_check {self.ctx} {base:x} {pitch:x} {width:x} {height:x} {strip_rows:x}"
+        if self.params.get("strip_check", True):
+            self.strip_check = f"strip_check {self.ctx} {base:x} {pitch:x} {width:x} {height:x} {strip_rows:x}"
         return model.WarpJob(width=width, height=height, fmt=inputs["fmt"], strip_rows=strip_rows,
                              src_base=inputs["src_base"], src_pitch=inputs["src_pitch"], field_base=0,
                              field_pitch=0, out_base=base, out_pitch=pitch, zero_field=True,
