@@ -1,8 +1,7 @@
 // APB4 register block with shadowed context configuration.
 // An access is decoded in its setup phase, so the read data and PSLVERR are registered and the
-// access phase completes with no wait states. Shadowed registers are copied to the active copy on
-// cfg_load while a commit is pending, or COMMIT_WAIT cycles after the COMMIT when no cfg_load has
-// come by then, and at once on a context reset.
+// access phase completes with no wait states. The shadow and active copies of the per-context
+// configuration, and the COMMIT that moves one to the other, sit in asw_regs_cfg.
 module asw_regs
   import asw_pkg::*;
   import asw_cmd_pkg::*;
@@ -63,28 +62,6 @@ module asw_regs
   localparam logic [7:0] GLOBAL_LAST = REG_FLOW_QUANTUM[7:0];
   localparam logic [7:0] CTX_LAST = CTX_HOMOGRAPHY + 8'(4 * (H_COEFFS - 1));
   localparam logic [3:0] RING_SIZE_RESET = 4'(RING_LOG2_MIN);
-  localparam logic [31:0] H_ONE = 32'h1000_0000;
-
-  // A context that cannot reach a segment start still loads its commit after this many cycles
-  localparam int COMMIT_WAIT = 1024;
-  localparam int COMMIT_WAIT_W = $clog2(COMMIT_WAIT);
-  typedef logic [COMMIT_WAIT_W-1:0] wait_count_t;
-
-  // Reset value of one context's shadowed block
-  function automatic ctx_cfg_t cfg_reset_value();
-    ctx_cfg_t cfg;
-    cfg = '0;
-    cfg.weight = 8'd1;
-    cfg.read_quota = 6'd16;
-    cfg.write_quota = 5'd8;
-    for (int w = 0; w < NUM_WINDOWS; w++) begin
-      cfg.windows[w].limit[7:0] = 8'hFF;
-    end
-    cfg.homography[0] = H_ONE;
-    cfg.homography[4] = H_ONE;
-    cfg.homography[8] = H_ONE;
-    return cfg;
-  endfunction
 
   function automatic logic [31:0] byte_mask(logic [3:0] strobe);
     return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
@@ -100,8 +77,7 @@ module asw_regs
     return 12'(span - 13'd1);
   endfunction
 
-  // Both strides are powers of two, so the decode takes address fields
-  localparam int WINDOW_SHIFT = $clog2(CTX_WINDOW_STRIDE);
+  // The block stride is a power of two, so the decode takes address fields
   localparam int BLOCK_SHIFT = $clog2(CTX_BLOCK);
 
   function automatic logic [3:0] clamp_ring_size(logic [3:0] value);
@@ -110,95 +86,6 @@ module asw_regs
     else if (value > 4'(RING_LOG2_MAX)) size = 4'(RING_LOG2_MAX);
     else size = value;
     return size;
-  endfunction
-
-  // Shadowed registers, offsets 0x40 to CTX_LAST
-  function automatic logic [31:0] shadow_read(ctx_cfg_t cfg, logic [7:0] offset);
-    logic [31:0] value;
-    logic [ 1:0] window;
-    logic [ 3:0] coeff;
-    value  = '0;
-    window = 2'((offset - CTX_WINDOW) >> WINDOW_SHIFT);
-    coeff  = 4'((offset - CTX_HOMOGRAPHY) >> 2);
-    if (offset >= CTX_HOMOGRAPHY) begin
-      for (int i = 0; i < H_COEFFS; i++) begin
-        if (coeff == 4'(i)) value = cfg.homography[i];
-      end
-    end else if (offset >= CTX_WINDOW) begin
-      case (offset[3:2])
-        2'd0: value = {cfg.windows[window].base[31:8], 8'h00};
-        2'd1:
-        value = {
-          14'd0,
-          cfg.windows[window].write_enable,
-          cfg.windows[window].read_enable,
-          8'd0,
-          cfg.windows[window].base[39:32]
-        };
-        2'd2: value = {cfg.windows[window].limit[31:8], 8'hFF};
-        default: value = {24'd0, cfg.windows[window].limit[39:32]};
-      endcase
-    end else begin
-      case (offset)
-        CTX_CLASS: value = {30'd0, cfg.bucket_enable, cfg.deadline_class};
-        CTX_WEIGHT: value = {24'd0, cfg.weight};
-        CTX_QUOTA: value = {11'd0, cfg.write_quota, 10'd0, cfg.read_quota};
-        CTX_BUCKET_RATE: value = {16'd0, cfg.bucket_rate};
-        CTX_BUCKET_DEPTH: value = {8'd0, cfg.bucket_depth};
-        CTX_SAVE_BASE_LO: value = {cfg.save_base[31:8], 8'h00};
-        CTX_SAVE_BASE_HI: value = {24'd0, cfg.save_base[39:32]};
-        CTX_FLOW_THRESHOLD: value = {16'd0, cfg.flow_threshold};
-        default: value = '0;
-      endcase
-    end
-    return value;
-  endfunction
-
-  function automatic ctx_cfg_t shadow_write(ctx_cfg_t cfg, logic [7:0] offset, logic [31:0] data,
-                                            logic [3:0] strobe);
-    ctx_cfg_t    next;
-    logic [31:0] value;
-    logic [ 1:0] window;
-    logic [ 3:0] coeff;
-    next   = cfg;
-    value  = merge(shadow_read(cfg, offset), data, strobe);
-    window = 2'((offset - CTX_WINDOW) >> WINDOW_SHIFT);
-    coeff  = 4'((offset - CTX_HOMOGRAPHY) >> 2);
-    if (offset >= CTX_HOMOGRAPHY) begin
-      for (int i = 0; i < H_COEFFS; i++) begin
-        if (coeff == 4'(i)) next.homography[i] = value;
-      end
-    end else if (offset >= CTX_WINDOW) begin
-      case (offset[3:2])
-        2'd0: next.windows[window].base[31:8] = value[31:8];
-        2'd1: begin
-          next.windows[window].base[39:32]  = value[7:0];
-          next.windows[window].read_enable  = value[16];
-          next.windows[window].write_enable = value[17];
-        end
-        2'd2: next.windows[window].limit[31:8] = value[31:8];
-        default: next.windows[window].limit[39:32] = value[7:0];
-      endcase
-    end else begin
-      case (offset)
-        CTX_CLASS: begin
-          next.deadline_class = value[0];
-          next.bucket_enable  = value[1];
-        end
-        CTX_WEIGHT: next.weight = value[7:0];
-        CTX_QUOTA: begin
-          next.read_quota  = value[5:0];
-          next.write_quota = value[20:16];
-        end
-        CTX_BUCKET_RATE: next.bucket_rate = value[15:0];
-        CTX_BUCKET_DEPTH: next.bucket_depth = value[23:0];
-        CTX_SAVE_BASE_LO: next.save_base[31:8] = value[31:8];
-        CTX_SAVE_BASE_HI: next.save_base[39:32] = value[7:0];
-        CTX_FLOW_THRESHOLD: next.flow_threshold = value[15:0];
-        default: ;
-      endcase
-    end
-    return next;
   endfunction
 
   // Global registers
@@ -221,10 +108,9 @@ module asw_regs
   logic        [NUM_CTX-1:0][EVENT_W-1:0] event_enable_r;
   logic        [NUM_CTX-1:0][       31:2] fence_addr_lo_r;
   logic        [NUM_CTX-1:0][        7:0] fence_addr_hi_r;
-  logic        [NUM_CTX-1:0]              commit_r;
-  wait_count_t [NUM_CTX-1:0]              commit_wait_r;
-  ctx_cfg_t    [NUM_CTX-1:0]              shadow_r;
-  ctx_cfg_t    [NUM_CTX-1:0]              active_r;
+  logic        [NUM_CTX-1:0]              commit_pending;
+  logic        [       31:0]              shadow_value;
+  logic        [       31:0]              shadow_write_value;
 
   // APB phases
   logic                                   pready_r;
@@ -254,8 +140,7 @@ module asw_regs
   logic                                   write_shadow;
   logic        [NUM_CTX-1:0]              control_write;
   logic        [NUM_CTX-1:0]              commit_write;
-  logic        [NUM_CTX-1:0]              commit_expired;
-  logic        [NUM_CTX-1:0]              load_active;
+  logic        [NUM_CTX-1:0]              shadow_write;
   logic        [  IRQ_W-1:0]              irq_status;
   logic        [NUM_CTX-1:0]              ctx_summary;
   logic                                   irq_r;
@@ -314,7 +199,7 @@ module asw_regs
     end else if (is_ctx && offset <= CTX_LAST) begin
       address_ok = 1'b1;
       if (offset >= CTX_CLASS) begin
-        read_value = shadow_read(shadow_r[ctx], offset);
+        read_value = shadow_value;
       end else begin
         case (offset)
           CTX_RING_BASE_LO: begin
@@ -339,8 +224,10 @@ module asw_regs
             reset_refused = i_ctx_state[ctx] == CTX_RUN || i_ctx_state[ctx] == CTX_STOPPING;
           end
           CTX_STATUS: begin
-            read_value = {23'd0, i_ctx_busy[ctx], 3'd0, commit_r[ctx], 2'd0, i_ctx_state[ctx]};
-            read_only  = 1'b1;
+            read_value = {
+              23'd0, i_ctx_busy[ctx], 3'd0, commit_pending[ctx], 2'd0, i_ctx_state[ctx]
+            };
+            read_only = 1'b1;
           end
           CTX_EVENT: read_value = 32'(event_r[ctx]);
           CTX_EVENT_ENABLE: read_value = 32'(event_enable_r[ctx]);
@@ -413,10 +300,27 @@ module asw_regs
       o_ctx_reset[c] = control_write[c] && i_pwdata[CONTROL_RESET];
       o_abort[c] = control_write[c] && i_pwdata[CONTROL_ABORT] && !i_pwdata[CONTROL_RESET];
       commit_write[c] = control_write[c] && i_pwdata[CONTROL_COMMIT] && !i_pwdata[CONTROL_RESET];
-      commit_expired[c] = commit_r[c] && commit_wait_r[c] == wait_count_t'(COMMIT_WAIT - 1);
-      load_active[c] = o_ctx_reset[c] || (commit_r[c] && (i_cfg_load[c] || commit_expired[c]));
+      shadow_write[c] = write_shadow && ctx_select[c];
     end
   end
+
+  // Shadow and active copies
+  assign shadow_write_value = merge(shadow_value, i_pwdata, i_pstrb);
+
+  asw_regs_cfg u_cfg (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctx           (ctx),
+      .i_offset        (offset),
+      .o_read_value    (shadow_value),
+      .i_write         (shadow_write),
+      .i_write_value   (shadow_write_value),
+      .i_commit        (commit_write),
+      .i_cfg_load      (i_cfg_load),
+      .i_ctx_reset     (o_ctx_reset),
+      .o_commit_pending(commit_pending),
+      .o_ctx_cfg       (o_ctx_cfg)
+  );
 
   // Global register updates
   always_ff @(posedge i_clk) begin
@@ -471,12 +375,8 @@ module asw_regs
       event_enable_r <= '0;
       fence_addr_lo_r <= '0;
       fence_addr_hi_r <= '0;
-      commit_r <= '0;
-      commit_wait_r <= '0;
       for (int c = 0; c < NUM_CTX; c++) begin
         ring_size_r[c] <= RING_SIZE_RESET;
-        shadow_r[c] <= cfg_reset_value();
-        active_r[c] <= cfg_reset_value();
       end
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
@@ -509,9 +409,6 @@ module asw_regs
             default: ;
           endcase
         end
-        if (write_shadow && ctx_select[c]) begin
-          shadow_r[c] <= shadow_write(shadow_r[c], offset, i_pwdata, i_pstrb);
-        end
 
         // W1C events; a new event in the same cycle wins
         if (write_ctx && ctx_select[c] && offset == CTX_EVENT) begin
@@ -521,17 +418,10 @@ module asw_regs
           event_r[c] <= event_r[c] | i_event_set[c];
         end
 
-        // The load takes the flag as it was before this cycle's COMMIT, and a COMMIT in the cycle
-        // of a load starts a new wait. A further COMMIT while one is pending does not restart it.
-        commit_r[c] <= (commit_r[c] && !load_active[c]) || commit_write[c];
-        commit_wait_r[c] <= (commit_r[c] && !load_active[c]) ? commit_wait_r[c] + 1'b1 : '0;
-        if (load_active[c]) active_r[c] <= shadow_r[c];
-
         if (o_ctx_reset[c]) begin
           ring_tail_r[c] <= '0;
           enable_r[c] <= 1'b0;
           event_r[c] <= '0;
-          commit_r[c] <= 1'b0;
         end
       end
     end
@@ -559,7 +449,6 @@ module asw_regs
   end
 
   assign o_ctx_enable = enable_r;
-  assign o_ctx_cfg = active_r;
   assign o_global_enable = global_enable_r;
   assign o_be_read_cap = be_read_cap_r;
   assign o_be_write_cap = be_write_cap_r;
@@ -601,28 +490,6 @@ module asw_regs
   a_ring_size_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ring_size[ctx] >= 4'(RING_LOG2_MIN) && o_ring_size[ctx] <= 4'(RING_LOG2_MAX));
-
-  // The pending commit is consumed by a load
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_commit_checks
-    a_commit_consumed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_cfg_load[c] && commit_r[c] && !commit_write[c] |=> !commit_r[c]);
-
-    a_commit_wait_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        commit_r[c] && commit_wait_r[c] == wait_count_t'(COMMIT_WAIT - 1) && !commit_write[c]
-        |=> !commit_r[c]);
-
-    a_commit_wait_idle :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !commit_r[c] |-> commit_wait_r[c] == '0);
-
-    a_active_follows_shadow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        load_active[c] |=> active_r[c] == $past(
-        shadow_r[c]
-    ));
-  end
 `endif
 
 endmodule

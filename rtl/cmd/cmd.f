@@ -1,4 +1,5 @@
 rtl/cmd/asw_cmd_pkg.sv
+rtl/cmd/asw_regs_cfg.sv
 rtl/cmd/asw_regs.sv
 rtl/cmd/asw_cmd_ctrl.sv
 rtl/cmd/asw_cmd_fetch.sv
