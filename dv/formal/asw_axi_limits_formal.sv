@@ -60,6 +60,7 @@ module asw_axi_limits_formal
   logic [NUM_CTX-1:0]               wr_eligible;
   logic [NUM_CTX-1:0]               output_eligible;
   logic [NUM_CTX-1:0]               flow_eligible;
+  logic [NUM_CTX-1:0]               ctx_blocked;
 
   asw_axi_limits u_limits (
       .i_clk                   (i_clk),
@@ -102,7 +103,8 @@ module asw_axi_limits_formal
       .o_rd_eligible           (rd_eligible),
       .o_wr_eligible           (wr_eligible),
       .o_output_eligible       (output_eligible),
-      .o_flow_eligible         (flow_eligible)
+      .o_flow_eligible         (flow_eligible),
+      .o_ctx_blocked           (ctx_blocked)
   );
 
   asw_axi_limits_check u_check (

@@ -1,6 +1,7 @@
 // Request arbiter for one direction of the AXI engine.
 //
-// Each cycle it grants at most one port head: requests of stopped contexts first, then
+// Each cycle it grants at most one port head: requests of stopped contexts and of contexts
+// given up on the port's unit first, then
 // deadline-class requests by rotation over the ports, then best-effort requests by deficit
 // round robin over contexts. Deficit updates are applied one cycle after the decision, so
 // the adders stay out of the grant path.
@@ -17,6 +18,7 @@ module asw_axi_arb
     input  mem_req_t [NUM_PORTS-1:0]               i_head,
     input  logic     [NUM_PORTS-1:0]               i_head_boost,
     input  logic     [  NUM_CTX-1:0]               i_ctx_stopped,
+    input  logic     [NUM_PORTS-1:0][ NUM_CTX-1:0] i_port_give_up,
     input  logic     [  NUM_CTX-1:0]               i_ctx_deadline,
     input  logic     [  NUM_CTX-1:0]               i_ctx_ok,
     input  logic                                   i_boost_ok,
@@ -42,6 +44,14 @@ module asw_axi_arb
     end
   end
 
+  // Contexts drained per port. The give-up masks are merged with the stop flags before the
+  // context select, so the head's context still passes through one multiplexer.
+  logic [NUM_PORTS-1:0][NUM_CTX-1:0] port_drain;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) port_drain[p] = i_ctx_stopped | i_port_give_up[p];
+  end
+
   // Requests by class. A boosted head is served as deadline class with the boosted limits,
   // while other heads of the same context keep its own class and limits.
   logic [7:0] drain_request;
@@ -57,11 +67,11 @@ module asw_axi_arb
     best_effort_ready = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (i_head_valid[p]) begin
-        drain_request[p] = i_ctx_stopped[i_head[p].ctx];
-        deadline_request[p] = !i_ctx_stopped[i_head[p].ctx] &&
+        drain_request[p] = port_drain[p][i_head[p].ctx];
+        deadline_request[p] = !drain_request[p] &&
             (i_head_boost[p] ? i_boost_ok :
              i_ctx_deadline[i_head[p].ctx] && i_ctx_ok[i_head[p].ctx]);
-        best_effort_port[p] = !i_ctx_stopped[i_head[p].ctx] && !i_head_boost[p] &&
+        best_effort_port[p] = !drain_request[p] && !i_head_boost[p] &&
             !i_ctx_deadline[i_head[p].ctx] && i_ctx_ok[i_head[p].ctx];
       end
       if (best_effort_port[p]) best_effort_ready[i_head[p].ctx] = 1'b1;

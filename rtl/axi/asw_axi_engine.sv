@@ -33,16 +33,21 @@ module asw_axi_engine
     input  logic     [              23:0]                   i_drr_quantum,
     input  logic     [     NUM_UNITS-1:0][     NUM_CTX-1:0] i_boost,
     input  logic     [       NUM_CTX-1:0]                   i_stop,
+    input  logic     [     NUM_UNITS-1:0][     NUM_CTX-1:0] i_give_up,
     output logic     [       NUM_CTX-1:0]                   o_rd_eligible,
     output logic     [       NUM_CTX-1:0]                   o_wr_eligible,
     output logic     [       NUM_CTX-1:0]                   o_output_eligible,
     output logic     [       NUM_CTX-1:0]                   o_flow_eligible,
     output logic     [       NUM_CTX-1:0]                   o_ctx_idle,
     output logic     [     NUM_UNITS-1:0][     NUM_CTX-1:0] o_unit_pending,
+    output logic     [     NUM_UNITS-1:0][     NUM_CTX-1:0] o_unit_waiting,
+    output logic     [     NUM_UNITS-1:0][     NUM_CTX-1:0] o_unit_issued,
+    output logic     [       NUM_CTX-1:0]                   o_ctx_blocked,
     output logic                                            o_fault_valid,
     output fault_t                                          o_fault,
     output logic                                            o_protocol_error,
     output logic     [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] o_ctx_bytes,
+    output logic     [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] o_flow_bytes,
     // AXI4 manager
     output logic                                            o_awvalid,
     input  logic                                            i_awready,
@@ -147,6 +152,19 @@ module asw_axi_engine
     end
   end
 
+  // Contexts given up per port, from the units of the port's stream
+  logic [NUM_RD_STREAMS-1:0][NUM_CTX-1:0] rd_port_give_up;
+  logic [NUM_WR_STREAMS-1:0][NUM_CTX-1:0] wr_port_give_up;
+
+  always_comb begin
+    for (int p = 0; p < NUM_RD_STREAMS; p++) begin
+      rd_port_give_up[p] = stream_give_up(read_stream_unit(p), i_give_up);
+    end
+    for (int p = 0; p < NUM_WR_STREAMS; p++) begin
+      wr_port_give_up[p] = stream_give_up(give_up_write_unit(p), i_give_up);
+    end
+  end
+
   // Limits and buckets
   logic   [NUM_CTX-1:0]               ctx_deadline;
   logic   [NUM_CTX-1:0]               rd_ok;
@@ -210,7 +228,8 @@ module asw_axi_engine
       .o_rd_eligible           (o_rd_eligible),
       .o_wr_eligible           (o_wr_eligible),
       .o_output_eligible       (o_output_eligible),
-      .o_flow_eligible         (o_flow_eligible)
+      .o_flow_eligible         (o_flow_eligible),
+      .o_ctx_blocked           (o_ctx_blocked)
   );
 
   // Arbiters
@@ -226,6 +245,7 @@ module asw_axi_engine
       .i_head        (rd_head),
       .i_head_boost  (rd_head_boost),
       .i_ctx_stopped (stopped),
+      .i_port_give_up(rd_port_give_up),
       .i_ctx_deadline(ctx_deadline),
       .i_ctx_ok      (rd_ok),
       .i_boost_ok    (rd_boost_ok),
@@ -245,6 +265,7 @@ module asw_axi_engine
       .i_head        (wr_head),
       .i_head_boost  (wr_head_boost),
       .i_ctx_stopped (stopped),
+      .i_port_give_up(wr_port_give_up),
       .i_ctx_deadline(ctx_deadline),
       .i_ctx_ok      (wr_ok),
       .i_boost_ok    (wr_boost_ok),
@@ -310,9 +331,12 @@ module asw_axi_engine
   );
 
   logic rd_issue_fire;
+  logic rd_drop_fire;
   logic wr_issue_fire;
+  logic wr_drop_fire;
 
   assign rd_issue_fire = rd_issue_valid && rd_issue_ready;
+  assign rd_drop_fire  = rd_drop_valid && rd_drop_ready;
 
   // Read address and responses
   logic  rd_fault_valid;
@@ -401,6 +425,7 @@ module asw_axi_engine
   );
 
   assign wr_issue_fire = wr_issue_valid && wr_issue_ready;
+  assign wr_drop_fire  = wr_drop_valid && wq_ready;
 
   // Response readies rise in the second cycle after reset
   logic response_ready_r;
@@ -433,7 +458,13 @@ module asw_axi_engine
       .o_fault       (o_fault)
   );
 
-  // Byte counters and idle flags
+  // Byte counters, idle flags and per-unit flags
+  logic ar_done;
+  logic aw_done;
+
+  assign ar_done = o_arvalid && i_arready;
+  assign aw_done = o_awvalid && i_awready;
+
   logic [NUM_RD_STREAMS-1:0] rd_accept;
   ctx_t [NUM_RD_STREAMS-1:0] rd_accept_ctx;
   logic [NUM_RD_STREAMS-1:0] rd_done;
@@ -459,8 +490,10 @@ module asw_axi_engine
   asw_axi_ctx_count u_ctx_count (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_rd_present       (i_rd_req_valid),
       .i_rd_accept        (rd_accept),
       .i_rd_accept_ctx    (rd_accept_ctx),
+      .i_wr_present       (i_wr_req_valid),
       .i_wr_accept        (wr_accept),
       .i_wr_accept_ctx    (wr_accept_ctx),
       .i_rd_done          (rd_done),
@@ -469,14 +502,25 @@ module asw_axi_engine
       .i_wr_done_ctx      (wr_done_ctx),
       .i_fault_pending_nxt(fault_pending_nxt),
       .i_rd_issue         (rd_issue_fire),
+      .i_rd_drop          (rd_drop_fire),
+      .i_rd_issue_port    (rd_request.port),
       .i_rd_issue_ctx     (rd_request.ctx),
       .i_rd_issue_len     (rd_request.len),
       .i_wr_issue         (wr_issue_fire),
+      .i_wr_drop          (wr_drop_fire),
+      .i_wr_issue_port    (wr_request.port),
       .i_wr_issue_ctx     (wr_request.ctx),
       .i_wr_issue_len     (wr_request.len),
+      .i_ar_done          (ar_done),
+      .i_ar_id            (o_arid),
+      .i_aw_done          (aw_done),
+      .i_aw_id            (o_awid),
       .o_ctx_idle         (o_ctx_idle),
       .o_unit_pending     (o_unit_pending),
-      .o_ctx_bytes        (o_ctx_bytes)
+      .o_unit_waiting     (o_unit_waiting),
+      .o_unit_issued      (o_unit_issued),
+      .o_ctx_bytes        (o_ctx_bytes),
+      .o_flow_bytes       (o_flow_bytes)
   );
 
 `ifndef SYNTHESIS

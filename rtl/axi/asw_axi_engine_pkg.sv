@@ -16,6 +16,7 @@ package asw_axi_engine_pkg;
   localparam int TOKEN_W = 34;
   localparam int OPEN_W = 7;
   localparam int UNIT_OPEN_W = 8;
+  localparam int UNIT_WAIT_W = 5;
   localparam int RD_COUNT_W = 6;
   localparam int WR_COUNT_W = 5;
 
@@ -111,6 +112,25 @@ package asw_axi_engine_pkg;
       WS_FLOW: return NUM_UNITS'(1) << UNIT_FLOW;
       default: return '0;
     endcase
+  endfunction
+
+  // A given-up unit discards its context's requests on every read stream, but on the write
+  // side only on the scatter's and the pyramid's. The strip writer and the flow unit present a
+  // context's writes only while the engine would let them out, and those writes are not redone.
+  function automatic logic [NUM_UNITS-1:0] give_up_write_unit(int stream);
+    case (stream)
+      WS_SCATTER, WS_PYRAMID: return write_stream_unit(stream);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Contexts given up on any of the stream's units
+  function automatic logic [NUM_CTX-1:0] stream_give_up(logic [NUM_UNITS-1:0] stream_units,
+                                                        logic [NUM_UNITS-1:0][NUM_CTX-1:0] give_up);
+    logic [NUM_CTX-1:0] result;
+    result = '0;
+    for (int u = 0; u < NUM_UNITS; u++) result |= stream_units[u] ? give_up[u] : '0;
+    return result;
   endfunction
 
   // Boost of a request, from the boost bits of its stream's unit

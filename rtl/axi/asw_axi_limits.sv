@@ -54,7 +54,8 @@ module asw_axi_limits
     output logic        [NUM_CTX-1:0]               o_rd_eligible,
     output logic        [NUM_CTX-1:0]               o_wr_eligible,
     output logic        [NUM_CTX-1:0]               o_output_eligible,
-    output logic        [NUM_CTX-1:0]               o_flow_eligible
+    output logic        [NUM_CTX-1:0]               o_flow_eligible,
+    output logic        [NUM_CTX-1:0]               o_ctx_blocked
 );
 
   typedef logic [RD_COUNT_W-1:0] rd_count_t;
@@ -233,7 +234,7 @@ module asw_axi_limits
     end else begin
       credit_ctx_r <= credit_ctx_r + 1'b1;
       stage_ctx_r <= {stage_ctx_r[2:0], credit_ctx_r};
-      quantum_r <= i_drr_quantum;
+      quantum_r <= (i_drr_quantum < 24'd256) ? 24'd256 : i_drr_quantum;
       weight_r <= (i_ctx_cfg[credit_ctx_r].weight == '0) ? 8'd1 : i_ctx_cfg[credit_ctx_r].weight;
       for (int k = 0; k < 4; k++) begin
         pair_sum_r[k] <= 26'(weight_r[2*k] ? quantum_r : 24'h0) +
@@ -378,6 +379,19 @@ module asw_axi_limits
           (~i_output_boost & o_wr_ok);
       o_flow_eligible <= i_ctx_stopped | (i_flow_boost & {NUM_CTX{o_wr_boost_ok}}) |
           (~i_flow_boost & o_wr_ok);
+    end
+  end
+
+  // Contexts that cannot move data until software frees them, whatever their boosts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ctx_blocked <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        o_ctx_blocked[c] <= (i_ctx_cfg[c].bucket_enable && i_ctx_cfg[c].bucket_rate == '0 &&
+            tokens_r[c][TOKEN_W-1]) || i_ctx_cfg[c].read_quota == '0 ||
+            i_ctx_cfg[c].write_quota == '0;
+      end
     end
   end
 

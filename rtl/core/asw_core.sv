@@ -121,6 +121,11 @@ module asw_core
   logic          [       NUM_CTX-1:0]                   cfg_load;
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] boost;
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] unit_pending;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] give_up;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] unit_waiting;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] unit_issued;
+  logic          [       NUM_CTX-1:0]                   ctx_blocked;
+  logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] flow_bytes;
   logic          [       NUM_CTX-1:0]                   output_eligible;
   logic          [       NUM_CTX-1:0]                   flow_eligible;
   logic          [       NUM_CTX-1:0]                   unit_busy;
@@ -244,7 +249,13 @@ module asw_core
       .i_stream_watchdog_event(stream_watchdog_event)
   );
 
-  // Memory interface
+  // Memory interface. The give-up reports are not yet taken by the scheduler, so no context is
+  // given up.
+  logic unused_give_up_reports;
+
+  assign give_up = '0;
+  assign unused_give_up_reports = ^{unit_waiting, unit_issued, ctx_blocked, flow_bytes};
+
   asw_axi_engine u_axi (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -267,16 +278,21 @@ module asw_core
       .i_drr_quantum    (drr_quantum),
       .i_boost          (boost),
       .i_stop           (ctx_stop),
+      .i_give_up        (give_up),
       .o_rd_eligible    (rd_eligible),
       .o_wr_eligible    (wr_eligible),
       .o_output_eligible(output_eligible),
       .o_flow_eligible  (flow_eligible),
       .o_ctx_idle       (ctx_idle),
       .o_unit_pending   (unit_pending),
+      .o_unit_waiting   (unit_waiting),
+      .o_unit_issued    (unit_issued),
+      .o_ctx_blocked    (ctx_blocked),
       .o_fault_valid    (fault_valid),
       .o_fault          (fault),
       .o_protocol_error (protocol_error),
       .o_ctx_bytes      (ctx_bytes),
+      .o_flow_bytes     (flow_bytes),
       .o_awvalid        (o_awvalid),
       .i_awready        (i_awready),
       .o_awid           (o_awid),
