@@ -50,6 +50,11 @@ module tb_asw_axi_engine #(
   logic     [ NUM_UNITS-1:0]                   boost_units;
   logic     [ NUM_UNITS-1:0][     NUM_CTX-1:0] unit_boost;
   logic     [   NUM_CTX-1:0]                   stop;
+  logic     [ NUM_UNITS-1:0][     NUM_CTX-1:0] give_up;
+  logic     [ NUM_UNITS-1:0][     NUM_CTX-1:0] unit_waiting;
+  logic     [ NUM_UNITS-1:0][     NUM_CTX-1:0] unit_issued;
+  logic     [   NUM_CTX-1:0]                   ctx_blocked;
+  logic     [   NUM_CTX-1:0][BYTE_COUNT_W-1:0] flow_bytes;
   logic     [   NUM_CTX-1:0]                   rd_eligible;
   logic     [   NUM_CTX-1:0]                   wr_eligible;
   logic     [   NUM_CTX-1:0]                   output_eligible;
@@ -142,15 +147,20 @@ module tb_asw_axi_engine #(
       .i_drr_quantum    (drr_quantum),
       .i_boost          (unit_boost),
       .i_stop           (stop),
+      .i_give_up        (give_up),
       .o_rd_eligible    (rd_eligible),
       .o_wr_eligible    (wr_eligible),
       .o_output_eligible(output_eligible),
       .o_ctx_idle       (ctx_idle),
       .o_unit_pending   (unit_pending),
+      .o_unit_waiting   (unit_waiting),
+      .o_unit_issued    (unit_issued),
+      .o_ctx_blocked    (ctx_blocked),
       .o_fault_valid    (fault_valid),
       .o_fault          (fault),
       .o_protocol_error (protocol_error),
       .o_ctx_bytes      (ctx_bytes),
+      .o_flow_bytes     (flow_bytes),
       .o_awvalid        (awvalid),
       .i_awready        (awready),
       .o_awid           (awid),
@@ -297,6 +307,19 @@ module tb_asw_axi_engine #(
   int result_beats[longint unsigned];
   longint unsigned last_ok_order[NUM_WR > NUM_RD ? NUM_WR : NUM_RD][2][NUM_CTX];
 
+  // Per unit and context: requests accepted and neither issued nor completed, requests
+  // presented in the cycle before, give-ups seen in this phase and the cycle the give-up rose
+  int unit_unissued[NUM_UNITS][NUM_CTX];
+  bit unit_presented_prev[NUM_UNITS][NUM_CTX];
+  bit unit_presented_prev_valid;
+  bit unit_address_prev[NUM_UNITS][NUM_CTX];
+  bit give_up_seen[NUM_UNITS][NUM_CTX];
+  longint give_up_rise[NUM_UNITS][NUM_CTX];
+  int give_up_discards = 0;
+  int waiting_high_cycles[NUM_UNITS][NUM_CTX];
+  int issued_pulses[NUM_UNITS][NUM_CTX];
+  longint unsigned flow_bytes_seen[NUM_CTX];
+
   // Per context
   int outstanding[NUM_CTX];
   longint stop_since[NUM_CTX];
@@ -370,6 +393,12 @@ module tb_asw_axi_engine #(
       RS_FLOW_I, RS_FLOW_J, RS_FLOW_FIELD: return int'(UNIT_FLOW);
       default: return -1;
     endcase
+  endfunction
+
+  // Unit whose give-up discards the port's requests, or -1
+  function automatic int give_up_unit(bit write, int port);
+    if (write && port != WS_SCATTER && port != WS_PYRAMID) return -1;
+    return stream_unit(write, port);
   endfunction
 
   function automatic bit port_boosted(bit write, int port, int ctx);
@@ -573,6 +602,17 @@ module tb_asw_axi_engine #(
       wr_beat_index[p] = 0;
       for (int t = 0; t < tag_count; t++) wr_rec[p][t] = '0;
     end
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      for (int c = 0; c < contexts; c++) begin
+        unit_unissued[u][c] = 0;
+        unit_presented_prev[u][c] = 1'b0;
+        give_up_seen[u][c] = 1'b0;
+        give_up_rise[u][c] = -1;
+        waiting_high_cycles[u][c] = 0;
+        issued_pulses[u][c] = 0;
+      end
+    end
+    unit_presented_prev_valid = 1'b0;
     aw_order.delete();
     w_seen.delete();
     w_beat_count = 0;
@@ -595,6 +635,7 @@ module tb_asw_axi_engine #(
       reads_out[c] = 0;
       writes_out[c] = 0;
       bytes_seen[c] = 0;
+      flow_bytes_seen[c] = 0;
       bytes_seen_prev[c] = 0;
       read_bytes_seen[c] = 0;
       write_bytes_seen[c] = 0;
@@ -629,6 +670,8 @@ module tb_asw_axi_engine #(
     result_status[r.uid] = status;
     result_beats[r.uid] = int'(r.beats);
     outstanding[r.ctx]--;
+    if (!r.issued && stream_unit(write, port) >= 0)
+      unit_unissued[stream_unit(write, port)][r.ctx]--;
     if (write) begin
       wr_rec[port][tag].live = 1'b0;
       wr_rec[port][tag].finished = cycle;
@@ -674,7 +717,23 @@ module tb_asw_axi_engine #(
         if (first) error_cpls_in_epoch[r.ctx]++;
       end
       CPL_DISCARD: begin
-        if (first) discards_in_epoch[r.ctx]++;
+        // Discards of a context that is not stopped must come from a give-up of the port's unit
+        if (!blocked_at(
+                int'(r.ctx), cycle
+            ) && give_up_unit(
+                write, port
+            ) >= 0 && give_up_seen[give_up_unit(
+                write, port
+            )][r.ctx]) begin
+          if (r.issued) begin
+            fail($sformatf(
+                 "%s port %0d ctx %0d: an issued request completed as given up", kind, port, r.ctx
+                 ));
+          end
+          if (first) give_up_discards++;
+        end else if (first) begin
+          discards_in_epoch[r.ctx]++;
+        end
       end
       default: fail($sformatf("%s port %0d: unknown status %0d", kind, port, status));
     endcase
@@ -794,6 +853,23 @@ module tb_asw_axi_engine #(
            addr
            ));
     end
+    if (give_up_unit(
+            write, port
+        ) >= 0 && give_up_rise[give_up_unit(
+            write, port
+        )][ctx] >= 0 && longint'(r.accept_cycle) >= give_up_rise[give_up_unit(
+            write, port
+        )][ctx] + 2) begin
+      fail($sformatf(
+           "%s ctx %0d addr %h: accepted while its unit was given up and still issued",
+           write ? "AW" : "AR",
+           ctx,
+           addr
+           ));
+    end
+    if (stream_unit(write, port) >= 0) unit_unissued[stream_unit(write, port)][ctx]--;
+    if (stream_unit(write, port) == int'(UNIT_FLOW))
+      flow_bytes_seen[ctx] += (longint'(len) + 1) * 32;
     if (write) begin
       wr_rec[port][found].issued = 1'b1;
       aw_order.push_back({3'(port), 8'(found)});
@@ -922,6 +998,60 @@ module tb_asw_axi_engine #(
     end
   endtask
 
+  // Waiting and issued flags are registered, so they describe the cycle before. A request
+  // leaves the engine's waiting count when it is dropped, before its completion reaches the
+  // model, so the model's count is an upper bound.
+  task automatic check_unit_flags();
+    bit presented[NUM_UNITS][NUM_CTX];
+    bit address  [NUM_UNITS][NUM_CTX];
+    int unit;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      for (int c = 0; c < contexts; c++) begin
+        presented[u][c] = 1'b0;
+        address[u][c]   = 1'b0;
+        if (give_up[u][c]) begin
+          give_up_seen[u][c] = 1'b1;
+          if (give_up_rise[u][c] < 0) give_up_rise[u][c] = longint'(cycle);
+        end else begin
+          give_up_rise[u][c] = -1;
+        end
+        if (unit_waiting[u][c]) waiting_high_cycles[u][c]++;
+        if (unit_issued[u][c]) issued_pulses[u][c]++;
+        if (!unit_presented_prev_valid) continue;
+        if (unit_presented_prev[u][c] && !unit_waiting[u][c]) begin
+          fail($sformatf("unit %0d ctx %0d: a request was presented but waiting is low", u, c));
+        end
+        if (unit_waiting[u][c] && !unit_presented_prev[u][c] && unit_unissued[u][c] == 0) begin
+          fail($sformatf("unit %0d ctx %0d: waiting with no request presented or queued", u, c));
+        end
+        if (unit_issued[u][c] != unit_address_prev[u][c]) begin
+          fail($sformatf(
+               "unit %0d ctx %0d: issued flag %0d after %0d address handshakes",
+               u,
+               c,
+               unit_issued[u][c],
+               unit_address_prev[u][c]
+               ));
+        end
+      end
+    end
+    for (int p = 0; p < rd_ports; p++) begin
+      unit = stream_unit(1'b0, p);
+      if (rd_req_valid[p] && unit >= 0) presented[unit][rd_req[p].ctx] = 1'b1;
+    end
+    for (int p = 0; p < wr_ports; p++) begin
+      unit = stream_unit(1'b1, p);
+      if (wr_req_valid[p] && unit >= 0) presented[unit][wr_req[p].ctx] = 1'b1;
+    end
+    unit = stream_unit(1'b0, int'(arid[2:0]));
+    if (arvalid && arready && unit >= 0) address[unit][arid[5:3]] = 1'b1;
+    unit = stream_unit(1'b1, int'(awid[2:0]));
+    if (awvalid && awready && unit >= 0) address[unit][awid[5:3]] = 1'b1;
+    unit_presented_prev = presented;
+    unit_address_prev = address;
+    unit_presented_prev_valid = 1'b1;
+  endtask
+
   task automatic monitor();
     // Idle means nothing accepted is still open
     for (int c = 0; c < contexts; c++) begin
@@ -933,6 +1063,8 @@ module tb_asw_axi_engine #(
         fail($sformatf("ctx %0d: stopped but not eligible", c));
       end
     end
+
+    check_unit_flags();
 
     // Faults first, since a response error completes in the cycle its fault is reported
     if (fault_valid) check_fault();
@@ -1026,6 +1158,7 @@ module tb_asw_axi_engine #(
         r.accept_cycle = cycle;
         rd_rec[p][tag] = r;
         outstanding[r.ctx]++;
+        if (stream_unit(1'b0, p) >= 0) unit_unissued[stream_unit(1'b0, p)][r.ctx]++;
         rd_presenting[p] = 1'b0;
       end
     end
@@ -1045,6 +1178,7 @@ module tb_asw_axi_engine #(
         r.accept_cycle = cycle;
         wr_rec[p][tag] = r;
         outstanding[r.ctx]++;
+        if (stream_unit(1'b1, p) >= 0) unit_unissued[stream_unit(1'b1, p)][r.ctx]++;
         wr_presenting[p] = 1'b0;
         wr_beat_tags[p].push_back(8'(tag));
       end
@@ -1253,6 +1387,15 @@ module tb_asw_axi_engine #(
              "%s: ctx %0d byte counter %0d, bursts seen %0d", phase, c, ctx_bytes[c], bytes_seen[c]
              ));
       end
+      if (longint'(flow_bytes[c]) != (flow_bytes_seen[c] & 64'hffff_ffff)) begin
+        fail($sformatf(
+             "%s: ctx %0d flow byte counter %0d, flow bursts seen %0d",
+             phase,
+             c,
+             flow_bytes[c],
+             flow_bytes_seen[c]
+             ));
+      end
       if (discards_in_epoch[c] > 0 && stop_since[c] < 0 && fault_at[c] < 0) begin
         fail($sformatf("%s: ctx %0d has discards without a stop", phase, c));
       end
@@ -1289,6 +1432,7 @@ module tb_asw_axi_engine #(
     boost = '0;
     boost_units = '1;
     boost_quota = '0;
+    give_up = '0;
     for (int p = 0; p < rd_ports; p++) begin
       rd_port_mask[p] = '0;
       rd_rate[p] = 0;
@@ -1962,6 +2106,130 @@ module tb_asw_axi_engine #(
     end
   endtask
 
+  function automatic void expect_open(string what, longint unsigned uid);
+    if (result_status.exists(uid)) fail({what, ": completed, expected it to wait"});
+  endfunction
+
+  // A give-up discards a context's requests at the heads of its unit's given-up ports only.
+  // The context's requests on other units and other contexts' requests behind it go on.
+  task automatic test_give_up();
+    longint unsigned pyr_read;
+    longint unsigned pyr_write;
+    longint unsigned pyr_late;
+    longint unsigned pyr_after;
+    longint unsigned flow_read;
+    longint unsigned flow_write;
+    longint unsigned scat_read;
+    longint unsigned warp_read;
+    longint unsigned other_read;
+    longint unsigned uid;
+    int discards_before;
+    start_phase("give_up");
+
+    // A DRR_QUANTUM of 0 acts as 256, so the best-effort reads below still move
+    drr_quantum = 24'd0;
+
+    // Context 2 has quotas of 0 and is boosted on the warp unit only
+    cfg[2].read_quota = 6'd0;
+    cfg[2].write_quota = 5'd0;
+    boost_quota[2] = 1'b1;
+    windows_dirty = 1'b1;
+    boost_units = NUM_UNITS'(1) << UNIT_WARP;
+    boost[2] = 1'b1;
+    wait_cycles(4);
+    if (!ctx_blocked[2] || ctx_blocked[3]) fail("give_up: blocked flags wrong with quotas of 0");
+
+    plan_read(RS_PYRAMID, 2, read_base(2), 3, pyr_read);
+    plan_read(RS_PYRAMID, 3, read_base(3) + 256, 7, other_read);
+    plan_write(WS_PYRAMID, 2, write_base(2), 1, pyr_write);
+    plan_read(RS_FLOW_I, 2, read_base(2) + 512, 0, flow_read);
+    plan_write(WS_FLOW, 2, write_base(2) + 512, 2, flow_write);
+    plan_read(RS_TEXEL, 2, read_base(2) + 1024, 7, warp_read);
+    wait_cycles(400);
+
+    // Stalled on the pyramid and the flow unit, moving on the warp unit
+    expect_result("give_up: boosted warp read", warp_read, CPL_OK, 8);
+    expect_open("give_up: pyramid read at quota 0", pyr_read);
+    expect_open("give_up: read of another context behind it", other_read);
+    expect_open("give_up: pyramid write at quota 0", pyr_write);
+    expect_open("give_up: flow read at quota 0", flow_read);
+    if (!unit_waiting[UNIT_PYR][2] || !unit_waiting[UNIT_FLOW][2] || !unit_waiting[UNIT_PYR][3])
+    begin
+      fail("give_up: stalled requests not reported waiting");
+    end
+    if (unit_waiting[UNIT_WARP][2]) fail("give_up: warp unit waiting after its read was issued");
+    if (issued_pulses[UNIT_WARP][2] != 1 || issued_pulses[UNIT_PYR][2] != 0 ||
+        issued_pulses[UNIT_FLOW][2] != 0) begin
+      fail("give_up: issued pulses do not match the address handshakes");
+    end
+
+    // Give up context 2 on the pyramid
+    discards_before = give_up_discards;
+    give_up[UNIT_PYR][2] = 1'b1;
+    expect_result("give_up: given-up pyramid read", pyr_read, CPL_DISCARD, 1);
+    expect_result("give_up: given-up pyramid write", pyr_write, CPL_DISCARD, 0);
+    expect_result("give_up: other context on the given-up port", other_read, CPL_OK, 8);
+    plan_read(RS_PYRAMID, 2, read_base(2) + 64, 1, pyr_late);
+    plan_read(RS_SCATTER, 2, read_base(2) + 2048, 2, scat_read);
+    expect_result("give_up: pyramid read presented while given up", pyr_late, CPL_DISCARD, 1);
+    wait_cycles(100);
+    expect_open("give_up: flow read of the same context", flow_read);
+    expect_open("give_up: scatter read of the same context", scat_read);
+    if (unit_waiting[UNIT_PYR][2] || unit_waiting[UNIT_PYR][3]) begin
+      fail("give_up: pyramid still waiting after the discards");
+    end
+    if (!unit_waiting[UNIT_FLOW][2] || !unit_waiting[UNIT_SCAT][2]) begin
+      fail("give_up: other units of the context stopped waiting");
+    end
+
+    // On the flow unit the read port is given up and the write port is not
+    give_up[UNIT_FLOW][2] = 1'b1;
+    expect_result("give_up: given-up flow read", flow_read, CPL_DISCARD, 1);
+    wait_cycles(100);
+    expect_open("give_up: flow write of a given-up context", flow_write);
+    if (!unit_waiting[UNIT_FLOW][2]) fail("give_up: held flow write not reported waiting");
+    if (give_up_discards - discards_before != 4) begin
+      fail($sformatf("give_up: %0d discards, expected 4", give_up_discards - discards_before));
+    end
+
+    // With its quotas back, the context's other streams go on while the give-ups stay
+    cfg[2].read_quota = 6'd16;
+    cfg[2].write_quota = 5'd8;
+    boost[2] = 1'b0;
+    boost_units = '1;
+    boost_quota[2] = 1'b0;
+    windows_dirty = 1'b1;
+    expect_result("give_up: held flow write", flow_write, CPL_OK, 0);
+    expect_result("give_up: scatter read", scat_read, CPL_OK, 3);
+    plan_read(RS_PYRAMID, 2, read_base(2) + 128, 0, uid);
+    expect_result("give_up: pyramid read with its quota back", uid, CPL_DISCARD, 1);
+    if (ctx_blocked[2]) fail("give_up: blocked with its quotas back");
+
+    // After the give-up, the pyramid serves the context again
+    give_up = '0;
+    plan_read(RS_PYRAMID, 2, read_base(2) + 192, 1, pyr_after);
+    expect_result("give_up: pyramid read after the give-up", pyr_after, CPL_OK, 2);
+
+    // An empty bucket at rate 0 blocks a context, whatever its boosts
+    cfg[4].bucket_enable = 1'b1;
+    cfg[4].bucket_rate   = 16'h0000;
+    cfg[4].bucket_depth  = 24'h000000;
+    wait_cycles(4);
+    if (ctx_blocked[4]) fail("give_up: blocked before the bucket went below zero");
+    plan_read(RS_CMD, 4, read_base(4), 0, uid);
+    expect_result("give_up: read that empties the bucket", uid, CPL_OK, 1);
+    boost_units = NUM_UNITS'(1) << UNIT_PYR;
+    boost[4] = 1'b1;
+    wait_cycles(4);
+    if (!ctx_blocked[4]) fail("give_up: not blocked with the bucket below zero");
+    cfg[4].bucket_enable = 1'b0;
+    boost[4] = 1'b0;
+    wait_cycles(4);
+    if (ctx_blocked[4]) fail("give_up: blocked with the bucket off");
+    drain("give_up", 20000);
+    if (unit_waiting != '0) fail("give_up: waiting after the drain");
+  endtask
+
   // Block reset in mid-traffic and requests in the first cycle after it
   task automatic test_reset();
     longint unsigned rd_uid;
@@ -2117,6 +2385,7 @@ module tb_asw_axi_engine #(
     boost = '0;
     boost_units = '1;
     stop = '0;
+    give_up = '0;
     inject_r = 1'b0;
     inject_rid = '0;
     inject_rdata = '0;
@@ -2145,6 +2414,7 @@ module tb_asw_axi_engine #(
             test_stop();
             test_reset();
             test_protocol();
+            test_give_up();
           end
           "random": test_random();
           "limits": test_limits();
@@ -2155,6 +2425,7 @@ module tb_asw_axi_engine #(
           "stop": test_stop();
           "reset": test_reset();
           "protocol": test_protocol();
+          "give_up": test_give_up();
           "fairness": test_fairness(1000000);
           default: fail({"unknown test ", name});
         endcase
