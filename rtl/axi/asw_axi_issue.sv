@@ -1,7 +1,8 @@
 // Window check and issue step for one direction of the AXI engine.
 //
 // A granted request spends one cycle fetching its context's windows and one in the compare,
-// and is then either issued or dropped. Requests of stopped contexts and requests that miss
+// and is then either issued or dropped. Drain grants (a stopped context, or a context given up
+// on the port's unit), requests of contexts stopped since their grant and requests that miss
 // every window are dropped with a completion status, and a miss also reports a fault. The
 // step stalls while its consumer is not ready, and the arbiter grants only when the first
 // stage can move.
