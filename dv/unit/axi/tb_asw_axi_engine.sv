@@ -319,6 +319,9 @@ module tb_asw_axi_engine #(
   int waiting_high_cycles[NUM_UNITS][NUM_CTX];
   int issued_pulses[NUM_UNITS][NUM_CTX];
   longint unsigned flow_bytes_seen[NUM_CTX];
+  longint unsigned flow_bytes_seen_prev[NUM_CTX];
+  logic [BYTE_COUNT_W-1:0] flow_bytes_last[NUM_CTX];
+  logic [BYTE_COUNT_W-1:0] ctx_bytes_last[NUM_CTX];
 
   // Per context
   int outstanding[NUM_CTX];
@@ -636,6 +639,9 @@ module tb_asw_axi_engine #(
       writes_out[c] = 0;
       bytes_seen[c] = 0;
       flow_bytes_seen[c] = 0;
+      flow_bytes_seen_prev[c] = 0;
+      flow_bytes_last[c] = '0;
+      ctx_bytes_last[c] = '0;
       bytes_seen_prev[c] = 0;
       read_bytes_seen[c] = 0;
       write_bytes_seen[c] = 0;
@@ -1081,6 +1087,20 @@ module tb_asw_axi_engine #(
              ));
       end
       bytes_seen_prev[c] = bytes_seen[c];
+
+      // The flow counter moves in the same cycles as the context's counter, by no more
+      if (longint'(flow_bytes[c]) < (flow_bytes_seen_prev[c] & 64'hffff_ffff)) begin
+        fail($sformatf(
+             "ctx %0d: flow byte counter %0d behind %0d", c, flow_bytes[c], flow_bytes_seen_prev[c]
+             ));
+      end
+      if (longint'(flow_bytes[c] - flow_bytes_last[c]) > longint'(ctx_bytes[c] - ctx_bytes_last[c]))
+      begin
+        fail($sformatf("ctx %0d: flow byte counter moved ahead of the context's", c));
+      end
+      flow_bytes_seen_prev[c] = flow_bytes_seen[c];
+      flow_bytes_last[c] = flow_bytes[c];
+      ctx_bytes_last[c] = ctx_bytes[c];
     end
 
     // Address and data channels
