@@ -76,10 +76,11 @@ Module              Ports beyond clock and reset
                     ``i_be_read_cap``, ``i_be_write_cap``, ``i_drr_quantum``, ``i_boost``, ``i_stop``,
                     ``o_rd_eligible``, ``o_wr_eligible``, ``o_output_eligible``, ``o_flow_eligible``,
                     ``o_ctx_idle``, ``o_unit_pending``, ``o_fault_valid``/``o_fault``, ``o_protocol_error``, ``o_ctx_bytes``,
+                    ``o_flow_bytes``, ``i_give_up``, ``o_unit_waiting``, ``o_unit_issued``, ``o_ctx_blocked``,
                     AXI4 manager
 ``asw_sched``       ``i_time``, ``i_job_info``, ``i_ctx_cfg``, ``i_drr_quantum``, ``i_flow_quantum``, ``i_stop``,
-                    ``i_ctx_bytes``,
-                    ``o_cfg_load``, segment ports ``[NUM_UNITS]``, ``o_boost``, ``o_job_done_valid``/``o_job_done``,
+                    ``i_ctx_bytes``, ``i_flow_bytes``, ``i_unit_waiting``, ``i_unit_issued``, ``i_ctx_blocked``,
+                    ``o_cfg_load``, segment ports ``[NUM_UNITS]``, ``o_give_up``, ``o_give_up_ctx``, ``o_boost``, ``o_job_done_valid``/``o_job_done``,
                     ``o_miss_valid``/``o_miss_ctx``, ``o_unit_busy``, ``i_ctx_draining``, ``i_flow_held``,
                     ``i_stream_grant``
 ``asw_warp``        segment port, ``i_warp_job``, ``i_ctx_cfg``, ``i_stop``, tile cache port (requester),
