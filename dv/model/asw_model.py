@@ -474,7 +474,7 @@ def pack_field(vx: np.ndarray, vy: np.ndarray, flags: np.ndarray | None = None) 
     """Field words from signed 1/16-pixel components."""
     vx = np.asarray(vx, dtype=np.int64)
     vy = np.asarray(vy, dtype=np.int64)
-    assert np.all(np.abs(vx) < 2048) and np.all(np.abs(vy) < 2048)
+    assert np.all((vx >= -2048) & (vx < 2048)) and np.all((vy >= -2048) & (vy < 2048))
     words = (vx & 0xFFF) | ((vy & 0xFFF) << 12)
     if flags is not None:
         words |= (np.asarray(flags, dtype=np.int64) & 0xFF) << 24

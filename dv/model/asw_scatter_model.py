@@ -12,14 +12,10 @@ PHASE_MIN = -256
 PHASE_MAX = 256
 ROW_REACH = 16
 FILL_REACH = 4
+SCALED_MAX = 2047
 FLAG_FILLED = 0x40
 FLAG_EMPTY = 0x80
 EMPTY_WORD = FLAG_EMPTY << 24
-
-# Readings of the hole-fill rule for two neighbours at equal depth
-TIE_LEFT = "left"
-TIE_MOTION = "motion"
-
 
 @dataclasses.dataclass
 class Grid:
@@ -36,7 +32,8 @@ class Grid:
 
 
 def scale(vector, phase: int):
-    return (np.asarray(vector, dtype=np.int64) * phase + 128) >> 8
+    # Only -2048 at phase -256 reaches 2048, which is held at 2047 to fit the vector word
+    return np.minimum((np.asarray(vector, dtype=np.int64) * phase + 128) >> 8, SCALED_MAX)
 
 
 def destination(scaled, block_index):
@@ -79,7 +76,7 @@ def splat(field: np.ndarray, phase: int, depth: np.ndarray | None = None) -> Gri
     return grid
 
 
-def fill(grid: Grid, depth_enabled: bool, tie: str = TIE_LEFT):
+def fill(grid: Grid, depth_enabled: bool):
     """Hole fill of every row; returns sx, sy and flags per entry."""
     rows, columns = grid.valid.shape
     column = np.broadcast_to(np.arange(columns), (rows, columns))
@@ -98,8 +95,6 @@ def fill(grid: Grid, depth_enabled: bool, tie: str = TIE_LEFT):
     motion = grid.motion
     if depth_enabled:
         take_right = grid.depth[right_at] > grid.depth[left_at]
-        if tie == TIE_MOTION:
-            take_right |= (grid.depth[right_at] == grid.depth[left_at]) & (motion[right_at] < motion[left_at])
     else:
         take_right = motion[right_at] < motion[left_at]
     take_right = np.where(has_left & has_right, take_right, has_right)
@@ -112,30 +107,41 @@ def fill(grid: Grid, depth_enabled: bool, tie: str = TIE_LEFT):
 
 
 def pack(sx, sy, flags) -> np.ndarray:
-    """Destination words. A scaled component of 2048 does not fit 12 bits and wraps."""
+    """Destination words of scaled vectors and flags."""
     sx = np.asarray(sx, dtype=np.int64)
     sy = np.asarray(sy, dtype=np.int64)
     words = (sx & 0xFFF) | ((sy & 0xFFF) << 12) | (np.asarray(flags, dtype=np.int64) << 24)
     return words.astype(np.uint32)
 
 
-def scatter(field: np.ndarray, phase: int, depth: np.ndarray | None = None, tie: str = TIE_LEFT) -> np.ndarray:
+def scatter(field: np.ndarray, phase: int, depth: np.ndarray | None = None) -> np.ndarray:
     """Destination field words (rows x columns) of one scatter job."""
     grid = splat(field, phase, depth)
-    return pack(*fill(grid, depth is not None, tie))
+    return pack(*fill(grid, depth is not None))
 
 
-def overflows(field: np.ndarray, phase: int) -> bool:
-    """True when a scaled component reaches 2048, which the destination word cannot hold."""
+def held(field: np.ndarray, phase: int) -> int:
+    """Scaled components that are held at 2047."""
     vx, vy = model.unpack_field(field)
-    return bool(np.any(scale(vx, phase) > 2047) or np.any(scale(vy, phase) > 2047))
+    raw = [(np.asarray(v, dtype=np.int64) * phase + 128) >> 8 for v in (vx, vy)]
+    return int(sum(np.count_nonzero(r > SCALED_MAX) for r in raw))
 
 
-def tie_matters(field: np.ndarray, phase: int, depth: np.ndarray | None) -> bool:
-    """True when the two readings of the equal-depth fill rule give different words."""
+def left_ties(field: np.ndarray, phase: int, depth: np.ndarray | None) -> int:
+    """Filled entries whose two neighbours have equal depth and different vectors."""
     if depth is None:
-        return False
-    return not np.array_equal(scatter(field, phase, depth, TIE_LEFT), scatter(field, phase, depth, TIE_MOTION))
+        return 0
+    grid = splat(field, phase, depth)
+    rows, columns = grid.valid.shape
+    count = 0
+    for row in range(rows):
+        valid = np.flatnonzero(grid.valid[row])
+        for left, right in zip(valid[:-1], valid[1:]):
+            run = right - left - 1
+            if 1 <= run <= FILL_REACH and grid.depth[row, left] == grid.depth[row, right] and \
+                    (grid.sx[row, left], grid.sy[row, left]) != (grid.sx[row, right], grid.sy[row, right]):
+                count += run
+    return count
 
 
 # Memory images

@@ -73,6 +73,28 @@ def source_field(spec: dict, rng: np.random.Generator, columns: int, rows: int, 
         vy[first:last] = 1024
         vx = rng.integers(-200, 201, (rows, columns))
         return model.pack_field(vx, vy, flags)
+    if kind == "held":
+        # Components of -2048, which phase -256 scales to the held 2047, among slower blocks.
+        # Column pairs of -2047 and -2048 meet on one entry with equal held motion, so the first stays.
+        vx = rng.integers(-600, 601, (rows, columns))
+        vy = rng.integers(-600, 601, (rows, columns))
+        vx = np.where(rng.random((rows, columns)) < 0.2, -2048, vx)
+        vy = np.where(rng.random((rows, columns)) < 0.2, -2048, vy)
+        for column in spec.get("pair_columns", []):
+            vx[:, column] = rng.integers(-40, 41, rows)
+            vy[:, column] = rng.integers(-40, 41, rows)
+            for row in range(0, rows - 2, 4):
+                vx[row, column], vy[row, column] = -2047, -65
+                vx[row + 2, column], vy[row + 2, column] = -2048, 65
+        return model.pack_field(vx, vy, flags)
+    if kind == "fill_tie":
+        # The left half of each row moves 1 to 4 blocks left and the right half stays, so each gap
+        # has a fast left neighbour and a slow right one
+        vx = np.zeros((rows, columns), dtype=np.int64)
+        for row in range(rows):
+            vx[row, :columns // 2] = -128 * (row % 4 + 1) - rng.integers(0, 40)
+        vy = rng.integers(-30, 31, (rows, columns))
+        return model.pack_field(vx, vy, flags)
     raise ValueError(f"unknown scatter field kind {kind}")
 
 
@@ -160,17 +182,16 @@ class ScatterContext:
 
     # Jobs
 
-    def job(self, phase: int, destination: int = 0, depth: bool | None = None, fill_tie: str | None = None,
-            **fields) -> ScatterRun:
+    def job(self, phase: int, destination: int = 0, depth: bool | None = None, held: int = 0,
+            left_ties: int = 0, **fields) -> ScatterRun:
         depth = self.depth is not None if depth is None else depth
         assert not depth or self.depth is not None
-        assert not scatter.overflows(self.field, phase), "a scaled component of 2048 wraps in the word"
         depth_array = self.depth if depth else None
-        if fill_tie is None:
-            assert not scatter.tie_matters(self.field, phase, depth_array), \
-                "the result depends on the reading of the equal-depth fill rule"
-            fill_tie = scatter.TIE_LEFT
-        expected = scatter.scatter(self.field, phase, depth_array, fill_tie)
+
+        # A job that names held components or equal-depth fills must contain them
+        assert scatter.held(self.field, phase) >= held, "too few components held at 2047"
+        assert scatter.left_ties(self.field, phase, depth_array) >= left_ties, "too few equal-depth fills"
+        expected = scatter.scatter(self.field, phase, depth_array)
         job = scatter.ScatterJob(
             columns=self.columns, rows=self.rows, phase=phase,
             src_base=self.src_base, src_pitch=self.src_pitch,

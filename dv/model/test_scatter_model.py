@@ -14,15 +14,15 @@ def signed12(value: int) -> int:
     return value - 0x1000 if value & 0x800 else value
 
 
-def scalar_scatter(words, phase, depth=None, tie=scatter.TIE_LEFT):
+def scalar_scatter(words, phase, depth=None):
     """One splat at a time in source raster order, then one row at a time, on Python integers."""
     rows, columns = words.shape
     grid = [[None] * columns for _ in range(rows)]
     for by in range(rows):
         for bx in range(columns):
             word = int(words[by, bx])
-            sx = (signed12(word) * phase + 128) >> 8
-            sy = (signed12(word >> 12) * phase + 128) >> 8
+            sx = min((signed12(word) * phase + 128) >> 8, 2047)
+            sy = min((signed12(word >> 12) * phase + 128) >> 8, 2047)
             dx = (128 * bx + 64 + sx) >> 7
             dy = (128 * by + 64 + sy) >> 7
             if not (0 <= dx < columns and 0 <= dy < rows):
@@ -60,12 +60,7 @@ def scalar_scatter(words, phase, depth=None, tie=scatter.TIE_LEFT):
                 if left is None or right is None:
                     pick = left or right
                 elif depth is not None:
-                    if right[2] > left[2]:
-                        pick = right
-                    elif right[2] == left[2] and tie == scatter.TIE_MOTION:
-                        pick = right if abs(right[0]) + abs(right[1]) < abs(left[0]) + abs(left[1]) else left
-                    else:
-                        pick = left
+                    pick = right if right[2] > left[2] else left
                 else:
                     pick = right if abs(right[0]) + abs(right[1]) < abs(left[0]) + abs(left[1]) else left
             for _ in range(index, end):
@@ -93,17 +88,20 @@ def word(sx, sy, flags=0):
 def test_scalar_matches_vectorised(seed):
     rng = np.random.default_rng(seed)
     rows, columns = rng.integers(1, 24, 2)
-    reach = int(rng.choice([16, 200, 2047]))
-    vectors = rng.integers(-reach, reach + 1, (rows, columns, 2))
+    reach = int(rng.choice([16, 200, 2048]))
+    vectors = np.clip(rng.integers(-reach, reach + 1, (rows, columns, 2)), -2048, 2047)
     if seed % 4 == 0:
         # Few distinct magnitudes, so equal splats are frequent
         vectors = rng.choice([-128, -64, 0, 64, 128], (rows, columns, 2))
     words = field(vectors, 0xA5)
+    if seed % 5 == 1:
+        # Components of -2048, which phase -256 scales to the held 2047
+        vectors = np.where(rng.random((rows, columns, 2)) < 0.3, -2048, vectors)
     phase = int(rng.choice([-256, -255, -128, -1, 0, 1, 77, 128, 200, 255, 256]))
+    if seed % 5 == 1:
+        phase = -256
     depth = None if seed % 3 == 0 else rng.integers(0, 4 if seed % 2 else 1 << 16, (rows, columns))
-    for tie in (scatter.TIE_LEFT, scatter.TIE_MOTION):
-        np.testing.assert_array_equal(scatter.scatter(words, phase, depth, tie),
-                                      scalar_scatter(words, phase, depth, tie))
+    np.testing.assert_array_equal(scatter.scatter(words, phase, depth), scalar_scatter(words, phase, depth))
 
 
 def test_scalar_matches_on_eye_rows():
@@ -126,7 +124,9 @@ def test_scale_rounds_half_up():
     assert scatter.scale(-3, 128) == -1
     assert scatter.scale(2047, 256) == 2047
     assert scatter.scale(-2048, 256) == -2048
-    assert scatter.scale(-2048, -256) == 2048
+    assert scatter.scale(-2048, -256) == 2047
+    assert scatter.scale(-2047, -256) == 2047
+    assert scatter.scale(2047, -256) == -2047
     assert scatter.scale(1000, 0) == 0
 
 
@@ -252,11 +252,13 @@ def test_background_neighbour_with_depth_is_farther():
     assert sx[0, 1] == 1
 
 
-def test_equal_depth_neighbours_under_both_readings():
+def test_equal_depth_neighbours_take_the_left_one():
+    # The left neighbour moves more, and is still taken, because motion does not break a depth tie
     grid = scatter.splat(row_of([(9, 0), (0, 0), (1, 0)]), 256, np.array([[4, 0, 4]]))
     grid.valid[0, 1] = False
-    assert scatter.fill(grid, True, scatter.TIE_LEFT)[0][0, 1] == 9
-    assert scatter.fill(grid, True, scatter.TIE_MOTION)[0][0, 1] == 1
+    assert scatter.fill(grid, True)[0][0, 1] == 9
+    grid.sx[0, 0], grid.sx[0, 2] = 1, 9
+    assert scatter.fill(grid, True)[0][0, 1] == 1
 
 
 def test_edge_runs_take_their_only_neighbour():
@@ -291,10 +293,23 @@ def test_empty_word_and_flags():
     assert word(-1, 1, 0x40) == 0x4000_1FFF
 
 
-def test_wrapped_component_is_flagged():
-    words = np.array([[0x800]], dtype=np.uint32)
-    assert scatter.overflows(words, -256)
-    assert not scatter.overflows(words, 256)
+def test_held_component_is_stored_as_2047():
+    words = field([[[-2048, -2048]] + [[0, 0]] * 16] * 17)
+    assert scatter.held(words, -256) == 2 * 17
+    assert scatter.held(words, 256) == 0
+    out = scatter.scatter(words, -256)
+    # Block (0, 0) moves 16 blocks right and 16 down, and stores 0x7FF in both components
+    assert out[16, 16] == word(2047, 2047) == 0x007F_F7FF
+
+
+def test_held_component_moves_no_more_than_2047():
+    # Both splats land on one entry with motion 2047 + 65, so the first in raster order stays
+    vectors = np.zeros((3, 17, 2), dtype=np.int64)
+    vectors[0, 0] = (-2047, -65)
+    vectors[2, 0] = (-2048, 65)
+    out = scatter.scatter(field(vectors), -256)
+    assert out[1, 16] == word(2047, 65)
+    assert scatter.scatter(field(vectors), -256, np.ones((3, 17), dtype=np.int64))[1, 16] == word(2047, 65)
 
 
 # Memory images and descriptor

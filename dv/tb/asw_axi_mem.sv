@@ -69,6 +69,9 @@ module asw_axi_mem #(
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
+  localparam logic [1:0] RLAST_RIGHT = 2'd0;
+  localparam logic [1:0] RLAST_EARLY = 2'd1;
+  localparam logic [1:0] RLAST_MISSING = 2'd2;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [LINE_W-1:0] line_t;
@@ -81,6 +84,7 @@ module asw_axi_mem #(
     logic [63:0]             due;
     logic [31:0]             seq;
     logic [7:0]              sent;
+    logic [1:0]              rlast_fault;
     logic [BEATS-1:0][255:0] data;
   } read_txn_t;
 
@@ -131,6 +135,13 @@ module asw_axi_mem #(
   addr_t order_hi[MAX_ORDER_REGIONS];
   int num_order_regions = 0;
   longint unsigned order_reads = 0;
+
+  // Reads that get a wrong RLAST, and the beats sent with one
+  addr_t rlast_lo[MAX_ERROR_REGIONS];
+  addr_t rlast_hi[MAX_ERROR_REGIONS];
+  logic [1:0] rlast_kind[MAX_ERROR_REGIONS];
+  int num_rlast_regions = 0;
+  longint unsigned rlast_faults_sent = 0;
 
   // Initialized in their declarations, because testbenches configure at time zero
   bit window_valid[NUM_CTX][NUM_WINDOWS] = '{default: 1'b0};
@@ -224,6 +235,17 @@ module asw_axi_mem #(
 
   task automatic clear_error_regions();
     num_regions = 0;
+  endtask
+
+  task automatic add_rlast_region(input addr_t lo, input addr_t hi, input logic [1:0] kind);
+    if (num_rlast_regions == MAX_ERROR_REGIONS) begin
+      report("more RLAST regions than the model holds");
+      return;
+    end
+    rlast_lo[num_rlast_regions] = lo;
+    rlast_hi[num_rlast_regions] = hi;
+    rlast_kind[num_rlast_regions] = kind;
+    num_rlast_regions++;
   endtask
 
   task automatic add_order_region(input addr_t lo, input addr_t hi);
@@ -347,6 +369,12 @@ module asw_axi_mem #(
               lo, hi, text != "wr", text != "rd",
               kind == "decerr" ? RESP_DECERR : kind == "exokay" ? RESP_EXOKAY : RESP_SLVERR);
         end
+      end
+      "rlast_region": begin
+        if (count_fields(line) != 4 || $sscanf(line, "%s %h %h %s", key, lo, hi, text) != 4 ||
+            lo > hi || !(text inside {"early", "missing"}))
+          report({"bad config line: ", line});
+        else add_rlast_region(lo, hi, text == "early" ? RLAST_EARLY : RLAST_MISSING);
       end
       "order_region": begin
         if (count_fields(line) != 3 || $sscanf(line, "%s %h %h", key, lo, hi) != 3 || lo > hi)
@@ -571,6 +599,13 @@ module asw_axi_mem #(
     return RESP_OKAY;
   endfunction
 
+  function automatic logic [1:0] rlast_fault(input addr_t lo, input addr_t hi);
+    for (int r = 0; r < num_rlast_regions; r++) begin
+      if (lo <= rlast_hi[r] && hi >= rlast_lo[r]) return rlast_kind[r];
+    end
+    return RLAST_RIGHT;
+  endfunction
+
   task automatic check_request(input bit is_write, input logic [ID_W-1:0] id, input addr_t addr,
                                input logic [7:0] len, input logic [2:0] size,
                                input logic [1:0] burst, input logic [3:0] cache,
@@ -739,6 +774,7 @@ module asw_axi_mem #(
     txn.addr = i_araddr;
     txn.len = (i_arlen > 8'd7) ? 8'd7 : i_arlen;
     txn.resp = region_response(i_araddr, last, 1'b0);
+    txn.rlast_fault = rlast_fault(i_araddr, last);
     txn.due = cycle + 64'(pick_latency());
     txn.seq = next_seq++;
     for (int beat = 0; beat < BEATS; beat++) begin
@@ -825,14 +861,19 @@ module asw_axi_mem #(
     return 1'b1;
   endfunction
 
+  // An early RLAST comes on the first beat of a longer burst, a missing one on the last beat
   task automatic drive_read_beat(input int index);
     int beat = int'(reads[index].sent);
+    bit last = (beat == int'(reads[index].len));
+    bit rlast = last;
+    if (reads[index].rlast_fault == RLAST_EARLY && beat == 0 && !last) rlast = 1'b1;
+    if (reads[index].rlast_fault == RLAST_MISSING && last) rlast = 1'b0;
     r_seq = reads[index].seq;
     o_rvalid <= 1'b1;
     o_rid <= reads[index].id;
     o_rdata <= reads[index].data[beat[2:0]];
     o_rresp <= reads[index].resp;
-    o_rlast <= (beat == int'(reads[index].len));
+    o_rlast <= rlast;
   endtask
 
   task automatic choose_read();
@@ -979,8 +1020,9 @@ module asw_axi_mem #(
     if (o_rvalid && i_rready) begin
       index = find_read(r_seq);
       if (index >= 0) begin
+        if (o_rlast != (reads[index].sent == reads[index].len)) rlast_faults_sent++;
         reads[index].sent++;
-        if (o_rlast) begin
+        if (reads[index].sent == reads[index].len + 1) begin
           ctx_reads[reads[index].id[5:3]]--;
           reads.delete(index);
         end

@@ -974,6 +974,17 @@ module asw_tb;
           mem.send_stray_b(data[5:0]);
         end
       end
+      "rlast_faults": begin
+        if (fields != 3 || $sscanf(line, "%s %d %d", command, data, start) != 3) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else if (mem.rlast_faults_sent < longint'(data) ||
+                     mem.rlast_faults_sent > longint'(start)) begin
+          fail($sformatf("program.txt:%0d: %0d read beats with a wrong RLAST, expected %0d to %0d",
+                         line_number, mem.rlast_faults_sent, data, start));
+        end else begin
+          $display("asw_tb: %0d read beats with a wrong RLAST", mem.rlast_faults_sent);
+        end
+      end
       "mem_mode": begin
         text = after_first_field(line);
         void'($sscanf(text, "%s", command));
