@@ -1364,9 +1364,10 @@ class Case(ScatterScenarios):
         else:
             # Stream and isolation scenarios live in their own modules and may add files
             import cases_isolation
+            import cases_meet
             import cases_stream
             self.extra_files = {}
-            {**cases_stream.SCENARIOS, **cases_isolation.SCENARIOS}[scenario](self)
+            {**cases_stream.SCENARIOS, **cases_isolation.SCENARIOS, **cases_meet.SCENARIOS}[scenario](self)
         for context in self.contexts:
             if context.runs:
                 context.add_memory(self.memory)

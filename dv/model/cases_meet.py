@@ -1,0 +1,327 @@
+"""Top-level cases for read protocol errors, the miss counter and requests that meet in one cycle."""
+
+from __future__ import annotations
+
+import sys
+
+import asw_model as model
+from asw_model import ctx_reg
+
+IRQ_CONTEXTS = 0xFF
+LOTS = 1 << 30
+MISS_SETTLE = 40
+
+
+def generator(case):
+    """The module that defines the case class, run as a script or imported."""
+    return sys.modules[type(case).__module__]
+
+
+def by_role(contexts, role: str):
+    return next(context for context in contexts if context.params.get("role") == role)
+
+
+def surface_range(context) -> tuple[int, int]:
+    return context.src_base, context.src_base + 4 * len(context.src_words) - 1
+
+
+# RLAST that disagrees with the burst length
+
+
+def scenario_rlast(case):
+    """Tile reads of one context carry an early RLAST and those of another a missing one. The
+    engine counts beats itself, so every job completes with the model's frame and only
+    IRQ_STATUS.AXI_PROTOCOL shows the events, first masked and then with the interrupt."""
+    gen = generator(case)
+    program = case.program
+    for context in case.contexts:
+        context.job()
+    early = by_role(case.contexts, "early")
+    missing = by_role(case.contexts, "missing")
+    for context, kind in ((early, "early"), (missing, "missing")):
+        low, high = surface_range(context)
+        case.config_extra.append(f"rlast_region {low:x} {high:x} {kind}")
+        if not context.zero_field:
+            high = context.field_base + context.field_span - 1
+            case.config_extra.append(f"rlast_region {context.field_base:x} {high:x} {kind}")
+    first = [context for context in case.contexts if context is not missing]
+    budget = case.budget()
+
+    gen.prologue(program, case.variant)
+    for context in case.contexts:
+        model.program_context(program, context.setup())
+    program.comment("doorbells of every context but the one with missing RLAST")
+    for context in first:
+        model.program_doorbell(program, context.ctx, 1)
+    program.comment("early RLAST raises AXI_PROTOCOL with the interrupt masked")
+    program.poll(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL, model.IRQ_AXI_PROTOCOL, budget)
+    for context in first:
+        model.program_wait_fence(program, context.ctx, 1, budget)
+    program.lines.append(f"rlast_faults 1 {LOTS}")
+    program.read(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL, 0x3FF)
+    program.write(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL)
+    program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
+
+    program.comment("missing RLAST with the interrupt enabled")
+    program.write(model.REG_IRQ_ENABLE, model.IRQ_AXI_PROTOCOL)
+    model.program_doorbell(program, missing.ctx, 1)
+    program.wait_irq(budget)
+    program.read(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL, 0x3FF)
+    model.program_wait_fence(program, missing.ctx, 1, budget)
+    program.lines.append(f"rlast_faults 2 {LOTS}")
+    program.write(model.REG_IRQ_STATUS, model.IRQ_AXI_PROTOCOL)
+    program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
+
+    gen.finish(program, case.contexts, {context.ctx: 1 for context in case.contexts}, budget)
+    for context in case.contexts:
+        program.read(ctx_reg(context.ctx, model.CTX_EVENT), 0, model.EVENT_FAULT | model.EVENT_STOPPED)
+        context.add_expected(case.expect, 1)
+        case.strip_checked.add(context.ctx)
+    case.max_cycles = 4 * budget
+
+
+# Miss counter
+
+
+def scenario_miss_count(case):
+    """A deadline scatter context whose every row is late, beside an on-time deadline context and a
+    best-effort one. MISS_COUNT counts each late row, EVENT.MISS is set again by the misses after
+    its W1C, and the summary interrupt follows the event."""
+    program = case.program
+    contexts = case.scatter_setup()
+    late = case.scatter_by_role("late")
+    for context in contexts:
+        case.scatter_jobs(context)
+    rows = late.rows
+    jobs = len(late.runs)
+    assert all(run.job.deadline == 1 for run in late.runs)
+    budget = case.scatter_budget()
+    others = [context for context in contexts if context is not late]
+
+    program.comment("the late context raises the interrupt through its MISS event")
+    generator(case).prologue(program, case.variant, 1 << late.ctx)
+    for context in contexts:
+        setup = context.setup()
+        if context is late:
+            setup.event_enable = model.EVENT_MISS
+        model.program_context(program, setup)
+    for context in others:
+        model.program_doorbell(program, context.ctx, len(context.descriptors))
+    model.program_doorbell(program, late.ctx, 1)
+
+    program.comment("first miss, then a W1C while the later rows are still to come")
+    program.wait_irq(budget)
+    program.read(model.REG_IRQ_STATUS, 1 << late.ctx, 0x3FF)
+    program.write(ctx_reg(late.ctx, model.CTX_EVENT), model.EVENT_MISS)
+    model.program_wait_fence(program, late.ctx, 1, budget)
+    program.comment("the last row's miss is reported 9 cycles after its completion, which may follow the fence")
+    program.wait(MISS_SETTLE)
+    program.read(ctx_reg(late.ctx, model.CTX_MISS_COUNT), rows)
+    program.read(ctx_reg(late.ctx, model.CTX_EVENT), model.EVENT_MISS, 0xF)
+    program.read(model.REG_IRQ_STATUS, 1 << late.ctx, 0x3FF)
+    program.write(ctx_reg(late.ctx, model.CTX_EVENT), model.EVENT_MISS)
+    program.read(ctx_reg(late.ctx, model.CTX_EVENT), 0, 0xF)
+    program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
+
+    program.comment(f"the other {jobs - 1} jobs, timed for the miss rate")
+    program.perf_start()
+    model.program_doorbell(program, late.ctx, jobs)
+    model.program_wait_fence(program, late.ctx, jobs, budget)
+    program.perf_stop(f"{case.name}_misses", rows * (jobs - 1))
+    program.wait(MISS_SETTLE)
+    program.read(ctx_reg(late.ctx, model.CTX_MISS_COUNT), rows * jobs)
+    program.read(ctx_reg(late.ctx, model.CTX_EVENT), model.EVENT_MISS, 0xF)
+    program.read(model.REG_IRQ_STATUS, 1 << late.ctx, 0x3FF)
+    program.wait(200)
+    program.read(ctx_reg(late.ctx, model.CTX_MISS_COUNT), rows * jobs)
+
+    case.scatter_finish(others, budget)
+    model.program_wait_idle(program, budget)
+
+    program.comment("a context reset clears the counter and the event")
+    program.write(ctx_reg(late.ctx, model.CTX_CONTROL), 0)
+    program.poll(ctx_reg(late.ctx, model.CTX_STATUS), model.STATE_IDLE, 0x103, 2000)
+    program.write(ctx_reg(late.ctx, model.CTX_CONTROL), model.CONTROL_RESET)
+    program.read(ctx_reg(late.ctx, model.CTX_MISS_COUNT), 0)
+    program.read(ctx_reg(late.ctx, model.CTX_EVENT), 0, 0xF)
+    program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
+    case.scatter_close(contexts)
+    case.max_cycles = 3 * budget
+
+
+# Register requests that meet in one cycle
+
+
+class Timeline:
+    """APB commands placed at absolute cycles. A write is placed by its access phase and a read by
+    its setup phase, because a write takes effect at the end of its access cycle and a read returns
+    the value held in its setup cycle."""
+
+    def __init__(self, program: model.Program):
+        self.program = program
+        self.events: list[tuple[int, str, tuple]] = []
+
+    def write_access(self, cycle: int, address: int, data: int, error: bool = False):
+        self.events.append((cycle - 1, "write_err" if error else "write", (address, data)))
+
+    def read_setup(self, cycle: int, address: int, expect: int, mask: int):
+        self.events.append((cycle, "read", (address, expect, mask)))
+
+    def emit(self):
+        program = self.program
+        issue = program.cycle
+        for cycle, kind, args in sorted(self.events, key=lambda event: event[0]):
+            assert cycle >= issue, f"command at {cycle} overlaps the one before, free from {issue}"
+            program.wait_until(cycle)
+            getattr(program, kind)(*args)
+            issue = program.cycle
+        self.events = []
+
+
+def commit(timeline: Timeline, ctx: int, access: int, enable: bool = False):
+    control = model.CONTROL_COMMIT | (model.CONTROL_ENABLE if enable else 0)
+    timeline.write_access(access, ctx_reg(ctx, model.CTX_CONTROL), control)
+
+
+def pending(timeline: Timeline, ctx: int, setup: int, flag: bool):
+    flag_value = model.STATUS_COMMIT_PENDING if flag else 0
+    timeline.read_setup(setup, ctx_reg(ctx, model.CTX_STATUS), flag_value, model.STATUS_COMMIT_PENDING)
+
+
+def ring_read_enable_off(window: model.Window) -> int:
+    return (window.base >> 32) & 0xFF | (window.write << 17)
+
+
+def scenario_meet_commit(case):
+    """Register accesses placed on the exact cycles at which the specification says they meet the
+    commit wait, and control writes that set RESET or ABORT together with other bits."""
+    gen = generator(case)
+    program = case.program
+    wait = model.COMMIT_WAIT_CYCLES
+    roles = {context.params["role"]: context for context in case.contexts}
+    busy, loaded, kept, taken, stored = (roles[name] for name in ("busy", "loaded", "kept", "taken", "stored"))
+    quiet = case.params["quiet_contexts"]
+    for context in case.contexts:
+        context.job()
+    taken.untouched = True
+    taken.runs[0].writes_output = False
+    budget = case.budget()
+
+    gen.prologue(program, case.variant)
+    for context in (busy, kept, taken, stored):
+        model.program_context(program, context.setup())
+    program.comment(f"context {loaded.ctx} starts without windows, its shadow windows wait for a commit")
+    setup = loaded.setup()
+    setup.windows = []
+    model.program_context(program, setup)
+    model.program_windows(program, loaded.ctx, loaded.windows)
+
+    timeline = Timeline(program)
+    start = program.cycle + 20
+    one, two, three = quiet
+
+    # The wait ends on the 1,024th cycle after the COMMIT access
+    commit(timeline, one, start + 1)
+    pending(timeline, one, start + 1 + wait, True)
+    commit(timeline, two, start + 3)
+    pending(timeline, two, start + 3 + wait + 1, False)
+
+    # A second COMMIT during the wait does not restart it
+    commit(timeline, three, start + 11)
+    commit(timeline, three, start + 411)
+    pending(timeline, three, start + 11 + wait - 1, True)
+    pending(timeline, three, start + 11 + wait + 1, False)
+
+    # A COMMIT in the cycle in which the wait ends is kept, and its own wait follows
+    end = start + 1101 + wait
+    commit(timeline, one, start + 1101)
+    commit(timeline, one, end)
+    pending(timeline, one, end + 2, True)
+    pending(timeline, one, end + wait - 1, True)
+    pending(timeline, one, end + wait + 1, False)
+
+    # The load at the end of the wait brings the windows, the COMMIT in that cycle changes nothing
+    commit(timeline, loaded.ctx, start + 31, enable=True)
+    commit(timeline, loaded.ctx, start + 31 + wait, enable=True)
+    timeline.write_access(start + 31 + wait + 12, ctx_reg(loaded.ctx, model.CTX_RING_TAIL), 1)
+
+    # A shadow write in the load cycle stays in the shadow copy, one cycle earlier it is loaded
+    ring_window_hi = ctx_reg(kept.ctx, model.CTX_WINDOW + 0x4)
+    commit(timeline, kept.ctx, start + 41, enable=True)
+    timeline.write_access(start + 41 + wait, ring_window_hi, ring_read_enable_off(kept.windows[0]))
+    timeline.write_access(start + 41 + wait + 12, ctx_reg(kept.ctx, model.CTX_RING_TAIL), 1)
+    ring_window_hi_taken = ctx_reg(taken.ctx, model.CTX_WINDOW + 0x4)
+    commit(timeline, taken.ctx, start + 51, enable=True)
+    timeline.write_access(start + 51 + wait - 1, ring_window_hi_taken, ring_read_enable_off(taken.windows[0]))
+    timeline.write_access(start + 51 + wait + 12, ctx_reg(taken.ctx, model.CTX_RING_TAIL), 1)
+
+    # RESET with ABORT while the context runs is refused whole
+    timeline.write_access(start + 61, ctx_reg(busy.ctx, model.CTX_RING_TAIL), 1)
+    everything = model.CONTROL_ENABLE | model.CONTROL_ABORT | model.CONTROL_RESET | model.CONTROL_COMMIT
+    timeline.write_access(start + 101, ctx_reg(busy.ctx, model.CTX_CONTROL), everything, error=True)
+    timeline.read_setup(start + 103, ctx_reg(busy.ctx, model.CTX_STATUS), model.STATE_RUN, 0x13)
+    timeline.emit()
+
+    program.comment(f"context {loaded.ctx} runs with the windows of the first commit")
+    program.comment(f"context {kept.ctx} runs with its old ring window, the new one is only in the shadow copy")
+    for context in (busy, loaded, kept):
+        model.program_wait_fence(program, context.ctx, 1, budget)
+    program.read(ring_window_hi, ring_read_enable_off(kept.windows[0]))
+    program.read(ctx_reg(kept.ctx, model.CTX_STATUS), 0, model.STATUS_COMMIT_PENDING)
+    program.read(ctx_reg(loaded.ctx, model.CTX_STATUS), 0, model.STATUS_COMMIT_PENDING)
+
+    program.comment(f"context {taken.ctx} loaded the write made one cycle before the load, so its fetch faults")
+    program.poll(ctx_reg(taken.ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, 20_000)
+    program.read(ctx_reg(taken.ctx, model.CTX_FAULT_CAUSE), model.FAULT_WINDOW_RD, 0xF)
+    program.read(ctx_reg(taken.ctx, model.CTX_FAULT_ADDR_LO), taken.ring_base & 0xFFFF_FFFF)
+    program.read(ctx_reg(taken.ctx, model.CTX_RING_HEAD), 0)
+    program.read(ctx_reg(taken.ctx, model.CTX_FENCE), 0)
+
+    program.comment(f"context {stored.ctx}: RESET with every other bit, ABORT in STOPPED, a doorbell while stopped")
+    control = ctx_reg(stored.ctx, model.CTX_CONTROL)
+    status = ctx_reg(stored.ctx, model.CTX_STATUS)
+    event = ctx_reg(stored.ctx, model.CTX_EVENT)
+    tail = ctx_reg(stored.ctx, model.CTX_RING_TAIL)
+    head = ctx_reg(stored.ctx, model.CTX_RING_HEAD)
+    program.write(control, model.CONTROL_ABORT)
+    program.poll(status, model.STATE_STOPPED, 3, 2000)
+    program.read(event, model.EVENT_STOPPED, 0xF)
+    program.write(event, model.EVENT_STOPPED)
+    program.write(control, model.CONTROL_ABORT | model.CONTROL_ENABLE)
+    program.wait(50)
+    program.read(event, 0, 0xF)
+    program.read(status, model.STATE_STOPPED, 0x113)
+    program.write(tail, 1)
+    program.wait(500)
+    program.read(tail, 1)
+    program.read(head, 0)
+    program.read(status, model.STATE_STOPPED, 0x113)
+    program.write(control, everything)
+    program.read(control, 0, 0xF)
+    program.read(status, model.STATE_IDLE, 0x113)
+    program.read(tail, 0)
+    program.read(event, 0, 0xF)
+    program.wait(50)
+    program.read(status, model.STATE_IDLE, 0x113)
+    program.read(event, 0, 0xF)
+
+    program.comment("a doorbell after RESET waits for ENABLE")
+    program.write(tail, 1)
+    program.wait(500)
+    program.read(head, 0)
+    program.read(ctx_reg(stored.ctx, model.CTX_FENCE), 0)
+    program.write(control, model.CONTROL_ENABLE)
+    model.program_wait_fence(program, stored.ctx, 1, budget)
+
+    runners = (busy, loaded, kept, stored)
+    gen.finish(program, list(runners), {context.ctx: 1 for context in runners}, budget)
+    for context in runners:
+        program.read(ctx_reg(context.ctx, model.CTX_EVENT), 0, model.EVENT_FAULT | model.EVENT_STOPPED)
+    for context in case.contexts:
+        context.add_expected(case.expect, None if context is taken else 1)
+        if context is not taken:
+            case.strip_checked.add(context.ctx)
+    case.max_cycles = 4 * budget
+
+
+SCENARIOS = {"rlast": scenario_rlast, "miss_count": scenario_miss_count, "meet_commit": scenario_meet_commit}
