@@ -10,6 +10,10 @@ from asw_model import ctx_reg
 IRQ_CONTEXTS = 0xFF
 LOTS = 1 << 30
 MISS_SETTLE = 40
+# Cycles from an ABORT access to the first cycle in which EVENT.STOPPED of an idle context reads as set.
+# The specification places it four cycles after the stop, and when the stop rises is internal, so
+# the value was found by reads at each cycle. STATUS reads STOPPED one cycle earlier.
+STOP_SETTLE = 7
 
 
 def generator(case):
@@ -324,4 +328,136 @@ def scenario_meet_commit(case):
     case.max_cycles = 4 * budget
 
 
-SCENARIOS = {"rlast": scenario_rlast, "miss_count": scenario_miss_count, "meet_commit": scenario_meet_commit}
+def stop_event_meetings(case, timeline: Timeline, start: int, quiet: list[int]):
+    """ABORT of an idle context sets EVENT.STOPPED a fixed number of cycles after the ABORT access.
+    One context pins that cycle from each side, one clears the bit with a W1C in the cycle that
+    sets it, and one clears it a cycle later."""
+    before, meet, after, seen = quiet[:4]
+    abort = model.CONTROL_ABORT
+    stopped = model.EVENT_STOPPED
+    settle = STOP_SETTLE
+    for index, ctx in enumerate((before, meet, after, seen)):
+        access = start + 20 * index
+        timeline.write_access(access, ctx_reg(ctx, model.CTX_CONTROL), abort)
+        event = ctx_reg(ctx, model.CTX_EVENT)
+        status = ctx_reg(ctx, model.CTX_STATUS)
+        if ctx == before:
+            timeline.read_setup(access + settle - 1, event, 0, stopped)
+            timeline.read_setup(access + settle + 2, status, model.STATE_STOPPED, 3)
+        elif ctx == meet:
+            timeline.write_access(access + settle - 1, event, stopped)
+            timeline.read_setup(access + settle, event, stopped, stopped)
+            timeline.read_setup(access + settle + 4, event, stopped, stopped)
+        elif ctx == after:
+            timeline.write_access(access + settle, event, stopped)
+            timeline.read_setup(access + settle + 2, event, 0, stopped)
+        else:
+            timeline.read_setup(access + settle - 2, status, model.STATE_STOPPING, 3)
+            timeline.read_setup(access + settle, event, stopped, stopped)
+            timeline.read_setup(access + settle + 2, status, model.STATE_STOPPED, 3)
+
+
+def commit_during_stop(case, timeline: Timeline, start: int, waits: int, resets: int):
+    """ABORT while a commit is pending: the wait goes on and loads at its end, unless a RESET of
+    the stopped context loads the active copy and clears the flag first."""
+    wait = model.COMMIT_WAIT_CYCLES
+    flag = model.STATUS_COMMIT_PENDING
+    commit(timeline, waits, start)
+    timeline.write_access(start + 100, ctx_reg(waits, model.CTX_CONTROL), model.CONTROL_ABORT)
+    timeline.read_setup(start + 200, ctx_reg(waits, model.CTX_STATUS), flag | model.STATE_STOPPED, 0x13)
+    pending(timeline, waits, start + wait - 1, True)
+    pending(timeline, waits, start + wait + 1, False)
+    commit(timeline, resets, start + 20)
+    timeline.write_access(start + 120, ctx_reg(resets, model.CTX_CONTROL), model.CONTROL_ABORT)
+    timeline.read_setup(start + 220, ctx_reg(resets, model.CTX_STATUS), flag | model.STATE_STOPPED, 0x13)
+    timeline.write_access(start + 301, ctx_reg(resets, model.CTX_CONTROL), model.CONTROL_RESET)
+    timeline.read_setup(start + 302, ctx_reg(resets, model.CTX_STATUS), model.STATE_IDLE, 0x13)
+    pending(timeline, resets, start + 20 + wait, False)
+
+
+def scenario_meet_abort(case):
+    """EVENT.STOPPED against a W1C in the cycle that sets it, ABORT while a commit is pending,
+    ABORT while the descriptor read is in flight and while the fence write is in flight."""
+    gen = generator(case)
+    program = case.program
+    quiet = case.params["quiet_contexts"]
+    runner, = case.contexts
+    runner.job()
+    budget = case.budget()
+
+    gen.prologue(program, case.variant)
+    program.comment("ABORT of idle contexts against W1C writes of EVENT.STOPPED, ABORT with a commit pending")
+    timeline = Timeline(program)
+    start = program.cycle + 20
+    stop_event_meetings(case, timeline, start, quiet)
+    commit_during_stop(case, timeline, start + 100, quiet[4], quiet[5])
+    timeline.emit()
+    for ctx in quiet:
+        program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_RESET)
+        program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_IDLE, 0x113)
+        program.read(ctx_reg(ctx, model.CTX_EVENT), 0, 0xF)
+
+    ctx = runner.ctx
+    status = ctx_reg(ctx, model.CTX_STATUS)
+    latency = case.params["memory"]["fixed_latency"]
+    program.comment(f"ABORT while the descriptor read waits {latency} cycles for its data")
+    model.program_context(program, runner.setup())
+    model.program_doorbell(program, ctx, 1)
+    program.wait(latency // 3)
+    program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ABORT | model.CONTROL_ENABLE)
+    program.read(status, model.STATE_STOPPING, 3)
+    program.poll(status, model.STATE_STOPPED, 0x103, 4 * latency)
+    program.read(ctx_reg(ctx, model.CTX_RING_HEAD), 0)
+    program.read(ctx_reg(ctx, model.CTX_FENCE), 0)
+    program.read(ctx_reg(ctx, model.CTX_EVENT), model.EVENT_STOPPED, 0xF)
+    program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+
+    program.comment("the same descriptor again, aborted once its fence write has been issued")
+    program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_RESET)
+    program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ENABLE)
+    model.program_doorbell(program, ctx, 1)
+    model.program_wait_fence(program, ctx, 1, budget)
+    program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ABORT | model.CONTROL_ENABLE)
+    program.poll(status, model.STATE_STOPPED, 0x103, 4 * latency)
+    program.comment("the write was acknowledged after the stop, so EVENT.FENCE stays clear")
+    program.read(ctx_reg(ctx, model.CTX_EVENT), model.EVENT_STOPPED, 0xF)
+    program.read(ctx_reg(ctx, model.CTX_FENCE), 1)
+    program.read(ctx_reg(ctx, model.CTX_RING_HEAD), 1)
+    program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
+    model.program_wait_idle(program, budget)
+
+    # The fence value may or may not have reached memory
+    runner.add_expected(case.expect, None)
+    case.strip_checked.add(ctx)
+    case.max_cycles = 4 * budget
+
+
+def scenario_meet_doorbell(case):
+    """Each context gets a second doorbell a few cycles after its first, on cycles swept across
+    the contexts around the fetch that the first one starts. Every job runs once."""
+    gen = generator(case)
+    program = case.program
+    for context in case.contexts:
+        context.job(first_row=0, rows=context.height // 2)
+        context.job(first_row=context.height // 2, rows=context.height // 2)
+    budget = case.budget()
+    gen.prologue(program, case.variant)
+    for context in case.contexts:
+        model.program_context(program, context.setup())
+    timeline = Timeline(program)
+    start = program.cycle + 20
+    for index, context in enumerate(case.contexts):
+        first = start + 100 * index
+        timeline.write_access(first, ctx_reg(context.ctx, model.CTX_RING_TAIL), 1)
+        timeline.write_access(first + 2 + index, ctx_reg(context.ctx, model.CTX_RING_TAIL), 2)
+    timeline.emit()
+    gen.finish(program, case.contexts, {context.ctx: 2 for context in case.contexts}, budget)
+    for context in case.contexts:
+        program.read(ctx_reg(context.ctx, model.CTX_RING_HEAD), 2)
+        context.add_expected(case.expect, 2)
+        case.strip_checked.add(context.ctx)
+    case.max_cycles = 3 * budget
+
+
+SCENARIOS = {"rlast": scenario_rlast, "miss_count": scenario_miss_count, "meet_commit": scenario_meet_commit,
+             "meet_abort": scenario_meet_abort, "meet_doorbell": scenario_meet_doorbell}
