@@ -1,0 +1,132 @@
+"""Placement of the register accesses in the meeting cases, and the protocol and miss cases' set-up."""
+
+import json
+
+import pytest
+
+import asw_model as model
+import cases_meet
+import gen_case
+
+WAIT = model.COMMIT_WAIT_CYCLES
+
+
+def build(name):
+    case = gen_case.Case(name, json.loads((gen_case.CASE_DIR / f"{name}.json").read_text()))
+    case.build()
+    return case
+
+
+def timed_lines(program: model.Program):
+    """(setup cycle, line) of every command up to the first one of unknown length."""
+    cycle = model.PROGRAM_START_CYCLE
+    timed = []
+    for line in program.lines:
+        words = line.split()
+        if not words or words[0] == "#":
+            continue
+        if words[0] in ("poll", "wait_irq", "end"):
+            break
+        timed.append((cycle, line))
+        if words[0] == "wait":
+            cycle += int(words[1])
+        elif words[0] in ("write", "write_err", "read", "read_err", "write_strb", "report"):
+            cycle += model.APB_CYCLES
+    return timed
+
+
+def access(timed, line, occurrence=0):
+    """Access cycle of the given occurrence of a write line."""
+    cycles = [cycle + 1 for cycle, text in timed if text == line]
+    return cycles[occurrence]
+
+
+def setup(timed, line, occurrence=0):
+    return [cycle for cycle, text in timed if text == line][occurrence]
+
+
+def control(ctx, value):
+    return f"write {model.ctx_reg(ctx, model.CTX_CONTROL):x} {value:x}"
+
+
+def window_hi(ctx):
+    return f"write {model.ctx_reg(ctx, model.CTX_WINDOW + 4):x} 0"
+
+
+def status(ctx, value):
+    return f"read {model.ctx_reg(ctx, model.CTX_STATUS):x} {value:x} 10"
+
+
+def test_timeline_places_writes_by_access_and_reads_by_setup():
+    program = model.Program()
+    timeline = cases_meet.Timeline(program)
+    start = program.cycle + 10
+    timeline.read_setup(start + 5, 0x0C, 1, 1)
+    timeline.write_access(start + 3, 0x08, 1)
+    timeline.emit()
+    timed = timed_lines(program)
+    assert access(timed, "write 8 1") == start + 3
+    assert setup(timed, "read c 1 1") == start + 5
+    timeline.write_access(program.cycle, 0x08, 0)
+    with pytest.raises(AssertionError):
+        timeline.emit()
+
+
+def test_commit_meetings_fall_on_their_cycles():
+    case = build("meet_commit")
+    roles = {context.params["role"]: context.ctx for context in case.contexts}
+    one, two, three = case.params["quiet_contexts"]
+    timed = timed_lines(case.program)
+    commit = model.CONTROL_COMMIT
+    commit_on = commit | model.CONTROL_ENABLE
+
+    first = access(timed, control(one, commit))
+    assert setup(timed, status(one, model.STATUS_COMMIT_PENDING)) == first + WAIT
+    assert setup(timed, status(two, 0)) == access(timed, control(two, commit)) + WAIT + 1
+    again = access(timed, control(one, commit), 1)
+    assert access(timed, control(one, commit), 2) == again + WAIT
+    assert access(timed, control(roles["loaded"], commit_on), 1) == access(timed, control(roles["loaded"], commit_on)) + WAIT
+    assert access(timed, window_hi(roles["kept"])) == access(timed, control(roles["kept"], commit_on)) + WAIT
+    assert access(timed, window_hi(roles["taken"])) == access(timed, control(roles["taken"], commit_on)) + WAIT - 1
+    assert access(timed, control(three, commit), 1) < access(timed, control(three, commit)) + WAIT
+
+
+def test_stop_event_meeting_and_its_bounds():
+    case = build("meet_abort")
+    before, meet, after, seen = case.params["quiet_contexts"][:4]
+    timed = timed_lines(case.program)
+    settle = cases_meet.STOP_SETTLE
+    stopped = model.EVENT_STOPPED
+
+    def event(ctx, value):
+        return f"read {model.ctx_reg(ctx, model.CTX_EVENT):x} {value:x} {stopped:x}"
+
+    def w1c(ctx):
+        return f"write {model.ctx_reg(ctx, model.CTX_EVENT):x} {stopped:x}"
+
+    abort = model.CONTROL_ABORT
+    assert setup(timed, event(before, 0)) == access(timed, control(before, abort)) + settle - 1
+    assert setup(timed, event(seen, stopped)) == access(timed, control(seen, abort)) + settle
+    assert access(timed, w1c(meet)) == access(timed, control(meet, abort)) + settle - 1
+    assert access(timed, w1c(after)) == access(timed, control(after, abort)) + settle
+
+
+def test_rlast_regions_cover_the_victims():
+    case = build("rlast_protocol_error")
+    lines = [line.split() for line in case.config_extra if line.startswith("rlast_region")]
+    kinds = {line[3] for line in lines}
+    assert kinds == {"early", "missing"}
+    for context in case.contexts:
+        role = context.params.get("role")
+        low, high = cases_meet.surface_range(context)
+        covered = any(int(line[1], 16) == low and int(line[2], 16) == high for line in lines)
+        assert covered == (role is not None)
+
+
+def test_miss_case_counts_every_late_row():
+    case = build("miss_count_late")
+    late = case.scatter_by_role("late")
+    reads = [line for line in case.program.lines
+             if line.startswith(f"read {model.ctx_reg(late.ctx, model.CTX_MISS_COUNT):x} ")]
+    values = [int(line.split()[2], 16) for line in reads]
+    assert values == [late.rows, late.rows * 3, late.rows * 3, 0]
