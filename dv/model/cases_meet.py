@@ -14,6 +14,10 @@ MISS_SETTLE = 40
 # The specification places it four cycles after the stop, and when the stop rises is internal, so
 # the value was found by reads at each cycle. STATUS reads STOPPED one cycle earlier.
 STOP_SETTLE = 7
+# Cycles from a stray_b command on an idle B channel to the first cycle in which AXI_PROTOCOL reads as
+# set. The chain through the engine is internal, so this was found the same way.
+PROTOCOL_SETTLE = 5
+STRAY_ID = 0x3F
 
 
 def generator(case):
@@ -170,6 +174,10 @@ class Timeline:
 
     def read_setup(self, cycle: int, address: int, expect: int, mask: int):
         self.events.append((cycle, "read", (address, expect, mask)))
+
+    def stray_b(self, cycle: int, axi_id: int):
+        """A B response queued in the memory model in the given cycle, which takes no APB time."""
+        self.events.append((cycle, "stray_b", (axi_id,)))
 
     def emit(self):
         program = self.program
@@ -357,6 +365,27 @@ def stop_event_meetings(case, timeline: Timeline, start: int, quiet: list[int]):
             timeline.read_setup(access + settle + 2, status, model.STATE_STOPPED, 3)
 
 
+def protocol_event_meetings(timeline: Timeline, start: int):
+    """The same for IRQ_STATUS.AXI_PROTOCOL, set by a B response for an ID with no write outstanding."""
+    settle = PROTOCOL_SETTLE
+    bit = model.IRQ_AXI_PROTOCOL
+    irq = model.REG_IRQ_STATUS
+    for index in range(4):
+        stray = start + 40 * index
+        timeline.stray_b(stray, STRAY_ID)
+        if index == 0:
+            timeline.read_setup(stray + settle - 1, irq, 0, bit)
+        elif index == 1:
+            timeline.read_setup(stray + settle, irq, bit, bit)
+        elif index == 2:
+            timeline.write_access(stray + settle - 1, irq, bit)
+            timeline.read_setup(stray + settle, irq, bit, bit)
+        else:
+            timeline.write_access(stray + settle, irq, bit)
+            timeline.read_setup(stray + settle + 2, irq, 0, bit)
+        timeline.write_access(stray + 30, irq, bit)
+
+
 def commit_during_stop(case, timeline: Timeline, start: int, waits: int, resets: int):
     """ABORT while a commit is pending: the wait goes on and loads at its end, unless a RESET of
     the stopped context loads the active copy and clears the flag first."""
@@ -376,8 +405,8 @@ def commit_during_stop(case, timeline: Timeline, start: int, waits: int, resets:
 
 
 def scenario_meet_abort(case):
-    """EVENT.STOPPED against a W1C in the cycle that sets it, ABORT while a commit is pending,
-    ABORT while the descriptor read is in flight and while the fence write is in flight."""
+    """EVENT.STOPPED and IRQ_STATUS.AXI_PROTOCOL against a W1C in the cycle that sets them, ABORT
+    while a commit is pending, while the descriptor read is in flight and while the fence write is."""
     gen = generator(case)
     program = case.program
     quiet = case.params["quiet_contexts"]
@@ -391,7 +420,9 @@ def scenario_meet_abort(case):
     start = program.cycle + 20
     stop_event_meetings(case, timeline, start, quiet)
     commit_during_stop(case, timeline, start + 100, quiet[4], quiet[5])
+    protocol_event_meetings(timeline, start + 1300)
     timeline.emit()
+    program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
     for ctx in quiet:
         program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_RESET)
         program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_IDLE, 0x113)

@@ -130,3 +130,18 @@ def test_miss_case_counts_every_late_row():
              if line.startswith(f"read {model.ctx_reg(late.ctx, model.CTX_MISS_COUNT):x} ")]
     values = [int(line.split()[2], 16) for line in reads]
     assert values == [late.rows, late.rows * 3, late.rows * 3, 0]
+
+
+def test_protocol_event_meeting():
+    case = build("meet_abort")
+    timed = timed_lines(case.program)
+    bit = model.IRQ_AXI_PROTOCOL
+    strays = [cycle for cycle, line in timed if line.startswith("stray_b")]
+    assert len(strays) == 4
+    settle = cases_meet.PROTOCOL_SETTLE
+    irq = f"{model.REG_IRQ_STATUS:x}"
+    assert setup(timed, f"read {irq} 0 {bit:x}") == strays[0] + settle - 1
+    assert setup(timed, f"read {irq} {bit:x} {bit:x}") == strays[1] + settle
+    w1c = f"write {irq} {bit:x}"
+    meets = [cycle + 1 for cycle, line in timed if line == w1c]
+    assert strays[2] + settle - 1 in meets and strays[3] + settle in meets
