@@ -37,7 +37,7 @@ def surface_range(context) -> tuple[int, int]:
 
 
 def scenario_rlast(case):
-    """Tile reads of one context carry an early RLAST and those of another a missing one. The
+    """Reads of one context carry an early RLAST and those of another a missing one. The
     engine counts beats itself, so every job completes with the model's frame and only
     IRQ_STATUS.AXI_PROTOCOL shows the events, first masked and then with the interrupt."""
     gen = generator(case)
@@ -49,6 +49,8 @@ def scenario_rlast(case):
     for context, kind in ((early, "early"), (missing, "missing")):
         low, high = surface_range(context)
         case.config_extra.append(f"rlast_region {low:x} {high:x} {kind}")
+        ring_end = context.ring_base + (1 << context.ring_log2) * model.DESC_BYTES - 1
+        case.config_extra.append(f"rlast_region {context.ring_base:x} {ring_end:x} {kind}")
         if not context.zero_field:
             high = context.field_base + context.field_span - 1
             case.config_extra.append(f"rlast_region {context.field_base:x} {high:x} {kind}")
