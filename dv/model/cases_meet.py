@@ -18,6 +18,9 @@ STOP_SETTLE = 7
 # set. The chain through the engine is internal, so this was found the same way.
 PROTOCOL_SETTLE = 5
 STRAY_ID = 0x3F
+# Cycles from the doorbell's access to the cfg_load of the job's first segment, for a lone deadline
+# context at a fixed latency of 60 cycles, found by reads at each cycle
+CFG_LOAD_AFTER_DOORBELL = 94
 
 
 def generator(case):
@@ -492,5 +495,121 @@ def scenario_meet_doorbell(case):
     case.max_cycles = 3 * budget
 
 
+def at(program: model.Program, cycle: int):
+    """Idles until an absolute cycle, which makes the program time known again after a poll."""
+    program.lines.append(f"at {cycle}")
+    program.cycle = cycle
+
+
+def scenario_meet_cfg_load(case):
+    """A lone deadline context runs one-strip warp jobs, each over its own band of rows, at a fixed
+    latency, so the segment start's cfg_load falls a fixed number of cycles after the doorbell. Two
+    runs pin that cycle with reads of the commit flag, and the others place a COMMIT or a shadow
+    write of the homography in it, in the cycle before it, or end a commit wait in it."""
+    gen = generator(case)
+    program = case.program
+    context, = case.contexts
+    ctx = context.ctx
+    rows = context.strip_rows
+    load = CFG_LOAD_AFTER_DOORBELL
+    wait = model.COMMIT_WAIT_CYCLES
+    status = ctx_reg(ctx, model.CTX_STATUS)
+    flag = model.STATUS_COMMIT_PENDING
+    poses = {name: gen.make_pose(spec, case.rng, context.width, rows)
+             for name, spec in case.params["poses"].items()}
+    first = context.homography
+    spacing = case.params["run_spacing"]
+
+    def band(run: int, homography):
+        context.job(homography=homography, first_row=run * rows, rows=rows)
+
+    band(0, first)
+    band(1, first)
+    band(2, first)
+    band(3, poses["loaded"])
+    band(4, poses["wait_end"])
+    band(5, poses["before_write"])
+    budget = case.budget()
+
+    gen.prologue(program, case.variant)
+    model.program_context(program, context.setup())
+    base = program.cycle + 20
+
+    def run_start(run: int) -> int:
+        at(program, base + spacing * run)
+        return base + spacing * run + 200
+
+    def doorbell(timeline: Timeline, run: int, access: int):
+        timeline.write_access(access, ctx_reg(ctx, model.CTX_RING_TAIL), run + 1)
+
+    def commit_at(timeline: Timeline, access: int):
+        commit(timeline, ctx, access, enable=True)
+
+    def finish_run(run: int):
+        model.program_wait_fence(program, ctx, run + 1, spacing // 2)
+
+    program.comment(f"runs 0 and 1: a pending commit is loaded {load} cycles after the doorbell's access")
+    for run, (offset, expect) in enumerate(((load, flag), (load + 1, 0))):
+        start = run_start(run)
+        timeline = Timeline(program)
+        commit_at(timeline, start)
+        doorbell(timeline, run, start + 20)
+        timeline.read_setup(start + 20 + offset, status, expect, flag)
+        timeline.emit()
+        finish_run(run)
+
+    program.comment("run 2: COMMIT in the cfg_load cycle is not loaded, and starts its own wait")
+    start = run_start(2)
+    model.program_homography(program, ctx, poses["loaded"])
+    timeline = Timeline(program)
+    doorbell(timeline, 2, start + 20)
+    commit_at(timeline, start + 20 + load)
+    pending(timeline, ctx, start + 20 + load + 2, True)
+    pending(timeline, ctx, start + 20 + load + wait - 1, True)
+    pending(timeline, ctx, start + 20 + load + wait + 1, False)
+    timeline.emit()
+    finish_run(2)
+
+    program.comment("run 3: the new pose is active now, and was written before the wait ended")
+    start = run_start(3)
+    timeline = Timeline(program)
+    doorbell(timeline, 3, start + 20)
+    pending(timeline, ctx, start + 20 + load + 1, False)
+    timeline.emit()
+    finish_run(3)
+
+    program.comment("run 4: a commit wait that ends in the cfg_load cycle gives one load")
+    start = run_start(4)
+    model.program_homography(program, ctx, poses["wait_end"])
+    timeline = Timeline(program)
+    commit_at(timeline, start)
+    doorbell(timeline, 4, start + wait - load)
+    pending(timeline, ctx, start + wait - 1, True)
+    pending(timeline, ctx, start + wait + 1, False)
+    timeline.emit()
+    finish_run(4)
+
+    program.comment("run 5: a shadow write in the cfg_load cycle waits for the next COMMIT")
+    start = run_start(5)
+    model.program_homography(program, ctx, poses["before_write"])
+    later = poses["later"][0]
+    h00 = ctx_reg(ctx, model.CTX_HOMOGRAPHY)
+    timeline = Timeline(program)
+    commit_at(timeline, start)
+    doorbell(timeline, 5, start + 20)
+    timeline.write_access(start + 20 + load, h00, later)
+    pending(timeline, ctx, start + 20 + load + 1, False)
+    timeline.emit()
+    finish_run(5)
+    program.read(h00, later)
+    program.read(status, 0, flag)
+
+    gen.finish(program, [context], {ctx: len(context.runs)}, budget)
+    context.add_expected(case.expect, len(context.runs))
+    case.strip_checked.add(ctx)
+    case.max_cycles = base + spacing * len(context.runs) + 2 * budget
+
+
 SCENARIOS = {"rlast": scenario_rlast, "miss_count": scenario_miss_count, "meet_commit": scenario_meet_commit,
-             "meet_abort": scenario_meet_abort, "meet_doorbell": scenario_meet_doorbell}
+             "meet_abort": scenario_meet_abort, "meet_doorbell": scenario_meet_doorbell,
+             "meet_cfg_load": scenario_meet_cfg_load}

@@ -18,15 +18,21 @@ def build(name):
 
 
 def timed_lines(program: model.Program):
-    """(setup cycle, line) of every command up to the first one of unknown length."""
+    """(setup cycle, line) of every command whose cycle is known: from the start up to the first
+    command of unknown length, and again after each ``at``."""
     cycle = model.PROGRAM_START_CYCLE
     timed = []
     for line in program.lines:
         words = line.split()
         if not words or words[0] == "#":
             continue
+        if words[0] == "at":
+            cycle = int(words[1])
+            continue
         if words[0] in ("poll", "wait_irq", "end"):
-            break
+            cycle = None
+        if cycle is None:
+            continue
         timed.append((cycle, line))
         if words[0] == "wait":
             cycle += int(words[1])
@@ -145,3 +151,16 @@ def test_protocol_event_meeting():
     w1c = f"write {irq} {bit:x}"
     meets = [cycle + 1 for cycle, line in timed if line == w1c]
     assert strays[2] + settle - 1 in meets and strays[3] + settle in meets
+
+
+def test_cfg_load_meetings():
+    case = build("meet_cfg_load")
+    timed = timed_lines(case.program)
+    load = cases_meet.CFG_LOAD_AFTER_DOORBELL
+    tail = f"write {model.ctx_reg(0, model.CTX_RING_TAIL):x}"
+    commit_on = control(0, model.CONTROL_COMMIT | model.CONTROL_ENABLE)
+    doorbell = access(timed, f"{tail} 3")
+    assert access(timed, commit_on, 2) == doorbell + load
+    h00 = f"write {model.ctx_reg(0, model.CTX_HOMOGRAPHY):x}"
+    writes = [cycle + 1 for cycle, line in timed if line.startswith(h00)]
+    assert access(timed, f"{tail} 6") + load in writes
