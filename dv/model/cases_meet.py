@@ -391,6 +391,33 @@ def protocol_event_meetings(timeline: Timeline, start: int):
         timeline.write_access(stray + 30, irq, bit)
 
 
+def scenario_stop_cycle(case):
+    """The command chapter has an idle context become STOPPED and set EVENT.STOPPED in one cycle.
+    Each context reads one of the two in the cycle before, or the cycle of, the event's first
+    sighting."""
+    program = case.program
+    generator(case).prologue(program, case.variant)
+    timeline = Timeline(program)
+    start = program.cycle + 20
+    settle = STOP_SETTLE
+    stopped = model.EVENT_STOPPED
+    checks = (
+        (model.CTX_EVENT, settle - 1, 0, stopped),
+        (model.CTX_EVENT, settle, stopped, stopped),
+        (model.CTX_STATUS, settle, model.STATE_STOPPED, 3),
+        (model.CTX_STATUS, settle - 1, model.STATE_STOPPING, 3),
+    )
+    for index, (ctx, (offset, cycle, expect, mask)) in enumerate(zip(case.params["quiet_contexts"], checks)):
+        access = start + 20 * index
+        timeline.write_access(access, ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ABORT)
+        timeline.read_setup(access + cycle, ctx_reg(ctx, offset), expect, mask)
+    timeline.emit()
+    for ctx in case.params["quiet_contexts"]:
+        program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_RESET)
+        program.read(ctx_reg(ctx, model.CTX_STATUS), model.STATE_IDLE, 0x113)
+    case.max_cycles = program.cycle + 1000
+
+
 def commit_during_stop(case, timeline: Timeline, start: int, waits: int, resets: int):
     """ABORT while a commit is pending: the wait goes on and loads at its end, unless a RESET of
     the stopped context loads the active copy and clears the flag first."""
@@ -612,4 +639,4 @@ def scenario_meet_cfg_load(case):
 
 SCENARIOS = {"rlast": scenario_rlast, "miss_count": scenario_miss_count, "meet_commit": scenario_meet_commit,
              "meet_abort": scenario_meet_abort, "meet_doorbell": scenario_meet_doorbell,
-             "meet_cfg_load": scenario_meet_cfg_load}
+             "meet_cfg_load": scenario_meet_cfg_load, "stop_cycle": scenario_stop_cycle}
