@@ -16,6 +16,8 @@ BOUND_MARGIN_FIXED = 500
 # A one-strip job's descriptor fetch and start, which loads a commit
 COMMIT_LOAD_CYCLES = 5_000
 GIVE_UP_MARGIN_FIXED = 300
+# Cycles from a flow start to its restore read, which opens a measured turn
+TURN_START_SLACK = 100
 
 
 class OrderContext(cases_flow.FlowContext):
@@ -206,6 +208,19 @@ def step_bucket_shadow(case, contexts, signalled, ctx: int, enable: int, rate: i
     program.write(ctx_reg(ctx, model.CTX_BUCKET_DEPTH), depth)
 
 
+def step_turn_start(case, contexts, signalled, ctx: int, quantum: int):
+    """Times the context's flow turns between writes to its save area. A turn must reach the
+    quantum in flow bytes or last a turn of time, less the restore read's place after the start."""
+    context = contexts[ctx]
+    least = model.TURN_CYCLES * max(context.params.get("weight", 1), 1) - TURN_START_SLACK
+    case.program.lines.append(f"turn_start {ctx} {context.save_base:x} {context.save_base + flow.SAVE_BYTES - 1:x} "
+                              f"{quantum * max(context.params.get('weight', 1), 1)} {least}")
+
+
+def step_turn_check(case, contexts, signalled, label: str):
+    case.program.lines.append(f"turn_check {label}")
+
+
 def step_abort_sweep(case, contexts, signalled, ctx: int, first: int, step: int, count: int):
     """Rings the context's doorbell and aborts it after a delay, count times with growing delays,
     so that some aborts land while its flow start is held or just after it was taken."""
@@ -242,6 +257,8 @@ cases_flow.STEPS.update({
     "fence_give_up_bound": step_fence_give_up_bound,
     "blocking_bound": step_blocking_bound,
     "bucket_shadow": step_bucket_shadow,
+    "turn_start": step_turn_start,
+    "turn_check": step_turn_check,
 })
 
 

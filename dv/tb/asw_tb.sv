@@ -725,6 +725,93 @@ module asw_tb;
     if (rate_level < rate_lowest) rate_lowest = rate_level;
   endfunction
 
+  // Flow turns of one context. A turn runs from the context's first flow read after a write to
+  // its save area until the next such write, which the unit makes when it switches away.
+  bit turn_active;
+  int turn_ctx;
+  logic [39:0] turn_save_lo;
+  logic [39:0] turn_save_hi;
+  bit turn_open;
+  longint unsigned turn_begin;
+  longint turn_bytes;
+  int turn_count;
+  int turn_short;
+  longint turn_quantum;
+  longint unsigned turn_least_limit;
+  longint turn_least_bytes;
+  longint unsigned turn_least_cycles;
+
+  function automatic void turn_reset(input int ctx, input logic [39:0] lo, input logic [39:0] hi,
+                                    input longint quantum, input longint unsigned least);
+    turn_active = 1'b1;
+    turn_quantum = quantum;
+    turn_least_limit = least;
+    turn_ctx = ctx;
+    turn_save_lo = lo;
+    turn_save_hi = hi;
+    turn_open = 1'b0;
+    turn_count = 0;
+    turn_short = 0;
+    turn_least_bytes = 64'h7FFF_FFFF_FFFF_FFFF;
+    turn_least_cycles = '1;
+  endfunction
+
+  function automatic void turn_monitor();
+    if (!turn_active) return;
+    if (arvalid && arready && int'(arid[5:3]) == turn_ctx && arid[2:0] >= 3'd5) begin
+      if (!turn_open) begin
+        turn_open  = 1'b1;
+        turn_begin = cycle;
+        turn_bytes = 0;
+      end
+      turn_bytes += longint'(arlen) * 32 + 32;
+    end
+    if (awvalid && awready && int'(awid[5:3]) == turn_ctx && awid[2:0] == 3'd4 && turn_open) begin
+      if (awaddr >= turn_save_lo && awaddr <= turn_save_hi) begin
+        turn_open = 1'b0;
+        turn_count++;
+        if (turn_bytes < turn_least_bytes) turn_least_bytes = turn_bytes;
+        if (cycle - turn_begin < turn_least_cycles) turn_least_cycles = cycle - turn_begin;
+        if (turn_bytes < turn_quantum && cycle - turn_begin < turn_least_limit) turn_short++;
+      end else begin
+        turn_bytes += longint'(awlen) * 32 + 32;
+      end
+    end
+  endfunction
+
+  task automatic turn_command(input int line_number, input string line);
+    string command;
+    string label;
+    int ctx;
+    logic [39:0] lo;
+    logic [39:0] hi;
+    longint quantum;
+    longint unsigned least;
+    int fields = count_fields(line);
+    void'($sscanf(line, "%s", command));
+    if (command == "turn_start") begin
+      if (fields != 6 || $sscanf(line, "%s %d %h %h %d %d", command, ctx, lo, hi, quantum, least) != 6
+          || ctx < 0 || ctx >= NUM_CTX || lo > hi) begin
+        fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        return;
+      end
+      turn_reset(ctx, lo, hi, quantum, least);
+      return;
+    end
+    if (fields != 2 || $sscanf(line, "%s %s", command, label) != 2 || !turn_active) begin
+      fail($sformatf("program.txt:%0d: unparsed or no turn_start: %s", line_number, line));
+      return;
+    end
+    $display("PERF %s turns=%0d short=%0d least_bytes=%0d least_cycles=%0d", label, turn_count,
+             turn_short, turn_count ? turn_least_bytes : 0, turn_count ? turn_least_cycles : 0);
+    if (turn_count == 0) fail($sformatf("program.txt:%0d: %s: no flow turn ended", line_number, label));
+    if (turn_short != 0) begin
+      fail($sformatf("program.txt:%0d: %s: %0d turns ended below %0d flow bytes and %0d cycles",
+                     line_number, label, turn_short, turn_quantum, turn_least_limit));
+    end
+    turn_active = 1'b0;
+  endtask
+
   // Register shadow for the interrupt check
   function automatic void monitor_apb();
     logic [IRQ_BITS-1:0] expected;
@@ -746,6 +833,7 @@ module asw_tb;
   initial begin
     irq_enable_shadow = '0;
     rate_active = 1'b0;
+    turn_active = 1'b0;
     foreach (ctx_bytes[c]) ctx_bytes[c] = 0;
     foreach (first_read[i]) first_read[i] = 0;
     foreach (first_write[i]) first_write[i] = 0;
@@ -765,6 +853,7 @@ module asw_tb;
       if (awvalid && awready && first_write[awid] == 0) first_write[awid] = cycle;
       if (wvalid && wready) monitor_w.push_back(wstrb);
       rate_monitor();
+      turn_monitor();
       monitor_data();
       monitor_apb();
     end
@@ -1065,6 +1154,7 @@ module asw_tb;
       end
       "latency_check": latency_check(line_number, line);
       "rate_start", "rate_check", "report": rate_command(line_number, line);
+      "turn_start", "turn_check": turn_command(line_number, line);
       "stream_grants", "stream_backpressure", "stream_stall", "stream_wait", "stream_count",
           "stream_errors", "stream_granted":
       stream_command(line_number, line);
