@@ -12,8 +12,8 @@ LOTS = 1 << 30
 MISS_SETTLE = 40
 # Cycles from an ABORT access to the first cycle in which EVENT.STOPPED of an idle context reads as set.
 # The specification places it four cycles after the stop, and when the stop rises is internal, so
-# the value was found by reads at each cycle. STATUS reads STOPPED one cycle earlier.
-STOP_SETTLE = 7
+# the value was found by reads at each cycle. STATUS reads STOPPED in the same cycle.
+STOP_SETTLE = 6
 # Cycles from a stray_b command on an idle B channel to the first cycle in which AXI_PROTOCOL reads as
 # set. The chain through the engine is internal, so this was found the same way.
 PROTOCOL_SETTLE = 5

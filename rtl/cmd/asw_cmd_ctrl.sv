@@ -104,7 +104,6 @@ module asw_cmd_ctrl
               if (settle_r[c] != SETTLE_W'(STOP_SETTLE_CYCLES)) settle_r[c] <= settle_r[c] + 1'b1;
               if (drained[c]) begin
                 state_r[c] <= CTX_STOPPED;
-                event_r[c][EVENT_STOPPED] <= 1'b1;
               end
             end
             default: ;
@@ -137,7 +136,17 @@ module asw_cmd_ctrl
   assign o_fault_cause = fault_cause_r;
   assign o_fault_addr = fault_addr_r;
   assign o_miss_count = miss_count_r;
-  assign o_event_set = event_r;
+  // The STOPPED event leaves with the state change, not a cycle after it, so
+  // that the register block sets it in the same cycle as STATUS shows STOPPED
+  logic [NUM_CTX-1:0] stopping_done;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      stopping_done[c] = !i_ctx_reset[c] && state_r[c] == CTX_STOPPING && drained[c];
+      o_event_set[c] = event_r[c];
+      o_event_set[c][EVENT_STOPPED] = stopping_done[c];
+    end
+  end
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_checks

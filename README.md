@@ -125,7 +125,6 @@ This release is not release 1.0. A best-effort context whose bucket runs dry in 
 - The pyramid builder reads ahead only within a level, so the first strip of each level and a strip after another context's strip pay the read latency. Scatter job tags wrap after four jobs, so a job waits for the clear of a stopped job four starts back (at most 2,312 cycles), and the whole ring is cleared in about 2,350 cycles after a block reset.
 - In cases with deadline work, the memory model checks best-effort contexts against the global limits rather than their own quotas, because it cannot see the boost. The AXI engine's unit test and `make formal` check the quotas exactly.
 - The scatter stores a scaled component of +2048 (a component of -2048 at phase -256) as -2048 and compares motion on the value before the hold, where the specification holds it at 2047 for both. `scatter_held_2047` fails on it. The hole fill takes the left neighbour on equal depths, as specified, which `scatter_fill_tie_mv` checks.
-- An aborted idle context reads `STOPPED` in `STATUS` one cycle before `EVENT.STOPPED` is set, where the specification has both in one cycle. `stop_cycle` fails on it.
 - The flow as specified does not track a 64-pixel object that moves 32 pixels (the float64 model fails the same way), so `flow_leading_edge` checks the leading edge at 16 pixels and compares the rest word for word. One 512x512 texture alone scores 0.40 pixel against ground truth; the mean meets the target.
 - The command processor decodes in ring order, so a fence wait on a later descriptor of the same context hangs that context. The specification states how software recovers it with `ABORT` and `RESET`, and `fence_hang_abort` and `fence_hang_reset` run that recovery beside the eyes.
 - The AXI engine keeps one holding register a read port for completions of dropped reads, so a second dropped read on a busy port waits for a gap. The tile cache stalls a whole tag pass when one tile class has no free line.
