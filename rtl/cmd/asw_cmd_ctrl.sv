@@ -177,6 +177,25 @@ module asw_cmd_ctrl
     a_stop_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_stop[c] && !i_ctx_reset[c] |=> o_stop[c]);
+
+    // Miss counter saturation
+    a_miss_count_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        miss_hit[c] && miss_count_r[c] != '1 && !i_ctx_reset[c] |=> miss_count_r[c] == $past(
+        miss_count_r[c]
+    ) + 32'd1);
+
+    a_miss_count_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        miss_count_r[c] == '1 && !i_ctx_reset[c] |=> miss_count_r[c] == '1);
+
+    a_miss_count_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        miss_hit[c] && !i_ctx_reset[c] |=> miss_count_r[c] != '0);
+
+    a_miss_count_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ctx_reset[c] |=> miss_count_r[c] == '0);
   end
 `endif
 
