@@ -663,6 +663,10 @@ class Program:
     def stray_b(self, axi_id: int):
         self.lines.append(f"stray_b {axi_id:x}")
 
+    def miss_preset(self, ctx: int, value: int):
+        self.lines.append(f"miss_preset {ctx} {value:x}")
+        self.advance(1)
+
     def mem_mode(self, key: str, *values):
         self.lines.append("mem_mode " + " ".join([key] + [str(v) for v in values]))
 

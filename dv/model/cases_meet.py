@@ -10,6 +10,10 @@ from asw_model import ctx_reg
 IRQ_CONTEXTS = 0xFF
 LOTS = 1 << 30
 MISS_SETTLE = 40
+# Miss counter preset of miss_count_saturate and its late jobs before and after all ones
+SATURATE_PRESET = (1 << 32) - 3
+SATURATE_FIRST = 2
+SATURATE_LATER = 3
 # Cycles from an ABORT access to the first cycle in which EVENT.STOPPED of an idle context reads as set.
 # The specification places it four cycles after the stop, and when the stop rises is internal, so
 # the value was found by reads at each cycle. STATUS reads STOPPED in the same cycle.
@@ -157,6 +161,66 @@ def scenario_miss_count(case):
     program.write(ctx_reg(late.ctx, model.CTX_CONTROL), model.CONTROL_RESET)
     program.read(ctx_reg(late.ctx, model.CTX_MISS_COUNT), 0)
     program.read(ctx_reg(late.ctx, model.CTX_EVENT), 0, 0xF)
+    program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
+    case.scatter_close(contexts)
+    case.max_cycles = 3 * budget
+
+
+def scenario_miss_saturate(case):
+    """A deadline scatter context of five late one-row jobs whose counter the testbench presets to
+    2^32 - 3. The first two misses reach 0xFFFF_FFFF, and the last three leave it there while each
+    sets EVENT.MISS again and raises the summary interrupt after a W1C."""
+    program = case.program
+    contexts = case.scatter_setup()
+    late = case.scatter_by_role("late")
+    case.scatter_jobs(late)
+    assert late.rows == 1 and len(late.runs) == SATURATE_FIRST + SATURATE_LATER
+    assert all(run.job.deadline == 1 for run in late.runs)
+    budget = case.scatter_budget()
+    count = ctx_reg(late.ctx, model.CTX_MISS_COUNT)
+    event = ctx_reg(late.ctx, model.CTX_EVENT)
+    summary = 1 << late.ctx
+
+    generator(case).prologue(program, case.variant, summary)
+    setup = late.setup()
+    setup.event_enable = model.EVENT_MISS
+    model.program_context(program, setup)
+    program.comment("preset after the set-up, whose context reset clears the counter")
+    program.miss_preset(late.ctx, SATURATE_PRESET)
+    program.read(count, SATURATE_PRESET)
+    program.read(event, 0, 0xF)
+
+    program.comment("two misses reach all ones")
+    model.program_doorbell(program, late.ctx, SATURATE_FIRST)
+    program.wait_irq(budget)
+    model.program_wait_fence(program, late.ctx, SATURATE_FIRST, budget)
+    program.wait(MISS_SETTLE)
+    program.read(count, 0xFFFF_FFFF)
+    program.read(event, model.EVENT_MISS, 0xF)
+    program.read(model.REG_IRQ_STATUS, summary, 0x3FF)
+    program.write(event, model.EVENT_MISS)
+    program.read(event, 0, 0xF)
+    program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
+
+    program.comment("three more misses hold the count and set the event again")
+    model.program_doorbell(program, late.ctx, len(late.runs))
+    program.wait_irq(budget)
+    model.program_wait_fence(program, late.ctx, len(late.runs), budget)
+    program.wait(MISS_SETTLE)
+    program.read(count, 0xFFFF_FFFF)
+    program.read(event, model.EVENT_MISS, 0xF)
+    program.read(model.REG_IRQ_STATUS, summary, 0x3FF)
+    program.wait(200)
+    program.read(count, 0xFFFF_FFFF)
+    model.program_wait_idle(program, budget)
+    program.read(ctx_reg(late.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
+
+    program.comment("a context reset clears the saturated counter and the event")
+    program.write(ctx_reg(late.ctx, model.CTX_CONTROL), 0)
+    program.poll(ctx_reg(late.ctx, model.CTX_STATUS), model.STATE_IDLE, 0x103, 2000)
+    program.write(ctx_reg(late.ctx, model.CTX_CONTROL), model.CONTROL_RESET)
+    program.read(count, 0)
+    program.read(event, 0, 0xF)
     program.read(model.REG_IRQ_STATUS, 0, 0x3FF)
     case.scatter_close(contexts)
     case.max_cycles = 3 * budget
@@ -637,6 +701,7 @@ def scenario_meet_cfg_load(case):
     case.max_cycles = base + spacing * len(context.runs) + 2 * budget
 
 
-SCENARIOS = {"rlast": scenario_rlast, "miss_count": scenario_miss_count, "meet_commit": scenario_meet_commit,
+SCENARIOS = {"rlast": scenario_rlast, "miss_count": scenario_miss_count, "miss_saturate": scenario_miss_saturate,
+             "meet_commit": scenario_meet_commit,
              "meet_abort": scenario_meet_abort, "meet_doorbell": scenario_meet_doorbell,
              "meet_cfg_load": scenario_meet_cfg_load, "stop_cycle": scenario_stop_cycle}

@@ -138,6 +138,23 @@ def test_miss_case_counts_every_late_row():
     assert values == [late.rows, late.rows * 3, late.rows * 3, 0]
 
 
+def test_saturation_case_presets_before_the_first_doorbell():
+    case = build("miss_count_saturate")
+    late = case.scatter_by_role("late")
+    commands = [line.split() for line in case.program.lines if line and not line.startswith("#")]
+    preset = commands.index(["miss_preset", str(late.ctx), f"{cases_meet.SATURATE_PRESET:x}"])
+    tail = f"{model.ctx_reg(late.ctx, model.CTX_RING_TAIL):x}"
+    doorbells = [index for index, words in enumerate(commands) if words[:2] == ["write", tail]]
+    resets = [index for index, words in enumerate(commands)
+              if words[:2] == ["write", f"{model.ctx_reg(late.ctx, model.CTX_CONTROL):x}"]
+              and int(words[2], 16) & model.CONTROL_RESET]
+    assert resets[0] < preset < doorbells[0]
+    count = f"{model.ctx_reg(late.ctx, model.CTX_MISS_COUNT):x}"
+    values = [int(words[2], 16) for words in commands if words[:2] == ["read", count]]
+    assert values == [cases_meet.SATURATE_PRESET] + [0xFFFF_FFFF] * 3 + [0]
+    assert cases_meet.SATURATE_PRESET + cases_meet.SATURATE_FIRST == 0xFFFF_FFFF
+
+
 def test_protocol_event_meeting():
     case = build("meet_abort")
     timed = timed_lines(case.program)

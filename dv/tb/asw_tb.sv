@@ -855,6 +855,21 @@ module asw_tb;
     end
   endtask
 
+  // Miss counter preset, a testbench hook into the command processor. The whole register is
+  // forced, because a force may not select part of a variable, so a miss of another context in
+  // the forced cycle is lost. The netlist build has no such register and leaves the hook out.
+`ifdef ASW_TB_HOOKS
+  logic [NUM_CTX-1:0][31:0] miss_preset_counts;
+
+  task automatic miss_preset(input int ctx, input logic [31:0] value);
+    miss_preset_counts = dut.u_core.u_cmd.u_ctrl.miss_count_r;
+    miss_preset_counts[ctx] = value;
+    force dut.u_core.u_cmd.u_ctrl.miss_count_r = miss_preset_counts;
+    @(posedge clk);
+    release dut.u_core.u_cmd.u_ctrl.miss_count_r;
+  endtask
+`endif
+
   task automatic run_command(input int line_number, input string line);
     string command;
     string text;
@@ -1001,6 +1016,19 @@ module asw_tb;
           fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
         end else begin
           block_reset(count);
+        end
+      end
+      "miss_preset": begin
+        if (fields != 3 || $sscanf(
+                line, "%s %d %h", command, count, data
+            ) != 3 || count < 0 || count >= NUM_CTX) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+`ifdef ASW_TB_HOOKS
+          miss_preset(count, data);
+`else
+          fail($sformatf("program.txt:%0d: miss_preset needs the RTL build", line_number));
+`endif
         end
       end
       "frame": begin
