@@ -80,7 +80,7 @@ We need this because the deficit is counted in bytes. A context that its token b
 The turn of the holder of unit ``u`` has ended when it runs a best-effort segment on ``u``, another best-effort candidate waits for ``u``, and one of these holds:
 
 * its turn has ended by time;
-* it has no credit, another candidate of ``u`` has credit, and on the flow unit it has moved at least ``FLOW_QUANTUM · WEIGHT`` bytes on the flow unit's streams since its turn began;
+* it has no credit, and on the flow unit it has moved at least ``FLOW_QUANTUM · WEIGHT`` bytes on the flow unit's streams since its turn began. Whether the waiting candidates have credit does not matter, because the choice after the turn asks for refill rounds when none of them has. Were the turn to end only when another candidate has credit, a holder whose rivals had all spent their credit too would keep the warp unit to the end of its strip, 64 KiB of output for a 32-row strip at full width, and ``sr6_warp_drr`` spread by 10.5% that way;
 * on the scatter unit, another best-effort context offers a scatter job, whether or not the unit is locked to the running job.
 
 An ended turn raises ``o_preempt[u]`` (see `Preemption and priority inheritance`_). The warp unit then gives way at the next row segment, the pyramid makes no more reads ahead for its next strip, and the flow and scatter units go on to the end of their segment. On every unit an ended turn lets a stalled segment be given up (see `Giving up a stalled segment`_). On the scatter unit the turn ends only for the give-up, and the lock still keeps a job that is not given up until it ends.
