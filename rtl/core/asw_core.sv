@@ -183,6 +183,14 @@ module asw_core
   logic                                                 stream_complete_valid;
   seg_complete_t                                        stream_complete;
   logic          [       NUM_CTX-1:0]                   stream_ctx_busy;
+  logic                                                 warp_give_up;
+  logic                                                 give_up_valid;
+  ctx_t                                                 give_up_ctx;
+  seg_index_t                                           give_up_strip;
+  logic                                                 restart_valid;
+  seg_index_t                                           restart_point;
+  logic                                                 give_up_held;
+  logic          [       NUM_CTX-1:0]                   out_ctx_stalled;
   logic                                                 stream_watchdog_event;
 
   // Registers and command processor
@@ -355,7 +363,14 @@ module asw_core
       .i_stream_grant  (stream_grant)
   );
 
-  // Warp pipeline
+  // Warp pipeline. The scheduler's give-up is not wired yet, so the warp
+  // never gives a strip up, and the strip writer's stalled contexts reach no
+  // one.
+  logic unused_out_stalled;
+
+  assign warp_give_up = 1'b0;
+  assign unused_out_stalled = ^out_ctx_stalled;
+
   asw_warp u_warp (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -363,6 +378,7 @@ module asw_core
       .o_start_ready        (start_ready[UNIT_WARP]),
       .i_start              (start[UNIT_WARP]),
       .i_preempt            (preempt[UNIT_WARP]),
+      .i_give_up            (warp_give_up),
       .o_release_valid      (release_valid[UNIT_WARP]),
       .o_release            (release_info[UNIT_WARP]),
       .i_warp_job           (warp_job),
@@ -386,7 +402,13 @@ module asw_core
       .o_pix_valid          (pix_valid),
       .i_pix_ready          (pix_ready),
       .o_pix                (pix),
-      .o_ctx_busy           (warp_ctx_busy)
+      .o_ctx_busy           (warp_ctx_busy),
+      .o_give_up_valid      (give_up_valid),
+      .o_give_up_ctx        (give_up_ctx),
+      .o_give_up_strip      (give_up_strip),
+      .i_restart_valid      (restart_valid),
+      .i_restart_point      (restart_point),
+      .i_give_up_held       (give_up_held)
   );
 
   // Tile cache
@@ -438,7 +460,14 @@ module asw_core
       .i_wr_cpl        (wr_cpl[WS_OUTPUT]),
       .o_complete_valid(strip_complete_valid),
       .o_complete      (strip_complete),
-      .o_ctx_pending   (out_ctx_pending)
+      .o_ctx_pending   (out_ctx_pending),
+      .o_ctx_stalled   (out_ctx_stalled),
+      .i_give_up_valid (give_up_valid),
+      .i_give_up_ctx   (give_up_ctx),
+      .i_give_up_strip (give_up_strip),
+      .o_restart_valid (restart_valid),
+      .o_restart_point (restart_point),
+      .o_give_up_held  (give_up_held)
   );
 
   // Warp beats and completions shared by the strip writer and the stream

@@ -1,8 +1,10 @@
 // Strip writer. Pixel beats pass a two-beat input buffer and are collected
-// into 256-byte buffers, one a row segment, and each closed buffer is written as one burst to its context's
-// output surface (asw_out_strip_fill and asw_out_strip_issue). The tracker
-// completes each strip once every segment of it has been acknowledged or
-// dropped.
+// into 256-byte buffers, one a row segment, and each closed buffer is written
+// as one burst to its context's output surface (asw_out_strip_fill and
+// asw_out_strip_issue). The tracker completes each strip once every segment of
+// it has been acknowledged or dropped. While the warp gives a strip up, its
+// beats and unrequested segments are dropped, and the count of its requested
+// segments goes back to the warp as the restart point.
 module asw_out_strip
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -32,7 +34,14 @@ module asw_out_strip
     input  wr_cpl_t                     i_wr_cpl,
     output logic                        o_complete_valid,
     output seg_complete_t               o_complete,
-    output logic          [NUM_CTX-1:0] o_ctx_pending
+    output logic          [NUM_CTX-1:0] o_ctx_pending,
+    output logic          [NUM_CTX-1:0] o_ctx_stalled,
+    input  logic                        i_give_up_valid,
+    input  ctx_t                        i_give_up_ctx,
+    input  seg_index_t                  i_give_up_strip,
+    output logic                        o_restart_valid,
+    output seg_index_t                  o_restart_point,
+    output logic                        o_give_up_held
 );
 
   localparam int NUM_SLOTS = MAX_WRITES;
@@ -42,6 +51,7 @@ module asw_out_strip
   localparam int RAM_W = BEAT_BYTES / 4 + AXI_DATA_W;
   // Segments of one strip between their close and their acknowledgement
   localparam int STRIP_COUNT_W = $clog2(NUM_BUFFERS + NUM_SLOTS + 1);
+  localparam int DROP_COUNT_W = $clog2(NUM_BUFFERS + 1) + 1;
 
   typedef logic [BUFFER_W-1:0] buffer_t;
   typedef logic [RECORD_W-1:0] record_t;
@@ -93,6 +103,9 @@ module asw_out_strip
       .i_pixel               (pixel),
       .i_warp_job            (i_warp_job),
       .i_stop                (i_stop),
+      .i_give_up_valid       (i_give_up_valid),
+      .i_give_up_ctx         (i_give_up_ctx),
+      .i_give_up_strip       (i_give_up_strip),
       .i_deadline_class      (i_deadline_class),
       .i_pixel_room          (pixel_room),
       .i_buffer_release      (buffer_release),
@@ -111,15 +124,19 @@ module asw_out_strip
   );
 
   // Strip records
-  logic                  segment_drop;
-  ctx_t                  segment_drop_ctx;
-  record_t               segment_drop_record;
-  logic                  burst_done_valid;
-  ctx_t                  burst_done_ctx;
-  record_t               burst_done_record;
-  logic                  burst_failed;
-  logic                  complete_valid;
-  logic    [NUM_CTX-1:0] tracker_held;
+  logic                       segment_drop;
+  ctx_t                       segment_drop_ctx;
+  record_t                    segment_drop_record;
+  logic                       burst_done_valid;
+  ctx_t                       burst_done_ctx;
+  record_t                    burst_done_record;
+  logic                       burst_failed;
+  logic                       cut_drop_valid;
+  ctx_t                       cut_drop_ctx;
+  record_t                    cut_drop_record;
+  logic    [DROP_COUNT_W-1:0] cut_drop_count;
+  logic                       complete_valid;
+  logic    [     NUM_CTX-1:0] tracker_held;
 
   asw_out_tracker #(
       .NUM_STRIPS(NUM_STRIPS),
@@ -139,6 +156,10 @@ module asw_out_strip
       .i_segment_drop_valid (segment_drop),
       .i_segment_drop_ctx   (segment_drop_ctx),
       .i_segment_drop_record(segment_drop_record),
+      .i_cut_drop_valid     (cut_drop_valid),
+      .i_cut_drop_ctx       (cut_drop_ctx),
+      .i_cut_drop_record    (cut_drop_record),
+      .i_cut_drop_count     (STRIP_COUNT_W'(cut_drop_count)),
       .i_burst_done_valid   (burst_done_valid),
       .i_burst_done_ctx     (burst_done_ctx),
       .i_burst_done_record  (burst_done_record),
@@ -150,6 +171,8 @@ module asw_out_strip
 
   // Burst issue
   logic [NUM_CTX-1:0] sender_held;
+  logic [NUM_CTX-1:0] ctx_stalled;
+  logic               restart_valid;
 
   asw_out_strip_issue #(
       .NUM_BUFFERS(NUM_BUFFERS),
@@ -163,6 +186,8 @@ module asw_out_strip
       .i_close               (close),
       .i_close_buffer        (close_buffer),
       .i_close_ctx           (pixel.ctx),
+      .i_close_strip         (pixel.strip),
+      .i_close_strip_last    (pixel.strip_last),
       .i_close_len           (close_len),
       .i_close_record        (pixel_record),
       .i_close_x             (close_x),
@@ -178,7 +203,17 @@ module asw_out_strip
       .o_burst_done_ctx      (burst_done_ctx),
       .o_burst_done_record   (burst_done_record),
       .o_burst_failed        (burst_failed),
+      .o_cut_drop_valid      (cut_drop_valid),
+      .o_cut_drop_ctx        (cut_drop_ctx),
+      .o_cut_drop_record     (cut_drop_record),
+      .o_cut_drop_count      (cut_drop_count),
       .o_sender_held         (sender_held),
+      .o_ctx_stalled         (ctx_stalled),
+      .i_give_up_valid       (i_give_up_valid),
+      .i_give_up_ctx         (i_give_up_ctx),
+      .i_give_up_strip       (i_give_up_strip),
+      .o_restart_valid       (restart_valid),
+      .o_restart_point       (o_restart_point),
       .o_wr_req_valid        (o_wr_req_valid),
       .i_wr_req_ready        (i_wr_req_ready),
       .o_wr_req              (o_wr_req),
@@ -210,6 +245,11 @@ module asw_out_strip
 
   assign o_complete_valid = complete_valid && i_rst_n;
   assign o_ctx_pending = ctx_pending_r & {NUM_CTX{i_rst_n}};
+  assign o_ctx_stalled = ctx_stalled & {NUM_CTX{i_rst_n}};
+
+  // The warp releases a given-up strip once none of its beats is left here
+  assign o_restart_valid = restart_valid && i_rst_n;
+  assign o_give_up_held = i_give_up_valid && input_held[i_give_up_ctx] && i_rst_n;
 
 `ifndef SYNTHESIS
   // Pending contexts against the state they are derived from
@@ -226,7 +266,11 @@ module asw_out_strip
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_pixel_ready && !o_wr_req_valid && !o_wr_beat_valid && !o_complete_valid
-      && o_ctx_pending == '0);
+      && o_ctx_pending == '0 && o_ctx_stalled == '0 && !o_restart_valid);
+
+  // Stalled contexts
+  a_pending_covers_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ctx_stalled & ~o_ctx_pending) == '0);
 `endif
 
 endmodule

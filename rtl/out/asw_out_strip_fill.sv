@@ -2,7 +2,8 @@
 // current buffer of a pool of NUM_BUFFERS and write them to the buffer RAM two
 // beats to a word. A closed segment is handed on with its buffer and position,
 // and a new buffer is taken at once. The per-context and best-effort buffer
-// limits gate the beats from the input buffer.
+// limits gate the beats from the input buffer. Beats of a given-up strip are
+// dropped without a buffer, and its open segment is abandoned.
 module asw_out_strip_fill
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -22,6 +23,9 @@ module asw_out_strip_fill
     input  warp_job_t   [                      NUM_CTX-1:0] i_warp_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [                      NUM_CTX-1:0] i_stop,
+    input  logic                                            i_give_up_valid,
+    input  ctx_t                                            i_give_up_ctx,
+    input  seg_index_t                                      i_give_up_strip,
     input  logic        [                      NUM_CTX-1:0] i_deadline_class,
     input  logic                                            i_pixel_room,
     input  logic        [                  NUM_BUFFERS-1:0] i_buffer_release,
@@ -76,15 +80,13 @@ module asw_out_strip_fill
   logic                             fill_active_r;
   segment_count_t                   fill_count_r;
   ctx_t                             fill_ctx_r;
-  // Read only by the checks
-  /* verilator lint_off UNUSEDSIGNAL */
   seg_index_t                       fill_strip_r;
-  /* verilator lint_on UNUSEDSIGNAL */
   coord_t                           fill_x_r;
   coord_t                           fill_y_r;
   logic           [      LANES-1:0] half_lanes_r;
   logic           [     HALF_W-1:0] half_pixels_r;
   logic                             accept;
+  logic                             given_up;
   logic                             abandon;
   logic                             continuing;
   logic                             beat_keep;
@@ -98,7 +100,10 @@ module asw_out_strip_fill
   logic           [      RAM_W-1:0] ram_write_data;
 
   assign accept = i_pixel_valid && o_pixel_ready;
-  assign abandon = fill_active_r && i_stop[fill_ctx_r];
+  assign given_up = i_give_up_valid && i_pixel.ctx == i_give_up_ctx
+      && i_pixel.strip == i_give_up_strip && !i_stop[i_pixel.ctx];
+  assign abandon = fill_active_r && (i_stop[fill_ctx_r] || (i_give_up_valid
+      && fill_ctx_r == i_give_up_ctx && fill_strip_r == i_give_up_strip));
 
   // A beat at a block start always opens a new segment. A partial segment can
   // only be left open by beats that reach us after their context was reset,
@@ -106,7 +111,7 @@ module asw_out_strip_fill
   assign continuing = fill_active_r && !abandon && i_pixel.ctx == fill_ctx_r
       && i_pixel.x[SEGMENT_X_W-1:0] != '0;
 
-  assign beat_keep = accept && !i_stop[i_pixel.ctx];
+  assign beat_keep = accept && !i_stop[i_pixel.ctx] && !given_up;
   assign beat_drop = accept && i_stop[i_pixel.ctx];
   assign first_beat = beat_keep && !continuing;
   assign close = beat_keep && i_pixel.segment_last;
@@ -225,10 +230,12 @@ module asw_out_strip_fill
       && (i_deadline_class[i_pixel.ctx] || best_effort_room));
 
   // The record room and the buffer limits are looked up with the beat's
-  // context, so they only gate a valid beat
-  assign o_pixel_ready = fill_valid_r && ((i_pixel_room && buffer_room) || !i_pixel_valid) && i_rst_n;
+  // context, so they only gate a valid beat. A given-up beat needs neither.
+  assign o_pixel_ready = ((fill_valid_r && ((i_pixel_room && buffer_room) || !i_pixel_valid))
+      || given_up) && i_rst_n;
 
-  assign o_accept = accept;
+  // Given-up beats stay out of the strip records
+  assign o_accept = accept && !given_up;
   assign o_beat_drop = beat_drop;
   assign o_close = close;
   assign o_close_buffer = fill_buffer_r;
@@ -320,7 +327,7 @@ module asw_out_strip_fill
   end
 
   assign best_effort_wait = i_pixel_valid && !i_deadline_class[i_pixel.ctx]
-      && !i_stop[i_pixel.ctx] && !continuing && !(fill_valid_r && buffer_room);
+      && !i_stop[i_pixel.ctx] && !given_up && !continuing && !(fill_valid_r && buffer_room);
 
   a_best_effort_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) best_effort_wait |-> !best_effort_over);

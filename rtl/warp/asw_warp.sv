@@ -16,6 +16,7 @@ module asw_warp
     output logic                         o_start_ready,
     input  seg_start_t                   i_start,
     input  logic                         i_preempt,
+    input  logic                         i_give_up,
     output logic                         o_release_valid,
     output seg_release_t                 o_release,
     output logic         [  NUM_CTX-1:0] o_ctx_busy,
@@ -43,7 +44,14 @@ module asw_warp
     // Pixels
     output logic                         o_pix_valid,
     input  logic                         i_pix_ready,
-    output pixel_beat_t                  o_pix
+    output pixel_beat_t                  o_pix,
+    // Give-up sideband with the strip writer
+    output logic                         o_give_up_valid,
+    output ctx_t                         o_give_up_ctx,
+    output seg_index_t                   o_give_up_strip,
+    input  logic                         i_restart_valid,
+    input  seg_index_t                   i_restart_point,
+    input  logic                         i_give_up_held
 );
 
   // Control
@@ -58,6 +66,7 @@ module asw_warp
   run_t                             run;
   logic                             stop_run;
   logic                             run_end;
+  logic                             run_give_up;
   seg_status_e                      run_status;
   seg_index_t                       run_point;
   logic                             issue;
@@ -72,6 +81,7 @@ module asw_warp
       .i_start_valid     (i_start_valid),
       .o_start_ready     (o_start_ready),
       .i_start           (i_start),
+      .i_give_up         (i_give_up),
       .o_release_valid   (o_release_valid),
       .o_release         (o_release),
       .i_warp_job        (i_warp_job),
@@ -90,12 +100,19 @@ module asw_warp
       .o_run             (run),
       .o_stop_run        (stop_run),
       .i_run_end         (run_end),
+      .i_run_give_up     (run_give_up),
       .i_run_status      (run_status),
       .i_run_point       (run_point),
       .i_issue           (issue),
       .i_retire          (retire),
       .i_retire_slot     (retire_slot),
-      .o_ctx_busy        (o_ctx_busy)
+      .o_ctx_busy        (o_ctx_busy),
+      .o_give_up_valid   (o_give_up_valid),
+      .o_give_up_ctx     (o_give_up_ctx),
+      .o_give_up_strip   (o_give_up_strip),
+      .i_restart_valid   (i_restart_valid),
+      .i_restart_point   (i_restart_point),
+      .i_give_up_held    (i_give_up_held)
   );
 
   assign o_tc_invalidate_valid = invalidate_valid;
@@ -120,21 +137,23 @@ module asw_warp
   vec_beat_t              prep_beat;
 
   asw_warp_walk u_walk (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_run_start (run_start),
-      .i_run       (run),
-      .i_advance   (advance_a),
-      .i_preempt   (i_preempt),
-      .i_stop_run  (stop_run),
-      .o_issue     (issue),
-      .o_step_row  (step_row),
-      .o_step_block(step_block),
-      .o_run_end   (run_end),
-      .o_run_status(run_status),
-      .o_run_point (run_point),
-      .o_valid     (walk_valid),
-      .o_meta      (walk_meta)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run_start  (run_start),
+      .i_run        (run),
+      .i_advance    (advance_a),
+      .i_preempt    (i_preempt),
+      .i_give_up    (i_give_up),
+      .i_stop_run   (stop_run),
+      .o_issue      (issue),
+      .o_step_row   (step_row),
+      .o_step_block (step_block),
+      .o_run_end    (run_end),
+      .o_run_give_up(run_give_up),
+      .o_run_status (run_status),
+      .o_run_point  (run_point),
+      .o_valid      (walk_valid),
+      .o_meta       (walk_meta)
   );
 
   asw_warp_homography u_homography (
@@ -301,7 +320,7 @@ module asw_warp
   assert property (@(posedge i_clk)
       !i_rst_n ##1 !i_rst_n |-> !o_pix_valid && !o_tc_req_valid && !o_rd_req_valid
       && !o_release_valid && !o_tc_invalidate_valid && !o_start_ready && !o_tc_rsp_ready
-      && o_ctx_busy == '0);
+      && o_ctx_busy == '0 && !o_give_up_valid);
 
   a_request_ctx_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

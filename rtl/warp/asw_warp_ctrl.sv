@@ -4,7 +4,8 @@
 // the walk take over. We release the unit as soon as the walk stops issuing, so
 // the next strip starts while the last one drains. A slot stays busy until its
 // last beat has left the pixel port, and a context counts as busy while any
-// slot of it holds a beat.
+// slot of it holds a beat. A given-up strip is released only once its beats
+// have left and the strip writer has named the restart row segment.
 module asw_warp_ctrl
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -15,6 +16,7 @@ module asw_warp_ctrl
     input  logic                              i_start_valid,
     output logic                              o_start_ready,
     input  seg_start_t                        i_start,
+    input  logic                              i_give_up,
     output logic                              o_release_valid,
     output seg_release_t                      o_release,
     input  warp_job_t    [       NUM_CTX-1:0] i_warp_job,
@@ -33,12 +35,19 @@ module asw_warp_ctrl
     output run_t                              o_run,
     output logic                              o_stop_run,
     input  logic                              i_run_end,
+    input  logic                              i_run_give_up,
     input  seg_status_e                       i_run_status,
     input  seg_index_t                        i_run_point,
     input  logic                              i_issue,
     input  logic                              i_retire,
     input  slot_t                             i_retire_slot,
-    output logic         [       NUM_CTX-1:0] o_ctx_busy
+    output logic         [       NUM_CTX-1:0] o_ctx_busy,
+    output logic                              o_give_up_valid,
+    output ctx_t                              o_give_up_ctx,
+    output seg_index_t                        o_give_up_strip,
+    input  logic                              i_restart_valid,
+    input  seg_index_t                        i_restart_point,
+    input  logic                              i_give_up_held
 );
 
   localparam int INFLIGHT_W = 12;
@@ -51,7 +60,8 @@ module asw_warp_ctrl
     ST_ROWS,
     ST_DIVIDE,
     ST_SETUP,
-    ST_RUN
+    ST_RUN,
+    ST_GIVE_UP
   } state_e;
 
   state_e                                                   state_r;
@@ -88,6 +98,7 @@ module asw_warp_ctrl
   logic         [            NUM_SLOTS-1:0]                 slot_free;
   slot_t                                                    free_slot;
   logic                                                     stop_now;
+  logic                                                     give_up_done;
   /* verilator lint_off UNUSEDSIGNAL */
   // The output surface of the job belongs to the strip writer
   warp_job_t                                                start_job;
@@ -108,6 +119,9 @@ module asw_warp_ctrl
   assign start         = i_start_valid && o_start_ready;
   assign start_job     = i_warp_job[i_start.ctx];
   assign stop_now      = i_stop[ctx_r];
+
+  // The strip writer may still hold beats of the context in its input buffer
+  assign give_up_done  = i_restart_valid && !ctx_busy_r[ctx_r] && !i_give_up_held;
 
   // Homography snapshot per context
   asw_ram_1p #(
@@ -163,7 +177,15 @@ module asw_warp_ctrl
           end
         end
         ST_RUN: begin
-          if (i_run_end) begin
+          if (i_run_end && i_run_give_up) begin
+            state_r <= ST_GIVE_UP;
+          end else if (i_run_end) begin
+            state_r         <= ST_IDLE;
+            release_valid_r <= 1'b1;
+          end
+        end
+        ST_GIVE_UP: begin
+          if (stop_now || give_up_done) begin
             state_r         <= ST_IDLE;
             release_valid_r <= 1'b1;
           end
@@ -171,10 +193,10 @@ module asw_warp_ctrl
         default: state_r <= ST_IDLE;
       endcase
 
-      // A stop before the walk has started ends the run here
-      if (state_r inside {ST_GEOMETRY, ST_ROWS, ST_DIVIDE, ST_SETUP} && stop_now) begin
-        state_r         <= ST_IDLE;
-        release_valid_r <= 1'b1;
+      // A stop or a give-up before the walk has started ends the run here
+      if (state_r inside {ST_GEOMETRY, ST_ROWS, ST_DIVIDE, ST_SETUP} && (stop_now || i_give_up)) begin
+        state_r         <= stop_now ? ST_IDLE : ST_GIVE_UP;
+        release_valid_r <= stop_now;
         setup_start_r   <= 1'b0;
         run_start_r     <= 1'b0;
       end
@@ -231,6 +253,10 @@ module asw_warp_ctrl
       release_r.ctx          <= ctx_r;
       release_r.status       <= SEG_STOPPED;
       release_r.resume_point <= '0;
+    end else if (state_r == ST_GIVE_UP && give_up_done) begin
+      release_r.ctx          <= ctx_r;
+      release_r.status       <= SEG_SUSPENDED;
+      release_r.resume_point <= i_restart_point;
     end
   end
 
@@ -317,6 +343,9 @@ module asw_warp_ctrl
   assign o_run_start        = run_start_r;
   assign o_stop_run         = state_r == ST_RUN && stop_now;
   assign o_ctx_busy         = ctx_busy_r;
+  assign o_give_up_valid    = state_r == ST_GIVE_UP;
+  assign o_give_up_ctx      = ctx_r;
+  assign o_give_up_strip    = slot_info_r[slot_r].strip;
 
   logic [BLOCK_COL_W-1:0] last_block_less_one;
 
@@ -376,6 +405,15 @@ module asw_warp_ctrl
 
   a_run_end_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run_end |-> state_r == ST_RUN);
+
+  // A given-up strip restarts inside its strip, and nothing of it is issued meanwhile
+  a_restart_inside_strip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_GIVE_UP && i_restart_valid |-> i_restart_point < seg_index_t'(rows_r)
+      * seg_index_t'(o_run.blocks));
+
+  a_quiet_while_given_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_GIVE_UP |-> !i_issue);
 `endif
 
 endmodule

@@ -2,7 +2,7 @@
 // by row inside a block, one beat of four pixels a clock, and marks the last
 // beat of each row segment and of the strip. A preemption is taken at a
 // row-segment boundary once the run has finished a segment, so every start
-// makes progress. A stop ends the run at once.
+// makes progress. A stop or a give-up ends the run at once.
 module asw_warp_walk
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -14,11 +14,13 @@ module asw_warp_walk
     input  run_t        i_run,
     input  logic        i_advance,
     input  logic        i_preempt,
+    input  logic        i_give_up,
     input  logic        i_stop_run,
     output logic        o_issue,
     output logic        o_step_row,
     output logic        o_step_block,
     output logic        o_run_end,
+    output logic        o_run_give_up,
     output seg_status_e o_run_status,
     output seg_index_t  o_run_point,
     output logic        o_valid,
@@ -46,6 +48,7 @@ module asw_warp_walk
   logic                            row_last;
   logic                            strip_last;
   logic                            suspend;
+  logic                            give_up;
   logic                            stop;
   logic                            issue;
 
@@ -56,17 +59,19 @@ module asw_warp_walk
   assign row_last      = ROWS_W'(row_r) == rows_r - 1'b1;
   assign strip_last    = segment_last && row_last && last_block;
 
-  // Issue, suspend and stop
+  // Issue, suspend, give-up and stop. A give-up that meets the strip's last
+  // beat or its preemption point lets the run end there instead.
   assign stop          = running_r && i_stop_run;
   assign suspend       = running_r && !stop && beat_r == '0 && progressed_r && i_preempt;
-  assign issue         = running_r && i_advance && !stop && !suspend;
+  assign give_up       = running_r && !stop && !suspend && i_give_up && !(i_advance && strip_last);
+  assign issue         = running_r && i_advance && !stop && !suspend && !give_up;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       running_r <= 1'b0;
     end else if (i_run_start) begin
       running_r <= 1'b1;
-    end else if (stop || suspend || (issue && strip_last)) begin
+    end else if (stop || suspend || give_up || (issue && strip_last)) begin
       running_r <= 1'b0;
     end
   end
@@ -121,14 +126,15 @@ module asw_warp_walk
     end
   end
 
-  assign o_issue      = issue;
-  assign o_step_row   = issue && segment_last && !row_last;
-  assign o_step_block = issue && segment_last && row_last && !last_block;
-  assign o_run_end    = stop || suspend || (issue && strip_last);
-  assign o_run_status = stop ? SEG_STOPPED : (suspend ? SEG_SUSPENDED : SEG_DONE);
-  assign o_run_point  = segment_r;
-  assign o_valid      = valid_r;
-  assign o_meta       = meta_r;
+  assign o_issue       = issue;
+  assign o_step_row    = issue && segment_last && !row_last;
+  assign o_step_block  = issue && segment_last && row_last && !last_block;
+  assign o_run_end     = stop || suspend || give_up || (issue && strip_last);
+  assign o_run_give_up = give_up;
+  assign o_run_status  = stop ? SEG_STOPPED : ((suspend || give_up) ? SEG_SUSPENDED : SEG_DONE);
+  assign o_run_point   = segment_r;
+  assign o_valid       = valid_r;
+  assign o_meta        = meta_r;
 
 `ifndef SYNTHESIS
   // Checks
@@ -142,7 +148,10 @@ module asw_warp_walk
 
   a_suspend_on_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_run_end && o_run_status == SEG_SUSPENDED |-> beat_r == '0 && progressed_r);
+      o_run_end && o_run_status == SEG_SUSPENDED && !o_run_give_up |-> beat_r == '0 && progressed_r);
+
+  a_give_up_not_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_run_give_up |-> !issue);
 
   a_lane_zero_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_meta.lane_valid[0]);

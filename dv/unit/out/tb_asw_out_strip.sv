@@ -69,6 +69,13 @@ module tb_asw_out_strip;
   logic                        complete_valid;
   seg_complete_t               complete;
   logic          [NUM_CTX-1:0] ctx_pending;
+  logic          [NUM_CTX-1:0] ctx_stalled;
+  logic                        give_up_valid;
+  ctx_t                        give_up_ctx;
+  seg_index_t                  give_up_strip;
+  logic                        restart_valid;
+  seg_index_t                  restart_point;
+  logic                        give_up_held;
 
   always #5 clk = ~clk;
 
@@ -92,7 +99,14 @@ module tb_asw_out_strip;
       .i_wr_cpl        (cpl),
       .o_complete_valid(complete_valid),
       .o_complete      (complete),
-      .o_ctx_pending   (ctx_pending)
+      .o_ctx_pending   (ctx_pending),
+      .o_ctx_stalled   (ctx_stalled),
+      .i_give_up_valid (give_up_valid),
+      .i_give_up_ctx   (give_up_ctx),
+      .i_give_up_strip (give_up_strip),
+      .o_restart_valid (restart_valid),
+      .o_restart_point (restart_point),
+      .o_give_up_held  (give_up_held)
   );
 
   // Jobs
@@ -149,10 +163,18 @@ module tb_asw_out_strip;
 
   // What the writer holds of each context, as seen at its ports and the fill
   bit                        open_segment         [NUM_CTX];
+  int                        open_strip           [NUM_CTX];
   int                        segments_waiting     [NUM_CTX];
   int                        last_busy            [NUM_CTX];
   int                        pending_tail_worst;
   int                        pending_high_cycles;
+
+  // Give-up as the writer sees it
+  int                        restart_expected;
+  bit                        give_up_cut;
+  int                        beats_given_up;
+  int                        segments_cut;
+  int                        give_ups_done;
 
   function automatic logic [39:0] base_of(int c, int e);
     return 40'h80_0000_0000 | (40'(c) << 28) | (40'(e) << 22);
@@ -485,6 +507,11 @@ module tb_asw_out_strip;
     int c;
     strip_seen_t entry;
     c = int'(value.ctx);
+    if (give_up_valid && !stop[c] && value.ctx == give_up_ctx && value.strip == give_up_strip) begin
+      beats_given_up++;
+      return;
+    end
+    open_strip[c] = int'(value.strip);
     if (strips[c].size() == 0 || strips[c][$].closed) begin
       entry.epoch = epoch[c];
       entry.strip = int'(value.strip);
@@ -506,6 +533,39 @@ module tb_asw_out_strip;
     if (value.strip_last) begin
       strips[c][$].closed = 1'b1;
       if (int'(value.strip) != strips[c][$].strip) fail("strip changed inside a strip");
+    end
+  endtask
+
+  // Give-up as the writer sees it. In the first cycle the segments of the
+  // strip that were requested, counting one presented at the write port, give
+  // the restart point, and the closed segments not yet requested are dropped.
+  function automatic int request_strip();
+    longint offset;
+    offset = longint'(req.addr) - longint'(base_of(int'(req.ctx), epoch[int'(req.ctx)]));
+    return int'(offset / pitch[int'(req.ctx)]) / rows[int'(req.ctx)];
+  endfunction
+
+  task automatic note_give_up();
+    int c;
+    int k;
+    int waiting;
+    c = int'(give_up_ctx);
+    k = int'(give_up_strip);
+    if (!give_up_cut) begin
+      give_up_cut = 1'b1;
+      restart_expected = count_of(strip_key(c, epoch[c], k), 1'b1);
+      if (req_valid && int'(req.ctx) == c && request_strip() == k) begin
+        restart_expected++;
+      end
+      if (strips[c].size() != 0 && !strips[c][$].closed && strips[c][$].strip == k
+          && strips[c][$].epoch == epoch[c]) begin
+        waiting = strips[c][$].kept - count_of(strip_key(c, epoch[c], k), 1'b1);
+        if (req_valid && int'(req.ctx) == c && request_strip() == k) waiting--;
+        strips[c][$].kept -= waiting;
+        segments_waiting[c] -= waiting;
+        segments_cut += waiting;
+      end
+      if (open_segment[c] && open_strip[c] == k) open_segment[c] = 1'b0;
     end
   endtask
 
@@ -630,6 +690,14 @@ module tb_asw_out_strip;
     last_request_taken = 1'b0;
     eligible_before = '0;
     pixel_accepted = 1'b0;
+    give_up_valid = 1'b0;
+    give_up_ctx = '0;
+    give_up_strip = '0;
+    give_up_cut = 1'b0;
+    restart_expected = 0;
+    beats_given_up = 0;
+    segments_cut = 0;
+    give_ups_done = 0;
     foreach (status_count[i]) status_count[i] = 0;
     foreach (width[c]) begin
       width[c] = 8;
@@ -648,6 +716,7 @@ module tb_asw_out_strip;
       trickle_period[c] = 0;
       error_burst_countdown[c] = 0;
       open_segment[c] = 1'b0;
+      open_strip[c] = 0;
       segments_waiting[c] = 0;
       last_busy[c] = 0;
     end
@@ -696,6 +765,7 @@ module tb_asw_out_strip;
         if (stop[c] && stop_cycle[c] < 0) stop_cycle[c] = cycle;
       end
       check_pending();
+      if (give_up_valid) note_give_up();
       if (complete_valid) check_complete();
       if (cpl_valid) begin
         foreach (pending[i]) begin
@@ -860,6 +930,163 @@ module tb_asw_out_strip;
     drive_job(c);
   endtask
 
+  // Give-up as the warp drives it: the first `issued` beats of the strip
+  // still in the source arrive garbled, later ones are never issued, and the
+  // give-up is held until the restart point is known and no beat of the strip
+  // is left in the writer's input buffer. Returns the restart point.
+  task automatic give_up_run(int c, int k, int issued, output int point);
+    int seen;
+    int start;
+    seen = 0;
+    for (int i = 0; i < source.size(); i++) begin
+      if (int'(source[i].ctx) == c && int'(source[i].strip) == k) begin
+        if (seen >= issued && !(i == 0 && pixel_valid)) begin
+          source.delete(i);
+          i--;
+        end else begin
+          for (int lane = 0; lane < LANES; lane++) source[i].pixels[lane] = ~source[i].pixels[lane];
+        end
+        seen++;
+      end
+    end
+    give_up_ctx = CTX_W'(c);
+    give_up_strip = SEG_INDEX_W'(k);
+    give_up_cut = 1'b0;
+    give_up_valid = 1'b1;
+    start = cycle;
+    do
+      @(negedge clk);
+    while (!(restart_valid && !give_up_held && !strip_in_source(
+        c, k
+    )) && cycle - start < PHASE_CYCLES);
+    if (cycle - start >= PHASE_CYCLES) fail("give-up did not settle");
+    point = int'(restart_point);
+    $display("ctx %0d strip %0d given up at cycle %0d, restart point %0d", c, k, cycle, point);
+    if (point != restart_expected) begin
+      fail($sformatf(
+           "ctx %0d strip %0d restart point %0d, expected %0d", c, k, point, restart_expected));
+    end
+    give_up_valid = 1'b0;
+    give_ups_done++;
+  endtask
+
+  function automatic bit strip_in_source(int c, int k);
+    foreach (source[i]) if (int'(source[i].ctx) == c && int'(source[i].strip) == k) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic run_give_up_test();
+    int contexts[$];
+    int point;
+    int start_cycle;
+
+    // A best-effort context whose writes stop: its first strip's last
+    // segments wait unrequested, its second strip fills the buffers it may
+    // hold and stalls the pixel port. The second strip is given up, its closed
+    // segments are dropped, the first strip's stay, and a deadline context
+    // behind it streams. Then writes resume and the strip is redone.
+    epoch[4]++;
+    epoch[6]++;
+    set_job(4, 128, 16, 8);
+    set_job(6, 256, 16, 8);
+    deadline_class[4] = 1'b0;
+    pixel_percent = 100;
+    req_percent = 100;
+    beat_percent = 100;
+    eligible_percent = 100;
+    latency_min = 5;
+    latency_max = 20;
+    for (int t = 0; t < strip_segments(4, 0); t++) add_segment(4, 0, t);
+    for (int t = 0; t < strip_segments(4, 1); t++) add_segment(4, 1, t);
+    start_cycle = cycle;
+    while (requests_seen[4] < 14 && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
+    hold_ineligible[4] = 1'b1;
+    contexts = {6};
+    add_jobs(contexts);
+    repeat (300) @(negedge clk);
+    if (!ctx_stalled[4]) fail("ctx 4 not stalled with segments waiting for eligibility");
+    if (next_strip[6] != 0) fail("the deadline context passed the stalled one");
+    give_up_run(4, 1, $urandom_range(6), point);
+    if (point != 0) fail($sformatf("restart point %0d with nothing of the strip requested", point));
+    if (segments_cut == 0) fail("no closed segment of the given-up strip was dropped");
+    start_cycle = cycle;
+    while (next_strip[6] != strip_count(6) && cycle - start_cycle < 4000) @(negedge clk);
+    if (next_strip[6] != strip_count(6))
+      fail("the deadline context waited behind the given-up one");
+    if (next_strip[4] != 0) fail("the given-up context's first strip finished while ineligible");
+    hold_ineligible[4] = 1'b0;
+    for (int t = point; t < strip_segments(4, 1); t++) add_segment(4, 1, t);
+    wait_idle();
+    check_job_done(4);
+    check_job_done(6);
+    deadline_class[4] = 1'b1;
+
+    // Give-ups in mid-strip of an eligible best-effort context, with the
+    // restart point after the segments already requested, then the redo
+    for (int run = 0; run < 4; run++) begin
+      epoch[5]++;
+      set_job(5, 200, 16, 16);
+      deadline_class[5] = 1'b0;
+      pixel_percent = 80;
+      req_percent = 60;
+      beat_percent = 70;
+      eligible_percent = 70;
+      latency_min = 5;
+      latency_max = 150;
+      for (int t = 0; t < strip_segments(5, 0); t++) add_segment(5, 0, t);
+      if (run % 2 == 1) begin
+        epoch[1]++;
+        set_job(1, 72, 16, 8);
+        contexts = {1};
+        add_jobs(contexts);
+      end
+      repeat ($urandom_range(900, 100)) @(negedge clk);
+      if (strip_in_source(5, 0)) begin
+        give_up_run(5, 0, $urandom_range(12), point);
+        repeat ($urandom_range(200)) @(negedge clk);
+        for (int t = point; t < strip_segments(5, 0); t++) add_segment(5, 0, t);
+      end
+      wait_idle();
+      check_job_done(5);
+      if (run % 2 == 1) check_job_done(1);
+      deadline_class[5] = 1'b1;
+    end
+
+    // A stop during a give-up wins, and the context is reset
+    epoch[2]++;
+    set_job(2, 200, 32, 8);
+    contexts = {2};
+    add_jobs(contexts);
+    repeat ($urandom_range(400, 150)) @(negedge clk);
+    give_up_ctx   = 3'd2;
+    give_up_strip = SEG_INDEX_W'(int'(source[0].ctx) == 2 ? int'(source[0].strip) : next_strip[2]);
+    give_up_cut   = 1'b0;
+    give_up_valid = 1'b1;
+    repeat ($urandom_range(6, 1)) @(negedge clk);
+    stop_context(2, $urandom_range(10));
+    give_up_valid = 1'b0;
+    wait_idle();
+    reset_context(2);
+    set_job(2, 96, 16, 8);
+    add_jobs(contexts);
+    wait_idle();
+    check_job_done(2);
+
+    $display("give-ups: %0d, %0d beats and %0d closed segments dropped", give_ups_done,
+             beats_given_up, segments_cut);
+    $display("completions: %0d done, %0d stopped, %0d error", status_count[SEG_DONE],
+             status_count[SEG_STOPPED], status_count[SEG_ERROR]);
+    if (ctx_pending != '0) fail($sformatf("pending bits %b left at the end", ctx_pending));
+    if (beats_given_up == 0 || give_ups_done < 3) fail("a give-up case did not happen");
+    if (errors == 0) begin
+      $display("TEST PASSED: %s", NAME);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s", NAME);
+      $fatal(1, "%0d errors", errors);
+    end
+  endtask
+
   initial begin
     int contexts[$];
     int start_cycle;
@@ -873,6 +1100,7 @@ module tb_asw_out_strip;
     void'($urandom(SEED));
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    if ($test$plusargs("test=give_up")) run_give_up_test();
 
     // Full rate with 16 writes outstanding and a 200-cycle write latency
     set_job(0, 1024, 16, 16);

@@ -74,6 +74,13 @@ module tb_asw_warp;
   logic                         pix_valid;
   logic                         pix_ready;
   pixel_beat_t                  pix;
+  logic                         give_up;
+  logic                         give_up_valid;
+  ctx_t                         give_up_ctx;
+  seg_index_t                   give_up_strip;
+  logic                         restart_valid;
+  seg_index_t                   restart_point;
+  logic                         give_up_held;
 
   asw_warp u_dut (
       .i_clk                (clk),
@@ -82,6 +89,7 @@ module tb_asw_warp;
       .o_start_ready        (start_ready),
       .i_start              (start),
       .i_preempt            (preempt),
+      .i_give_up            (give_up),
       .o_release_valid      (release_valid),
       .o_release            (release_info),
       .o_ctx_busy           (ctx_busy),
@@ -105,7 +113,13 @@ module tb_asw_warp;
       .i_rd_cpl             (rd_cpl),
       .o_pix_valid          (pix_valid),
       .i_pix_ready          (pix_ready),
-      .o_pix                (pix)
+      .o_pix                (pix),
+      .o_give_up_valid      (give_up_valid),
+      .o_give_up_ctx        (give_up_ctx),
+      .o_give_up_strip      (give_up_strip),
+      .i_restart_valid      (restart_valid),
+      .i_restart_point      (restart_point),
+      .i_give_up_held       (give_up_held)
   );
 
   // Traffic settings, changed between phases
@@ -282,6 +296,8 @@ module tb_asw_warp;
     int        end_segment;
     bit        released;
     bit        stopped;
+    bit        given_up;
+    bit        unchecked;
   } run_t;
 
   run_t runs[$];
@@ -304,6 +320,7 @@ module tb_asw_warp;
   // A stopped run also ends where a beat of another context or strip arrives
   function automatic bit run_passed(run_t run);
     if (run_finished(run)) return 1'b1;
+    if (run.given_up && run.released && !run.stopped) return 1'b1;
     return run.stopped && run.released && (int'(pix.ctx) != run.job.ctx
         || int'(pix.strip) != run.job.strip);
   endfunction
@@ -360,7 +377,7 @@ module tb_asw_warp;
                  seg_last,
                  strip_last
                  ));
-          end else if (!run.stopped) begin
+          end else if (!run.stopped && !run.unchecked) begin
             for (int l = 0; l < LANES; l++) begin
               if (lanes[l]) begin
                 texel_t expected;
@@ -506,14 +523,16 @@ module tb_asw_warp;
         for (int i = 0; i < NUM_CTX; i++) begin
           ctx_t c;
           c = ctx_t'(first + i);
-          if (!sent && vec_queue[c].size() > 0 && (vec_queue[c][0].due <= cycle || stop[c])) begin
+          if (!sent && vec_queue[c].size() > 0 && (vec_queue[c][0].due <= cycle || stop[c]
+              || given_up_ctx[c])) begin
             vec_item_t item;
             rd_cpl_t   completion;
             item = vec_queue[c][0];
-            completion.ctx    = c;
-            completion.tag    = item.request.tag;
-            completion.status = stop[c] ? CPL_DISCARD : CPL_OK;
-            completion.last   = item.beat == FILL_BEATS - 1 || (stop[c] && item.beat == 0);
+            completion.ctx = c;
+            completion.tag = item.request.tag;
+            completion.status = (stop[c] || given_up_ctx[c]) ? CPL_DISCARD : CPL_OK;
+            completion.last   = item.beat == FILL_BEATS - 1
+                || ((stop[c] || given_up_ctx[c]) && item.beat == 0);
             for (int w = 0; w < WORDS_PER_BEAT; w++) begin
               completion.data[32*w+:32] =
                   field_word(longint'(item.request.addr) + 32 * item.beat + 4 * w);
@@ -531,6 +550,65 @@ module tb_asw_warp;
         end
       end
     end
+
+  // Strip writer side of a give-up. At the first cycle of the warp's give-up
+  // we take as requested a random number of the segments that have fully
+  // left the pixel port, at most two fewer than all of them, and answer that
+  // count as the restart point after a random delay. Beats of the context
+  // seen at the port hold the release off for a few cycles, as the writer's
+  // input buffer would.
+  logic   [NUM_CTX-1:0] given_up_ctx;
+  int                   restart_expected;
+  int                   restart_delay;
+  int                   hold_tail;
+  longint               give_up_cycle;
+  longint               crossed_cycle;
+  bit                   give_up_taken;
+  int                   give_ups_taken;
+  int                   give_up_beats;
+  bit                   held_1;
+  bit                   held_2;
+
+  initial
+    forever begin
+      @(posedge clk);
+      held_2 = held_1;
+      held_1 = give_up_held;
+      if (!rst_n) begin
+        given_up_ctx  = '0;
+        give_up_taken = 1'b0;
+      end else begin
+        if (release_valid && give_up_taken && held_2) begin
+          fail("given-up strip released while the writer held its beats");
+        end
+        if (start_valid && start_ready) give_up_taken = 1'b0;
+        if (pix_valid && pix_ready) begin
+          crossed_cycle = cycle;
+          if (give_up_taken) give_up_beats++;
+        end
+        if (give_up_valid && !give_up_taken) begin
+          int completed;
+          give_up_taken = 1'b1;
+          give_up_cycle = cycle;
+          give_ups_taken++;
+          completed = runs.size() > 0 ? runs[runs.size()-1].next_segment : 0;
+          restart_expected = completed - int'($urandom_range(2));
+          if (restart_expected < 0) restart_expected = 0;
+          restart_delay = int'($urandom_range(8, 1));
+          hold_tail = int'($urandom_range(3));
+          if (runs.size() > 0) runs[runs.size()-1].given_up = 1'b1;
+          if (int'(give_up_ctx) != start_ctx || int'(give_up_strip) != start_strip) begin
+            fail("give-up names another strip");
+          end
+        end
+      end
+    end
+
+  always @(negedge clk) begin
+    restart_valid <= give_up_taken && cycle - give_up_cycle >= longint'(restart_delay);
+    restart_point <= seg_index_t'(restart_expected);
+    give_up_held  <= give_up_taken && cycle - crossed_cycle < longint'(hold_tail);
+  end
 
   // Pixel port backpressure
   initial
@@ -669,6 +747,9 @@ module tb_asw_warp;
               busy_runs[c][i].released = 1'b1;
               if (release_info.status == SEG_DONE) begin
                 busy_runs[c][i].total = run_beats(busy_runs[c][i], run_segments(busy_runs[c][i]));
+              end else if (release_info.status == SEG_SUSPENDED && give_up_taken) begin
+                busy_runs[c][i].total = busy_runs[c][i].delivered;
+                if (ctx_busy[c]) fail("given-up strip released with beats in flight");
               end else if (release_info.status == SEG_SUSPENDED) begin
                 busy_runs[c][i].total = run_beats(busy_runs[c][i], int'(release_info.resume_point));
               end else begin
@@ -759,8 +840,12 @@ module tb_asw_warp;
   seg_status_e strip_status;
   int          strip_point;
 
+  int          start_ctx;
+  int          start_strip;
+  bit          strip_given_up;
+
   task automatic run_strip(job_view_t job, int strip, bit resume, int point, int preempt_after,
-                           int stop_after);
+                           int stop_after, int give_up_after = -1);
     seg_status_e status;
     int          end_point;
     run_t        run;
@@ -777,6 +862,8 @@ module tb_asw_warp;
     run.end_segment = run.segments;
     run.released = 1'b0;
     run.stopped = 1'b0;
+    run.given_up = 1'b0;
+    run.unchecked = 1'b0;
     strips = (job.height + job.strip_rows - 1) / job.strip_rows;
     if (strip >= strips) fail("test asks for a strip past the frame");
 
@@ -785,6 +872,8 @@ module tb_asw_warp;
     start.index        <= seg_index_t'(strip);
     start.resume       <= resume;
     start.resume_point <= seg_index_t'(resume ? point : 0);
+    start_ctx   = job.ctx;
+    start_strip = strip;
     do @(posedge clk); while (!start_ready);
     if (strip == 0 && !resume) begin
       invalidate_expected[job.ctx] = 1'b1;
@@ -801,8 +890,18 @@ module tb_asw_warp;
         stop[job.ctx] <= 1'b1;
         invalidate_expected[job.ctx] = 1'b1;
       end
+      if ((give_up_after >= 0 && cycle - started == longint'(give_up_after))
+          || (give_up_after == -2 && !give_up && u_dut.u_walk.running_r
+          && u_dut.u_walk.strip_last)) begin
+        give_up <= 1'b1;
+        given_up_ctx[job.ctx] = 1'b1;
+        runs[runs.size()-1].unchecked = 1'b1;
+      end
     end
     preempt <= 1'b0;
+    give_up <= 1'b0;
+    given_up_ctx   = '0;
+    strip_given_up = runs[runs.size()-1].given_up;
     begin
       seg_release_t released;
       released  = release_queue.pop_front();
@@ -812,7 +911,12 @@ module tb_asw_warp;
       for (int i = runs.size() - 1; i >= 0; i--) begin
         if (!runs[i].released) begin
           runs[i].released = 1'b1;
-          if (status == SEG_SUSPENDED) begin
+          if (status == SEG_SUSPENDED && runs[i].given_up) begin
+            if (end_point != restart_expected) begin
+              fail($sformatf(
+                   "given up with restart point %0d, expected %0d", end_point, restart_expected));
+            end
+          end else if (status == SEG_SUSPENDED) begin
             runs[i].end_segment = end_point;
             if (end_point <= run.next_segment || end_point >= run.segments) begin
               fail($sformatf(
@@ -826,6 +930,8 @@ module tb_asw_warp;
           end else if (status == SEG_STOPPED) begin
             runs[i].stopped = 1'b1;
             if (stop_after < 0) fail("stopped without stop");
+          end else if (status == SEG_DONE && runs[i].given_up) begin
+            fail("given-up strip released done");
           end else if (status != SEG_DONE) begin
             fail("release with an error status");
           end
@@ -866,7 +972,11 @@ module tb_asw_warp;
       if (pix_valid || tc_queue.size() != 0 || vec_outstanding != 0) quiet = 0;
       else quiet++;
     end
-    while (runs.size() > 0 && (run_finished(runs[0]) || runs[0].stopped)) void'(runs.pop_front());
+    while (runs.size() > 0 && (run_finished(
+        runs[0]
+    ) || runs[0].stopped || (runs[0].given_up && runs[0].released))) begin
+      void'(runs.pop_front());
+    end
     if (runs.size() != 0) begin
       fail($sformatf(
            "%0d runs left with beats missing, first at segment %0d of %0d",
@@ -1163,6 +1273,93 @@ module tb_asw_warp;
     drain();
   endtask
 
+  // Give-ups of a best-effort strip at random points, with the vector reads of
+  // the context discarded while the give-up is high. Each strip is redone from
+  // its restart point after a strip of another context, and the redone pixels
+  // are checked against the reference like any others. Some give-ups meet a
+  // preemption point, the strip's last beat, the setup or a stop.
+  task automatic phase_give_up();
+    int        coeff       [9];
+    job_view_t best_effort;
+    job_view_t other;
+    int        strips;
+    int        other_strip;
+    int        given_up;
+    int        boundaries;
+    $display("phase give-up");
+    rd_latency_min = 60;
+    rd_latency_max = 250;
+    rotation_coeff(150, 48, 5.0, 10.0, coeff);
+    best_effort = make_job(6, 150, 48, 16, 1, 1'b0, coeff, 512);
+    rotation_coeff(100, 48, 5.0, 10.0, coeff);
+    other = make_job(1, 100, 48, 8, 0, 1'b0, coeff, 512);
+    while (context_busy(best_effort.ctx) || context_busy(other.ctx)) @(posedge clk);
+    present_job(best_effort);
+    present_job(other);
+    @(posedge clk);
+    strips = (best_effort.height + best_effort.strip_rows - 1) / best_effort.strip_rows;
+    other_strip = 0;
+    given_up = 0;
+    boundaries = 0;
+    for (int s = 0; s < strips; s++) begin
+      bit resume;
+      int point;
+      int attempt;
+      resume  = 1'b0;
+      point   = 0;
+      attempt = 0;
+      do begin
+        int after;
+        int preempt_after;
+        preempt_after = -1;
+        case (attempt % 4)
+          0: after = int'($urandom_range(400, 50));
+          1: after = int'($urandom_range(12));
+          2: begin
+            after = int'($urandom_range(300, 60));
+            preempt_after = after;
+          end
+          default: after = attempt < 8 ? -2 : -1;
+        endcase
+        run_strip(best_effort, s, resume, point, preempt_after, -1, after);
+        if (strip_status == SEG_SUSPENDED) begin
+          if (strip_given_up) given_up++;
+          else boundaries++;
+          resume = 1'b1;
+          point  = strip_point;
+          drain();
+          if (other_strip < 6) begin
+            run_strip(other, other_strip, 1'b0, 0, -1, -1);
+            if (strip_status != SEG_DONE) fail("strip of the other context not done");
+            other_strip++;
+          end
+          strip_status = SEG_SUSPENDED;
+        end
+        attempt++;
+      end while (strip_status == SEG_SUSPENDED);
+      if (strip_status != SEG_DONE) fail("best-effort strip did not finish");
+    end
+    drain();
+
+    // A stop while the strip is given up wins
+    rotation_coeff(200, 32, 5.0, 10.0, coeff);
+    best_effort = make_job(6, 200, 32, 32, 0, 1'b0, coeff, 512);
+    present_job(best_effort);
+    @(posedge clk);
+    rd_latency_min = 200;
+    rd_latency_max = 250;
+    run_strip(best_effort, 0, 1'b0, 0, -1, 160, 150);
+    if (strip_status != SEG_STOPPED) fail("stop during a give-up not released stopped");
+    drain();
+    stop <= '0;
+    @(posedge clk);
+    $display("give-ups: %0d strips given up, %0d released at their own point, %0d beats dropped",
+             given_up, boundaries, give_up_beats);
+    if (given_up < 3) fail("too few strips given up");
+    rd_latency_min = 20;
+    rd_latency_max = 250;
+  endtask
+
   // Stop a context with reads in flight, then run a new job on it
   task automatic phase_stop();
     int        coeff[9];
@@ -1217,6 +1414,8 @@ module tb_asw_warp;
       run.end_segment  = run.segments;
       run.released     = 1'b1;
       run.stopped      = 1'b1;
+      run.given_up     = 1'b0;
+      run.unchecked    = 1'b0;
       runs.push_back(run);
     end
     start_valid <= 1'b0;
@@ -1330,6 +1529,10 @@ module tb_asw_warp;
 
     cycle               = 0;
     errors              = 0;
+    give_up             = 1'b0;
+    given_up_ctx        = '0;
+    give_ups_taken      = 0;
+    give_up_beats       = 0;
     checked_beats       = 0;
     checked_pixels      = 0;
     tc_requests         = 0;
@@ -1367,6 +1570,7 @@ module tb_asw_warp;
     phase_suspend();
     phase_stop();
     phase_drain();
+    phase_give_up();
     phase_reset();
     phase_throughput();
 
