@@ -12,7 +12,8 @@ Module                     Job
 ``asw_out_strip_fill``     buffer pool, segment fill, buffer limits, RAM writes
 ``asw_out_strip_address``  burst address in three stages
 ``asw_out_strip_issue``    buffer lists, arbiter, write requests and tag slots,
-                           buffer RAM, beat sender, completions
+                           completions, give-up of a strip
+``asw_out_strip_send``     buffer RAM, beat sender
 ``asw_out_tracker``        strip records, in-order strip completion
 =========================  ====================================================================
 
@@ -30,9 +31,22 @@ Issuing bursts
 
 A closed segment gets its burst address in three stages (``asw_out_strip_address``), because the row times the pitch is split into two 12x16 partial products. It then joins its context's list of buffers, in close order. An ``asw_rr_arb`` picks among the contexts with a listed buffer whose write eligibility is high, or whose ``stop`` is high, in which case the head segment is dropped instead of requested. A burst takes the lowest free of 16 tag slots, which hold its context and strip record until its write completion.
 
-The beat sender reads a burst's words one a cycle into a three-entry queue while it has room, and releases the buffer with the last read. A FIFO of burst contexts, counted per context, keeps ``ctx_pending`` high until the last beat has left, because a discard completion can arrive before the beats of its burst. Completions reach the tracker one cycle after the write port.
+The beat sender (``asw_out_strip_send``) reads a burst's words one a cycle into a three-entry queue while it has room, and releases the buffer with the last read. A FIFO of burst contexts, counted per context, keeps ``ctx_pending`` high until the last beat has left, because a discard completion can arrive before the beats of its burst. Completions reach the tracker one cycle after the write port.
+
+A context's ``o_ctx_stalled`` bit is high (one cycle late) while its list holds a segment and its write eligibility is low, so the scheduler can count the stall toward a give-up.
+
+Giving up a strip
+=================
+
+The warp names a given-up strip with ``i_give_up_valid``, ``i_give_up_ctx`` and ``i_give_up_strip`` until it releases the strip. While these are high the writer drops every beat of that strip as it leaves the input buffer, without a buffer and without touching the strip record, and abandons the strip's open segment. The context's other strips are not affected.
+
+In the first cycle of the give-up the closed segments of the strip that have not been requested are dropped as well. They are always the last entries of the context's list, because the strip's beats arrive after those of its earlier strips, so we cut them off in one cycle. The new tail is the listed entry whose successor is the first of them, their buffers return to the pool, and the tracker takes their count off the strip record. The context takes no pick in that cycle. A segment of the strip that is still in the three address stages is dropped as it comes out of them instead of being listed.
+
+For each context we count the segments of its current strip that have been requested, and a strip's segments are requested in walk order from its first one. The count taken in the first cycle of the give-up is therefore the first row segment that the writer has not requested, which the specification makes the restart point. It goes back on ``o_restart_point`` with ``o_restart_valid``, which rises 4 cycles after the give-up so that no segment closed before it is still in the address stages. ``o_give_up_held`` is high while the input buffer holds a beat of the context, and the warp releases the strip only once it is low. The count restarts at the first request of another strip, and it is forgotten after a strip's last segment is requested and while the context is stopped.
+
+For example, a strip of 16 segments whose first 9 have been requested, with segments 9 to 11 listed and segment 12 half filled, is given up. Segments 9 to 11 return their buffers and leave the record's count, segment 12 is abandoned, the beats still arriving are dropped, and the restart point is 9. Segments 0 to 8 complete as usual, and the strip completes once the redo has delivered segments 9 to 15 and their bursts have completed.
 
 Verification
 ============
 
-``tb_asw_out_strip`` (``out_strip``) drives the pixel port from several contexts and answers the write port with latency, backpressure, discard and error completions, and checks every byte against its own expectation. Its model takes a beat as kept or dropped where the beat leaves the input buffer, which it reads from the fill side's handshake, and checks that the beat left the buffer unchanged and in order. The assertions sit with the state they check. Two inputs of ``asw_out_strip_issue``, ``i_buffer_free`` and ``i_ctx_pending``, and ``i_ctx_pending`` of ``asw_out_strip_address`` are read only by their assertions, so they go unused in synthesis.
+``tb_asw_out_strip`` (``out_strip``) drives the pixel port from several contexts and answers the write port with latency, backpressure, discard and error completions, and checks every byte against its own expectation. Its model takes a beat as kept or dropped where the beat leaves the input buffer, which it reads from the fill side's handshake, and checks that the beat left the buffer unchanged and in order. The test ``out_strip_give_up`` (the same testbench with ``+test=give_up``) gives up a best-effort strip whose context is not eligible and whose earlier strip still has segments waiting, checks that a deadline context behind it streams, and redoes the strip once writes resume. It then gives up an eligible context's strip four times in mid-strip, checks each restart point against the requests it has seen, and redoes the strip, and it stops a context during a give-up. In every case each pixel must be written exactly once with its value, so a beat kept after the give-up, which the testbench sends with its pixels inverted, fails the test. The assertions sit with the state they check. Two inputs of ``asw_out_strip_issue``, ``i_buffer_free`` and ``i_ctx_pending``, and ``i_ctx_pending`` of ``asw_out_strip_address`` are read only by their assertions, so they go unused in synthesis.

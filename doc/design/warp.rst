@@ -92,6 +92,24 @@ While ``i_stop`` of the running context is high, nothing more is issued, and the
 
 Reset clears the control, the slot counters, the line state and every FIFO. While ``i_rst_n`` is low no valid or ready output of the unit is high. ``o_start_ready`` and ``o_tc_rsp_ready`` can be high from the second cycle after reset.
 
+Giving up a strip
+=================
+
+``i_give_up`` stops the walk at once, like a stop, unless the walk issues the strip's last beat or takes its preemption point in the same cycle, in which case that release stands. The beats already issued drain through the pipeline in order. While the scheduler's give-up is high the AXI engine completes the context's reads at the port heads as ``CPL_DISCARD``, so the vector cache marks those lines bad and the tile cache answers with whatever its failed fill left. None of these beats is kept, because the strip writer drops every beat of the strip while the give-up lasts. A give-up during the setup of a start ends the setup in the same way.
+
+The restart row segment comes from the strip writer, which is the only place that knows which bursts of the strip it has requested. The control holds ``o_give_up_valid`` with the context and strip index from the give-up until the release, and the writer answers as follows.
+
+=====================  =====  ==========================================================================
+Signal                 Dir    Meaning
+=====================  =====  ==========================================================================
+``o_give_up_valid``    out    the strip of ``o_give_up_ctx`` and ``o_give_up_strip`` is given up
+``i_restart_valid``    in     ``i_restart_point`` is final, 4 cycles after ``o_give_up_valid`` rose
+``i_restart_point``    in     row segments of the strip that the writer has requested
+``i_give_up_held``     in     the writer's input buffer still holds a beat of the context
+=====================  =====  ==========================================================================
+
+The unit is released ``SEG_SUSPENDED`` with ``i_restart_point`` as the resume point once ``i_restart_valid`` is high, no beat of the context is left between the walk and the pixel port (``o_ctx_busy`` low) and ``i_give_up_held`` is low. The writer requests a strip's segments in walk order from its first one, so the count is the index of the first segment that it has not requested. It can lie before the start point of the run, when closed segments of an earlier run of the strip were still waiting for their context's write eligibility, and the redo then walks them again. A stop during the drain wins, and the unit is released ``SEG_STOPPED`` at once. For example, a 150-pixel-wide strip of 16 rows resumed at segment 20 and given up after the writer has requested 23 of its segments is released with resume point 23, and the redo starts at column block 1, row 7.
+
 Verification
 ============
 
@@ -110,9 +128,15 @@ wild                       arbitrary coefficients (planes behind the eye, clampe
 suspend and resume         a best-effort strip preempted at random and resumed after a strip of another
                            context, with the context's homography register changed while it waits
 stop                       a stop with vector reads in flight, then a new job on the same context
+give-up                    best-effort strips given up at random points, in the setup, together with a
+                           preempt and at the strip's last beat, with the context's vector reads
+                           discarded meanwhile, each redone from the restart point after a strip of
+                           another context, and a stop during a give-up
 reset                      a reset in mid-strip, then a strip started in the first cycle after reset
 throughput                 a 640x64 job with 200-cycle vector latency and nothing else stalling
 =========================  =============================================================================
+
+In the give-up phase the testbench stands in for the strip writer. It answers with a restart point of up to two segments fewer than the strip has fully delivered, after a random delay, holds ``i_give_up_held`` for up to three cycles after a beat of the context, and checks the release and the redone pixels against the reference. The pixels that cross the port after the give-up are checked for position only.
 
 Backpressure means ready at 80% on the tile cache request, response and pixel ports and on the vector read port, tile cache latency of 2 to 40 cycles and vector latency of 20 to 250 cycles. The testbench also checks that no vector read leaves the field, that zero-field jobs read no vectors, that tile requests name the job's surface, and that the invalidate of a job's first strip comes before its first tile request. The seed is the plusarg ``+seed`` (1 unless given).
 
@@ -130,4 +154,5 @@ Limitations
 
 * A beat split into lane passes takes up to four cycles in the tag and data stages, so a homography that zooms out by more than about 2.6 runs at one to two pixels a clock.
 * The setup of a start (39 cycles) is not hidden behind the previous strip's issue. It costs about 0.2% on a 32-row strip of a full eye and about 13% on 8-row strips 128 pixels wide.
+* The AXI engine discards every read of the given-up context on the unit's ports, not only those of the given-up strip. Beats of another strip of the same context still draining (a strip released ``SEG_DONE`` before the give-up, or one whose release met the give-up in the same cycle) can then be filtered from zero vectors or a failed tile fill and are written as if correct. The specification does not cover this case, and no test shows it at the top level yet.
 * The tag stage compares, chooses a victim and writes the tag in one cycle, which is one of the longest paths of the unit. Timing has only been estimated by synthesis of the unit alone, not laid out.

@@ -566,6 +566,7 @@ module tb_asw_warp;
   bit                   give_up_taken;
   int                   give_ups_taken;
   int                   give_up_beats;
+  int                   give_up_stands;
   bit                   held_1;
   bit                   held_2;
 
@@ -890,10 +891,16 @@ module tb_asw_warp;
         stop[job.ctx] <= 1'b1;
         invalidate_expected[job.ctx] = 1'b1;
       end
+      // -2 raises the give-up at the strip's last beat, -3 together with a
+      // preempt as the walk reaches a preemption point
       if ((give_up_after >= 0 && cycle - started == longint'(give_up_after))
           || (give_up_after == -2 && !give_up && u_dut.u_walk.running_r
-          && u_dut.u_walk.strip_last)) begin
+          && u_dut.u_walk.strip_last)
+          || (give_up_after == -3 && !give_up && u_dut.u_walk.running_r
+          && u_dut.u_walk.issue && u_dut.u_walk.segment_last
+          && !u_dut.u_walk.strip_last)) begin
         give_up <= 1'b1;
+        if (give_up_after == -3) preempt <= 1'b1;
         given_up_ctx[job.ctx] = 1'b1;
         runs[runs.size()-1].unchecked = 1'b1;
       end
@@ -902,6 +909,7 @@ module tb_asw_warp;
     give_up <= 1'b0;
     given_up_ctx   = '0;
     strip_given_up = runs[runs.size()-1].given_up;
+    if (runs[runs.size()-1].unchecked && !strip_given_up) give_up_stands++;
     begin
       seg_release_t released;
       released  = release_queue.pop_front();
@@ -926,7 +934,7 @@ module tb_asw_warp;
                    run.segments
                    ));
             end
-            if (preempt_after < 0) fail("suspended without preempt");
+            if (preempt_after < 0 && give_up_after != -3) fail("suspended without preempt");
           end else if (status == SEG_STOPPED) begin
             runs[i].stopped = 1'b1;
             if (stop_after < 0) fail("stopped without stop");
@@ -1312,13 +1320,14 @@ module tb_asw_warp;
         int after;
         int preempt_after;
         preempt_after = -1;
-        case (attempt % 4)
+        case (attempt % 5)
           0: after = int'($urandom_range(400, 50));
           1: after = int'($urandom_range(12));
           2: begin
             after = int'($urandom_range(300, 60));
             preempt_after = after;
           end
+          3: after = attempt < 8 ? -3 : -1;
           default: after = attempt < 8 ? -2 : -1;
         endcase
         run_strip(best_effort, s, resume, point, preempt_after, -1, after);
@@ -1353,8 +1362,11 @@ module tb_asw_warp;
     drain();
     stop <= '0;
     @(posedge clk);
-    $display("give-ups: %0d strips given up, %0d released at their own point, %0d beats dropped",
-             given_up, boundaries, give_up_beats);
+    $display("give-ups: %0d strips given up, %0d suspended at their own point", given_up,
+             boundaries);
+    $display("give-ups: %0d releases standing at a give-up, %0d beats dropped", give_up_stands,
+             give_up_beats);
+    if (give_up_stands == 0) fail("no release met a give-up in the same cycle");
     if (given_up < 3) fail("too few strips given up");
     rd_latency_min = 20;
     rd_latency_max = 250;
@@ -1532,6 +1544,7 @@ module tb_asw_warp;
     give_up             = 1'b0;
     given_up_ctx        = '0;
     give_ups_taken      = 0;
+    give_up_stands      = 0;
     give_up_beats       = 0;
     checked_beats       = 0;
     checked_pixels      = 0;
