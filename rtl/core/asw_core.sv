@@ -184,12 +184,12 @@ module asw_core
   seg_complete_t                                        stream_complete;
   logic          [       NUM_CTX-1:0]                   stream_ctx_busy;
   logic                                                 warp_give_up;
-  logic                                                 give_up_valid;
-  ctx_t                                                 give_up_ctx;
-  seg_index_t                                           give_up_strip;
-  logic                                                 restart_valid;
-  seg_index_t                                           restart_point;
-  logic                                                 give_up_held;
+  logic                                                 out_give_up_valid;
+  ctx_t                                                 out_give_up_ctx;
+  seg_index_t                                           out_give_up_strip;
+  logic                                                 out_restart_valid;
+  seg_index_t                                           out_restart_point;
+  logic                                                 out_give_up_held;
   logic          [       NUM_CTX-1:0]                   out_ctx_stalled;
   logic                                                 stream_watchdog_event;
 
@@ -363,9 +363,9 @@ module asw_core
       .i_stream_grant  (stream_grant)
   );
 
-  // Warp pipeline. The scheduler's give-up is not wired yet, so the warp
-  // never gives a strip up, and the strip writer's stalled contexts reach no
-  // one.
+  // Warp pipeline. Its give-up stays low until the scheduler drives it, and
+  // the strip writer's stalled flags are meant for the warp unit's waiting
+  // flags there.
   logic unused_out_stalled;
 
   assign warp_give_up = 1'b0;
@@ -403,12 +403,12 @@ module asw_core
       .i_pix_ready          (pix_ready),
       .o_pix                (pix),
       .o_ctx_busy           (warp_ctx_busy),
-      .o_give_up_valid      (give_up_valid),
-      .o_give_up_ctx        (give_up_ctx),
-      .o_give_up_strip      (give_up_strip),
-      .i_restart_valid      (restart_valid),
-      .i_restart_point      (restart_point),
-      .i_give_up_held       (give_up_held)
+      .o_give_up_valid      (out_give_up_valid),
+      .o_give_up_ctx        (out_give_up_ctx),
+      .o_give_up_strip      (out_give_up_strip),
+      .i_restart_valid      (out_restart_valid),
+      .i_restart_point      (out_restart_point),
+      .i_give_up_held       (out_give_up_held)
   );
 
   // Tile cache
@@ -462,12 +462,12 @@ module asw_core
       .o_complete      (strip_complete),
       .o_ctx_pending   (out_ctx_pending),
       .o_ctx_stalled   (out_ctx_stalled),
-      .i_give_up_valid (give_up_valid),
-      .i_give_up_ctx   (give_up_ctx),
-      .i_give_up_strip (give_up_strip),
-      .o_restart_valid (restart_valid),
-      .o_restart_point (restart_point),
-      .o_give_up_held  (give_up_held)
+      .i_give_up_valid (out_give_up_valid),
+      .i_give_up_ctx   (out_give_up_ctx),
+      .i_give_up_strip (out_give_up_strip),
+      .o_restart_valid (out_restart_valid),
+      .o_restart_point (out_restart_point),
+      .o_give_up_held  (out_give_up_held)
   );
 
   // Warp beats and completions shared by the strip writer and the stream

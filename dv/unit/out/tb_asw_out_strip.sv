@@ -934,7 +934,7 @@ module tb_asw_out_strip;
   // still in the source arrive garbled, later ones are never issued, and the
   // give-up is held until the restart point is known and no beat of the strip
   // is left in the writer's input buffer. Returns the restart point.
-  task automatic give_up_run(int c, int k, int issued, output int point);
+  task automatic give_up_run(int c, int k, int issued, output int point, input bit boost = 1'b0);
     int seen;
     int start;
     seen = 0;
@@ -954,6 +954,11 @@ module tb_asw_out_strip;
     give_up_cut = 1'b0;
     give_up_valid = 1'b1;
     start = cycle;
+    // A deadline candidate boosts the context in the middle of the give-up
+    if (boost) begin
+      @(negedge clk);
+      hold_ineligible[c] = 1'b0;
+    end
     do
       @(negedge clk);
     while (!(restart_valid && !give_up_held && !strip_in_source(
@@ -1020,6 +1025,27 @@ module tb_asw_out_strip;
     check_job_done(4);
     check_job_done(6);
     deadline_class[4] = 1'b1;
+
+    // The same with the context boosted while it is given up, so the waiting
+    // segments of its first strip are written then, and none of the second
+    epoch[3]++;
+    set_job(3, 128, 16, 8);
+    deadline_class[3] = 1'b0;
+    for (int t = 0; t < strip_segments(3, 0); t++) add_segment(3, 0, t);
+    for (int t = 0; t < strip_segments(3, 1); t++) add_segment(3, 1, t);
+    start_cycle = cycle;
+    while (requests_seen[3] < 15 && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
+    hold_ineligible[3] = 1'b1;
+    repeat (300) @(negedge clk);
+    give_up_run(3, 1, $urandom_range(6), point, 1'b1);
+    if (point != 0) fail($sformatf("restart point %0d with nothing of the strip requested", point));
+    start_cycle = cycle;
+    while (next_strip[3] != 1 && cycle - start_cycle < 4000) @(negedge clk);
+    if (next_strip[3] != 1) fail("the boosted context's first strip did not complete");
+    for (int t = point; t < strip_segments(3, 1); t++) add_segment(3, 1, t);
+    wait_idle();
+    check_job_done(3);
+    deadline_class[3] = 1'b1;
 
     // Give-ups in mid-strip of an eligible best-effort context, with the
     // restart point after the segments already requested, then the redo
