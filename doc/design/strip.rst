@@ -33,10 +33,22 @@ A closed segment gets its burst address in three stages (``asw_out_strip_address
 
 The beat sender (``asw_out_strip_send``) reads a burst's words one a cycle into a three-entry queue while it has room, and releases the buffer with the last read. A FIFO of burst contexts, counted per context, keeps ``ctx_pending`` high until the last beat has left, because a discard completion can arrive before the beats of its burst. Completions reach the tracker one cycle after the write port.
 
-A context's ``o_ctx_stalled`` bit is high (one cycle late) while its list holds a segment and its write eligibility is low, so the scheduler can count the stall toward a give-up.
+A context's ``o_ctx_stalled`` bit is high, one cycle late, while its list holds a segment and its write eligibility is low and it is not stopped, so the scheduler can count the stall toward a give-up.
 
 Giving up a strip
 =================
+
+The warp and the writer meet on these ports, and the scheduler reads ``o_ctx_stalled``.
+
+=====================  =====  ==============================================================================
+Port                   Dir    Meaning
+=====================  =====  ==============================================================================
+``i_give_up_valid``    in     the strip ``i_give_up_strip`` of ``i_give_up_ctx`` is given up, until its release
+``o_restart_valid``    out    ``o_restart_point`` is final
+``o_restart_point``    out    row segments of the strip requested so far, the restart point
+``o_give_up_held``     out    the input buffer holds a beat of the given-up context
+``o_ctx_stalled``      out    per context, a closed segment waits for the context's write eligibility
+=====================  =====  ==============================================================================
 
 The warp names a given-up strip with ``i_give_up_valid``, ``i_give_up_ctx`` and ``i_give_up_strip`` until it releases the strip. While these are high the writer drops every beat of that strip as it leaves the input buffer, without a buffer and without touching the strip record, and abandons the strip's open segment. The context's other strips are not affected.
 
@@ -49,4 +61,4 @@ For example, a strip of 16 segments whose first 9 have been requested, with segm
 Verification
 ============
 
-``tb_asw_out_strip`` (``out_strip``) drives the pixel port from several contexts and answers the write port with latency, backpressure, discard and error completions, and checks every byte against its own expectation. Its model takes a beat as kept or dropped where the beat leaves the input buffer, which it reads from the fill side's handshake, and checks that the beat left the buffer unchanged and in order. The test ``out_strip_give_up`` (the same testbench with ``+test=give_up``) gives up a best-effort strip whose context is not eligible and whose earlier strip still has segments waiting, checks that a deadline context behind it streams, and redoes the strip once writes resume. It then gives up an eligible context's strip four times in mid-strip, checks each restart point against the requests it has seen, and redoes the strip, and it stops a context during a give-up. In every case each pixel must be written exactly once with its value, so a beat kept after the give-up, which the testbench sends with its pixels inverted, fails the test. The assertions sit with the state they check. Two inputs of ``asw_out_strip_issue``, ``i_buffer_free`` and ``i_ctx_pending``, and ``i_ctx_pending`` of ``asw_out_strip_address`` are read only by their assertions, so they go unused in synthesis.
+``tb_asw_out_strip`` (``out_strip``) drives the pixel port from several contexts and answers the write port with latency, backpressure, discard and error completions, and checks every byte against its own expectation. Its model takes a beat as kept or dropped where the beat leaves the input buffer, which it reads from the fill side's handshake, and checks that the beat left the buffer unchanged and in order. The test ``out_strip_give_up`` (the same testbench with ``+test=give_up``) gives up a best-effort strip whose context is not eligible and whose earlier strip still has segments waiting, checks that a deadline context behind it streams, and redoes the strip once writes resume. A second context is given up the same way and boosted in the middle of its give-up, so its first strip's waiting segments are written while none of the second strip's is. It then gives up an eligible context's strip four times in mid-strip, checks each restart point against the requests it has seen, and redoes the strip, and it stops a context during a give-up. In every case each pixel must be written exactly once with its value, so a beat kept after the give-up, which the testbench sends with its pixels inverted, fails the test. The assertions sit with the state they check. Two inputs of ``asw_out_strip_issue``, ``i_buffer_free`` and ``i_ctx_pending``, and ``i_ctx_pending`` of ``asw_out_strip_address`` are read only by their assertions, so they go unused in synthesis.

@@ -140,12 +140,13 @@ In the give-up phase the testbench stands in for the strip writer. It answers wi
 
 Backpressure means ready at 80% on the tile cache request, response and pixel ports and on the vector read port, tile cache latency of 2 to 40 cycles and vector latency of 20 to 250 cycles. The testbench also checks that no vector read leaves the field, that zero-field jobs read no vectors, that tile requests name the job's surface, and that the invalidate of a job's first strip comes before its first tile request. The seed is the plusarg ``+seed`` (1 unless given).
 
-====================================  ==================  ===================  ========================
+====================================  ==================  ===================  ==================================
 Result                                The simulator       Verilator            Measured by
-====================================  ==================  ===================  ========================
-pixels a clock, throughput phase      3.983               3.994                ``tb_asw_warp``, seed 1
-pixels checked against the reference  142,645             155,219              ``tb_asw_warp``, seed 1
-====================================  ==================  ===================  ========================
+====================================  ==================  ===================  ==================================
+pixels a clock, throughput phase      4.000               3.981                ``make test`` (``warp``), seed 1
+pixels checked against the reference  151,237             164,027              ``make test`` (``warp``), seed 1
+strips given up and redone            9                   9                    ``make test`` (``warp``), seed 1
+====================================  ==================  ===================  ==================================
 
 The target for the throughput phase is 4 pixels a clock. The two simulators draw different random sequences from the same seed, so their jobs and counts differ. The full-eye throughput target with 20% backpressure is measured at the top level and not here.
 
