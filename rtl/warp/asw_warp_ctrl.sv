@@ -407,10 +407,18 @@ module asw_warp_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run_end |-> state_r == ST_RUN);
 
   // A given-up strip restarts inside its strip, and nothing of it is issued meanwhile
+  // The strip's rows are known once the walk has started
+  logic walked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) walked_r <= 1'b0;
+    else if (state_r == ST_RUN) walked_r <= 1'b1;
+  end
+
   a_restart_inside_strip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_GIVE_UP && i_restart_valid |-> i_restart_point < seg_index_t'(rows_r)
-      * seg_index_t'(o_run.blocks));
+      state_r == ST_GIVE_UP && i_restart_valid && walked_r |-> i_restart_point
+      < seg_index_t'(rows_r) * seg_index_t'(o_run.blocks));
 
   a_quiet_while_given_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_GIVE_UP |-> !i_issue);
