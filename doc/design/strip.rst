@@ -46,7 +46,7 @@ Port                   Dir    Meaning
 ``i_give_up_valid``    in     the strip ``i_give_up_strip`` of ``i_give_up_ctx`` is given up, until its release
 ``o_restart_valid``    out    ``o_restart_point`` is final
 ``o_restart_point``    out    row segments of the strip requested so far, the restart point
-``o_give_up_held``     out    the input buffer holds a beat of the given-up context
+``o_input_held``       out    per context, the input buffer may hold a beat of the context
 ``o_ctx_stalled``      out    per context, a closed segment waits for the context's write eligibility
 =====================  =====  ==============================================================================
 
@@ -54,7 +54,7 @@ The warp names a given-up strip with ``i_give_up_valid``, ``i_give_up_ctx`` and 
 
 In the first cycle of the give-up the closed segments of the strip that have not been requested are dropped as well. They are always the last entries of the context's list, because the strip's beats arrive after those of its earlier strips, so we cut them off in one cycle. The new tail is the listed entry whose successor is the first of them, their buffers return to the pool, and the tracker takes their count off the strip record. The context takes no pick in that cycle. A segment of the strip that is still in the three address stages is dropped as it comes out of them instead of being listed.
 
-For each context we count the segments of its current strip that have been requested, and a strip's segments are requested in walk order from its first one. The count taken in the first cycle of the give-up is therefore the first row segment that the writer has not requested, which the specification makes the restart point. It goes back on ``o_restart_point`` with ``o_restart_valid``, which rises 4 cycles after the give-up so that no segment closed before it is still in the address stages. ``o_give_up_held`` is high while the input buffer holds a beat of the context, and the warp releases the strip only once it is low. The count restarts at the first request of another strip, and it is forgotten after a strip's last segment is requested and while the context is stopped.
+For each context we count the segments of its current strip that have been requested, and a strip's segments are requested in walk order from its first one. The count taken in the first cycle of the give-up is therefore the first row segment that the writer has not requested, which the specification makes the restart point. It goes back on ``o_restart_point`` with ``o_restart_valid``, which rises 4 cycles after the give-up so that no segment closed before it is still in the address stages. ``o_input_held`` is registered from the beats in the input buffer and those taken at the port, so it is high whenever the buffer holds a beat of the context, and the warp releases the strip only once the context's bit is low. The count follows the request register, one cycle after the pick, and it is read in the second cycle of the give-up, because the pick in the cycle before the give-up is counted only then. The count restarts at the first request of another strip, and it is forgotten after a strip's last segment is requested and while the context is stopped.
 
 For example, a strip of 16 segments whose first 9 have been requested, with segments 9 to 11 listed and segment 12 half filled, is given up. Segments 9 to 11 return their buffers and leave the record's count, segment 12 is abandoned, the beats still arriving are dropped, and the restart point is 9. Segments 0 to 8 complete as usual, and the strip completes once the redo has delivered segments 9 to 15 and their bursts have completed.
 

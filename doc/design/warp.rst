@@ -105,10 +105,10 @@ Signal                 Dir    Meaning
 ``o_give_up_valid``    out    the strip of ``o_give_up_ctx`` and ``o_give_up_strip`` is given up
 ``i_restart_valid``    in     ``i_restart_point`` is final, 4 cycles after ``o_give_up_valid`` rose
 ``i_restart_point``    in     row segments of the strip that the writer has requested
-``i_give_up_held``     in     the writer's input buffer still holds a beat of the context
+``i_input_held``       in     per context, the writer's input buffer may hold a beat of the context
 =====================  =====  ==========================================================================
 
-The unit is released ``SEG_SUSPENDED`` with ``i_restart_point`` as the resume point once ``i_restart_valid`` is high, no beat of the context is left between the walk and the pixel port (``o_ctx_busy`` low) and ``i_give_up_held`` is low. The writer requests a strip's segments in walk order from its first one, so the count is the index of the first segment that it has not requested. It can lie before the start point of the run, when closed segments of an earlier run of the strip were still waiting for their context's write eligibility, and the redo then walks them again. A stop during the drain wins, and the unit is released ``SEG_STOPPED`` at once. For example, a 150-pixel-wide strip of 16 rows resumed at segment 20 and given up after the writer has requested 23 of its segments is released with resume point 23, and the redo starts at column block 1, row 7.
+The unit is released ``SEG_SUSPENDED`` with ``i_restart_point`` as the resume point once ``i_restart_valid`` is high, no beat of the context is left between the walk and the pixel port (``o_ctx_busy`` low) and the context's bit of ``i_input_held`` is low. The writer requests a strip's segments in walk order from its first one, so the count is the index of the first segment that it has not requested. It can lie before the start point of the run, when closed segments of an earlier run of the strip were still waiting for their context's write eligibility, and the redo then walks them again. A stop during the drain wins, and the unit is released ``SEG_STOPPED`` at once. For example, a 150-pixel-wide strip of 16 rows resumed at segment 20 and given up after the writer has requested 23 of its segments is released with resume point 23, and the redo starts at column block 1, row 7.
 
 Verification
 ============
@@ -136,7 +136,7 @@ reset                      a reset in mid-strip, then a strip started in the fir
 throughput                 a 640x64 job with 200-cycle vector latency and nothing else stalling
 =========================  =============================================================================
 
-In the give-up phase the testbench stands in for the strip writer. It answers with a restart point of up to two segments fewer than the strip has fully delivered, after a random delay, holds ``i_give_up_held`` for up to three cycles after a beat of the context, and checks the release and the redone pixels against the reference. The pixels that cross the port after the give-up are checked for position only.
+In the give-up phase the testbench stands in for the strip writer. It answers with a restart point of up to two segments fewer than the strip has fully delivered, after a random delay, holds the context's bit of ``i_input_held`` for up to three cycles after a beat of the context, and checks the release and the redone pixels against the reference. The pixels that cross the port after the give-up are checked for position only.
 
 Backpressure means ready at 80% on the tile cache request, response and pixel ports and on the vector read port, tile cache latency of 2 to 40 cycles and vector latency of 20 to 250 cycles. The testbench also checks that no vector read leaves the field, that zero-field jobs read no vectors, that tile requests name the job's surface, and that the invalidate of a job's first strip comes before its first tile request. The seed is the plusarg ``+seed`` (1 unless given).
 

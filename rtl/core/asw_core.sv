@@ -194,7 +194,7 @@ module asw_core
   seg_index_t                                           out_give_up_strip;
   logic                                                 out_restart_valid;
   seg_index_t                                           out_restart_point;
-  logic                                                 out_give_up_held;
+  logic          [       NUM_CTX-1:0]                   out_input_held;
   logic          [       NUM_CTX-1:0]                   out_ctx_stalled;
   logic                                                 stream_watchdog_event;
 
@@ -424,7 +424,7 @@ module asw_core
       .o_give_up_strip      (out_give_up_strip),
       .i_restart_valid      (out_restart_valid),
       .i_restart_point      (out_restart_point),
-      .i_give_up_held       (out_give_up_held)
+      .i_input_held         (out_input_held)
   );
 
   // Tile cache
@@ -483,7 +483,7 @@ module asw_core
       .i_give_up_strip (out_give_up_strip),
       .o_restart_valid (out_restart_valid),
       .o_restart_point (out_restart_point),
-      .o_give_up_held  (out_give_up_held)
+      .o_input_held    (out_input_held)
   );
 
   // Warp beats and completions shared by the strip writer and the stream

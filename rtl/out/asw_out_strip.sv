@@ -41,7 +41,7 @@ module asw_out_strip
     input  seg_index_t                  i_give_up_strip,
     output logic                        o_restart_valid,
     output seg_index_t                  o_restart_point,
-    output logic                        o_give_up_held
+    output logic          [NUM_CTX-1:0] o_input_held
 );
 
   localparam int NUM_SLOTS = MAX_WRITES;
@@ -247,9 +247,20 @@ module asw_out_strip
   assign o_ctx_pending = ctx_pending_r & {NUM_CTX{i_rst_n}};
   assign o_ctx_stalled = ctx_stalled & {NUM_CTX{i_rst_n}};
 
-  // The warp releases a given-up strip once none of its beats is left here
+  // The warp releases a given-up strip once none of its beats is left here.
+  // Like the pending bits, the register covers the beats taken in its cycle.
+  logic [NUM_CTX-1:0] input_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      input_held_r <= '0;
+    end else begin
+      input_held_r <= input_held | port_arrival;
+    end
+  end
+
   assign o_restart_valid = restart_valid && i_rst_n;
-  assign o_give_up_held = i_give_up_valid && input_held[i_give_up_ctx] && i_rst_n;
+  assign o_input_held = input_held_r & {NUM_CTX{i_rst_n}};
 
 `ifndef SYNTHESIS
   // Pending contexts against the state they are derived from

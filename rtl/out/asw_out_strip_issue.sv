@@ -302,7 +302,11 @@ module asw_out_strip_issue
 
   // Segments requested of each context's current strip. Those of a strip are
   // requested in walk order from its first, so their count is the restart
-  // point of a given-up strip.
+  // point of a given-up strip. The count follows the request register a cycle
+  // after the pick, to keep the compare off the arbiter's path, and is read a
+  // cycle after the give-up, once a pick just before it has been counted.
+  logic                           loaded_r;
+  logic                           cut_r;
   logic       [      NUM_CTX-1:0] requested_valid_r;
   seg_index_t                     requested_strip_r [NUM_CTX];
   seg_index_t                     requested_count_r [NUM_CTX];
@@ -314,30 +318,34 @@ module asw_out_strip_issue
       requested_valid_r <= '0;
       give_up_seen_r    <= 1'b0;
       settle_r          <= '0;
+      loaded_r          <= 1'b0;
+      cut_r             <= 1'b0;
     end else begin
       give_up_seen_r <= i_give_up_valid;
       settle_r       <= {settle_r[SETTLE_CYCLES-2:0], i_give_up_valid};
+      loaded_r       <= load;
+      cut_r          <= cut;
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (load && pick_ctx == CTX_W'(ctx)) begin
-          requested_valid_r[ctx] <= !segment_strip_last_r[pick_buffer];
-        end else if (i_stop[ctx]) begin
+        if (i_stop[ctx]) begin
           requested_valid_r[ctx] <= 1'b0;
+        end else if (loaded_r && request_r.ctx == CTX_W'(ctx)) begin
+          requested_valid_r[ctx] <= !segment_strip_last_r[request_buffer_r];
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (load) begin
-      requested_strip_r[pick_ctx] <= segment_strip_r[pick_buffer];
-      if (requested_valid_r[pick_ctx]
-          && requested_strip_r[pick_ctx] == segment_strip_r[pick_buffer]) begin
-        requested_count_r[pick_ctx] <= requested_count_r[pick_ctx] + 1'b1;
+    if (loaded_r) begin
+      requested_strip_r[request_r.ctx] <= segment_strip_r[request_buffer_r];
+      if (requested_valid_r[request_r.ctx]
+          && requested_strip_r[request_r.ctx] == segment_strip_r[request_buffer_r]) begin
+        requested_count_r[request_r.ctx] <= requested_count_r[request_r.ctx] + 1'b1;
       end else begin
-        requested_count_r[pick_ctx] <= seg_index_t'(1);
+        requested_count_r[request_r.ctx] <= seg_index_t'(1);
       end
     end
-    if (cut) begin
+    if (cut_r) begin
       restart_point_r <= (requested_valid_r[i_give_up_ctx]
           && requested_strip_r[i_give_up_ctx] == i_give_up_strip) ?
           requested_count_r[i_give_up_ctx] : '0;

@@ -51,7 +51,7 @@ module asw_warp
     output seg_index_t                   o_give_up_strip,
     input  logic                         i_restart_valid,
     input  seg_index_t                   i_restart_point,
-    input  logic                         i_give_up_held
+    input  logic         [  NUM_CTX-1:0] i_input_held
 );
 
   // Control
@@ -112,7 +112,7 @@ module asw_warp
       .o_give_up_strip   (o_give_up_strip),
       .i_restart_valid   (i_restart_valid),
       .i_restart_point   (i_restart_point),
-      .i_give_up_held    (i_give_up_held)
+      .i_input_held      (i_input_held)
   );
 
   assign o_tc_invalidate_valid = invalidate_valid;

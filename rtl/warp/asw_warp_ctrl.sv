@@ -47,7 +47,7 @@ module asw_warp_ctrl
     output seg_index_t                        o_give_up_strip,
     input  logic                              i_restart_valid,
     input  seg_index_t                        i_restart_point,
-    input  logic                              i_give_up_held
+    input  logic         [       NUM_CTX-1:0] i_input_held
 );
 
   localparam int INFLIGHT_W = 12;
@@ -121,7 +121,7 @@ module asw_warp_ctrl
   assign stop_now      = i_stop[ctx_r];
 
   // The strip writer may still hold beats of the context in its input buffer
-  assign give_up_done  = i_restart_valid && !ctx_busy_r[ctx_r] && !i_give_up_held;
+  assign give_up_done  = i_restart_valid && !ctx_busy_r[ctx_r] && !i_input_held[ctx_r];
 
   // Homography snapshot per context
   asw_ram_1p #(

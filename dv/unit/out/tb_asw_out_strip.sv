@@ -75,7 +75,7 @@ module tb_asw_out_strip;
   seg_index_t                  give_up_strip;
   logic                        restart_valid;
   seg_index_t                  restart_point;
-  logic                        give_up_held;
+  logic          [NUM_CTX-1:0] input_held_flags;
 
   always #5 clk = ~clk;
 
@@ -106,7 +106,7 @@ module tb_asw_out_strip;
       .i_give_up_strip (give_up_strip),
       .o_restart_valid (restart_valid),
       .o_restart_point (restart_point),
-      .o_give_up_held  (give_up_held)
+      .o_input_held    (input_held_flags)
   );
 
   // Jobs
@@ -961,7 +961,7 @@ module tb_asw_out_strip;
     end
     do
       @(negedge clk);
-    while (!(restart_valid && !give_up_held && !strip_in_source(
+    while (!(restart_valid && !input_held_flags[c] && !strip_in_source(
         c, k
     )) && cycle - start < PHASE_CYCLES);
     if (cycle - start >= PHASE_CYCLES) fail("give-up did not settle");

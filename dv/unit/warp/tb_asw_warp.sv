@@ -80,7 +80,7 @@ module tb_asw_warp;
   seg_index_t                   give_up_strip;
   logic                         restart_valid;
   seg_index_t                   restart_point;
-  logic                         give_up_held;
+  logic         [  NUM_CTX-1:0] input_held;
 
   asw_warp u_dut (
       .i_clk                (clk),
@@ -119,7 +119,7 @@ module tb_asw_warp;
       .o_give_up_strip      (give_up_strip),
       .i_restart_valid      (restart_valid),
       .i_restart_point      (restart_point),
-      .i_give_up_held       (give_up_held)
+      .i_input_held         (input_held)
   );
 
   // Traffic settings, changed between phases
@@ -574,7 +574,7 @@ module tb_asw_warp;
     forever begin
       @(posedge clk);
       held_2 = held_1;
-      held_1 = give_up_held;
+      held_1 = input_held[give_up_ctx];
       if (!rst_n) begin
         given_up_ctx  = '0;
         give_up_taken = 1'b0;
@@ -608,7 +608,9 @@ module tb_asw_warp;
   always @(negedge clk) begin
     restart_valid <= give_up_taken && cycle - give_up_cycle >= longint'(restart_delay);
     restart_point <= seg_index_t'(restart_expected);
-    give_up_held  <= give_up_taken && cycle - crossed_cycle < longint'(hold_tail);
+    input_held    <= '0;
+    if (give_up_taken && cycle - crossed_cycle < longint'(hold_tail))
+      input_held[give_up_ctx] <= 1'b1;
   end
 
   // Pixel port backpressure
