@@ -131,7 +131,9 @@ stop                       a stop with vector reads in flight, then a new job on
 give-up                    best-effort strips given up at random points, in the setup, together with a
                            preempt and at the strip's last beat, with the context's vector reads
                            discarded meanwhile, each redone from the restart point after a strip of
-                           another context, and a stop during a give-up
+                           another context, and a stop during a give-up. With ``+test=give_up_drain``
+                           (``warp_give_up_drain``) it also gives up a strip while the context's
+                           previous strip still waits for vector reads, and checks that strip's pixels
 reset                      a reset in mid-strip, then a strip started in the first cycle after reset
 throughput                 a 640x64 job with 200-cycle vector latency and nothing else stalling
 =========================  =============================================================================
@@ -155,5 +157,5 @@ Limitations
 
 * A beat split into lane passes takes up to four cycles in the tag and data stages, so a homography that zooms out by more than about 2.6 runs at one to two pixels a clock.
 * The setup of a start (39 cycles) is not hidden behind the previous strip's issue. It costs about 0.2% on a 32-row strip of a full eye and about 13% on 8-row strips 128 pixels wide.
-* The AXI engine discards every read of the given-up context on the unit's ports, not only those of the given-up strip. Beats of another strip of the same context still draining (a strip released ``SEG_DONE`` before the give-up, or one whose release met the give-up in the same cycle) can then be filtered from zero vectors or a failed tile fill and are written as if correct. The specification does not cover this case, and no test shows it at the top level yet.
+* The AXI engine discards every read of the given-up context on the unit's ports, not only those of the given-up strip. Beats of another strip of the same context still draining (a strip released ``SEG_DONE`` before the give-up, or one whose release met the give-up in the same cycle) can then be filtered from zero vectors or a failed tile fill and are written as if correct. The specification does not cover this case. The unit test ``warp_give_up_drain`` shows it and is listed as a known issue, and no top-level test covers it yet.
 * The tag stage compares, chooses a victim and writes the tag in one cycle, which is one of the longest paths of the unit. Timing has only been estimated by synthesis of the unit alone, not laid out.

@@ -287,6 +287,13 @@ module tb_asw_warp;
     return result;
   endfunction
 
+  // With +test=give_up_drain the pixels of a strip whose release met a
+  // give-up are checked too, although the context's vector reads were
+  // discarded while the give-up was high
+  bit check_drain;
+
+  initial check_drain = $test$plusargs("test=give_up_drain");
+
   // Runs in start order, each checked against the walk order
   typedef struct {
     job_view_t job;
@@ -377,7 +384,7 @@ module tb_asw_warp;
                  seg_last,
                  strip_last
                  ));
-          end else if (!run.stopped && !run.unchecked) begin
+          end else if (!run.stopped && (!run.unchecked || (check_drain && !run.given_up))) begin
             for (int l = 0; l < LANES; l++) begin
               if (lanes[l]) begin
                 texel_t expected;
@@ -1351,6 +1358,27 @@ module tb_asw_warp;
       if (strip_status != SEG_DONE) fail("best-effort strip did not finish");
     end
     drain();
+
+    // With +test=give_up_drain: a strip released done with its vector reads
+    // still queued, then the context's next strip given up at once. The AXI
+    // engine discards every read of the context while the give-up is high, so
+    // the first strip's pixels are filtered from zero vectors and kept.
+    if (check_drain) begin
+      rotation_coeff(64, 32, 5.0, 10.0, coeff);
+      best_effort = make_job(6, 64, 32, 8, 0, 1'b0, coeff, 512);
+      present_job(best_effort);
+      @(posedge clk);
+      rd_latency_min = 240;
+      rd_latency_max = 250;
+      run_strip(best_effort, 0, 1'b0, 0, -1, -1);
+      if (strip_status != SEG_DONE) fail("first strip not done");
+      run_strip(best_effort, 1, 1'b0, 0, -1, -1, 45);
+      if (strip_status == SEG_SUSPENDED) begin
+        drain();
+        run_strip(best_effort, 1, 1'b1, strip_point, -1, -1);
+      end
+      drain();
+    end
 
     // A stop while the strip is given up wins
     rotation_coeff(200, 32, 5.0, 10.0, coeff);
