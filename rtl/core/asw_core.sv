@@ -188,6 +188,14 @@ module asw_core
   logic                                                 stream_complete_valid;
   seg_complete_t                                        stream_complete;
   logic          [       NUM_CTX-1:0]                   stream_ctx_busy;
+  logic                                                 warp_give_up;
+  logic                                                 out_give_up_valid;
+  ctx_t                                                 out_give_up_ctx;
+  seg_index_t                                           out_give_up_strip;
+  logic                                                 out_restart_valid;
+  seg_index_t                                           out_restart_point;
+  logic          [       NUM_CTX-1:0]                   out_input_held;
+  logic          [       NUM_CTX-1:0]                   out_ctx_stalled;
   logic                                                 stream_watchdog_event;
 
   // Registers and command processor
@@ -371,7 +379,14 @@ module asw_core
       .i_stream_grant  (stream_grant)
   );
 
-  // Warp pipeline
+  // Warp pipeline. Its give-up stays low until the scheduler drives it, and
+  // the strip writer's stalled flags are meant for the warp unit's waiting
+  // flags there.
+  logic unused_out_stalled;
+
+  assign warp_give_up = 1'b0;
+  assign unused_out_stalled = ^out_ctx_stalled;
+
   asw_warp u_warp (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -379,6 +394,7 @@ module asw_core
       .o_start_ready        (start_ready[UNIT_WARP]),
       .i_start              (start[UNIT_WARP]),
       .i_preempt            (preempt[UNIT_WARP]),
+      .i_give_up            (warp_give_up),
       .o_release_valid      (release_valid[UNIT_WARP]),
       .o_release            (release_info[UNIT_WARP]),
       .i_warp_job           (warp_job),
@@ -402,7 +418,13 @@ module asw_core
       .o_pix_valid          (pix_valid),
       .i_pix_ready          (pix_ready),
       .o_pix                (pix),
-      .o_ctx_busy           (warp_ctx_busy)
+      .o_ctx_busy           (warp_ctx_busy),
+      .o_give_up_valid      (out_give_up_valid),
+      .o_give_up_ctx        (out_give_up_ctx),
+      .o_give_up_strip      (out_give_up_strip),
+      .i_restart_valid      (out_restart_valid),
+      .i_restart_point      (out_restart_point),
+      .i_input_held         (out_input_held)
   );
 
   // Tile cache
@@ -454,7 +476,14 @@ module asw_core
       .i_wr_cpl        (wr_cpl[WS_OUTPUT]),
       .o_complete_valid(strip_complete_valid),
       .o_complete      (strip_complete),
-      .o_ctx_pending   (out_ctx_pending)
+      .o_ctx_pending   (out_ctx_pending),
+      .o_ctx_stalled   (out_ctx_stalled),
+      .i_give_up_valid (out_give_up_valid),
+      .i_give_up_ctx   (out_give_up_ctx),
+      .i_give_up_strip (out_give_up_strip),
+      .o_restart_valid (out_restart_valid),
+      .o_restart_point (out_restart_point),
+      .o_input_held    (out_input_held)
   );
 
   // Warp beats and completions shared by the strip writer and the stream
