@@ -213,18 +213,27 @@ module asw_flow_segment
   assign record_pop  = record_ready != '0;
   assign record_head = record_r[pop_index];
 
-  always_ff @(posedge i_clk) begin
-    logic                      shift;
+  // Entry r takes the pushed record, or its successor's when an older entry pops
+  logic [RECORD_DEPTH-1:0] record_fill;
+  logic [RECORD_DEPTH-1:0] record_shift;
+
+  always_comb begin
     logic [RECORD_COUNT_W-1:0] push_slot;
     push_slot = record_count - RECORD_COUNT_W'(record_pop);
+    for (int r = 0; r < RECORD_DEPTH; r++) begin
+      record_fill[r]  = record_push && RECORD_COUNT_W'(r) == push_slot;
+      record_shift[r] = record_pop && RECORD_INDEX_W'(r) >= pop_index;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       record_valid_r <= '0;
     end else begin
       for (int r = 0; r < RECORD_DEPTH; r++) begin
-        shift = record_pop && RECORD_INDEX_W'(r) >= pop_index;
-        if (record_push && RECORD_COUNT_W'(r) == push_slot) begin
+        if (record_fill[r]) begin
           record_valid_r[r] <= 1'b1;
-        end else if (shift) begin
+        end else if (record_shift[r]) begin
           record_valid_r[r] <= (r < RECORD_DEPTH - 1) ? record_valid_r[(r+1)%RECORD_DEPTH] : 1'b0;
         end
       end
@@ -232,14 +241,10 @@ module asw_flow_segment
   end
 
   always_ff @(posedge i_clk) begin
-    logic                      shift;
-    logic [RECORD_COUNT_W-1:0] push_slot;
-    push_slot = record_count - RECORD_COUNT_W'(record_pop);
     for (int r = 0; r < RECORD_DEPTH; r++) begin
-      shift = record_pop && RECORD_INDEX_W'(r) >= pop_index;
-      if (record_push && RECORD_COUNT_W'(r) == push_slot) begin
+      if (record_fill[r]) begin
         record_r[r] <= record_in;
-      end else if (shift && r < RECORD_DEPTH - 1) begin
+      end else if (record_shift[r] && r < RECORD_DEPTH - 1) begin
         record_r[r] <= record_r[(r+1)%RECORD_DEPTH];
       end
     end
