@@ -126,6 +126,8 @@ module asw_core
   logic          [       NUM_CTX-1:0]                   unit_busy;
   logic          [       NUM_CTX-1:0]                   flow_ctx_busy;
   logic          [       NUM_CTX-1:0]                   flow_ctx_held;
+  logic          [       NUM_CTX-1:0]                   flow_ctx_stalled;
+  logic                                                 flow_give_up;
   logic          [       NUM_CTX-1:0]                   scat_ctx_pending;
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] ctx_draining;
   logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
@@ -320,6 +322,13 @@ module asw_core
   assign ctx_draining[UNIT_WARP] = warp_ctx_busy | out_ctx_pending | stream_ctx_busy |
       unit_pending[UNIT_WARP];
 
+  // The scheduler's give-up of the flow unit and the unit's stall flags are not
+  // wired yet, so the flow unit is never given up in this build
+  logic unused_flow_stalled;
+
+  assign flow_give_up = 1'b0;
+  assign unused_flow_stalled = ^flow_ctx_stalled;
+
   // Segment scheduler, with the stream grants per channel
   logic [STREAM_CHANNELS-1:0] stream_grant;
 
@@ -458,6 +467,7 @@ module asw_core
       .o_start_ready     (start_ready[UNIT_FLOW:UNIT_PYR]),
       .i_start           (start[UNIT_FLOW:UNIT_PYR]),
       .i_preempt         (preempt[UNIT_FLOW:UNIT_PYR]),
+      .i_flow_give_up    (flow_give_up),
       .o_release_valid   (release_valid[UNIT_FLOW:UNIT_PYR]),
       .o_release         (release_info[UNIT_FLOW:UNIT_PYR]),
       .o_complete_valid  (complete_valid[UNIT_FLOW:UNIT_PYR]),
@@ -469,6 +479,7 @@ module asw_core
       .i_flow_wr_eligible(flow_eligible),
       .o_flow_ctx_busy   (flow_ctx_busy),
       .o_flow_ctx_held   (flow_ctx_held),
+      .o_flow_ctx_stalled(flow_ctx_stalled),
       .o_rd_req_valid    (rd_req_valid[RS_FLOW_FIELD:RS_PYRAMID]),
       .i_rd_req_ready    (rd_req_ready[RS_FLOW_FIELD:RS_PYRAMID]),
       .o_rd_req          (rd_req[RS_FLOW_FIELD:RS_PYRAMID]),

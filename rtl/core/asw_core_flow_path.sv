@@ -18,6 +18,7 @@ module asw_core_flow_path
     output logic          [FLOW_INDEX:PYRAMID_INDEX] o_start_ready,
     input  seg_start_t    [FLOW_INDEX:PYRAMID_INDEX] i_start,
     input  logic          [FLOW_INDEX:PYRAMID_INDEX] i_preempt,
+    input  logic                                     i_flow_give_up,
     output logic          [FLOW_INDEX:PYRAMID_INDEX] o_release_valid,
     output seg_release_t  [FLOW_INDEX:PYRAMID_INDEX] o_release,
     output logic          [FLOW_INDEX:PYRAMID_INDEX] o_complete_valid,
@@ -31,6 +32,7 @@ module asw_core_flow_path
     input  logic         [NUM_CTX-1:0] i_flow_wr_eligible,
     output logic         [NUM_CTX-1:0] o_flow_ctx_busy,
     output logic         [NUM_CTX-1:0] o_flow_ctx_held,
+    output logic         [NUM_CTX-1:0] o_flow_ctx_stalled,
 
     // Read streams 4 to 7
     output logic     [RS_FLOW_FIELD:RS_PYRAMID] o_rd_req_valid,
@@ -108,13 +110,14 @@ module asw_core_flow_path
 
   // Gradient unit and flow solver
   if (FLOW) begin : g_flow
-    logic                       grad_cmd_valid;
-    logic                       grad_cmd_ready;
-    asw_flow_pkg::grad_cmd_t    grad_cmd;
-    logic                       grad_result_valid;
-    logic                       grad_result_ready;
-    asw_flow_pkg::grad_result_t grad_result;
-    logic                       grad_idle;
+    logic                                     grad_cmd_valid;
+    logic                                     grad_cmd_ready;
+    asw_flow_pkg::grad_cmd_t                  grad_cmd;
+    logic                                     grad_result_valid;
+    logic                                     grad_result_ready;
+    asw_flow_pkg::grad_result_t               grad_result;
+    logic                                     grad_idle;
+    logic                       [NUM_CTX-1:0] grad_stop;
 
     asw_flow u_flow (
         .i_clk              (i_clk),
@@ -123,6 +126,7 @@ module asw_core_flow_path
         .o_start_ready      (o_start_ready[FLOW_INDEX]),
         .i_start            (i_start[FLOW_INDEX]),
         .i_preempt          (i_preempt[FLOW_INDEX]),
+        .i_give_up          (i_flow_give_up),
         .o_release_valid    (o_release_valid[FLOW_INDEX]),
         .o_release          (o_release[FLOW_INDEX]),
         .o_complete_valid   (o_complete_valid[FLOW_INDEX]),
@@ -152,7 +156,9 @@ module asw_core_flow_path
         .i_wr_cpl           (i_wr_cpl[WS_FLOW]),
         .i_wr_eligible      (i_flow_wr_eligible),
         .o_ctx_busy         (o_flow_ctx_busy),
-        .o_ctx_held         (o_flow_ctx_held)
+        .o_ctx_held         (o_flow_ctx_held),
+        .o_ctx_stalled      (o_flow_ctx_stalled),
+        .o_grad_stop        (grad_stop)
     );
 
     asw_grad u_grad (
@@ -164,7 +170,7 @@ module asw_core_flow_path
         .o_result_valid      (grad_result_valid),
         .i_result_ready      (grad_result_ready),
         .o_result            (grad_result),
-        .i_stop              (i_stop),
+        .i_stop              (grad_stop),
         .o_idle              (grad_idle),
         .o_irow_rd_req_valid (o_rd_req_valid[RS_FLOW_I]),
         .i_irow_rd_req_ready (i_rd_req_ready[RS_FLOW_I]),
@@ -191,6 +197,7 @@ module asw_core_flow_path
     assign o_wr_beat[WS_FLOW] = '0;
     assign o_flow_ctx_busy = '0;
     assign o_flow_ctx_held = '0;
+    assign o_flow_ctx_stalled = '0;
 
     logic unused_flow;
     assign unused_flow = ^{i_clk,
@@ -202,6 +209,7 @@ module asw_core_flow_path
                            i_start_valid[FLOW_INDEX],
                            i_start[FLOW_INDEX],
                            i_preempt[FLOW_INDEX],
+                           i_flow_give_up,
                            i_rd_req_ready[RS_FLOW_FIELD:RS_FLOW_I],
                            i_rd_cpl_valid[RS_FLOW_FIELD:RS_FLOW_I],
                            i_rd_cpl[RS_FLOW_FIELD:RS_FLOW_I],

@@ -3,7 +3,8 @@
 // level, else upsampled from the coarser field), then sweep the row three
 // times, issuing a block only once its previous result is back. The last
 // sweep's vectors are written out. Segment control, save and restore sit in
-// asw_flow_segment.
+// asw_flow_segment. A given-up row is dropped on the gradient unit through its
+// stop inputs, so o_grad_stop stands in for i_stop there.
 module asw_flow
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -18,6 +19,7 @@ module asw_flow
     output logic          o_start_ready,
     input  seg_start_t    i_start,
     input  logic          i_preempt,
+    input  logic          i_give_up,
     output logic          o_release_valid,
     output seg_release_t  o_release,
     output logic          o_complete_valid,
@@ -56,7 +58,9 @@ module asw_flow
     input  logic     [NUM_CTX-1:0] i_wr_eligible,
 
     output logic [NUM_CTX-1:0] o_ctx_busy,
-    output logic [NUM_CTX-1:0] o_ctx_held
+    output logic [NUM_CTX-1:0] o_ctx_held,
+    output logic [NUM_CTX-1:0] o_ctx_stalled,
+    output logic [NUM_CTX-1:0] o_grad_stop
 );
 
   localparam int SWEEPS = 3;
@@ -85,6 +89,8 @@ module asw_flow
   logic                             sweep;
   logic                             stop_drain;
   logic                             drain_done;
+  logic                             giving_up;
+  logic                             write_wait;
   logic                             segment_busy;
   logic                             sweep_done;
   logic                             pipeline_empty;
@@ -345,6 +351,7 @@ module asw_flow
       .i_row_b_addr   (coarse_b_addr),
       .i_coarse_words (coarse_blocks),
       .i_fine_words   (row_blocks),
+      .i_cancel       (stop_drain),
       .i_restore      (field_restore),
       .i_restore_addr (restore_addr),
       .o_restore_valid(restore_valid),
@@ -372,6 +379,7 @@ module asw_flow
   logic                                  write_idle;
   logic [NUM_CTX-1:0]                    write_pending;
   logic [NUM_CTX-1:0]                    write_busy;
+  logic [NUM_CTX-1:0]                    lane_stalled;
 
   asw_flow_write #(
       .BEAT_DEPTH(BEAT_DEPTH)
@@ -409,7 +417,8 @@ module asw_flow
       .o_idle         (write_idle),
       .o_ctx_pending  (write_pending),
       .o_ctx_busy     (write_busy),
-      .o_ctx_held     (o_ctx_held)
+      .o_ctx_held     (o_ctx_held),
+      .o_ctx_stalled  (lane_stalled)
   );
 
   // Segment control, save and restore
@@ -429,9 +438,11 @@ module asw_flow
       .o_release        (o_release),
       .o_complete_valid (o_complete_valid),
       .o_complete       (o_complete),
+      .i_give_up        (i_give_up),
       .i_flow_job       (i_flow_job),
       .i_ctx_cfg        (i_ctx_cfg),
       .i_stop           (i_stop),
+      .i_ctx_held       (o_ctx_held),
       .o_ctx            (seg_ctx),
       .o_job            (job),
       .o_threshold      (threshold),
@@ -444,6 +455,8 @@ module asw_flow
       .o_sweep          (sweep),
       .o_stop_drain     (stop_drain),
       .o_drain_done     (drain_done),
+      .o_giving_up      (giving_up),
+      .o_write_wait     (write_wait),
       .o_busy           (segment_busy),
       .i_cmd_ready      (cmd_in_ready),
       .i_write_ready    (write_row_ready),
@@ -495,6 +508,18 @@ module asw_flow
 
   assign o_ctx_busy = field_ctx_busy | write_busy
       | ((segment_busy || !pipeline_empty || !i_grad_idle) ? NUM_CTX'(1) << seg_ctx : '0);
+
+  // Stalls for the give-up count: bursts held back by eligibility, and a restore
+  // or coarse field read waiting for the context's own writes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ctx_stalled <= '0;
+    end else begin
+      o_ctx_stalled <= lane_stalled | (write_wait ? NUM_CTX'(1) << seg_ctx : '0);
+    end
+  end
+
+  assign o_grad_stop = i_stop | (giving_up ? NUM_CTX'(1) << seg_ctx : '0);
 
   logic unused;
   assign unused = ^{i_preempt, side_in_ready, solve_singular, write_idle,

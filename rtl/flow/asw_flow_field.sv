@@ -18,6 +18,7 @@ module asw_flow_field
     input addr_t        i_row_b_addr,
     input block_index_t i_coarse_words,
     input block_index_t i_fine_words,
+    input logic         i_cancel,
 
     // Save block read
     input  logic  i_restore,
@@ -137,7 +138,8 @@ module asw_flow_field
         request_row_r   <= 1'b0;
         request_burst_r <= '0;
       end else if (req_accept && !restore_pending_r) begin
-        if (last_request) begin
+        // A cancel drops the bursts not yet presented, the one presented stays
+        if (last_request || i_cancel) begin
           requesting_r <= 1'b0;
         end else if (request_burst_r == last_burst) begin
           request_row_r   <= 1'b1;
@@ -282,6 +284,8 @@ module asw_flow_field
     endcase
     if (i_fetch) begin
       walk_nxt = i_zero ? WALK_ZERO : WALK_FIRST_A;
+    end else if (i_cancel) begin
+      walk_nxt = WALK_IDLE;
     end
   end
 

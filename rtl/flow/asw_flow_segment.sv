@@ -3,7 +3,8 @@
 // own, or opens a new job, and then step the datapath through one block row.
 // A switch waits for the gradient unit and solver to drain but not for write
 // responses. Only a restore waits for its own context's writes to return, and
-// a segment completes once every burst it closed is acknowledged.
+// a segment completes once every burst it closed is acknowledged. A given-up
+// row drains and is released suspended, holding the position it started from.
 module asw_flow_segment
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -24,11 +25,13 @@ module asw_flow_segment
     output seg_release_t  o_release,
     output logic          o_complete_valid,
     output seg_complete_t o_complete,
+    input  logic          i_give_up,
 
     // Jobs and contexts
     input flow_job_t [NUM_CTX-1:0] i_flow_job,
     input ctx_cfg_t  [NUM_CTX-1:0] i_ctx_cfg,
     input logic      [NUM_CTX-1:0] i_stop,
+    input logic      [NUM_CTX-1:0] i_ctx_held,
 
     // Segment snapshot and row position
     output ctx_t                o_ctx,
@@ -45,6 +48,8 @@ module asw_flow_segment
     output logic o_sweep,
     output logic o_stop_drain,
     output logic o_drain_done,
+    output logic o_giving_up,
+    output logic o_write_wait,
     output logic o_busy,
     input  logic i_cmd_ready,
     input  logic i_write_ready,
@@ -86,11 +91,12 @@ module asw_flow_segment
     S_LOAD,
     S_RESTORE_WAIT,
     S_GEOMETRY,
-    S_ROW,
     S_LEVEL_WAIT,
+    S_ROW,
     S_FILL,
     S_SWEEP,
     S_RELEASE,
+    S_GIVE_UP,
     S_STOP_DRAIN
   } state_e;
 
@@ -116,6 +122,7 @@ module asw_flow_segment
   flow_job_t         job_r;
   logic       [15:0] threshold_r;
   addr_t             save_base_r;
+  logic              best_effort_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,10 +134,11 @@ module asw_flow_segment
 
   always_ff @(posedge i_clk) begin
     if (start_accept) begin
-      seg_index_r <= i_start.index;
-      job_r       <= i_flow_job[i_start.ctx];
-      threshold_r <= i_ctx_cfg[i_start.ctx].flow_threshold;
-      save_base_r <= i_ctx_cfg[i_start.ctx].save_base;
+      seg_index_r   <= i_start.index;
+      job_r         <= i_flow_job[i_start.ctx];
+      threshold_r   <= i_ctx_cfg[i_start.ctx].flow_threshold;
+      save_base_r   <= i_ctx_cfg[i_start.ctx].save_base;
+      best_effort_r <= !i_ctx_cfg[i_start.ctx].deadline_class;
     end
   end
 
@@ -144,11 +152,14 @@ module asw_flow_segment
   block_index_t               held_row_r;
   addr_t                      held_save_base_r;
   logic         [NUM_CTX-1:0] saved_r;
+  logic                       position_r;
   logic                       last_row;
   logic                       last_segment;
+  logic                       level_first;
 
   assign last_row = row_r + 1'b1 >= i_level_rows;
   assign last_segment = last_row && level_r == '0;
+  assign level_first = level_r != job_r.top_level && row_r == '0;
 
   // Save block contents
   logic restore_match;
@@ -168,9 +179,11 @@ module asw_flow_segment
   logic save_push;
   logic load_done;
 
+  // The saved flag outlives a restore that is given up, so the redo reads it again
   assign save_skip = i_stop[held_ctx_r];
   assign save_push = state_r == S_SAVE && i_save_room && !save_skip;
-  assign load_done = state_r == S_LOAD && state_nxt != S_LOAD;
+  assign load_done = (state_r == S_LOAD || state_r == S_RESTORE_WAIT)
+      && (state_nxt == S_GEOMETRY || state_nxt == S_STOP_DRAIN);
   assign o_restore = state_r == S_LOAD && state_nxt == S_RESTORE_WAIT;
 
   // Segment records waiting for their writes. The records stay packed from
@@ -291,9 +304,18 @@ module asw_flow_segment
   seg_status_e       release_status;
   logic              geometry_done;
   logic        [3:0] geometry_count_r;
+  logic              held_check;
+  logic              give_up_take;
 
   assign segment_stopped = i_stop[seg_ctx_r];
-  assign geometry_done   = geometry_count_r == 4'(GEOMETRY_CYCLES - 1);
+  assign geometry_done = geometry_count_r == 4'(GEOMETRY_CYCLES - 1);
+  assign held_check = best_effort_r && i_ctx_held[seg_ctx_r];
+
+  // Give-up is taken anywhere from the check to the last sweep, except in the
+  // cycle in which the row ends, and after a save has been queued
+  assign give_up_take = i_give_up && !(state_r == S_SWEEP && i_sweep_done)
+      && state_r inside {S_CHECK, S_DRAIN_SWITCH, S_LOAD, S_RESTORE_WAIT, S_GEOMETRY, S_LEVEL_WAIT,
+                         S_ROW, S_FILL, S_SWEEP};
 
   always_comb begin
     state_nxt = state_r;
@@ -325,7 +347,8 @@ module asw_flow_segment
         if (i_save_room || save_skip) state_nxt = S_LOAD;
       end
       S_LOAD: begin
-        // A restore waits for the context's own writes, its save among them
+        // A restore waits for the context's own writes, its save among them,
+        // unless they are held and the segment is best effort
         if (seg_index_r == '0) begin
           state_nxt = S_GEOMETRY;
         end else if (!saved_r[seg_ctx_r]) begin
@@ -334,6 +357,10 @@ module asw_flow_segment
           state_nxt = S_STOP_DRAIN;
         end else if (!i_write_pending[seg_ctx_r]) begin
           state_nxt = S_RESTORE_WAIT;
+        end else if (held_check) begin
+          release_now = 1'b1;
+          release_status = SEG_SUSPENDED;
+          state_nxt = S_IDLE;
         end
       end
       S_RESTORE_WAIT: begin
@@ -348,17 +375,22 @@ module asw_flow_segment
         end
       end
       S_GEOMETRY: begin
-        if (geometry_done) state_nxt = S_ROW;
+        if (geometry_done) state_nxt = level_first ? S_LEVEL_WAIT : S_ROW;
+      end
+      S_LEVEL_WAIT: begin
+        // The coarser field was written by this context only. Held writes of a
+        // best-effort context suspend the row before anything is requested.
+        if (held_check) begin
+          release_now = 1'b1;
+          release_status = SEG_SUSPENDED;
+          state_nxt = S_IDLE;
+        end else if (!i_write_pending[seg_ctx_r]) begin
+          state_nxt = S_ROW;
+        end
       end
       S_ROW: begin
         // The write block must have a lane for this context before the row opens
-        if (i_cmd_ready && i_write_ready) begin
-          state_nxt = (level_r != job_r.top_level && row_r == '0) ? S_LEVEL_WAIT : S_FILL;
-        end
-      end
-      S_LEVEL_WAIT: begin
-        // The coarser field was written by this context only
-        if (!i_write_pending[seg_ctx_r]) state_nxt = S_FILL;
+        if (i_cmd_ready && i_write_ready) state_nxt = S_FILL;
       end
       S_FILL: begin
         if (!i_field_busy) begin
@@ -378,6 +410,13 @@ module asw_flow_segment
         release_now = 1'b1;
         state_nxt   = S_IDLE;
       end
+      S_GIVE_UP: begin
+        if (!i_field_busy && i_grad_idle && i_issue_empty) begin
+          release_now = 1'b1;
+          release_status = SEG_SUSPENDED;
+          state_nxt = S_IDLE;
+        end
+      end
       S_STOP_DRAIN: begin
         // The side FIFO is flushed on the way out, so only the issue side must be empty
         if (!i_field_busy && i_grad_idle && i_issue_empty) state_nxt = S_IDLE;
@@ -385,9 +424,11 @@ module asw_flow_segment
       default: state_nxt = S_IDLE;
     endcase
 
-    // A stopped context ends its segment at once
+    if (give_up_take && !release_now) state_nxt = S_GIVE_UP;
+
+    // A stopped context ends its segment at once, also while it is given up
     if (segment_stopped && state_r != S_IDLE && state_r != S_STOP_DRAIN
-        && state_r != S_RELEASE && !release_now) begin
+        && state_r != S_RELEASE && (!release_now || release_status == SEG_SUSPENDED)) begin
       release_now = 1'b1;
       release_status = SEG_STOPPED;
       state_nxt = S_STOP_DRAIN;
@@ -403,19 +444,32 @@ module asw_flow_segment
       saved_r <= '0;
       release_valid_r <= 1'b0;
       geometry_count_r <= '0;
+      position_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       release_valid_r <= release_now;
       geometry_count_r <= (state_r == S_GEOMETRY) ? geometry_count_r + 1'b1 : '0;
 
-      if (state_r == S_DRAIN_SWITCH && state_nxt != S_DRAIN_SWITCH) begin
+      // The row's own position is known from the geometry step on
+      if (start_accept) begin
+        position_r <= 1'b0;
+      end else if (state_nxt == S_GEOMETRY) begin
+        position_r <= 1'b1;
+      end
+
+      if (state_r == S_DRAIN_SWITCH && (state_nxt == S_SAVE || state_nxt == S_LOAD)) begin
         held_valid_r <= 1'b0;
       end
       if (state_r == S_RELEASE) begin
         held_valid_r <= !last_segment;
         held_ctx_r   <= seg_ctx_r;
       end
-      if (release_now && release_status != SEG_DONE && held_ctx_r == seg_ctx_r) begin
+      if (release_now && release_status == SEG_SUSPENDED && position_r) begin
+        held_valid_r <= 1'b1;
+        held_ctx_r   <= seg_ctx_r;
+      end
+      if (release_now && (release_status == SEG_STOPPED || release_status == SEG_ERROR)
+          && held_ctx_r == seg_ctx_r) begin
         held_valid_r <= 1'b0;
       end
       if (held_valid_r && i_stop[held_ctx_r]) begin
@@ -428,6 +482,12 @@ module asw_flow_segment
   end
 
   always_ff @(posedge i_clk) begin
+    if (release_now && release_status == SEG_SUSPENDED && position_r) begin
+      held_index_r <= seg_index_r;
+      held_save_base_r <= save_base_r;
+      held_level_r <= level_r;
+      held_row_r <= row_r;
+    end
     if (state_r == S_RELEASE) begin
       held_index_r <= seg_index_r + 1'b1;
       held_save_base_r <= save_base_r;
@@ -467,13 +527,15 @@ module asw_flow_segment
   assign o_threshold = threshold_r;
   assign o_level = level_r;
   assign o_row = row_r;
-  assign o_row_open = state_r == S_ROW && i_cmd_ready && i_write_ready;
-  assign o_field_fetch = (o_row_open && (level_r == job_r.top_level || row_r != '0))
-      || (state_r == S_LEVEL_WAIT && state_nxt == S_FILL);
+  assign o_row_open = state_r == S_ROW && state_nxt == S_FILL;
+  assign o_field_fetch = o_row_open;
   assign o_fill = state_r == S_FILL;
   assign o_sweep = state_r == S_SWEEP;
-  assign o_stop_drain = state_r == S_STOP_DRAIN;
-  assign o_drain_done = state_r == S_STOP_DRAIN && state_nxt == S_IDLE;
+  assign o_stop_drain = state_r == S_STOP_DRAIN || state_r == S_GIVE_UP;
+  assign o_drain_done = o_stop_drain && state_nxt == S_IDLE;
+  assign o_giving_up = state_r == S_GIVE_UP;
+  assign o_write_wait = i_write_pending[seg_ctx_r]
+      && ((state_r == S_LOAD && seg_index_r != '0 && saved_r[seg_ctx_r]) || state_r == S_LEVEL_WAIT);
   assign o_busy = state_r != S_IDLE;
   assign o_restore_addr = save_base_r;
   assign o_save_valid = save_push;
@@ -506,7 +568,16 @@ module asw_flow_segment
 
   a_level_fetch_after_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == S_LEVEL_WAIT && state_nxt == S_FILL |-> !i_write_pending[seg_ctx_r]);
+      o_field_fetch && level_first |-> !i_write_pending[seg_ctx_r]);
+
+  a_give_up_releases_suspended :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_GIVE_UP && release_now |-> release_status inside {SEG_SUSPENDED, SEG_STOPPED});
+
+  a_held_release_reads_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_now && release_status == SEG_SUSPENDED && state_r != S_GIVE_UP
+      |-> !i_field_busy && state_r inside {S_LOAD, S_LEVEL_WAIT});
 
   a_restore_needs_save :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restore |-> saved_r[seg_ctx_r]);

@@ -58,7 +58,8 @@ module asw_flow_write
     output logic                                       o_idle,
     output logic [     NUM_CTX-1:0]                    o_ctx_pending,
     output logic [     NUM_CTX-1:0]                    o_ctx_busy,
-    output logic [     NUM_CTX-1:0]                    o_ctx_held
+    output logic [     NUM_CTX-1:0]                    o_ctx_held,
+    output logic [     NUM_CTX-1:0]                    o_ctx_stalled
 );
 
   localparam int WORDS_PER_BEAT = BEAT_BYTES / 4;
@@ -73,7 +74,6 @@ module asw_flow_write
   // Every queued request still has its beats in its lane, so these depths never fill
   localparam int REQ_DEPTH = LANE_DEPTH;
   localparam int ORDER_DEPTH = BEAT_DEPTH;
-  localparam int HOLD_COUNT_W = $clog2(HOLD_CYCLES + 1);
 
   typedef logic [BURST_COUNT_W-1:0] burst_count_t;
   typedef logic [LANE_W-1:0] lane_t;
@@ -484,12 +484,8 @@ module asw_flow_write
   // Beats of an open burst are not counted as closed, so the open row marks its context too
   assign o_ctx_busy = pending | (row_active_r ? NUM_CTX'(1) << row_ctx_r : '0);
 
-  // Held lanes. A lane whose head burst has waited HOLD_CYCLES in a row stays
-  // marked until it is empty, so the flag does not toggle with each burst that
-  // the engine lets out while the context is still short of its quota.
-  logic [WRITE_LANES-1:0][HOLD_COUNT_W-1:0] hold_count_r;
-  logic [WRITE_LANES-1:0]                   held_r;
-  logic [WRITE_LANES-1:0]                   lane_empty;
+  // Held and stalled lanes
+  logic [WRITE_LANES-1:0] lane_empty;
 
   always_comb begin
     for (int l = 0; l < WRITE_LANES; l++) begin
@@ -497,33 +493,21 @@ module asw_flow_write
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_count_r <= '0;
-      held_r <= '0;
-    end else begin
-      for (int l = 0; l < WRITE_LANES; l++) begin
-        if (!lane_req_valid[l] || lane_req_pop[l]) begin
-          hold_count_r[l] <= '0;
-        end else if (hold_count_r[l] != HOLD_COUNT_W'(HOLD_CYCLES)) begin
-          hold_count_r[l] <= hold_count_r[l] + 1'b1;
-        end
-
-        if (lane_empty[l]) begin
-          held_r[l] <= 1'b0;
-        end else if (hold_count_r[l] == HOLD_COUNT_W'(HOLD_CYCLES)) begin
-          held_r[l] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    o_ctx_held = '0;
-    for (int l = 0; l < WRITE_LANES; l++) begin
-      if (held_r[l] && !lane_empty[l]) o_ctx_held[lane_ctx_r[l]] = 1'b1;
-    end
-  end
+  asw_flow_hold #(
+      .WRITE_LANES(WRITE_LANES),
+      .HOLD_CYCLES(HOLD_CYCLES)
+  ) u_hold (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_lane_busy     (lane_busy),
+      .i_lane_empty    (lane_empty),
+      .i_lane_ctx      (lane_ctx_r),
+      .i_lane_req_valid(lane_req_valid),
+      .i_lane_req_pop  (lane_req_pop),
+      .i_wr_eligible   (i_wr_eligible),
+      .o_ctx_held      (o_ctx_held),
+      .o_ctx_stalled   (o_ctx_stalled)
+  );
 
   logic unused;
   assign unused = ^{i_wr_cpl.tag, lane_req_count, order_count};
@@ -581,16 +565,6 @@ module asw_flow_write
       o_wr_beat_valid && !i_wr_beat_ready |=> o_wr_beat_valid && $stable(
       o_wr_beat
   ));
-
-  for (genvar l = 0; l < WRITE_LANES; l++) begin : g_held_assert
-    a_held_after_wait :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        $rose(held_r[l]) |-> $past(hold_count_r[l]) == HOLD_COUNT_W'(HOLD_CYCLES));
-
-    a_held_lane_owned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        held_r[l] && !lane_empty[l] |-> lane_busy[l]);
-  end
 
   a_completion_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_cpl_valid |-> pending[i_wr_cpl.ctx]);

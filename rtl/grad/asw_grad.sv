@@ -112,6 +112,7 @@ module asw_grad
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_flush            (flush),
+      .i_stop             (i_stop),
       .i_load_valid       (load_valid),
       .o_load_ready       (load_ready),
       .i_load_tile_row    (load_tile_row),

@@ -1,7 +1,8 @@
 // I line buffer loader. Each of the three slots holds one tile row of the
 // level (tile row t in slot t mod 3) and counts the blocks that still have to
 // read it. A slot is reloaded only when no block uses it and its last load has
-// completed, and the load is issued as 256-byte bursts of the tile row.
+// completed, and the load is issued as 256-byte bursts of the tile row. A
+// stop of the loading context drops the bursts not yet issued.
 module asw_grad_iload
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -11,6 +12,7 @@ module asw_grad_iload
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_flush,
+    input  logic       [ NUM_CTX-1:0] i_stop,
     input  logic                      i_load_valid,
     output logic                      o_load_ready,
     input  tile_row_t                 i_load_tile_row,
@@ -78,6 +80,7 @@ module asw_grad_iload
   beats_t                                                          load_beats;
   logic                                                            req_free;
   logic                                                            issue_now;
+  logic                                                            cancel;
 
   assign load_slot = slot_of(i_load_tile_row);
   assign load_hit = valid_r[load_slot] && tile_row_r[load_slot] == i_load_tile_row;
@@ -89,7 +92,8 @@ module asw_grad_iload
   assign load_beats = beats_t'({(i_load_width + 11'd7) >> 3, 1'b0});
 
   assign req_free = !req_valid_r || i_rd_req_ready;
-  assign issue_now = issue_state_r == ISSUE_BURSTS && req_free;
+  assign cancel = issue_state_r != ISSUE_IDLE && i_stop[issue_ctx_r];
+  assign issue_now = issue_state_r == ISSUE_BURSTS && req_free && !cancel;
 
   // Issue
   always_ff @(posedge i_clk) begin
@@ -106,6 +110,7 @@ module asw_grad_iload
         end
         default: issue_state_r <= ISSUE_IDLE;
       endcase
+      if (cancel) issue_state_r <= ISSUE_IDLE;
       if (req_free) req_valid_r <= issue_now;
     end
   end
@@ -209,11 +214,20 @@ module asw_grad_iload
         total_r[load_slot]      <= load_beats;
       end
 
+      // A cancelled load no longer waits for its unissued beats, and the slot
+      // is left invalid, so the next row that needs it loads it again
+      for (int s = 0; s < I_SLOTS; s++) begin
+        beats_t done;
+        done = '0;
+        if (cpl_valid_r && cpl_slot == slot_t'(s)) done = cpl_done;
+        if (cancel && issue_slot_r == slot_t'(s)) done = done + issue_beats_left_r;
+        if (done != '0) beats_left_r[s] <= beats_left_r[s] - done;
+      end
       if (cpl_valid_r) begin
         beat_r[cpl_slot][cpl_burst] <= cpl_r.last ? '0 : cpl_beat + 1'b1;
-        beats_left_r[cpl_slot] <= beats_left_r[cpl_slot] - cpl_done;
         if (cpl_r.status != CPL_OK) valid_r[cpl_slot] <= 1'b0;
       end
+      if (cancel) valid_r[issue_slot_r] <= 1'b0;
     end
   end
 

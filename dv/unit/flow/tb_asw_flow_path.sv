@@ -61,6 +61,10 @@ module tb_asw_flow_path;
   logic          [   NUM_CTX-1:0] ctx_busy;
   logic          [   NUM_CTX-1:0] ctx_held;
   logic          [   NUM_CTX-1:0] write_blocked;
+  logic                           give_up;
+  logic          [READ_PORTS-1:0] read_hold;
+  ctx_t                           give_up_ctx;
+  logic          [   NUM_CTX-1:0] grad_stop;
 
   asw_flow u_flow (
       .i_clk              (clk),
@@ -69,6 +73,7 @@ module tb_asw_flow_path;
       .o_start_ready      (start_ready),
       .i_start            (start),
       .i_preempt          (1'b0),
+      .i_give_up          (give_up),
       .o_release_valid    (release_valid),
       .o_release          (release_info),
       .o_complete_valid   (complete_valid),
@@ -98,7 +103,8 @@ module tb_asw_flow_path;
       .i_wr_cpl           (wr_cpl),
       .i_wr_eligible      (~write_blocked | stop),
       .o_ctx_busy         (ctx_busy),
-      .o_ctx_held         (ctx_held)
+      .o_ctx_held         (ctx_held),
+      .o_grad_stop        (grad_stop)
   );
 
   asw_grad u_grad (
@@ -110,7 +116,7 @@ module tb_asw_flow_path;
       .o_result_valid      (grad_result_valid),
       .i_result_ready      (grad_result_ready),
       .o_result            (grad_result),
-      .i_stop              (stop),
+      .i_stop              (grad_stop),
       .o_idle              (grad_idle),
       .o_irow_rd_req_valid (rd_req_valid[0]),
       .i_irow_rd_req_ready (rd_req_ready[0]),
@@ -228,6 +234,7 @@ module tb_asw_flow_path;
 
   int save_writes;
   int save_requests;
+  int discards;
 
   class flow_store extends asw_unit_mem_pkg::asw_unit_mem_store;
     virtual function beat_t read_beat(int port, mem_req_t req, int beat);
@@ -258,6 +265,15 @@ module tb_asw_flow_path;
 
     virtual function void error(string message);
       fail(message);
+    endfunction
+
+    // The AXI engine completes the given-up context's requests at the read ports unissued
+    virtual function cpl_status_e accept_read(int port, mem_req_t req);
+      if (give_up && req.ctx == give_up_ctx) begin
+        discards++;
+        return CPL_DISCARD;
+      end
+      return CPL_OK;
     endfunction
 
     virtual function cpl_status_e accept_write(mem_req_t req);
@@ -297,7 +313,7 @@ module tb_asw_flow_path;
       .i_max_writes    (0),
       .i_reorder       (1'b0),
       .i_raw_hazard    (1'b1),
-      .i_rd_hold       ('0),
+      .i_rd_hold       (read_hold & {READ_PORTS{!give_up}}),
       .i_wr_hold       (write_stall),
       .i_rd_req_valid  (rd_req_valid),
       .o_rd_req_ready  (rd_req_ready),
@@ -342,8 +358,8 @@ module tb_asw_flow_path;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (rst_n && ctx_held[c] && !held_before[c] &&
           (!write_blocked[c] || cycle < blocked_since[c] + HOLD_CYCLES)) begin
-        fail($sformatf("context %0d flagged held without a write blocked for %0d cycles", c,
-                       HOLD_CYCLES));
+        fail($sformatf(
+             "context %0d flagged held without a write blocked for %0d cycles", c, HOLD_CYCLES));
       end
     end
     held_before <= rst_n ? ctx_held : '0;
@@ -356,6 +372,7 @@ module tb_asw_flow_path;
   bit stop_seen[NUM_CTX];
 
   bit release_seen;
+  int give_ups;
 
   always @(posedge clk) begin
     cycle++;
@@ -368,6 +385,19 @@ module tb_asw_flow_path;
       if (release_valid) begin
         last_release = release_info.status;
         release_seen = 1'b1;
+        if (release_info.status == SEG_SUSPENDED) begin
+          give_ups++;
+          if (release_info.resume_point != '0) fail("given-up row with a resume point above 0");
+          if (!grad_idle) fail("given-up row released with the gradient unit busy");
+          for (int p = 0; p < READ_PORTS; p++) begin
+            if (rd_req_valid[p] && rd_req[p].ctx == release_info.ctx)
+              fail($sformatf("given-up row released with a read presented on port %0d", p));
+            for (int k = 0; k < u_mem.reads[p].size(); k++) begin
+              if (u_mem.reads[p][k].req.ctx == release_info.ctx)
+                fail($sformatf("given-up row released with a read in flight on port %0d", p));
+            end
+          end
+        end
         if (release_info.status == SEG_DONE) released[release_info.ctx].push_back(start.index);
       end
       if (complete_valid) begin
@@ -390,22 +420,52 @@ module tb_asw_flow_path;
     end
   end
 
-  // One segment through the start handshake to its release
-  task automatic run_segment(int ctx, int index, seg_status_e expect_status);
+  // One segment through the start handshake to its release. The scheduler
+  // drops give-up in the cycle after it sees the release.
+  task automatic start_segment(int ctx, int index, bit resume, seg_status_e expect_status);
     @(negedge clk);
     start_valid = 1'b1;
     start.ctx = ctx_t'(ctx);
     start.index = seg_index_t'(index);
-    start.resume = 1'b0;
+    start.resume = resume;
     start.resume_point = '0;
     release_seen = 1'b0;
     do @(posedge clk); while (!start_ready);
     @(negedge clk);
     start_valid = 1'b0;
     while (!release_seen) @(negedge clk);
+    give_up = 1'b0;
     if (last_release != expect_status)
       fail($sformatf("context %0d segment %0d released with status %0d", ctx, index, last_release));
   endtask
+
+  task automatic run_segment(int ctx, int index, seg_status_e expect_status);
+    start_segment(ctx, index, 1'b0, expect_status);
+  endtask
+
+  task automatic resume_segment(int ctx, int index, seg_status_e expect_status);
+    start_segment(ctx, index, 1'b1, expect_status);
+  endtask
+
+  task automatic raise_give_up(int ctx);
+    give_up_ctx = ctx_t'(ctx);
+    give_up = 1'b1;
+  endtask
+
+  // Sweep k of the running row, with results on their way
+  task automatic wait_sweep(int k);
+    do
+      @(negedge clk);
+    while (!(u_flow.sweep && u_flow.issue_sweep_r == 2'(k) && u_flow.in_flight != '0 &&
+             32'(u_flow.in_flight) * 2 >= 32'(u_flow.row_blocks)));
+  endtask
+
+  function automatic bit restore_in_flight(int job);
+    for (int k = 0; k < u_mem.reads[2].size(); k++) begin
+      if (u_mem.reads[2][k].req.addr == ADDR_W'(save_base[job])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic wait_completions(int ctx, int count);
     while (completions[ctx] < count) @(negedge clk);
@@ -479,6 +539,32 @@ module tb_asw_flow_path;
     join
   endtask
 
+  // One row whose context loses write eligibility once its sweeps begin, so
+  // all of its writes are held, then the wait for the held flag
+  task automatic end_row_held(int job, int index);
+    fork
+      run_segment(job_ctx[job], index, SEG_DONE);
+      begin
+        do @(negedge clk); while (!(start_valid && start_ready));
+        do @(negedge clk); while (!u_flow.sweep);
+        write_blocked[job_ctx[job]] = 1'b1;
+        blocked_since[job_ctx[job]] = cycle;
+      end
+    join
+    while (!ctx_held[job_ctx[job]]) @(negedge clk);
+  endtask
+
+  task automatic release_writes(int job);
+    write_blocked[job_ctx[job]] = 1'b0;
+    while (ctx_held[job_ctx[job]]) @(negedge clk);
+  endtask
+
+  function automatic int read_requests();
+    int count = 0;
+    for (int p = 0; p < READ_PORTS; p++) count += u_mem.requests[p];
+    return count;
+  endfunction
+
   // Segments of two jobs in turns of two rows, from the given next segments
   task automatic alternate(int job_a, int next_a, int job_b, int next_b);
     while (next_a < job_segments[job_a] || next_b < job_segments[job_b]) begin
@@ -548,6 +634,11 @@ module tb_asw_flow_path;
     stop_seen = '{default: 0};
     save_writes = 0;
     save_requests = 0;
+    discards = 0;
+    give_ups = 0;
+    give_up = 1'b0;
+    give_up_ctx = '0;
+    read_hold = '0;
     if (!$value$plusargs("test=%s", scenario)) scenario = "plain";
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case directory");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -673,7 +764,8 @@ module tb_asw_flow_path;
         if (other_writes == 0) fail("no write of the second job while the first was held");
         $display("%0d writes of the second job while the first job's writes were held",
                  other_writes);
-        write_blocked[job_ctx[0]] = 1'b0;
+        // The scheduler leaves a held context out until its lane has drained
+        release_writes(0);
         for (int s = 4; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
         check_finished(0);
         if (ctx_held != '0) fail("held flag still set after the lane drained");
@@ -696,7 +788,7 @@ module tb_asw_flow_path;
         join
         for (int s = 1; s < job_segments[3]; s++) run_segment(job_ctx[3], s, SEG_DONE);
         for (int s = 1; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
-        write_blocked[job_ctx[0]] = 1'b0;
+        release_writes(0);
         for (int s = 4; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
         check_finished(0);
         check_finished(1);
@@ -877,6 +969,234 @@ module tb_asw_flow_path;
         alternate(0, 4, 1, 0);
         check_finished(0);
         check_finished(1);
+      end
+      "giveup_sweeps": begin
+        // Rows of the wide job are given up in sweeps 0, 1 and 2 with results on
+        // their way, and each is redone with resume set. Then a row whose reads
+        // are stalled at the ports from its start is given up after 1,024
+        // cycles, and the requests waiting there complete as discards.
+        int reads_at_give_up;
+        reads_at_give_up = 0;
+        for (int s = 0; s < job_segments[2]; s++) begin
+          if (s == 4) begin
+            fork
+              run_segment(job_ctx[2], s, SEG_SUSPENDED);
+              begin
+                do @(negedge clk); while (!(start_valid && start_ready));
+                read_hold = '1;
+                repeat (1024) @(negedge clk);
+                raise_give_up(job_ctx[2]);
+              end
+            join
+            read_hold = '0;
+            resume_segment(job_ctx[2], s, SEG_DONE);
+          end else if (s >= 1 && s <= 3) begin
+            fork
+              run_segment(job_ctx[2], s, SEG_SUSPENDED);
+              begin
+                wait_sweep(s - 1);
+                reads_at_give_up += u_mem.outstanding_reads();
+                raise_give_up(job_ctx[2]);
+              end
+            join
+            resume_segment(job_ctx[2], s, SEG_DONE);
+          end else begin
+            run_segment(job_ctx[2], s, SEG_DONE);
+          end
+        end
+        check_finished(2);
+        if (give_ups != 4) fail($sformatf("%0d rows given up, expected 4", give_ups));
+        if (reads_at_give_up == 0) fail("no read in flight at any give-up");
+        if (discards == 0) fail("no request was discarded at the ports");
+        $display("%0d reads in flight at the give-ups, %0d requests discarded", reads_at_give_up,
+                 discards);
+      end
+      "giveup_open_burst": begin
+        // The last row is given up in its last sweep with beats of an open burst
+        // queued. The burst is closed with an empty beat, and the redo writes the
+        // same words again.
+        int last;
+        last = job_segments[0] - 1;
+        for (int s = 0; s < last; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        fork
+          run_segment(job_ctx[0], last, SEG_SUSPENDED);
+          begin
+            do @(negedge clk); while (u_flow.u_write.burst_beats_r == '0);
+            raise_give_up(job_ctx[0]);
+          end
+        join
+        if (pads == 0) fail("the give-up found no open burst to close");
+        resume_segment(job_ctx[0], last, SEG_DONE);
+        check_finished(0);
+      end
+      "giveup_save": begin
+        // Writes take 4,000 cycles. The second job's first row is given up while
+        // the first job's save write is in flight, then the first job's restore
+        // is given up while it waits for that write. Both rows are redone.
+        int saves;
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        write_latency_extra = 4000;
+        saves = save_requests;
+        fork
+          run_segment(job_ctx[1], 0, SEG_SUSPENDED);
+          begin
+            while (save_requests == saves) @(negedge clk);
+            wait_sweep(0);
+            if (!save_in_flight(0)) fail("the save write was not in flight at the give-up");
+            raise_give_up(job_ctx[1]);
+          end
+        join
+        fork
+          run_segment(job_ctx[0], 3, SEG_SUSPENDED);
+          begin
+            do @(negedge clk); while (!(start_valid && start_ready));
+            repeat (400) @(negedge clk);
+            if (!save_in_flight(0)) fail("the save write was not in flight at the give-up");
+            if (release_seen) fail("the restore did not wait for the save write");
+            raise_give_up(job_ctx[0]);
+          end
+        join
+        write_latency_extra = 0;
+        resume_segment(job_ctx[1], 0, SEG_DONE);
+        resume_segment(job_ctx[0], 3, SEG_DONE);
+        alternate(1, 1, 0, 4);
+        check_finished(0);
+        check_finished(1);
+      end
+      "giveup_reads": begin
+        // A level's first row is given up while its coarse field read is in
+        // flight, and after a switch a restore while its save block read is
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        fork
+          run_segment(job_ctx[0], 3, SEG_SUSPENDED);
+          begin
+            do @(negedge clk); while (u_mem.reads[2].size() == 0);
+            raise_give_up(job_ctx[0]);
+          end
+        join
+        resume_segment(job_ctx[0], 3, SEG_DONE);
+        run_segment(job_ctx[1], 0, SEG_DONE);
+        fork
+          run_segment(job_ctx[0], 4, SEG_SUSPENDED);
+          begin
+            do @(negedge clk); while (!restore_in_flight(0));
+            raise_give_up(job_ctx[0]);
+          end
+        join
+        resume_segment(job_ctx[0], 4, SEG_DONE);
+        alternate(1, 1, 0, 5);
+        check_finished(0);
+        check_finished(1);
+        if (give_ups != 2) fail($sformatf("%0d rows given up, expected 2", give_ups));
+      end
+      "giveup_other": begin
+        // A level-0 row of the wide job is given up in its last sweep while its
+        // writes are held. A deadline job then arrives, the boost lets the writes
+        // go while give-up is still high, and the give-up completes. Another
+        // job's rows run before the redo, which restores the row from the save area.
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[2], s, SEG_DONE);
+        fork
+          run_segment(job_ctx[2], 3, SEG_SUSPENDED);
+          begin
+            wait_sweep(2);
+            write_blocked[job_ctx[2]] = 1'b1;
+            blocked_since[job_ctx[2]] = cycle;
+            do @(negedge clk); while (u_flow.u_write.lane_count_r == '0);
+            raise_give_up(job_ctx[2]);
+            repeat (3) @(negedge clk);
+            write_blocked[job_ctx[2]] = 1'b0;
+          end
+        join
+        for (int s = 0; s < 2; s++) run_segment(job_ctx[1], s, SEG_DONE);
+        resume_segment(job_ctx[2], 3, SEG_DONE);
+        alternate(1, 2, 2, 4);
+        check_finished(1);
+        check_finished(2);
+      end
+      "giveup_abort": begin
+        // A stop while a row is being given up wins, and so does a stop in the
+        // cycle of the give-up. The job then runs again from its start.
+        latency_fixed = 300;
+        for (int s = 0; s < 5; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        fork
+          run_segment(job_ctx[0], 5, SEG_STOPPED);
+          begin
+            wait_sweep(1);
+            raise_give_up(job_ctx[0]);
+            repeat (2) @(negedge clk);
+            if (release_seen) fail("the give-up released before its reads drained");
+            stop_context(job_ctx[0]);
+          end
+        join
+        reset_context(job_ctx[0]);
+        clear_job(0);
+        for (int s = 0; s < 2; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        fork
+          run_segment(job_ctx[0], 2, SEG_STOPPED);
+          begin
+            wait_sweep(0);
+            raise_give_up(job_ctx[0]);
+            stop_context(job_ctx[0]);
+          end
+        join
+        reset_context(job_ctx[0]);
+        latency_fixed = 4;
+        clear_job(0);
+        for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        check_finished(0);
+      end
+      "giveup_end": begin
+        // Give-up rises in the cycle in which the row's last result arrives, so the
+        // row ends as it would have, and the job goes on
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        fork
+          run_segment(job_ctx[0], 3, SEG_DONE);
+          begin
+            do @(negedge clk); while (!(u_flow.sweep && u_flow.sweep_done));
+            raise_give_up(job_ctx[0]);
+          end
+        join
+        for (int s = 4; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        check_finished(0);
+        if (give_ups != 0) fail("a row that reached its end was given up");
+      end
+      "held_level": begin
+        // The top level's last row ends with its writes held. The next level's
+        // first row is released at once without a read, another job runs, the
+        // restore of the row is released in the same way, and the row is redone
+        // once the writes have gone out. A deadline context in the same place
+        // waits for its writes instead.
+        int requests_before;
+        for (int s = 0; s < 2; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        end_row_held(0, 2);
+        requests_before = read_requests();
+        run_segment(job_ctx[0], 3, SEG_SUSPENDED);
+        if (read_requests() != requests_before) fail("the held row read before its release");
+        for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
+        check_finished(1);
+
+        // The restore after the switch waits for the same held writes and is
+        // released at once, without reading the save area
+        requests_before = read_requests();
+        resume_segment(job_ctx[0], 3, SEG_SUSPENDED);
+        if (read_requests() != requests_before) fail("the held restore read before its release");
+        release_writes(0);
+        resume_segment(job_ctx[0], 3, SEG_DONE);
+        for (int s = 4; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        check_finished(0);
+
+        ctx_cfg[job_ctx[3]].deadline_class = 1'b1;
+        end_row_held(3, 0);
+        fork
+          run_segment(job_ctx[3], 1, SEG_DONE);
+          begin
+            repeat (1000) @(negedge clk);
+            if (release_seen) fail("the deadline row did not wait for its held writes");
+            write_blocked[job_ctx[3]] = 1'b0;
+          end
+        join
+        for (int s = 2; s < job_segments[3]; s++) run_segment(job_ctx[3], s, SEG_DONE);
+        check_finished(3);
       end
       "switch_cost": begin
         // Level-0 rows of the 1080-wide job under a fixed 200-cycle latency,
