@@ -13,6 +13,7 @@ Module                 Job
 ``asw_flow_field``     coarse field reads, upsampling, save block read (read stream 7)
 ``asw_flow_solve``     the 2x2 solve, one block a clock, 34 stages
 ``asw_flow_write``     field and save writes (write stream 4), completion counts
+``asw_flow_hold``      held and stalled write lanes
 ``asw_flow_mul``       unsigned multiply from 16x16 partial products, three stages
 ``asw_flow_isqrt``     integer square root, one result bit a stage
 ``asw_flow_delay``     delay line for values that ride beside the solver
@@ -64,7 +65,7 @@ Level geometry
 
 At every start the unit computes the sizes, pyramid pitches and offsets, scratch pitches and offsets of all four levels from the descriptor over ten cycles, then the row's addresses. All of it comes from small multiplies (a pitch of at most 34 units of 256 bytes times at most 135 tile rows). Only the output row address needs a wide one, the row times the 32-bit field pitch, which goes through ``asw_flow_mul``.
 
-Before the first row of a level below the top is fetched, we wait until every write of the segment's context has been acknowledged, so the coarser level is read back only after its last write response (DR-7). Writes of other contexts never hold this up, because they cannot touch this context's scratch area. Later rows of the level read the same coarse field, which has had no write since.
+Before the first row of a level below the top is opened, we wait until every write of the segment's context has been acknowledged, so the coarser level is read back only after its last write response (DR-7). Writes of other contexts never hold this up, because they cannot touch this context's scratch area. Later rows of the level read the same coarse field, which has had no write since. The wait comes before the row command, so nothing of the row has been requested while it lasts. If the segment is best effort and ``o_ctx_held`` of its context rises during the wait, the row is released ``SEG_SUSPENDED`` at once and redone like a given-up row (see `Giving up a row`_). A restore that waits for its context's writes is released in the same way.
 
 Save and restore
 ================
@@ -115,9 +116,35 @@ A switch at level 0 therefore costs 240 to 254 cycles, 4.3% to 4.6% of one full-
 Stop and errors
 ===============
 
-When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle. The unit then flushes its command FIFO, takes and drops every result, and waits until the gradient unit is idle, the solver is empty and its own reads have completed, before it takes another start. Bursts that were already closed are still requested and complete as discards, because the engine never issues a request of a stopped context. Beats of the row's open burst are already queued in the lane, so the writer closes that burst with one beat of strobe 0 and requests it too. Without this the orphan beats would be sent as the first beats of the next burst on the port, which is another context's (``flow_stop_sweep`` covers it). The held position and saved flag of a stopped context are dropped. Write errors gather per context and are cleared when the context's stop falls, so a discarded save, which belongs to no row, does not fail the first row of the context's next job. ``o_ctx_busy`` is high for a context while the unit has a segment, a read, an unacknowledged write, an open row in the writer or a gradient command of it, and the core adds it to the command processor's unit-busy input, so a context cannot leave ``STOPPING`` while flow work of it is still on its way. The same bits form the flow unit's draining input of the scheduler, so a best-effort context that leaves reads or writes in the unit after its release keeps its boost while a deadline segment waits for the unit.
+When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle. The unit then flushes its command FIFO, takes and drops every result, and waits until the gradient unit is idle, the solver is empty and its own reads have completed, before it takes another start. The field reader and the gradient unit's I loader request no further burst of the row. Bursts that were already closed are still requested and complete as discards, because the engine never issues a request of a stopped context. Beats of the row's open burst are already queued in the lane, so the writer closes that burst with one beat of strobe 0 and requests it too. Without this the orphan beats would be sent as the first beats of the next burst on the port, which is another context's (``flow_stop_sweep`` covers it). The held position and saved flag of a stopped context are dropped. Write errors gather per context and are cleared when the context's stop falls, so a discarded save, which belongs to no row, does not fail the first row of the context's next job. ``o_ctx_busy`` is high for a context while the unit has a segment, a read, an unacknowledged write, an open row in the writer or a gradient command of it, and the core adds it to the command processor's unit-busy input, so a context cannot leave ``STOPPING`` while flow work of it is still on its way. The same bits form the flow unit's draining input of the scheduler, so a best-effort context that leaves reads or writes in the unit after its release keeps its boost while a deadline segment waits for the unit.
 
-A read completion with an error or discard during the row fetch or the restore releases the segment ``SEG_ERROR``.
+A read completion with an error or discard during the row fetch or the restore releases the segment ``SEG_ERROR``. A discard of a context that is not stopped comes only from a give-up, and by then the row is already draining, so its data is dropped without an error.
+
+Giving up a row
+===============
+
+When ``i_give_up`` rises, the segment moves to a drain step of its own. It is much like the drain after a stop, except that the context keeps running and nothing is dropped that has already been requested. We stop issuing blocks, flush the command FIFO and drop the row on the gradient unit, whose stop inputs carry the given-up context as well (``o_grad_stop``). The front then drops the row's commands and I row loads, the I loader drops the bursts of a tile row that it has not issued yet, and the context's results are dropped at the output. The field reader finishes the burst it is presenting and requests no more. Reads already requested drain, and the AXI engine completes those that still wait at our read ports as ``CPL_DISCARD``. The writer closes an open burst with an empty beat as on a stop, and the row's bursts go out as the lane allows. Once the field reader, the gradient unit and the issue side are empty, the row is released ``SEG_SUSPENDED`` with resume point 0.
+
+The redo starts from the state the row started from. Everything a row reads comes from memory or from caches that hold only memory contents: the start vectors from the coarser field, the I rows from the line buffer and the J pairs from the cache. A tile row or pair whose fill was discarded is marked invalid and loaded again. The only state is therefore the position, and a given-up row leaves the held position at its own index, level and row rather than at the next row. A redo that follows directly continues from there. If another context comes first, the switch saves that position, and the redo restores it. Words that the given-up row had already written are written again with the same values, so the field is bit-identical to an uninterrupted run.
+
+===========================================  ==========================================================
+Give-up taken in                             Outcome
+===========================================  ==========================================================
+the check, a switch's drain or the load      the held position stays as it was, release once idle
+step
+the restore read                             the read drains, its data is dropped and the saved flag
+                                             stays set, so the redo reads the save block again
+the level wait or a row waiting for a lane   nothing of the row has been requested, release at once
+the coarse field read                        the remaining bursts are dropped, the read drains
+a sweep                                      issue stops, the pipeline drains, an open burst is closed
+the cycle of the row's last result           not taken, the row is released ``SEG_DONE``
+===========================================  ==========================================================
+
+A save that has been decided is queued before the give-up is taken, because the held position is cleared as the save is decided. A stop wins over a give-up at every point, also in the cycle of the release, and the row is released ``SEG_STOPPED``.
+
+``o_ctx_stalled`` tells the scheduler about work that we hold back before it reaches the engine, because the engine's own waiting flags cannot see it. It is high, one cycle late, while a lane holds a burst that it does not offer because the context is not eligible, and while a restore or coarse field read waits for the context's own writes.
+
+The unit tests ``flow_giveup_sweeps``, ``flow_giveup_open_burst``, ``flow_giveup_save``, ``flow_giveup_reads``, ``flow_giveup_other``, ``flow_giveup_abort``, ``flow_giveup_end`` and ``flow_held_level`` drive the give-up and the held writes in ``tb_asw_flow_path``, whose memory completes the given-up context's requests as discards as the engine does, and compare the fields with the flow model's.
 
 Measured
 ========
@@ -142,4 +169,6 @@ Limits
 * Write errors are gathered per context, not per row. When two rows of one context wait behind another context's row in the record FIFO, an error on the later row's bursts can be reported on the earlier row and missed on the later one. The job still ends with an error, because an error response faults the context.
 * The beat and request FIFOs of the writer are shared by all contexts. A context whose writes are held by a write quota of 0 or an empty token bucket therefore holds up the writes of the contexts queued behind it, and the row completions behind its records, until a waiting deadline segment boosts it. A best-effort row of another context can stall on a full beat FIFO in the meantime.
 * The I line buffer holds one context, so the first row after a switch reloads both of its tile rows (see `Switch cost`_).
+* Blocks that have passed the gradient front when a row is given up still go through the J tag stage, so a few pair fills can still be requested, and the engine discards them at the port. Dropping them in the tag stage would also have to return their I slot counts.
+* The core ties ``i_give_up`` to 0 and leaves ``o_ctx_stalled`` unconnected until the scheduler drives and reads them, so no top-level test gives the flow unit up yet.
 * The upsampled start vector is clamped to the 12-bit vector range, as the flow model does. The specification gives the doubled sum without a clamp, and an unclamped vector would not fit the field word.

@@ -565,6 +565,22 @@ module tb_asw_flow_path;
     return count;
   endfunction
 
+  // The job's last row is stopped or given up in its last sweep, once beats of
+  // an open burst are queued
+  task automatic cut_last_row(int job, seg_status_e status);
+    int last;
+    last = job_segments[job] - 1;
+    for (int s = 0; s < last; s++) run_segment(job_ctx[job], s, SEG_DONE);
+    fork
+      run_segment(job_ctx[job], last, status);
+      begin
+        do @(negedge clk); while (u_flow.u_write.burst_beats_r == '0);
+        if (status == SEG_STOPPED) stop_context(job_ctx[job]);
+        else raise_give_up(job_ctx[job]);
+      end
+    join
+  endtask
+
   // Segments of two jobs in turns of two rows, from the given next segments
   task automatic alternate(int job_a, int next_a, int job_b, int next_b);
     while (next_a < job_segments[job_a] || next_b < job_segments[job_b]) begin
@@ -797,16 +813,7 @@ module tb_asw_flow_path;
       "stop_sweep": begin
         // Stop the first job's context in the last sweep of its last row, once
         // beats of an open burst are queued, then run the second job on the unit
-        int last;
-        last = job_segments[0] - 1;
-        for (int s = 0; s < last; s++) run_segment(job_ctx[0], s, SEG_DONE);
-        fork
-          run_segment(job_ctx[0], last, SEG_STOPPED);
-          begin
-            do @(negedge clk); while (u_flow.u_write.burst_beats_r == '0);
-            stop_context(job_ctx[0]);
-          end
-        join
+        cut_last_row(0, SEG_STOPPED);
         reset_context(job_ctx[0]);
         if (pads == 0) fail("the stop found no open burst to close");
         for (int s = 0; s < job_segments[1]; s++) run_segment(job_ctx[1], s, SEG_DONE);
@@ -1015,18 +1022,9 @@ module tb_asw_flow_path;
         // The last row is given up in its last sweep with beats of an open burst
         // queued. The burst is closed with an empty beat, and the redo writes the
         // same words again.
-        int last;
-        last = job_segments[0] - 1;
-        for (int s = 0; s < last; s++) run_segment(job_ctx[0], s, SEG_DONE);
-        fork
-          run_segment(job_ctx[0], last, SEG_SUSPENDED);
-          begin
-            do @(negedge clk); while (u_flow.u_write.burst_beats_r == '0);
-            raise_give_up(job_ctx[0]);
-          end
-        join
+        cut_last_row(0, SEG_SUSPENDED);
         if (pads == 0) fail("the give-up found no open burst to close");
-        resume_segment(job_ctx[0], last, SEG_DONE);
+        resume_segment(job_ctx[0], job_segments[0] - 1, SEG_DONE);
         check_finished(0);
       end
       "giveup_save": begin
