@@ -106,7 +106,7 @@ A switch costs the drain of the pipeline (nothing at a row boundary), the save b
 ====================================================  ==================  ==================
 Level-0 row of 270 blocks, 200-cycle latency          continued           after a switch
 ====================================================  ==================  ==================
-cycles from start to release                          5,576 to 5,594      5,826 to 5,834
+cycles from start to release                          5,573 to 5,594      5,826 to 5,834
 J pair fills                                          29                  30
 I row bursts                                          14                  63
 ====================================================  ==================  ==================
@@ -130,8 +130,8 @@ The redo starts from the state the row started from. Everything a row reads come
 ===========================================  ==========================================================
 Give-up taken in                             Outcome
 ===========================================  ==========================================================
-the check, a switch's drain or the load      the held position stays as it was, release once idle
-step
+the check, a switch's drain or save, or      the held position stays as it was, release once idle
+the load step
 the restore read                             the read drains, its data is dropped and the saved flag
                                              stays set, so the redo reads the save block again
 the level wait or a row waiting for a lane   nothing of the row has been requested, release at once
@@ -140,7 +140,7 @@ a sweep                                      issue stops, the pipeline drains, a
 the cycle of the row's last result           not taken, the row is released ``SEG_DONE``
 ===========================================  ==========================================================
 
-A save that has been decided is queued before the give-up is taken, because the held position is cleared as the save is decided. A stop wins over a give-up at every point, also in the cycle of the release, and the row is released ``SEG_STOPPED``.
+A switch that is given up while its save waits for a lane (both lanes can hold other contexts' writes) keeps the held position, and the next switch saves it. A stop wins over a give-up at every point, also in the cycle of the release, and the row is released ``SEG_STOPPED``.
 
 ``o_ctx_stalled`` tells the scheduler about work that we hold back before it reaches the engine, because the engine's own waiting flags cannot see it. It is high, one cycle late, while a lane holds a burst that it does not offer because the context is not eligible, and while a restore or coarse field read waits for the context's own writes.
 

@@ -312,10 +312,11 @@ module asw_flow_segment
   assign held_check = best_effort_r && i_ctx_held[seg_ctx_r];
 
   // Give-up is taken anywhere from the check to the last sweep, except in the
-  // cycle in which the row ends, and after a save has been queued
+  // cycle in which the row ends. A save that waits for a lane is given up too,
+  // because the lanes can be held by two other contexts.
   assign give_up_take = i_give_up && !(state_r == S_SWEEP && i_sweep_done)
-      && state_r inside {S_CHECK, S_DRAIN_SWITCH, S_LOAD, S_RESTORE_WAIT, S_GEOMETRY, S_LEVEL_WAIT,
-                         S_ROW, S_FILL, S_SWEEP};
+      && state_r inside {S_CHECK, S_DRAIN_SWITCH, S_SAVE, S_LOAD, S_RESTORE_WAIT, S_GEOMETRY,
+                         S_LEVEL_WAIT, S_ROW, S_FILL, S_SWEEP};
 
   always_comb begin
     state_nxt = state_r;
@@ -457,7 +458,9 @@ module asw_flow_segment
         position_r <= 1'b1;
       end
 
-      if (state_r == S_DRAIN_SWITCH && (state_nxt == S_SAVE || state_nxt == S_LOAD)) begin
+      // The held position stays until it is saved, so a switch that is given
+      // up or stopped before its save leaves it to the next switch
+      if ((state_r == S_DRAIN_SWITCH || state_r == S_SAVE) && state_nxt == S_LOAD) begin
         held_valid_r <= 1'b0;
       end
       if (state_r == S_RELEASE) begin

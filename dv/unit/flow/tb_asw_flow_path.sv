@@ -452,6 +452,27 @@ module tb_asw_flow_path;
     give_up = 1'b1;
   endtask
 
+  // One start whose give-up rises the given number of cycles after the start
+  // handshake, unless the row has been released by then
+  task automatic give_up_after(int ctx, int index, bit resume, int delay,
+                               output seg_status_e status);
+    @(negedge clk);
+    start_valid = 1'b1;
+    start.ctx = ctx_t'(ctx);
+    start.index = seg_index_t'(index);
+    start.resume = resume;
+    start.resume_point = '0;
+    release_seen = 1'b0;
+    do @(posedge clk); while (!start_ready);
+    @(negedge clk);
+    start_valid = 1'b0;
+    for (int k = 0; k < delay && !release_seen; k++) @(negedge clk);
+    if (!release_seen) raise_give_up(ctx);
+    while (!release_seen) @(negedge clk);
+    give_up = 1'b0;
+    status  = last_release;
+  endtask
+
   // Sweep k of the running row, with results on their way
   task automatic wait_sweep(int k);
     do
@@ -1142,6 +1163,67 @@ module tb_asw_flow_path;
         clear_job(0);
         for (int s = 0; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
         check_finished(0);
+      end
+      "giveup_random": begin
+        // Three jobs take the unit in random order, and half of the starts are
+        // given up at a random time, so give-ups meet every step of a row, of a
+        // switch and of a restore. A quarter of the given-up starts also lose
+        // write eligibility, so held writes suspend restores and level starts
+        // too. As the scheduler does, a context with held writes is not started,
+        // and a start without a give-up finds every context eligible.
+        int job_list[3] = '{0, 1, 2};
+        int next[3] = '{0, 0, 0};
+        bit redo[3] = '{0, 0, 0};
+        int left;
+        seg_status_e status;
+        left = 3;
+        while (left > 0) begin
+          int pick;
+          int job;
+          bit all_held;
+          all_held = 1'b1;
+          for (int k = 0; k < 3; k++) begin
+            if (next[k] < job_segments[job_list[k]] && !ctx_held[job_ctx[job_list[k]]])
+              all_held = 1'b0;
+          end
+          if (all_held) begin
+            write_blocked = '0;
+            while (ctx_held != '0) @(negedge clk);
+          end
+          do
+          pick = $urandom_range(2);
+          while (next[pick] >= job_segments[job_list[pick]] || ctx_held[job_ctx[job_list[pick]]]);
+          job = job_list[pick];
+          if ($urandom_range(1) == 1) begin
+            if ($urandom_range(3) == 0 && !write_blocked[job_ctx[job]]) begin
+              write_blocked[job_ctx[job]] = 1'b1;
+              blocked_since[job_ctx[job]] = cycle;
+            end
+            give_up_after(job_ctx[job], next[pick], redo[pick], $urandom_range(400), status);
+          end else begin
+            write_blocked = '0;
+            start_segment(job_ctx[job], next[pick], redo[pick], SEG_DONE);
+            status = last_release;
+          end
+          if (status == SEG_DONE) begin
+            next[pick]++;
+            redo[pick] = 1'b0;
+            if (next[pick] == job_segments[job]) left--;
+          end else if (status == SEG_SUSPENDED) begin
+            redo[pick] = 1'b1;
+          end else begin
+            fail(
+                $sformatf(
+                "context %0d segment %0d released with status %0d", job_ctx[job], next[pick], status
+                ));
+            left = 0;
+          end
+        end
+        write_blocked = '0;
+        for (int k = 0; k < 3; k++) check_finished(job_list[k]);
+        $display("%0d rows given up or suspended for held writes, %0d requests discarded",
+                 give_ups, discards);
+        if (give_ups < 5) fail("fewer than 5 rows given up");
       end
       "giveup_end": begin
         // Give-up rises in the cycle in which the row's last result arrives, so the
