@@ -140,7 +140,7 @@ a sweep                                      issue stops, the pipeline drains, a
 the cycle of the row's last result           not taken, the row is released ``SEG_DONE``
 ===========================================  ==========================================================
 
-A switch that is given up while its save waits for a lane (both lanes can hold other contexts' writes) keeps the held position, and the next switch saves it. A stop wins over a give-up at every point, also in the cycle of the release, and the row is released ``SEG_STOPPED``.
+A row that was given up after its own restore, or at index 0, holds exactly what its save area already has, so the next switch writes no save beat and only sets the saved flag again. This matters because such a row may have been given up while it waited for a lane, with both lanes held by other contexts' writes, and its save would then find no lane either. A switch that is given up while its save waits for a lane keeps the held position, and the next switch saves it. A stop wins over a give-up at every point, also in the cycle of the release, and the row is released ``SEG_STOPPED``.
 
 ``o_ctx_stalled`` tells the scheduler about work that we hold back before it reaches the engine, because the engine's own waiting flags cannot see it. It is high, one cycle late, while a lane holds a burst that it does not offer because the context is not eligible, and while a restore or coarse field read waits for the context's own writes.
 

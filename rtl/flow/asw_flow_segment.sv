@@ -153,6 +153,8 @@ module asw_flow_segment
   addr_t                      held_save_base_r;
   logic         [NUM_CTX-1:0] saved_r;
   logic                       position_r;
+  logic                       switched_r;
+  logic                       held_saved_r;
   logic                       last_row;
   logic                       last_segment;
   logic                       level_first;
@@ -177,11 +179,18 @@ module asw_flow_segment
   // Save and restore steps
   logic save_skip;
   logic save_push;
+  logic save_kept;
   logic load_done;
 
   // The saved flag outlives a restore that is given up, so the redo reads it again
   assign save_skip = i_stop[held_ctx_r];
   assign save_push = state_r == S_SAVE && i_save_room && !save_skip;
+
+  // A row given up after its own restore or at index 0 holds what the save
+  // area already has, so the next switch writes nothing. Such a row can have
+  // been given up while waiting for a lane, and its save would find none.
+  assign save_kept = state_r == S_DRAIN_SWITCH && state_nxt == S_LOAD && held_valid_r
+      && held_saved_r && held_ctx_r != seg_ctx_r && held_index_r != '0 && !save_skip;
   assign load_done = (state_r == S_LOAD || state_r == S_RESTORE_WAIT)
       && (state_nxt == S_GEOMETRY || state_nxt == S_STOP_DRAIN);
   assign o_restore = state_r == S_LOAD && state_nxt == S_RESTORE_WAIT;
@@ -341,7 +350,7 @@ module asw_flow_segment
       end
       S_DRAIN_SWITCH: begin
         if (!i_field_busy && i_grad_idle && i_pipeline_empty) begin
-          state_nxt = (held_valid_r && held_ctx_r != seg_ctx_r) ? S_SAVE : S_LOAD;
+          state_nxt = (held_valid_r && held_ctx_r != seg_ctx_r && !held_saved_r) ? S_SAVE : S_LOAD;
         end
       end
       S_SAVE: begin
@@ -446,6 +455,8 @@ module asw_flow_segment
       release_valid_r <= 1'b0;
       geometry_count_r <= '0;
       position_r <= 1'b0;
+      switched_r <= 1'b0;
+      held_saved_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       release_valid_r <= release_now;
@@ -457,6 +468,11 @@ module asw_flow_segment
       end else if (state_nxt == S_GEOMETRY) begin
         position_r <= 1'b1;
       end
+      if (start_accept) begin
+        switched_r <= 1'b0;
+      end else if (load_done && state_nxt == S_GEOMETRY) begin
+        switched_r <= 1'b1;
+      end
 
       // The held position stays until it is saved, so a switch that is given
       // up or stopped before its save leaves it to the next switch
@@ -466,10 +482,12 @@ module asw_flow_segment
       if (state_r == S_RELEASE) begin
         held_valid_r <= !last_segment;
         held_ctx_r   <= seg_ctx_r;
+        held_saved_r <= 1'b0;
       end
       if (release_now && release_status == SEG_SUSPENDED && position_r) begin
         held_valid_r <= 1'b1;
         held_ctx_r   <= seg_ctx_r;
+        held_saved_r <= switched_r;
       end
       if (release_now && (release_status == SEG_STOPPED || release_status == SEG_ERROR)
           && held_ctx_r == seg_ctx_r) begin
@@ -479,7 +497,7 @@ module asw_flow_segment
         held_valid_r <= 1'b0;
       end
 
-      saved_r <= (saved_r | (save_push ? NUM_CTX'(1) << held_ctx_r : '0))
+      saved_r <= (saved_r | (save_push || save_kept ? NUM_CTX'(1) << held_ctx_r : '0))
           & ~(load_done ? NUM_CTX'(1) << seg_ctx_r : '0) & ~i_stop;
     end
   end

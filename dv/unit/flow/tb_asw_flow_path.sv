@@ -340,6 +340,7 @@ module tb_asw_flow_path;
   longint blocked_since[NUM_CTX];
   int other_writes;
   int pads;
+  int saves_kept;
 
   always @(posedge clk) begin
     if (rst_n && wr_req_valid && wr_req_ready) begin
@@ -348,6 +349,7 @@ module tb_asw_flow_path;
       if (wr_req.ctx != ctx_t'(job_ctx[0]) && write_blocked[job_ctx[0]]) other_writes++;
     end
     if (rst_n && u_flow.u_write.pad_push) pads++;
+    if (rst_n && u_flow.u_segment.save_kept) saves_kept++;
   end
 
   // A held flag needs a write blocked for the hold time
@@ -663,6 +665,7 @@ module tb_asw_flow_path;
     write_blocked = '0;
     other_writes = 0;
     pads = 0;
+    saves_kept = 0;
     foreach (blocked_since[c]) blocked_since[c] = 0;
     j_fills = 0;
     i_reads = 0;
@@ -1223,6 +1226,7 @@ module tb_asw_flow_path;
         for (int k = 0; k < 3; k++) check_finished(job_list[k]);
         $display("%0d rows given up or suspended for held writes, %0d requests discarded",
                  give_ups, discards);
+        $display("%0d switches found the given-up row in its save area already", saves_kept);
         if (give_ups < 5) fail("fewer than 5 rows given up");
       end
       "giveup_end": begin
