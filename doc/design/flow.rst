@@ -8,7 +8,8 @@ The flow solver (``asw_flow``) runs the flow jobs of ASW_FLOW one segment at a t
 Module                 Job
 =====================  ======================================================================
 ``asw_flow``           command issue, sweeps, row vector RAM
-``asw_flow_segment``   segment control, save and restore, segment records and completions
+``asw_flow_segment``   segment control, save and restore, give-up
+``asw_flow_records``   segment records and completions
 ``asw_flow_geometry``  level sizes, pitches and offsets, the row's addresses
 ``asw_flow_field``     coarse field reads, upsampling, save block read (read stream 7)
 ``asw_flow_solve``     the 2x2 solve, one block a clock, 34 stages

@@ -100,18 +100,9 @@ module asw_flow_segment
     S_STOP_DRAIN
   } state_e;
 
-  typedef logic [BURST_COUNT_W-1:0] burst_count_t;
-
-  typedef struct packed {
-    ctx_t         ctx;
-    seg_index_t   index;
-    burst_count_t mark;
-  } record_t;
-
   state_e state_r;
   state_e state_nxt;
   logic   release_valid_r;
-  logic   complete_valid_r;
   logic   start_accept;
 
   assign start_accept = i_start_valid && o_start_ready;
@@ -195,117 +186,30 @@ module asw_flow_segment
       && (state_nxt == S_GEOMETRY || state_nxt == S_STOP_DRAIN);
   assign o_restore = state_r == S_LOAD && state_nxt == S_RESTORE_WAIT;
 
-  // Segment records waiting for their writes. The records stay packed from
-  // entry 0 in release order, and we retire the oldest one whose writes are all
-  // acknowledged. Marks only grow within a context, so each context's records
-  // retire in order, while a context whose writes are held back by the AXI
-  // engine does not delay the completions of others.
-  localparam int RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
-  localparam int RECORD_INDEX_W = $clog2(RECORD_DEPTH);
-
-  logic                              record_push;
-  record_t                           record_in;
-  record_t      [  RECORD_DEPTH-1:0] record_r;
-  logic         [  RECORD_DEPTH-1:0] record_valid_r;
-  logic         [  RECORD_DEPTH-1:0] record_ready;
-  burst_count_t [  RECORD_DEPTH-1:0] record_left;
-  record_t                           record_head;
-  logic                              record_pop;
-  logic         [RECORD_INDEX_W-1:0] pop_index;
-  logic         [RECORD_COUNT_W-1:0] record_count;
-  logic         [       NUM_CTX-1:0] write_error_r;
+  // Completion records
+  logic records_room;
+  logic record_push;
 
   assign record_push = state_r == S_RELEASE;
-  assign record_in   = '{ctx: seg_ctx_r, index: seg_index_r, mark: i_closed[seg_ctx_r]};
 
-  always_comb begin
-    pop_index = '0;
-    record_count = '0;
-    for (int r = RECORD_DEPTH - 1; r >= 0; r--) begin
-      record_left[r] = record_r[r].mark - i_completed[record_r[r].ctx];
-      record_ready[r] = record_valid_r[r]
-          && (record_left[r] == '0 || record_left[r][BURST_COUNT_W-1]);
-      if (record_ready[r]) pop_index = RECORD_INDEX_W'(r);
-    end
-    for (int r = 0; r < RECORD_DEPTH; r++) begin
-      record_count = record_count + RECORD_COUNT_W'(record_valid_r[r]);
-    end
-  end
-
-  assign record_pop  = record_ready != '0;
-  assign record_head = record_r[pop_index];
-
-  // Entry r takes the pushed record, or its successor's when an older entry pops
-  logic [RECORD_DEPTH-1:0] record_fill;
-  logic [RECORD_DEPTH-1:0] record_shift;
-
-  always_comb begin
-    logic [RECORD_COUNT_W-1:0] push_slot;
-    push_slot = record_count - RECORD_COUNT_W'(record_pop);
-    for (int r = 0; r < RECORD_DEPTH; r++) begin
-      record_fill[r]  = record_push && RECORD_COUNT_W'(r) == push_slot;
-      record_shift[r] = record_pop && RECORD_INDEX_W'(r) >= pop_index;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      record_valid_r <= '0;
-    end else begin
-      for (int r = 0; r < RECORD_DEPTH; r++) begin
-        if (record_fill[r]) begin
-          record_valid_r[r] <= 1'b1;
-        end else if (record_shift[r]) begin
-          record_valid_r[r] <= (r < RECORD_DEPTH - 1) ? record_valid_r[(r+1)%RECORD_DEPTH] : 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int r = 0; r < RECORD_DEPTH; r++) begin
-      if (record_fill[r]) begin
-        record_r[r] <= record_in;
-      end else if (record_shift[r] && r < RECORD_DEPTH - 1) begin
-        record_r[r] <= record_r[(r+1)%RECORD_DEPTH];
-      end
-    end
-  end
-
-  // Write errors gather per context until that context's next record
-  // completes. A completion in the cycle of the pop belongs to the next one.
-  // A context reset clears them, because a save write discarded by the stop
-  // has no record of its own and must not fail the next job's first row.
-  logic [NUM_CTX-1:0] stop_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_error_r <= '0;
-      complete_valid_r <= 1'b0;
-      stop_r <= '0;
-    end else begin
-      stop_r <= i_stop;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (stop_r[c] && !i_stop[c]) begin
-          write_error_r[c] <= 1'b0;
-        end else if (record_pop && record_head.ctx == ctx_t'(c)) begin
-          write_error_r[c] <= i_write_cpl_valid && i_write_cpl_error
-              && i_write_cpl_ctx == ctx_t'(c);
-        end else if (i_write_cpl_valid && i_write_cpl_error && i_write_cpl_ctx == ctx_t'(c)) begin
-          write_error_r[c] <= 1'b1;
-        end
-      end
-      complete_valid_r <= record_pop;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (record_pop) begin
-      o_complete.ctx    <= record_head.ctx;
-      o_complete.index  <= record_head.index;
-      o_complete.status <= write_error_r[record_head.ctx] ? SEG_ERROR : SEG_DONE;
-    end
-  end
+  asw_flow_records #(
+      .RECORD_DEPTH(RECORD_DEPTH)
+  ) u_records (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_push           (record_push),
+      .i_ctx            (seg_ctx_r),
+      .i_index          (seg_index_r),
+      .o_room           (records_room),
+      .i_stop           (i_stop),
+      .i_closed         (i_closed),
+      .i_completed      (i_completed),
+      .i_write_cpl_valid(i_write_cpl_valid),
+      .i_write_cpl_ctx  (i_write_cpl_ctx),
+      .i_write_cpl_error(i_write_cpl_error),
+      .o_complete_valid (o_complete_valid),
+      .o_complete       (o_complete)
+  );
 
   // Segment control
   logic              segment_stopped;
@@ -563,21 +467,12 @@ module asw_flow_segment
   assign o_save_ctx = held_ctx_r;
   assign o_save_addr = held_save_base_r;
   assign o_release_valid = release_valid_r && i_rst_n;
-  assign o_complete_valid = complete_valid_r && i_rst_n;
-  assign o_start_ready = state_r == S_IDLE && 32'(record_count) < RECORD_DEPTH - 1 && i_rst_n;
+  assign o_start_ready = state_r == S_IDLE && records_room && i_rst_n;
 
   logic unused;
-  assign unused = ^{record_head.mark, i_start.resume, i_start.resume_point, i_restore_beat};
+  assign unused = ^{i_start.resume, i_start.resume_point, i_restore_beat};
 
 `ifndef SYNTHESIS
-  a_record_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_push |-> 32'(record_count) < RECORD_DEPTH || record_pop);
-
-  a_records_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (record_valid_r & (record_valid_r + 1'b1)) == '0);
-
   a_release_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid);
 

@@ -6,5 +6,6 @@ rtl/flow/asw_flow_field.sv
 rtl/flow/asw_flow_hold.sv
 rtl/flow/asw_flow_write.sv
 rtl/flow/asw_flow_geometry.sv
+rtl/flow/asw_flow_records.sv
 rtl/flow/asw_flow_segment.sv
 rtl/flow/asw_flow.sv
