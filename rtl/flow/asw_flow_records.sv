@@ -3,7 +3,6 @@
 // once that context's completion count reaches the mark.
 module asw_flow_records
   import asw_pkg::*;
-  import asw_axi_pkg::*;
   import asw_seg_pkg::*;
 #(
     parameter  int RECORD_DEPTH  = 8,
@@ -40,11 +39,10 @@ module asw_flow_records
 
   logic complete_valid_r;
 
-  // Segment records waiting for their writes. The records stay packed from
-  // entry 0 in release order, and we retire the oldest one whose writes are all
-  // acknowledged. Marks only grow within a context, so each context's records
-  // retire in order, while a context whose writes are held back by the AXI
-  // engine does not delay the completions of others.
+  // The records stay packed from entry 0 in release order, and we retire the
+  // oldest one whose writes are all acknowledged. Marks only grow within a
+  // context, so each context's records retire in order, while a context whose
+  // writes are held back by the AXI engine does not delay the others.
   localparam int RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
   localparam int RECORD_INDEX_W = $clog2(RECORD_DEPTH);
 

@@ -422,9 +422,12 @@ module tb_asw_flow_path;
     end
   end
 
-  // One segment through the start handshake to its release. The scheduler
-  // drops give-up in the cycle after it sees the release.
-  task automatic start_segment(int ctx, int index, bit resume, seg_status_e expect_status);
+  // One segment through the start handshake to its release. With a delay of
+  // 0 or more, give-up rises that many cycles after the handshake unless the
+  // row has been released by then. The scheduler drops give-up in the cycle
+  // after it sees the release.
+  task automatic offer_segment(int ctx, int index, bit resume, int give_up_delay,
+                               output seg_status_e status);
     @(negedge clk);
     start_valid = 1'b1;
     start.ctx = ctx_t'(ctx);
@@ -435,10 +438,20 @@ module tb_asw_flow_path;
     do @(posedge clk); while (!start_ready);
     @(negedge clk);
     start_valid = 1'b0;
+    if (give_up_delay >= 0) begin
+      for (int k = 0; k < give_up_delay && !release_seen; k++) @(negedge clk);
+      if (!release_seen) raise_give_up(ctx);
+    end
     while (!release_seen) @(negedge clk);
     give_up = 1'b0;
-    if (last_release != expect_status)
-      fail($sformatf("context %0d segment %0d released with status %0d", ctx, index, last_release));
+    status  = last_release;
+  endtask
+
+  task automatic start_segment(int ctx, int index, bit resume, seg_status_e expect_status);
+    seg_status_e status;
+    offer_segment(ctx, index, resume, -1, status);
+    if (status != expect_status)
+      fail($sformatf("context %0d segment %0d released with status %0d", ctx, index, status));
   endtask
 
   task automatic run_segment(int ctx, int index, seg_status_e expect_status);
@@ -452,27 +465,6 @@ module tb_asw_flow_path;
   task automatic raise_give_up(int ctx);
     give_up_ctx = ctx_t'(ctx);
     give_up = 1'b1;
-  endtask
-
-  // One start whose give-up rises the given number of cycles after the start
-  // handshake, unless the row has been released by then
-  task automatic give_up_after(int ctx, int index, bit resume, int delay,
-                               output seg_status_e status);
-    @(negedge clk);
-    start_valid = 1'b1;
-    start.ctx = ctx_t'(ctx);
-    start.index = seg_index_t'(index);
-    start.resume = resume;
-    start.resume_point = '0;
-    release_seen = 1'b0;
-    do @(posedge clk); while (!start_ready);
-    @(negedge clk);
-    start_valid = 1'b0;
-    for (int k = 0; k < delay && !release_seen; k++) @(negedge clk);
-    if (!release_seen) raise_give_up(ctx);
-    while (!release_seen) @(negedge clk);
-    give_up = 1'b0;
-    status  = last_release;
   endtask
 
   // Sweep k of the running row, with results on their way
@@ -598,6 +590,41 @@ module tb_asw_flow_path;
       run_segment(job_ctx[job], last, status);
       begin
         do @(negedge clk); while (u_flow.u_write.burst_beats_r == '0);
+        if (status == SEG_STOPPED) stop_context(job_ctx[job]);
+        else raise_give_up(job_ctx[job]);
+      end
+    join
+  endtask
+
+  // Rows 0 to 2 of the first job, then the second job's first row with writes
+  // of 4,000 cycles. Once the first job's save is in flight, either the first
+  // context is stopped or the second job's row is given up.
+  task automatic slow_save_switch(bit give_up_row);
+    int saves;
+    for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+    write_latency_extra = 4000;
+    saves = save_requests;
+    fork
+      run_segment(job_ctx[1], 0, give_up_row ? SEG_SUSPENDED : SEG_DONE);
+      begin
+        while (save_requests == saves) @(negedge clk);
+        if (give_up_row) wait_sweep(0);
+        if (!save_in_flight(0)) fail("the save write was not in flight");
+        if (give_up_row) raise_give_up(job_ctx[1]);
+        else stop_context(job_ctx[0]);
+      end
+    join
+  endtask
+
+  // A restore that waits for its own save write is stopped or given up
+  task automatic cut_waiting_restore(int job, int index, seg_status_e status);
+    fork
+      run_segment(job_ctx[job], index, status);
+      begin
+        do @(negedge clk); while (!(start_valid && start_ready));
+        repeat (400) @(negedge clk);
+        if (!save_in_flight(job)) fail("the save write was not in flight");
+        if (release_seen) fail("the restore did not wait for the save write");
         if (status == SEG_STOPPED) stop_context(job_ctx[job]);
         else raise_give_up(job_ctx[job]);
       end
@@ -932,18 +959,7 @@ module tb_asw_flow_path;
       "abort_switch": begin
         // The first job's context is stopped while its save write is in flight,
         // then reset. Its saved position is gone, and its next job starts afresh.
-        int saves;
-        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
-        write_latency_extra = 4000;
-        saves = save_requests;
-        fork
-          run_segment(job_ctx[1], 0, SEG_DONE);
-          begin
-            while (save_requests == saves) @(negedge clk);
-            if (!save_in_flight(0)) fail("the save write was not in flight at the stop");
-            stop_context(job_ctx[0]);
-          end
-        join
+        slow_save_switch(1'b0);
         write_latency_extra = 0;
         reset_context(job_ctx[0]);
         run_segment(job_ctx[0], 3, SEG_ERROR);
@@ -958,16 +974,7 @@ module tb_asw_flow_path;
         for (int s = 0; s < 2; s++) run_segment(job_ctx[3], s, SEG_DONE);
         write_latency_extra = 4000;
         run_segment(job_ctx[2], 0, SEG_DONE);
-        fork
-          run_segment(job_ctx[3], 2, SEG_STOPPED);
-          begin
-            do @(negedge clk); while (!(start_valid && start_ready));
-            repeat (400) @(negedge clk);
-            if (!save_in_flight(3)) fail("the save write was not in flight at the stop");
-            if (release_seen) fail("the restore did not wait for the save write");
-            stop_context(job_ctx[3]);
-          end
-        join
+        cut_waiting_restore(3, 2, SEG_STOPPED);
         write_latency_extra = 0;
         reset_context(job_ctx[3]);
         clear_job(3);
@@ -1055,29 +1062,8 @@ module tb_asw_flow_path;
         // Writes take 4,000 cycles. The second job's first row is given up while
         // the first job's save write is in flight, then the first job's restore
         // is given up while it waits for that write. Both rows are redone.
-        int saves;
-        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
-        write_latency_extra = 4000;
-        saves = save_requests;
-        fork
-          run_segment(job_ctx[1], 0, SEG_SUSPENDED);
-          begin
-            while (save_requests == saves) @(negedge clk);
-            wait_sweep(0);
-            if (!save_in_flight(0)) fail("the save write was not in flight at the give-up");
-            raise_give_up(job_ctx[1]);
-          end
-        join
-        fork
-          run_segment(job_ctx[0], 3, SEG_SUSPENDED);
-          begin
-            do @(negedge clk); while (!(start_valid && start_ready));
-            repeat (400) @(negedge clk);
-            if (!save_in_flight(0)) fail("the save write was not in flight at the give-up");
-            if (release_seen) fail("the restore did not wait for the save write");
-            raise_give_up(job_ctx[0]);
-          end
-        join
+        slow_save_switch(1'b1);
+        cut_waiting_restore(0, 3, SEG_SUSPENDED);
         write_latency_extra = 0;
         resume_segment(job_ctx[1], 0, SEG_DONE);
         resume_segment(job_ctx[0], 3, SEG_DONE);
@@ -1202,11 +1188,11 @@ module tb_asw_flow_path;
               write_blocked[job_ctx[job]] = 1'b1;
               blocked_since[job_ctx[job]] = cycle;
             end
-            give_up_after(job_ctx[job], next[pick], redo[pick], $urandom_range(400), status);
+            offer_segment(job_ctx[job], next[pick], redo[pick], $urandom_range(400), status);
           end else begin
             write_blocked = '0;
-            start_segment(job_ctx[job], next[pick], redo[pick], SEG_DONE);
-            status = last_release;
+            offer_segment(job_ctx[job], next[pick], redo[pick], -1, status);
+            if (status != SEG_DONE) fail("a row without a give-up was not released SEG_DONE");
           end
           if (status == SEG_DONE) begin
             next[pick]++;
