@@ -124,7 +124,7 @@ A read completion with an error or discard during the row fetch or the restore r
 Giving up a row
 ===============
 
-When ``i_give_up`` rises, the segment moves to a drain step of its own. It is much like the drain after a stop, except that the context keeps running and nothing is dropped that has already been requested. We stop issuing blocks, flush the command FIFO and drop the row on the gradient unit, whose stop inputs carry the given-up context as well (``o_grad_stop``). The front then drops the row's commands and I row loads, the I loader drops the bursts of a tile row that it has not issued yet, and the context's results are dropped at the output. The field reader finishes the burst it is presenting and requests no more. Reads already requested drain, and the AXI engine completes those that still wait at our read ports as ``CPL_DISCARD``. The writer closes an open burst with an empty beat as on a stop, and the row's bursts go out as the lane allows. Once the field reader, the gradient unit and the issue side are empty, the row is released ``SEG_SUSPENDED`` with resume point 0.
+When ``i_give_up`` rises, the segment moves to a drain step of its own. It is much like the drain after a stop, except that the context keeps running and the requests it has already made are left to complete. We stop issuing blocks, flush the command FIFO and drop the row on the gradient unit, whose stop inputs carry the given-up context as well (``o_grad_stop``). The front then drops the row's commands and I row loads, the I loader drops the bursts of a tile row that it has not issued yet, and the context's results are dropped at the output. The field reader finishes the burst it is presenting and requests no more. Reads already requested drain, and the AXI engine completes those that still wait at our read ports as ``CPL_DISCARD``. The writer closes an open burst with an empty beat as on a stop, and the row's bursts go out as the lane allows. Once the field reader, the gradient unit and the issue side are empty, the row is released ``SEG_SUSPENDED`` with resume point 0.
 
 The redo starts from the state the row started from. Everything a row reads comes from memory or from caches that hold only memory contents: the start vectors from the coarser field, the I rows from the line buffer and the J pairs from the cache. A tile row or pair whose fill was discarded is marked invalid and loaded again. The only state is therefore the position, and a given-up row leaves the held position at its own index, level and row rather than at the next row. A redo that follows directly continues from there. If another context comes first, the switch saves that position, and the redo restores it. Words that the given-up row had already written are written again with the same values, so the field is bit-identical to an uninterrupted run.
 
@@ -145,7 +145,7 @@ A row that was given up after its own restore, or at index 0, holds exactly what
 
 ``o_ctx_stalled`` tells the scheduler about work that we hold back before it reaches the engine, because the engine's own waiting flags cannot see it. It is high, one cycle late, while a lane holds a burst that it does not offer because the context is not eligible, and while a restore or coarse field read waits for the context's own writes.
 
-The unit tests ``flow_giveup_sweeps``, ``flow_giveup_open_burst``, ``flow_giveup_save``, ``flow_giveup_reads``, ``flow_giveup_other``, ``flow_giveup_abort``, ``flow_giveup_end`` and ``flow_held_level`` drive the give-up and the held writes in ``tb_asw_flow_path``, whose memory completes the given-up context's requests as discards as the engine does, and compare the fields with the flow model's.
+The unit tests ``flow_giveup_sweeps``, ``flow_giveup_open_burst``, ``flow_giveup_save``, ``flow_giveup_reads``, ``flow_giveup_other``, ``flow_giveup_abort``, ``flow_giveup_end``, ``flow_giveup_random`` and ``flow_held_level`` drive the give-up and the held writes in ``tb_asw_flow_path`` and compare the fields with the flow model's. Its memory completes every read of the given-up context that it accepts while give-up is high as a discard, which stands in for the engine's discard at the port heads. ``flow_giveup_random`` gives up half of the starts of three jobs at random times, with held writes in a quarter of them. It passed on seeds 1 to 30 in Poppy, and ``make test`` runs seed 1.
 
 Measured
 ========
