@@ -131,6 +131,8 @@ module asw_core
   logic          [       NUM_CTX-1:0]                   unit_busy;
   logic          [       NUM_CTX-1:0]                   flow_ctx_busy;
   logic          [       NUM_CTX-1:0]                   flow_ctx_held;
+  logic          [       NUM_CTX-1:0]                   flow_ctx_stalled;
+  logic                                                 flow_give_up;
   logic          [       NUM_CTX-1:0]                   scat_ctx_pending;
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] ctx_draining;
   logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
@@ -188,6 +190,14 @@ module asw_core
   logic                                                 stream_complete_valid;
   seg_complete_t                                        stream_complete;
   logic          [       NUM_CTX-1:0]                   stream_ctx_busy;
+  logic                                                 warp_give_up;
+  logic                                                 out_give_up_valid;
+  ctx_t                                                 out_give_up_ctx;
+  seg_index_t                                           out_give_up_strip;
+  logic                                                 out_restart_valid;
+  seg_index_t                                           out_restart_point;
+  logic          [       NUM_CTX-1:0]                   out_input_held;
+  logic          [       NUM_CTX-1:0]                   out_ctx_stalled;
   logic                                                 stream_watchdog_event;
 
   // Registers and command processor
@@ -336,6 +346,13 @@ module asw_core
   assign ctx_draining[UNIT_WARP] = warp_ctx_busy | out_ctx_pending | stream_ctx_busy |
       unit_pending[UNIT_WARP];
 
+  // The scheduler's give-up of the flow unit and the unit's stall flags are not
+  // wired yet, so the flow unit is never given up in this build
+  logic unused_flow_stalled;
+
+  assign flow_give_up = 1'b0;
+  assign unused_flow_stalled = ^flow_ctx_stalled;
+
   // Segment scheduler, with the stream grants per channel
   logic [STREAM_CHANNELS-1:0] stream_grant;
 
@@ -371,7 +388,14 @@ module asw_core
       .i_stream_grant  (stream_grant)
   );
 
-  // Warp pipeline
+  // Warp pipeline. Its give-up stays low until the scheduler drives it, and
+  // the strip writer's stalled flags are meant for the warp unit's waiting
+  // flags there.
+  logic unused_out_stalled;
+
+  assign warp_give_up = 1'b0;
+  assign unused_out_stalled = ^out_ctx_stalled;
+
   asw_warp u_warp (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -379,6 +403,7 @@ module asw_core
       .o_start_ready        (start_ready[UNIT_WARP]),
       .i_start              (start[UNIT_WARP]),
       .i_preempt            (preempt[UNIT_WARP]),
+      .i_give_up            (warp_give_up),
       .o_release_valid      (release_valid[UNIT_WARP]),
       .o_release            (release_info[UNIT_WARP]),
       .i_warp_job           (warp_job),
@@ -402,7 +427,13 @@ module asw_core
       .o_pix_valid          (pix_valid),
       .i_pix_ready          (pix_ready),
       .o_pix                (pix),
-      .o_ctx_busy           (warp_ctx_busy)
+      .o_ctx_busy           (warp_ctx_busy),
+      .o_give_up_valid      (out_give_up_valid),
+      .o_give_up_ctx        (out_give_up_ctx),
+      .o_give_up_strip      (out_give_up_strip),
+      .i_restart_valid      (out_restart_valid),
+      .i_restart_point      (out_restart_point),
+      .i_input_held         (out_input_held)
   );
 
   // Tile cache
@@ -454,7 +485,14 @@ module asw_core
       .i_wr_cpl        (wr_cpl[WS_OUTPUT]),
       .o_complete_valid(strip_complete_valid),
       .o_complete      (strip_complete),
-      .o_ctx_pending   (out_ctx_pending)
+      .o_ctx_pending   (out_ctx_pending),
+      .o_ctx_stalled   (out_ctx_stalled),
+      .i_give_up_valid (out_give_up_valid),
+      .i_give_up_ctx   (out_give_up_ctx),
+      .i_give_up_strip (out_give_up_strip),
+      .o_restart_valid (out_restart_valid),
+      .o_restart_point (out_restart_point),
+      .o_input_held    (out_input_held)
   );
 
   // Warp beats and completions shared by the strip writer and the stream
@@ -474,6 +512,7 @@ module asw_core
       .o_start_ready     (start_ready[UNIT_FLOW:UNIT_PYR]),
       .i_start           (start[UNIT_FLOW:UNIT_PYR]),
       .i_preempt         (preempt[UNIT_FLOW:UNIT_PYR]),
+      .i_flow_give_up    (flow_give_up),
       .o_release_valid   (release_valid[UNIT_FLOW:UNIT_PYR]),
       .o_release         (release_info[UNIT_FLOW:UNIT_PYR]),
       .o_complete_valid  (complete_valid[UNIT_FLOW:UNIT_PYR]),
@@ -485,6 +524,7 @@ module asw_core
       .i_flow_wr_eligible(flow_eligible),
       .o_flow_ctx_busy   (flow_ctx_busy),
       .o_flow_ctx_held   (flow_ctx_held),
+      .o_flow_ctx_stalled(flow_ctx_stalled),
       .o_rd_req_valid    (rd_req_valid[RS_FLOW_FIELD:RS_PYRAMID]),
       .i_rd_req_ready    (rd_req_ready[RS_FLOW_FIELD:RS_PYRAMID]),
       .o_rd_req          (rd_req[RS_FLOW_FIELD:RS_PYRAMID]),
