@@ -484,7 +484,10 @@ module asw_core
       .i_wr_cpl          (wr_cpl[WS_FLOW:WS_PYRAMID])
   );
 
-  // Vector scatter
+  // Vector scatter, its give-up held low until the scheduler's is wired
+  logic scat_give_up;
+  assign scat_give_up = 1'b0;
+
   asw_scat u_scat (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -492,6 +495,7 @@ module asw_core
       .o_start_ready   (start_ready[UNIT_SCAT]),
       .i_start         (start[UNIT_SCAT]),
       .i_preempt       (preempt[UNIT_SCAT]),
+      .i_give_up       (scat_give_up),
       .o_release_valid (release_valid[UNIT_SCAT]),
       .o_release       (release_info[UNIT_SCAT]),
       .o_complete_valid(complete_valid[UNIT_SCAT]),

@@ -52,6 +52,10 @@ module asw_core_flow_path
 
   // Pyramid builder
   if (PYRAMID) begin : g_pyramid
+    // Held low until the scheduler's give-up is wired
+    logic pyramid_give_up;
+    assign pyramid_give_up = 1'b0;
+
     asw_pyr u_pyr (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
@@ -59,6 +63,7 @@ module asw_core_flow_path
         .o_start_ready   (o_start_ready[PYRAMID_INDEX]),
         .i_start         (i_start[PYRAMID_INDEX]),
         .i_preempt       (i_preempt[PYRAMID_INDEX]),
+        .i_give_up       (pyramid_give_up),
         .o_release_valid (o_release_valid[PYRAMID_INDEX]),
         .o_release       (o_release[PYRAMID_INDEX]),
         .o_complete_valid(o_complete_valid[PYRAMID_INDEX]),

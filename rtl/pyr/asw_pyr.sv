@@ -3,7 +3,8 @@
 // filtered with the 5-tap binomial kernel in both directions and decimated
 // 2:1, and written as 8x8 luma tiles. No filter state crosses a strip, so a
 // strip end is the unit's preemption point. Reads of the next strip of a level
-// start before its own start unless the running strip is preempted.
+// start before its own start unless the running strip is preempted. A given-up
+// strip drops its reads ahead, drains and is redone later from its first row.
 module asw_pyr
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -18,6 +19,8 @@ module asw_pyr
     input  seg_start_t                  i_start,
     // A strip is never suspended, and preempt only holds back the reads of the next strip
     input  logic                        i_preempt,
+    // Give the running strip up, until its release
+    input  logic                        i_give_up,
     output logic                        o_release_valid,
     output seg_release_t                o_release,
     output logic                        o_complete_valid,
@@ -85,6 +88,7 @@ module asw_pyr
       .o_start_ready   (o_start_ready),
       .i_start         (i_start),
       .i_preempt       (i_preempt),
+      .i_give_up       (i_give_up),
       .o_release_valid (o_release_valid),
       .o_release       (o_release),
       .o_complete_valid(o_complete_valid),
@@ -156,6 +160,7 @@ module asw_pyr
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_ctx          (strip.ctx),
+      .i_stop         (i_stop),
       .i_slot         (slot),
       .i_strip_start  (strip_start),
       .i_abort        (abort),
@@ -193,6 +198,11 @@ module asw_pyr
   a_reads_of_strip_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_req_valid |-> o_rd_req.ctx == plan_strip.ctx);
+
+  a_quiet_after_give_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release_valid && o_release.status == SEG_SUSPENDED |-> !o_rd_req_valid && !o_wr_req_valid &&
+      !o_wr_beat_valid && reads_idle);
 
   a_writes_inside_strip_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,7 +5,8 @@
 // requested its last read, we set up the next strip of the same level and let
 // the planner read ahead for it, so a start of that strip finds its reads in
 // flight, and any other start drops them. A strip is released once its last write
-// has left and completed once its writes are acknowledged.
+// has left and completed once its writes are acknowledged. A given-up strip
+// drains like a stopped one and is released SEG_SUSPENDED, to be redone whole.
 module asw_pyr_ctrl
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -17,11 +18,12 @@ module asw_pyr_ctrl
     // Segment port
     input  logic          i_start_valid,
     output logic          o_start_ready,
-    // A strip is never suspended, so the resume fields are not used
+    // A given-up strip is redone from its first row, so the resume fields are not used
     /* verilator lint_off UNUSEDSIGNAL */
     input  seg_start_t    i_start,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          i_preempt,
+    input  logic          i_give_up,
     output logic          o_release_valid,
     output seg_release_t  o_release,
     output logic          o_complete_valid,
@@ -157,6 +159,8 @@ module asw_pyr_ctrl
   logic                         pending_slot_r;
   logic                         slot_r;
   logic                         stopped;
+  logic                         give_up;
+  logic                         ahead_dropped_r;
   logic                         located;
   strips_t                      strips_here;
   logic         [PRODUCT_W-1:0] level_units;
@@ -172,6 +176,7 @@ module asw_pyr_ctrl
 
   assign start = i_start_valid && o_start_ready;
   assign stopped = state_r != CTRL_IDLE && i_stop[ctx_r];
+  assign give_up = i_give_up && !(state_r inside {CTRL_IDLE, CTRL_ABORT});
   assign strips_here = strips_at[level_r];
   assign located = seg_index_t'(strips_here) > remain_r || level_r == job_r.last_level;
   assign level_units = PRODUCT_W'(blocks_at[level_r]) * PRODUCT_W'(strips_here);
@@ -235,6 +240,7 @@ module asw_pyr_ctrl
       pending_r        <= 1'b0;
       pending_slot_r   <= 1'b0;
       slot_r           <= 1'b0;
+      ahead_dropped_r  <= 1'b0;
     end else begin
       release_valid_r  <= 1'b0;
       complete_valid_r <= 1'b0;
@@ -411,15 +417,21 @@ module asw_pyr_ctrl
             o_complete.ctx         <= ctx_r;
             o_complete.index       <= index_r;
             state_r                <= CTRL_IDLE;
+          end else if (give_up) begin
+            status_r <= SEG_SUSPENDED;
+            ahead_r  <= AHEAD_NONE;
+            state_r  <= CTRL_ABORT;
           end
         end
 
         // Nothing new is requested, and we wait for every request to complete
         CTRL_ABORT: begin
+          if (stopped && status_r == SEG_SUSPENDED) status_r <= SEG_STOPPED;
           if (i_drained) begin
             release_valid_r        <= 1'b1;
             o_release.ctx          <= ctx_r;
-            o_release.status       <= status_r;
+            o_release.status       <= (stopped && status_r == SEG_SUSPENDED) ? SEG_STOPPED :
+                status_r;
             o_release.resume_point <= '0;
             state_r                <= CTRL_IDLE;
           end
@@ -436,6 +448,18 @@ module asw_pyr_ctrl
           if (row_step_r - 1'b1 == {1'b0, strip_r.tile_rows}) read_end_r <= row_sum;
         end
       end
+
+      // A give-up during set-up drops the strip at once, and the redo starts it again
+      if (give_up && state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS, CTRL_WAIT,
+          CTRL_JOIN, CTRL_DROP}) begin
+        status_r <= SEG_SUSPENDED;
+        ahead_r  <= AHEAD_NONE;
+        state_r  <= CTRL_ABORT;
+      end
+
+      // Reads ahead are dropped on a give-up, also one that comes as the strip is released
+      if (i_give_up) ahead_dropped_r <= 1'b1;
+      else if (start) ahead_dropped_r <= 1'b0;
 
       // A stop during set-up ends the segment at once
       if (stopped && state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS, CTRL_WAIT,
@@ -469,16 +493,18 @@ module asw_pyr_ctrl
   assign o_strip = run_strip_r;
   assign o_plan_strip = strip_r;
   assign o_plan_start = plan_start_r;
-  assign o_plan_hold = ahead_r == AHEAD_READS && i_preempt;
+  assign o_plan_hold = (ahead_r == AHEAD_READS && i_preempt) || i_give_up;
   assign o_slot = slot_r;
   assign row_sum = strip_r.in_row_addr[row_step_r[1:0]-1'b1] + in_pitch_r;
   assign rows_step = state_r == CTRL_ROWS || ahead_r == AHEAD_ROWS;
   assign next_in_level = seg_index_t'(remain_r) + 1'b1 < seg_index_t'(strips_here);
   // A preempted strip is followed by another context, so we do not read ahead for it
-  assign ahead_go = state_r == CTRL_RUN && !stopped && !i_error && !i_preempt && !strip_start_r &&
+  assign ahead_go = state_r == CTRL_RUN && !stopped && !i_error && !i_preempt && !i_give_up &&
+      !strip_start_r &&
       !plan_start_r && i_plan_done && next_in_level;
   assign ahead_shift = (strip == strips_t'(1)) ? 2'd1 : 2'd2;
-  assign joins = ahead_r != AHEAD_NONE && i_start.ctx == ctx_r && i_start.index == index_r + 1'b1;
+  assign joins = ahead_r != AHEAD_NONE && !ahead_dropped_r && i_start.ctx == ctx_r &&
+      i_start.index == index_r + 1'b1;
 
   // Read after write for the strip being planned, against the released strip and the running one
   assign hits_pending = pending_r && strip_r.in_row_addr[0] < pending_end_r &&
@@ -523,6 +549,19 @@ module asw_pyr_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_strip_active && ahead_r inside {AHEAD_NONE, AHEAD_READS} |->
       strip_r.in_row_addr[0] < read_end_r);
+
+  a_suspended_only_by_give_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != CTRL_ABORT ##1 state_r == CTRL_ABORT && status_r == SEG_SUSPENDED |->
+      $past(i_give_up));
+
+  a_given_up_strip_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release_valid && o_release.status == SEG_SUSPENDED |-> $past(i_reads_idle && i_drained));
+
+  a_no_join_after_give_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == CTRL_JOIN |-> !$past(ahead_dropped_r));
 
   a_strip_has_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

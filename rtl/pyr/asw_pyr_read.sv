@@ -217,8 +217,10 @@ module asw_pyr_read
       push_data_r <= i_strip.colour ? beat_t'(weighted_to_luma(
           weighted_r, i_strip.format
       )) : cpl_data_r;
-      // An error of a read made ahead belongs to the strip planned, so it outlives the strip start
-      error_r <= (error_r && !i_plan_start) || (i_rd_cpl_valid && i_rd_cpl.status != CPL_OK);
+      // An error of a read made ahead belongs to the strip planned, so it outlives the strip start.
+      // A discard is no error. It comes from a give-up, or from a fault or stop of the context, and
+      // the stop that follows a fault ends the strip.
+      error_r <= (error_r && !i_plan_start) || (i_rd_cpl_valid && i_rd_cpl.status == CPL_ERROR);
     end
   end
 

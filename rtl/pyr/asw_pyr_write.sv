@@ -7,8 +7,9 @@ module asw_pyr_write
     input logic i_clk,
     input logic i_rst_n,
 
-    input ctx_t i_ctx,
-    input logic i_slot,
+    input ctx_t               i_ctx,
+    input logic [NUM_CTX-1:0] i_stop,
+    input logic               i_slot,
     input logic i_strip_start,
     input logic i_abort,
 
@@ -24,7 +25,7 @@ module asw_pyr_write
     input  logic     i_wr_beat_ready,
     output wr_beat_t o_wr_beat,
     input  logic     i_wr_cpl_valid,
-    // Responses are told apart by the slot bit of the tag, so the context is not needed
+    // Responses are told apart by the slot bit of the tag
     /* verilator lint_off UNUSEDSIGNAL */
     input  wr_cpl_t  i_wr_cpl,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -57,6 +58,7 @@ module asw_pyr_write
   logic         [TILE_COUNT_W-1:0]                    tile_count;
 
   logic                                               req_accept;
+  logic                                               write_failed;
   logic                                               beat_accept;
 
   asw_fifo #(
@@ -76,6 +78,9 @@ module asw_pyr_write
   );
 
   assign req_accept = o_wr_req_valid && i_wr_req_ready;
+  // A discard of a running context comes from a give-up, whose strip is redone
+  assign write_failed = i_wr_cpl.status == CPL_ERROR ||
+      (i_wr_cpl.status == CPL_DISCARD && i_stop[i_wr_cpl.ctx]);
   assign beat_accept = o_wr_beat_valid && i_wr_beat_ready;
 
   // Tiles left after an abort are dropped without a request
@@ -111,7 +116,7 @@ module asw_pyr_write
             OUTSTANDING_W'(i_wr_cpl_valid && i_wr_cpl.tag[0] == 1'(slot));
         if (i_strip_start && i_slot == 1'(slot)) begin
           error_r[slot] <= 1'b0;
-        end else if (i_wr_cpl_valid && i_wr_cpl.tag[0] == 1'(slot) && i_wr_cpl.status != CPL_OK) begin
+        end else if (i_wr_cpl_valid && i_wr_cpl.tag[0] == 1'(slot) && write_failed) begin
           error_r[slot] <= 1'b1;
         end
       end

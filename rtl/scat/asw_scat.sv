@@ -4,7 +4,8 @@
 // scales every vector by the phase and splats it into an on-chip ring of
 // destination rows, then writes out the rows that are final, hole-filled. The
 // ring RAM is shared in time by the splat pipeline, the final-row pass and the
-// idle scrub, which the sequencer never runs together.
+// idle scrub, which the sequencer never runs together. A given-up job is
+// dropped in mid-row and restarts from row 0 under a new job tag.
 module asw_scat
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -20,6 +21,8 @@ module asw_scat
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                        i_preempt,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Give the running job up, until the release
+    input  logic                        i_give_up,
     output logic                        o_release_valid,
     output seg_release_t                o_release,
     output logic                        o_complete_valid,
@@ -102,6 +105,9 @@ module asw_scat
   record_t                        record_close_id;
   logic                           record_silent;
   logic                           record_kill;
+  logic                           record_abandon;
+  logic                           request_abandoned;
+  logic                           reads_idle;
   logic       [      NUM_CTX-1:0] write_pending;
   logic       [      NUM_CTX-1:0] read_pending;
 
@@ -116,6 +122,9 @@ module asw_scat
       .i_start_valid       (i_start_valid),
       .o_start_ready       (o_start_ready),
       .i_start             (i_start),
+      .i_give_up           (i_give_up),
+      .i_reads_idle        (reads_idle),
+      .i_request_abandoned (request_abandoned),
       .o_release_valid     (o_release_valid),
       .o_release           (o_release),
       .i_scatter_job       (i_scatter_job),
@@ -153,6 +162,7 @@ module asw_scat
       .o_record_close_id   (record_close_id),
       .o_record_silent     (record_silent),
       .o_record_kill       (record_kill),
+      .o_record_abandon    (record_abandon),
       .o_scrub_write       (scrub_write),
       .o_scrub_address     (scrub_address)
   );
@@ -177,7 +187,8 @@ module asw_scat
       .o_rd_req            (o_rd_req),
       .i_rd_cpl_valid      (i_rd_cpl_valid),
       .i_rd_cpl            (i_rd_cpl),
-      .o_ctx_pending       (read_pending)
+      .o_ctx_pending       (read_pending),
+      .o_reads_idle        (reads_idle)
   );
 
   asw_scat_splat u_splat (
@@ -249,6 +260,9 @@ module asw_scat
       .i_record_silent  (record_silent),
       .i_record_kill    (record_kill),
       .i_record_kill_id (record_close_id),
+      .i_tag            (tag),
+      .i_record_abandon (record_abandon),
+      .o_request_abandoned(request_abandoned),
       .o_wr_req_valid   (o_wr_req_valid),
       .i_wr_req_ready   (i_wr_req_ready),
       .o_wr_req         (o_wr_req),

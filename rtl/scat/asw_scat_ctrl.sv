@@ -5,7 +5,9 @@
 // remaining rows after the last source row. Each job gets the next of four
 // tags, and ring entries of other tags read as empty, so a job starts at once
 // even when a stopped or displaced job left rows behind. We track per ring row
-// which tags it may still hold and scrub such rows while the unit is idle.
+// which tags it may still hold and scrub such rows while the unit is idle. A
+// given-up job is dropped in mid-row like a stopped one, and its segment is
+// released SEG_SUSPENDED once its reads have drained.
 module asw_scat_ctrl
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -21,10 +23,13 @@ module asw_scat_ctrl
     input  logic                             i_rst_n,
     input  logic                             i_start_valid,
     output logic                             o_start_ready,
-    // Scatter segments are never suspended, so the resume fields stay unused
+    // A given-up job restarts from row 0, so the resume fields stay unused
     /* verilator lint_off UNUSEDSIGNAL */
     input  seg_start_t                       i_start,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             i_give_up,
+    input  logic                             i_reads_idle,
+    input  logic                             i_request_abandoned,
     output logic                             o_release_valid,
     output seg_release_t                     o_release,
     input  scatter_job_t [      NUM_CTX-1:0] i_scatter_job,
@@ -62,6 +67,7 @@ module asw_scat_ctrl
     output record_t                          o_record_close_id,
     output logic                             o_record_silent,
     output logic                             o_record_kill,
+    output logic                             o_record_abandon,
     output logic                             o_scrub_write,
     output ring_addr_t                       o_scrub_address
 );
@@ -112,6 +118,8 @@ module asw_scat_ctrl
   logic                                              record_close_r;
   logic                                              record_silent_r;
   logic                                              record_kill_r;
+  logic                                              giving_up_r;
+  logic                                              give_up_stopped_r;
 
   logic                                              start;
   logic                                              stop_start;
@@ -119,6 +127,9 @@ module asw_scat_ctrl
   logic                                              in_order;
   logic                                              stop_segment;
   logic                                              stop_between;
+  logic                                              read_failed;
+  logic                                              give_up_segment;
+  logic                                              give_up_drained;
   logic                                              slot;
   logic                                              last_row;
   row_number_t                                       final_limit;
@@ -137,6 +148,11 @@ module asw_scat_ctrl
   assign stop_segment  = i_stop[seg_ctx_r] &&
       state_r inside {ST_SETUP, ST_WAIT, ST_SPLAT, ST_FILL_WAIT, ST_FILL};
   assign stop_between = state_r == ST_IDLE && live_r && i_stop[job_r.ctx];
+  assign read_failed = state_r == ST_WAIT && i_slot_ready[slot] && i_slot_error[slot];
+  // A segment that ends in the cycle in which give_up rises keeps its release
+  assign give_up_segment = i_give_up && !segment_done && !read_failed &&
+      state_r inside {ST_SETUP, ST_WAIT, ST_SPLAT, ST_FILL_WAIT, ST_FILL};
+  assign give_up_drained = i_reads_idle && !i_request_abandoned;
   assign slot = row_r[0];
   assign last_row = row_r == ROW_W'(job_r.blocks_high) - 1'b1;
   assign final_limit   = last_row ? row_number_t'(row_r) : row_number_t'(row_r) - row_number_t'(REACH);
@@ -175,6 +191,8 @@ module asw_scat_ctrl
       record_close_r  <= 1'b0;
       record_silent_r <= 1'b0;
       record_kill_r   <= 1'b0;
+      giving_up_r     <= 1'b0;
+      give_up_stopped_r <= 1'b0;
     end else begin
       active_r        <= 1'b1;
       release_valid_r <= 1'b0;
@@ -214,7 +232,7 @@ module asw_scat_ctrl
           state_r     <= ST_WAIT;
         end
         ST_WAIT: begin
-          if (i_slot_ready[slot] && i_slot_error[slot]) begin
+          if (read_failed) begin
             state_r          <= ST_DRAIN;
             live_r           <= 1'b0;
             kill_r           <= 1'b1;
@@ -242,11 +260,21 @@ module asw_scat_ctrl
             state_r <= final_is_limit ? ST_IDLE : ST_FILL_WAIT;
           end
         end
+        // A given-up segment is released only once its reads have drained and no write of it
+        // is presented, because the AXI engine discards them only until the release
         ST_DRAIN: begin
-          if (i_feed_idle && i_splat_idle && i_fill_idle && !fill_start_r) begin
+          if (giving_up_r && i_stop[seg_ctx_r]) give_up_stopped_r <= 1'b1;
+          if (i_feed_idle && i_splat_idle && i_fill_idle && !fill_start_r &&
+              (!giving_up_r || give_up_drained)) begin
             state_r         <= ST_IDLE;
             record_close_r  <= 1'b1;
             record_silent_r <= 1'b1;
+            if (giving_up_r) begin
+              giving_up_r      <= 1'b0;
+              release_valid_r  <= 1'b1;
+              release_r.status <= (give_up_stopped_r || i_stop[seg_ctx_r]) ? SEG_STOPPED :
+                  SEG_SUSPENDED;
+            end
           end
         end
         default: state_r <= ST_IDLE;
@@ -260,6 +288,20 @@ module asw_scat_ctrl
         if (last_row) live_r <= 1'b0;
       end
 
+      // A given-up job is dropped at once. The bursts of every record of the job that are not
+      // requested yet are dropped, and the records of rows already released still complete.
+      if (give_up_segment) begin
+        state_r           <= ST_DRAIN;
+        live_r            <= 1'b0;
+        kill_r            <= 1'b1;
+        giving_up_r       <= 1'b1;
+        give_up_stopped_r <= 1'b0;
+        record_close_r    <= 1'b0;
+        feed_start_r      <= 1'b0;
+        fill_start_r      <= 1'b0;
+        job_start_r       <= 1'b0;
+      end
+
       // The segment of a stopped context ends at once, and its record closes
       // once the pipelines have drained
       if (stop_segment) begin
@@ -270,6 +312,7 @@ module asw_scat_ctrl
         release_r.status <= SEG_STOPPED;
         record_close_r   <= 1'b0;
         record_kill_r    <= 1'b1;
+        giving_up_r      <= 1'b0;
         feed_start_r     <= 1'b0;
         fill_start_r     <= 1'b0;
         job_start_r      <= 1'b0;
@@ -431,6 +474,8 @@ module asw_scat_ctrl
   assign o_record_close_id    = record_r;
   assign o_record_silent      = record_silent_r;
   assign o_record_kill        = record_kill_r;
+  // The records are marked in the cycle of the give-up, ahead of any discard that it causes
+  assign o_record_abandon     = give_up_segment && !stop_segment;
   assign o_scrub_write        = scrub_busy_r && scrub_enable;
   assign o_scrub_address      = scrub_addr_r;
 
@@ -439,9 +484,14 @@ module asw_scat_ctrl
   a_release_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid);
 
-  a_no_suspend :
+  a_suspend_only_given_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_release_valid |-> o_release.status != SEG_SUSPENDED);
+      o_release_valid && o_release.status == SEG_SUSPENDED |-> $past(
+      giving_up_r && give_up_drained
+  ));
+
+  a_give_up_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) giving_up_r |-> state_r == ST_DRAIN);
 
   a_continuation_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -32,7 +32,8 @@ module asw_scat_fetch
     output mem_req_t                  o_rd_req,
     input  logic                      i_rd_cpl_valid,
     input  rd_cpl_t                   i_rd_cpl,
-    output logic      [  NUM_CTX-1:0] o_ctx_pending
+    output logic      [  NUM_CTX-1:0] o_ctx_pending,
+    output logic                      o_reads_idle
 );
 
   localparam int TAG_BITS = 1 + 1 + BURST_W;
@@ -407,6 +408,7 @@ module asw_scat_fetch
   assign o_block_valid  = block_valid_r;
   assign o_block        = block_r;
   assign o_feed_idle    = !feeding_r && !block_valid_r;
+  assign o_reads_idle   = !req_valid_r && tag_busy_r == '0;
 
   logic unused_fetch;
   assign unused_fetch = ^{cpl_r.ctx, cpl_r.tag[TAG_W-1:TAG_BITS]};

@@ -37,6 +37,11 @@ module asw_scat_splat
 
   localparam int PHASE_SPLIT = 5;
 
+  // Only vx = -2048 at phase -256 scales to +2048, which is held at 2047
+  localparam logic signed [VEC_W-1:0] VEC_MIN = {1'b1, {(VEC_W - 1) {1'b0}}};
+  localparam logic signed [PHASE_W-1:0] PHASE_MIN = -PHASE_W'(256);
+  localparam logic signed [SCALED_W-1:0] SCALED_MAX = SCALED_W'(2047);
+
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [VEC_W+PHASE_SPLIT:0] partial_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
@@ -49,6 +54,8 @@ module asw_scat_splat
   partial_t                              high_x_r;
   partial_t                              low_y_r;
   partial_t                              high_y_r;
+  logic                                  hold_x_r;
+  logic                                  hold_y_r;
   logic        [            DEPTH_W-1:0] product_depth_r;
   block_t                                product_bx_r;
   logic signed [          PHASE_SPLIT:0] phase_low;
@@ -67,6 +74,8 @@ module asw_scat_splat
     high_x_r        <= partial_t'(i_block.vx) * partial_t'(phase_high);
     low_y_r         <= partial_t'(i_block.vy) * partial_t'(phase_low);
     high_y_r        <= partial_t'(i_block.vy) * partial_t'(phase_high);
+    hold_x_r        <= i_phase == PHASE_MIN && i_block.vx == VEC_MIN;
+    hold_y_r        <= i_phase == PHASE_MIN && i_block.vy == VEC_MIN;
     product_depth_r <= i_block.depth;
     product_bx_r    <= i_block.bx;
   end
@@ -89,8 +98,8 @@ module asw_scat_splat
     end else begin
       scaled_valid_r <= product_valid_r;
     end
-    sx_r           <= scaled_t'((product_x + product_t'(ROUND_SCALE)) >>> 8);
-    sy_r           <= scaled_t'((product_y + product_t'(ROUND_SCALE)) >>> 8);
+    sx_r           <= hold_x_r ? SCALED_MAX : scaled_t'((product_x + product_t'(ROUND_SCALE)) >>> 8);
+    sy_r           <= hold_y_r ? SCALED_MAX : scaled_t'((product_y + product_t'(ROUND_SCALE)) >>> 8);
     scaled_depth_r <= product_depth_r;
     scaled_bx_r    <= product_bx_r;
   end
@@ -291,8 +300,8 @@ module asw_scat_splat
   // Checks
   a_scaled_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      offset_valid_r |-> offset_entry_r.sx >= -2048 && offset_entry_r.sx <= 2048
-      && offset_entry_r.sy >= -2048 && offset_entry_r.sy <= 2048);
+      offset_valid_r |-> offset_entry_r.sx >= -2048 && offset_entry_r.sx <= 2047
+      && offset_entry_r.sy >= -2048 && offset_entry_r.sy <= 2047);
 
   a_offset_within_reach :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,6 +4,8 @@
 // its beats are queued and they follow the request without gaps. Each segment
 // owns a record that counts its bursts from queueing to write completion. The
 // oldest record completes its segment once it is closed and its count is zero.
+// Records of a given-up job are marked abandoned, and their bursts that are
+// not requested yet are dropped without changing the completion status.
 module asw_scat_write
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -34,6 +36,10 @@ module asw_scat_write
     input  logic                              i_record_silent,
     input  logic                              i_record_kill,
     input  record_t                           i_record_kill_id,
+    // Job tag of a record, taken at its open, and the abandon of all records of that tag
+    input  job_tag_t                          i_tag,
+    input  logic                              i_record_abandon,
+    output logic                              o_request_abandoned,
     output logic                              o_wr_req_valid,
     input  logic                              i_wr_req_ready,
     output mem_req_t                          o_wr_req,
@@ -103,14 +109,17 @@ module asw_scat_write
   logic        [      LEN_W-1:0] beats_left_r;
   mem_req_t                      req_r;
   logic        [NUM_RECORDS-1:0] killed_r;
+  logic        [NUM_RECORDS-1:0] abandoned_r;
   logic                          drop_head;
+  logic                          drop_stopped;
   logic                          drop_burst;
   logic                          take_burst;
   logic                          req_accept;
   logic                          beat_accept;
 
   // Bursts of a stopped segment are dropped even once its context runs again
-  assign drop_head   = i_stop[burst_head.ctx] || killed_r[burst_head.record];
+  assign drop_stopped = i_stop[burst_head.ctx] || killed_r[burst_head.record];
+  assign drop_head   = drop_stopped || abandoned_r[burst_head.record];
   assign drop_burst  = state_r == SEND_IDLE && burst_out_valid && drop_head;
   assign take_burst  = state_r == SEND_IDLE && burst_out_valid && !drop_head;
   assign burst_pop   = drop_burst || take_burst;
@@ -156,6 +165,8 @@ module asw_scat_write
   logic          [NUM_RECORDS-1:0]              silent_r;
   logic          [NUM_RECORDS-1:0]              error_r;
   logic          [NUM_RECORDS-1:0]              dropped_r;
+  job_tag_t      [NUM_RECORDS-1:0]              job_tag_r;
+  logic                                         write_failed;
   logic          [NUM_RECORDS-1:0][COUNT_W-1:0] count_r;
   ctx_t          [NUM_RECORDS-1:0]              ctx_r;
   seg_index_t    [NUM_RECORDS-1:0]              index_r;
@@ -167,6 +178,10 @@ module asw_scat_write
   record_t                                      cpl_record;
 
   assign cpl_record = record_t'(i_wr_cpl.tag);
+  // A discard of an abandoned record comes from its job's give-up and is no error. Any other
+  // discard lost a row that is not written again, so it still counts.
+  assign write_failed = i_wr_cpl.status == CPL_ERROR ||
+      (i_wr_cpl.status == CPL_DISCARD && !abandoned_r[cpl_record]);
   assign retire = used_r[head_r] && closed_r[head_r] && count_r[head_r] == '0;
 
   always_ff @(posedge i_clk) begin
@@ -177,6 +192,7 @@ module asw_scat_write
       error_r          <= '0;
       dropped_r        <= '0;
       killed_r         <= '0;
+      abandoned_r      <= '0;
       count_r          <= '0;
       head_r           <= '0;
       tail_r           <= '0;
@@ -188,8 +204,14 @@ module asw_scat_write
             - COUNT_W'(drop_burst && burst_head.record == record_t'(r));
       end
 
-      if (i_wr_cpl_valid && i_wr_cpl.status != CPL_OK) error_r[cpl_record] <= 1'b1;
-      if (drop_burst) dropped_r[burst_head.record] <= 1'b1;
+      if (i_wr_cpl_valid && write_failed) error_r[cpl_record] <= 1'b1;
+      if (drop_burst && drop_stopped) dropped_r[burst_head.record] <= 1'b1;
+
+      if (i_record_abandon) begin
+        for (int r = 0; r < NUM_RECORDS; r++) begin
+          if (used_r[r] && job_tag_r[r] == i_tag) abandoned_r[r] <= 1'b1;
+        end
+      end
 
       if (i_record_kill) killed_r[i_record_kill_id] <= 1'b1;
 
@@ -211,6 +233,8 @@ module asw_scat_write
         error_r[tail_r]   <= 1'b0;
         dropped_r[tail_r] <= 1'b0;
         killed_r[tail_r]  <= 1'b0;
+        abandoned_r[tail_r] <= i_record_abandon;
+        job_tag_r[tail_r] <= i_tag;
         ctx_r[tail_r]     <= i_record_ctx;
         index_r[tail_r]   <= i_record_index;
         tail_r            <= tail_r + 1'b1;
@@ -235,6 +259,7 @@ module asw_scat_write
   assign o_wr_beat        = beat_head;
   assign o_complete_valid = i_rst_n && complete_valid_r;
   assign o_complete       = complete_r;
+  assign o_request_abandoned = state_r == SEND_REQ && abandoned_r[record_t'(req_r.tag)];
 
   // A record holds its bursts from queueing to completion
   always_comb begin

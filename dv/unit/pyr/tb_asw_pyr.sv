@@ -23,6 +23,7 @@ module tb_asw_pyr;
   logic start_ready;
   seg_start_t start;
   logic preempt;
+  logic give_up;
   logic release_valid;
   seg_release_t release_info;
   logic complete_valid;
@@ -53,6 +54,7 @@ module tb_asw_pyr;
       .o_start_ready   (start_ready),
       .i_start         (start),
       .i_preempt       (preempt),
+      .i_give_up       (give_up),
       .o_release_valid (release_valid),
       .o_release       (release_info),
       .o_complete_valid(complete_valid),
@@ -307,6 +309,10 @@ module tb_asw_pyr;
   int backpressure = 0;
   int error_after = -1;
   logic [NUM_CTX-1:0] faulted;
+  // The AXI engine discards a given-up context's requests at the port heads
+  int give_up_ctx;
+  int discarded_reads;
+  int discarded_writes;
   int running_ctx;
   int levels_allowed;
   longint unsigned last_read_addr;
@@ -354,6 +360,10 @@ module tb_asw_pyr;
         fail($sformatf("read %h outside the job's surfaces", addr));
       status = faulted[req.ctx] ? CPL_DISCARD : error_after == 0 ? CPL_ERROR : CPL_OK;
       if (error_after >= 0) error_after--;
+      if (give_up && int'(req.ctx) == give_up_ctx) begin
+        discarded_reads++;
+        status = CPL_DISCARD;
+      end
       return status;
     endfunction
 
@@ -366,6 +376,10 @@ module tb_asw_pyr;
         fail($sformatf("write of context %0d while %0d runs", req.ctx, running_ctx));
       else if (!in_levels(running_ctx, addr, levels_allowed))
         fail($sformatf("write %h outside the levels of the job", addr));
+      if (give_up && int'(req.ctx) == give_up_ctx) begin
+        discarded_writes++;
+        return CPL_DISCARD;
+      end
       return faulted[req.ctx] ? CPL_DISCARD : CPL_OK;
     endfunction
 
@@ -479,11 +493,11 @@ module tb_asw_pyr;
   endtask
 
   // Offer one start and wait until it is taken
-  task automatic offer(int ctx, int index);
+  task automatic offer(int ctx, int index, bit resume = 1'b0);
     start_valid = 1'b1;
     start.ctx = ctx_t'(ctx);
     start.index = seg_index_t'(index);
-    start.resume = 1'b0;
+    start.resume = resume;
     start.resume_point = '0;
     running_ctx = ctx;
     running_index = index;
@@ -750,6 +764,108 @@ module tb_asw_pyr;
     run_job(3, "ahead after reset");
   endtask
 
+  // Give up the running strip as the scheduler does, the level held until the release
+  task automatic give_up_running(int ctx, string name);
+    seg_release_t result;
+    give_up_ctx = ctx;
+    give_up = 1'b1;
+    wait_release(name, result);
+    if (result.status != SEG_SUSPENDED || int'(result.ctx) != ctx || result.resume_point != '0)
+      fail($sformatf(
+           "%s: released ctx %0d status %0d resume point %0d", name, result.ctx, result.status,
+           result.resume_point
+           ));
+    if (u_mem.outstanding_reads() != 0) fail($sformatf("%s: released with reads in flight", name));
+    if (u_mem.writes.size() != 0) fail($sformatf("%s: released with write beats owed", name));
+    if (rd_req_valid || wr_req_valid || wr_beat_valid)
+      fail($sformatf("%s: request presented at the release", name));
+    // The scheduler drops the level in the cycle after it sees the release
+    give_up = 1'b0;
+  endtask
+
+  // Give-ups in mid-strip with a write at the port head, with reads ahead in flight, and in the
+  // cycle of a release; another context runs in between and the given-up strips are redone
+  task automatic test_give_up();
+    seg_release_t result;
+    int reads_before;
+    bit joined;
+    latency_low  = 100;
+    latency_high = 200;
+    backpressure = 10;
+    discarded_reads = 0;
+    discarded_writes = 0;
+    fresh(3);
+    make_job(3, 256, 96, 0, 3, 1100);
+    make_job(5, 64, 40, 1, 2, 1101);
+
+    levels_allowed = 4;
+    run_segments(3, 0, 1, "give-up first strips");
+
+    // Mid-strip, with a tile write presented
+    offer(3, 2);
+    wait_cycles(150);
+    while (!wr_req_valid) @(negedge clk);
+    give_up_running(3, "give-up mid-strip");
+    levels_allowed = 3;
+    run_segments(5, 0, 0, "give-up other context");
+    levels_allowed = 4;
+    offer(3, 2, 1'b1);
+    wait_release("give-up redo mid-strip", result);
+    if (result.status != SEG_DONE) fail($sformatf("redo released with status %0d", result.status));
+
+    // With reads made ahead for the next strip in flight. Only strip 4 of level 0 reads source
+    // tile row 9.
+    offer(3, 3);
+    while (last_read_addr < model[3].src_base + 9 * model[3].src_pitch) @(negedge clk);
+    wait_cycles(5);
+    if (u_mem.outstanding_reads() == 0) fail("give-up ahead: no reads in flight");
+    give_up_running(3, "give-up with reads ahead");
+    levels_allowed = 3;
+    run_segments(5, 1, 1, "give-up other context");
+    levels_allowed = 4;
+    offer(3, 3, 1'b1);
+    wait_release("give-up redo ahead", result);
+    if (result.status != SEG_DONE) fail($sformatf("redo released with status %0d", result.status));
+
+    // In the cycle in which the strip ends: its release stands, and its reads ahead are
+    // dropped, so the next strip of the context reads again instead of taking them up
+    offer(3, 4);
+    while (!(u_dut.u_ctrl.state_r == u_dut.u_ctrl.CTRL_RUN && u_dut.u_ctrl.i_strip_done &&
+             !u_dut.u_ctrl.strip_start_r && !u_dut.u_ctrl.pending_r)) begin
+      @(negedge clk);
+    end
+    give_up_ctx = 3;
+    give_up = 1'b1;
+    wait_release("give-up at the strip end", result);
+    give_up = 1'b0;
+    if (result.status != SEG_DONE)
+      fail($sformatf("give-up at the strip end: released with status %0d", result.status));
+    if (u_mem.outstanding_reads() == 0) fail("give-up at the strip end: no reads ahead in flight");
+    reads_before = u_mem.requests[0];
+    joined = 1'b0;
+    fork
+      begin
+        repeat (100) begin
+          @(negedge clk);
+          if (u_dut.u_ctrl.state_r == u_dut.u_ctrl.CTRL_JOIN) joined = 1'b1;
+        end
+      end
+    join_none
+    wait_cycles(12);
+    run_segments(3, 5, model[3].segments - 1, "give-up rest");
+    if (joined) fail("give-up at the strip end: reads ahead taken up");
+
+    levels_allowed = 3;
+    run_segments(5, 2, model[5].segments - 1, "give-up other context rest");
+    wait_completions("give-up");
+    // Words written before a give-up are written again by the redo
+    check_job(3, "give-up", 1'b0);
+    check_job(5, "give-up other context", 1'b0);
+    $display("give-up: %0d reads and %0d writes discarded", discarded_reads, discarded_writes);
+    if (discarded_reads == 0 || discarded_writes == 0)
+      fail("give-up: no read or no write was discarded");
+  endtask
+
   // Two contexts take turns strip by strip
   task automatic test_contexts();
     int next[2] = '{0, 0};
@@ -860,9 +976,11 @@ module tb_asw_pyr;
     start_valid = 1'b0;
     start = '0;
     preempt = 1'b0;
+    give_up = 1'b0;
     stop = '0;
     jobs = '0;
     faulted = '0;
+    give_up_ctx = 0;
     running_ctx = 0;
     levels_allowed = 0;
     start_gap = 0;
@@ -881,6 +999,7 @@ module tb_asw_pyr;
     if (test == "all" || test == "extremes") test_extremes();
     if (test == "all" || test == "perf") test_perf();
     if (test == "all" || test == "ahead") test_ahead();
+    if (test == "all" || test == "give_up") test_give_up();
     // Outside the list of all tests, because it runs for minutes
     if (test == "full_eye") test_full_eye();
 

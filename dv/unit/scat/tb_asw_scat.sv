@@ -71,6 +71,7 @@ module tb_asw_scat;
   logic                        wr_cpl_valid;
   wr_cpl_t                     wr_cpl;
   logic          [NUM_CTX-1:0] ctx_pending;
+  logic                        give_up;
 
   asw_scat u_dut (
       .i_clk           (clk),
@@ -79,6 +80,7 @@ module tb_asw_scat;
       .o_start_ready   (start_ready),
       .i_start         (start),
       .i_preempt       (1'b0),
+      .i_give_up       (give_up),
       .o_release_valid (release_valid),
       .o_release       (release_info),
       .o_complete_valid(complete_valid),
@@ -1000,6 +1002,7 @@ module tb_asw_scat;
     start_valid = 1'b0;
     start = '0;
     stop = '0;
+    give_up = 1'b0;
     scatter_job = '0;
     foreach (starve_until[c]) starve_until[c] = 0;
     deadline_waits = 0;
