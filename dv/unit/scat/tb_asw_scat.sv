@@ -160,11 +160,18 @@ module tb_asw_scat;
   logic [NUM_CTX-1:0] drain_boost;
   logic [NUM_CTX-1:0] starved;
 
+  // The scheduler's give-up stays high until the release, and meanwhile the AXI
+  // engine discards the given-up context's requests at the port heads, tokens
+  // or not
+  int give_up_ctx;
+  int discarded_reads;
+  int discarded_writes;
+
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
       drain_boost[c] <= rst_n && best_effort[c] && ctx_pending[c] &&
           (deadline_waits || drain_boost[c]) && !(start_valid && start_ready && start.ctx == ctx_t'(c));
-      starved[c] <= cycle < starve_until[c] && !drain_boost[c];
+      starved[c] <= cycle < starve_until[c] && !drain_boost[c] && !(give_up && c == give_up_ctx);
     end
   end
 
@@ -204,8 +211,20 @@ module tb_asw_scat;
       fail(message);
     endfunction
 
+    virtual function cpl_status_e accept_read(int port, mem_req_t req);
+      if (give_up && int'(req.ctx) == give_up_ctx) begin
+        discarded_reads++;
+        return CPL_DISCARD;
+      end
+      return CPL_OK;
+    endfunction
+
     virtual function cpl_status_e accept_write(mem_req_t req);
       if (req.addr[7:0] != '0) fail($sformatf("write burst at %h not on 256 bytes", req.addr));
+      if (give_up && int'(req.ctx) == give_up_ctx) begin
+        discarded_writes++;
+        return CPL_DISCARD;
+      end
       return CPL_OK;
     endfunction
 
@@ -259,6 +278,7 @@ module tb_asw_scat;
   int forwards;
   int stopped_segments;
   int stale_waits;
+  int abandoned_bursts;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_splat.compare_valid_r && u_dut.u_splat.compare_match_r != '0) forwards++;
@@ -267,6 +287,7 @@ module tb_asw_scat;
       stale_waits++;
     end
     if (rst_n && release_valid && release_info.status == SEG_STOPPED) stopped_segments++;
+    if (rst_n && u_dut.u_write.drop_burst && !u_dut.u_write.drop_stopped) abandoned_bursts++;
   end
 
   // Segment events
@@ -413,6 +434,9 @@ module tb_asw_scat;
         d = job.depth_enable ? longint'(read_half(job.depth + by * job.depth_pitch + 2 * bx)) : 0;
         sx = (vx * job.phase + 128) >>> 8;
         sy = (vy * job.phase + 128) >>> 8;
+        // A scaled component of 2048 is held at 2047
+        if (sx > 2047) sx = 2047;
+        if (sy > 2047) sy = 2047;
         dx = (128 * bx + 64 + sx) >>> 7;
         dy = (128 * by + 64 + sy) >>> 7;
         m = (sx < 0 ? -sx : sx) + (sy < 0 ? -sy : sy);
@@ -543,9 +567,14 @@ module tb_asw_scat;
   endtask
 
   task automatic run_job(job_t job, int kind, int depth_range);
-    seg_status_e status;
     load_job(job);
     fill_source(job, kind, depth_range);
+    run_loaded(job);
+  endtask
+
+  task automatic run_loaded(job_t job);
+    seg_status_e status;
+    load_job(job);
     clear_destination(job);
     completions.delete();
     for (int k = 0; k < job.height; k++) begin
@@ -561,6 +590,27 @@ module tb_asw_scat;
     int phases[8] = '{0, 128, 256, -256, -128, 64, -37, 201};
     if ($urandom_range(1)) return phases[$urandom_range(7)];
     return $urandom_range(512) - 256;
+  endfunction
+
+  // One source block, vector and depth
+  function automatic void set_block(job_t job, int x, int y, int vx, int vy, int depth);
+    longint address;
+    logic [31:0] old;
+    memory[(job.src+y*job.src_pitch+4*x)>>2] = {8'h00, 12'(vy), 12'(vx)};
+    address = job.depth + y * job.depth_pitch + 2 * x;
+    old = read_word(address);
+    if (address[1]) old[31:16] = 16'(depth);
+    else old[15:0] = 16'(depth);
+    memory[address>>2] = old;
+  endfunction
+
+  // A word that the rules fix, checked on its own as well as by the reference
+  function automatic void expect_word(job_t job, int x, int y, logic [31:0] expected, string what);
+    logic [31:0] seen;
+    seen = read_word(job.dst + y * job.dst_pitch + 4 * x);
+    if (seen !== expected) begin
+      fail($sformatf("%s: block (%0d, %0d) is %h, expected %h", what, x, y, seen, expected));
+    end
   endfunction
 
   // Phases
@@ -609,6 +659,49 @@ module tb_asw_scat;
     run_job(make_job(4, 30, 9, 256, 1'b1, 40'h40_0000), 2, 0);
     // Full ties everywhere, so the first splat of each entry must stay
     run_job(make_job(5, 40, 8, 200, 1'b1, 40'h48_0000), 3, 0);
+  endtask
+
+  // The held scaled component of 2048 and the hole fill on equal depths
+  task automatic phase_corners();
+    job_t job;
+    for (int depth_enable = 0; depth_enable < 2; depth_enable++) begin
+      // At phase -256, vx = -2048 scales to 2048 and is held at 2047. Splat A (2, 10) lands on
+      // (18, 10) after B (10, 2), both with |sx| + |sy| = 2047, so B stays. Unheld, A would
+      // move more and win with a stored -2048.
+      job = make_job(1, 24, 20, -256, 1'(depth_enable), 40'hF0_0000);
+      load_job(job);
+      fill_source(job, 3, 0);
+      set_block(job, 10, 2, -1024, -1023, 0);
+      set_block(job, 2, 10, -2048, 0, 0);
+      set_block(job, 5, 0, 0, -2048, 0);
+      set_block(job, 1, 1, -2048, -2048, 0);
+      run_loaded(job);
+      expect_word(job, 18, 10, 32'h003F_F400, "held metric");
+      expect_word(job, 5, 16, 32'h007F_F000, "held sy");
+      expect_word(job, 17, 17, 32'h007F_F7FF, "held sx and sy");
+    end
+
+    // A hole of two between neighbours of equal depth takes the left one, although the right
+    // one moves less
+    job = make_job(2, 8, 3, 256, 1'b1, 40'hF8_0000);
+    load_job(job);
+    fill_source(job, 3, 0);
+    set_block(job, 0, 1, 5, 0, 50);
+    set_block(job, 1, 1, 2047, 0, 9);
+    set_block(job, 2, 1, 2047, 0, 9);
+    set_block(job, 3, 1, -3, 0, 50);
+    run_loaded(job);
+    expect_word(job, 1, 1, 32'h4000_0005, "fill on equal depths");
+    expect_word(job, 2, 1, 32'h4000_0005, "fill on equal depths");
+
+    // The same row without depth takes the neighbour that moves less, and the left one on a tie
+    job.depth_enable = 1'b0;
+    run_loaded(job);
+    expect_word(job, 1, 1, 32'h4000_0FFD, "fill by motion");
+    set_block(job, 0, 1, 4, 0, 50);
+    set_block(job, 3, 1, -4, 0, 50);
+    run_loaded(job);
+    expect_word(job, 2, 1, 32'h4000_0004, "fill on equal motion");
   endtask
 
   task automatic phase_full_eye();
@@ -893,6 +986,140 @@ module tb_asw_scat;
     check_destination(job);
   endtask
 
+  // Offer a start and return once it is taken
+  task automatic offer_segment(int ctx, int index);
+    start_valid <= 1'b1;
+    start.ctx <= ctx_t'(ctx);
+    start.index <= seg_index_t'(index);
+    start.resume <= 1'b0;
+    start.resume_point <= '0;
+    do @(posedge clk); while (!start_ready);
+    start_valid <= 1'b0;
+  endtask
+
+  // Give the running segment up as the scheduler does, until its release
+  task automatic give_up_running(int ctx, string what);
+    int released;
+    released = releases.size();
+    give_up_ctx = ctx;
+    give_up <= 1'b1;
+    while (releases.size() == released) @(posedge clk);
+    give_up <= 1'b0;
+    if (releases[released].ctx != ctx_t'(ctx) || releases[released].status != SEG_SUSPENDED ||
+        releases[released].resume_point != '0) begin
+      fail($sformatf("%s: released ctx %0d status %0d resume point %0d", what,
+                     releases[released].ctx, releases[released].status,
+                     releases[released].resume_point));
+    end
+    if (rd_req_valid) fail($sformatf("%s: read presented at the release", what));
+    if (wr_req_valid && wr_req.ctx == ctx_t'(ctx)) begin
+      fail($sformatf("%s: write of the given-up context presented at the release", what));
+    end
+    if (u_mem.outstanding_reads() != 0) fail($sformatf("%s: reads in flight at the release", what));
+    repeat ($urandom_range(24, 12)) @(posedge clk);
+  endtask
+
+  // Rows of a job, each expected to complete after its release
+  task automatic run_rows(job_t job, int first, int last, ref seg_complete_t due[$]);
+    seg_status_e status;
+    for (int k = first; k <= last; k++) begin
+      seg_complete_t entry;
+      run_segment(job.ctx, k, status);
+      if (status != SEG_DONE) fail($sformatf("ctx %0d row %0d released with %0d", job.ctx, k, status));
+      entry.ctx = ctx_t'(job.ctx);
+      entry.index = seg_index_t'(k);
+      entry.status = SEG_DONE;
+      due.push_back(entry);
+    end
+  endtask
+
+  // A best-effort job whose context stalls is given up while it waits for a source row, another
+  // job runs past its leftovers, the job restarts and is given up again in a final row, a third
+  // job runs, and the job then runs whole. Rows released before a give-up still complete.
+  task automatic phase_give_up();
+    job_t low;
+    job_t other;
+    job_t third;
+    seg_complete_t due[$];
+    int released;
+    discarded_reads = 0;
+    discarded_writes = 0;
+    low   = make_job(1, 50, 30, 256, 1'b1, 40'hE0_0000);
+    other = make_job(2, 37, 25, -128, 1'b0, 40'hE8_0000);
+    third = make_job(3, 20, 18, 77, 1'b1, 40'hEC_0000);
+    load_job(low);
+    fill_source(low, 0, 1000);
+    clear_destination(low);
+    load_job(other);
+    fill_source(other, 0, 1000);
+    clear_destination(other);
+    load_job(third);
+    fill_source(third, 0, 1000);
+    clear_destination(third);
+    completions.delete();
+
+    // The context stalls while row 18 splats, before the read of row 20 begins. Rows 18 and 19
+    // still run from the rows read ahead, their final rows wait at the write port, and row 20
+    // waits for its source row.
+    run_rows(low, 0, 17, due);
+    released = releases.size();
+    offer_segment(low.ctx, 18);
+    while (u_dut.u_ctrl.state_r != u_dut.u_ctrl.ST_SPLAT) @(posedge clk);
+    starve_until[low.ctx] = cycle + 1_000_000;
+    while (releases.size() == released) @(posedge clk);
+    if (releases[released].status != SEG_DONE) fail("give-up: row 18 not done");
+    begin
+      seg_complete_t entry;
+      entry.ctx = ctx_t'(low.ctx);
+      entry.index = seg_index_t'(18);
+      entry.status = SEG_DONE;
+      due.push_back(entry);
+    end
+    repeat (20) @(posedge clk);
+    run_rows(low, 19, 19, due);
+    offer_segment(low.ctx, 20);
+    repeat (1100) @(posedge clk);
+    if (!rd_req_valid || !wr_req_valid) fail("give-up: the stalled context has no request waiting");
+    give_up_running(low.ctx, "give-up waiting for a row");
+    $display("give-up waiting for a row: released at cycle %0d", cycle);
+
+    // The next job is not held behind the stalled context's leftovers
+    run_rows(other, 0, other.height - 1, due);
+    starve_until[low.ctx] = 0;
+
+    // Restart from row 0, given up again while row 22 writes its final row
+    run_rows(low, 0, 21, due);
+    offer_segment(low.ctx, 22);
+    while (u_dut.u_ctrl.state_r != u_dut.u_ctrl.ST_FILL) @(posedge clk);
+    repeat (8) @(posedge clk);
+    give_up_running(low.ctx, "give-up in a final row");
+    $display("give-up in a final row: released at cycle %0d", cycle);
+
+    run_rows(third, 0, third.height - 1, due);
+    run_rows(low, 0, low.height - 1, due);
+
+    wait_completions(due.size());
+    foreach (due[k]) begin
+      seg_complete_t seen;
+      if (completions.size() == 0) break;
+      seen = completions.pop_front();
+      if (seen != due[k]) begin
+        fail($sformatf("completion %0d: ctx %0d index %0d status %0d, expected ctx %0d index %0d done",
+                       k, seen.ctx, seen.index, seen.status, due[k].ctx, due[k].index));
+      end
+    end
+    check_destination(other);
+    check_destination(third);
+    check_destination(low);
+    $display("give-up: %0d reads and %0d writes discarded, %0d queued bursts dropped",
+             discarded_reads, discarded_writes, abandoned_bursts);
+    if (discarded_reads == 0 || discarded_writes == 0) fail("give-up: no read or no write discarded");
+    if (abandoned_bursts == 0) fail("give-up: no queued burst of a given-up job dropped");
+    drain_memory();
+    repeat (10) @(posedge clk);
+    if (ctx_pending != '0) fail($sformatf("pending work %b after the unit drained", ctx_pending));
+  endtask
+
   // A deadline job displaces a best-effort job whose context then has no tokens
   task automatic phase_displace_starved();
     job_t low;
@@ -998,11 +1225,13 @@ module tb_asw_scat;
     checked_words = 0;
     forwards = 0;
     stopped_segments = 0;
+    abandoned_bursts = 0;
     rst_n = 1'b0;
     start_valid = 1'b0;
     start = '0;
     stop = '0;
     give_up = 1'b0;
+    give_up_ctx = 0;
     scatter_job = '0;
     foreach (starve_until[c]) starve_until[c] = 0;
     deadline_waits = 0;
@@ -1024,6 +1253,8 @@ module tb_asw_scat;
         phase_errors();
       end
       "reset": phase_reset();
+      "corners": phase_corners();
+      "give_up": phase_give_up();
       "displace_starved": phase_displace_starved();
       "full_eye": begin
         repeat (SCRUB_CYCLES) @(posedge clk);
