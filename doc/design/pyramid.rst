@@ -50,7 +50,16 @@ A strip is released once its last write beat has left, so the next strip can sta
 
 The read-after-write rule for surfaces is kept by address. The released strip that waits for its responses leaves behind the range of its output tile row, and a strip waits at the end of set-up while the range that it reads overlaps that one. A strip read ahead is checked in the same way, and also against the output tile row of the running strip. Within a level the two never overlap, because a strip reads the level below the one it writes. For example, strip 0 of level 1 of a 29-row frame reads rows 0 to 14 of level 0 and waits for the responses of the level-0 strip before it, which wrote rows 8 to 14. On a 2160-row frame no strip waits, because the last strip of a level is far below the rows that the first strip of the next level reads.
 
-The completion status is ``SEG_ERROR`` if a write response of the strip was ``CPL_ERROR`` or ``CPL_DISCARD``. A stop of the running context, seen at any point after the start, ends the segment. The planner requests nothing more, a request already presented is kept until it is taken, the beats of a write already requested are sent, and the unit waits until every read (those made ahead included) and every write of the strip has completed before it releases the segment ``SEG_STOPPED``. A read completion with ``CPL_ERROR`` or ``CPL_DISCARD`` ends it in the same way with ``SEG_ERROR``, unless the stop came first. Neither is completed. A read made ahead belongs to the next strip, but an error on it still ends the running strip with ``SEG_ERROR``. If the running strip has already been released, the error ends the strip read ahead as soon as it starts. Either way the error has faulted or is stopping the context, so its job ends. A block reset clears all control state and every valid and ready output is low while it is asserted.
+The completion status is ``SEG_ERROR`` if a write response of the strip was ``CPL_ERROR``, or ``CPL_DISCARD`` while the context is stopped. A stop of the running context, seen at any point after the start, ends the segment. The planner requests nothing more, a request already presented is kept until it is taken, the beats of a write already requested are sent, and the unit waits until every read (those made ahead included) and every write of the strip has completed before it releases the segment ``SEG_STOPPED``. A read completion with ``CPL_ERROR`` ends it in the same way with ``SEG_ERROR``, unless the stop came first. A ``CPL_DISCARD`` is never an error, because it comes from a give-up or from a fault or stop of the context, and the stop that follows a fault ends the strip. Neither is completed. A read made ahead belongs to the next strip, but an error on it still ends the running strip with ``SEG_ERROR``. If the running strip has already been released, the error ends the strip read ahead as soon as it starts. Either way the error has faulted or is stopping the context, so its job ends. A block reset clears all control state and every valid and ready output is low while it is asserted.
+
+Giving up a strip
+=================
+
+``i_give_up`` is a level from the scheduler that stays high until the release. We treat it much like a stop. The planner stops at once, a read request already presented stays until the AXI engine takes it (the engine completes it as ``CPL_DISCARD`` while the level is high), the feeder, filter and finished tiles are dropped, and a tile write already requested sends its beats. The control then waits in the same drain as a stop, until every read has completed (those made ahead included) and every write of the strip's slot has been acknowledged, and releases the strip ``SEG_SUSPENDED`` with resume point 0. Discarded writes of the given-up strip are not counted against it, so neither the strip nor its job ends in error.
+
+Waiting for the write responses costs at most one write latency, and it keeps the discards out of the slot that the next strip takes. The given-up strip is never completed. The redo is a start with ``resume`` set and the same index, which we set up from the index like any start, so the strip is read again from its first row, overlap rows included, and every pixel is written again with the same value.
+
+A give-up also drops the reads made ahead for the next strip. If the strip ends in the cycle in which ``i_give_up`` rises, or the level is still high after the release, the release stands as ``SEG_DONE``, but the next start does not take the reads ahead up. It waits for them to drain and reads its rows again. A stop that comes during the drain of a given-up strip turns the release into ``SEG_STOPPED``.
 
 RAMs and flops
 ==============
@@ -111,6 +120,9 @@ Test                    What it runs
                         the next strip is read ahead, a stop and a restart from strip 0 while the next
                         strip is read ahead, an error on a read made ahead, and a block reset with reads
                         ahead in flight
+``pyr_give_up``         a give-up in mid-strip with a tile write at the port head, another context's strip,
+                        the redo, a give-up with reads ahead in flight, another strip and the redo, and a
+                        give-up in the cycle of a release, after which the next strip reads again
 ``pyr_unit_full_eye``   2160x2160 RGBA8, four levels, fixed latency of 200 cycles, each start 12 cycles after
                         the release before it, prints PERF lines for level 0 and the whole pyramid and fails
                         above 1,560,000 cycles (``make throughput``, outside CI)

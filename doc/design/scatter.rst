@@ -62,7 +62,7 @@ Splat pipeline
 Stage             Work
 ================  ==================================================================================
 multiply          ``vx · p`` and ``vy · p``, each as two partial products split at bit 5 of the phase
-round             sum of the partial products, scaled vector ``(product + 128) >>> 8``
+round             sum of the partial products, scaled vector ``(product + 128) >>> 8``, 2048 held at 2047
 offset            block offsets ``(s + 64) >>> 7``, motion ``|sx| + |sy|``
 place             destination column and row, field check, ring row (one add and one correction by 34)
 read              word address ``ring row · 68 + column / 4``, RAM read
@@ -71,12 +71,14 @@ compare           collision rule against the newest value of the entry, entry me
 write             merged word written back
 ================  ==================================================================================
 
+Only ``v = -2048`` at phase -256 scales to +2048, which does not fit the 12-bit vector of the destination word. The multiply stage flags exactly that pair of inputs, and the round stage then puts 2047 in place of the sum, so the clamp costs a mux and no compare after the adder. The held value is the one that the offset, the metric and the stored entry use. For example, a splat of (-2048, 0) at phase -256 moves 2047/16 pixels, lands 16 blocks to the right and has metric 2047, so it ties with a splat of (1024, 1023) that got there first and loses to it.
+
 We register the RAM output before the compare to keep the macro's output mux out of the compare path. A splat therefore reads its word three cycles before the write of the splat just ahead of it, and up to three earlier results can be missing from the value it reads. At the read we compare the splat's word address with the three splats ahead (in load, compare and write) and carry the three match flags along. At the compare the newest matching word is taken instead of the RAM data, from the write register or from two history registers behind it. Matching whole words matters, because a splat to a neighbouring entry of the same word writes the word back with this entry in it. A read of the word being written in the same cycle is not allowed by the RAM wrapper, and it is suppressed, because that value always comes from the forward. This holds one splat a clock for any pattern. In ``scat_collide`` every splat of a 16 x 16 field lands on the centre entry.
 
 Final rows
 ==========
 
-The fill reads a final ring row in order, one word for every four entries, keeps the word for its last three entries, and writes a zero word one cycle behind each read, so the row is clean for reuse when the pass ends. Entries go through a window of five, the entry being emitted and four ahead, which is as far as a fillable hole can reach. The fill keeps the last valid entry to the left and the number of empty entries since it. For an empty entry it finds the nearest valid entry in the window, or the row end, and works out the length of the hole from these. Four pad cycles after the last read push the end of the row through the window.
+The fill reads a final ring row in order, one word for every four entries, keeps the word for its last three entries, and writes a zero word one cycle behind each read, so the row is clean for reuse when the pass ends. Entries go through a window of five, the entry being emitted and four ahead, which is as far as a fillable hole can reach. The fill keeps the last valid entry to the left and the number of empty entries since it. For an empty entry it finds the nearest valid entry in the window, or the row end, and works out the length of the hole from these. The right neighbour is taken only if it is strictly deeper (with depth) or moves strictly less (without), so equal depths and equal motion take the left one. Four pad cycles after the last read push the end of the row through the window.
 
 Words are packed eight to a beat with a strobe per word, and beats eight to a burst at the row address plus 256 bytes a burst. The sequencer starts a final row only when the beat queue (64 beats in ``asw_fifo_ram``) and the burst queue (16 entries) have room for a whole row, so the fill never stalls.
 
@@ -88,11 +90,22 @@ The sender takes a burst off the queue only once all its beats are queued, reque
 Stops, errors and reset
 =======================
 
-When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle, the fetch drops the job, and the feed stops. A final row already being read is read to its end. Its bursts, and any burst of the context still queued, are dropped instead of requested. The stopped segment's record is marked, so its bursts are dropped even if the context is reset and runs again before the sender reaches them (the ``scat_stop`` case restarts the context as soon as the earlier segments have completed). Bursts already requested complete through the AXI engine, and every write stays inside the destination rows. A destination row that was being written at the stop can be left partly written. The record of a stopped segment closes once the pipelines have drained, and it produces no completion. The unit takes no new start until then, which is at most one final-row pass (about 280 cycles at full width).
+When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle, the fetch drops the job, and the feed stops. A final row already being read is read to its end. Its bursts, and any burst of the context still queued, are dropped instead of requested. The stopped segment's record is marked, so its bursts are dropped even if the context is reset and runs again before the sender reaches them (the ``scat_stop`` case restarts the context as soon as the earlier segments have completed). Bursts already requested complete through the AXI engine, and every write stays inside the destination rows. A destination row that was being written at the stop can be left partly written. The record of a stopped segment closes once the pipelines have drained, and it produces no completion. A ``CPL_DISCARD`` write completion counts as an error only for a record that is not abandoned (see `Giving up a job`_). The unit takes no new start until then, which is at most one final-row pass (about 280 cycles at full width).
 
 A read that completes with an error releases the segment that needs the row with ``SEG_ERROR``. The AXI engine faults the context at the same time.
 
 A start with index 0 always begins a new job, also when it displaces a best-effort job whose rows are still in the ring. The new job takes the next tag and starts splatting as soon as its first source row has arrived.
+
+Giving up a job
+===============
+
+``i_give_up`` is a level from the scheduler that stays high until the release. When it meets a segment in progress (set-up, waiting for its row, splat or final rows), we drop the job in mid-row as for a stop. The fetch marks its busy read tags so that their beats are thrown away, the feed stops, the splat pipeline drains into the ring under the job's tag, and a final row already being read is read to its end. Unlike a stop, the segment is not released at once. We wait until the read request that may still be presented has been taken (the AXI engine discards it while the level is high), every read tag is free again and no write of the job is presented on the write port, and then release the segment ``SEG_SUSPENDED`` with resume point 0. Waiting for the reads costs at most one read latency.
+
+Every record carries the job tag of its segment. In the cycle of the give-up we mark every record of the running job abandoned, so the queued bursts of the given-up row and of the job's earlier rows are dropped when they reach the head of the burst queue instead of being requested, and a ``CPL_DISCARD`` completion of an abandoned record is not an error. The given-up segment's record closes silently, and the records of rows already released still complete ``SEG_DONE`` (``SEG_STOPPED`` if a stop dropped their bursts). At most four records are open and they retire in order, so the job tag names the running job's records exactly. The restarted job rewrites every destination row, so dropping the earlier rows' bursts loses nothing.
+
+The job is restarted by a start with index 0, which begins a new job under the next tag, so its splats never take the entries that the given-up job left in the ring. Those rows keep their stale flags and are scrubbed like the rows of a displaced job. A stop that comes during the drain makes the release ``SEG_STOPPED``. If the segment ends in the cycle in which ``i_give_up`` rises, its release stands.
+
+``o_ctx_pending`` needs no change for this. The fetch's bit falls when the job is dropped, the presented read keeps the bit until it is taken, and the records keep it until they retire.
 
 Stale rows and the scrub
 ========================
@@ -122,6 +135,13 @@ Test                        Content
 ``scat_reset``              block reset in mid-traffic, a start in the first cycle after it, then a full
                             job
 ``scat_full_eye``           the figure above
+``scat_corners``           a scaled component of 2048 held at 2047 in a collision, alone and in both
+                            components, with and without depth, and the hole fill with neighbours of equal
+                            depth, without depth, and of equal motion
+``scat_give_up``            a stalled best-effort job given up while it waits for a source row, with a read
+                            and a final-row burst at the port heads, another job that runs past its
+                            leftovers, a restart given up again in a final row, a third job and a full run,
+                            with every completion checked in order
 ``scat_displace_starved``   a deadline job displaces a best-effort job whose context has no tokens unless
                             boosted, with the scheduler's drain boost modelled from ``o_ctx_pending``
 ==========================  ==============================================================================
@@ -135,8 +155,8 @@ Mutants M22 to M24 of the mutant table are the scatter's. All three are killed b
 Open points
 ===========
 
-* A scaled vector of +2048 (phase -256 with a vector component of -2048) does not fit the 12-bit vector field of the destination word. The unit writes its low 12 bits, which reads back as -2048. The specification does not say what the word holds in that case, and the top-level cases avoid it.
-* With depth enabled, the hole fill takes the left neighbour when both neighbours have the same depth. The specification's tie rule is read that way here and in the model. It does not fall back to the motion as the collision rule does.
+* A give-up marks only the records of the running job. A burst of an earlier job of the same context that is already presented on the write port when a later job of that context is given up is discarded by the AXI engine, and since its row is not written again we count that discard as an error of its record, against the rule that a discard of a running context is never an error. Queued bursts of such an earlier job wait until the context may write again. No test reaches this case.
+* The release of a given-up job does not wait for its abandoned bursts to leave the burst queue, which can take until a burst of another context ahead of them is written. They are never requested.
 * The ring RAM has 2,312 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.
 * The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests. ``o_ctx_pending`` reports that work, so the scheduler keeps the best-effort context boosted until it has left the unit. The scheduler ends the boost as soon as the bit falls, so the fetch holds the bit for the whole time the job has reads left, not only while a request is presented. A one-cycle gap between two bursts once let a displaced job's next read wait for its tokens (12,900 cycles in ``blocking_scatter``). ``scat_displace_starved`` stands the AXI engine's held port in with a context that has no tokens unless boosted, and measured 133 cycles from the deadline job's start to the release of its first row against a bound of 5,000 (``make test``). Before the ring entries carried job tags the same case took 8,530 cycles, nearly all of it the scrub of the rows that the displaced job left behind.

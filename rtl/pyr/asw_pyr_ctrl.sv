@@ -428,12 +428,11 @@ module asw_pyr_ctrl
         CTRL_ABORT: begin
           if (stopped && status_r == SEG_SUSPENDED) status_r <= SEG_STOPPED;
           if (i_drained) begin
-            release_valid_r        <= 1'b1;
-            o_release.ctx          <= ctx_r;
-            o_release.status       <= (stopped && status_r == SEG_SUSPENDED) ? SEG_STOPPED :
-                status_r;
+            release_valid_r <= 1'b1;
+            o_release.ctx <= ctx_r;
+            o_release.status <= (stopped && status_r == SEG_SUSPENDED) ? SEG_STOPPED : status_r;
             o_release.resume_point <= '0;
-            state_r                <= CTRL_IDLE;
+            state_r <= CTRL_IDLE;
           end
         end
 
@@ -553,15 +552,20 @@ module asw_pyr_ctrl
   a_suspended_only_by_give_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != CTRL_ABORT ##1 state_r == CTRL_ABORT && status_r == SEG_SUSPENDED |->
-      $past(i_give_up));
+      $past(
+      i_give_up
+  ));
 
   a_given_up_strip_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_release_valid && o_release.status == SEG_SUSPENDED |-> $past(i_reads_idle && i_drained));
+      o_release_valid && o_release.status == SEG_SUSPENDED |-> $past(
+      i_reads_idle && i_drained
+  ));
 
   a_no_join_after_give_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == CTRL_JOIN |-> !$past(ahead_dropped_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CTRL_JOIN |-> !$past(
+      ahead_dropped_r
+  ));
 
   a_strip_has_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

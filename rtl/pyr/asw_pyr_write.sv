@@ -10,8 +10,8 @@ module asw_pyr_write
     input ctx_t               i_ctx,
     input logic [NUM_CTX-1:0] i_stop,
     input logic               i_slot,
-    input logic i_strip_start,
-    input logic i_abort,
+    input logic               i_strip_start,
+    input logic               i_abort,
 
     input  logic      i_tile_valid,
     input  out_tile_t i_tile,

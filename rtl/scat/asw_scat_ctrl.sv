@@ -178,20 +178,20 @@ module asw_scat_ctrl
   // Sequencer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r         <= ST_IDLE;
-      active_r        <= 1'b0;
-      live_r          <= 1'b0;
-      release_valid_r <= 1'b0;
-      job_start_r     <= 1'b0;
-      kill_r          <= 1'b0;
-      feed_start_r    <= 1'b0;
-      slot_release_r  <= 1'b0;
-      fill_start_r    <= 1'b0;
-      record_open_r   <= 1'b0;
-      record_close_r  <= 1'b0;
-      record_silent_r <= 1'b0;
-      record_kill_r   <= 1'b0;
-      giving_up_r     <= 1'b0;
+      state_r           <= ST_IDLE;
+      active_r          <= 1'b0;
+      live_r            <= 1'b0;
+      release_valid_r   <= 1'b0;
+      job_start_r       <= 1'b0;
+      kill_r            <= 1'b0;
+      feed_start_r      <= 1'b0;
+      slot_release_r    <= 1'b0;
+      fill_start_r      <= 1'b0;
+      record_open_r     <= 1'b0;
+      record_close_r    <= 1'b0;
+      record_silent_r   <= 1'b0;
+      record_kill_r     <= 1'b0;
+      giving_up_r       <= 1'b0;
       give_up_stopped_r <= 1'b0;
     end else begin
       active_r        <= 1'b1;
@@ -270,8 +270,8 @@ module asw_scat_ctrl
             record_close_r  <= 1'b1;
             record_silent_r <= 1'b1;
             if (giving_up_r) begin
-              giving_up_r      <= 1'b0;
-              release_valid_r  <= 1'b1;
+              giving_up_r <= 1'b0;
+              release_valid_r <= 1'b1;
               release_r.status <= (give_up_stopped_r || i_stop[seg_ctx_r]) ? SEG_STOPPED :
                   SEG_SUSPENDED;
             end

@@ -98,10 +98,10 @@ module asw_scat_splat
     end else begin
       scaled_valid_r <= product_valid_r;
     end
-    sx_r           <= hold_x_r ? SCALED_MAX : scaled_t'((product_x + product_t'(ROUND_SCALE)) >>> 8);
-    sy_r           <= hold_y_r ? SCALED_MAX : scaled_t'((product_y + product_t'(ROUND_SCALE)) >>> 8);
+    sx_r <= hold_x_r ? SCALED_MAX : scaled_t'((product_x + product_t'(ROUND_SCALE)) >>> 8);
+    sy_r <= hold_y_r ? SCALED_MAX : scaled_t'((product_y + product_t'(ROUND_SCALE)) >>> 8);
     scaled_depth_r <= product_depth_r;
-    scaled_bx_r    <= product_bx_r;
+    scaled_bx_r <= product_bx_r;
   end
 
   // Block offsets and motion metric

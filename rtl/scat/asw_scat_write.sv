@@ -227,17 +227,17 @@ module asw_scat_write
       end
 
       if (i_record_open) begin
-        used_r[tail_r]    <= 1'b1;
-        closed_r[tail_r]  <= 1'b0;
-        silent_r[tail_r]  <= 1'b0;
-        error_r[tail_r]   <= 1'b0;
-        dropped_r[tail_r] <= 1'b0;
-        killed_r[tail_r]  <= 1'b0;
+        used_r[tail_r]      <= 1'b1;
+        closed_r[tail_r]    <= 1'b0;
+        silent_r[tail_r]    <= 1'b0;
+        error_r[tail_r]     <= 1'b0;
+        dropped_r[tail_r]   <= 1'b0;
+        killed_r[tail_r]    <= 1'b0;
         abandoned_r[tail_r] <= i_record_abandon;
-        job_tag_r[tail_r] <= i_tag;
-        ctx_r[tail_r]     <= i_record_ctx;
-        index_r[tail_r]   <= i_record_index;
-        tail_r            <= tail_r + 1'b1;
+        job_tag_r[tail_r]   <= i_tag;
+        ctx_r[tail_r]       <= i_record_ctx;
+        index_r[tail_r]     <= i_record_index;
+        tail_r              <= tail_r + 1'b1;
       end
     end
   end
@@ -251,14 +251,14 @@ module asw_scat_write
   end
 
   // Outputs
-  assign o_record_free    = !used_r[tail_r];
-  assign o_record_next    = tail_r;
-  assign o_wr_req_valid   = i_rst_n && state_r == SEND_REQ;
-  assign o_wr_req         = req_r;
-  assign o_wr_beat_valid  = i_rst_n && state_r == SEND_DATA && beat_out_valid;
-  assign o_wr_beat        = beat_head;
-  assign o_complete_valid = i_rst_n && complete_valid_r;
-  assign o_complete       = complete_r;
+  assign o_record_free       = !used_r[tail_r];
+  assign o_record_next       = tail_r;
+  assign o_wr_req_valid      = i_rst_n && state_r == SEND_REQ;
+  assign o_wr_req            = req_r;
+  assign o_wr_beat_valid     = i_rst_n && state_r == SEND_DATA && beat_out_valid;
+  assign o_wr_beat           = beat_head;
+  assign o_complete_valid    = i_rst_n && complete_valid_r;
+  assign o_complete          = complete_r;
   assign o_request_abandoned = state_r == SEND_REQ && abandoned_r[record_t'(req_r.tag)];
 
   // A record holds its bursts from queueing to completion

@@ -772,7 +772,10 @@ module tb_asw_pyr;
     wait_release(name, result);
     if (result.status != SEG_SUSPENDED || int'(result.ctx) != ctx || result.resume_point != '0)
       fail($sformatf(
-           "%s: released ctx %0d status %0d resume point %0d", name, result.ctx, result.status,
+           "%s: released ctx %0d status %0d resume point %0d",
+           name,
+           result.ctx,
+           result.status,
            result.resume_point
            ));
     if (u_mem.outstanding_reads() != 0) fail($sformatf("%s: released with reads in flight", name));
@@ -789,7 +792,7 @@ module tb_asw_pyr;
     seg_release_t result;
     int reads_before;
     bit joined;
-    latency_low  = 100;
+    latency_low = 100;
     latency_high = 200;
     backpressure = 10;
     discarded_reads = 0;

@@ -439,7 +439,7 @@ module tb_asw_scat;
         if (sy > 2047) sy = 2047;
         dx = (128 * bx + 64 + sx) >>> 7;
         dy = (128 * by + 64 + sy) >>> 7;
-        m = (sx < 0 ? -sx : sx) + (sy < 0 ? -sy : sy);
+        m  = (sx < 0 ? -sx : sx) + (sy < 0 ? -sy : sy);
         if (dx < 0 || dx >= job.width || dy < 0 || dy >= job.height) continue;
         i = int'(dy) * job.width + int'(dx);
         if (!valid[i]) wins = 1;
@@ -1007,9 +1007,13 @@ module tb_asw_scat;
     give_up <= 1'b0;
     if (releases[released].ctx != ctx_t'(ctx) || releases[released].status != SEG_SUSPENDED ||
         releases[released].resume_point != '0) begin
-      fail($sformatf("%s: released ctx %0d status %0d resume point %0d", what,
-                     releases[released].ctx, releases[released].status,
-                     releases[released].resume_point));
+      fail($sformatf(
+           "%s: released ctx %0d status %0d resume point %0d",
+           what,
+           releases[released].ctx,
+           releases[released].status,
+           releases[released].resume_point
+           ));
     end
     if (rd_req_valid) fail($sformatf("%s: read presented at the release", what));
     if (wr_req_valid && wr_req.ctx == ctx_t'(ctx)) begin
@@ -1025,7 +1029,8 @@ module tb_asw_scat;
     for (int k = first; k <= last; k++) begin
       seg_complete_t entry;
       run_segment(job.ctx, k, status);
-      if (status != SEG_DONE) fail($sformatf("ctx %0d row %0d released with %0d", job.ctx, k, status));
+      if (status != SEG_DONE)
+        fail($sformatf("ctx %0d row %0d released with %0d", job.ctx, k, status));
       entry.ctx = ctx_t'(job.ctx);
       entry.index = seg_index_t'(k);
       entry.status = SEG_DONE;
@@ -1044,7 +1049,7 @@ module tb_asw_scat;
     int released;
     discarded_reads = 0;
     discarded_writes = 0;
-    low   = make_job(1, 50, 30, 256, 1'b1, 40'hE0_0000);
+    low = make_job(1, 50, 30, 256, 1'b1, 40'hE0_0000);
     other = make_job(2, 37, 25, -128, 1'b0, 40'hE8_0000);
     third = make_job(3, 20, 18, 77, 1'b1, 40'hEC_0000);
     load_job(low);
@@ -1104,8 +1109,15 @@ module tb_asw_scat;
       if (completions.size() == 0) break;
       seen = completions.pop_front();
       if (seen != due[k]) begin
-        fail($sformatf("completion %0d: ctx %0d index %0d status %0d, expected ctx %0d index %0d done",
-                       k, seen.ctx, seen.index, seen.status, due[k].ctx, due[k].index));
+        fail($sformatf(
+             "completion %0d: ctx %0d index %0d status %0d, expected ctx %0d index %0d done",
+             k,
+             seen.ctx,
+             seen.index,
+             seen.status,
+             due[k].ctx,
+             due[k].index
+             ));
       end
     end
     check_destination(other);
@@ -1113,7 +1125,8 @@ module tb_asw_scat;
     check_destination(low);
     $display("give-up: %0d reads and %0d writes discarded, %0d queued bursts dropped",
              discarded_reads, discarded_writes, abandoned_bursts);
-    if (discarded_reads == 0 || discarded_writes == 0) fail("give-up: no read or no write discarded");
+    if (discarded_reads == 0 || discarded_writes == 0)
+      fail("give-up: no read or no write discarded");
     if (abandoned_bursts == 0) fail("give-up: no queued burst of a given-up job dropped");
     drain_memory();
     repeat (10) @(posedge clk);
