@@ -786,6 +786,19 @@ module tb_asw_pyr;
     give_up = 1'b0;
   endtask
 
+  // Give up strip of context 3, run strip other of context 5, then redo the given-up strip
+  task automatic give_up_and_redo(int strip, int other, string name);
+    seg_release_t result;
+    give_up_running(3, name);
+    levels_allowed = 3;
+    run_segments(5, other, other, {name, ", other context"});
+    levels_allowed = 4;
+    offer(3, strip, 1'b1);
+    wait_release({name, ", redo"}, result);
+    if (result.status != SEG_DONE)
+      fail($sformatf("%s: redo released with status %0d", name, result.status));
+  endtask
+
   // Give-ups in mid-strip with a write at the port head, with reads ahead in flight, and in the
   // cycle of a release; another context runs in between and the given-up strips are redone
   task automatic test_give_up();
@@ -808,13 +821,7 @@ module tb_asw_pyr;
     offer(3, 2);
     wait_cycles(150);
     while (!wr_req_valid) @(negedge clk);
-    give_up_running(3, "give-up mid-strip");
-    levels_allowed = 3;
-    run_segments(5, 0, 0, "give-up other context");
-    levels_allowed = 4;
-    offer(3, 2, 1'b1);
-    wait_release("give-up redo mid-strip", result);
-    if (result.status != SEG_DONE) fail($sformatf("redo released with status %0d", result.status));
+    give_up_and_redo(2, 0, "give-up mid-strip");
 
     // With reads made ahead for the next strip in flight. Only strip 4 of level 0 reads source
     // tile row 9.
@@ -822,13 +829,7 @@ module tb_asw_pyr;
     while (last_read_addr < model[3].src_base + 9 * model[3].src_pitch) @(negedge clk);
     wait_cycles(5);
     if (u_mem.outstanding_reads() == 0) fail("give-up ahead: no reads in flight");
-    give_up_running(3, "give-up with reads ahead");
-    levels_allowed = 3;
-    run_segments(5, 1, 1, "give-up other context");
-    levels_allowed = 4;
-    offer(3, 3, 1'b1);
-    wait_release("give-up redo ahead", result);
-    if (result.status != SEG_DONE) fail($sformatf("redo released with status %0d", result.status));
+    give_up_and_redo(3, 1, "give-up with reads ahead");
 
     // In the cycle in which the strip ends: its release stands, and its reads ahead are
     // dropped, so the next strip of the context reads again instead of taking them up

@@ -131,20 +131,26 @@ module tb_asw_scat;
     return address[1] ? word[31:16] : word[15:0];
   endfunction
 
-  // Destination surface of each context, for the write check
-  longint dst_low     [NUM_CTX];
-  longint dst_pitch_of[NUM_CTX];
-  int     dst_rows    [NUM_CTX];
-  int     dst_cols    [NUM_CTX];
+  // Destination surfaces of each context's job and of the job before it, for the write check,
+  // because the last rows of a job can still be written after the next job has started
+  longint dst_low     [2][NUM_CTX];
+  longint dst_pitch_of[2][NUM_CTX];
+  int     dst_rows    [2][NUM_CTX];
+  int     dst_cols    [2][NUM_CTX];
 
-  function automatic void check_write_address(ctx_t ctx, longint address);
+  function automatic bit in_destination(int which, ctx_t ctx, longint address);
     longint offset;
     longint row;
     longint column;
-    offset = address - dst_low[ctx];
-    row = offset / dst_pitch_of[ctx];
-    column = (offset % dst_pitch_of[ctx]) / 4;
-    if (offset < 0 || row >= dst_rows[ctx] || column >= dst_cols[ctx]) begin
+    if (dst_pitch_of[which][ctx] == 0) return 1'b0;
+    offset = address - dst_low[which][ctx];
+    row = offset / dst_pitch_of[which][ctx];
+    column = (offset % dst_pitch_of[which][ctx]) / 4;
+    return offset >= 0 && row < dst_rows[which][ctx] && column < dst_cols[which][ctx];
+  endfunction
+
+  function automatic void check_write_address(ctx_t ctx, longint address);
+    if (!in_destination(0, ctx, address) && !in_destination(1, ctx, address)) begin
       fail($sformatf("write of context %0d at %h outside its destination field", ctx, address));
     end
   endfunction
@@ -279,6 +285,8 @@ module tb_asw_scat;
   int stopped_segments;
   int stale_waits;
   int abandoned_bursts;
+  int read_retries;
+  int write_retries;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_splat.compare_valid_r && u_dut.u_splat.compare_match_r != '0) forwards++;
@@ -288,6 +296,8 @@ module tb_asw_scat;
     end
     if (rst_n && release_valid && release_info.status == SEG_STOPPED) stopped_segments++;
     if (rst_n && u_dut.u_write.drop_burst && !u_dut.u_write.drop_stopped) abandoned_bursts++;
+    if (rst_n && u_dut.u_fetch.retry) read_retries++;
+    if (rst_n && u_dut.u_write.retry) write_retries++;
   end
 
   // Segment events
@@ -349,10 +359,16 @@ module tb_asw_scat;
     fields.dst_base = addr_t'(job.dst);
     fields.dst_pitch = 32'(job.dst_pitch);
     scatter_job[job.ctx] = fields;
-    dst_low[job.ctx] = job.dst;
-    dst_pitch_of[job.ctx] = job.dst_pitch;
-    dst_rows[job.ctx] = job.height;
-    dst_cols[job.ctx] = job.width;
+    if (dst_low[0][job.ctx] != job.dst) begin
+      dst_low[1][job.ctx]      = dst_low[0][job.ctx];
+      dst_pitch_of[1][job.ctx] = dst_pitch_of[0][job.ctx];
+      dst_rows[1][job.ctx]     = dst_rows[0][job.ctx];
+      dst_cols[1][job.ctx]     = dst_cols[0][job.ctx];
+    end
+    dst_low[0][job.ctx]      = job.dst;
+    dst_pitch_of[0][job.ctx] = job.dst_pitch;
+    dst_rows[0][job.ctx]     = job.height;
+    dst_cols[0][job.ctx]     = job.width;
   endfunction
 
   function automatic void clear_destination(job_t job);
@@ -1027,14 +1043,10 @@ module tb_asw_scat;
   task automatic run_rows(job_t job, int first, int last, ref seg_complete_t due[$]);
     seg_status_e status;
     for (int k = first; k <= last; k++) begin
-      seg_complete_t entry;
       run_segment(job.ctx, k, status);
       if (status != SEG_DONE)
         fail($sformatf("ctx %0d row %0d released with %0d", job.ctx, k, status));
-      entry.ctx = ctx_t'(job.ctx);
-      entry.index = seg_index_t'(k);
-      entry.status = SEG_DONE;
-      due.push_back(entry);
+      expect_done(job, k, due);
     end
   endtask
 
@@ -1045,41 +1057,26 @@ module tb_asw_scat;
     job_t low;
     job_t other;
     job_t third;
+    job_t jobs[3];
     seg_complete_t due[$];
-    int released;
     discarded_reads = 0;
     discarded_writes = 0;
     low = make_job(1, 50, 30, 256, 1'b1, 40'hE0_0000);
     other = make_job(2, 37, 25, -128, 1'b0, 40'hE8_0000);
     third = make_job(3, 20, 18, 77, 1'b1, 40'hEC_0000);
-    load_job(low);
-    fill_source(low, 0, 1000);
-    clear_destination(low);
-    load_job(other);
-    fill_source(other, 0, 1000);
-    clear_destination(other);
-    load_job(third);
-    fill_source(third, 0, 1000);
-    clear_destination(third);
+    jobs = '{low, other, third};
+    foreach (jobs[j]) begin
+      load_job(jobs[j]);
+      fill_source(jobs[j], 0, 1000);
+      clear_destination(jobs[j]);
+    end
     completions.delete();
 
     // The context stalls while row 18 splats, before the read of row 20 begins. Rows 18 and 19
     // still run from the rows read ahead, their final rows wait at the write port, and row 20
     // waits for its source row.
     run_rows(low, 0, 17, due);
-    released = releases.size();
-    offer_segment(low.ctx, 18);
-    while (u_dut.u_ctrl.state_r != u_dut.u_ctrl.ST_SPLAT) @(posedge clk);
-    starve_until[low.ctx] = cycle + 1_000_000;
-    while (releases.size() == released) @(posedge clk);
-    if (releases[released].status != SEG_DONE) fail("give-up: row 18 not done");
-    begin
-      seg_complete_t entry;
-      entry.ctx = ctx_t'(low.ctx);
-      entry.index = seg_index_t'(18);
-      entry.status = SEG_DONE;
-      due.push_back(entry);
-    end
+    run_row_then_stall(low, 18, due);
     repeat (20) @(posedge clk);
     run_rows(low, 19, 19, due);
     offer_segment(low.ctx, 20);
@@ -1103,23 +1100,7 @@ module tb_asw_scat;
     run_rows(third, 0, third.height - 1, due);
     run_rows(low, 0, low.height - 1, due);
 
-    wait_completions(due.size());
-    foreach (due[k]) begin
-      seg_complete_t seen;
-      if (completions.size() == 0) break;
-      seen = completions.pop_front();
-      if (seen != due[k]) begin
-        fail($sformatf(
-             "completion %0d: ctx %0d index %0d status %0d, expected ctx %0d index %0d done",
-             k,
-             seen.ctx,
-             seen.index,
-             seen.status,
-             due[k].ctx,
-             due[k].index
-             ));
-      end
-    end
+    check_due(due, "give-up");
     check_destination(other);
     check_destination(third);
     check_destination(low);
@@ -1131,6 +1112,125 @@ module tb_asw_scat;
     drain_memory();
     repeat (10) @(posedge clk);
     if (ctx_pending != '0) fail($sformatf("pending work %b after the unit drained", ctx_pending));
+    give_up_earlier_job();
+    give_up_at_row_end();
+  endtask
+
+  // Completions in order, every one done
+  task automatic check_due(ref seg_complete_t due[$], input string what);
+    wait_completions(due.size());
+    foreach (due[k]) begin
+      seg_complete_t seen;
+      if (completions.size() == 0) break;
+      seen = completions.pop_front();
+      if (seen != due[k]) begin
+        fail($sformatf(
+             "%s: completion %0d is ctx %0d index %0d status %0d, expected ctx %0d index %0d done",
+             what,
+             k,
+             seen.ctx,
+             seen.index,
+             seen.status,
+             due[k].ctx,
+             due[k].index
+             ));
+      end
+    end
+    due.delete();
+  endtask
+
+  // The last rows of a job wait at the write port when the next job of the same context is
+  // given up. The engine discards the one presented, and it is requested again afterwards.
+  task automatic give_up_earlier_job();
+    job_t first;
+    job_t second;
+    seg_complete_t due[$];
+    first  = make_job(4, 20, 12, 256, 1'b1, 40'hD0_0000);
+    second = make_job(4, 30, 20, 128, 1'b1, 40'hD8_0000);
+    load_job(first);
+    fill_source(first, 0, 1000);
+    clear_destination(first);
+    completions.delete();
+    run_rows(first, 0, 10, due);
+    run_row_then_stall(first, 11, due);
+
+    load_job(second);
+    fill_source(second, 0, 1000);
+    clear_destination(second);
+    repeat (20) @(posedge clk);
+    offer_segment(second.ctx, 0);
+    repeat (1100) @(posedge clk);
+    if (!wr_req_valid || wr_req.ctx != ctx_t'(first.ctx)) fail("earlier job: no write waiting");
+    give_up_running(second.ctx, "give-up behind an earlier job");
+    repeat (200) @(posedge clk);
+    starve_until[first.ctx] = 0;
+    check_due(due, "earlier job");
+    check_destination(first);
+    run_rows(second, 0, second.height - 1, due);
+    check_due(due, "job after the earlier one");
+    check_destination(second);
+    $display("give-up behind an earlier job: %0d writes requested again", write_retries);
+    if (write_retries == 0) fail("earlier job: no write requested again");
+  endtask
+
+  // A row that ends in the cycle in which give_up rises keeps its release, and the job goes
+  // on. The read and the write that the engine discards meanwhile are requested again.
+  task automatic give_up_at_row_end();
+    job_t job;
+    seg_complete_t due[$];
+    int released;
+    job = make_job(5, 40, 24, 200, 1'b1, 40'hC0_0000);
+    load_job(job);
+    fill_source(job, 0, 1000);
+    clear_destination(job);
+    completions.delete();
+    run_rows(job, 0, 17, due);
+    released = releases.size();
+    offer_segment(job.ctx, 18);
+    while (u_dut.u_ctrl.state_r != u_dut.u_ctrl.ST_SPLAT) @(posedge clk);
+    starve_until[job.ctx] = cycle + 1_000_000;
+    give_up_ctx = job.ctx;
+    @(negedge clk);
+    while (!u_dut.u_ctrl.segment_done) @(negedge clk);
+    give_up <= 1'b1;
+    while (releases.size() == released) @(posedge clk);
+    if (releases[released].status != SEG_DONE) begin
+      fail($sformatf("row end: released with %0d", releases[released].status));
+    end
+    expect_done(job, 18, due);
+    repeat (6) @(posedge clk);
+    give_up <= 1'b0;
+    repeat (20) @(posedge clk);
+    starve_until[job.ctx] = 0;
+    run_rows(job, 19, job.height - 1, due);
+    check_due(due, "row end");
+    check_destination(job);
+    $display("give-up at a row end: %0d reads and %0d writes requested again", read_retries,
+             write_retries);
+    if (read_retries == 0) fail("row end: no read requested again");
+  endtask
+
+  // A row released done, expected to complete
+  function automatic void expect_done(job_t job, int index, ref seg_complete_t due[$]);
+    seg_complete_t entry;
+    entry.ctx = ctx_t'(job.ctx);
+    entry.index = seg_index_t'(index);
+    entry.status = SEG_DONE;
+    due.push_back(entry);
+  endfunction
+
+  // The context stalls while the row splats, and the row still ends from the row read ahead
+  task automatic run_row_then_stall(job_t job, int index, ref seg_complete_t due[$]);
+    int released;
+    released = releases.size();
+    offer_segment(job.ctx, index);
+    while (u_dut.u_ctrl.state_r != u_dut.u_ctrl.ST_SPLAT) @(posedge clk);
+    starve_until[job.ctx] = cycle + 1_000_000;
+    while (releases.size() == released) @(posedge clk);
+    if (releases[released].status != SEG_DONE) begin
+      fail($sformatf("row %0d before the stall not done", index));
+    end
+    expect_done(job, index, due);
   endtask
 
   // A deadline job displaces a best-effort job whose context then has no tokens
@@ -1239,6 +1339,8 @@ module tb_asw_scat;
     forwards = 0;
     stopped_segments = 0;
     abandoned_bursts = 0;
+    read_retries = 0;
+    write_retries = 0;
     rst_n = 1'b0;
     start_valid = 1'b0;
     start = '0;
