@@ -121,8 +121,9 @@ Test                    What it runs
                         strip is read ahead, an error on a read made ahead, and a block reset with reads
                         ahead in flight
 ``pyr_give_up``         a give-up in mid-strip with a tile write at the port head, another context's strip,
-                        the redo, a give-up with reads ahead in flight, another strip and the redo, and a
-                        give-up in the cycle of a release, after which the next strip reads again
+                        the redo, a give-up with reads ahead in flight, another strip and the redo, a stop
+                        during the drain of a given-up strip, and a give-up in the cycle of a release,
+                        after which the next strip reads again
 ``pyr_unit_full_eye``   2160x2160 RGBA8, four levels, fixed latency of 200 cycles, each start 12 cycles after
                         the release before it, prints PERF lines for level 0 and the whole pyramid and fails
                         above 1,560,000 cycles (``make throughput``, outside CI)

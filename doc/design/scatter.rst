@@ -90,7 +90,7 @@ The sender takes a burst off the queue only once all its beats are queued, reque
 Stops, errors and reset
 =======================
 
-When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle, the fetch drops the job, and the feed stops. A final row already being read is read to its end. Its bursts, and any burst of the context still queued, are dropped instead of requested. The stopped segment's record is marked, so its bursts are dropped even if the context is reset and runs again before the sender reaches them (the ``scat_stop`` case restarts the context as soon as the earlier segments have completed). Bursts already requested complete through the AXI engine, and every write stays inside the destination rows. A destination row that was being written at the stop can be left partly written. The record of a stopped segment closes once the pipelines have drained, and it produces no completion. A ``CPL_DISCARD`` write completion counts as an error only for a record that is not abandoned (see `Giving up a job`_). The unit takes no new start until then, which is at most one final-row pass (about 280 cycles at full width).
+When ``i_stop`` of the running context rises, the segment is released ``SEG_STOPPED`` in the next cycle, the fetch drops the job, and the feed stops. A final row already being read is read to its end. Its bursts, and any burst of the context still queued, are dropped instead of requested. The stopped segment's record is marked, so its bursts are dropped even if the context is reset and runs again before the sender reaches them (the ``scat_stop`` case restarts the context as soon as the earlier segments have completed). Bursts already requested complete through the AXI engine, and every write stays inside the destination rows. A destination row that was being written at the stop can be left partly written. The record of a stopped segment closes once the pipelines have drained, and it produces no completion. A ``CPL_DISCARD`` write completion counts as an error unless it comes from a give-up (see `Giving up a job`_). The unit takes no new start until then, which is at most one final-row pass (about 280 cycles at full width).
 
 A read that completes with an error releases the segment that needs the row with ``SEG_ERROR``. The AXI engine faults the context at the same time.
 
@@ -105,7 +105,9 @@ Every record carries the job tag of its segment. In the cycle of the give-up we 
 
 The job is restarted by a start with index 0, which begins a new job under the next tag, so its splats never take the entries that the given-up job left in the ring. Those rows keep their stale flags and are scrubbed like the rows of a displaced job. A stop that comes during the drain makes the release ``SEG_STOPPED``. If the segment ends in the cycle in which ``i_give_up`` rises, its release stands.
 
-``o_ctx_pending`` needs no change for this. The fetch's bit falls when the job is dropped, the presented read keeps the bit until it is taken, and the records keep it until they retire.
+A request of a job that goes on running can also meet a give-up of its context, because the segment may end in the cycle in which ``i_give_up`` rises, or an earlier job of the same context may still have bursts queued. The AXI engine discards such a request, and its row would be lost. So when the fetch's request is taken while ``i_give_up`` is high, we throw its beats away by tag and present it again once the level has fallen. When the sender's request of a record that is not abandoned is taken while ``i_give_up`` is high for its context, the sender sends the burst's beats as filler with strobe 0 and the queued beats left in place, waits for the level to fall and requests the burst again, or drops it if its record has been abandoned or stopped in the meantime. The record counts the repeated burst once more, and the discard of the first request is no error. Note that the specification asks a unit to drop its reads made ahead when its segment ends as ``give_up`` rises. The scatter cannot read a row of a running job a second time, so it keeps them and requests only the discarded burst again.
+
+``o_ctx_pending`` keeps its definition through a give-up. The fetch's bit falls when the job is dropped, a presented read keeps the bit until it is taken, a read to be requested again keeps it until then, and the records keep it until they retire.
 
 Stale rows and the scrub
 ========================
@@ -141,7 +143,9 @@ Test                        Content
 ``scat_give_up``            a stalled best-effort job given up while it waits for a source row, with a read
                             and a final-row burst at the port heads, another job that runs past its
                             leftovers, a restart given up again in a final row, a third job and a full run,
-                            with every completion checked in order
+                            then a job given up behind the queued last rows of an earlier job of its
+                            context, a give-up that rises as a row ends, and a stop during the drain of a
+                            given-up row, with every completion checked in order
 ``scat_displace_starved``   a deadline job displaces a best-effort job whose context has no tokens unless
                             boosted, with the scheduler's drain boost modelled from ``o_ctx_pending``
 ==========================  ==============================================================================
@@ -155,7 +159,7 @@ Mutants M22 to M24 of the mutant table are the scatter's. All three are killed b
 Open points
 ===========
 
-* A give-up marks only the records of the running job. A burst of an earlier job of the same context that is already presented on the write port when a later job of that context is given up is discarded by the AXI engine, and since its row is not written again we count that discard as an error of its record, against the rule that a discard of a running context is never an error. Queued bursts of such an earlier job wait until the context may write again. No test reaches this case.
+* Requesting a discarded burst again relies on the AXI engine discarding exactly the requests that it takes while ``i_give_up`` is high. If the engine saw the level a cycle later than the unit, a request taken in the cycle after the level falls would be discarded without a repeat, and a write would then complete its record with ``SEG_ERROR``. The unit tests model the engine with the same cycle.
 * The release of a given-up job does not wait for its abandoned bursts to leave the burst queue, which can take until a burst of another context ahead of them is written. They are never requested.
 * The ring RAM has 2,312 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.

@@ -213,8 +213,9 @@ module asw_scat_write
   record_t                                      cpl_record;
 
   assign cpl_record = record_t'(i_wr_cpl.tag);
-  // A discard of an abandoned record comes from its job's give-up and is no error. Any other
-  // discard lost a row that is not written again, so it still counts.
+  // A discard of an abandoned record comes from its job's give-up, and that of a burst requested
+  // again from a give-up of its context. Neither is an error. Any other discard comes from a
+  // stop or a fault and still counts.
   assign retry_completion = i_wr_cpl.status == CPL_DISCARD && retries_r[cpl_record] != '0;
   assign write_failed = i_wr_cpl.status == CPL_ERROR ||
       (i_wr_cpl.status == CPL_DISCARD && !abandoned_r[cpl_record] && !retry_completion);

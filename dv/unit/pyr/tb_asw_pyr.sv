@@ -831,6 +831,21 @@ module tb_asw_pyr;
     if (u_mem.outstanding_reads() == 0) fail("give-up ahead: no reads in flight");
     give_up_and_redo(3, 1, "give-up with reads ahead");
 
+    // A stop during the drain of a given-up strip turns its release into SEG_STOPPED
+    wait_completions("give-up before the stop");
+    offer(3, 4);
+    wait_cycles(100);
+    give_up_ctx = 3;
+    give_up = 1'b1;
+    wait_cycles(2);
+    stop[3] = 1'b1;
+    wait_release("give-up and stop", result);
+    give_up = 1'b0;
+    if (result.status != SEG_STOPPED)
+      fail($sformatf("give-up and stop: released with status %0d", result.status));
+    wait_cycles(20);
+    stop[3] = 1'b0;
+
     // In the cycle in which the strip ends: its release stands, and its reads ahead are
     // dropped, so the next strip of the context reads again instead of taking them up
     offer(3, 4);

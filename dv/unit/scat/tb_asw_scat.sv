@@ -1114,6 +1114,42 @@ module tb_asw_scat;
     if (ctx_pending != '0) fail($sformatf("pending work %b after the unit drained", ctx_pending));
     give_up_earlier_job();
     give_up_at_row_end();
+    give_up_then_stop();
+  endtask
+
+  // A stop during the drain of a given-up row turns its release into SEG_STOPPED
+  task automatic give_up_then_stop();
+    job_t job;
+    seg_complete_t due[$];
+    int released;
+    job = make_job(6, 40, 24, -90, 1'b1, 40'hC8_0000);
+    load_job(job);
+    fill_source(job, 0, 1000);
+    clear_destination(job);
+    completions.delete();
+    run_rows(job, 0, 16, due);
+    released = releases.size();
+    offer_segment(job.ctx, 17);
+    while (u_dut.u_ctrl.state_r != u_dut.u_ctrl.ST_SPLAT) @(posedge clk);
+    give_up_ctx = job.ctx;
+    give_up <= 1'b1;
+    repeat (2) @(posedge clk);
+    stop[job.ctx] <= 1'b1;
+    while (releases.size() == released) @(posedge clk);
+    give_up <= 1'b0;
+    if (releases[released].status != SEG_STOPPED) begin
+      fail($sformatf("give-up and stop: released with %0d", releases[released].status));
+    end
+    drain_memory();
+    wait_completions(due.size());
+    foreach (due[k]) begin
+      if (completions.size() == 0) break;
+      if (completions[0].index != due[k].index) fail("give-up and stop: completion order");
+      void'(completions.pop_front());
+    end
+    stop[job.ctx] <= 1'b0;
+    @(posedge clk);
+    run_loaded(job);
   endtask
 
   // Completions in order, every one done
