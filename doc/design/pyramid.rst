@@ -136,4 +136,5 @@ Known limits
 * Reads made ahead are requested before their strip's start, so the AXI engine checks them against the context's windows as they stand then, not against a copy loaded at that start.
 * A deadline strip that follows another context's deadline strip on this unit also waits for that strip's reads ahead, at most 32 reads, because ``preempt`` is raised only over best-effort strips.
 * Levels 1 to 3 read one luma tile a burst (64 bytes or less), so they are bound by the reads in flight. A burst of four adjacent tiles would read a row of a level in a quarter of the bursts, but the feeder would then have to pick its beats out of order, and this has not been built.
+* The core ties ``i_give_up`` low until the scheduler's give-up is wired, so only ``pyr_give_up`` reaches the give-up. After it was added, ``pyr_context_abort``, ``pyr_block_reset`` and ``blocking_pyramid`` were run in the team's simulator and passed.
 * The unit's own tests run it against port models that behave like the AXI engine's ports. The same strips at the top level run only in the cases of the test plan.

@@ -119,7 +119,7 @@ Rows with any flag set are scrubbed while the unit has no job, and while a new j
 Verification
 ============
 
-The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the hole fill, and compares every word of the field. Its memory model checks that every write lies inside the destination rows. ``scat_random``, ``scat_collide``, ``scat_stop`` and ``scat_reset`` also pass under Verilator with seeds 1 to 8, and with seed 1 from a random register state in the unit (the test runner's ``--random-state asw_scat`` option).
+The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the hole fill, and compares every word of the field. Its memory model checks that every write lies inside the destination rows, and for the give-up it discards the given-up context's requests as the AXI engine does. ``scat_random``, ``scat_collide``, ``scat_stop``, ``scat_reset``, ``scat_corners`` and ``scat_give_up`` also pass under Verilator with seeds 1 to 8, and with seed 1 from a random register state in the unit (the test runner's ``--random-state asw_scat`` option).
 
 ==========================  ==============================================================================
 Test                        Content
@@ -159,6 +159,7 @@ Mutants M22 to M24 of the mutant table are the scatter's. All three are killed b
 Open points
 ===========
 
+* The core ties ``i_give_up`` low until the scheduler's give-up is wired, so only the unit tests reach the give-up. After it was added, ``scatter_depth``, ``scatter_phases``, ``scatter_error``, ``scatter_abort``, ``scatter_block_reset``, ``mv_scatter_warp`` and ``blocking_scatter`` were run in the team's simulator and passed. The other top-level scatter cases were not run again.
 * Requesting a discarded burst again relies on the AXI engine discarding exactly the requests that it takes while ``i_give_up`` is high. If the engine saw the level a cycle later than the unit, a request taken in the cycle after the level falls would be discarded without a repeat, and a write would then complete its record with ``SEG_ERROR``. The unit tests model the engine with the same cycle.
 * The release of a given-up job does not wait for its abandoned bursts to leave the burst queue, which can take until a burst of another context ahead of them is written. They are never requested.
 * The ring RAM has 2,312 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
