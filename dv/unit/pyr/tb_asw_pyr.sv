@@ -803,7 +803,6 @@ module tb_asw_pyr;
   // cycle of a release; another context runs in between and the given-up strips are redone
   task automatic test_give_up();
     seg_release_t result;
-    int reads_before;
     bit joined;
     latency_low = 100;
     latency_high = 200;
@@ -860,7 +859,6 @@ module tb_asw_pyr;
     if (result.status != SEG_DONE)
       fail($sformatf("give-up at the strip end: released with status %0d", result.status));
     if (u_mem.outstanding_reads() == 0) fail("give-up at the strip end: no reads ahead in flight");
-    reads_before = u_mem.requests[0];
     joined = 1'b0;
     fork
       begin

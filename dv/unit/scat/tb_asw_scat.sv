@@ -1002,6 +1002,13 @@ module tb_asw_scat;
     check_destination(job);
   endtask
 
+  // Job fields, a random source field and a cleared destination
+  task automatic prepare_job(job_t job);
+    load_job(job);
+    fill_source(job, 0, 1000);
+    clear_destination(job);
+  endtask
+
   // Offer a start and return once it is taken
   task automatic offer_segment(int ctx, int index);
     start_valid <= 1'b1;
@@ -1065,11 +1072,7 @@ module tb_asw_scat;
     other = make_job(2, 37, 25, -128, 1'b0, 40'hE8_0000);
     third = make_job(3, 20, 18, 77, 1'b1, 40'hEC_0000);
     jobs = '{low, other, third};
-    foreach (jobs[j]) begin
-      load_job(jobs[j]);
-      fill_source(jobs[j], 0, 1000);
-      clear_destination(jobs[j]);
-    end
+    foreach (jobs[j]) prepare_job(jobs[j]);
     completions.delete();
 
     // The context stalls while row 18 splats, before the read of row 20 begins. Rows 18 and 19
@@ -1123,9 +1126,7 @@ module tb_asw_scat;
     seg_complete_t due[$];
     int released;
     job = make_job(6, 40, 24, -90, 1'b1, 40'hC8_0000);
-    load_job(job);
-    fill_source(job, 0, 1000);
-    clear_destination(job);
+    prepare_job(job);
     completions.delete();
     run_rows(job, 0, 16, due);
     released = releases.size();
@@ -1183,16 +1184,12 @@ module tb_asw_scat;
     seg_complete_t due[$];
     first  = make_job(4, 20, 12, 256, 1'b1, 40'hD0_0000);
     second = make_job(4, 30, 20, 128, 1'b1, 40'hD8_0000);
-    load_job(first);
-    fill_source(first, 0, 1000);
-    clear_destination(first);
+    prepare_job(first);
     completions.delete();
     run_rows(first, 0, 10, due);
     run_row_then_stall(first, 11, due);
 
-    load_job(second);
-    fill_source(second, 0, 1000);
-    clear_destination(second);
+    prepare_job(second);
     repeat (20) @(posedge clk);
     offer_segment(second.ctx, 0);
     repeat (1100) @(posedge clk);
@@ -1216,9 +1213,7 @@ module tb_asw_scat;
     seg_complete_t due[$];
     int released;
     job = make_job(5, 40, 24, 200, 1'b1, 40'hC0_0000);
-    load_job(job);
-    fill_source(job, 0, 1000);
-    clear_destination(job);
+    prepare_job(job);
     completions.delete();
     run_rows(job, 0, 17, due);
     released = releases.size();
