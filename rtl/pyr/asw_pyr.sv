@@ -17,7 +17,7 @@ module asw_pyr
     input  logic                        i_start_valid,
     output logic                        o_start_ready,
     input  seg_start_t                  i_start,
-    // A strip is never suspended, and preempt only holds back the reads of the next strip
+    // Preempt only holds back the reads of the next strip
     input  logic                        i_preempt,
     // Give the running strip up, until its release
     input  logic                        i_give_up,

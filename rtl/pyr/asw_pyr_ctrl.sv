@@ -499,8 +499,7 @@ module asw_pyr_ctrl
   assign next_in_level = seg_index_t'(remain_r) + 1'b1 < seg_index_t'(strips_here);
   // A preempted strip is followed by another context, so we do not read ahead for it
   assign ahead_go = state_r == CTRL_RUN && !stopped && !i_error && !i_preempt && !i_give_up &&
-      !strip_start_r &&
-      !plan_start_r && i_plan_done && next_in_level;
+      !strip_start_r && !plan_start_r && i_plan_done && next_in_level;
   assign ahead_shift = (strip == strips_t'(1)) ? 2'd1 : 2'd2;
   assign joins = ahead_r != AHEAD_NONE && !ahead_dropped_r && i_start.ctx == ctx_r &&
       i_start.index == index_r + 1'b1;
