@@ -189,6 +189,8 @@ module asw_core
   seg_complete_t                                        stream_complete;
   logic          [       NUM_CTX-1:0]                   stream_ctx_busy;
   logic                                                 warp_give_up;
+  logic          [       NUM_CTX-1:0]                   sched_warp_give_up_ctx;
+  logic          [       NUM_CTX-1:0]                   warp_discard_ready;
   logic                                                 out_give_up_valid;
   ctx_t                                                 out_give_up_ctx;
   seg_index_t                                           out_give_up_strip;
@@ -258,10 +260,18 @@ module asw_core
   );
 
   // Memory interface. The give-up reports are not yet taken by the scheduler, so no context is
-  // given up.
+  // given up, and sched_warp_give_up_ctx (the scheduler's give-up context bits of the warp unit)
+  // is tied low until it drives them. The warp unit's give-up reaches the engine only while the
+  // unit is ready for the discard, because the context's earlier strip may still wait for its reads.
   logic unused_give_up_reports;
 
-  assign give_up = '0;
+  assign sched_warp_give_up_ctx = '0;
+
+  always_comb begin
+    give_up            = '0;
+    give_up[UNIT_WARP] = sched_warp_give_up_ctx & warp_discard_ready;
+  end
+
   assign unused_give_up_reports = ^{unit_waiting, unit_issued, ctx_blocked, flow_bytes};
 
   asw_axi_engine u_axi (
@@ -419,6 +429,7 @@ module asw_core
       .i_pix_ready          (pix_ready),
       .o_pix                (pix),
       .o_ctx_busy           (warp_ctx_busy),
+      .o_discard_ready      (warp_discard_ready),
       .o_give_up_valid      (out_give_up_valid),
       .o_give_up_ctx        (out_give_up_ctx),
       .o_give_up_strip      (out_give_up_strip),

@@ -20,6 +20,7 @@ module asw_warp
     output logic                         o_release_valid,
     output seg_release_t                 o_release,
     output logic         [  NUM_CTX-1:0] o_ctx_busy,
+    output logic         [  NUM_CTX-1:0] o_discard_ready,
     // Jobs and contexts
     input  warp_job_t    [  NUM_CTX-1:0] i_warp_job,
     input  ctx_cfg_t     [  NUM_CTX-1:0] i_ctx_cfg,
@@ -107,6 +108,7 @@ module asw_warp
       .i_retire          (retire),
       .i_retire_slot     (retire_slot),
       .o_ctx_busy        (o_ctx_busy),
+      .o_discard_ready   (o_discard_ready),
       .o_give_up_valid   (o_give_up_valid),
       .o_give_up_ctx     (o_give_up_ctx),
       .o_give_up_strip   (o_give_up_strip),
@@ -320,7 +322,7 @@ module asw_warp
   assert property (@(posedge i_clk)
       !i_rst_n ##1 !i_rst_n |-> !o_pix_valid && !o_tc_req_valid && !o_rd_req_valid
       && !o_release_valid && !o_tc_invalidate_valid && !o_start_ready && !o_tc_rsp_ready
-      && o_ctx_busy == '0 && !o_give_up_valid);
+      && o_ctx_busy == '0 && o_discard_ready == '0 && !o_give_up_valid);
 
   a_request_ctx_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

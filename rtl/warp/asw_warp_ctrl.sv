@@ -5,7 +5,9 @@
 // the next strip starts while the last one drains. A slot stays busy until its
 // last beat has left the pixel port, and a context counts as busy while any
 // slot of it holds a beat. A given-up strip is released only once its beats
-// have left and the strip writer has named the restart row segment.
+// have left and the strip writer has named the restart row segment, and the
+// engine may discard a context's reads only while no other slot of it holds a
+// beat.
 module asw_warp_ctrl
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -42,6 +44,7 @@ module asw_warp_ctrl
     input  logic                              i_retire,
     input  slot_t                             i_retire_slot,
     output logic         [       NUM_CTX-1:0] o_ctx_busy,
+    output logic         [       NUM_CTX-1:0] o_discard_ready,
     output logic                              o_give_up_valid,
     output ctx_t                              o_give_up_ctx,
     output seg_index_t                        o_give_up_strip,
@@ -85,6 +88,8 @@ module asw_warp_ctrl
   logic         [            NUM_SLOTS-1:0][INFLIGHT_W-1:0] inflight_nxt;
   logic         [              NUM_CTX-1:0]                 ctx_busy_nxt;
   logic         [              NUM_CTX-1:0]                 ctx_busy_r;
+  logic         [              NUM_CTX-1:0]                 discard_ready_nxt;
+  logic         [              NUM_CTX-1:0]                 discard_ready_r;
   logic         [              NUM_CTX-1:0]                 stop_seen_r;
   logic         [              NUM_CTX-1:0]                 invalidate_pending_r;
   logic                                                     invalidate_valid_r;
@@ -99,6 +104,7 @@ module asw_warp_ctrl
   slot_t                                                    free_slot;
   logic                                                     stop_now;
   logic                                                     give_up_done;
+  logic                                                     given_up_slot_live;
   /* verilator lint_off UNUSEDSIGNAL */
   // The output surface of the job belongs to the strip writer
   warp_job_t                                                start_job;
@@ -290,13 +296,31 @@ module asw_warp_ctrl
     end
   end
 
+  // Discard readiness per context. Only the slot of a strip whose walk has
+  // stopped for a give-up is left out. The running strip's own beats count
+  // until then, because a release that meets the give-up stands and its reads
+  // must not be lost.
+  assign given_up_slot_live = (state_r == ST_GIVE_UP && !stop_now) || (state_r == ST_RUN
+      && i_run_end && i_run_give_up);
+
+  always_comb begin
+    discard_ready_nxt = '1;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (inflight_nxt[s] != '0 && !(given_up_slot_live && slot_r == slot_t'(s))) begin
+        discard_ready_nxt[slot_info_r[s].ctx] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      inflight_r <= '0;
-      ctx_busy_r <= '0;
+      inflight_r      <= '0;
+      ctx_busy_r      <= '0;
+      discard_ready_r <= '0;
     end else begin
-      inflight_r <= inflight_nxt;
-      ctx_busy_r <= ctx_busy_nxt;
+      inflight_r      <= inflight_nxt;
+      ctx_busy_r      <= ctx_busy_nxt;
+      discard_ready_r <= discard_ready_nxt;
     end
   end
 
@@ -343,6 +367,7 @@ module asw_warp_ctrl
   assign o_run_start        = run_start_r;
   assign o_stop_run         = state_r == ST_RUN && stop_now;
   assign o_ctx_busy         = ctx_busy_r;
+  assign o_discard_ready    = discard_ready_r;
   assign o_give_up_valid    = state_r == ST_GIVE_UP;
   assign o_give_up_ctx      = ctx_r;
   assign o_give_up_strip    = slot_info_r[slot_r].strip;
@@ -402,6 +427,14 @@ module asw_warp_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ctx_busy_r == (((inflight_r[0] != '0) ? NUM_CTX'(1) << slot_info_r[0].ctx : '0)
       | ((inflight_r[1] != '0) ? NUM_CTX'(1) << slot_info_r[1].ctx : '0)));
+
+  // Beats of another strip of the context keep its reads from being discarded
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_discard
+    a_discard_only_given_up_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        inflight_r[s] != '0 && discard_ready_r[slot_info_r[s].ctx] |-> state_r == ST_GIVE_UP
+        && slot_r == slot_t'(s));
+  end
 
   a_run_end_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run_end |-> state_r == ST_RUN);

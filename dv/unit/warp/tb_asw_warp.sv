@@ -81,6 +81,8 @@ module tb_asw_warp;
   logic                         restart_valid;
   seg_index_t                   restart_point;
   logic         [  NUM_CTX-1:0] input_held;
+  logic         [  NUM_CTX-1:0] discard_ready;
+  logic         [  NUM_CTX-1:0] given_up_ctx;
 
   asw_warp u_dut (
       .i_clk                (clk),
@@ -93,6 +95,7 @@ module tb_asw_warp;
       .o_release_valid      (release_valid),
       .o_release            (release_info),
       .o_ctx_busy           (ctx_busy),
+      .o_discard_ready      (discard_ready),
       .i_warp_job           (warp_job),
       .i_ctx_cfg            (ctx_cfg),
       .i_stop               (stop),
@@ -287,9 +290,8 @@ module tb_asw_warp;
     return result;
   endfunction
 
-  // With +test=give_up_drain the pixels of a strip whose release met a
-  // give-up are checked too, although the context's vector reads were
-  // discarded while the give-up was high
+  // +test=give_up_drain adds a give-up while the context's previous strip
+  // still waits for its vector reads
   bit check_drain;
 
   initial check_drain = $test$plusargs("test=give_up_drain");
@@ -305,9 +307,42 @@ module tb_asw_warp;
     bit        stopped;
     bit        given_up;
     bit        unchecked;
+    bit        discarded;
   } run_t;
 
   run_t runs[$];
+
+  // AXI engine discard of the given-up context. The engine sees the unit's
+  // give-up only while the unit's discard_ready bit of the context is high.
+  int give_up_discards;
+  int discard_waits;
+
+  function automatic bit give_up_discard(int ctx);
+    return give_up && given_up_ctx[ctx] && discard_ready[ctx] && !stop[ctx];
+  endfunction
+
+  // A discarded read or tile fill of a context must not meet a beat of an
+  // earlier strip of it that is still on its way to the pixel port. A run not
+  // yet released is marked, and fails at its release unless it was given up.
+  task automatic note_discard(int ctx, string what);
+    give_up_discards++;
+    foreach (runs[i]) begin
+      bit in_flight;
+      in_flight = !run_finished(runs[i]) && !runs[i].stopped &&
+          !(runs[i].given_up && runs[i].released);
+      if (runs[i].job.ctx == ctx && in_flight) begin
+        if (runs[i].released && !runs[i].given_up) begin
+          fail($sformatf(
+               "%s of context %0d discarded while its released strip %0d still had beats in flight",
+               what,
+               ctx,
+               runs[i].job.strip
+               ));
+        end
+        runs[i].discarded = 1'b1;
+      end
+    end
+  endtask
 
   function automatic int blocks_of(job_view_t job);
     return (job.width + 63) / 64;
@@ -384,7 +419,7 @@ module tb_asw_warp;
                  seg_last,
                  strip_last
                  ));
-          end else if (!run.stopped && (!run.unchecked || (check_drain && !run.given_up))) begin
+          end else if (!run.stopped && !run.given_up) begin
             for (int l = 0; l < LANES; l++) begin
               if (lanes[l]) begin
                 texel_t expected;
@@ -419,6 +454,8 @@ module tb_asw_warp;
     tc_texels_t           texels;
     logic [TC_USER_W-1:0] user;
     longint               due;
+    int                   ctx;
+    bit                   failed;
   } tc_item_t;
 
   tc_item_t               tc_queue            [$];
@@ -456,9 +493,20 @@ module tb_asw_warp;
             item.texels[4*l+3] = texel_value(tc_req.src_base, longint'(tc_req.quads[l].x1),
                                              longint'(tc_req.quads[l].y1));
           end
-          item.user = tc_req_user;
-          item.due  = cycle + longint'($urandom_range(tc_latency_max, tc_latency_min));
+          item.user   = tc_req_user;
+          item.due    = cycle + longint'($urandom_range(tc_latency_max, tc_latency_min));
+          item.ctx    = int'(tc_req.ctx);
+          item.failed = 1'b0;
           tc_queue.push_back(item);
+        end
+
+        // A request waiting while its context's fills are discarded is
+        // answered with what a failed fill leaves
+        foreach (tc_queue[i]) begin
+          if (!tc_queue[i].failed && give_up_discard(tc_queue[i].ctx)) begin
+            tc_queue[i].failed = 1'b1;
+            note_discard(tc_queue[i].ctx, "tile fill");
+          end
         end
 
         tc_req_ready <= chance(tc_ready_percent);
@@ -468,7 +516,7 @@ module tb_asw_warp;
           if (tc_queue.size() > 0) begin
             if (tc_queue[0].due <= cycle && chance(tc_rsp_percent)) begin
               tc_rsp_valid  <= 1'b1;
-              tc_rsp_texels <= tc_queue[0].texels;
+              tc_rsp_texels <= tc_queue[0].failed ? ~tc_queue[0].texels : tc_queue[0].texels;
               tc_rsp_user   <= tc_queue[0].user;
             end
           end
@@ -476,7 +524,8 @@ module tb_asw_warp;
       end
     end
 
-  // Vector port responder, in order per context, contexts interleaved, stopped contexts discarded
+  // Vector port responder, in order per context, contexts interleaved, reads of
+  // stopped and given-up contexts discarded
   typedef struct {
     mem_req_t request;
     longint   due;
@@ -531,15 +580,19 @@ module tb_asw_warp;
           ctx_t c;
           c = ctx_t'(first + i);
           if (!sent && vec_queue[c].size() > 0 && (vec_queue[c][0].due <= cycle || stop[c]
-              || given_up_ctx[c])) begin
+              || (give_up_discard(
+                  c
+              ) && vec_queue[c][0].beat == 0))) begin
             vec_item_t item;
             rd_cpl_t   completion;
+            bit        discard;
             item = vec_queue[c][0];
+            discard = stop[c] || (give_up_discard(c) && item.beat == 0);
+            if (discard && !stop[c]) note_discard(c, "vector read");
             completion.ctx = c;
             completion.tag = item.request.tag;
-            completion.status = (stop[c] || given_up_ctx[c]) ? CPL_DISCARD : CPL_OK;
-            completion.last   = item.beat == FILL_BEATS - 1
-                || ((stop[c] || given_up_ctx[c]) && item.beat == 0);
+            completion.status = discard ? CPL_DISCARD : CPL_OK;
+            completion.last = item.beat == FILL_BEATS - 1 || (discard && item.beat == 0);
             for (int w = 0; w < WORDS_PER_BEAT; w++) begin
               completion.data[32*w+:32] =
                   field_word(longint'(item.request.addr) + 32 * item.beat + 4 * w);
@@ -564,18 +617,17 @@ module tb_asw_warp;
   // count as the restart point after a random delay. Beats of the context
   // seen at the port hold the release off for a few cycles, as the writer's
   // input buffer would.
-  logic   [NUM_CTX-1:0] given_up_ctx;
-  int                   restart_expected;
-  int                   restart_delay;
-  int                   hold_tail;
-  longint               give_up_cycle;
-  longint               crossed_cycle;
-  bit                   give_up_taken;
-  int                   give_ups_taken;
-  int                   give_up_beats;
-  int                   give_up_stands;
-  bit                   held_1;
-  bit                   held_2;
+  int     restart_expected;
+  int     restart_delay;
+  int     hold_tail;
+  longint give_up_cycle;
+  longint crossed_cycle;
+  bit     give_up_taken;
+  int     give_ups_taken;
+  int     give_up_beats;
+  int     give_up_stands;
+  bit     held_1;
+  bit     held_2;
 
   initial
     forever begin
@@ -594,6 +646,7 @@ module tb_asw_warp;
           crossed_cycle = cycle;
           if (give_up_taken) give_up_beats++;
         end
+        if (give_up_valid && !discard_ready[give_up_ctx]) discard_waits++;
         if (give_up_valid && !give_up_taken) begin
           int completed;
           give_up_taken = 1'b1;
@@ -874,6 +927,7 @@ module tb_asw_warp;
     run.stopped = 1'b0;
     run.given_up = 1'b0;
     run.unchecked = 1'b0;
+    run.discarded = 1'b0;
     strips = (job.height + job.strip_rows - 1) / job.strip_rows;
     if (strip >= strips) fail("test asks for a strip past the frame");
 
@@ -928,6 +982,15 @@ module tb_asw_warp;
       for (int i = runs.size() - 1; i >= 0; i--) begin
         if (!runs[i].released) begin
           runs[i].released = 1'b1;
+          if (runs[i].discarded && status != SEG_STOPPED
+              && !(status == SEG_SUSPENDED && runs[i].given_up)) begin
+            fail($sformatf(
+                 "a read of context %0d was discarded while strip %0d ran, released %s",
+                 job.ctx,
+                 strip,
+                 status.name()
+                 ));
+          end
           if (status == SEG_SUSPENDED && runs[i].given_up) begin
             if (end_point != restart_expected) begin
               fail($sformatf(
@@ -1360,10 +1423,12 @@ module tb_asw_warp;
     drain();
 
     // With +test=give_up_drain: a strip released done with its vector reads
-    // still queued, then the context's next strip given up at once. The AXI
-    // engine discards every read of the context while the give-up is high, so
-    // the first strip's pixels are filtered from zero vectors and kept.
+    // still queued, then the context's next strip given up at once. The
+    // discard must wait until the first strip's beats have left, and every
+    // pixel of that strip is checked.
     if (check_drain) begin
+      int waits_before;
+      waits_before = discard_waits;
       rotation_coeff(64, 32, 5.0, 10.0, coeff);
       best_effort = make_job(6, 64, 32, 8, 0, 1'b0, coeff, 512);
       present_job(best_effort);
@@ -1378,6 +1443,7 @@ module tb_asw_warp;
         run_strip(best_effort, 1, 1'b1, strip_point, -1, -1);
       end
       drain();
+      if (discard_waits == waits_before) fail("the give-up never waited for the earlier strip");
     end
 
     // A stop while the strip is given up wins
@@ -1396,6 +1462,9 @@ module tb_asw_warp;
              boundaries);
     $display("give-ups: %0d releases standing at a give-up, %0d beats dropped", give_up_stands,
              give_up_beats);
+    $display("give-ups: %0d reads and fills discarded, %0d cycles waiting for an earlier strip",
+             give_up_discards, discard_waits);
+    if (give_up_discards == 0) fail("no read discarded for a give-up");
     if (give_up_stands == 0) fail("no release met a give-up in the same cycle");
     if (given_up < 3) fail("too few strips given up");
     rd_latency_min = 20;
@@ -1576,6 +1645,8 @@ module tb_asw_warp;
     give_ups_taken      = 0;
     give_up_stands      = 0;
     give_up_beats       = 0;
+    give_up_discards    = 0;
+    discard_waits       = 0;
     checked_beats       = 0;
     checked_pixels      = 0;
     tc_requests         = 0;
