@@ -95,7 +95,9 @@ Reset clears the control, the slot counters, the line state and every FIFO. Whil
 Giving up a strip
 =================
 
-``i_give_up`` stops the walk at once, like a stop, unless the walk issues the strip's last beat or takes its preemption point in the same cycle, in which case that release stands. The beats already issued drain through the pipeline in order. While the scheduler's give-up is high the AXI engine completes the context's reads at the port heads as ``CPL_DISCARD``, so the vector cache marks those lines bad and the tile cache answers with whatever its failed fill left. None of these beats is kept, because the strip writer drops every beat of the strip while the give-up lasts. A give-up during the setup of a start ends the setup in the same way.
+``i_give_up`` stops the walk at once, like a stop, unless the walk issues the strip's last beat or takes its preemption point in the same cycle, in which case that release stands. The beats already issued drain through the pipeline in order. The AXI engine completes the context's reads at the port heads as ``CPL_DISCARD`` while the scheduler's give-up and our ``o_discard_ready`` bit of the context are both high (the core forms the AND), so the vector cache marks those lines bad and the tile cache answers with whatever its failed fill left. None of these beats is kept, because the strip writer drops every beat of the strip while the give-up lasts. A give-up during the setup of a start ends the setup in the same way.
+
+Because the pipeline drains in order, the context's previous strip, released ``SEG_DONE``, can still be in flight while its reads wait for the same tokens, and those reads must not be discarded. ``o_discard_ready[c]`` is a register that is low while any parameter slot of ``c`` holds a beat, except the slot of a strip whose walk has stopped for a give-up. The slot counts cover the strip's vector reads and tile cache requests as well, because a pass leaves the pass FIFO only once its lines have been filled and a beat leaves the pixel port only after its tile cache response. The running strip's own slot counts until its walk has stopped, so a release that meets the give-up keeps its reads. For example, if strip 1 is given up 45 cycles after its start while strip 0 still waits 250 cycles for its vector reads, the discard begins in the cycle after strip 0's last beat has left the pixel port, and strip 1 waits in the give-up state until its own beats have drained too. The strip writer drops only the beats of the given-up strip index, so strip 0 is written as usual.
 
 The restart row segment comes from the strip writer, which is the only place that knows which bursts of the strip it has requested. The control holds ``o_give_up_valid`` with the context and strip index from the give-up until the release, and the writer answers as follows.
 
@@ -130,24 +132,30 @@ suspend and resume         a best-effort strip preempted at random and resumed a
 stop                       a stop with vector reads in flight, then a new job on the same context
 give-up                    best-effort strips given up at random points, in the setup, together with a
                            preempt and at the strip's last beat, with the context's vector reads
-                           discarded meanwhile, each redone from the restart point after a strip of
-                           another context, and a stop during a give-up. With ``+test=give_up_drain``
-                           (``warp_give_up_drain``) it also gives up a strip while the context's
-                           previous strip still waits for vector reads, and checks that strip's pixels
+                           and tile fills discarded meanwhile, each redone from the restart point
+                           after a strip of another context, and a stop during a give-up. With
+                           ``+test=give_up_drain`` (``warp_give_up_drain``) it also gives up a strip
+                           while the context's previous strip still waits for vector reads, checks
+                           that strip's pixels and that the discard waited for it
 reset                      a reset in mid-strip, then a strip started in the first cycle after reset
 throughput                 a 640x64 job with 200-cycle vector latency and nothing else stalling
 =========================  =============================================================================
 
-In the give-up phase the testbench stands in for the strip writer. It answers with a restart point of up to two segments fewer than the strip has fully delivered, after a random delay, holds the context's bit of ``i_input_held`` for up to three cycles after a beat of the context, and checks the release and the redone pixels against the reference. The pixels that cross the port after the give-up are checked for position only.
+In the give-up phase the testbench stands in for the strip writer. It answers with a restart point of up to two segments fewer than the strip has fully delivered, after a random delay, holds the context's bit of ``i_input_held`` for up to three cycles after a beat of the context, and checks the release and the redone pixels against the reference. The pixels that cross the port after the give-up are checked for position only, and those of a strip whose release met the give-up are checked against the reference like any others.
+
+The testbench also stands in for the engine's discard. While ``i_give_up`` and the context's ``o_discard_ready`` bit are both high it discards the context's queued vector reads and marks its queued tile requests failed, which are then answered with inverted texels. Every such discard must find no beat of an earlier strip of the context still on its way to the pixel port, and a strip-run that sees one must end given up.
 
 Backpressure means ready at 80% on the tile cache request, response and pixel ports and on the vector read port, tile cache latency of 2 to 40 cycles and vector latency of 20 to 250 cycles. The testbench also checks that no vector read leaves the field, that zero-field jobs read no vectors, that tile requests name the job's surface, and that the invalidate of a job's first strip comes before its first tile request. The seed is the plusarg ``+seed`` (1 unless given).
 
 ====================================  ==================  ===================  ==================================
 Result                                The simulator       Verilator            Measured by
 ====================================  ==================  ===================  ==================================
-pixels a clock, throughput phase      4.000               3.981                ``make test`` (``warp``), seed 1
-pixels checked against the reference  151,237             164,027              ``make test`` (``warp``), seed 1
+pixels a clock, throughput phase      4.000               4.000                ``make test`` (``warp``), seed 1
+pixels checked against the reference  154,797             167,355              ``make test`` (``warp``), seed 1
 strips given up and redone            9                   9                    ``make test`` (``warp``), seed 1
+reads and fills discarded             690                 878                  ``make test`` (``warp``), seed 1
+cycles a give-up waited for an        703                 573                  ``make test``
+earlier strip                                                                  (``warp_give_up_drain``), seed 1
 ====================================  ==================  ===================  ==================================
 
 The target for the throughput phase is 4 pixels a clock. The two simulators draw different random sequences from the same seed, so their jobs and counts differ. The full-eye throughput target with 20% backpressure is measured at the top level and not here.
@@ -157,5 +165,6 @@ Limitations
 
 * A beat split into lane passes takes up to four cycles in the tag and data stages, so a homography that zooms out by more than about 2.6 runs at one to two pixels a clock.
 * The setup of a start (39 cycles) is not hidden behind the previous strip's issue. It costs about 0.2% on a 32-row strip of a full eye and about 13% on 8-row strips 128 pixels wide.
-* The AXI engine discards every read of the given-up context on the unit's ports, not only those of the given-up strip. Beats of another strip of the same context still draining (a strip released ``SEG_DONE`` before the give-up, or one whose release met the give-up in the same cycle) can then be filtered from zero vectors or a failed tile fill and are written as if correct. The specification does not cover this case. The unit test ``warp_give_up_drain`` shows it and is listed as a known issue, and no top-level test covers it yet.
+* A give-up waits while the context's previous strip has beats in the pipeline, so a context whose previous strip waits for its tokens still holds the unit until those reads are served.
+* The scheduler does not drive the warp unit's give-up at the top level yet, so the discard gate is exercised by the unit tests only.
 * The tag stage compares, chooses a victim and writes the tag in one cycle, which is one of the longest paths of the unit. Timing has only been estimated by synthesis of the unit alone, not laid out.

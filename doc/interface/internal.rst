@@ -84,10 +84,14 @@ Module              Ports beyond clock and reset
                     ``o_miss_valid``/``o_miss_ctx``, ``o_unit_busy``, ``i_ctx_draining``, ``i_flow_held``,
                     ``i_stream_grant``
 ``asw_warp``        segment port, ``i_warp_job``, ``i_ctx_cfg``, ``i_stop``, tile cache port (requester),
-                    read port (stream 2), pixel port (source), ``o_ctx_busy``
+                    read port (stream 2), pixel port (source), ``o_ctx_busy``, ``o_discard_ready``,
+                    ``o_give_up_valid``/``o_give_up_ctx``/``o_give_up_strip``,
+                    ``i_restart_valid``/``i_restart_point``, ``i_input_held``
 ``asw_tc``          tile cache port (server), ``i_stop``, read port (stream 1)
 ``asw_out_strip``   pixel port (sink), ``i_warp_job``, ``i_stop``, ``i_deadline_class``, ``i_wr_eligible``,
-                    write port (stream 1), segment completion, ``o_ctx_pending``
+                    write port (stream 1), segment completion, ``o_ctx_pending``, ``o_ctx_stalled``,
+                    ``i_give_up_valid``/``i_give_up_ctx``/``i_give_up_strip``,
+                    ``o_restart_valid``/``o_restart_point``, ``o_input_held``
 ``asw_out_stream``  grant handshake, ``o_stream_grant``, the warp unit's ``i_start_valid``, ``i_start_ready``
                     and ``i_start``, ``i_warp_job``, ``i_stop``, pixel port (sink), header port, AXI4-Stream,
                     ``i_other_complete``, segment completion, ``o_ctx_busy``, ``i_watchdog``,
