@@ -154,6 +154,11 @@ module asw_core
   logic          [     NUM_UNITS-1:0]                   start_ready;
   seg_start_t    [     NUM_UNITS-1:0]                   start;
   logic          [     NUM_UNITS-1:0]                   preempt;
+  // The give-up goes to the AXI engine and the units once they take it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [     NUM_UNITS-1:0]                   give_up;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] give_up_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [     NUM_UNITS-1:0]                   release_valid;
   seg_release_t  [     NUM_UNITS-1:0]                   release_info;
   logic          [     NUM_UNITS-1:0]                   complete_valid;
@@ -340,6 +345,8 @@ module asw_core
       .i_start_ready   (start_ready),
       .o_start         (start),
       .o_preempt       (preempt),
+      .o_give_up       (give_up),
+      .o_give_up_ctx   (give_up_ctx),
       .i_release_valid (release_valid),
       .i_release       (release_info),
       .i_complete_valid(complete_valid),
@@ -351,6 +358,10 @@ module asw_core
       .o_miss_ctx      (miss_ctx),
       .o_unit_busy     (unit_busy),
       .i_ctx_draining  (ctx_draining),
+      .i_unit_waiting  ('0),
+      .i_unit_issued   ('0),
+      .i_ctx_blocked   ('0),
+      .i_flow_bytes    (ctx_bytes),
       .i_flow_held     (flow_ctx_held),
       .i_stream_grant  (stream_grant)
   );

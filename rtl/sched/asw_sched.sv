@@ -2,10 +2,10 @@
 //
 // Each unit instance picks its next segment, earliest deadline first for
 // deadline work and by deficit round robin for best effort, and keeps the
-// bookkeeping of its jobs. This level forms the round-robin quanta, merges the
-// configuration loads and busy flags, and reports ended jobs and late segments
-// one a cycle. Boosts stay per unit, so that the AXI engine lifts only the
-// streams of the unit that deadline work waits for.
+// bookkeeping of its jobs. This level keeps the byte deficit that the units
+// share, forms the quanta, merges the configuration loads and busy flags, and
+// reports ended jobs and late segments one a cycle. Boosts and give-ups stay
+// per unit, so that the AXI engine acts only on that unit's streams.
 module asw_sched
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -27,11 +27,17 @@ module asw_sched
     input  logic          [NUM_UNITS-1:0]                   i_start_ready,
     output seg_start_t    [NUM_UNITS-1:0]                   o_start,
     output logic          [NUM_UNITS-1:0]                   o_preempt,
+    output logic          [NUM_UNITS-1:0]                   o_give_up,
+    output logic          [NUM_UNITS-1:0][     NUM_CTX-1:0] o_give_up_ctx,
     input  logic          [NUM_UNITS-1:0]                   i_release_valid,
     input  seg_release_t  [NUM_UNITS-1:0]                   i_release,
     input  logic          [NUM_UNITS-1:0]                   i_complete_valid,
     input  seg_complete_t [NUM_UNITS-1:0]                   i_complete,
     input  logic          [NUM_UNITS-1:0][     NUM_CTX-1:0] i_ctx_draining,
+    input  logic          [NUM_UNITS-1:0][     NUM_CTX-1:0] i_unit_waiting,
+    input  logic          [NUM_UNITS-1:0][     NUM_CTX-1:0] i_unit_issued,
+    input  logic          [  NUM_CTX-1:0]                   i_ctx_blocked,
+    input  logic          [  NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_flow_bytes,
     input  logic          [  NUM_CTX-1:0]                   i_flow_held,
     output logic          [NUM_UNITS-1:0][     NUM_CTX-1:0] o_boost,
     output logic                                            o_job_done_valid,
@@ -44,8 +50,9 @@ module asw_sched
 
   localparam int UNIT_W = 2;
 
-  // Class, weight and round-robin quanta per context. The flow unit has its
-  // own quantum, because its context switch costs thousands of cycles.
+  // Class, weight and quanta per context. The flow quantum only sets the
+  // least length of a flow turn, because a switch there costs hundreds of
+  // cycles.
   localparam int QUANTA = 2;
   localparam int QUANTUM_DRR = 0;
   localparam int QUANTUM_FLOW = 1;
@@ -57,7 +64,8 @@ module asw_sched
   logic     [ QUANTA-1:0][NUM_CTX-1:0][15:0] product_high_r;
   quantum_t [ QUANTA-1:0][NUM_CTX-1:0]       quantum_r;
 
-  assign quantum_base[QUANTUM_DRR]  = i_drr_quantum;
+  assign quantum_base[QUANTUM_DRR] = (i_drr_quantum < 24'(QUANTUM_FLOOR)) ? 24'(QUANTUM_FLOOR) :
+      i_drr_quantum;
   assign quantum_base[QUANTUM_FLOW] = i_flow_quantum;
 
   always_comb begin
@@ -78,6 +86,21 @@ module asw_sched
     end
   end
 
+  // Shared deficit
+  logic [NUM_UNITS-1:0] round_request;
+  logic [  NUM_CTX-1:0] credit;
+
+  asw_sched_deficit u_deficit (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctx_bytes     (i_ctx_bytes),
+      .i_deadline_class(deadline_class),
+      .i_stop          (i_stop),
+      .i_quantum       (quantum_r[QUANTUM_DRR]),
+      .i_round_request (round_request != '0),
+      .o_credit        (credit)
+  );
+
   // Units
   logic [NUM_UNITS-1:0][NUM_CTX-1:0] cfg_load;
   logic [NUM_UNITS-1:0][NUM_CTX-1:0] busy;
@@ -88,8 +111,6 @@ module asw_sched
   ctx_t [NUM_UNITS-1:0] late_ctx;
 
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
-    localparam int QUANTUM_SEL = (u == int'(UNIT_FLOW)) ? QUANTUM_FLOW : QUANTUM_DRR;
-
     asw_sched_unit #(
         .UNIT   (u),
         .VARIANT(VARIANT)
@@ -99,21 +120,28 @@ module asw_sched
         .i_time          (i_time),
         .i_job_info      (i_job_info[u]),
         .i_deadline_class(deadline_class),
-        .i_quantum       (quantum_r[QUANTUM_SEL]),
         .i_weight        (weight),
+        .i_credit        (credit),
+        .i_flow_quantum  (quantum_r[QUANTUM_FLOW]),
+        .i_flow_bytes    (i_flow_bytes),
         .i_stop          (i_stop),
-        .i_ctx_bytes     (i_ctx_bytes),
         .i_stream_grant  (i_stream_grant),
         .o_cfg_load      (cfg_load[u]),
         .o_start_valid   (o_start_valid[u]),
         .i_start_ready   (i_start_ready[u]),
         .o_start         (o_start[u]),
         .o_preempt       (o_preempt[u]),
+        .o_give_up       (o_give_up[u]),
+        .o_give_up_ctx   (o_give_up_ctx[u]),
+        .o_round_request (round_request[u]),
         .i_release_valid (i_release_valid[u]),
         .i_release       (i_release[u]),
         .i_complete_valid(i_complete_valid[u]),
         .i_complete      (i_complete[u]),
         .i_ctx_draining  (i_ctx_draining[u]),
+        .i_unit_waiting  (i_unit_waiting[u]),
+        .i_unit_issued   (i_unit_issued[u]),
+        .i_blocked       (i_ctx_blocked | i_flow_held),
         .i_held          ((u == int'(UNIT_FLOW)) ? i_flow_held : '0),
         .o_boost         (o_boost[u]),
         .o_done_request  (done_request[u]),

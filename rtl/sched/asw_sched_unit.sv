@@ -3,9 +3,9 @@
 // We keep, for every context, the job's next segment, a suspended strip's
 // resume point and the completions still owed. Deadline candidates are ordered
 // by pipelined pairwise comparators and best-effort candidates by deficit round
-// robin. A choice is made once the unit has been free long enough for the
-// comparators to see the state left by the release, so every start uses a
-// settled snapshot.
+// robin on the shared credit flags. A choice is made once the unit has been
+// free long enough for the comparators to see the state left by the release,
+// so every start uses a settled snapshot.
 module asw_sched_unit
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -19,21 +19,28 @@ module asw_sched_unit
     input  time_t                                         i_time,
     input  job_info_t     [NUM_CTX-1:0]                   i_job_info,
     input  logic          [NUM_CTX-1:0]                   i_deadline_class,
-    input  quantum_t      [NUM_CTX-1:0]                   i_quantum,
     input  weight_t       [NUM_CTX-1:0]                   i_weight,
+    input  logic          [NUM_CTX-1:0]                   i_credit,
+    input  quantum_t      [NUM_CTX-1:0]                   i_flow_quantum,
+    input  logic          [NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_flow_bytes,
     input  logic          [NUM_CTX-1:0]                   i_stop,
-    input  logic          [NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_ctx_bytes,
     input  logic          [        3:0]                   i_stream_grant,
     output logic          [NUM_CTX-1:0]                   o_cfg_load,
     output logic                                          o_start_valid,
     input  logic                                          i_start_ready,
     output seg_start_t                                    o_start,
     output logic                                          o_preempt,
+    output logic                                          o_give_up,
+    output logic          [NUM_CTX-1:0]                   o_give_up_ctx,
+    output logic                                          o_round_request,
     input  logic                                          i_release_valid,
     input  seg_release_t                                  i_release,
     input  logic                                          i_complete_valid,
     input  seg_complete_t                                 i_complete,
     input  logic          [NUM_CTX-1:0]                   i_ctx_draining,
+    input  logic          [NUM_CTX-1:0]                   i_unit_waiting,
+    input  logic          [NUM_CTX-1:0]                   i_unit_issued,
+    input  logic          [NUM_CTX-1:0]                   i_blocked,
     input  logic          [NUM_CTX-1:0]                   i_held,
     output logic          [NUM_CTX-1:0]                   o_boost,
     output logic          [NUM_CTX-1:0]                   o_done_request,
@@ -64,6 +71,7 @@ module asw_sched_unit
   logic       [     NUM_CTX-1:0]                    done_pending_r;
   logic       [     NUM_CTX-1:0]                    done_error_r;
   logic       [     NUM_CTX-1:0]                    wait_low_r;
+  logic       [     NUM_CTX-1:0]                    redo_r;
 
   // Warp strip deadlines, stepped by the strip interval 16 bits a cycle
   time_t      [     NUM_CTX-1:0]                    deadline_r;
@@ -86,11 +94,16 @@ module asw_sched_unit
   logic       [     NUM_CTX-1:0]                    dl_steady;
   logic       [     NUM_CTX-1:0]                    be_candidates_r;
   logic                                             lock_pick_r;
+  logic                                             lock_dropped_r;
+  logic                                             skip_valid_r;
+  ctx_t                                             skip_ctx_r;
 
   logic                                             accept;
   logic                                             release_done;
   logic                                             release_suspended;
   logic                                             release_failed;
+  logic                                             release_given_up;
+  logic                                             give_up;
   ctx_t                                             start_ctx;
 
   assign accept = offer_r && i_start_ready;
@@ -99,6 +112,7 @@ module asw_sched_unit
   assign release_failed = i_release_valid &&
       ((i_release.status == SEG_STOPPED) || (i_release.status == SEG_ERROR));
   assign start_ctx = start_r.ctx;
+  assign release_given_up = release_suspended && give_up;
 
   // Candidates
   logic [NUM_CTX-1:0] on_unit;
@@ -124,19 +138,26 @@ module asw_sched_unit
   end
 
   // The scatter unit stays with a job until it ends, unless a deadline job
-  // displaces a best-effort one.
+  // displaces a best-effort one or the job is given up.
   assign lock_active = IS_SCAT && holder_valid_r && open_r[holder_r] && !ended_r[holder_r] &&
-      has_work[holder_r] && !i_stop[holder_r];
+      has_work[holder_r] && !i_stop[holder_r] && !lock_dropped_r;
+
+  logic [NUM_CTX-1:0] be_open;
+  logic [NUM_CTX-1:0] skip_onehot;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       dl_candidates[c] = available[c] && i_deadline_class[c] &&
           !(lock_active && (holder_r != CTX_W'(c)) && i_deadline_class[holder_r]);
-      be_candidates[c] = available[c] && !i_deadline_class[c] && !i_held[c] &&
+      be_open[c] = available[c] && !i_deadline_class[c] && !i_held[c] &&
           !(lock_active && (holder_r != CTX_W'(c)));
       deadline[c] = (IS_WARP && open_r[c]) ? deadline_r[c] : i_job_info[c].deadline;
     end
   end
+
+  // A given-up scatter job sits out the next choice if another job waits
+  assign skip_onehot = (IS_SCAT && skip_valid_r) ? (NUM_CTX'(1) << skip_ctx_r) : '0;
+  assign be_candidates = ((be_open & ~skip_onehot) != '0) ? (be_open & ~skip_onehot) : be_open;
 
   // The comparators see the deadlines of EDF_DEPTH cycles ago. A context takes
   // part only if it has been a candidate in every cycle since, because one that
@@ -148,7 +169,18 @@ module asw_sched_unit
       dl_history_r <= '0;
       be_candidates_r <= '0;
       lock_pick_r <= 1'b0;
+      lock_dropped_r <= 1'b0;
+      skip_valid_r <= 1'b0;
+      skip_ctx_r <= '0;
     end else begin
+      if (IS_SCAT && release_suspended) begin
+        lock_dropped_r <= 1'b1;
+        skip_valid_r <= 1'b1;
+        skip_ctx_r <= run_ctx_r;
+      end else if (accept) begin
+        lock_dropped_r <= 1'b0;
+        skip_valid_r <= 1'b0;
+      end
       dl_history_r <= {dl_history_r[EDF_DEPTH-2:0], dl_candidates};
       be_candidates_r <= be_candidates;
       lock_pick_r <= lock_active && be_candidates[holder_r];
@@ -190,12 +222,8 @@ module asw_sched_unit
   logic choose_best_effort;
   logic take;
   ctx_t take_ctx;
-  deficit_t live_deficit;
-  logic turn_expired;
+  logic turn_ended;
   logic contested;
-  logic charge_valid;
-  logic [BYTE_COUNT_W-1:0] charge_bytes;
-  logic [NUM_CTX-1:0] offered;
 
   assign free = !running_r && !choice_r && !offer_r;
   assign settled = free_count_r >= FREE_COUNT_W'(SETTLE_CYCLES);
@@ -218,31 +246,55 @@ module asw_sched_unit
   // job ends in that same cycle.
   assign take = (choose_deadline || choose_lock || choose_best_effort) && !i_stop[take_ctx];
 
-  asw_sched_drr u_drr (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_quantum     (i_quantum),
-      .i_weight      (i_weight),
-      .i_candidates  (be_candidates_r),
-      .i_offered     (offered),
-      .i_choose      (drr_choose),
-      .i_take        (choose_best_effort && !i_stop[take_ctx]),
-      .i_contested   (contested),
-      .i_charge_valid(charge_valid),
-      .i_charge_ctx  (run_ctx_r),
-      .i_charge_bytes(charge_bytes),
-      .i_live_ctx    (run_ctx_r),
-      .o_live_deficit(live_deficit),
-      .o_turn_expired(turn_expired),
-      .o_choice_valid(drr_valid),
-      .o_choice_ctx  (drr_ctx)
-  );
+  // Give-way, give-up and inheritance of the running segment
+  logic preempt;
+  logic boost;
+  logic [NUM_CTX-1:0] drain_boost;
+  logic deadline_waits;
+  logic others_wait;
 
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      offered[c] = i_job_info[c].valid;
+  assign deadline_waits = dl_candidates_r != '0;
+  assign others_wait = be_candidates_r != '0;
+
+  // Another best-effort context offers a job, which ends a scatter turn
+  logic other_offers_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      other_offers_r <= 1'b0;
+    end else begin
+      other_offers_r <= 1'b0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (i_job_info[c].valid && !i_deadline_class[c] && !i_stop[c] && !on_unit[c]) begin
+          other_offers_r <= 1'b1;
+        end
+      end
     end
   end
+
+  asw_sched_turn #(
+      .UNIT(UNIT)
+  ) u_turn (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_weight             (i_weight),
+      .i_credit             (i_credit),
+      .i_flow_quantum       (i_flow_quantum),
+      .i_flow_bytes         (i_flow_bytes),
+      .i_candidates         (be_candidates_r),
+      .i_choose             (drr_choose),
+      .i_take               (choose_best_effort && !i_stop[take_ctx]),
+      .i_contested          (contested),
+      .i_running_best_effort(running_r && run_best_effort_r),
+      .i_live_ctx           (run_ctx_r),
+      .i_others_wait        (others_wait),
+      .i_other_offers       (other_offers_r),
+      .o_round_request      (o_round_request),
+      .o_turn_ended         (turn_ended),
+      .o_choice_valid       (drr_valid),
+      .o_choice_ctx         (drr_ctx)
+  );
+
 
   // Start offer, one cycle after the configuration load
   always_ff @(posedge i_clk) begin
@@ -298,24 +350,16 @@ module asw_sched_unit
     end
   end
 
-  // Charge, give-way and inheritance of the running segment
-  logic preempt;
-  logic boost;
-  logic [NUM_CTX-1:0] drain_boost;
-  logic deadline_waits;
-  logic others_wait;
-
-  assign deadline_waits = dl_candidates_r != '0;
-  assign others_wait = be_candidates_r != '0;
-
   asw_sched_running #(
       .UNIT(UNIT)
   ) u_running (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_ctx_bytes      (i_ctx_bytes),
       .i_deadline_class (i_deadline_class),
       .i_ctx_draining   (i_ctx_draining),
+      .i_unit_waiting   (i_unit_waiting),
+      .i_unit_issued    (i_unit_issued),
+      .i_blocked        (i_blocked),
       .i_accept         (accept),
       .i_start_ctx      (start_ctx),
       .i_release_valid  (i_release_valid),
@@ -323,17 +367,25 @@ module asw_sched_unit
       .i_run_ctx        (run_ctx_r),
       .i_run_best_effort(run_best_effort_r),
       .i_run_stream     (run_stream_r),
+      .i_run_redo       (redo_r[run_ctx_r]),
       .i_deadline_waits (deadline_waits),
       .i_others_wait    (others_wait),
-      .i_live_deficit   (live_deficit),
-      .i_turn_expired   (turn_expired),
+      .i_turn_ended     (turn_ended),
       .o_contested      (contested),
-      .o_charge_valid   (charge_valid),
-      .o_charge_bytes   (charge_bytes),
       .o_preempt        (preempt),
+      .o_give_up        (give_up),
       .o_boost          (boost),
       .o_drain_boost    (drain_boost)
   );
+
+  always_comb begin
+    o_give_up_ctx = '0;
+    if (o_give_up) begin
+      o_give_up_ctx[run_ctx_r] = 1'b1;
+    end
+  end
+
+  assign o_give_up = give_up && i_rst_n;
 
   // Job bookkeeping
   logic [NUM_CTX-1:0] job_end;
@@ -361,6 +413,7 @@ module asw_sched_unit
       done_pending_r <= '0;
       done_error_r <= '0;
       wait_low_r <= '0;
+      redo_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         logic released;
@@ -379,9 +432,20 @@ module asw_sched_unit
           index_r[c] <= '0;
         end
 
-        if (released && release_suspended) begin
+        // A given-up scatter job restarts from row 0 like a displaced one
+        if (released && release_suspended && IS_SCAT) begin
+          index_r[c] <= '0;
+        end else if (released && release_suspended) begin
           suspended_r[c] <= 1'b1;
           resume_point_r[c] <= i_release.resume_point;
+        end
+
+        // A redo stays marked until it is released, and on the scatter until
+        // its job ends
+        if (released && release_given_up) begin
+          redo_r[c] <= 1'b1;
+        end else if (released && !IS_SCAT) begin
+          redo_r[c] <= 1'b0;
         end
 
         if (released && release_failed) begin
@@ -415,6 +479,7 @@ module asw_sched_unit
           done_pending_r[c] <= 1'b1;
           done_error_r[c] <= error_r[c] || i_stop[c];
           wait_low_r[c] <= 1'b1;
+          redo_r[c] <= 1'b0;
         end else begin
           if (i_done_ack[c]) begin
             done_pending_r[c] <= 1'b0;
@@ -530,12 +595,14 @@ module asw_sched_unit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_valid |-> running_r && (i_release.ctx == run_ctx_r));
 
-  if (IS_WARP) begin : g_suspend_assert
-    a_suspend_memory_only :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) release_suspended |-> !run_stream_r);
-  end else begin : g_no_suspend_assert
-    a_no_suspend :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !release_suspended);
+  a_suspend_memory_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_suspended |-> !run_stream_r);
+
+  // Units other than the warp suspend a segment only when it is given up
+  if (!IS_WARP) begin : g_suspend_assert
+    a_suspend_given_up :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        release_suspended |-> run_best_effort_r);
   end
 
   a_complete_owed :

@@ -1,6 +1,7 @@
 rtl/sched/asw_sched_pkg.sv
 rtl/sched/asw_sched_edf.sv
-rtl/sched/asw_sched_drr.sv
+rtl/sched/asw_sched_deficit.sv
+rtl/sched/asw_sched_turn.sv
 rtl/sched/asw_sched_late.sv
 rtl/sched/asw_sched_running.sv
 rtl/sched/asw_sched_unit.sv
