@@ -14,14 +14,18 @@ module asw_sched_tb_unit
     output logic                             start_ready,
     input  seg_start_t                       start,
     input  logic                             preempt,
+    input  logic                             give_up,
     output logic                             release_valid,
     output seg_release_t                     release_info,
     output logic                             complete_valid,
     output seg_complete_t                    complete,
     input  logic          [NUM_CTX-1:0]      stop,
     input  logic          [NUM_CTX-1:0]      stream_job,
+    input  logic          [NUM_CTX-1:0]      stall,
     output logic          [NUM_CTX-1:0][7:0] bytes_step,
-    output logic          [NUM_CTX-1:0]      draining
+    output logic          [NUM_CTX-1:0]      draining,
+    output logic          [NUM_CTX-1:0]      waiting,
+    output logic          [NUM_CTX-1:0]      issued
 );
 
   // Knobs, written by the testbench before reset ends
@@ -36,6 +40,7 @@ module asw_sched_tb_unit
   int stop_delay = 1;
   int drain_min = 0;
   int drain_max = 0;
+  int give_up_delay = 3;
 
   // Segment in progress
   bit running;
@@ -45,9 +50,11 @@ module asw_sched_tb_unit
   int rows_done;
   int row_cycle;
   int stop_count;
-  bit waiting;
+  bit offer_seen;
   int ready_count;
   int errors;
+  int give_up_wait;
+  int give_ups;
 
   // Cycles left until a released context's beats have drained
   int drain_left[NUM_CTX];
@@ -77,8 +84,12 @@ module asw_sched_tb_unit
       complete_valid <= 1'b0;
       bytes_step <= '0;
       draining <= '0;
+      waiting <= '0;
+      issued <= '0;
+      give_up_wait = 0;
+      give_ups = 0;
       running = 0;
-      waiting = 0;
+      offer_seen = 0;
       owed.delete();
       now = 0;
       last_due = 0;
@@ -96,16 +107,19 @@ module asw_sched_tb_unit
       release_valid <= 1'b0;
       complete_valid <= 1'b0;
       bytes_step <= '0;
+      waiting <= '0;
+      issued <= '0;
 
       // Start handshake
       if (start_valid && start_ready) begin
         start_ready <= 1'b0;
-        waiting = 0;
+        offer_seen = 0;
         running = 1;
         run_ctx = start.ctx;
         run_index = start.index;
         row_cycle = 0;
         stop_count = 0;
+        give_up_wait = 0;
         if (start.resume) begin
           // A resume offered just before a stop is still taken, after the stop dropped its record
           if (!stop[start.ctx] && (!susp_valid[start.ctx] || susp_index[start.ctx] != start.index ||
@@ -126,8 +140,8 @@ module asw_sched_tb_unit
           rows_total = $urandom_range(max_rows, min_rows);
         end
       end else if (start_valid && !running) begin
-        if (!waiting) begin
-          waiting = 1;
+        if (!offer_seen) begin
+          offer_seen = 1;
           ready_count = $urandom_range(ready_delay, 0);
         end
         if (ready_count == 0) begin
@@ -136,12 +150,21 @@ module asw_sched_tb_unit
           ready_count--;
         end
       end else if (running) begin
-        // Work and bytes
-        bytes_step[run_ctx] <= 8'($urandom_range(byte_rate, 0));
+        // Work and bytes. A stalled context has a request waiting and moves nothing.
+        if (stall[run_ctx]) begin
+          waiting[run_ctx] <= 1'b1;
+        end else begin
+          int step;
+          step = $urandom_range(byte_rate, 0);
+          bytes_step[run_ctx] <= 8'(step);
+          waiting[run_ctx] <= 1'b1;
+          issued[run_ctx] <= step != 0;
+          row_cycle++;
+        end
         if (stop[run_ctx]) begin
           stop_count++;
         end
-        row_cycle++;
+        if (give_up) give_up_wait++;
         if (stop_count > stop_delay) begin
           release_valid <= 1'b1;
           release_info.ctx <= run_ctx;
@@ -149,6 +172,22 @@ module asw_sched_tb_unit
           release_info.resume_point <= '0;
           running = 0;
           released_now = 1;
+        end else if (give_up_wait > give_up_delay) begin
+          // Given up: the warp redoes its row in progress, the others their
+          // segment, and the scatter its job from row 0
+          release_valid <= 1'b1;
+          release_info.ctx <= run_ctx;
+          release_info.status <= SEG_SUSPENDED;
+          release_info.resume_point <= (UNIT == int'(UNIT_WARP)) ? seg_index_t'(rows_done) : '0;
+          running = 0;
+          released_now = 1;
+          give_ups++;
+          if (UNIT != int'(UNIT_SCAT)) begin
+            susp_valid[run_ctx] = 1;
+            susp_index[run_ctx] = run_index;
+            susp_rows_done[run_ctx] = (UNIT == int'(UNIT_WARP)) ? rows_done : 0;
+            susp_rows_total[run_ctx] = rows_total;
+          end
         end else if (row_cycle >= row_cycles) begin
           row_cycle = 0;
           rows_done++;

@@ -12,7 +12,7 @@ module tb_asw_sched;
 
   localparam int UNITS = NUM_UNITS;
   localparam int CTXS = NUM_CTX;
-  localparam int HIST = 16;
+  localparam int HIST = 40;
   localparam int SNAPSHOT_AGE = 9;
   localparam int DECISION_AGE = 3;
   localparam int START_BOUND = 26;
@@ -23,6 +23,10 @@ module tb_asw_sched;
   localparam int EARLIEST_START = 12;
   localparam int TURN_CYCLES = 4096;
   localparam int TURN_SLACK = 40;
+  localparam int GIVE_UP_CYCLES = 1024;
+  localparam int SETTLE_AT = 10;
+  localparam int BE_START_BOUND = 12 + 66 + 16;
+  localparam longint RESET_BOUND = 64'd65536;
 
   // Clock, reset and time
   logic   clk;
@@ -64,6 +68,13 @@ module tb_asw_sched;
   logic          [    CTXS-1:0]                drain_force;
   logic          [    CTXS-1:0]                flow_held;
   logic          [   UNITS-1:0][CTXS-1:0]      ctx_draining;
+  logic          [   UNITS-1:0]                give_up;
+  logic          [   UNITS-1:0][CTXS-1:0]      give_up_ctx;
+  logic          [   UNITS-1:0][CTXS-1:0]      unit_waiting;
+  logic          [   UNITS-1:0][CTXS-1:0]      unit_issued;
+  logic          [    CTXS-1:0]                ctx_blocked;
+  logic          [    CTXS-1:0][    31:0]      flow_bytes;
+  logic          [    CTXS-1:0]                ctx_stall;
 
   // A forced drain holds on every unit
   always_comb begin
@@ -93,11 +104,17 @@ module tb_asw_sched;
       .i_start_ready   (start_ready),
       .o_start         (start),
       .o_preempt       (preempt),
+      .o_give_up       (give_up),
+      .o_give_up_ctx   (give_up_ctx),
       .i_release_valid (release_valid),
       .i_release       (release_info),
       .i_complete_valid(complete_valid),
       .i_complete      (complete),
       .i_ctx_draining  (ctx_draining),
+      .i_unit_waiting  (unit_waiting),
+      .i_unit_issued   (unit_issued),
+      .i_ctx_blocked   (ctx_blocked),
+      .i_flow_bytes    (flow_bytes),
       .i_flow_held     (flow_held),
       .o_boost         (unit_boost),
       .o_job_done_valid(job_done_valid),
@@ -124,14 +141,18 @@ module tb_asw_sched;
         .start_ready   (start_ready[u]),
         .start         (start[u]),
         .preempt       (preempt[u]),
+        .give_up       (give_up[u]),
         .release_valid (release_valid[u]),
         .release_info  (release_info[u]),
         .complete_valid(complete_valid[u]),
         .complete      (complete[u]),
         .stop          (stop),
         .stream_job    (stream_job[u]),
+        .stall         (ctx_stall),
         .bytes_step    (bytes_step[u]),
-        .draining      (stub_draining[u])
+        .draining      (stub_draining[u]),
+        .waiting       (unit_waiting[u]),
+        .issued        (unit_issued[u])
     );
   end
 
@@ -179,10 +200,40 @@ module tb_asw_sched;
   bit m_offer[UNITS];
   bit m_holder_valid[UNITS];
   ctx_t m_holder[UNITS];
-  logic [31:0] m_start_bytes[UNITS];
   longint m_release_at[UNITS];
-  longint m_deficit[UNITS][CTXS];
   int m_turn[UNITS];
+  bit m_lock_dropped[UNITS];
+  bit m_skip_valid[UNITS];
+  int m_skip_ctx[UNITS];
+  bit m_redo[UNITS][CTXS];
+  longint m_turn_count[UNITS];
+  logic [31:0] m_flow_start;
+  int m_stall[UNITS];
+  int m_stall_prev[UNITS];
+  logic [UNITS-1:0] prev_give_up;
+  longint give_up_rises[UNITS];
+  longint given_up[UNITS];
+  longint choice_checks;
+  longint choice_open;
+
+  // Shared deficit, mirrored register by register
+  longint d_deficit[CTXS];
+  longint d_bound[CTXS];
+  longint d_gain[CTXS];
+  longint d_charge[CTXS];
+  logic [31:0] d_bytes_r[CTXS];
+  logic [31:0] d_bytes_q[CTXS];
+  bit d_class_r[CTXS];
+  bit d_stop_r[CTXS];
+  bit d_cleared_r[CTXS];
+  bit d_credit[CTXS];
+  longint d_quantum[2][CTXS];
+  longint d_spacing;
+  longint d_last_round;
+  longint rounds;
+  longint d_floor_hits;
+  longint d_ceiling_hits;
+  logic [CTXS-1:0] hist_credit[HIST];
   logic [CTXS-1:0] hist_dl[HIST][UNITS];
   logic [CTXS-1:0] hist_be[HIST][UNITS];
   time_t hist_deadline[HIST][UNITS][CTXS];
@@ -237,7 +288,7 @@ module tb_asw_sched;
     int h;
     if (u != int'(UNIT_SCAT) || !m_holder_valid[u]) return 1'b0;
     h = int'(m_holder[u]);
-    return m_open[u][h] && !m_ended[u][h] && has_work(u, h) && !stop[h];
+    return m_open[u][h] && !m_ended[u][h] && has_work(u, h) && !stop[h] && !m_lock_dropped[u];
   endfunction
 
   function automatic bit is_deadline(int c);
@@ -265,40 +316,70 @@ module tb_asw_sched;
     return a < b;
   endfunction
 
-  function automatic logic [31:0] moved_since_start(int u, int c);
-    return ctx_bytes[c] - m_start_bytes[u];
+  function automatic int weight_of(int c);
+    return (ctx_cfg[c].weight == 0) ? 1 : int'(ctx_cfg[c].weight);
   endfunction
 
-  function automatic longint quantum(int u, int c);
-    int weight;
-    weight = (ctx_cfg[c].weight == 0) ? 1 : int'(ctx_cfg[c].weight);
-    return longint'((u == int'(UNIT_FLOW)) ? flow_quantum : drr_quantum) * longint'(weight);
+  // Refill quantum of the shared deficit, with its floor
+  function automatic longint quantum(int c);
+    longint base;
+    base = (drr_quantum < 24'd256) ? 256 : longint'(drr_quantum);
+    return base * longint'(weight_of(c));
   endfunction
 
-  // Expected round-robin choice; applies the refill rounds it needs
-  function automatic int drr_choice(int u, logic [CTXS-1:0] members);
-    longint rounds;
-    longint need;
-    rounds = -1;
-    for (int pass = 0; pass < 2; pass++) begin
-      // After a refill round the turn holder comes last
-      if (pass == 0 && members[m_turn[u]] && m_deficit[u][m_turn[u]] > 0) return m_turn[u];
-      for (int step = 1; step <= CTXS; step++) begin
-        int c;
-        c = (m_turn[u] + step) % CTXS;
-        if (members[c] && m_deficit[u][c] > 0) return c;
-      end
-      for (int c = 0; c < CTXS; c++) begin
-        if (members[c]) begin
-          need = (-m_deficit[u][c]) / quantum(u, c) + 1;
-          if (rounds < 0 || need < rounds) rounds = need;
-        end
-      end
-      for (int c = 0; c < CTXS; c++) begin
-        if (members[c]) m_deficit[u][c] += rounds * quantum(u, c);
-      end
+  function automatic longint flow_turn_bytes(int c);
+    return longint'(flow_quantum) * longint'(weight_of(c));
+  endfunction
+
+  // Round-robin choice of the rules, for one reading of the uncertain flags
+  function automatic int rule_choice(logic [CTXS-1:0] candidates, logic [CTXS-1:0] credit, int turn,
+                                     bit expired, bit flow_short, bit starved);
+    logic [CTXS-1:0] members;
+    bit pass_over;
+    pass_over = expired && ((candidates & ~(CTXS'(1) << turn)) != '0);
+    members = candidates;
+    if (pass_over) members[turn] = 1'b0;
+    if (!starved && candidates[turn] && !expired && (credit[turn] || flow_short)) return turn;
+    for (int step = 1; step <= CTXS; step++) begin
+      int c;
+      c = (turn + step) % CTXS;
+      if (members[c] && credit[c]) return c;
     end
     return -1;
+  endfunction
+
+  // Whether a round-robin start of ctx c at decision cycle age k fits the rules
+  function automatic bit drr_fits(int u, int c, logic [CTXS-1:0] candidates, logic [CTXS-1:0] credit,
+                                  bit starved_may);
+    int turn;
+    bit expired_may;
+    bit expired_must;
+    bit short_may;
+    bit short_must;
+    longint limit;
+    turn = m_turn[u];
+    limit = longint'(weight_of(turn)) * TURN_CYCLES;
+    expired_must = m_turn_count[u] >= limit + 2;
+    expired_may = m_turn_count[u] >= limit - 2;
+    short_may = 0;
+    short_must = 0;
+    if (u == int'(UNIT_FLOW)) begin
+      longint moved;
+      moved = longint'(flow_bytes[turn] - m_flow_start);
+      short_must = moved < flow_turn_bytes(turn);
+      short_may = short_must;
+    end
+    for (int e = 0; e < 2; e++) begin
+      for (int f = 0; f < 2; f++) begin
+        for (int v = 0; v < 2; v++) begin
+          if (e == 1 && !expired_may || e == 0 && expired_must) continue;
+          if (f == 1 && !short_may || f == 0 && short_must) continue;
+          if (v == 1 && !starved_may) continue;
+          if (rule_choice(candidates, credit, turn, e == 1, f == 1, v == 1) == c) return 1;
+        end
+      end
+    end
+    return 0;
   endfunction
 
   // Start offered: legality, order and choice rules
@@ -358,20 +439,137 @@ module tb_asw_sched;
       if (hist_dl[DECISION_AGE][u] != '0) begin
         fail($sformatf("unit %0d: best-effort ctx %0d started while deadline work waited", u, c));
       end
-      if (check_drr && !lock_active(u)) begin
-        int expected;
-        expected = drr_choice(u, hist_be[DECISION_AGE][u]);
-        if (expected != c) begin
-          fail($sformatf("unit %0d: round robin chose ctx %0d, expected %0d", u, c, expected));
-          if (debug) begin
-            for (int o = 0; o < CTXS; o++) begin
-              $display("  ctx %0d member %0b model %0d", o, hist_be[DECISION_AGE][u][o],
-                       m_deficit[u][o]);
+      if (!lock_active(u)) begin
+        logic [CTXS-1:0] candidates;
+        logic [CTXS-1:0] credit;
+        bit starved_may;
+        longint first;
+        candidates = hist_be[DECISION_AGE][u];
+        credit = hist_credit[DECISION_AGE-1];
+        // The choice waited for refill rounds if, in an earlier cycle of its
+        // settled wait, no candidate other than the holder had credit
+        first = m_release_at[u] + SETTLE_AT;
+        starved_may = (cycle - first) > longint'(HIST - 8);
+        for (longint j = first; j <= cycle - DECISION_AGE; j++) begin
+          int age;
+          age = int'(cycle - j);
+          if (age + 1 < HIST && age >= DECISION_AGE && hist_dl[age+1][u] == '0 &&
+              hist_be[age+1][u] != '0 &&
+              ((hist_be[age+1][u] & hist_credit[age] & ~(CTXS'(1) << m_turn[u])) == '0)) begin
+            starved_may = 1;
+          end
+        end
+        if (check_drr) begin
+          choice_checks++;
+          if (!drr_fits(u, c, candidates, credit, starved_may)) begin
+            fail($sformatf("unit %0d: round robin chose ctx %0d against the rules", u, c));
+            if (debug) begin
+              $display("  turn %0d count %0d starved %0b", m_turn[u], m_turn_count[u], starved_may);
+              for (int o = 0; o < CTXS; o++) begin
+                $display("  ctx %0d member %0b credit %0b deficit %0d", o, candidates[o], credit[o],
+                         d_deficit[o]);
+              end
             end
           end
         end
+        if (c != m_turn[u]) begin
+          m_turn_count[u] = 0;
+          if (u == int'(UNIT_FLOW)) m_flow_start = flow_bytes[c];
+        end
         m_turn[u] = c;
       end
+    end
+  endtask
+
+  // Shared deficit, one clamp of the sum a cycle, compared with the design.
+  // Called at every edge, reset included, with the values of the cycle that
+  // ends there.
+  task automatic deficit_cycle();
+    bit accept;
+    longint quantum_now[CTXS];
+    for (int h = HIST - 1; h > 0; h--) hist_credit[h] = hist_credit[h-1];
+    for (int c = 0; c < CTXS; c++) hist_credit[0][c] = d_credit[c];
+    for (int c = 0; c < CTXS; c++) quantum_now[c] = quantum(c);
+    accept = dut.u_deficit.round_accept;
+
+    if (!rst_n) begin
+      for (int c = 0; c < CTXS; c++) begin
+        d_deficit[c] = 0;
+        d_bound[c] = RESET_BOUND;
+        d_gain[c] = 0;
+        d_charge[c] = 0;
+        d_bytes_r[c] = ctx_bytes[c];
+        d_bytes_q[c] = ctx_bytes[c];
+        d_class_r[c] = 0;
+        d_stop_r[c] = 0;
+        d_cleared_r[c] = 0;
+        d_credit[c] = 0;
+      end
+      d_spacing = 0;
+    end else begin
+      // The design's state in this cycle
+      for (int c = 0; c < CTXS; c++) begin
+        if ($signed(dut.u_deficit.deficit_r[c]) != d_deficit[c]) begin
+          fail($sformatf("deficit of ctx %0d is %0d, model %0d", c,
+                         $signed(dut.u_deficit.deficit_r[c]), d_deficit[c]));
+          d_deficit[c] = $signed(dut.u_deficit.deficit_r[c]);
+        end
+        if (dut.u_deficit.o_credit[c] != d_credit[c]) begin
+          fail($sformatf("credit of ctx %0d is %0b, model %0b", c, dut.u_deficit.o_credit[c],
+                         d_credit[c]));
+        end
+      end
+
+      // Rounds: asked for by a unit whose choice found no member with credit
+      if (accept) begin
+        bit asked;
+        asked = 0;
+        if (d_spacing != 0) fail("refill rounds closer than 4 cycles");
+        for (int u = 0; u < UNITS; u++) begin
+          logic [CTXS-1:0] others;
+          others = hist_be[0][u] & ~(CTXS'(1) << m_turn[u]);
+          if (!m_running[u] && !m_offer[u] && !start_valid[u] && hist_be[0][u] != '0 &&
+              hist_dl[0][u] == '0 && (others & hist_credit[0]) == '0) begin
+            asked = 1;
+          end
+        end
+        if (!asked) fail("refill round that no unit's choice asked for");
+        rounds++;
+        d_last_round = cycle;
+      end
+
+      // Next state
+      for (int c = 0; c < CTXS; c++) begin
+        longint sum;
+        longint next;
+        sum = d_deficit[c] + d_gain[c] - d_charge[c];
+        if (sum > d_bound[c]) begin
+          next = d_bound[c];
+          d_ceiling_hits++;
+        end else if (sum < -d_bound[c]) begin
+          next = -d_bound[c];
+          d_floor_hits++;
+        end else begin
+          next = sum;
+        end
+        d_credit[c] = d_deficit[c] > 0;
+        d_deficit[c] = (d_class_r[c] || d_cleared_r[c]) ? 0 : next;
+        d_charge[c] = longint'(32'(d_bytes_r[c] - d_bytes_q[c]));
+        d_bytes_q[c] = d_bytes_r[c];
+        d_bytes_r[c] = ctx_bytes[c];
+        d_gain[c] = (accept && !is_deadline(c) && !stop[c]) ? d_quantum[1][c] : 0;
+        if (accept) d_bound[c] = d_quantum[1][c] * 16;
+        d_cleared_r[c] = d_stop_r[c] && !stop[c];
+        d_stop_r[c] = stop[c];
+        d_class_r[c] = is_deadline(c);
+      end
+      if (accept) d_spacing = 3;
+      else if (d_spacing != 0) d_spacing--;
+    end
+    // The quanta reach the deficit two cycles after the registers
+    for (int c = 0; c < CTXS; c++) begin
+      d_quantum[1][c] = d_quantum[0][c];
+      d_quantum[0][c] = quantum_now[c];
     end
   endtask
 
@@ -401,6 +599,10 @@ module tb_asw_sched;
         be_now[u][c] = avail && !is_deadline(c) && !(lock && c != h) &&
             !(u == int'(UNIT_FLOW) && flow_held[c]);
       end
+      // A given-up scatter job sits out the next choice while another waits
+      if (m_skip_valid[u] && (be_now[u] & ~(CTXS'(1) << m_skip_ctx[u])) != '0) begin
+        be_now[u][m_skip_ctx[u]] = 1'b0;
+      end
     end
     for (int h = HIST - 1; h > 0; h--) begin
       hist_dl[h] = hist_dl[h-1];
@@ -414,6 +616,46 @@ module tb_asw_sched;
     end
     for (int h = 2; h > 0; h--) stop_recent[h] = stop_recent[h-1];
     stop_recent[0] = stop;
+
+    // Contested turn cycles and stalled cycles of the running segments
+    for (int u = 0; u < UNITS; u++) begin
+      int run;
+      run = int'(m_run_ctx[u]);
+      if (u != int'(UNIT_SCAT) && m_running[u] && m_run_be[u] && hist_be[1][u] != '0 &&
+          run == m_turn[u]) begin
+        m_turn_count[u]++;
+      end
+
+      // Give-up: only for a best-effort memory segment stalled for 1,024
+      // cycles, never as a deadline candidate waits, and a redo only while blocked
+      if (give_up[u] != (give_up_ctx[u] != '0) ||
+          (give_up[u] && give_up_ctx[u] != (CTXS'(1) << run))) begin
+        fail($sformatf("unit %0d: give_up_ctx does not match the running context", u));
+      end
+      if (give_up[u] && !(m_running[u] && m_run_be[u] && !m_run_stream[u])) begin
+        fail($sformatf("unit %0d: give_up without a best-effort memory segment", u));
+      end
+      if (give_up[u] && !prev_give_up[u]) begin
+        give_up_rises[u]++;
+        if (m_stall_prev[u] < GIVE_UP_CYCLES) begin
+          fail($sformatf("unit %0d: give_up after %0d stalled cycles", u, m_stall_prev[u]));
+        end
+        if (hist_dl[2][u] != '0) fail($sformatf("unit %0d: give_up while deadline work waits", u));
+        if (m_redo[u][run] && !ctx_blocked[run] && !flow_held[run]) begin
+          fail($sformatf("unit %0d: redo of ctx %0d given up while not blocked", u, run));
+        end
+      end
+      if (prev_give_up[u] && !give_up[u] && m_release_at[u] != cycle - 1 && m_running[u]) begin
+        fail($sformatf("unit %0d: give_up dropped before the release", u));
+      end
+      m_stall_prev[u] = m_stall[u];
+      if (release_valid[u] || !m_running[u] || !m_run_be[u] || !unit_waiting[u][run] ||
+          unit_issued[u][run]) begin
+        m_stall[u] = 0;
+      end else if (m_stall[u] < GIVE_UP_CYCLES) begin
+        m_stall[u]++;
+      end
+    end
 
     // Jobs that end this cycle
     for (int u = 0; u < UNITS; u++) begin
@@ -436,10 +678,10 @@ module tb_asw_sched;
           m_error[u][c] = 0;
           m_last_done[u][c] = 0;
           m_wait_low[u][c] = 1;
+          m_redo[u][c] = 0;
         end else if (!job_info[u][c].valid) begin
           m_wait_low[u][c] = 0;
         end
-        if (!job_info[u][c].valid && m_deficit[u][c] > 0) m_deficit[u][c] = 0;
       end
     end
 
@@ -457,20 +699,22 @@ module tb_asw_sched;
         if (u == int'(UNIT_SCAT) && m_holder_valid[u] && h != c && m_open[u][h] &&
             !m_ended[u][h] && has_work(
                 u, h
-            ) && !stop[h]) begin
+            ) && !stop[h] && !m_lock_dropped[u]) begin
           if (is_deadline(h) || !is_deadline(c)) begin
             fail($sformatf("scatter: ctx %0d displaced the job of ctx %0d", c, h));
           end
           m_next[u][h] = 0;
           displacements++;
         end
+        if (m_lock_dropped[u] && h != c) m_next[u][h] = 0;
+        m_lock_dropped[u] = 0;
+        m_skip_valid[u] = 0;
         m_offer[u] = 0;
         m_running[u] = 1;
         m_run_ctx[u] = ctx_t'(c);
         m_run_be[u] = !is_deadline(c);
         m_run_stream[u] = (u == int'(UNIT_WARP)) && job_info[u][c].to_stream;
         m_run_accept[u] = cycle;
-        m_start_bytes[u] = ctx_bytes[c];
         m_holder_valid[u] = 1;
         m_holder[u] = ctx_t'(c);
         m_open[u][c] = 1;
@@ -492,12 +736,22 @@ module tb_asw_sched;
         deadline_seen = 0;
         for (int h = 1; h <= 3; h++) deadline_seen |= hist_dl[h][u] != '0;
         if (!deadline_seen) begin
-          if (u != int'(UNIT_WARP) || hist_be[2][u] == '0) begin
+          // A turn that ended: by time, or without credit while another has it
+          bit credit_gone;
+          bit other_credit;
+          int run;
+          run = int'(m_run_ctx[u]);
+          credit_gone = 0;
+          other_credit = 0;
+          for (int h = 1; h <= 6; h++) begin
+            credit_gone |= !hist_credit[h][run];
+            other_credit |= (hist_be[h][u] & hist_credit[h]) != '0;
+          end
+          if (u == int'(UNIT_SCAT) || hist_be[2][u] == '0) begin
             fail($sformatf("unit %0d: preempt with nothing waiting", u));
-          end else if (check_drr && longint'(moved_since_start(
-                  u, int'(m_run_ctx[u])
-              )) < m_deficit[u][m_run_ctx[u]]) begin
-            fail($sformatf("unit %0d: round-robin preempt before the deficit was used", u));
+          end else if (check_drr && !(credit_gone && other_credit) &&
+                       m_turn_count[u] < longint'(weight_of(run)) * TURN_CYCLES - 2) begin
+            fail($sformatf("unit %0d: round-robin preempt before the turn ended", u));
           end
         end
       end
@@ -510,12 +764,14 @@ module tb_asw_sched;
         end
       end
       if (check_drr && generating && u == int'(UNIT_WARP) && m_running[u] && m_run_be[u] &&
-          !m_run_stream[u] &&
-          hist_be[DECISION_AGE][u] != '0 && m_run_accept[u] <= cycle - 4 &&
-          longint'(moved_since_start(
-              u, int'(m_run_ctx[u])
-          )) >= m_deficit[u][m_run_ctx[u]] + 2048 && !preempt[u]) begin
-        fail("best-effort strip kept the warp unit past its deficit");
+          !m_run_stream[u] && m_run_accept[u] <= cycle - 8 && !preempt[u]) begin
+        bit ended;
+        ended = 1;
+        for (int h = 1; h <= 6; h++) begin
+          ended &= hist_be[h][u] != '0 && !hist_credit[h][m_run_ctx[u]] &&
+              (hist_be[h][u] & hist_credit[h]) != '0;
+        end
+        if (ended) fail("best-effort strip kept the warp unit after its turn ended by credit");
       end
       if (m_running[u] && !m_run_be[u] && hist_dl[0][u] != '0) begin
         if (block_since[u] < 0) block_since[u] = cycle;
@@ -550,7 +806,12 @@ module tb_asw_sched;
         if (!m_running[u] || m_run_ctx[u] != ctx_t'(c)) fail("release of a segment not running");
         m_running[u] = 0;
         m_release_at[u] = cycle;
-        if (m_run_be[u]) m_deficit[u][c] -= longint'(moved_since_start(u, c));
+        if (release_info[u].status == SEG_SUSPENDED && give_up[u]) begin
+          m_redo[u][c] = 1;
+          given_up[u]++;
+        end else if (u != int'(UNIT_SCAT)) begin
+          m_redo[u][c] = 0;
+        end
         case (release_info[u].status)
           SEG_DONE: begin
             m_next[u][c]++;
@@ -558,8 +819,17 @@ module tb_asw_sched;
           end
           SEG_SUSPENDED: begin
             if (m_run_stream[u]) fail("stream strip suspended");
-            m_susp[u][c] = 1;
-            m_rp[u][c]   = int'(release_info[u].resume_point);
+            if (!m_run_be[u]) fail($sformatf("unit %0d: deadline segment suspended", u));
+            if (u == int'(UNIT_SCAT)) begin
+              // A given-up scatter job restarts from row 0 and loses its lock
+              m_next[u][c] = 0;
+              m_lock_dropped[u] = 1;
+              m_skip_valid[u] = 1;
+              m_skip_ctx[u] = c;
+            end else begin
+              m_susp[u][c] = 1;
+              m_rp[u][c]   = int'(release_info[u].resume_point);
+            end
             suspends++;
           end
           default: begin
@@ -665,6 +935,7 @@ module tb_asw_sched;
 
     prev_cfg_load = cfg_load;
     prev_preempt  = preempt;
+    prev_give_up  = give_up;
   endtask
 
   // Jobs, stops, grants and byte counters
@@ -679,6 +950,7 @@ module tb_asw_sched;
         end
       end
       ctx_bytes[c] <= ctx_bytes[c] + 32'(sum);
+      flow_bytes[c] <= flow_bytes[c] + 32'(bytes_step[int'(UNIT_FLOW)][c]);
     end
 
     for (int u = 0; u < UNITS; u++) begin
@@ -735,6 +1007,7 @@ module tb_asw_sched;
   endtask
 
   always @(posedge clk) begin
+    deficit_cycle();
     if (rst_n) begin
       model_cycle();
       drive_inputs();
@@ -760,6 +1033,8 @@ module tb_asw_sched;
   task automatic wait_start(int u, int c, int limit, output longint at);
     int n;
     n = 0;
+    // A best-effort choice can wait up to 66 cycles for refill rounds
+    if (!is_deadline(c)) limit += 66;
     while (!(start_valid[u] && start_ready[u] && int'(start[u].ctx) == c)) begin
       @(posedge clk);
       n++;
@@ -1194,7 +1469,7 @@ module tb_asw_sched;
 
     // Weight 2 holds the turn twice as long
     for (int c = 0; c < CTXS; c++) done_before[c] = done_count[flow][c];
-    ctx_cfg[4].weight = 8'd2;
+    ctx_cfg[4].weight <= 8'd2;
     offer_job(flow, 4, now_time, 0, 20, 0, 0);
     wait_start(flow, 4, 40, at);
     wait_cycles(500);
@@ -1209,7 +1484,7 @@ module tb_asw_sched;
     wait_done(flow, 5, int'(done_before[5]) + 1, 10_000);
     while (unit_busy[4]) @(posedge clk);
     stop[4] <= 1'b0;
-    ctx_cfg[4].weight = 8'd1;
+    ctx_cfg[4].weight <= 8'd1;
     wait_cycles(2);
 
     // A throttled warp strip is suspended at its row boundary
@@ -1479,6 +1754,9 @@ module tb_asw_sched;
       end
     end
     for (int ch = 0; ch < CHANNELS; ch++) grant_count[ch] = 0;
+    prev_give_up = '0;
+    m_flow_start = '0;
+    for (int h = 0; h < HIST; h++) hist_credit[h] = '0;
     for (int h = 0; h < HIST; h++) begin
       for (int u = 0; u < UNITS; u++) begin
         hist_dl[h][u] = '0;
@@ -1495,6 +1773,12 @@ module tb_asw_sched;
       m_run_stream[u] = 0;
       m_release_at[u] = -10;
       m_turn[u] = CTXS - 1;
+      m_turn_count[u] = 0;
+      m_lock_dropped[u] = 0;
+      m_skip_valid[u] = 0;
+      m_skip_ctx[u] = 0;
+      m_stall[u] = 0;
+      m_stall_prev[u] = 0;
       free_wait[u] = 0;
       starts[u] = 0;
       worst_block[u] = 0;
@@ -1510,7 +1794,7 @@ module tb_asw_sched;
         m_last_done[u][c] = 0;
         m_wait_low[u][c] = 0;
         m_expect_done[u][c] = 0;
-        m_deficit[u][c] = 0;
+        m_redo[u][c] = 0;
         gap_count[u][c] = $urandom_range(gap_max, 0);
         bytes_moved[u][c] = 0;
         done_count[u][c] = 0;
@@ -1519,31 +1803,37 @@ module tb_asw_sched;
 
   endtask
 
+  // Bytes per context over all units against its weighted share
   task automatic check_shares();
-    for (int u = 0; u < UNITS; u++) begin
-      longint total;
-      longint weights;
-      total   = 0;
-      weights = 0;
-      for (int c = 0; c < CTXS; c++) begin
-        if (job_enable[u][c] && !ctx_cfg[c].deadline_class) begin
-          total += bytes_moved[u][c];
-          weights += quantum(u, c);
-        end
+    longint total;
+    longint weights;
+    longint moved[CTXS];
+    bit member[CTXS];
+    total   = 0;
+    weights = 0;
+    for (int c = 0; c < CTXS; c++) begin
+      moved[c]  = 0;
+      member[c] = 0;
+      for (int u = 0; u < UNITS; u++) begin
+        moved[c] += bytes_moved[u][c];
+        member[c] |= job_enable[u][c] && !ctx_cfg[c].deadline_class;
       end
-      if (total == 0) continue;
-      for (int c = 0; c < CTXS; c++) begin
-        if (job_enable[u][c] && !ctx_cfg[c].deadline_class) begin
-          real share;
-          real expected;
-          share = real'(bytes_moved[u][c]) / real'(total);
-          expected = real'(quantum(u, c)) / real'(weights);
-          $display("unit %0d ctx %0d weight %0d: %0d bytes, share %.4f, expected %.4f", u, c,
-                   ctx_cfg[c].weight, bytes_moved[u][c], share, expected);
-          if (share < expected * 0.9 || share > expected * 1.1) begin
-            fail($sformatf("unit %0d ctx %0d share %.4f outside 10%% of %.4f", u, c, share, expected
-                 ));
-          end
+      if (member[c]) begin
+        total += moved[c];
+        weights += longint'(weight_of(c));
+      end
+    end
+    if (total == 0) return;
+    for (int c = 0; c < CTXS; c++) begin
+      if (member[c]) begin
+        real share;
+        real expected;
+        share = real'(moved[c]) / real'(total);
+        expected = real'(weight_of(c)) / real'(weights);
+        $display("ctx %0d weight %0d: %0d bytes, share %.4f, expected %.4f", c, ctx_cfg[c].weight,
+                 moved[c], share, expected);
+        if (share < expected * 0.9 || share > expected * 1.1) begin
+          fail($sformatf("ctx %0d share %.4f outside 10%% of %.4f", c, share, expected));
         end
       end
     end
@@ -1575,6 +1865,21 @@ module tb_asw_sched;
     stop = '0;
     drain_force = '0;
     flow_held = '0;
+    ctx_stall = '0;
+    ctx_blocked = '0;
+    flow_bytes = '0;
+    rounds = 0;
+    d_floor_hits = 0;
+    d_ceiling_hits = 0;
+    choice_checks = 0;
+    for (int u = 0; u < UNITS; u++) begin
+      give_up_rises[u] = 0;
+      given_up[u] = 0;
+    end
+    for (int c = 0; c < CTXS; c++) begin
+      d_quantum[0][c] = 0;
+      d_quantum[1][c] = 0;
+    end
     hold_cycles = 0;
     stream_grant = '0;
     job_info = '0;
@@ -1651,6 +1956,10 @@ module tb_asw_sched;
     $display("%s: worst deadline wait behind other work %0d %0d %0d %0d cycles", test_name,
              worst_block[0], worst_block[1], worst_block[2], worst_block[3]);
     $display("%s: %0d cycles of boost held for a drain", test_name, hold_cycles);
+    $display("%s: %0d refill rounds, %0d floor and %0d ceiling clamps, %0d choices checked",
+             test_name, rounds, d_floor_hits, d_ceiling_hits, choice_checks);
+    $display("%s: give-ups %0d %0d %0d %0d", test_name, given_up[0], given_up[1], given_up[2],
+             given_up[3]);
     for (int c = 0; c < CTXS; c++) begin
       if (expected_miss[c] != 0) $display("%s: ctx %0d misses %0d", test_name, c, expected_miss[c]);
     end
