@@ -83,6 +83,7 @@ module asw_sched_turn
   if (IS_FLOW) begin : g_flow_turn
     logic [       AGE_W-1:0] flow_age_r;
     logic                    sample_r;
+    logic                    flow_turn_r;
     logic [BYTE_COUNT_W-1:0] flow_start_r;
     logic [BYTE_COUNT_W-1:0] flow_now_r;
     logic [  DELTA_HALF_W:0] moved_low_r;
@@ -93,10 +94,14 @@ module asw_sched_turn
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        flow_age_r <= '0;
-        sample_r   <= 1'b0;
+        flow_age_r  <= '0;
+        sample_r    <= 1'b0;
+        flow_turn_r <= 1'b0;
       end else begin
         sample_r <= passed;
+        if (sample_r) begin
+          flow_turn_r <= 1'b1;
+        end
         if (sample_r) begin
           flow_age_r <= '0;
         end else if (flow_age_r != AGE_W'(FLOW_AGE)) begin
@@ -123,7 +128,8 @@ module asw_sched_turn
       flow_met_r <= moved_r >= i_flow_quantum[turn_r];
     end
 
-    assign flow_short = (flow_age_r != AGE_W'(FLOW_AGE)) || !flow_met_r;
+    // The turn pointer after reset holds no turn that counts
+    assign flow_short = flow_turn_r && ((flow_age_r != AGE_W'(FLOW_AGE)) || !flow_met_r);
   end else begin : g_no_flow_turn
     assign flow_short = 1'b0;
   end

@@ -613,9 +613,11 @@ module asw_sched_unit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_done |-> outstanding_r[run_ctx_r] != '1);
 
+  // Jobs are dropped in the cycle in which reset is asserted, as below
   a_start_has_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      choice_r |-> start_r.resume || (start_r.index < i_job_info[start_ctx].num_segments));
+      i_rst_n && choice_r |-> start_r.resume ||
+      (start_r.index < i_job_info[start_ctx].num_segments));
 
   a_deadline_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -208,6 +208,7 @@ module tb_asw_sched;
   bit m_redo[UNITS][CTXS];
   longint m_turn_count[UNITS];
   logic [31:0] m_flow_start;
+  bit m_flow_turn;
   int m_stall[UNITS];
   int m_stall_prev[UNITS];
   logic [UNITS-1:0] prev_give_up;
@@ -366,7 +367,7 @@ module tb_asw_sched;
     if (u == int'(UNIT_FLOW)) begin
       longint moved;
       moved = longint'(flow_bytes[turn] - m_flow_start);
-      short_must = moved < flow_turn_bytes(turn);
+      short_must = m_flow_turn && moved < flow_turn_bytes(turn);
       short_may = short_must;
     end
     for (int e = 0; e < 2; e++) begin
@@ -474,7 +475,10 @@ module tb_asw_sched;
         end
         if (c != m_turn[u]) begin
           m_turn_count[u] = 0;
-          if (u == int'(UNIT_FLOW)) m_flow_start = flow_bytes[c];
+          if (u == int'(UNIT_FLOW)) begin
+            m_flow_start = flow_bytes[c];
+            m_flow_turn  = 1;
+          end
         end
         m_turn[u] = c;
       end
@@ -509,12 +513,12 @@ module tb_asw_sched;
     end else begin
       // The design's state in this cycle
       for (int c = 0; c < CTXS; c++) begin
-        if ($signed(dut.u_deficit.deficit_r[c]) != d_deficit[c]) begin
+        if ($signed(dut.u_deficit.deficit_r[c]) !== d_deficit[c]) begin
           fail($sformatf("deficit of ctx %0d is %0d, model %0d", c,
                          $signed(dut.u_deficit.deficit_r[c]), d_deficit[c]));
           d_deficit[c] = $signed(dut.u_deficit.deficit_r[c]);
         end
-        if (dut.u_deficit.o_credit[c] != d_credit[c]) begin
+        if (dut.u_deficit.o_credit[c] !== d_credit[c]) begin
           fail($sformatf("credit of ctx %0d is %0b, model %0b", c, dut.u_deficit.o_credit[c],
                          d_credit[c]));
         end
@@ -534,6 +538,9 @@ module tb_asw_sched;
           end
         end
         if (!asked) fail("refill round that no unit's choice asked for");
+      end
+      if ($isunknown(dut.u_deficit.round_accept)) begin
+        fail("refill round request unknown");
         rounds++;
         d_last_round = cycle;
       end
@@ -1393,15 +1400,17 @@ module tb_asw_sched;
     longint completed;
     int pyr;
     pyr = int'(UNIT_PYR);
+    // A deadline context, because a best-effort start waits for as many
+    // refill rounds as its deficit needs and the trials must repeat exactly
 
     for (int trial = 0; trial < 4; trial++) begin
       time_t  deadline;
       longint misses_before;
       wait_cycles(100);
       offered = cycle;
-      misses_before = expected_miss[3];
+      misses_before = expected_miss[2];
       deadline = (trial == 0) ? now_time + 100_000 : now_time + time_t'(took + longint'(trial) - 2);
-      offer_job(pyr, 3, deadline, 0, 1, 0, 0);
+      offer_job(pyr, 2, deadline, 0, 1, 0, 0);
       while (!complete_valid[pyr]) @(posedge clk);
       completed = cycle;
       @(posedge clk);
@@ -1409,21 +1418,21 @@ module tb_asw_sched;
         took = completed - offered;
       end else if (completed - offered != took) begin
         fail("completion time not repeatable, the boundary was not exercised");
-      end else if ((expected_miss[3] - misses_before) != ((trial == 1) ? 1 : 0)) begin
+      end else if ((expected_miss[2] - misses_before) != ((trial == 1) ? 1 : 0)) begin
         fail($sformatf(
              "trial %0d: deadline check at the boundary gave %0d misses",
              trial,
-             expected_miss[3] - misses_before
+             expected_miss[2] - misses_before
              ));
       end else if (trial == 1) begin
         // The miss is reported 9 cycles after the completion
         wait_cycles(MISS_LATENCY - 1);
-        if (!miss_valid || miss_ctx != 3) fail("miss not reported 9 cycles after the completion");
+        if (!miss_valid || miss_ctx != 2) fail("miss not reported 9 cycles after the completion");
       end
-      wait_done(pyr, 3, trial + 1, 400);
+      wait_done(pyr, 2, trial + 1, 400);
     end
     wait_cycles(20);
-    if (observed_miss[3] != 1) fail($sformatf("%0d misses reported, 1 expected", observed_miss[3]));
+    if (observed_miss[2] != 1) fail($sformatf("%0d misses reported, 1 expected", observed_miss[2]));
   endtask
 
   // Best-effort turns that end by time: a context too slow to use up its
@@ -1756,6 +1765,7 @@ module tb_asw_sched;
     for (int ch = 0; ch < CHANNELS; ch++) grant_count[ch] = 0;
     prev_give_up = '0;
     m_flow_start = '0;
+    m_flow_turn = 0;
     for (int h = 0; h < HIST; h++) hist_credit[h] = '0;
     for (int h = 0; h < HIST; h++) begin
       for (int u = 0; u < UNITS; u++) begin
@@ -1803,40 +1813,81 @@ module tb_asw_sched;
 
   endtask
 
-  // Bytes per context over all units against its weighted share
+  // Shares of one unit among the contexts that run only there. Contexts of
+  // equal weight must stay within 10% of each other. Weighted shares are only
+  // reported, because rounds asked for by another unit keep the waiting
+  // contexts at D_MAX while the holder spends its own rounds.
   task automatic check_shares();
+    for (int u = 0; u < UNITS; u++) begin
+      longint total;
+      longint weights;
+      total   = 0;
+      weights = 0;
+      for (int c = 0; c < CTXS; c++) begin
+        if (job_enable[u][c] && !ctx_cfg[c].deadline_class) begin
+          total += bytes_moved[u][c];
+          weights += longint'(weight_of(c));
+        end
+      end
+      if (total == 0) continue;
+      for (int c = 0; c < CTXS; c++) begin
+        if (job_enable[u][c] && !ctx_cfg[c].deadline_class) begin
+          $display("unit %0d ctx %0d weight %0d: %0d bytes, share %.4f, weighted share %.4f", u, c,
+                   ctx_cfg[c].weight, bytes_moved[u][c],
+                   real'(bytes_moved[u][c]) / real'(total),
+                   real'(weight_of(c)) / real'(weights));
+          for (int o = 0; o < CTXS; o++) begin
+            if (o != c && job_enable[u][o] && !ctx_cfg[o].deadline_class &&
+                weight_of(o) == weight_of(c) && bytes_moved[u][o] > bytes_moved[u][c] &&
+                real'(bytes_moved[u][o] - bytes_moved[u][c]) > 0.1 * real'(bytes_moved[u][o])) begin
+              fail($sformatf("unit %0d: ctx %0d and %0d of equal weight differ by more than 10%%",
+                             u, c, o));
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // Bytes of each best-effort context over all units, by weight
+  task automatic check_totals();
     longint total;
     longint weights;
     longint moved[CTXS];
-    bit member[CTXS];
-    total   = 0;
+    longint most;
+    longint least;
+    total = 0;
     weights = 0;
+    most = 0;
+    least = -1;
     for (int c = 0; c < CTXS; c++) begin
-      moved[c]  = 0;
-      member[c] = 0;
-      for (int u = 0; u < UNITS; u++) begin
-        moved[c] += bytes_moved[u][c];
-        member[c] |= job_enable[u][c] && !ctx_cfg[c].deadline_class;
-      end
-      if (member[c]) begin
+      moved[c] = 0;
+      for (int u = 0; u < UNITS; u++) moved[c] += bytes_moved[u][c];
+      if (!ctx_cfg[c].deadline_class) begin
         total += moved[c];
         weights += longint'(weight_of(c));
       end
     end
     if (total == 0) return;
     for (int c = 0; c < CTXS; c++) begin
-      if (member[c]) begin
+      if (!ctx_cfg[c].deadline_class) begin
         real share;
         real expected;
+        longint scaled;
         share = real'(moved[c]) / real'(total);
         expected = real'(weight_of(c)) / real'(weights);
-        $display("ctx %0d weight %0d: %0d bytes, share %.4f, expected %.4f", c, ctx_cfg[c].weight,
-                 moved[c], share, expected);
+        scaled = moved[c] / longint'(weight_of(c));
+        if (scaled > most) most = scaled;
+        if (least < 0 || scaled < least) least = scaled;
+        $display("ctx %0d weight %0d: %0d bytes on all units, share %.4f, expected %.4f", c,
+                 ctx_cfg[c].weight, moved[c], share, expected);
         if (share < expected * 0.9 || share > expected * 1.1) begin
           fail($sformatf("ctx %0d share %.4f outside 10%% of %.4f", c, share, expected));
         end
       end
     end
+    $display("%s: spread of bytes per weight %.1f%% of the most", test_name,
+             100.0 * real'(most - least) / real'(most));
   endtask
 
   function automatic bit all_idle();
