@@ -177,6 +177,7 @@ module tb_asw_sched;
   bit check_drr;
   bit debug;
   bit drain_by_stop;
+  bit stop_hold[CTXS];
 
   // Model of the scheduler's bookkeeping
   bit m_open[UNITS][CTXS];
@@ -211,6 +212,8 @@ module tb_asw_sched;
   bit m_flow_turn;
   int m_stall[UNITS];
   int m_stall_prev[UNITS];
+  longint stall_full_at[UNITS];
+  longint give_up_at[UNITS];
   logic [UNITS-1:0] prev_give_up;
   longint give_up_rises[UNITS];
   longint given_up[UNITS];
@@ -538,12 +541,10 @@ module tb_asw_sched;
           end
         end
         if (!asked) fail("refill round that no unit's choice asked for");
-      end
-      if ($isunknown(dut.u_deficit.round_accept)) begin
-        fail("refill round request unknown");
         rounds++;
         d_last_round = cycle;
       end
+      if ($isunknown(dut.u_deficit.round_accept)) fail("refill round request unknown");
 
       // Next state
       for (int c = 0; c < CTXS; c++) begin
@@ -644,6 +645,7 @@ module tb_asw_sched;
       end
       if (give_up[u] && !prev_give_up[u]) begin
         give_up_rises[u]++;
+        give_up_at[u] = cycle;
         if (m_stall_prev[u] < GIVE_UP_CYCLES) begin
           fail($sformatf("unit %0d: give_up after %0d stalled cycles", u, m_stall_prev[u]));
         end
@@ -661,6 +663,7 @@ module tb_asw_sched;
         m_stall[u] = 0;
       end else if (m_stall[u] < GIVE_UP_CYCLES) begin
         m_stall[u]++;
+        if (m_stall[u] == GIVE_UP_CYCLES) stall_full_at[u] = cycle;
       end
     end
 
@@ -989,7 +992,7 @@ module tb_asw_sched;
       if (!stop[c] && generating && $urandom_range(999_999, 0) < stop_per_million) begin
         stop[c] <= 1'b1;
         for (int u = 0; u < UNITS; u++) job_info[u][c].valid <= 1'b0;
-      end else if (stop[c] && !unit_busy[c] && $urandom_range(9, 0) == 0) begin
+      end else if (stop[c] && !stop_hold[c] && !unit_busy[c] && $urandom_range(9, 0) == 0) begin
         stop[c] <= 1'b0;
       end
     end
@@ -1553,6 +1556,247 @@ module tb_asw_sched;
     stop[4] <= 1'b0;
   endtask
 
+  // Deficit bounds, rounds, weights, the quantum floor, and abort and reset
+  // of a context at either bound. The deficit model checks every value.
+  task automatic scenario_bounds();
+    longint at;
+    int warp;
+    int pyr;
+    warp = int'(UNIT_WARP);
+    pyr  = int'(UNIT_PYR);
+
+    // A context running alone falls to D_MIN, and idle ones rise to D_MAX
+    offer_job(warp, 4, now_time, 0, 400, 0, 0);
+    wait_start(warp, 4, 40, at);
+    wait_deficit(6, 4096, 20_000);
+    wait_deficit(4, -4096, 20_000);
+
+    // Abort at D_MIN keeps the deficit and gains no round, reset clears it
+    stop_hold[4] = 1;
+    stop_hold[6] = 1;
+    stop[4] <= 1'b1;
+    job_info[warp][4].valid <= 1'b0;
+    wait_cycles(2);
+    while (unit_busy[4]) @(posedge clk);
+    wait_cycles(600);
+    if ($signed(dut.u_deficit.deficit_r[4]) != -4096) begin
+      fail($sformatf("aborted context at D_MIN did not keep its deficit (%0d)",
+                     $signed(dut.u_deficit.deficit_r[4])));
+    end
+    stop[4] <= 1'b0;
+    wait_cycles(4);
+    if ($signed(dut.u_deficit.deficit_r[4]) < 0 ||
+        $signed(dut.u_deficit.deficit_r[4]) > quantum(4)) begin
+      fail("reset of a context at D_MIN did not clear it");
+    end
+
+    // Abort at D_MAX, then reset
+    stop[6] <= 1'b1;
+    offer_job(warp, 4, now_time, 0, 400, 0, 0);
+    wait_cycles(600);
+    if ($signed(dut.u_deficit.deficit_r[6]) != 4096) begin
+      fail($sformatf("aborted context at D_MAX did not keep its deficit (%0d)",
+                     $signed(dut.u_deficit.deficit_r[6])));
+    end
+    stop[6] <= 1'b0;
+    wait_cycles(4);
+    if ($signed(dut.u_deficit.deficit_r[6]) < 0 ||
+        $signed(dut.u_deficit.deficit_r[6]) > quantum(6)) begin
+      fail("reset of a context at D_MAX did not clear it");
+    end
+
+    // The owed context goes first and shares equally once it has spent D_MAX
+    wait_deficit(5, 4096, 20_000);
+    offer_job(warp, 5, now_time, 0, 400, 0, 0);
+    wait_start(warp, 5, 2000, at);
+    offer_job(warp, 6, now_time, 0, 400, 0, 0);
+    wait_cycles(6000);
+
+    // A weight change takes effect at the next round, weight 0 counts as 1
+    ctx_cfg[4].weight <= 8'd3;
+    ctx_cfg[7].weight <= 8'd0;
+    offer_job(pyr, 7, now_time, 0, 400, 0, 0);
+    offer_job(pyr, 3, now_time, 0, 400, 0, 0);
+    wait_start(pyr, 7, 2000, at);
+    wait_cycles(6000);
+    if (dut.u_deficit.bound_r[4] != 40'(3 * 4096) || dut.u_deficit.bound_r[7] != 40'(4096)) begin
+      fail("bounds not taken from the weights at a round");
+    end
+
+    // A quantum below 256 acts as 256
+    drr_quantum <= 24'd0;
+    wait_cycles(6000);
+    if (dut.u_deficit.bound_r[5] != 40'(4096)) fail("quantum 0 not held at its floor");
+    drr_quantum <= 24'd256;
+    wait_cycles(2000);
+    if (d_floor_hits == 0 || d_ceiling_hits == 0) fail("deficit bounds not clamped");
+
+    // End all jobs
+    for (int c = 3; c < CTXS; c++) begin
+      stop[c] <= 1'b1;
+      for (int u = 0; u < UNITS; u++) job_info[u][c].valid <= 1'b0;
+    end
+    wait_cycles(2);
+    while (unit_busy[3] || unit_busy[4] || unit_busy[5] || unit_busy[6] || unit_busy[7]) begin
+      @(posedge clk);
+    end
+    for (int c = 3; c < CTXS; c++) stop[c] <= 1'b0;
+  endtask
+
+  task automatic wait_deficit(int c, longint value, int limit);
+    int n;
+    n = 0;
+    while ($signed(dut.u_deficit.deficit_r[c]) != value) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        fail($sformatf("deficit of ctx %0d did not reach %0d within %0d cycles", c, value, limit));
+        return;
+      end
+    end
+  endtask
+
+  // Stalled best-effort segments given up on every unit
+  task automatic scenario_giveup();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int pyr;
+    int flow;
+    int scat;
+    int warp;
+    pyr  = int'(UNIT_PYR);
+    flow = int'(UNIT_FLOW);
+    scat = int'(UNIT_SCAT);
+    warp = int'(UNIT_WARP);
+
+    // Pyramid: stalled after its turn ended, given up exactly once the count is full
+    offer_job(pyr, 4, now_time, 0, 2, 0, 0);
+    wait_start(pyr, 4, 40, at);
+    offer_job(pyr, 5, now_time, 0, 3, 0, 0);
+    while (!preempt[pyr]) @(posedge clk);
+    ctx_stall[4] <= 1'b1;
+    expect_give_up(pyr, GIVE_UP_CYCLES + 20);
+    @(posedge clk);
+    if (give_up_at[pyr] != stall_full_at[pyr] + 2) begin
+      fail($sformatf("pyramid give-up %0d cycles after the count was full",
+                     give_up_at[pyr] - stall_full_at[pyr]));
+    end
+    wait_release(pyr, 4, 40, status, released);
+    if (status != SEG_SUSPENDED) fail("given-up pyramid strip not suspended");
+    ctx_stall[4] <= 1'b0;
+    wait_start(pyr, 5, 40, at);
+
+    // Its redo is not given up again unless its context is blocked
+    wait_start(pyr, 4, 20_000, at);
+    if (!start[pyr].resume || start[pyr].resume_point != 0) fail("pyramid redo not resumed at 0");
+    ctx_stall[4] <= 1'b1;
+    wait_cycles(TURN_CYCLES + GIVE_UP_CYCLES + 800);
+    if (give_up[pyr]) fail("redo given up while its context is not blocked");
+    ctx_blocked[4] <= 1'b1;
+    expect_give_up(pyr, 8);
+    wait_release(pyr, 4, 40, status, released);
+    ctx_blocked[4] <= 1'b0;
+    ctx_stall[4] <= 1'b0;
+    wait_done(pyr, 5, 1, 40_000);
+    wait_done(pyr, 4, 1, 40_000);
+
+    // Not while a deadline candidate waits: the context is boosted instead
+    offer_job(pyr, 4, now_time, 0, 1, 0, 0);
+    wait_start(pyr, 4, 40, at);
+    offer_job(pyr, 5, now_time, 0, 1, 0, 0);
+    ctx_stall[4] <= 1'b1;
+    wait_cycles(300);
+    offer_job(pyr, 1, now_time + 100_000, 0, 1, 0, 0);
+    repeat (TURN_CYCLES + GIVE_UP_CYCLES + 800) begin
+      if (give_up[pyr]) fail("give-up while a deadline candidate waits");
+      @(posedge clk);
+    end
+    if (!unit_boost[pyr][4]) fail("stalled context not boosted for the deadline candidate");
+    ctx_stall[4] <= 1'b0;
+    wait_done(pyr, 1, 1, 40_000);
+    wait_done(pyr, 4, 2, 40_000);
+    wait_done(pyr, 5, 2, 40_000);
+
+    // Flow row given up and redone from its start
+    offer_job(flow, 4, now_time, 0, 4, 0, 0);
+    wait_start(flow, 4, 40, at);
+    ctx_stall[4] <= 1'b1;
+    offer_job(flow, 5, now_time, 0, 2, 0, 0);
+    expect_give_up(flow, TURN_CYCLES + GIVE_UP_CYCLES + 200);
+    wait_release(flow, 4, 40, status, released);
+    if (status != SEG_SUSPENDED) fail("given-up flow row not suspended");
+    ctx_stall[4] <= 1'b0;
+    wait_start(flow, 5, 40, at);
+    wait_start(flow, 4, 40_000, at);
+    if (!start[flow].resume || start[flow].resume_point != 0) fail("flow redo not resumed at 0");
+    wait_done(flow, 5, 1, 40_000);
+    wait_done(flow, 4, 1, 40_000);
+
+    // Warp strip given up at its row in progress
+    offer_job(warp, 6, now_time, 0, 1, 0, 0);
+    wait_start(warp, 6, 40, at);
+    wait_cycles(700);
+    ctx_stall[6] <= 1'b1;
+    offer_job(warp, 7, now_time, 0, 1, 0, 0);
+    expect_give_up(warp, TURN_CYCLES + GIVE_UP_CYCLES + 200);
+    wait_release(warp, 6, 40, status, released);
+    if (status != SEG_SUSPENDED) fail("given-up warp strip not suspended");
+    ctx_stall[6] <= 1'b0;
+    wait_start(warp, 7, 40, at);
+    wait_start(warp, 6, 40_000, at);
+    if (!start[warp].resume || start[warp].resume_point == 0) fail("warp redo not at its row");
+    wait_done(warp, 7, 1, 40_000);
+    wait_done(warp, 6, 1, 40_000);
+
+    // A stream strip is never given up
+    grant_count[1] = 1;
+    offer_job(warp, 5, now_time, 0, 1, 1, 1);
+    wait_start(warp, 5, 40, at);
+    ctx_stall[5] <= 1'b1;
+    offer_job(warp, 4, now_time, 0, 1, 0, 0);
+    repeat (TURN_CYCLES + GIVE_UP_CYCLES + 800) begin
+      if (give_up[warp]) fail("stream strip given up");
+      @(posedge clk);
+    end
+    ctx_stall[5] <= 1'b0;
+    wait_done(warp, 5, 1, 40_000);
+    wait_done(warp, 4, 1, 40_000);
+
+    // Scatter job given up after two rows, restarted from row 0 after the other job
+    offer_job(scat, 4, now_time, 0, 8, 0, 0);
+    wait_start(scat, 4, 40, at);
+    wait_release(scat, 4, 200, status, released);
+    wait_release(scat, 4, 200, status, released);
+    ctx_stall[4] <= 1'b1;
+    offer_job(scat, 5, now_time, 0, 3, 0, 0);
+    expect_give_up(scat, GIVE_UP_CYCLES + 200);
+    wait_release(scat, 4, 40, status, released);
+    if (status != SEG_SUSPENDED) fail("given-up scatter row not suspended");
+    ctx_stall[4] <= 1'b0;
+    wait_start(scat, 5, 40, at);
+    wait_start(scat, 4, 40_000, at);
+    if (start[scat].index != 0 || start[scat].resume) fail("given-up scatter job not restarted");
+    wait_done(scat, 5, 1, 40_000);
+    wait_done(scat, 4, 1, 40_000);
+    if (given_up[pyr] != 2 || given_up[flow] != 1 || given_up[warp] != 1 || given_up[scat] != 1) begin
+      fail("give-ups not as many as expected");
+    end
+  endtask
+
+  task automatic expect_give_up(int u, int limit);
+    int n;
+    n = 0;
+    while (!give_up[u]) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        fail($sformatf("unit %0d: no give-up within %0d cycles", u, limit));
+        return;
+      end
+    end
+  endtask
+
   // Test setup
   task automatic setup_defaults();
     max_cycles = 200_000;
@@ -1694,6 +1938,56 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_PYR), 3, 3, 10, 0, 16, 0);
         g_stub[0].u_stub.complete_min = 17;
         g_stub[0].u_stub.complete_max = 17;
+      end
+      "drr_shared": begin
+        // Contexts of equal weight spread over different units share bytes
+        check_drr = 1;
+        drain_by_stop = 1;
+        run_cycles = 300_000;
+        max_cycles = 340_000;
+        drr_quantum = 24'd2048;
+        flow_quantum = 24'd8192;
+        dl_seg_max = 3;
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 3;
+        job_enable[int'(UNIT_WARP)][0] = 1;
+        job_enable[int'(UNIT_WARP)][3] = 1;
+        job_enable[int'(UNIT_PYR)][3] = 1;
+        job_enable[int'(UNIT_WARP)][4] = 1;
+        job_enable[int'(UNIT_PYR)][5] = 1;
+        job_enable[int'(UNIT_FLOW)][5] = 1;
+        job_enable[int'(UNIT_FLOW)][6] = 1;
+        job_enable[int'(UNIT_WARP)][7] = 1;
+        job_enable[int'(UNIT_FLOW)][7] = 1;
+        for (int u = 0; u < UNITS; u++) begin
+          seg_min[u] = 60_000;
+          seg_max[u] = 60_000;
+        end
+        setup_stub(int'(UNIT_WARP), 16, 64, 16, 2, 32, 0);
+        setup_stub(int'(UNIT_PYR), 4, 40, 8, 2, 32, 0);
+        setup_stub(int'(UNIT_FLOW), 4, 40, 8, 2, 32, 0);
+        gap_max = 3000;
+      end
+      "drr_bounds": begin
+        check_drr   = 1;
+        run_cycles  = 0;
+        max_cycles  = 200_000;
+        drr_quantum = 24'd256;
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 3;
+        // Strips of about 4 KB, so a context alone spends past D_MIN
+        setup_stub(int'(UNIT_WARP), 64, 64, 16, 1, 16, 0);
+        setup_stub(int'(UNIT_PYR), 8, 8, 16, 1, 16, 0);
+      end
+      "giveup": begin
+        check_drr    = 1;
+        run_cycles   = 0;
+        max_cycles   = 200_000;
+        drr_quantum  = 24'h10000;
+        flow_quantum = 24'd8192;
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 3;
+        setup_stub(int'(UNIT_PYR), 20, 20, 400, 0, 2, 0);
+        setup_stub(int'(UNIT_FLOW), 2, 2, 4000, 0, 2, 0);
+        setup_stub(int'(UNIT_WARP), 30, 30, 300, 0, 2, 0);
+        setup_stub(int'(UNIT_SCAT), 1, 1, 20, 0, 2, 0);
       end
       "turn", "held": begin
         // Slow segments and quanta too large to be used up within a turn
@@ -1917,6 +2211,7 @@ module tb_asw_sched;
     drain_force = '0;
     flow_held = '0;
     ctx_stall = '0;
+    for (int c = 0; c < CTXS; c++) stop_hold[c] = 0;
     ctx_blocked = '0;
     flow_bytes = '0;
     rounds = 0;
@@ -1958,6 +2253,8 @@ module tb_asw_sched;
       "sched_late": scenario_late();
       "sched_turn": scenario_turn();
       "sched_held": scenario_held();
+      "sched_drr_bounds": scenario_bounds();
+      "sched_giveup": scenario_giveup();
       "sched_reset": begin
         // Resets in mid-traffic, each followed by a job in its first free cycle
         generating = 1;
@@ -1982,7 +2279,8 @@ module tb_asw_sched;
         wait_cycles(run_cycles);
         generating = 0;
         if (drain_by_stop) begin
-          check_shares();
+          if (test_name == "sched_drr_shared") check_totals();
+          else check_shares();
           stop <= '1;
           for (int u = 0; u < UNITS; u++) begin
             for (int c = 0; c < CTXS; c++) job_info[u][c].valid <= 1'b0;
