@@ -11,7 +11,11 @@ module asw_sched_unit_formal
     input logic                                         i_rst_n,
     input time_t                                        i_time,
     input logic         [NUM_CTX-1:0]                   i_stop,
-    input logic         [NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_ctx_bytes,
+    input logic         [NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_flow_bytes,
+    input logic         [NUM_CTX-1:0]                   i_credit,
+    input logic         [NUM_CTX-1:0]                   i_unit_waiting,
+    input logic         [NUM_CTX-1:0]                   i_unit_issued,
+    input logic         [NUM_CTX-1:0]                   i_blocked,
     input logic                                         i_start_ready,
     input logic                                         i_release_valid,
     input seg_release_t                                 i_release,
@@ -20,16 +24,17 @@ module asw_sched_unit_formal
 );
 
   // Jobs, classes and quanta are registers without reset or load, so the solver picks them
-  // once for the whole run
+  // once for the whole run. Credit flags, stalls and flow bytes are free inputs, so every
+  // deficit and every engine report is covered.
   job_info_t [NUM_CTX-1:0] job_info;
   logic      [NUM_CTX-1:0] deadline_class;
-  quantum_t  [NUM_CTX-1:0] quantum;
+  quantum_t  [NUM_CTX-1:0] flow_quantum;
   weight_t   [NUM_CTX-1:0] weight;
 
   always_ff @(posedge i_clk) begin
     job_info       <= job_info;
     deadline_class <= deadline_class;
-    quantum        <= quantum;
+    flow_quantum   <= flow_quantum;
     weight         <= weight;
   end
 
@@ -37,6 +42,9 @@ module asw_sched_unit_formal
   logic                     start_valid;
   seg_start_t               start;
   logic                     preempt;
+  logic                     give_up;
+  logic       [NUM_CTX-1:0] give_up_ctx;
+  logic                     round_request;
   logic       [NUM_CTX-1:0] boost;
   logic       [NUM_CTX-1:0] done_request;
   logic       [NUM_CTX-1:0] done_error;
@@ -53,21 +61,28 @@ module asw_sched_unit_formal
       .i_time          (i_time),
       .i_job_info      (job_info),
       .i_deadline_class(deadline_class),
-      .i_quantum       (quantum),
       .i_weight        (weight),
+      .i_credit        (i_credit),
+      .i_flow_quantum  (flow_quantum),
+      .i_flow_bytes    (i_flow_bytes),
       .i_stop          (i_stop),
-      .i_ctx_bytes     (i_ctx_bytes),
       .i_stream_grant  (4'b0000),
       .o_cfg_load      (cfg_load),
       .o_start_valid   (start_valid),
       .i_start_ready   (i_start_ready),
       .o_start         (start),
       .o_preempt       (preempt),
+      .o_give_up       (give_up),
+      .o_give_up_ctx   (give_up_ctx),
+      .o_round_request (round_request),
       .i_release_valid (i_release_valid),
       .i_release       (i_release),
       .i_complete_valid(1'b0),
       .i_complete      ('0),
       .i_ctx_draining  (i_ctx_draining),
+      .i_unit_waiting  (i_unit_waiting),
+      .i_unit_issued   (i_unit_issued),
+      .i_blocked       (i_blocked),
       .i_held          ('0),
       .o_boost         (boost),
       .o_done_request  (done_request),
@@ -117,9 +132,10 @@ module asw_sched_unit_formal
       if (job_info[c].valid) assume (job_info[c].num_segments != '0);
       assume (!job_info[c].to_stream);
     end
+    // Any unit may suspend a best-effort segment that it gives up
     if (i_release_valid) begin
       assume (running_r && i_release.ctx == run_ctx_r);
-      if (UNIT != int'(UNIT_WARP)) assume (i_release.status != SEG_SUSPENDED);
+      if (UNIT != int'(UNIT_WARP)) assume (i_release.status != SEG_SUSPENDED || !deadline_class[run_ctx_r]);
     end
   end
 

@@ -83,7 +83,7 @@ module asw_sched_edf
   end
 
   // Winner
-  // Deadlines more than 2^63 apart can order in a circle, and then no member goes goes_first all
+  // Deadlines more than 2^63 apart can order in a circle, and then no member goes before all
   // others. The lowest member is taken in that case, so that the unit never stalls.
   logic [NUM_CTX-1:0] wins;
   ctx_t               win_ctx;
