@@ -135,7 +135,8 @@ module asw_sched_unit_formal
     // Any unit may suspend a best-effort segment that it gives up
     if (i_release_valid) begin
       assume (running_r && i_release.ctx == run_ctx_r);
-      if (UNIT != int'(UNIT_WARP)) assume (i_release.status != SEG_SUSPENDED || !deadline_class[run_ctx_r]);
+      if (UNIT != int'(UNIT_WARP))
+        assume (i_release.status != SEG_SUSPENDED || !deadline_class[run_ctx_r]);
     end
   end
 

@@ -9,14 +9,14 @@ module asw_sched_deficit
   import asw_pkg::*;
   import asw_sched_pkg::*;
 (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic     [NUM_CTX-1:0][BYTE_COUNT_W-1:0]   i_ctx_bytes,
-    input  logic     [NUM_CTX-1:0]                     i_deadline_class,
-    input  logic     [NUM_CTX-1:0]                     i_stop,
-    input  quantum_t [NUM_CTX-1:0]                     i_quantum,
-    input  logic                                       i_round_request,
-    output logic     [NUM_CTX-1:0]                     o_credit
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic     [NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_ctx_bytes,
+    input  logic     [NUM_CTX-1:0]                   i_deadline_class,
+    input  logic     [NUM_CTX-1:0]                   i_stop,
+    input  quantum_t [NUM_CTX-1:0]                   i_quantum,
+    input  logic                                     i_round_request,
+    output logic     [NUM_CTX-1:0]                   o_credit
 );
 
   // Sum of two deficit-wide operands and a carry in, the upper half formed for
@@ -87,7 +87,7 @@ module asw_sched_deficit
       end else if (spacing_r != '0) begin
         spacing_r <= spacing_r - 1'b1;
       end
-      stop_r  <= i_stop;
+      stop_r <= i_stop;
       class_r <= i_deadline_class;
       // A stop falls only when software resets the context
       cleared_r <= stop_r & ~i_stop;
@@ -169,9 +169,15 @@ module asw_sched_deficit
   // New bounds of a round are met one cycle after they are taken
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_deficit_assert
     a_deficit_bounded :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !round_q |-> $signed(deficit_r[c]) <= $signed(bound_r[c]) &&
-        $signed(deficit_r[c]) >= $signed(floor_r[c]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !round_q |-> $signed(
+        deficit_r[c]
+    ) <= $signed(
+        bound_r[c]
+    ) && $signed(
+        deficit_r[c]
+    ) >= $signed(
+        floor_r[c]
+    ));
 
     a_deadline_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) class_q[c] |-> deficit_r[c] == '0);

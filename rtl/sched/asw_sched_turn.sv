@@ -11,27 +11,27 @@ module asw_sched_turn
 #(
     parameter int UNIT = UNIT_WARP
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  weight_t  [     NUM_CTX-1:0]                   i_weight,
-    input  logic     [     NUM_CTX-1:0]                   i_credit,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  weight_t  [NUM_CTX-1:0]                   i_weight,
+    input  logic     [NUM_CTX-1:0]                   i_credit,
     // Only the flow unit's turn counts flow bytes
     /* verilator lint_off UNUSEDSIGNAL */
-    input  quantum_t [     NUM_CTX-1:0]                   i_flow_quantum,
-    input  logic     [     NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_flow_bytes,
+    input  quantum_t [NUM_CTX-1:0]                   i_flow_quantum,
+    input  logic     [NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_flow_bytes,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [     NUM_CTX-1:0]                   i_candidates,
-    input  logic                                          i_choose,
-    input  logic                                          i_take,
-    input  logic                                          i_contested,
-    input  logic                                          i_running_best_effort,
-    input  ctx_t                                          i_live_ctx,
-    input  logic                                          i_others_wait,
-    input  logic                                          i_other_offers,
-    output logic                                          o_round_request,
-    output logic                                          o_turn_ended,
-    output logic                                          o_choice_valid,
-    output ctx_t                                          o_choice_ctx
+    input  logic     [NUM_CTX-1:0]                   i_candidates,
+    input  logic                                     i_choose,
+    input  logic                                     i_take,
+    input  logic                                     i_contested,
+    input  logic                                     i_running_best_effort,
+    input  ctx_t                                     i_live_ctx,
+    input  logic                                     i_others_wait,
+    input  logic                                     i_other_offers,
+    output logic                                     o_round_request,
+    output logic                                     o_turn_ended,
+    output logic                                     o_choice_valid,
+    output ctx_t                                     o_choice_ctx
 );
 
   localparam bit IS_FLOW = (UNIT == int'(UNIT_FLOW));

@@ -156,7 +156,7 @@ module asw_sched_unit
   end
 
   // A given-up scatter job sits out the next choice if another job waits
-  assign skip_onehot = (IS_SCAT && skip_valid_r) ? (NUM_CTX'(1) << skip_ctx_r) : '0;
+  assign skip_onehot   = (IS_SCAT && skip_valid_r) ? (NUM_CTX'(1) << skip_ctx_r) : '0;
   assign be_candidates = ((be_open & ~skip_onehot) != '0) ? (be_open & ~skip_onehot) : be_open;
 
   // The comparators see the deadlines of EDF_DEPTH cycles ago. A context takes
@@ -179,7 +179,7 @@ module asw_sched_unit
         skip_ctx_r <= run_ctx_r;
       end else if (accept) begin
         lock_dropped_r <= 1'b0;
-        skip_valid_r <= 1'b0;
+        skip_valid_r   <= 1'b0;
       end
       dl_history_r <= {dl_history_r[EDF_DEPTH-2:0], dl_candidates};
       be_candidates_r <= be_candidates;

@@ -141,7 +141,7 @@ module asw_sched_tb_unit
         end
       end else if (start_valid && !running) begin
         if (!offer_seen) begin
-          offer_seen = 1;
+          offer_seen  = 1;
           ready_count = $urandom_range(ready_delay, 0);
         end
         if (ready_count == 0) begin

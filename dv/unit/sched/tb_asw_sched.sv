@@ -341,7 +341,7 @@ module tb_asw_sched;
     logic [CTXS-1:0] members;
     bit pass_over;
     pass_over = expired && ((candidates & ~(CTXS'(1) << turn)) != '0);
-    members = candidates;
+    members   = candidates;
     if (pass_over) members[turn] = 1'b0;
     if (!starved && candidates[turn] && !expired && (credit[turn] || flow_short)) return turn;
     for (int step = 1; step <= CTXS; step++) begin
@@ -353,8 +353,8 @@ module tb_asw_sched;
   endfunction
 
   // Whether a round-robin start of ctx c at decision cycle age k fits the rules
-  function automatic bit drr_fits(int u, int c, logic [CTXS-1:0] candidates, logic [CTXS-1:0] credit,
-                                  bit starved_may);
+  function automatic bit drr_fits(int u, int c, logic [CTXS-1:0] candidates,
+                                  logic [CTXS-1:0] credit, bit starved_may);
     int turn;
     bit expired_may;
     bit expired_must;
@@ -470,8 +470,8 @@ module tb_asw_sched;
             if (debug) begin
               $display("  turn %0d count %0d starved %0b", m_turn[u], m_turn_count[u], starved_may);
               for (int o = 0; o < CTXS; o++) begin
-                $display("  ctx %0d member %0b credit %0b deficit %0d", o, candidates[o], credit[o],
-                         d_deficit[o]);
+                $display("  ctx %0d member %0b credit %0b deficit %0d", o, candidates[o],
+                         credit[o], d_deficit[o]);
               end
             end
           end
@@ -517,13 +517,19 @@ module tb_asw_sched;
       // The design's state in this cycle
       for (int c = 0; c < CTXS; c++) begin
         if ($signed(dut.u_deficit.deficit_r[c]) !== d_deficit[c]) begin
-          fail($sformatf("deficit of ctx %0d is %0d, model %0d", c,
-                         $signed(dut.u_deficit.deficit_r[c]), d_deficit[c]));
+          fail($sformatf(
+               "deficit of ctx %0d is %0d, model %0d",
+               c,
+               $signed(
+                   dut.u_deficit.deficit_r[c]
+               ),
+               d_deficit[c]
+               ));
           d_deficit[c] = $signed(dut.u_deficit.deficit_r[c]);
         end
         if (dut.u_deficit.o_credit[c] !== d_credit[c]) begin
-          fail($sformatf("credit of ctx %0d is %0b, model %0b", c, dut.u_deficit.o_credit[c],
-                         d_credit[c]));
+          fail($sformatf(
+               "credit of ctx %0d is %0b, model %0b", c, dut.u_deficit.o_credit[c], d_credit[c]));
         end
       end
 
@@ -760,7 +766,9 @@ module tb_asw_sched;
           if (u == int'(UNIT_SCAT) || hist_be[2][u] == '0) begin
             fail($sformatf("unit %0d: preempt with nothing waiting", u));
           end else if (check_drr && !(credit_gone && other_credit) &&
-                       m_turn_count[u] < longint'(weight_of(run)) * TURN_CYCLES - 2) begin
+                       m_turn_count[u] < longint'(weight_of(
+                  run
+              )) * TURN_CYCLES - 2) begin
             fail($sformatf("unit %0d: round-robin preempt before the turn ended", u));
           end
         end
@@ -959,7 +967,7 @@ module tb_asw_sched;
           bytes_moved[u][c] += longint'(bytes_step[u][c]);
         end
       end
-      ctx_bytes[c] <= ctx_bytes[c] + 32'(sum);
+      ctx_bytes[c]  <= ctx_bytes[c] + 32'(sum);
       flow_bytes[c] <= flow_bytes[c] + 32'(bytes_step[int'(UNIT_FLOW)][c]);
     end
 
@@ -1580,13 +1588,22 @@ module tb_asw_sched;
     while (unit_busy[4]) @(posedge clk);
     wait_cycles(600);
     if ($signed(dut.u_deficit.deficit_r[4]) != -4096) begin
-      fail($sformatf("aborted context at D_MIN did not keep its deficit (%0d)",
-                     $signed(dut.u_deficit.deficit_r[4])));
+      fail($sformatf(
+           "aborted context at D_MIN did not keep its deficit (%0d)",
+           $signed(
+               dut.u_deficit.deficit_r[4]
+           )
+           ));
     end
     stop[4] <= 1'b0;
     wait_cycles(4);
-    if ($signed(dut.u_deficit.deficit_r[4]) < 0 ||
-        $signed(dut.u_deficit.deficit_r[4]) > quantum(4)) begin
+    if ($signed(
+            dut.u_deficit.deficit_r[4]
+        ) < 0 || $signed(
+            dut.u_deficit.deficit_r[4]
+        ) > quantum(
+            4
+        )) begin
       fail("reset of a context at D_MIN did not clear it");
     end
 
@@ -1595,13 +1612,22 @@ module tb_asw_sched;
     offer_job(warp, 4, now_time, 0, 400, 0, 0);
     wait_cycles(600);
     if ($signed(dut.u_deficit.deficit_r[6]) != 4096) begin
-      fail($sformatf("aborted context at D_MAX did not keep its deficit (%0d)",
-                     $signed(dut.u_deficit.deficit_r[6])));
+      fail($sformatf(
+           "aborted context at D_MAX did not keep its deficit (%0d)",
+           $signed(
+               dut.u_deficit.deficit_r[6]
+           )
+           ));
     end
     stop[6] <= 1'b0;
     wait_cycles(4);
-    if ($signed(dut.u_deficit.deficit_r[6]) < 0 ||
-        $signed(dut.u_deficit.deficit_r[6]) > quantum(6)) begin
+    if ($signed(
+            dut.u_deficit.deficit_r[6]
+        ) < 0 || $signed(
+            dut.u_deficit.deficit_r[6]
+        ) > quantum(
+            6
+        )) begin
       fail("reset of a context at D_MAX did not clear it");
     end
 
@@ -1646,7 +1672,9 @@ module tb_asw_sched;
   task automatic wait_deficit(int c, longint value, int limit);
     int n;
     n = 0;
-    while ($signed(dut.u_deficit.deficit_r[c]) != value) begin
+    while ($signed(
+        dut.u_deficit.deficit_r[c]
+    ) != value) begin
       @(posedge clk);
       n++;
       if (n > limit) begin
@@ -1679,8 +1707,10 @@ module tb_asw_sched;
     expect_give_up(pyr, GIVE_UP_CYCLES + 20);
     @(posedge clk);
     if (give_up_at[pyr] != stall_full_at[pyr] + 2) begin
-      fail($sformatf("pyramid give-up %0d cycles after the count was full",
-                     give_up_at[pyr] - stall_full_at[pyr]));
+      fail($sformatf(
+           "pyramid give-up %0d cycles after the count was full",
+           give_up_at[pyr] - stall_full_at[pyr]
+           ));
     end
     wait_release(pyr, 4, 40, status, released);
     if (status != SEG_SUSPENDED) fail("given-up pyramid strip not suspended");
@@ -1697,7 +1727,7 @@ module tb_asw_sched;
     expect_give_up(pyr, 8);
     wait_release(pyr, 4, 40, status, released);
     ctx_blocked[4] <= 1'b0;
-    ctx_stall[4] <= 1'b0;
+    ctx_stall[4]   <= 1'b0;
     wait_done(pyr, 5, 1, 40_000);
     wait_done(pyr, 4, 1, 40_000);
 
@@ -1951,9 +1981,9 @@ module tb_asw_sched;
         for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 3;
         job_enable[int'(UNIT_WARP)][0] = 1;
         job_enable[int'(UNIT_WARP)][3] = 1;
-        job_enable[int'(UNIT_PYR)][3] = 1;
+        job_enable[int'(UNIT_PYR)][3]  = 1;
         job_enable[int'(UNIT_WARP)][4] = 1;
-        job_enable[int'(UNIT_PYR)][5] = 1;
+        job_enable[int'(UNIT_PYR)][5]  = 1;
         job_enable[int'(UNIT_FLOW)][5] = 1;
         job_enable[int'(UNIT_FLOW)][6] = 1;
         job_enable[int'(UNIT_WARP)][7] = 1;
@@ -2059,7 +2089,7 @@ module tb_asw_sched;
     for (int ch = 0; ch < CHANNELS; ch++) grant_count[ch] = 0;
     prev_give_up = '0;
     m_flow_start = '0;
-    m_flow_turn = 0;
+    m_flow_turn  = 0;
     for (int h = 0; h < HIST; h++) hist_credit[h] = '0;
     for (int h = 0; h < HIST; h++) begin
       for (int u = 0; u < UNITS; u++) begin
@@ -2127,15 +2157,17 @@ module tb_asw_sched;
       for (int c = 0; c < CTXS; c++) begin
         if (job_enable[u][c] && !ctx_cfg[c].deadline_class) begin
           $display("unit %0d ctx %0d weight %0d: %0d bytes, share %.4f, weighted share %.4f", u, c,
-                   ctx_cfg[c].weight, bytes_moved[u][c],
-                   real'(bytes_moved[u][c]) / real'(total),
+                   ctx_cfg[c].weight, bytes_moved[u][c], real'(bytes_moved[u][c]) / real'(total),
                    real'(weight_of(c)) / real'(weights));
           for (int o = 0; o < CTXS; o++) begin
-            if (o != c && job_enable[u][o] && !ctx_cfg[o].deadline_class &&
-                weight_of(o) == weight_of(c) && bytes_moved[u][o] > bytes_moved[u][c] &&
-                real'(bytes_moved[u][o] - bytes_moved[u][c]) > 0.1 * real'(bytes_moved[u][o])) begin
-              fail($sformatf("unit %0d: ctx %0d and %0d of equal weight differ by more than 10%%",
-                             u, c, o));
+            if (o != c && job_enable[u][o] && !ctx_cfg[o].deadline_class && weight_of(
+                    o
+                ) == weight_of(
+                    c
+                ) && bytes_moved[u][o] > bytes_moved[u][c] && real
+                    '(bytes_moved[u][o] - bytes_moved[u][c]) > 0.1 * real'(bytes_moved[u][o])) begin
+              fail($sformatf(
+                   "unit %0d: ctx %0d and %0d of equal weight differ by more than 10%%", u, c, o));
             end
           end
         end
