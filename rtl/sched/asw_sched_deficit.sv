@@ -119,8 +119,8 @@ module asw_sched_deficit
       // sum - bound - 1, not negative when the sum is above the bound
       over_vectors = save_carry(sum_vectors[0], sum_vectors[1], ~bound_r[c]);
       over = select_sum(over_vectors[0], over_vectors[1], 1'b1);
-      // sum + bound, negative when the sum is below the floor
-      under_vectors = save_carry(sum_vectors[0], sum_vectors[1], bound_r[c]);
+      // sum - floor, negative when the sum is below the floor
+      under_vectors = save_carry(sum_vectors[0], sum_vectors[1], ~floor_r[c]);
       under = select_sum(under_vectors[0], under_vectors[1], 1'b1);
       if (!over[DEFICIT_W-1]) begin
         deficit_nxt[c] = bound_r[c];

@@ -167,10 +167,11 @@ module asw_sched_turn
   // after them searches with the holder last.
   assign o_round_request = i_choose && (members != '0) && (ready == '0) && !keep;
 
+  // A choice that deadline work interrupts starts afresh
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       starved_r <= 1'b0;
-    end else if (i_take) begin
+    end else if (i_take || !i_choose) begin
       starved_r <= 1'b0;
     end else if (o_round_request) begin
       starved_r <= 1'b1;

@@ -1667,6 +1667,19 @@ module tb_asw_sched;
       @(posedge clk);
     end
     for (int c = 3; c < CTXS; c++) stop[c] <= 1'b0;
+    for (int c = 0; c < CTXS; c++) stop_hold[c] = 0;
+
+    // Charges of at most one byte a cycle reach the floor through every value
+    // above it, so a clamp one byte early would show
+    setup_stub(pyr, 400, 400, 40, 0, 1, 0);
+    wait_cycles(20);
+    offer_job(pyr, 3, now_time, 0, 2, 0, 0);
+    wait_start(pyr, 3, 200, at);
+    wait_deficit(3, -4096, 40_000);
+    stop[3] <= 1'b1;
+    job_info[pyr][3].valid <= 1'b0;
+    wait_cycles(2);
+    while (unit_busy[3]) @(posedge clk);
   endtask
 
   task automatic wait_deficit(int c, longint value, int limit);
@@ -1691,11 +1704,9 @@ module tb_asw_sched;
     seg_status_e status;
     int pyr;
     int flow;
-    int scat;
     int warp;
     pyr  = int'(UNIT_PYR);
     flow = int'(UNIT_FLOW);
-    scat = int'(UNIT_SCAT);
     warp = int'(UNIT_WARP);
 
     // Pyramid: stalled after its turn ended, given up exactly once the count is full
@@ -1793,6 +1804,20 @@ module tb_asw_sched;
     wait_done(warp, 5, 1, 40_000);
     wait_done(warp, 4, 1, 40_000);
 
+    if (given_up[pyr] != 2 || given_up[flow] != 1 || given_up[warp] != 1) begin
+      fail("give-ups not as many as expected");
+    end
+  endtask
+
+  // A best-effort scatter job's turn ends when another one is offered, even
+  // under the lock, and its give-up restarts it from row 0 after the other job
+  task automatic scenario_scatter_giveup();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int scat;
+    scat = int'(UNIT_SCAT);
+
     // Scatter job given up after two rows, restarted from row 0 after the other job
     offer_job(scat, 4, now_time, 0, 8, 0, 0);
     wait_start(scat, 4, 40, at);
@@ -1809,9 +1834,7 @@ module tb_asw_sched;
     if (start[scat].index != 0 || start[scat].resume) fail("given-up scatter job not restarted");
     wait_done(scat, 5, 1, 40_000);
     wait_done(scat, 4, 1, 40_000);
-    if (given_up[pyr] != 2 || given_up[flow] != 1 || given_up[warp] != 1 || given_up[scat] != 1) begin
-      fail("give-ups not as many as expected");
-    end
+    if (given_up[scat] != 1) fail("scatter give-ups not as many as expected");
   endtask
 
   task automatic expect_give_up(int u, int limit);
@@ -1997,6 +2020,21 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_FLOW), 4, 40, 8, 2, 32, 0);
         gap_max = 3000;
       end
+      "quantum_zero": begin
+        // A DRR_QUANTUM of 0 acts as 256, with random best-effort work on every unit
+        check_drr = 1;
+        run_cycles = 60_000;
+        drr_quantum = 24'd0;
+        flow_quantum = 24'd0;
+        for (int u = 0; u < UNITS; u++) begin
+          setup_stub(u, 1, 12, 6, 3, 32, 0);
+          for (int c = 0; c < CTXS; c++) job_enable[u][c] = 1;
+        end
+        for (int c = 0; c < CTXS; c++) begin
+          ctx_cfg[c].deadline_class = c < 2;
+          ctx_cfg[c].weight = 8'(c % 3);
+        end
+      end
       "drr_bounds": begin
         check_drr   = 1;
         run_cycles  = 0;
@@ -2007,7 +2045,7 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_WARP), 64, 64, 16, 1, 16, 0);
         setup_stub(int'(UNIT_PYR), 8, 8, 16, 1, 16, 0);
       end
-      "giveup": begin
+      "giveup", "scatter_giveup": begin
         check_drr    = 1;
         run_cycles   = 0;
         max_cycles   = 200_000;
@@ -2287,6 +2325,7 @@ module tb_asw_sched;
       "sched_held": scenario_held();
       "sched_drr_bounds": scenario_bounds();
       "sched_giveup": scenario_giveup();
+      "sched_scatter_giveup": scenario_scatter_giveup();
       "sched_reset": begin
         // Resets in mid-traffic, each followed by a job in its first free cycle
         generating = 1;
