@@ -60,6 +60,8 @@ module asw_sched
   logic     [NUM_CTX-1:0]                    deadline_class;
   weight_t  [NUM_CTX-1:0]                    weight;
   logic     [ QUANTA-1:0][       23:0]       quantum_base;
+  logic     [ QUANTA-1:0][       23:0]       base_r;
+  weight_t  [NUM_CTX-1:0]                    weight_r;
   logic     [ QUANTA-1:0][NUM_CTX-1:0][23:0] product_low_r;
   logic     [ QUANTA-1:0][NUM_CTX-1:0][15:0] product_high_r;
   quantum_t [ QUANTA-1:0][NUM_CTX-1:0]       quantum_r;
@@ -75,12 +77,16 @@ module asw_sched
     end
   end
 
-  // Quantum times weight, in two partial products and a sum stage
+  // Quantum times weight: the floored operands are registered, because the
+  // floor's compare and the multiply do not both fit behind the input port,
+  // then two partial products and a sum stage
   always_ff @(posedge i_clk) begin
+    base_r   <= quantum_base;
+    weight_r <= weight;
     for (int q = 0; q < QUANTA; q++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        product_low_r[q][c] <= quantum_base[q][15:0] * weight[c];
-        product_high_r[q][c] <= quantum_base[q][23:16] * weight[c];
+        product_low_r[q][c] <= base_r[q][15:0] * weight_r[c];
+        product_high_r[q][c] <= base_r[q][23:16] * weight_r[c];
         quantum_r[q][c] <= QUANTUM_W'(product_low_r[q][c]) + {product_high_r[q][c], 16'd0};
       end
     end

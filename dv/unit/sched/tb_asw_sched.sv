@@ -231,7 +231,7 @@ module tb_asw_sched;
   bit d_stop_r[CTXS];
   bit d_cleared_r[CTXS];
   bit d_credit[CTXS];
-  longint d_quantum[2][CTXS];
+  longint d_quantum[3][CTXS];
   longint d_spacing;
   longint d_last_round;
   longint rounds;
@@ -571,8 +571,8 @@ module tb_asw_sched;
         d_charge[c] = longint'(32'(d_bytes_r[c] - d_bytes_q[c]));
         d_bytes_q[c] = d_bytes_r[c];
         d_bytes_r[c] = ctx_bytes[c];
-        d_gain[c] = (accept && !is_deadline(c) && !stop[c]) ? d_quantum[1][c] : 0;
-        if (accept) d_bound[c] = d_quantum[1][c] * 16;
+        d_gain[c] = (accept && !is_deadline(c) && !stop[c]) ? d_quantum[2][c] : 0;
+        if (accept) d_bound[c] = d_quantum[2][c] * 16;
         d_cleared_r[c] = d_stop_r[c] && !stop[c];
         d_stop_r[c] = stop[c];
         d_class_r[c] = is_deadline(c);
@@ -580,8 +580,9 @@ module tb_asw_sched;
       if (accept) d_spacing = 3;
       else if (d_spacing != 0) d_spacing--;
     end
-    // The quanta reach the deficit two cycles after the registers
+    // The quanta reach the deficit three cycles after the registers
     for (int c = 0; c < CTXS; c++) begin
+      d_quantum[2][c] = d_quantum[1][c];
       d_quantum[1][c] = d_quantum[0][c];
       d_quantum[0][c] = quantum_now[c];
     end
@@ -2295,6 +2296,7 @@ module tb_asw_sched;
     for (int c = 0; c < CTXS; c++) begin
       d_quantum[0][c] = 0;
       d_quantum[1][c] = 0;
+      d_quantum[2][c] = 0;
     end
     hold_cycles = 0;
     stream_grant = '0;
