@@ -328,6 +328,8 @@ module asw_core
   // Segment scheduler, with the stream grants per channel
   logic [STREAM_CHANNELS-1:0] stream_grant;
 
+  // The engine does not report stalls, blocked contexts or flow bytes yet, so
+  // nothing is given up and the context's whole byte count times flow turns
   asw_sched #(
       .VARIANT(VARIANT)
   ) u_sched (
