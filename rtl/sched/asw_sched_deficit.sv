@@ -59,6 +59,27 @@ module asw_sched_deficit
     end
   end
 
+  // Bound terms of each quantum, formed in a stage of their own so that the
+  // loop below adds only registered offsets. The quantum is delayed with them.
+  quantum_t [NUM_CTX-1:0] quantum_r;
+  deficit_t [NUM_CTX-1:0] ceiling_r;
+  deficit_t [NUM_CTX-1:0] ceiling_low_r;
+  deficit_t [NUM_CTX-1:0] gain_ceiling_r;
+  deficit_t [NUM_CTX-1:0] gain_floor_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      deficit_t quantum;
+      quantum = DEFICIT_W'(i_quantum[c]);
+      quantum_r[c] <= i_quantum[c];
+      ceiling_r[c] <= quantum << BOUND_SHIFT;
+      // 16 Q - 1, 15 Q and 17 Q - 1
+      ceiling_low_r[c] <= (quantum << BOUND_SHIFT) - 1'b1;
+      gain_ceiling_r[c] <= (quantum << BOUND_SHIFT) - quantum;
+      gain_floor_r[c] <= (quantum << BOUND_SHIFT) + quantum - 1'b1;
+    end
+  end
+
   // Rounds, at most one every ROUND_SPACING cycles. The quantum and bounds of
   // a round are taken when it is accepted and applied in the next cycle.
   logic [1:0] spacing_r;
@@ -69,6 +90,9 @@ module asw_sched_deficit
   quantum_t [NUM_CTX-1:0] gain_r;
   deficit_t [NUM_CTX-1:0] bound_r;
   deficit_t [NUM_CTX-1:0] floor_r;
+  deficit_t [NUM_CTX-1:0] bound_low_r;
+  deficit_t [NUM_CTX-1:0] over_offset_r;
+  deficit_t [NUM_CTX-1:0] under_offset_r;
 
   assign round_accept = i_round_request && (spacing_r == '0);
 
@@ -81,6 +105,9 @@ module asw_sched_deficit
       gain_r <= '0;
       bound_r <= {NUM_CTX{RESET_BOUND}};
       floor_r <= {NUM_CTX{-RESET_BOUND}};
+      bound_low_r <= {NUM_CTX{RESET_BOUND - 1'b1}};
+      over_offset_r <= {NUM_CTX{~RESET_BOUND}};
+      under_offset_r <= {NUM_CTX{RESET_BOUND - 1'b1}};
     end else begin
       if (round_accept) begin
         spacing_r <= 2'(ROUND_SPACING - 1);
@@ -92,17 +119,32 @@ module asw_sched_deficit
       // A stop falls only when software resets the context
       cleared_r <= stop_r & ~i_stop;
       for (int c = 0; c < NUM_CTX; c++) begin
-        gain_r[c] <= (round_accept && !i_deadline_class[c] && !i_stop[c]) ? i_quantum[c] : '0;
+        logic gains;
+        gains = round_accept && !i_deadline_class[c] && !i_stop[c];
+        gain_r[c] <= gains ? quantum_r[c] : '0;
+        // gain - bound - 1 and gain + bound - 1 of the cycle that follows
+        if (gains) begin
+          over_offset_r[c]  <= ~gain_ceiling_r[c];
+          under_offset_r[c] <= gain_floor_r[c];
+        end else if (round_accept) begin
+          over_offset_r[c]  <= ~ceiling_r[c];
+          under_offset_r[c] <= ceiling_low_r[c];
+        end else begin
+          over_offset_r[c]  <= ~bound_r[c];
+          under_offset_r[c] <= bound_low_r[c];
+        end
         if (round_accept) begin
-          bound_r[c] <= DEFICIT_W'(i_quantum[c]) << BOUND_SHIFT;
-          floor_r[c] <= -(DEFICIT_W'(i_quantum[c]) << BOUND_SHIFT);
+          bound_r[c] <= ceiling_r[c];
+          floor_r[c] <= ~ceiling_low_r[c];
+          bound_low_r[c] <= ceiling_low_r[c];
         end
       end
     end
   end
 
   // Deficit update, one bounded sum a cycle. The sum and both bound tests
-  // share one carry-save stage, so the loop holds one adder depth.
+  // each take one carry-save step and one adder, so the loop holds one adder
+  // depth.
   deficit_t [NUM_CTX-1:0] deficit_r;
   deficit_t [NUM_CTX-1:0] deficit_nxt;
 
@@ -117,10 +159,10 @@ module asw_sched_deficit
       sum_vectors = save_carry(deficit_r[c], DEFICIT_W'(gain_r[c]), ~DEFICIT_W'(charge_r[c]));
       sum = select_sum(sum_vectors[0], sum_vectors[1], 1'b1);
       // sum - bound - 1, not negative when the sum is above the bound
-      over_vectors = save_carry(sum_vectors[0], sum_vectors[1], ~bound_r[c]);
+      over_vectors = save_carry(deficit_r[c], over_offset_r[c], ~DEFICIT_W'(charge_r[c]));
       over = select_sum(over_vectors[0], over_vectors[1], 1'b1);
-      // sum - floor, negative when the sum is below the floor
-      under_vectors = save_carry(sum_vectors[0], sum_vectors[1], ~floor_r[c]);
+      // sum - floor - 1, negative when the sum is at or below the floor
+      under_vectors = save_carry(deficit_r[c], under_offset_r[c], ~DEFICIT_W'(charge_r[c]));
       under = select_sum(under_vectors[0], under_vectors[1], 1'b1);
       if (!over[DEFICIT_W-1]) begin
         deficit_nxt[c] = bound_r[c];

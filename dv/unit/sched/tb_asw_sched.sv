@@ -231,7 +231,7 @@ module tb_asw_sched;
   bit d_stop_r[CTXS];
   bit d_cleared_r[CTXS];
   bit d_credit[CTXS];
-  longint d_quantum[3][CTXS];
+  longint d_quantum[4][CTXS];
   longint d_spacing;
   longint d_last_round;
   longint rounds;
@@ -571,8 +571,8 @@ module tb_asw_sched;
         d_charge[c] = longint'(32'(d_bytes_r[c] - d_bytes_q[c]));
         d_bytes_q[c] = d_bytes_r[c];
         d_bytes_r[c] = ctx_bytes[c];
-        d_gain[c] = (accept && !is_deadline(c) && !stop[c]) ? d_quantum[2][c] : 0;
-        if (accept) d_bound[c] = d_quantum[2][c] * 16;
+        d_gain[c] = (accept && !is_deadline(c) && !stop[c]) ? d_quantum[3][c] : 0;
+        if (accept) d_bound[c] = d_quantum[3][c] * 16;
         d_cleared_r[c] = d_stop_r[c] && !stop[c];
         d_stop_r[c] = stop[c];
         d_class_r[c] = is_deadline(c);
@@ -580,8 +580,9 @@ module tb_asw_sched;
       if (accept) d_spacing = 3;
       else if (d_spacing != 0) d_spacing--;
     end
-    // The quanta reach the deficit three cycles after the registers
+    // The quanta reach the deficit four cycles after the registers
     for (int c = 0; c < CTXS; c++) begin
+      d_quantum[3][c] = d_quantum[2][c];
       d_quantum[2][c] = d_quantum[1][c];
       d_quantum[1][c] = d_quantum[0][c];
       d_quantum[0][c] = quantum_now[c];
@@ -1587,50 +1588,12 @@ module tb_asw_sched;
     job_info[warp][4].valid <= 1'b0;
     wait_cycles(2);
     while (unit_busy[4]) @(posedge clk);
-    wait_cycles(600);
-    if ($signed(dut.u_deficit.deficit_r[4]) != -4096) begin
-      fail($sformatf(
-           "aborted context at D_MIN did not keep its deficit (%0d)",
-           $signed(
-               dut.u_deficit.deficit_r[4]
-           )
-           ));
-    end
-    stop[4] <= 1'b0;
-    wait_cycles(4);
-    if ($signed(
-            dut.u_deficit.deficit_r[4]
-        ) < 0 || $signed(
-            dut.u_deficit.deficit_r[4]
-        ) > quantum(
-            4
-        )) begin
-      fail("reset of a context at D_MIN did not clear it");
-    end
+    check_abort_reset(4, -4096, "D_MIN");
 
     // Abort at D_MAX, then reset
     stop[6] <= 1'b1;
     offer_job(warp, 4, now_time, 0, 400, 0, 0);
-    wait_cycles(600);
-    if ($signed(dut.u_deficit.deficit_r[6]) != 4096) begin
-      fail($sformatf(
-           "aborted context at D_MAX did not keep its deficit (%0d)",
-           $signed(
-               dut.u_deficit.deficit_r[6]
-           )
-           ));
-    end
-    stop[6] <= 1'b0;
-    wait_cycles(4);
-    if ($signed(
-            dut.u_deficit.deficit_r[6]
-        ) < 0 || $signed(
-            dut.u_deficit.deficit_r[6]
-        ) > quantum(
-            6
-        )) begin
-      fail("reset of a context at D_MAX did not clear it");
-    end
+    check_abort_reset(6, 4096, "D_MAX");
 
     // The owed context goes first and shares equally once it has spent D_MAX
     wait_deficit(5, 4096, 20_000);
@@ -1681,6 +1644,24 @@ module tb_asw_sched;
     job_info[pyr][3].valid <= 1'b0;
     wait_cycles(2);
     while (unit_busy[3]) @(posedge clk);
+  endtask
+
+  function automatic longint deficit_of(int c);
+    return longint'($signed(dut.u_deficit.deficit_r[c]));
+  endfunction
+
+  // A stopped context keeps its deficit and gains no round, and its reset
+  // clears it (a round may follow at once)
+  task automatic check_abort_reset(int c, longint held, string bound);
+    wait_cycles(600);
+    if (deficit_of(c) != held) begin
+      fail($sformatf("aborted context at %s did not keep its deficit (%0d)", bound, deficit_of(c)));
+    end
+    stop[c] <= 1'b0;
+    wait_cycles(4);
+    if (deficit_of(c) < 0 || deficit_of(c) > quantum(c)) begin
+      fail($sformatf("reset of a context at %s did not clear it", bound));
+    end
   endtask
 
   task automatic wait_deficit(int c, longint value, int limit);
@@ -2297,6 +2278,7 @@ module tb_asw_sched;
       d_quantum[0][c] = 0;
       d_quantum[1][c] = 0;
       d_quantum[2][c] = 0;
+      d_quantum[3][c] = 0;
     end
     hold_cycles = 0;
     stream_grant = '0;
