@@ -42,7 +42,8 @@ module asw_sched_deficit
   endfunction
 
   // Counter differences, one charge a cycle. The counters are taken into a
-  // register first, because they come from the far side of the engine.
+  // register first, because they come from the far side of the engine. A count
+  // reaches the credit flags 4 cycles later: sample, difference, sum, flag.
   logic [NUM_CTX-1:0][BYTE_COUNT_W-1:0] bytes_r;
   logic [NUM_CTX-1:0][BYTE_COUNT_W-1:0] bytes_q;
   logic [NUM_CTX-1:0][BYTE_COUNT_W-1:0] charge_r;
