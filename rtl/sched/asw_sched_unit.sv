@@ -295,7 +295,6 @@ module asw_sched_unit
       .o_choice_ctx         (drr_ctx)
   );
 
-
   // Start offer, one cycle after the configuration load
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
