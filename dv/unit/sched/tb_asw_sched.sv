@@ -1845,7 +1845,7 @@ module tb_asw_sched;
     stream_per_mille = 0;
     grant_per_mille = 0;
     stop_per_million = 0;
-    check_drr = 0;
+    check_drr = 1;
     drain_by_stop = 0;
     drr_quantum = 24'h1000;
     flow_quantum = 24'h4000;
