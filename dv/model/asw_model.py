@@ -474,7 +474,7 @@ def pack_field(vx: np.ndarray, vy: np.ndarray, flags: np.ndarray | None = None) 
     """Field words from signed 1/16-pixel components."""
     vx = np.asarray(vx, dtype=np.int64)
     vy = np.asarray(vy, dtype=np.int64)
-    assert np.all(np.abs(vx) < 2048) and np.all(np.abs(vy) < 2048)
+    assert np.all((vx >= -2048) & (vx < 2048)) and np.all((vy >= -2048) & (vy < 2048))
     words = (vx & 0xFFF) | ((vy & 0xFFF) << 12)
     if flags is not None:
         words |= (np.asarray(flags, dtype=np.int64) & 0xFF) << 24
@@ -662,6 +662,10 @@ class Program:
 
     def stray_b(self, axi_id: int):
         self.lines.append(f"stray_b {axi_id:x}")
+
+    def miss_preset(self, ctx: int, value: int):
+        self.lines.append(f"miss_preset {ctx} {value:x}")
+        self.advance(1)
 
     def mem_mode(self, key: str, *values):
         self.lines.append("mem_mode " + " ".join([key] + [str(v) for v in values]))

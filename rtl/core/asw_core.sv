@@ -121,11 +121,18 @@ module asw_core
   logic          [       NUM_CTX-1:0]                   cfg_load;
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] boost;
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] unit_pending;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] give_up;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] unit_waiting;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] unit_issued;
+  logic          [       NUM_CTX-1:0]                   ctx_blocked;
+  logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] flow_bytes;
   logic          [       NUM_CTX-1:0]                   output_eligible;
   logic          [       NUM_CTX-1:0]                   flow_eligible;
   logic          [       NUM_CTX-1:0]                   unit_busy;
   logic          [       NUM_CTX-1:0]                   flow_ctx_busy;
   logic          [       NUM_CTX-1:0]                   flow_ctx_held;
+  logic          [       NUM_CTX-1:0]                   flow_ctx_stalled;
+  logic                                                 flow_give_up;
   logic          [       NUM_CTX-1:0]                   scat_ctx_pending;
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] ctx_draining;
   logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
@@ -156,8 +163,8 @@ module asw_core
   logic          [     NUM_UNITS-1:0]                   preempt;
   // The give-up goes to the AXI engine and the units once they take it
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [     NUM_UNITS-1:0]                   give_up;
-  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] give_up_ctx;
+  logic          [     NUM_UNITS-1:0]                   sched_give_up;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] sched_give_up_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [     NUM_UNITS-1:0]                   release_valid;
   seg_release_t  [     NUM_UNITS-1:0]                   release_info;
@@ -188,6 +195,14 @@ module asw_core
   logic                                                 stream_complete_valid;
   seg_complete_t                                        stream_complete;
   logic          [       NUM_CTX-1:0]                   stream_ctx_busy;
+  logic                                                 warp_give_up;
+  logic                                                 out_give_up_valid;
+  ctx_t                                                 out_give_up_ctx;
+  seg_index_t                                           out_give_up_strip;
+  logic                                                 out_restart_valid;
+  seg_index_t                                           out_restart_point;
+  logic          [       NUM_CTX-1:0]                   out_input_held;
+  logic          [       NUM_CTX-1:0]                   out_ctx_stalled;
   logic                                                 stream_watchdog_event;
 
   // Registers and command processor
@@ -249,7 +264,13 @@ module asw_core
       .i_stream_watchdog_event(stream_watchdog_event)
   );
 
-  // Memory interface
+  // Memory interface. The give-up reports are not yet taken by the scheduler, so no context is
+  // given up.
+  logic unused_give_up_reports;
+
+  assign give_up = '0;
+  assign unused_give_up_reports = ^{unit_waiting, unit_issued, ctx_blocked, flow_bytes};
+
   asw_axi_engine u_axi (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -272,16 +293,21 @@ module asw_core
       .i_drr_quantum    (drr_quantum),
       .i_boost          (boost),
       .i_stop           (ctx_stop),
+      .i_give_up        (give_up),
       .o_rd_eligible    (rd_eligible),
       .o_wr_eligible    (wr_eligible),
       .o_output_eligible(output_eligible),
       .o_flow_eligible  (flow_eligible),
       .o_ctx_idle       (ctx_idle),
       .o_unit_pending   (unit_pending),
+      .o_unit_waiting   (unit_waiting),
+      .o_unit_issued    (unit_issued),
+      .o_ctx_blocked    (ctx_blocked),
       .o_fault_valid    (fault_valid),
       .o_fault          (fault),
       .o_protocol_error (protocol_error),
       .o_ctx_bytes      (ctx_bytes),
+      .o_flow_bytes     (flow_bytes),
       .o_awvalid        (o_awvalid),
       .i_awready        (i_awready),
       .o_awid           (o_awid),
@@ -325,11 +351,18 @@ module asw_core
   assign ctx_draining[UNIT_WARP] = warp_ctx_busy | out_ctx_pending | stream_ctx_busy |
       unit_pending[UNIT_WARP];
 
+  // The scheduler's give-up of the flow unit and the unit's stall flags are not
+  // wired yet, so the flow unit is never given up in this build
+  logic unused_flow_stalled;
+
+  assign flow_give_up = 1'b0;
+  assign unused_flow_stalled = ^flow_ctx_stalled;
+
   // Segment scheduler, with the stream grants per channel
   logic [STREAM_CHANNELS-1:0] stream_grant;
 
-  // The engine does not report stalls, blocked contexts or flow bytes yet, so
-  // nothing is given up and the context's whole byte count times flow turns
+  // The stall reports stay tied off until the units and the engine take the
+  // give-up, so nothing is given up yet
   asw_sched #(
       .VARIANT(VARIANT)
   ) u_sched (
@@ -347,8 +380,8 @@ module asw_core
       .i_start_ready   (start_ready),
       .o_start         (start),
       .o_preempt       (preempt),
-      .o_give_up       (give_up),
-      .o_give_up_ctx   (give_up_ctx),
+      .o_give_up       (sched_give_up),
+      .o_give_up_ctx   (sched_give_up_ctx),
       .i_release_valid (release_valid),
       .i_release       (release_info),
       .i_complete_valid(complete_valid),
@@ -363,12 +396,19 @@ module asw_core
       .i_unit_waiting  ('0),
       .i_unit_issued   ('0),
       .i_ctx_blocked   ('0),
-      .i_flow_bytes    (ctx_bytes),
+      .i_flow_bytes    (flow_bytes),
       .i_flow_held     (flow_ctx_held),
       .i_stream_grant  (stream_grant)
   );
 
-  // Warp pipeline
+  // Warp pipeline. Its give-up stays low until the scheduler drives it, and
+  // the strip writer's stalled flags are meant for the warp unit's waiting
+  // flags there.
+  logic unused_out_stalled;
+
+  assign warp_give_up = 1'b0;
+  assign unused_out_stalled = ^out_ctx_stalled;
+
   asw_warp u_warp (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -376,6 +416,7 @@ module asw_core
       .o_start_ready        (start_ready[UNIT_WARP]),
       .i_start              (start[UNIT_WARP]),
       .i_preempt            (preempt[UNIT_WARP]),
+      .i_give_up            (warp_give_up),
       .o_release_valid      (release_valid[UNIT_WARP]),
       .o_release            (release_info[UNIT_WARP]),
       .i_warp_job           (warp_job),
@@ -399,7 +440,13 @@ module asw_core
       .o_pix_valid          (pix_valid),
       .i_pix_ready          (pix_ready),
       .o_pix                (pix),
-      .o_ctx_busy           (warp_ctx_busy)
+      .o_ctx_busy           (warp_ctx_busy),
+      .o_give_up_valid      (out_give_up_valid),
+      .o_give_up_ctx        (out_give_up_ctx),
+      .o_give_up_strip      (out_give_up_strip),
+      .i_restart_valid      (out_restart_valid),
+      .i_restart_point      (out_restart_point),
+      .i_input_held         (out_input_held)
   );
 
   // Tile cache
@@ -451,7 +498,14 @@ module asw_core
       .i_wr_cpl        (wr_cpl[WS_OUTPUT]),
       .o_complete_valid(strip_complete_valid),
       .o_complete      (strip_complete),
-      .o_ctx_pending   (out_ctx_pending)
+      .o_ctx_pending   (out_ctx_pending),
+      .o_ctx_stalled   (out_ctx_stalled),
+      .i_give_up_valid (out_give_up_valid),
+      .i_give_up_ctx   (out_give_up_ctx),
+      .i_give_up_strip (out_give_up_strip),
+      .o_restart_valid (out_restart_valid),
+      .o_restart_point (out_restart_point),
+      .o_input_held    (out_input_held)
   );
 
   // Warp beats and completions shared by the strip writer and the stream
@@ -471,6 +525,7 @@ module asw_core
       .o_start_ready     (start_ready[UNIT_FLOW:UNIT_PYR]),
       .i_start           (start[UNIT_FLOW:UNIT_PYR]),
       .i_preempt         (preempt[UNIT_FLOW:UNIT_PYR]),
+      .i_flow_give_up    (flow_give_up),
       .o_release_valid   (release_valid[UNIT_FLOW:UNIT_PYR]),
       .o_release         (release_info[UNIT_FLOW:UNIT_PYR]),
       .o_complete_valid  (complete_valid[UNIT_FLOW:UNIT_PYR]),
@@ -482,6 +537,7 @@ module asw_core
       .i_flow_wr_eligible(flow_eligible),
       .o_flow_ctx_busy   (flow_ctx_busy),
       .o_flow_ctx_held   (flow_ctx_held),
+      .o_flow_ctx_stalled(flow_ctx_stalled),
       .o_rd_req_valid    (rd_req_valid[RS_FLOW_FIELD:RS_PYRAMID]),
       .i_rd_req_ready    (rd_req_ready[RS_FLOW_FIELD:RS_PYRAMID]),
       .o_rd_req          (rd_req[RS_FLOW_FIELD:RS_PYRAMID]),
@@ -497,7 +553,10 @@ module asw_core
       .i_wr_cpl          (wr_cpl[WS_FLOW:WS_PYRAMID])
   );
 
-  // Vector scatter
+  // Vector scatter, its give-up held low until the scheduler's is wired
+  logic scat_give_up;
+  assign scat_give_up = 1'b0;
+
   asw_scat u_scat (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -505,6 +564,7 @@ module asw_core
       .o_start_ready   (start_ready[UNIT_SCAT]),
       .i_start         (start[UNIT_SCAT]),
       .i_preempt       (preempt[UNIT_SCAT]),
+      .i_give_up       (scat_give_up),
       .o_release_valid (release_valid[UNIT_SCAT]),
       .o_release       (release_info[UNIT_SCAT]),
       .o_complete_valid(complete_valid[UNIT_SCAT]),

@@ -3,7 +3,8 @@
 // own, or opens a new job, and then step the datapath through one block row.
 // A switch waits for the gradient unit and solver to drain but not for write
 // responses. Only a restore waits for its own context's writes to return, and
-// a segment completes once every burst it closed is acknowledged.
+// a segment completes once every burst it closed is acknowledged. A given-up
+// row drains and is released suspended, holding the position it started from.
 module asw_flow_segment
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -24,11 +25,13 @@ module asw_flow_segment
     output seg_release_t  o_release,
     output logic          o_complete_valid,
     output seg_complete_t o_complete,
+    input  logic          i_give_up,
 
     // Jobs and contexts
     input flow_job_t [NUM_CTX-1:0] i_flow_job,
     input ctx_cfg_t  [NUM_CTX-1:0] i_ctx_cfg,
     input logic      [NUM_CTX-1:0] i_stop,
+    input logic      [NUM_CTX-1:0] i_ctx_held,
 
     // Segment snapshot and row position
     output ctx_t                o_ctx,
@@ -45,6 +48,8 @@ module asw_flow_segment
     output logic o_sweep,
     output logic o_stop_drain,
     output logic o_drain_done,
+    output logic o_giving_up,
+    output logic o_write_wait,
     output logic o_busy,
     input  logic i_cmd_ready,
     input  logic i_write_ready,
@@ -86,26 +91,18 @@ module asw_flow_segment
     S_LOAD,
     S_RESTORE_WAIT,
     S_GEOMETRY,
-    S_ROW,
     S_LEVEL_WAIT,
+    S_ROW,
     S_FILL,
     S_SWEEP,
     S_RELEASE,
+    S_GIVE_UP,
     S_STOP_DRAIN
   } state_e;
-
-  typedef logic [BURST_COUNT_W-1:0] burst_count_t;
-
-  typedef struct packed {
-    ctx_t         ctx;
-    seg_index_t   index;
-    burst_count_t mark;
-  } record_t;
 
   state_e state_r;
   state_e state_nxt;
   logic   release_valid_r;
-  logic   complete_valid_r;
   logic   start_accept;
 
   assign start_accept = i_start_valid && o_start_ready;
@@ -116,6 +113,7 @@ module asw_flow_segment
   flow_job_t         job_r;
   logic       [15:0] threshold_r;
   addr_t             save_base_r;
+  logic              best_effort_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,10 +125,11 @@ module asw_flow_segment
 
   always_ff @(posedge i_clk) begin
     if (start_accept) begin
-      seg_index_r <= i_start.index;
-      job_r       <= i_flow_job[i_start.ctx];
-      threshold_r <= i_ctx_cfg[i_start.ctx].flow_threshold;
-      save_base_r <= i_ctx_cfg[i_start.ctx].save_base;
+      seg_index_r   <= i_start.index;
+      job_r         <= i_flow_job[i_start.ctx];
+      threshold_r   <= i_ctx_cfg[i_start.ctx].flow_threshold;
+      save_base_r   <= i_ctx_cfg[i_start.ctx].save_base;
+      best_effort_r <= !i_ctx_cfg[i_start.ctx].deadline_class;
     end
   end
 
@@ -144,11 +143,16 @@ module asw_flow_segment
   block_index_t               held_row_r;
   addr_t                      held_save_base_r;
   logic         [NUM_CTX-1:0] saved_r;
+  logic                       position_r;
+  logic                       switched_r;
+  logic                       held_saved_r;
   logic                       last_row;
   logic                       last_segment;
+  logic                       level_first;
 
   assign last_row = row_r + 1'b1 >= i_level_rows;
   assign last_segment = last_row && level_r == '0;
+  assign level_first = level_r != job_r.top_level && row_r == '0;
 
   // Save block contents
   logic restore_match;
@@ -166,119 +170,46 @@ module asw_flow_segment
   // Save and restore steps
   logic save_skip;
   logic save_push;
+  logic save_kept;
   logic load_done;
 
+  // The saved flag outlives a restore that is given up, so the redo reads it again
   assign save_skip = i_stop[held_ctx_r];
   assign save_push = state_r == S_SAVE && i_save_room && !save_skip;
-  assign load_done = state_r == S_LOAD && state_nxt != S_LOAD;
+
+  // A row given up after its own restore or at index 0 holds what the save
+  // area already has, so the next switch writes nothing. Such a row can have
+  // been given up while waiting for a lane, and its save would find none.
+  assign save_kept = state_r == S_DRAIN_SWITCH && state_nxt == S_LOAD && held_valid_r
+      && held_saved_r && held_ctx_r != seg_ctx_r && held_index_r != '0 && !save_skip;
+  assign load_done = (state_r == S_LOAD || state_r == S_RESTORE_WAIT)
+      && (state_nxt == S_GEOMETRY || state_nxt == S_STOP_DRAIN);
   assign o_restore = state_r == S_LOAD && state_nxt == S_RESTORE_WAIT;
 
-  // Segment records waiting for their writes. The records stay packed from
-  // entry 0 in release order, and we retire the oldest one whose writes are all
-  // acknowledged. Marks only grow within a context, so each context's records
-  // retire in order, while a context whose writes are held back by the AXI
-  // engine does not delay the completions of others.
-  localparam int RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
-  localparam int RECORD_INDEX_W = $clog2(RECORD_DEPTH);
-
-  logic                              record_push;
-  record_t                           record_in;
-  record_t      [  RECORD_DEPTH-1:0] record_r;
-  logic         [  RECORD_DEPTH-1:0] record_valid_r;
-  logic         [  RECORD_DEPTH-1:0] record_ready;
-  burst_count_t [  RECORD_DEPTH-1:0] record_left;
-  record_t                           record_head;
-  logic                              record_pop;
-  logic         [RECORD_INDEX_W-1:0] pop_index;
-  logic         [RECORD_COUNT_W-1:0] record_count;
-  logic         [       NUM_CTX-1:0] write_error_r;
+  // Completion records
+  logic records_room;
+  logic record_push;
 
   assign record_push = state_r == S_RELEASE;
-  assign record_in   = '{ctx: seg_ctx_r, index: seg_index_r, mark: i_closed[seg_ctx_r]};
 
-  always_comb begin
-    pop_index = '0;
-    record_count = '0;
-    for (int r = RECORD_DEPTH - 1; r >= 0; r--) begin
-      record_left[r] = record_r[r].mark - i_completed[record_r[r].ctx];
-      record_ready[r] = record_valid_r[r]
-          && (record_left[r] == '0 || record_left[r][BURST_COUNT_W-1]);
-      if (record_ready[r]) pop_index = RECORD_INDEX_W'(r);
-    end
-    for (int r = 0; r < RECORD_DEPTH; r++) begin
-      record_count = record_count + RECORD_COUNT_W'(record_valid_r[r]);
-    end
-  end
-
-  assign record_pop  = record_ready != '0;
-  assign record_head = record_r[pop_index];
-
-  always_ff @(posedge i_clk) begin
-    logic                      shift;
-    logic [RECORD_COUNT_W-1:0] push_slot;
-    push_slot = record_count - RECORD_COUNT_W'(record_pop);
-    if (!i_rst_n) begin
-      record_valid_r <= '0;
-    end else begin
-      for (int r = 0; r < RECORD_DEPTH; r++) begin
-        shift = record_pop && RECORD_INDEX_W'(r) >= pop_index;
-        if (record_push && RECORD_COUNT_W'(r) == push_slot) begin
-          record_valid_r[r] <= 1'b1;
-        end else if (shift) begin
-          record_valid_r[r] <= (r < RECORD_DEPTH - 1) ? record_valid_r[(r+1)%RECORD_DEPTH] : 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic                      shift;
-    logic [RECORD_COUNT_W-1:0] push_slot;
-    push_slot = record_count - RECORD_COUNT_W'(record_pop);
-    for (int r = 0; r < RECORD_DEPTH; r++) begin
-      shift = record_pop && RECORD_INDEX_W'(r) >= pop_index;
-      if (record_push && RECORD_COUNT_W'(r) == push_slot) begin
-        record_r[r] <= record_in;
-      end else if (shift && r < RECORD_DEPTH - 1) begin
-        record_r[r] <= record_r[(r+1)%RECORD_DEPTH];
-      end
-    end
-  end
-
-  // Write errors gather per context until that context's next record
-  // completes. A completion in the cycle of the pop belongs to the next one.
-  // A context reset clears them, because a save write discarded by the stop
-  // has no record of its own and must not fail the next job's first row.
-  logic [NUM_CTX-1:0] stop_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_error_r <= '0;
-      complete_valid_r <= 1'b0;
-      stop_r <= '0;
-    end else begin
-      stop_r <= i_stop;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (stop_r[c] && !i_stop[c]) begin
-          write_error_r[c] <= 1'b0;
-        end else if (record_pop && record_head.ctx == ctx_t'(c)) begin
-          write_error_r[c] <= i_write_cpl_valid && i_write_cpl_error
-              && i_write_cpl_ctx == ctx_t'(c);
-        end else if (i_write_cpl_valid && i_write_cpl_error && i_write_cpl_ctx == ctx_t'(c)) begin
-          write_error_r[c] <= 1'b1;
-        end
-      end
-      complete_valid_r <= record_pop;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (record_pop) begin
-      o_complete.ctx    <= record_head.ctx;
-      o_complete.index  <= record_head.index;
-      o_complete.status <= write_error_r[record_head.ctx] ? SEG_ERROR : SEG_DONE;
-    end
-  end
+  asw_flow_records #(
+      .RECORD_DEPTH(RECORD_DEPTH)
+  ) u_records (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_push           (record_push),
+      .i_ctx            (seg_ctx_r),
+      .i_index          (seg_index_r),
+      .o_room           (records_room),
+      .i_stop           (i_stop),
+      .i_closed         (i_closed),
+      .i_completed      (i_completed),
+      .i_write_cpl_valid(i_write_cpl_valid),
+      .i_write_cpl_ctx  (i_write_cpl_ctx),
+      .i_write_cpl_error(i_write_cpl_error),
+      .o_complete_valid (o_complete_valid),
+      .o_complete       (o_complete)
+  );
 
   // Segment control
   logic              segment_stopped;
@@ -286,9 +217,19 @@ module asw_flow_segment
   seg_status_e       release_status;
   logic              geometry_done;
   logic        [3:0] geometry_count_r;
+  logic              held_check;
+  logic              give_up_take;
 
   assign segment_stopped = i_stop[seg_ctx_r];
-  assign geometry_done   = geometry_count_r == 4'(GEOMETRY_CYCLES - 1);
+  assign geometry_done = geometry_count_r == 4'(GEOMETRY_CYCLES - 1);
+  assign held_check = best_effort_r && i_ctx_held[seg_ctx_r];
+
+  // Give-up is taken anywhere from the check to the last sweep, except in the
+  // cycle in which the row ends. A save that waits for a lane is given up too,
+  // because the lanes can be held by two other contexts.
+  assign give_up_take = i_give_up && !(state_r == S_SWEEP && i_sweep_done)
+      && state_r inside {S_CHECK, S_DRAIN_SWITCH, S_SAVE, S_LOAD, S_RESTORE_WAIT, S_GEOMETRY,
+                         S_LEVEL_WAIT, S_ROW, S_FILL, S_SWEEP};
 
   always_comb begin
     state_nxt = state_r;
@@ -313,14 +254,15 @@ module asw_flow_segment
       end
       S_DRAIN_SWITCH: begin
         if (!i_field_busy && i_grad_idle && i_pipeline_empty) begin
-          state_nxt = (held_valid_r && held_ctx_r != seg_ctx_r) ? S_SAVE : S_LOAD;
+          state_nxt = (held_valid_r && held_ctx_r != seg_ctx_r && !held_saved_r) ? S_SAVE : S_LOAD;
         end
       end
       S_SAVE: begin
         if (i_save_room || save_skip) state_nxt = S_LOAD;
       end
       S_LOAD: begin
-        // A restore waits for the context's own writes, its save among them
+        // A restore waits for the context's own writes, its save among them,
+        // unless they are held and the segment is best effort
         if (seg_index_r == '0) begin
           state_nxt = S_GEOMETRY;
         end else if (!saved_r[seg_ctx_r]) begin
@@ -329,6 +271,10 @@ module asw_flow_segment
           state_nxt = S_STOP_DRAIN;
         end else if (!i_write_pending[seg_ctx_r]) begin
           state_nxt = S_RESTORE_WAIT;
+        end else if (held_check) begin
+          release_now = 1'b1;
+          release_status = SEG_SUSPENDED;
+          state_nxt = S_IDLE;
         end
       end
       S_RESTORE_WAIT: begin
@@ -343,17 +289,22 @@ module asw_flow_segment
         end
       end
       S_GEOMETRY: begin
-        if (geometry_done) state_nxt = S_ROW;
+        if (geometry_done) state_nxt = level_first ? S_LEVEL_WAIT : S_ROW;
+      end
+      S_LEVEL_WAIT: begin
+        // The coarser field was written by this context only. Held writes of a
+        // best-effort context suspend the row before anything is requested.
+        if (held_check) begin
+          release_now = 1'b1;
+          release_status = SEG_SUSPENDED;
+          state_nxt = S_IDLE;
+        end else if (!i_write_pending[seg_ctx_r]) begin
+          state_nxt = S_ROW;
+        end
       end
       S_ROW: begin
         // The write block must have a lane for this context before the row opens
-        if (i_cmd_ready && i_write_ready) begin
-          state_nxt = (level_r != job_r.top_level && row_r == '0) ? S_LEVEL_WAIT : S_FILL;
-        end
-      end
-      S_LEVEL_WAIT: begin
-        // The coarser field was written by this context only
-        if (!i_write_pending[seg_ctx_r]) state_nxt = S_FILL;
+        if (i_cmd_ready && i_write_ready) state_nxt = S_FILL;
       end
       S_FILL: begin
         if (!i_field_busy) begin
@@ -373,6 +324,13 @@ module asw_flow_segment
         release_now = 1'b1;
         state_nxt   = S_IDLE;
       end
+      S_GIVE_UP: begin
+        if (!i_field_busy && i_grad_idle && i_issue_empty) begin
+          release_now = 1'b1;
+          release_status = SEG_SUSPENDED;
+          state_nxt = S_IDLE;
+        end
+      end
       S_STOP_DRAIN: begin
         // The side FIFO is flushed on the way out, so only the issue side must be empty
         if (!i_field_busy && i_grad_idle && i_issue_empty) state_nxt = S_IDLE;
@@ -380,9 +338,11 @@ module asw_flow_segment
       default: state_nxt = S_IDLE;
     endcase
 
-    // A stopped context ends its segment at once
+    if (give_up_take && !release_now) state_nxt = S_GIVE_UP;
+
+    // A stopped context ends its segment at once, also while it is given up
     if (segment_stopped && state_r != S_IDLE && state_r != S_STOP_DRAIN
-        && state_r != S_RELEASE && !release_now) begin
+        && state_r != S_RELEASE && (!release_now || release_status == SEG_SUSPENDED)) begin
       release_now = 1'b1;
       release_status = SEG_STOPPED;
       state_nxt = S_STOP_DRAIN;
@@ -398,31 +358,61 @@ module asw_flow_segment
       saved_r <= '0;
       release_valid_r <= 1'b0;
       geometry_count_r <= '0;
+      position_r <= 1'b0;
+      switched_r <= 1'b0;
+      held_saved_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       release_valid_r <= release_now;
       geometry_count_r <= (state_r == S_GEOMETRY) ? geometry_count_r + 1'b1 : '0;
 
-      if (state_r == S_DRAIN_SWITCH && state_nxt != S_DRAIN_SWITCH) begin
+      // The row's own position is known from the geometry step on
+      if (start_accept) begin
+        position_r <= 1'b0;
+      end else if (state_nxt == S_GEOMETRY) begin
+        position_r <= 1'b1;
+      end
+      if (start_accept) begin
+        switched_r <= 1'b0;
+      end else if (load_done && state_nxt == S_GEOMETRY) begin
+        switched_r <= 1'b1;
+      end
+
+      // The held position stays until it is saved, so a switch that is given
+      // up or stopped before its save leaves it to the next switch
+      if ((state_r == S_DRAIN_SWITCH || state_r == S_SAVE) && state_nxt == S_LOAD) begin
         held_valid_r <= 1'b0;
       end
       if (state_r == S_RELEASE) begin
         held_valid_r <= !last_segment;
         held_ctx_r   <= seg_ctx_r;
+        held_saved_r <= 1'b0;
       end
-      if (release_now && release_status != SEG_DONE && held_ctx_r == seg_ctx_r) begin
+      if (release_now && release_status == SEG_SUSPENDED && position_r) begin
+        held_valid_r <= 1'b1;
+        held_ctx_r   <= seg_ctx_r;
+        held_saved_r <= switched_r;
+      end
+      if (release_now && (release_status == SEG_STOPPED || release_status == SEG_ERROR)
+          && held_ctx_r == seg_ctx_r) begin
         held_valid_r <= 1'b0;
       end
       if (held_valid_r && i_stop[held_ctx_r]) begin
         held_valid_r <= 1'b0;
       end
 
-      saved_r <= (saved_r | (save_push ? NUM_CTX'(1) << held_ctx_r : '0))
+      saved_r <= (saved_r | (save_push || save_kept ? NUM_CTX'(1) << held_ctx_r : '0))
           & ~(load_done ? NUM_CTX'(1) << seg_ctx_r : '0) & ~i_stop;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (release_now && release_status == SEG_SUSPENDED && position_r) begin
+      held_index_r <= seg_index_r;
+      held_save_base_r <= save_base_r;
+      held_level_r <= level_r;
+      held_row_r <= row_r;
+    end
     if (state_r == S_RELEASE) begin
       held_index_r <= seg_index_r + 1'b1;
       held_save_base_r <= save_base_r;
@@ -462,34 +452,27 @@ module asw_flow_segment
   assign o_threshold = threshold_r;
   assign o_level = level_r;
   assign o_row = row_r;
-  assign o_row_open = state_r == S_ROW && i_cmd_ready && i_write_ready;
-  assign o_field_fetch = (o_row_open && (level_r == job_r.top_level || row_r != '0))
-      || (state_r == S_LEVEL_WAIT && state_nxt == S_FILL);
+  assign o_row_open = state_r == S_ROW && state_nxt == S_FILL;
+  assign o_field_fetch = o_row_open;
   assign o_fill = state_r == S_FILL;
   assign o_sweep = state_r == S_SWEEP;
-  assign o_stop_drain = state_r == S_STOP_DRAIN;
-  assign o_drain_done = state_r == S_STOP_DRAIN && state_nxt == S_IDLE;
+  assign o_stop_drain = state_r == S_STOP_DRAIN || state_r == S_GIVE_UP;
+  assign o_drain_done = o_stop_drain && state_nxt == S_IDLE;
+  assign o_giving_up = state_r == S_GIVE_UP;
+  assign o_write_wait = i_write_pending[seg_ctx_r]
+      && ((state_r == S_LOAD && seg_index_r != '0 && saved_r[seg_ctx_r]) || state_r == S_LEVEL_WAIT);
   assign o_busy = state_r != S_IDLE;
   assign o_restore_addr = save_base_r;
   assign o_save_valid = save_push;
   assign o_save_ctx = held_ctx_r;
   assign o_save_addr = held_save_base_r;
   assign o_release_valid = release_valid_r && i_rst_n;
-  assign o_complete_valid = complete_valid_r && i_rst_n;
-  assign o_start_ready = state_r == S_IDLE && 32'(record_count) < RECORD_DEPTH - 1 && i_rst_n;
+  assign o_start_ready = state_r == S_IDLE && records_room && i_rst_n;
 
   logic unused;
-  assign unused = ^{record_head.mark, i_start.resume, i_start.resume_point, i_restore_beat};
+  assign unused = ^{i_start.resume, i_start.resume_point, i_restore_beat};
 
 `ifndef SYNTHESIS
-  a_record_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_push |-> 32'(record_count) < RECORD_DEPTH || record_pop);
-
-  a_records_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (record_valid_r & (record_valid_r + 1'b1)) == '0);
-
   a_release_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid);
 
@@ -501,7 +484,16 @@ module asw_flow_segment
 
   a_level_fetch_after_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == S_LEVEL_WAIT && state_nxt == S_FILL |-> !i_write_pending[seg_ctx_r]);
+      o_field_fetch && level_first |-> !i_write_pending[seg_ctx_r]);
+
+  a_give_up_releases_suspended :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_GIVE_UP && release_now |-> release_status inside {SEG_SUSPENDED, SEG_STOPPED});
+
+  a_held_release_reads_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_now && release_status == SEG_SUSPENDED && state_r != S_GIVE_UP
+      |-> !i_field_busy && state_r inside {S_LOAD, S_LEVEL_WAIT});
 
   a_restore_needs_save :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restore |-> saved_r[seg_ctx_r]);
