@@ -181,7 +181,9 @@ module asw_sched_turn
   // Turn ended for the running holder
   logic ended_by_credit;
 
-  assign ended_by_credit = !i_credit[turn_r] && ((i_candidates & i_credit) != '0) && !flow_short;
+  // Whether the others have credit does not matter, because the choice after
+  // the turn asks for rounds when none of them has
+  assign ended_by_credit = !i_credit[turn_r] && !flow_short;
   assign o_turn_ended = i_running_best_effort && (i_live_ctx == turn_r) &&
       ((i_others_wait && (expired_r || ended_by_credit)) || (IS_SCAT && i_other_offers));
 

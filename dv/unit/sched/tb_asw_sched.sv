@@ -754,21 +754,15 @@ module tb_asw_sched;
         deadline_seen = 0;
         for (int h = 1; h <= 3; h++) deadline_seen |= hist_dl[h][u] != '0;
         if (!deadline_seen) begin
-          // A turn that ended: by time, or without credit while another has it
+          // A turn that ended: by time, or without credit
           bit credit_gone;
-          bit other_credit;
           int run;
           run = int'(m_run_ctx[u]);
           credit_gone = 0;
-          other_credit = 0;
-          for (int h = 1; h <= 6; h++) begin
-            credit_gone |= !hist_credit[h][run];
-            other_credit |= (hist_be[h][u] & hist_credit[h]) != '0;
-          end
+          for (int h = 1; h <= 6; h++) credit_gone |= !hist_credit[h][run];
           if (u == int'(UNIT_SCAT) || hist_be[2][u] == '0) begin
             fail($sformatf("unit %0d: preempt with nothing waiting", u));
-          end else if (check_drr && !(credit_gone && other_credit) &&
-                       m_turn_count[u] < longint'(weight_of(
+          end else if (check_drr && !credit_gone && m_turn_count[u] < longint'(weight_of(
                   run
               )) * TURN_CYCLES - 2) begin
             fail($sformatf("unit %0d: round-robin preempt before the turn ended", u));
@@ -788,8 +782,7 @@ module tb_asw_sched;
         bit ended;
         ended = 1;
         for (int h = 1; h <= 6; h++) begin
-          ended &= hist_be[h][u] != '0 && !hist_credit[h][m_run_ctx[u]] &&
-              (hist_be[h][u] & hist_credit[h]) != '0;
+          ended &= hist_be[h][u] != '0 && !hist_credit[h][m_run_ctx[u]];
         end
         if (ended) fail("best-effort strip kept the warp unit after its turn ended by credit");
       end
