@@ -161,6 +161,11 @@ module asw_core
   logic          [     NUM_UNITS-1:0]                   start_ready;
   seg_start_t    [     NUM_UNITS-1:0]                   start;
   logic          [     NUM_UNITS-1:0]                   preempt;
+  // The give-up goes to the AXI engine and the units once they take it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [     NUM_UNITS-1:0]                   sched_give_up;
+  logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] sched_give_up_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [     NUM_UNITS-1:0]                   release_valid;
   seg_release_t  [     NUM_UNITS-1:0]                   release_info;
   logic          [     NUM_UNITS-1:0]                   complete_valid;
@@ -366,6 +371,8 @@ module asw_core
   // Segment scheduler, with the stream grants per channel
   logic [STREAM_CHANNELS-1:0] stream_grant;
 
+  // The stall reports stay tied off until the units and the engine take the
+  // give-up, so nothing is given up yet
   asw_sched #(
       .VARIANT(VARIANT)
   ) u_sched (
@@ -383,6 +390,8 @@ module asw_core
       .i_start_ready   (start_ready),
       .o_start         (start),
       .o_preempt       (preempt),
+      .o_give_up       (sched_give_up),
+      .o_give_up_ctx   (sched_give_up_ctx),
       .i_release_valid (release_valid),
       .i_release       (release_info),
       .i_complete_valid(complete_valid),
@@ -394,6 +403,10 @@ module asw_core
       .o_miss_ctx      (miss_ctx),
       .o_unit_busy     (unit_busy),
       .i_ctx_draining  (ctx_draining),
+      .i_unit_waiting  ('0),
+      .i_unit_issued   ('0),
+      .i_ctx_blocked   ('0),
+      .i_flow_bytes    (flow_bytes),
       .i_flow_held     (flow_ctx_held),
       .i_stream_grant  (stream_grant)
   );
