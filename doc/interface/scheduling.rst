@@ -64,7 +64,7 @@ Over an interval in which every best-effort context keeps candidates waiting and
 Charge
 ~~~~~~
 
-A best-effort context is charged every byte that ``i_ctx_bytes`` counts for it, whichever unit or stream moved it, boosted or not, at most 4 cycles after the count. Charges of one context from several units in the same cycle arrive as one difference of its counter. A deadline context's deficit is held at 0, so a context that a commit makes best effort starts from zero. A context reset (``RESET``) sets the deficit to zero, and an abort leaves it as it is.
+A best-effort context is charged every byte that ``i_ctx_bytes`` counts for it, whichever unit or stream moved it, boosted or not, at most 4 cycles after the count. Charges of one context from several units in the same cycle arrive as one difference of its counter. A deadline context's deficit is held at 0, so a context that a commit makes best effort starts from zero. The reset of a stopped context (``RESET``, which the scheduler sees as the fall of ``i_stop``) sets the deficit to zero, and an abort leaves it as it is. A ``RESET`` of an idle context leaves the deficit as it is, which is harmless because it is bounded.
 
 Because the deficit falls while the segment runs, a unit sees a context run out of credit in mid-segment. The warp unit then gives way at the next row segment (see `Preemption and priority inheritance`_), and the other units at the end of the segment.
 

@@ -132,7 +132,6 @@ module asw_core
   logic          [       NUM_CTX-1:0]                   flow_ctx_busy;
   logic          [       NUM_CTX-1:0]                   flow_ctx_held;
   logic          [       NUM_CTX-1:0]                   flow_ctx_stalled;
-  logic                                                 flow_give_up;
   logic          [       NUM_CTX-1:0]                   scat_ctx_pending;
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] ctx_draining;
   logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
@@ -266,20 +265,15 @@ module asw_core
       .i_stream_watchdog_event(stream_watchdog_event)
   );
 
-  // Memory interface. The give-up reports are not yet taken by the scheduler, so no context is
-  // given up, and sched_warp_give_up_ctx (the scheduler's give-up context bits of the warp unit)
-  // is tied low until it drives them. The warp unit's give-up reaches the engine only while the
-  // unit is ready for the discard, because the context's earlier strip may still wait for its reads.
-  logic unused_give_up_reports;
-
-  assign sched_warp_give_up_ctx = '0;
+  // Memory interface. The warp unit's give-up reaches the engine only while the unit
+  // is ready for the discard, because the context's earlier strip may still wait for
+  // its reads.
+  assign sched_warp_give_up_ctx = sched_give_up_ctx[UNIT_WARP];
 
   always_comb begin
-    give_up            = '0;
+    give_up            = sched_give_up_ctx;
     give_up[UNIT_WARP] = sched_warp_give_up_ctx & warp_discard_ready;
   end
-
-  assign unused_give_up_reports = ^{unit_waiting, unit_issued, ctx_blocked, flow_bytes};
 
   asw_axi_engine u_axi (
       .i_clk            (i_clk),
@@ -361,18 +355,19 @@ module asw_core
   assign ctx_draining[UNIT_WARP] = warp_ctx_busy | out_ctx_pending | stream_ctx_busy |
       unit_pending[UNIT_WARP];
 
-  // The scheduler's give-up of the flow unit and the unit's stall flags are not
-  // wired yet, so the flow unit is never given up in this build
-  logic unused_flow_stalled;
+  // Stalls of the give-up rule: the engine's waiting requests and the work that
+  // the strip writer and the flow unit hold back before it reaches the engine
+  logic [NUM_UNITS-1:0][NUM_CTX-1:0] stall_waiting;
 
-  assign flow_give_up = 1'b0;
-  assign unused_flow_stalled = ^flow_ctx_stalled;
+  always_comb begin
+    stall_waiting = unit_waiting;
+    stall_waiting[UNIT_WARP] = unit_waiting[UNIT_WARP] | out_ctx_stalled;
+    stall_waiting[UNIT_FLOW] = unit_waiting[UNIT_FLOW] | flow_ctx_stalled;
+  end
 
   // Segment scheduler, with the stream grants per channel
   logic [STREAM_CHANNELS-1:0] stream_grant;
 
-  // The stall reports stay tied off until the units and the engine take the
-  // give-up, so nothing is given up yet
   asw_sched #(
       .VARIANT(VARIANT)
   ) u_sched (
@@ -403,21 +398,16 @@ module asw_core
       .o_miss_ctx      (miss_ctx),
       .o_unit_busy     (unit_busy),
       .i_ctx_draining  (ctx_draining),
-      .i_unit_waiting  ('0),
-      .i_unit_issued   ('0),
-      .i_ctx_blocked   ('0),
+      .i_unit_waiting  (stall_waiting),
+      .i_unit_issued   (unit_issued),
+      .i_ctx_blocked   (ctx_blocked),
       .i_flow_bytes    (flow_bytes),
       .i_flow_held     (flow_ctx_held),
       .i_stream_grant  (stream_grant)
   );
 
-  // Warp pipeline. Its give-up stays low until the scheduler drives it, and
-  // the strip writer's stalled flags are meant for the warp unit's waiting
-  // flags there.
-  logic unused_out_stalled;
-
-  assign warp_give_up = 1'b0;
-  assign unused_out_stalled = ^out_ctx_stalled;
+  // Warp pipeline
+  assign warp_give_up = sched_give_up[UNIT_WARP];
 
   asw_warp u_warp (
       .i_clk                (i_clk),
@@ -536,7 +526,7 @@ module asw_core
       .o_start_ready     (start_ready[UNIT_FLOW:UNIT_PYR]),
       .i_start           (start[UNIT_FLOW:UNIT_PYR]),
       .i_preempt         (preempt[UNIT_FLOW:UNIT_PYR]),
-      .i_flow_give_up    (flow_give_up),
+      .i_give_up         (sched_give_up[UNIT_FLOW:UNIT_PYR]),
       .o_release_valid   (release_valid[UNIT_FLOW:UNIT_PYR]),
       .o_release         (release_info[UNIT_FLOW:UNIT_PYR]),
       .o_complete_valid  (complete_valid[UNIT_FLOW:UNIT_PYR]),
@@ -564,9 +554,9 @@ module asw_core
       .i_wr_cpl          (wr_cpl[WS_FLOW:WS_PYRAMID])
   );
 
-  // Vector scatter, its give-up held low until the scheduler's is wired
+  // Vector scatter
   logic scat_give_up;
-  assign scat_give_up = 1'b0;
+  assign scat_give_up = sched_give_up[UNIT_SCAT];
 
   asw_scat u_scat (
       .i_clk           (i_clk),

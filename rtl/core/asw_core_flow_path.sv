@@ -18,7 +18,7 @@ module asw_core_flow_path
     output logic          [FLOW_INDEX:PYRAMID_INDEX] o_start_ready,
     input  seg_start_t    [FLOW_INDEX:PYRAMID_INDEX] i_start,
     input  logic          [FLOW_INDEX:PYRAMID_INDEX] i_preempt,
-    input  logic                                     i_flow_give_up,
+    input  logic          [FLOW_INDEX:PYRAMID_INDEX] i_give_up,
     output logic          [FLOW_INDEX:PYRAMID_INDEX] o_release_valid,
     output seg_release_t  [FLOW_INDEX:PYRAMID_INDEX] o_release,
     output logic          [FLOW_INDEX:PYRAMID_INDEX] o_complete_valid,
@@ -54,10 +54,6 @@ module asw_core_flow_path
 
   // Pyramid builder
   if (PYRAMID) begin : g_pyramid
-    // Held low until the scheduler's give-up is wired
-    logic pyramid_give_up;
-    assign pyramid_give_up = 1'b0;
-
     asw_pyr u_pyr (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
@@ -65,7 +61,7 @@ module asw_core_flow_path
         .o_start_ready   (o_start_ready[PYRAMID_INDEX]),
         .i_start         (i_start[PYRAMID_INDEX]),
         .i_preempt       (i_preempt[PYRAMID_INDEX]),
-        .i_give_up       (pyramid_give_up),
+        .i_give_up       (i_give_up[PYRAMID_INDEX]),
         .o_release_valid (o_release_valid[PYRAMID_INDEX]),
         .o_release       (o_release[PYRAMID_INDEX]),
         .o_complete_valid(o_complete_valid[PYRAMID_INDEX]),
@@ -104,6 +100,7 @@ module asw_core_flow_path
                               i_start_valid[PYRAMID_INDEX],
                               i_start[PYRAMID_INDEX],
                               i_preempt[PYRAMID_INDEX],
+                              i_give_up[PYRAMID_INDEX],
                               i_rd_req_ready[RS_PYRAMID],
                               i_rd_cpl_valid[RS_PYRAMID],
                               i_rd_cpl[RS_PYRAMID],
@@ -131,7 +128,7 @@ module asw_core_flow_path
         .o_start_ready      (o_start_ready[FLOW_INDEX]),
         .i_start            (i_start[FLOW_INDEX]),
         .i_preempt          (i_preempt[FLOW_INDEX]),
-        .i_give_up          (i_flow_give_up),
+        .i_give_up          (i_give_up[FLOW_INDEX]),
         .o_release_valid    (o_release_valid[FLOW_INDEX]),
         .o_release          (o_release[FLOW_INDEX]),
         .o_complete_valid   (o_complete_valid[FLOW_INDEX]),
@@ -214,7 +211,7 @@ module asw_core_flow_path
                            i_start_valid[FLOW_INDEX],
                            i_start[FLOW_INDEX],
                            i_preempt[FLOW_INDEX],
-                           i_flow_give_up,
+                           i_give_up[FLOW_INDEX],
                            i_rd_req_ready[RS_FLOW_FIELD:RS_FLOW_I],
                            i_rd_cpl_valid[RS_FLOW_FIELD:RS_FLOW_I],
                            i_rd_cpl[RS_FLOW_FIELD:RS_FLOW_I],
