@@ -3,13 +3,19 @@
 set -euo pipefail
 
 block=$1
-# A second word "equivalence" proves an existing layout again, alone
+# Steps to run: all (default), or any of synthesis, layout, equivalence
 steps=${2:-all}
 cores=${NUM_CORES:-4}
 root=$(pwd -P)
 out=$root/build/pnr/$block
 platform=$FLOW_HOME/platforms/asap7
 export TMPDIR=/tmp
+if [ "$steps" = all ]; then
+  steps="synthesis layout equivalence"
+fi
+wants() {
+  [[ " $steps " == *" $1 "* ]]
+}
 
 # The stream output exists only in ASW_MV
 file_list=rtl/asw_flow.f
@@ -17,13 +23,16 @@ if [ "$block" = asw_out_stream ]; then
   file_list=rtl/asw_mv.f
 fi
 
-if [ "$steps" = all ]; then
+if wants synthesis; then
   rm -rf "$out"
-else
-  rm -rf "$out/eq" "$out/equivalence.txt"
-  sed -i '/^equivalence /d' "$out/times.txt"
 fi
-mkdir -p "$out/eq/in"
+mkdir -p "$out"
+touch "$out/times.txt"
+for step in synthesis layout equivalence; do
+  if wants $step; then
+    sed -i "/^$step /d" "$out/times.txt"
+  fi
+done
 
 # Slow-corner cells first, macros last
 libs=()
@@ -39,19 +48,23 @@ for file in "${macro_files[@]}"; do
   boxes+=(--blackbox "$macro")
 done
 
-elapsed() {
-  echo "$1 $(( $(date +%s) - $2 ))" >>"$out/times.txt"
+# Runs one step, and records its wall time in seconds and the peak resident
+# memory of its largest process in KiB
+timed() {
+  local step=$1 status=0
+  shift
+  /usr/bin/time -f "%e %M" -o "$out/$step.time" "$@" || status=$?
+  read -r seconds peak <"$out/$step.time"
+  echo "$step ${seconds%.*} $peak" >>"$out/times.txt"
+  return $status
 }
 
-if [ "$steps" = all ]; then
-  # Synthesis
-  start=$(date +%s)
-  gatesyn --top "$block" "${libs[@]}" --threads "$cores" \
+if wants synthesis; then
+  timed synthesis gatesyn --top "$block" "${libs[@]}" --threads "$cores" \
     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
     --sdc syn/asw.sdc --same-polarity --stages "$out/stages" \
     -D ASW_ASAP7_MACROS "${boxes[@]}" --ignore-assertions \
     -o "$out/$block.v" "${macro_files[@]}" -f "$file_list" >"$out/synth.log" 2>&1
-  elapsed synthesis "$start"
 
   # Every macro in the netlist must be one that config.mk lists
   for macro in $(grep -o '^ *fake[a-z0-9_]* ' "$out/$block.v" | sort -u); do
@@ -60,15 +73,16 @@ if [ "$steps" = all ]; then
       exit 1
     fi
   done
+fi
 
-  # Layout. The flow's own make runs alone, without the -j and -k of make pnr,
-  # because its stages are not safe to run in parallel.
-  start=$(date +%s)
+if wants layout; then
+  # The flow's own make runs alone, without the -j and -k of make pnr, because
+  # its stages are not safe to run in parallel.
+  rm -rf "$out/flow"
   status=0
-  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" BLOCK="$block" \
-    WORK_HOME="$out/flow" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
-    >"$out/flow.log" 2>&1 || status=$?
-  elapsed layout "$start"
+  timed layout env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$root/syn/config.mk" BLOCK="$block" WORK_HOME="$out/flow" \
+    OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" >"$out/flow.log" 2>&1 || status=$?
   if [ $status -ne 0 ]; then
     echo "$block: layout failed (make exit $status), see $out/flow.log" >&2
     echo "not_run layout_failed" >"$out/equivalence.txt"
@@ -76,21 +90,31 @@ if [ "$steps" = all ]; then
   fi
 fi
 
-# Equivalence of the routed netlist with the RTL, macros at their pins.
-# eqcheck wants its inputs one folder below where it runs.
-start=$(date +%s)
-cp "$out/flow/results/asap7/$block/base/6_final.v" "$out/eq/in/final.v"
-cp -r "$out/stages" "$out/eq/in/stages"
-gatesyn ref --top "$block" "${cell_libs[@]}" "${boxes[@]}" -D ASW_ASAP7_MACROS \
-  --ignore-assertions --findings "$out/eq/findings.txt" -o "$out/eq/in/ref.v" \
-  "${macro_files[@]}" -f "$file_list" >"$out/eq/ref.log" 2>&1
-# The stage netlists name the macros without defining them, and eqcheck reads
-# none of its stage hints unless each holds the black boxes
-for stage in "$out"/eq/in/stages/*.v; do
-  cat "$out/eq/in/ref.v.boxes" >>"$stage"
-done
-lib_list=$(printf "'%s', " $(printf '%s\n' "${cell_libs[@]}" | grep -v '^--lib$'))
-cat >"$out/eq/job.yaml" <<JOB
+if wants equivalence; then
+  # Equivalence of the routed netlist with the RTL, macros at their pins.
+  # eqcheck wants its inputs one folder below where it runs.
+  rm -rf "$out/eq" "$out/equivalence.txt"
+  mkdir -p "$out/eq/in"
+  cp "$out/flow/results/asap7/$block/base/6_final.v" "$out/eq/in/final.v"
+  cp -r "$out/stages" "$out/eq/in/stages"
+  gatesyn ref --top "$block" "${cell_libs[@]}" "${boxes[@]}" -D ASW_ASAP7_MACROS \
+    --ignore-assertions --findings "$out/eq/findings.txt" -o "$out/eq/in/ref.v" \
+    "${macro_files[@]}" -f "$file_list" >"$out/eq/ref.log" 2>&1
+  # The stage netlists name the macros without defining them, and eqcheck reads
+  # none of its stage hints unless each holds the black boxes
+  for stage in "$out"/eq/in/stages/*.v; do
+    cat "$out/eq/in/ref.v.boxes" >>"$stage"
+  done
+  # Where the reference holds an x (a read past the end of a RAM wrapper's
+  # non-power-of-two row array, for example), the netlist may take any value
+  # there. Under golden_x free eqcheck must show that every such value agrees,
+  # which ends in no verdict, so those blocks are proved with dont_care.
+  golden_x=free
+  if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$out/eq/findings.txt"; then
+    golden_x=dont_care
+  fi
+  lib_list=$(printf "'%s', " $(printf '%s\n' "${cell_libs[@]}" | grep -v '^--lib$'))
+  cat >"$out/eq/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/final.v', 'in/ref.v.boxes']
@@ -98,16 +122,17 @@ verilog_design1_top: '$block'
 verilog_design2_top: '$block'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['i_clk']
 reset: {i_rst_n: 0}
 reset_cycles: 4
 hints: ['in/stages']
 threads: $cores
-budget_wall_s: 1800
+budget_wall_s: ${EQ_BUDGET_S:-1800}
+report_json: report.json
 JOB
-status=0
-(cd "$out/eq" && eqcheck --config job.yaml) >"$out/eq/eqcheck.log" 2>&1 || status=$?
-elapsed equivalence "$start"
-echo "exit $status" >"$out/equivalence.txt"
+  status=0
+  (cd "$out/eq" && timed equivalence eqcheck --config job.yaml) >"$out/eq/eqcheck.log" 2>&1 || status=$?
+  echo "exit $status" >"$out/equivalence.txt"
+fi

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Block table of make pnr, read from the layout and equivalence reports."""
 
+import argparse
 import json
 import re
 import sys
@@ -8,6 +9,18 @@ from pathlib import Path
 
 PNR_DIR = Path("build/pnr")
 CORNERS = ("WC", "BC")
+STEPS = ("synthesis", "layout", "equivalence")
+HEADER = [
+    "Block",
+    "Cells",
+    "Setup / hold at WC (ps)",
+    "Setup / hold at BC (ps)",
+    "Router DRC",
+    "Unrouted nets",
+    "Equivalence",
+    "Minutes",
+    "Peak memory (GiB)",
+]
 
 
 class ReportError(Exception):
@@ -22,15 +35,16 @@ def read_text(path):
 
 def read_metrics(path):
     try:
-        return json.loads(read_text(path))
+        metrics = json.loads(read_text(path))
     except json.JSONDecodeError as error:
         raise ReportError(f"{path}: {error}") from error
-
-
-def metric(metrics, key, path):
-    if key not in metrics:
-        raise ReportError(f"{path}: no {key}")
-    return metrics[key]
+    sizes = []
+    for key in ("count__stdcell", "count__macros", "area"):
+        name = f"finish__design__instance__{key}"
+        if name not in metrics:
+            raise ReportError(f"{path}: no {name}")
+        sizes.append(metrics[name])
+    return sizes
 
 
 def read_checks(path):
@@ -60,28 +74,46 @@ def read_drc(path):
     return int(counts[-1])
 
 
-def read_equivalence(path):
+def read_equivalence(block_dir):
+    path = block_dir / "equivalence.txt"
     text = read_text(path).strip()
-    match = re.fullmatch(r"exit (\d+)", text)
-    if match:
-        return int(match[1])
     if text.startswith("not_run"):
-        return None
-    raise ReportError(f"{path}: cannot parse '{text}'")
+        return "not run", False
+    match = re.fullmatch(r"exit (\d+)", text)
+    if not match:
+        raise ReportError(f"{path}: cannot parse '{text}'")
+    status = int(match[1])
+    if status == 0:
+        job = read_text(block_dir / "eq" / "job.yaml")
+        if re.search(r"^golden_x: dont_care$", job, re.M):
+            return "equal, RTL x open", True
+        return "equal", True
+    if status == 1:
+        return "differ (exit 1)", False
+    if status == 2:
+        return "no verdict (exit 2)", False
+    return f"exit {status}", False
 
 
 def read_times(path):
     times = {}
     for line in read_text(path).splitlines():
-        match = re.fullmatch(r"(\w+) (\d+)", line)
+        match = re.fullmatch(r"(\w+) (\d+) (\d+)", line)
         if not match:
             raise ReportError(f"{path}: cannot parse '{line}'")
-        times[match[1]] = int(match[2])
+        times[match[1]] = (int(match[2]), int(match[3]))
+    for step in STEPS:
+        if step not in times:
+            raise ReportError(f"{path}: no time for {step}")
     return times
 
 
 def block_row(block, errors):
-    base = PNR_DIR / block / "flow"
+    block_dir = PNR_DIR / block
+    if not block_dir.is_dir():
+        errors.append(f"{block}: no run in {block_dir}")
+        return [f"`{block}`"] + ["-"] * (len(HEADER) - 1), False
+    base = block_dir / "flow"
     logs = base / "logs" / "asap7" / block / "base"
     reports = base / "reports" / "asap7" / block / "base"
 
@@ -93,69 +125,92 @@ def block_row(block, errors):
             errors.append(f"{block}: {error}")
             return None
 
-    report_path = logs / "6_report.json"
-    metrics = attempt(read_metrics, report_path)
-    sizes = None
-    if metrics is not None:
-        sizes = attempt(
-            lambda: [
-                metric(metrics, f"finish__design__instance__{key}", report_path)
-                for key in ("count__stdcell", "count__macros", "area")
-            ]
-        )
+    sizes = attempt(read_metrics, logs / "6_report.json")
     checks = attempt(read_checks, reports / "6_block_checks.rpt")
     drc = attempt(read_drc, logs / "5_2_route.log")
-    equivalence = attempt(read_equivalence, PNR_DIR / block / "equivalence.txt")
-    times = attempt(read_times, PNR_DIR / block / "times.txt")
+    equivalence = attempt(read_equivalence, block_dir)
+    times = attempt(read_times, block_dir / "times.txt")
 
-    row = [block]
-    row += [str(sizes[0]), str(sizes[1]), f"{sizes[2]:.0f}"] if sizes else ["-"] * 3
+    row = [f"`{block}`"]
+    if sizes:
+        cells, macros, area = sizes
+        macro_text = f" and {macros:,} macros" if macros else ""
+        row.append(f"{cells:,}{macro_text}, {area:,.0f} µm²")
+    else:
+        row.append("-")
     for corner in CORNERS:
-        if checks:
-            row += [f"{checks[0][corner][0]:.1f}", f"{checks[0][corner][1]:.1f}"]
-        else:
-            row += ["-", "-"]
+        row.append(f"{checks[0][corner][0]:.1f} / {checks[0][corner][1]:.1f}" if checks else "-")
     row.append(str(drc) if drc is not None else "-")
     row.append(str(checks[1]) if checks else "-")
-    if equivalence is None:
-        row.append("not run")
-    elif equivalence == 0:
-        row.append("equal")
+    row.append(equivalence[0] if equivalence else "-")
+    if times:
+        row.append(f"{sum(seconds for seconds, _ in times.values()) / 60:.0f}")
+        row.append(f"{max(peak for _, peak in times.values()) / 1048576:.1f}")
     else:
-        row.append(f"exit {equivalence}")
-    row.append(f"{sum(times.values()) / 60:.0f}" if times else "-")
+        row += ["-", "-"]
 
     closed = (
         checks is not None
         and all(setup >= 0 and hold >= 0 for setup, hold in checks[0].values())
         and checks[1] == 0
         and drc == 0
-        and equivalence == 0
+        and equivalence is not None
+        and equivalence[1]
     )
-    row.append("closed" if closed else "FAIL")
     return row, closed
 
 
+def markdown(rows):
+    lines = ["| " + " | ".join(HEADER) + " |", "| " + " | ".join("---" for _ in HEADER) + " |"]
+    lines += ["| " + " | ".join(row) + " |" for row in rows]
+    return lines
+
+
+def fill_readme(path, table):
+    """Replace the table under the Layout heading of the README."""
+    lines = path.read_text().splitlines()
+    try:
+        heading = lines.index("### Layout")
+    except ValueError as error:
+        raise ReportError(f"{path}: no '### Layout' section") from error
+    start = heading + 1
+    while start < len(lines) and not lines[start].startswith("| Block |"):
+        if lines[start].startswith("#"):
+            raise ReportError(f"{path}: no block table under '### Layout'")
+        start += 1
+    if start == len(lines):
+        raise ReportError(f"{path}: no block table under '### Layout'")
+    end = start
+    while end < len(lines) and lines[end].startswith("|"):
+        end += 1
+    lines[start:end] = table
+    path.write_text("\n".join(lines) + "\n")
+
+
 def main():
-    header = ["block", "cells", "macros", "area um2"]
-    for corner in CORNERS:
-        header += [f"{corner} setup ps", f"{corner} hold ps"]
-    header += ["DRC", "unrouted", "equivalence", "minutes", "result"]
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("blocks", nargs="+")
+    parser.add_argument("--readme", type=Path, help="fill the Layout table of this README")
+    args = parser.parse_args()
 
     rows = []
     errors = []
-    for block in sys.argv[1:]:
+    for block in args.blocks:
         row, closed = block_row(block, errors)
         rows.append(row)
         if not closed:
             errors.append(f"{block}: did not close")
 
-    widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
-    for row in [header] + rows:
-        print("  ".join(text.rjust(width) for text, width in zip(row, widths)))
+    table = markdown(rows)
+    print("\n".join(table))
+    if args.readme:
+        try:
+            fill_readme(args.readme, table)
+        except ReportError as error:
+            errors.append(str(error))
     for error in errors:
         print(error, file=sys.stderr)
-    return 1 if errors or not rows else 0
+    return 1 if errors else 0
 
 
 if __name__ == "__main__":

@@ -74,23 +74,35 @@ gate-run:
   $(addprefix synth-,$(TOPS))
 
 # Layout of each block outside CI: gatesyn, laypnr under OpenROAD-flow-scripts
-# and eqcheck, two blocks at a time on three cores each, then the block table.
-# Units over the 40,000-cell limit of a whole-block layout are laid out by
-# their submodules, under the submodules' default parameters.
-PNR_UNIT_BLOCKS := asw_out_stream asw_out_strip asw_scat asw_pyr
-PNR_SUBMODULE_BLOCKS := asw_axi_tracker asw_tc_front asw_sched_unit asw_flow_solve asw_warp_filter \
-  asw_cmd_slots asw_grad_jtag asw_grad_sums
-PNR_BLOCKS ?= $(PNR_UNIT_BLOCKS) $(PNR_SUBMODULE_BLOCKS)
-PNR_CORES ?= 3
+# and eqcheck, then the block table. Every unit is one block, laid out whole
+# under its default parameters, largest first so that the longest runs start
+# first. The register block joins the list if it moves out of the command
+# processor into the core.
+PNR_BLOCKS ?= asw_tc asw_warp asw_cmd asw_grad asw_sched asw_axi_engine asw_flow asw_pyr \
+  asw_scat asw_out_strip asw_out_stream \
+  $(if $(shell grep -ls '^ *asw_regs\b' rtl/core/*.sv),asw_regs)
+
+# Blocks run side by side on PNR_CORES cores each, as many as the cores and
+# memory hold. PNR_BLOCK_GIB is above the largest peak that a block has taken.
+PNR_CORES ?= 2
+PNR_BLOCK_GIB ?= 6
+PNR_JOBS ?= $(shell cores=$$(nproc); gib=$$(awk '/MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo); \
+  jobs=$$((cores / $(PNR_CORES))); memory_jobs=$$((gib / $(PNR_BLOCK_GIB))); \
+  [ $$memory_jobs -lt $$jobs ] && jobs=$$memory_jobs; [ $$jobs -lt 1 ] && jobs=1; echo $$jobs)
 
 pnr-run:
 	@mkdir -p build/pnr
-	-@$(MAKE) --no-print-directory -k -j2 $(addprefix pnr-block-,$(PNR_BLOCKS))
-	python3 tools/pnr_table.py $(PNR_BLOCKS)
+	@echo "pnr: $(words $(PNR_BLOCKS)) blocks, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
+	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS))
+	python3 tools/pnr_table.py --readme README.md $(PNR_BLOCKS)
 
 pnr-block-%:
 	@echo "pnr $*"
 	@NUM_CORES=$(PNR_CORES) tools/pnr_block.sh $*
+
+# The block table again, from the reports of the last run
+pnr-table:
+	python3 tools/pnr_table.py --readme README.md $(PNR_BLOCKS)
 
 # Cells of each submodule of the large units, to pick their blocks
 PNR_LARGE_UNITS ?= asw_cmd asw_axi_engine asw_sched asw_tc asw_warp asw_grad asw_flow
@@ -103,4 +115,4 @@ pnr-cells-%:
 	@TMPDIR=/tmp gatesyn tools/unit_cells.tcl $* build/units/$* >build/units/$*/cells.log 2>&1 || \
 	  { tail -n 20 build/units/$*/cells.log; exit 1; }
 
-.PHONY: pnr-run pnr-cells
+.PHONY: pnr-run pnr-table pnr-cells
