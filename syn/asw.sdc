@@ -28,27 +28,25 @@ set_output_delay -min 20 {*}$port_timing [all_outputs]
 set_input_delay -max [expr {0.1 * $period}] {*}$port_timing [get_ports i_rst_n]
 set_input_delay -min 20 {*}$port_timing [get_ports i_rst_n]
 
-# The reset is one unbuffered net of thousands of loads until placement
-# repairs it, so its paths are left untimed until then. The layout's clock
-# tree step removes this exception (syn/clock_tree_timing.tcl), and every
-# later step times the reset with the delays above.
-set_false_path -from [get_ports i_rst_n]
-
-# The stream grant handshake answers its channel in the same cycle, because
-# o_grant_ready picks the registered full flag of i_grant_channel. The display
-# controller drives the channel from a register and takes ready straight into
-# one, so this port pair gets a fifth of the period on each side instead of
-# 40%. Only the stream variant and its stream output block have these ports.
+# Exceptions, each from the specification's timing
+#
+# The grant handshake of the stream chapter answers its channel in the same
+# cycle, because o_grant_ready picks the registered full flag of
+# i_grant_channel. The display controller drives the channel from a register
+# and takes ready straight into one, so this port pair gets a fifth of the
+# period on each side instead of 40%. Only the stream variant and its stream
+# output block have these ports.
 set grant_channel [get_ports -quiet {i_grant_channel*}]
 if {[llength $grant_channel] > 0} {
   set_input_delay -max [expr {0.2 * $period}] {*}$port_timing $grant_channel
   set_output_delay -max [expr {0.2 * $period}] {*}$port_timing [get_ports o_grant_ready]
 }
 
-# The stream's TREADY watchdog compares its stall count with i_watchdog, which
-# comes straight from a configuration register, and o_watchdog_event sets the
-# interrupt flag register directly. Like the grant pair, these ports get a
-# fifth of the period on each side.
+# The stream chapter sets IRQ_STATUS.STREAM_WATCHDOG in the cycle after the
+# stall count reaches STREAM_WATCHDOG, so o_watchdog_event sets the interrupt
+# flag register directly, and i_watchdog comes straight from that
+# configuration register. Like the grant pair, these ports get a fifth of the
+# period on each side.
 set watchdog [get_ports -quiet {i_watchdog*}]
 if {[llength $watchdog] > 0} {
   set_input_delay -max [expr {0.2 * $period}] {*}$port_timing $watchdog

@@ -31,11 +31,16 @@ export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 5 5
 
+# The scheduler and the AXI engine have over 10,000 port bits, more than every
+# second track along the die edge holds, so pins may take every track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Hold is repaired with 10 ps in hand for the change from estimated to
 # routed wires
 export HOLD_SLACK_MARGIN = 10
 
 # Hooks
+export PRE_FLOORPLAN_TCL = $(ASW_ROOT)/syn/reset_untimed.tcl
 export POST_MACRO_PLACE_TCL = $(ASW_ROOT)/syn/macro_pin_tracks.tcl
 export PRE_CTS_TCL = $(ASW_ROOT)/syn/clock_tree_timing.tcl
 export POST_CTS_TCL = $(ASW_ROOT)/syn/cts_hold.tcl
