@@ -112,7 +112,7 @@ def block_row(block, errors):
     block_dir = PNR_DIR / block
     if not block_dir.is_dir():
         errors.append(f"{block}: no run in {block_dir}")
-        return [f"`{block}`"] + ["-"] * (len(HEADER) - 1), False
+        return [f"`{block}`", "not run"] + ["-"] * (len(HEADER) - 2), False
     base = block_dir / "flow"
     logs = base / "logs" / "asap7" / block / "base"
     reports = base / "reports" / "asap7" / block / "base"
