@@ -54,7 +54,7 @@ timed() {
   local step=$1 status=0
   shift
   /usr/bin/time -f "%e %M" -o "$out/$step.time" "$@" || status=$?
-  read -r seconds peak <"$out/$step.time"
+  read -r seconds peak < <(tail -n 1 "$out/$step.time")
   echo "$step ${seconds%.*} $peak" >>"$out/times.txt"
   return $status
 }
