@@ -37,7 +37,7 @@ A footprint six half-tile rows tall would wrap: offsets 15 and 16 land on banks 
 Pipeline
 ========
 
-A hit takes thirteen cycles from the request handshake to the response.
+A hit takes fourteen cycles from the request handshake to the response.
 
 ==================  ==================  ====================================================================
 Stage               Module              Work
@@ -54,14 +54,17 @@ request FIFO        ``asw_fifo_ram``    256 passes (385 bits each)
 input register      ``asw_tc_data``     takes the FIFO head
 issue               ``asw_tc_data``     decode the pass, wait until every line of it is filled, issue one or
                                         two bank cycles, release the lines
-access              ``asw_tc_bank``     each bank registers its row reads and fill write, then runs its RAMs
-gather              ``asw_tc_data``     pick the sixteen texels from the 64 row outputs and merge the passes
-                                        of one request
-response            ``asw_tc_data``     four-entry ``asw_fifo``, which the issue stage never overfills, then
+access              ``asw_tc_bank``     each bank registers its row reads and fill write, then runs its RAMs,
+                                        and registers the row and column that each texel lane takes from it
+pick                ``asw_tc_bank``     each bank picks the words of the lanes that hit it from its four row
+                                        outputs, and gives zero to the others
+gather              ``asw_tc_data``     OR the sixteen banks' picks of each lane and merge the passes of one
+                                        request
+response            ``asw_tc_data``     five-entry ``asw_fifo``, which the issue stage never overfills, then
                                         ``asw_skid``, so the response port comes from registers
 ==================  ==================  ====================================================================
 
-The gather crossbar lets every texel come from any of 512 words (16 banks, 4 rows, 8 columns), and it is most of the logic of the cache.
+The gather crossbar lets every texel come from any of 512 words (16 banks, 4 rows, 8 columns), and it is most of the logic of the cache. It is split at the banks: each bank picks one of its 32 words for every lane, and the gather then takes the one bank that the lane hit.
 
 What serializes
 ===============
@@ -109,6 +112,7 @@ The cache is pipelined for 575 MHz at the slow corner. A 32-bit sum takes most o
 * Each bank registers its own copy of the fill beat. The beat queue then drives sixteen registers rather than the write data of all 64 row RAMs.
 * The data stage registers the FIFO head before the pass decode, and the response leaves through ``asw_skid``.
 * The fill port registers its pick before the tag is read out, and the counts of queued uses are updated from registers.
+* Each bank picks the lanes' words from its own RAM outputs and registers them, and it registers the lanes' selects a cycle earlier. The 64 RAMs spread over the whole block, and in the layout of the cache the path from a RAM output through the 512-word crossbar to the response queue missed the clock by 590 ps after the clock tree, most of it wire. With the pick stage only registers drive the wires across the block. The response queue holds one more entry for the extra stage in flight, so hits still run at one request a clock.
 
 Assertions
 ==========
@@ -156,7 +160,7 @@ Run                                          Requests a clock
 hits inside a 16x16 window                   1.000 (no stall in 2,000)
 walk, read port ready always                 0.891 (3.56 pixels)
 walk, read port ready 80%                    0.891 (3.56 pixels)
-walk, response ready 80%                     0.761 (bounded by the ready)
+walk, response ready 80%                     0.764 (bounded by the ready)
 ===========================================  ===============================
 
 The warp's target is 3.4 pixels a clock over a full eye, which needs 0.85 requests a clock from the cache. The walk test fails below that rate with the response always ready. The walk is the cache's share of that target only, and the full-eye run belongs to the top-level tests.

@@ -2,14 +2,15 @@
 // order once every line they use is filled: one bank cycle, or two when a bank
 // holds both the top half of its own class and the bottom half of the class three
 // below. The banks register the reads and fill writes of a cycle and access their
-// RAMs in the next. The sixteen texels are picked from the bank rows a cycle later
-// and gathered until the last pass of the request, which goes to the response
+// RAMs in the next. Each bank then picks and registers the words that the texel
+// lanes take from it, and a cycle later the sixteen texels are gathered from the
+// banks' picks until the last pass of the request, which goes to the response
 // queue and out through a skid buffer.
 module asw_tc_data
   import asw_pkg::*;
   import asw_tc_pkg::*;
 #(
-    parameter int OUT_DEPTH = 4
+    parameter int OUT_DEPTH = 5
 ) (
     input  logic                                       i_clk,
     input  logic                                       i_rst_n,
@@ -45,74 +46,80 @@ module asw_tc_data
   } texel_pos_t;
 
   // Input register
-  logic                                         input_valid_r;
-  tc_pass_t                                     pass_r;
+  logic                          input_valid_r;
+  tc_pass_t                      pass_r;
 
   // Pass decode
-  logic        [NUM_CLASSES-1:0]                need_top;
-  logic        [NUM_CLASSES-1:0]                need_bottom;
-  logic        [  NUM_BANKS-1:0]                conflict;
-  texel_mask_t                                  reads;
-  texel_mask_t                                  late;
-  texel_pos_t  [ NUM_TEXELS-1:0]                position;
-  row_mask_t   [  NUM_BANKS-1:0]                rows_first;
-  row_mask_t   [  NUM_BANKS-1:0]                rows_second;
-  bank_addr_t  [  NUM_BANKS-1:0]                address_first;
-  bank_addr_t  [  NUM_BANKS-1:0]                address_second;
+  logic        [NUM_CLASSES-1:0] need_top;
+  logic        [NUM_CLASSES-1:0] need_bottom;
+  logic        [  NUM_BANKS-1:0] conflict;
+  texel_mask_t                   reads;
+  texel_mask_t                   late;
+  texel_pos_t  [ NUM_TEXELS-1:0] position;
+  row_mask_t   [  NUM_BANKS-1:0] rows_first;
+  row_mask_t   [  NUM_BANKS-1:0] rows_second;
+  bank_addr_t  [  NUM_BANKS-1:0] address_first;
+  bank_addr_t  [  NUM_BANKS-1:0] address_second;
 
   // Issue stage
-  logic                                         issue_valid_r;
-  logic                                         second_r;
-  logic                                         two_phase_r;
-  row_mask_t   [  NUM_BANKS-1:0]                rows_first_r;
-  row_mask_t   [  NUM_BANKS-1:0]                rows_second_r;
-  bank_addr_t  [  NUM_BANKS-1:0]                address_first_r;
-  bank_addr_t  [  NUM_BANKS-1:0]                address_second_r;
-  texel_mask_t                                  mask_first_r;
-  texel_mask_t                                  mask_second_r;
-  texel_pos_t  [ NUM_TEXELS-1:0]                position_r;
-  logic        [NUM_CLASSES-1:0]                used_r;
-  way_t        [NUM_CLASSES-1:0]                ways_r;
-  logic        [  TC_USER_W-1:0]                user_r;
-  logic                                         last_r;
-  logic                                         lines_ready;
-  logic                                         finishing;
-  logic                                         final_read;
-  logic                                         out_room;
-  logic                                         issue;
-  logic                                         advance;
-  logic                                         issue_load;
-  row_mask_t   [  NUM_BANKS-1:0]                rows_now;
-  logic                                         beat_conflict;
+  logic                          issue_valid_r;
+  logic                          second_r;
+  logic                          two_phase_r;
+  row_mask_t   [  NUM_BANKS-1:0] rows_first_r;
+  row_mask_t   [  NUM_BANKS-1:0] rows_second_r;
+  bank_addr_t  [  NUM_BANKS-1:0] address_first_r;
+  bank_addr_t  [  NUM_BANKS-1:0] address_second_r;
+  texel_mask_t                   mask_first_r;
+  texel_mask_t                   mask_second_r;
+  texel_pos_t  [ NUM_TEXELS-1:0] position_r;
+  logic        [NUM_CLASSES-1:0] used_r;
+  way_t        [NUM_CLASSES-1:0] ways_r;
+  logic        [  TC_USER_W-1:0] user_r;
+  logic                          last_r;
+  logic                          lines_ready;
+  logic                          finishing;
+  logic                          final_read;
+  logic                          out_room;
+  logic                          issue;
+  logic                          advance;
+  logic                          issue_load;
+  row_mask_t   [  NUM_BANKS-1:0] rows_now;
+  logic                          beat_conflict;
 
   // Banks
-  row_mask_t   [  NUM_BANKS-1:0]                read_rows;
-  bank_addr_t  [  NUM_BANKS-1:0]                read_address;
-  logic        [  NUM_BANKS-1:0]                load_bank;
-  logic        [  NUM_BANKS-1:0]                write_bank;
-  texel_row_t  [  NUM_BANKS-1:0][HALF_ROWS-1:0] bank_rows;
+  row_mask_t   [  NUM_BANKS-1:0] read_rows;
+  bank_addr_t  [  NUM_BANKS-1:0] read_address;
+  logic        [  NUM_BANKS-1:0] load_bank;
+  logic        [  NUM_BANKS-1:0] write_bank;
+  lane_picks_t [  NUM_BANKS-1:0] bank_pick;
+  tc_texels_t  [  NUM_BANKS-1:0] bank_texels;
 
   // Access stage, while the banks hold the request
-  logic                                         access_valid_r;
-  texel_mask_t                                  access_mask_r;
-  texel_pos_t  [ NUM_TEXELS-1:0]                access_position_r;
-  logic        [  TC_USER_W-1:0]                access_user_r;
-  logic                                         access_final_r;
+  logic                          access_valid_r;
+  texel_mask_t                   access_mask_r;
+  texel_pos_t  [ NUM_TEXELS-1:0] access_position_r;
+  logic        [  TC_USER_W-1:0] access_user_r;
+  logic                          access_final_r;
+
+  // Pick stage, while the banks pick their words
+  logic                          read_valid_r;
+  texel_mask_t                   read_mask_r;
+  logic        [  TC_USER_W-1:0] read_user_r;
+  logic                          read_final_r;
 
   // Gather stage
-  logic                                         read_valid_r;
-  texel_mask_t                                  read_mask_r;
-  texel_pos_t  [ NUM_TEXELS-1:0]                read_position_r;
-  logic        [  TC_USER_W-1:0]                read_user_r;
-  logic                                         read_final_r;
-  tc_texels_t                                   gather_r;
-  tc_texels_t                                   merged;
-  logic        [OUT_COUNT_W-1:0]                out_count;
-  logic                                         out_ready;
-  logic                                         out_valid;
-  logic                                         skid_ready;
-  tc_texels_t                                   out_texels;
-  logic        [  TC_USER_W-1:0]                out_user;
+  logic                          gather_valid_r;
+  texel_mask_t                   gather_mask_r;
+  logic        [  TC_USER_W-1:0] gather_user_r;
+  logic                          gather_final_r;
+  tc_texels_t                    gather_r;
+  tc_texels_t                    merged;
+  logic        [OUT_COUNT_W-1:0] out_count;
+  logic                          out_ready;
+  logic                          out_valid;
+  logic                          skid_ready;
+  tc_texels_t                    out_texels;
+  logic        [  TC_USER_W-1:0] out_user;
 
   // Input register. It keeps the request FIFO's output mux out of the decode.
   assign o_pass_ready = !input_valid_r || issue_load;
@@ -174,7 +181,7 @@ module asw_tc_data
   assign finishing = second_r || !two_phase_r;
   assign final_read = finishing && last_r;
   assign out_room = 32'(out_count) + 32'(access_valid_r && access_final_r)
-      + 32'(read_valid_r && read_final_r) < OUT_DEPTH;
+      + 32'(read_valid_r && read_final_r) + 32'(gather_valid_r && gather_final_r) < OUT_DEPTH;
   assign rows_now = second_r ? rows_second_r : rows_first_r;
   assign beat_conflict = i_beat_valid && rows_now[i_beat_bank][i_beat_row];
   assign issue = issue_valid_r && lines_ready && (!final_read || out_room)
@@ -223,6 +230,11 @@ module asw_tc_data
       read_address[b] = second_r ? address_second_r[b] : address_first_r[b];
       load_bank[b] = i_beat_valid && i_beat_bank == bank_t'(b);
       write_bank[b] = o_beat_write && i_beat_bank == bank_t'(b);
+      for (int i = 0; i < NUM_TEXELS; i++) begin
+        bank_pick[b][i].hit = access_mask_r[i] && access_position_r[i].bank == bank_t'(b);
+        bank_pick[b][i].row = access_position_r[i].row;
+        bank_pick[b][i].column = access_position_r[i].column;
+      end
     end
   end
 
@@ -237,18 +249,23 @@ module asw_tc_data
         .i_write_row    (i_beat_row),
         .i_write_address(i_beat_address),
         .i_write_data   (i_beat_data),
-        .o_rows         (bank_rows[b])
+        .i_pick_load    (access_valid_r),
+        .i_pick         (bank_pick[b]),
+        .i_read_valid   (read_valid_r),
+        .o_texels       (bank_texels[b])
     );
   end
 
-  // Access and gather stages
+  // Access, pick and gather stages
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       access_valid_r <= 1'b0;
       read_valid_r   <= 1'b0;
+      gather_valid_r <= 1'b0;
     end else begin
       access_valid_r <= issue;
       read_valid_r   <= access_valid_r;
+      gather_valid_r <= read_valid_r;
     end
   end
 
@@ -260,24 +277,31 @@ module asw_tc_data
       access_final_r    <= final_read;
     end
     if (access_valid_r) begin
-      read_mask_r     <= access_mask_r;
-      read_position_r <= access_position_r;
-      read_user_r     <= access_user_r;
-      read_final_r    <= access_final_r;
+      read_mask_r  <= access_mask_r;
+      read_user_r  <= access_user_r;
+      read_final_r <= access_final_r;
+    end
+    if (read_valid_r) begin
+      gather_mask_r  <= read_mask_r;
+      gather_user_r  <= read_user_r;
+      gather_final_r <= read_final_r;
     end
   end
 
+  // A lane's word comes from the one bank that it hit, and the other banks give zero
   always_comb begin
     for (int i = 0; i < NUM_TEXELS; i++) begin
-      texel_pos_t pos;
-      pos = read_position_r[i];
-      merged[i] = read_mask_r[i] ? bank_rows[pos.bank][pos.row][{pos.column, 5'b0}+:32]
-          : gather_r[i];
+      texel_t word;
+      word = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        word |= bank_texels[b][i];
+      end
+      merged[i] = gather_mask_r[i] ? word : gather_r[i];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_valid_r) begin
+    if (gather_valid_r) begin
       gather_r <= merged;
     end
   end
@@ -289,9 +313,9 @@ module asw_tc_data
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (1'b0),
-      .i_in_valid (read_valid_r && read_final_r),
+      .i_in_valid (gather_valid_r && gather_final_r),
       .o_in_ready (out_ready),
-      .i_in_data  ({merged, read_user_r}),
+      .i_in_data  ({merged, gather_user_r}),
       .o_out_valid(out_valid),
       .i_out_ready(skid_ready),
       .o_out_data ({out_texels, out_user}),
@@ -315,7 +339,7 @@ module asw_tc_data
 `ifndef SYNTHESIS
   // Checks
   a_out_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r && read_final_r |-> out_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gather_valid_r && gather_final_r |-> out_ready);
 
   a_forced_beat_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid && i_beat_force |-> o_beat_write);

@@ -61,6 +61,15 @@ package asw_tc_pkg;
     column_t  column;
   } texel_loc_t;
 
+  // Word of a bank that one texel lane takes in the gather
+  typedef struct packed {
+    logic     hit;
+    row_sel_t row;
+    column_t  column;
+  } texel_pick_t;
+
+  typedef texel_pick_t [NUM_TEXELS-1:0] lane_picks_t;
+
   // One tag pass of a request, as queued for the data stage
   typedef struct packed {
     logic [TC_USER_W-1:0]        user;
