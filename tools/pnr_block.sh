@@ -7,7 +7,8 @@ block=$1
 steps=${2:-all}
 cores=${NUM_CORES:-4}
 root=$(pwd -P)
-out=$root/build/pnr/$block
+# PNR_OUT moves the block folder, to lay out a block twice side by side
+out=${PNR_OUT:-$root/build/pnr}/$block
 platform=$FLOW_HOME/platforms/asap7
 export TMPDIR=/tmp
 if [ "$steps" = all ]; then
