@@ -82,7 +82,7 @@ if wants layout; then
   rm -rf "$out/flow"
   status=0
   timed layout env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$root/syn/config.mk" BLOCK="$block" WORK_HOME="$out/flow" \
+    DESIGN_CONFIG="$root/syn/config.mk" BLOCK="$block" BLOCK_DIR="$out" WORK_HOME="$out/flow" \
     OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" >"$out/flow.log" 2>&1 || status=$?
   if [ $status -ne 0 ]; then
     echo "$block: layout failed (make exit $status), see $out/flow.log" >&2
