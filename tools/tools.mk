@@ -104,15 +104,4 @@ pnr-block-%:
 pnr-table:
 	python3 tools/pnr_table.py --readme README.md $(PNR_BLOCKS)
 
-# Cells of each submodule of the large units, to pick their blocks
-PNR_LARGE_UNITS ?= asw_cmd asw_axi_engine asw_sched asw_tc asw_warp asw_grad asw_flow
-
-pnr-cells: $(addprefix pnr-cells-,$(PNR_LARGE_UNITS))
-
-pnr-cells-%:
-	@mkdir -p build/units/$*
-	@echo "cells $*"
-	@TMPDIR=/tmp gatesyn tools/unit_cells.tcl $* build/units/$* >build/units/$*/cells.log 2>&1 || \
-	  { tail -n 20 build/units/$*/cells.log; exit 1; }
-
-.PHONY: pnr-run pnr-table pnr-cells
+.PHONY: pnr-run pnr-table
