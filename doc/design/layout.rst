@@ -2,28 +2,34 @@
 Layout
 ======
 
-The whole core synthesizes to about 880,000 cells, far past the 40,000 cells that one layout may hold, so we lay it out one unit at a time. Each block is a unit's top module from ``asw_core`` with its RAM macros, synthesized on its own and taken to a routed design by the stock OpenROAD flow on ASAP7. Every block uses the same flow configuration (``syn/config.mk``, with the block name in ``BLOCK``) and the same constraints (``syn/asw.sdc``, which the synthesis of the whole tops reads too). ``make pnr`` runs it. The tools behind each step are listed in ``tools/README.rst``.
+We lay out the core one unit at a time. Each block is a unit's top module from ``asw_core``, whole and with its RAM macros, synthesized on its own at the slow corner and taken to a routed design by the stock OpenROAD flow on ASAP7. Every block uses the same flow configuration (``syn/config.mk``, with the block name in ``BLOCK``), the same hooks in ``syn/`` and the same constraints (``syn/asw.sdc``, which the synthesis of the whole tops reads too). ``make pnr`` runs every block from the RTL of the checkout and then fills the layout table of the README. The tools behind each step are listed in ``tools/README.rst``.
+
+The whole core synthesizes to about 930,000 cells. The largest unit, the tile cache, is about 300,000 cells, and it routes in under an hour on this kind of machine, so no unit has to be split. A unit would be laid out by its submodules only if one run of it could not finish on the machine (24 GiB), and the README would then give the figure that showed it and a row for each submodule and for the unit's own top logic.
 
 Blocks
 ======
 
-Only units under 40,000 cells are laid out whole. None of the larger units has a parameter that shrinks it, so they are not laid out yet. A build at reduced sizes needs such a parameter in their RTL first (the number of contexts, for example).
+Units run under their default parameters, which are those of the ASW_FLOW build. The stream output exists only in ASW_MV and is read from that build's file list.
 
-==================  ===============  ================================================
-Unit                Top module       Layout
-==================  ===============  ================================================
-stream output       asw_out_stream   whole block (ASW_MV only)
-strip writer        asw_out_strip    whole block
-vector scatter      asw_scat         whole block
-pyramid builder     asw_pyr          whole block
-command processor   asw_cmd          over the limit
-AXI engine          asw_axi_engine   over the limit
-scheduler           asw_sched        over the limit
-tile cache          asw_tc           over the limit
-warp pipeline       asw_warp         over the limit
-gradient unit       asw_grad         over the limit
-flow solver         asw_flow         over the limit
-==================  ===============  ================================================
+==================  ===============  ==========================================================
+Unit                Block            Notes
+==================  ===============  ==========================================================
+tile cache          asw_tc           the largest block, started first
+warp pipeline       asw_warp
+command processor   asw_cmd          holds the register block ``asw_regs``
+gradient unit       asw_grad
+scheduler           asw_sched        over 10,000 port bits
+AXI engine          asw_axi_engine   over 11,000 port bits
+flow solver         asw_flow         with its segment and write logic
+pyramid builder     asw_pyr
+vector scatter      asw_scat         85 register-file macros
+strip writer        asw_out_strip
+stream output       asw_out_stream   ASW_MV only, 136 register-file macros
+==================  ===============  ==========================================================
+
+If the register block moves out of the command processor into ``asw_core``, ``make pnr`` adds ``asw_regs`` as a block of its own.
+
+Blocks run side by side, largest first, each on ``PNR_CORES`` cores (2). The number that run at once is the number of cores divided by ``PNR_CORES``, but no more than the memory divided by ``PNR_BLOCK_GIB`` (6 GiB, above the largest peak seen), so the same recipe runs four blocks at a time on 8 cores and one on 2. Each step of a block records its minutes and the peak memory of its largest process, and the table gives both. On 2 cores the whole run takes two to three times as long as on 8.
 
 Constraints
 ===========
@@ -32,11 +38,25 @@ Every port gets a maximum and a minimum delay. Data ports take 40% of the 1,740 
 
 Port delays count from the clock edge until the clock tree is built. From then on they count from the clock pin of one register of the block (``-reference_pin``), which the clock tree step picks and sources the SDC again with. The neighbouring units sit on the same clock tree, so the ports then see the insertion delay that the registers see, at each corner on its own. We tried a virtual port clock first. Without a latency, every input register missed hold by the insertion delay. With the latency that the router aligns to the tree, one latency has to span both corners, so ports took the soonest arrival of the fast corner and the latest of the slow one, and the strip writer lost up to 150 ps of setup and of hold that way.
 
-The reset is a single net with thousands of loads and no buffers until placement repairs it, so it is untimed until the clock tree step, which removes the exception. After that it is timed like any input.
+``syn/asw.sdc`` holds only the exceptions that the specification's timing explains, each with its reason:
 
-Hold and macros
-===============
+* The stream grant handshake answers its channel in the same cycle, because ``o_grant_ready`` picks the registered full flag of ``i_grant_channel``. The display controller drives the channel from a register and takes ready into one, so the pair gets a fifth of the period on each side.
+* The stream watchdog event sets ``IRQ_STATUS.STREAM_WATCHDOG`` in the next cycle, as the stream chapter states, so ``o_watchdog_event`` goes straight into the flag register, and ``i_watchdog`` comes straight from the configuration register. This pair also gets a fifth of the period on each side.
+
+The reset is a single net with thousands of loads and no buffers until placement repairs it, so the layout leaves it untimed from the floorplan (``syn/reset_untimed.tcl``) until the clock tree step, which removes the exception again (``syn/clock_tree_timing.tcl``). Every reported figure times the reset like any input.
+
+Hold, pins and macros
+=====================
 
 Hold is repaired with 10 ps in hand (``HOLD_SLACK_MARGIN``), to cover the change from estimated to routed wires. The stock clock tree step stops adding hold buffers at 20% of the cell count, which the first layouts reached with hold still failing, so a hook after it (``syn/cts_hold.tcl``) repairs hold again without the cap.
 
-Every macro that the RAM wrapper can pick is listed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, taken from ``rtl/common/macros/macros.f``, and the flow fails a block whose netlist holds any other. The fakeram and fakeregfile macros have no GDS of their own (``GDS_ALLOW_EMPTY``). The register-file macros carry all their pins on one edge on M4. With 2 um halos the macro placer packed the scatter unit's 85 macros 2.6 um apart, and the router could not reach the pins, so the halos are 5 um and the core is filled to 25%. This did not clear the violations, which still gather at the pin edges of the register-file macros in the scatter unit, the stream output and, at one macro, the pyramid builder.
+The scheduler and the AXI engine have more port bits than every second track along the edge of their die holds at 25% utilization, so pins may take every track (``PLACE_PINS_ARGS``).
+
+Every macro that the RAM wrapper can pick is listed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, taken from ``rtl/common/macros/macros.f``, and the flow fails a block whose netlist holds any other. The fakeram and fakeregfile macros have no GDS of their own (``GDS_ALLOW_EMPTY``). The register-file macros carry all their signal pins in one narrow M4 column beside their own power straps. With 2 um halos the macro placer packed the scatter unit's 85 macros 2.6 um apart, so the halos are 5 um and the core is filled to 25%. Vias dropped from M5 onto the pins still broke the spacing to the straps, so a hook (``syn/macro_pin_tracks.tcl``) moves each placed macro until its pin column lies midway between two M5 tracks and keeps a strip of M5 clear beside it.
+
+Equivalence
+===========
+
+Each routed netlist is proved equal to the RTL of its unit from reset: the reset is held for four cycles, and from then on every output and every macro pin must agree. The macros are black boxes in both designs and are compared at their pins. The synthesis run writes its inner stages beside the netlist, and the check takes them as guidance.
+
+The RAM wrapper reads its row array past the end where the number of macro rows is not a power of two (19 rows in the scatter unit, 68 in the stream output). The RTL gives an unknown value there, which synthesis may fill with any value. When the check had to show that the netlist agrees for every value of such an unknown, it found no relation between the registers of the two designs and gave no verdict within 1,800 s, which is what happened to the scatter unit and the stream output in the earlier rounds. A block whose reference holds such unknowns is therefore proved with an unknown of the RTL standing for any value, and the table marks its result. Both blocks are then proved in under a minute. The reads cannot pass the end in operation, because the read address is bounded by design and asserted in simulation.

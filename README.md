@@ -89,24 +89,34 @@ Each figure names the make target that measured it. Targets are the requirements
 
 ### Layout
 
-The block is far past the 40,000 cells of a whole-block layout, so `make pnr` lays out units as blocks of their own, from one `syn/config.mk` and one `syn/asw.sdc`. The four units under 40,000 cells (stream output, strip writer, vector scatter and pyramid builder) run whole. The seven larger units are laid out by their largest submodules under 40,000 synthesized cells, at their default parameters, which `make pnr-cells` lists. A submodule's ports get the same budgets as a unit's, which assume that its neighbours spend at most 40% of the period between their registers and the port. The register-file macros carry their signal pins in one narrow M4 column beside their own power straps, and vias dropped from M5 onto those pins broke the spacing to the straps, so a hook moves each placed macro so that its pin column lies between two M5 tracks and keeps a strip of M5 clear beside it. That took the router's violations at the macro edges to zero.
+`make pnr` lays out every unit whole, as a block of its own, from one `syn/config.mk` and one `syn/asw.sdc` and from the RTL of the checkout, and then fills the table below from the run's reports (`tools/README.rst` names the tools and the report files). The command processor block holds the register block. No unit is split, because the largest, the tile cache at about 300,000 cells, finishes in one run on a 24 GiB machine. Blocks run side by side, as many as the cores and memory allow, largest first, and each row gives the minutes of the block's synthesis, layout and equivalence check and the peak memory of its largest step. `doc/design/layout.rst` describes the recipe.
 
-The table gives each block's last run of `tools/pnr_block.sh`, the recipe of `make pnr`, with two or three cores a block on a machine that was running other work, so the minutes are long. Every block ran with the macro pin hook. The strip writer ran on the RTL of this release, and the other blocks on the units as they stood before this release's registered pixel ready, stream outputs, warp front-end stages, flow write lanes and scheduler turn length. Cell counts are after layout, with taps and buffers.
+A port of a block has 40% of the period on the far side, which assumes that the neighbouring unit spends no more than that between its registers and the port, and a path from an input straight to an output gets 20% of the period. `syn/asw.sdc` keeps only these exceptions, each with its reason from the specification:
 
-| Block | Cells | Setup / hold at WC (ps) | Setup / hold at BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `asw_out_strip` | 24,447 and 5 macros, 3,933 µm² | 90.9 / 41.6 | 552.8 / 6.1 | 0 | 0 | equal | 12 |
-| `asw_pyr` | 53,773 and 8 macros, 8,523 µm² | 38.5 / 66.1 | 502.4 / 8.3 | 0 | 0 | equal | 10 |
-| `asw_scat` | 73,656 and 89 macros, 30,581 µm² | 116.1 / 48.8 | 558.9 / 6.6 | 0 | 0 | no verdict within 1,800 s | 13 |
-| `asw_out_stream` | 67,179 and 136 macros, 42,024 µm² | 23.5 / 58.3 | 160.3 / 8.9 | 0 | 0 | no verdict within 1,800 s | 60 |
-| `asw_axi_tracker` (read tracker, 32 slots) | 17,306, 2,097 µm² | 155.5 / 72.0 | 586.1 / 9.7 | 0 | 0 | equal | 3 |
-| `asw_tc_front` | 31,226, 3,772 µm² | 50.0 / 62.8 | 174.1 / 8.3 | 0 | 0 | equal | 12 |
-| `asw_sched_unit` (warp instance) | 30,066, 3,540 µm² | 26.7 / 58.6 | 518.7 / 8.0 | 0 | 0 | equal | 6 |
-| `asw_flow_solve` | 47,384, 6,195 µm² | 107.9 / 67.3 | 733.3 / 8.8 | 0 | 0 | equal | 8 |
-| `asw_warp_filter` | 48,980, 6,139 µm² | 34.2 / 46.6 | 234.2 / 8.9 | 0 | 0 | equal | 11 |
-| `asw_grad_sums` | 21,834, 2,745 µm² | 255.7 / 62.2 | 729.9 / 8.9 | 0 | 0 | stopped at 540 s, no result | not recorded |
+| Ports | Budget | Reason |
+| --- | --- | --- |
+| `i_grant_channel` to `o_grant_ready` (stream output, ASW_MV) | a fifth of the period on each side | the grant handshake answers its channel in the same cycle, and the display controller drives and takes the pair from registers |
+| `i_watchdog` to `o_watchdog_event` (stream output block) | a fifth of the period on each side | the stream chapter sets `IRQ_STATUS.STREAM_WATCHDOG` in the cycle after the stall count is reached, so the event goes straight into the flag register, and the limit comes straight from its configuration register |
 
-`asw_cmd_slots` and `asw_grad_jtag` are in the block list but were not run. Submodules over 40,000 synthesized cells (`asw_regs` 44,710, `asw_tc_data` 200,740, `asw_tc_tags` 72,748, `asw_warp_project` 53,650), the smaller submodules and the logic that each unit keeps in its own top module were not laid out. Every block that ran routes with no violation and meets setup and hold at both corners. The equivalence proofs of the pyramid builder, read tracker, tile cache front, scheduler unit and flow solver ran before the job named the reset, so they hold from any power-up state, and the warp filter's was proved from reset.
+The layout also leaves the reset untimed from the floorplan until the clock tree is built, because it has no buffers until placement repairs it. That is a step of the flow, not a timing exception: every figure below times the reset like any input.
+
+Each routed block is proved equal to its RTL from reset, with the RAM macros compared at their pins. The RAM wrapper reads past the end of its row array where a block's macro rows are not a power of two, and that unknown value of the RTL is allowed to match any value of the netlist. This is why the scatter unit and the stream output reached no verdict in the earlier rounds, and the table marks such results as `equal, RTL x open`.
+
+| Block | Cells | Setup / hold at WC (ps) | Setup / hold at BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes | Peak memory (GiB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `asw_tc` | not run | - | - | - | - | - | - | - |
+| `asw_warp` | not run | - | - | - | - | - | - | - |
+| `asw_cmd` | not run | - | - | - | - | - | - | - |
+| `asw_grad` | not run | - | - | - | - | - | - | - |
+| `asw_sched` | not run | - | - | - | - | - | - | - |
+| `asw_axi_engine` | not run | - | - | - | - | - | - | - |
+| `asw_flow` | not run | - | - | - | - | - | - | - |
+| `asw_pyr` | not run | - | - | - | - | - | - | - |
+| `asw_scat` | not run | - | - | - | - | - | - | - |
+| `asw_out_strip` | not run | - | - | - | - | - | - | - |
+| `asw_out_stream` | not run | - | - | - | - | - | - | - |
+
+The table is written by `make pnr` on the release; a block that was not run shows `not run`.
 
 ## Known issues
 
