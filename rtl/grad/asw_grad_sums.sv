@@ -28,6 +28,7 @@ module asw_grad_sums
   localparam int SQUARE_W = 2 * DIFF_W;
   localparam int MISMATCH_W = DIFF_W + TEMPORAL_W;
   localparam int ROW_SUM_W = MISMATCH_W + 3;
+  localparam int ACC_HALF = B_SUM_W / 2;
 
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [TAP_W-1:0] tap_t;
@@ -283,6 +284,21 @@ module asw_grad_sums
   end
 
   // Stage 8: accumulate over the window rows
+  //
+  // The upper half is added both with and without a carry, and the carry of
+  // the lower half picks one. The synthesis of the whole top built the plain
+  // 24-bit accumulate as a ripple chain that missed its timing.
+  function automatic logic [B_SUM_W-1:0] accumulate(logic [B_SUM_W-1:0] sum,
+                                                    logic [B_SUM_W-1:0] row);
+    logic [          ACC_HALF:0] low;
+    logic [B_SUM_W-ACC_HALF-1:0] high;
+    logic [B_SUM_W-ACC_HALF-1:0] high_carry;
+    low = {1'b0, sum[ACC_HALF-1:0]} + {1'b0, row[ACC_HALF-1:0]};
+    high = sum[B_SUM_W-1:ACC_HALF] + row[B_SUM_W-1:ACC_HALF];
+    high_carry = sum[B_SUM_W-1:ACC_HALF] + row[B_SUM_W-1:ACC_HALF] + 1'b1;
+    return {low[ACC_HALF] ? high_carry : high, low[ACC_HALF-1:0]};
+  endfunction
+
   grad_result_t sum_r;
   ctx_t         result_ctx_r;
 
@@ -300,11 +316,11 @@ module asw_grad_sums
         sum_r.bx  <= B_SUM_W'(s6_xt_r);
         sum_r.by  <= B_SUM_W'(s6_yt_r);
       end else begin
-        sum_r.gxx <= sum_r.gxx + G_DIAG_W'(s6_xx_r);
-        sum_r.gxy <= sum_r.gxy + G_CROSS_W'(s6_xy_r);
-        sum_r.gyy <= sum_r.gyy + G_DIAG_W'(s6_yy_r);
-        sum_r.bx  <= sum_r.bx + B_SUM_W'(s6_xt_r);
-        sum_r.by  <= sum_r.by + B_SUM_W'(s6_yt_r);
+        sum_r.gxx <= G_DIAG_W'(accumulate(B_SUM_W'(sum_r.gxx), B_SUM_W'(s6_xx_r)));
+        sum_r.gxy <= G_CROSS_W'(accumulate(B_SUM_W'(sum_r.gxy), B_SUM_W'(s6_xy_r)));
+        sum_r.gyy <= G_DIAG_W'(accumulate(B_SUM_W'(sum_r.gyy), B_SUM_W'(s6_yy_r)));
+        sum_r.bx  <= accumulate(sum_r.bx, B_SUM_W'(s6_xt_r));
+        sum_r.by  <= accumulate(sum_r.by, B_SUM_W'(s6_yt_r));
       end
       sum_r.user   <= s6_tag_r.user;
       result_ctx_r <= s6_tag_r.ctx;
