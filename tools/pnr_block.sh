@@ -130,7 +130,7 @@ reset: {i_rst_n: 0}
 reset_cycles: 4
 hints: ['in/stages']
 threads: $cores
-budget_wall_s: ${EQ_BUDGET_S:-1800}
+budget_wall_s: ${EQ_BUDGET_S:-3600}
 report_json: report.json
 JOB
   status=0

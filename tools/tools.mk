@@ -85,7 +85,7 @@ PNR_BLOCKS ?= asw_tc asw_warp asw_cmd asw_grad asw_sched asw_axi_engine asw_flow
 # Blocks run side by side on PNR_CORES cores each, as many as the cores and
 # memory hold. PNR_BLOCK_GIB is above the largest peak that a block has taken.
 PNR_CORES ?= 2
-PNR_BLOCK_GIB ?= 6
+PNR_BLOCK_GIB ?= 7
 PNR_JOBS ?= $(shell cores=$$(nproc); gib=$$(awk '/MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo); \
   jobs=$$((cores / $(PNR_CORES))); memory_jobs=$$((gib / $(PNR_BLOCK_GIB))); \
   [ $$memory_jobs -lt $$jobs ] && jobs=$$memory_jobs; [ $$jobs -lt 1 ] && jobs=1; echo $$jobs)
