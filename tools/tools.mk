@@ -82,10 +82,11 @@ PNR_BLOCKS ?= asw_tc asw_warp asw_cmd asw_grad asw_sched asw_axi_engine asw_flow
   asw_scat asw_out_strip asw_out_stream \
   $(if $(shell grep -ls '^ *asw_regs\b' rtl/core/*.sv),asw_regs)
 
-# Blocks run side by side on PNR_CORES cores each, as many as the cores and
-# memory hold. PNR_BLOCK_GIB is above the largest peak that a block has taken.
-PNR_CORES ?= 2
-PNR_BLOCK_GIB ?= 7
+# Blocks run side by side on PNR_CORES cores each (four, or all if fewer), as
+# many as the cores and memory hold. PNR_BLOCK_GIB is above the largest peak
+# that a block has taken (the tile cache's layout, 8.9 GB).
+PNR_CORES ?= $(shell cores=$$(nproc); echo $$((cores < 4 ? cores : 4)))
+PNR_BLOCK_GIB ?= 9
 PNR_JOBS ?= $(shell cores=$$(nproc); gib=$$(awk '/MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo); \
   jobs=$$((cores / $(PNR_CORES))); memory_jobs=$$((gib / $(PNR_BLOCK_GIB))); \
   [ $$memory_jobs -lt $$jobs ] && jobs=$$memory_jobs; [ $$jobs -lt 1 ] && jobs=1; echo $$jobs)
