@@ -4,7 +4,7 @@ Layout
 
 We lay out the core one unit at a time. Each block is a unit's top module from ``asw_core``, whole and with its RAM macros, synthesized on its own at the slow corner and taken to a routed design by the stock OpenROAD flow on ASAP7. Every block uses the same flow configuration (``syn/config.mk``, with the block name in ``BLOCK``), the same hooks in ``syn/`` and the same constraints (``syn/asw.sdc``, which the synthesis of the whole tops reads too). ``make pnr`` runs every block from the RTL of the checkout and then fills the layout table of the README. The tools behind each step are listed in ``tools/README.rst``.
 
-The whole core synthesizes to about 930,000 cells. The largest unit, the tile cache, is about 300,000 cells, and it routes in under an hour on this kind of machine, so no unit has to be split. A unit would be laid out by its submodules only if one run of it could not finish on the machine (24 GiB), and the README would then give the figure that showed it and a row for each submodule and for the unit's own top logic.
+The whole core synthesizes to about 930,000 cells. The largest unit, the tile cache, is about 300,000 cells, and its layout took about half an hour and 8.5 GiB on an 8-core machine with 24 GiB, so no unit has to be split. A unit would be laid out by its submodules only if one run of it could not finish on such a machine, and the README would then give the figure that showed it and a row for each submodule and for the unit's own top logic.
 
 Blocks
 ======
@@ -29,7 +29,7 @@ stream output       asw_out_stream   ASW_MV only, 136 register-file macros
 
 If the register block moves out of the command processor into ``asw_core``, ``make pnr`` adds ``asw_regs`` as a block of its own.
 
-Blocks run side by side, largest first, each on ``PNR_CORES`` cores (2). The number that run at once is the number of cores divided by ``PNR_CORES``, but no more than the memory divided by ``PNR_BLOCK_GIB`` (6 GiB, above the largest peak seen), so the same recipe runs four blocks at a time on 8 cores and one on 2. Each step of a block records its minutes and the peak memory of its largest process, and the table gives both. On 2 cores the whole run takes two to three times as long as on 8.
+Blocks run side by side, largest first, each on ``PNR_CORES`` cores (four, or all the cores of a smaller machine). The number that run at once is the number of cores divided by ``PNR_CORES``, but no more than the memory divided by ``PNR_BLOCK_GIB`` (9 GiB, above the largest peak seen, which was the tile cache's layout at 8.5 GiB), so the same recipe runs two blocks at a time on 8 cores and 24 GiB, and one on 2 cores. Each step of a block records its minutes and the peak memory of its largest process, and the table gives both.
 
 Constraints
 ===========

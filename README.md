@@ -89,7 +89,7 @@ Each figure names the make target that measured it. Targets are the requirements
 
 ### Layout
 
-`make pnr` lays out every unit whole, as a block of its own, from one `syn/config.mk` and one `syn/asw.sdc` and from the RTL of the checkout, and then fills the table below from the run's reports (`tools/README.rst` names the tools and the report files). The command processor block holds the register block. No unit is split, because the largest, the tile cache at about 300,000 cells, finishes in one run on a 24 GiB machine. Blocks run side by side, as many as the cores and memory allow, largest first, and each row gives the minutes of the block's synthesis, layout and equivalence check and the peak memory of its largest step. `doc/design/layout.rst` describes the recipe.
+`make pnr` lays out every unit whole, as a block of its own, from one `syn/config.mk` and one `syn/asw.sdc` and from the RTL of the checkout, and then fills the table below from the run's reports (`tools/README.rst` names the tools and the report files). The command processor block holds the register block. No unit is split, because the largest, the tile cache at about 300,000 cells, is laid out in about half an hour and 8.5 GiB on an 8-core machine with 24 GiB. Blocks run side by side, as many as the cores and memory allow, largest first, and each row gives the minutes of the block's synthesis, layout and equivalence check and the peak memory of its largest step. `doc/design/layout.rst` describes the recipe.
 
 A port of a block has 40% of the period on the far side, which assumes that the neighbouring unit spends no more than that between its registers and the port, and a path from an input straight to an output gets 20% of the period. `syn/asw.sdc` keeps only these exceptions, each with its reason from the specification:
 
@@ -120,7 +120,7 @@ The table is written by `make pnr` on the release; a block that was not run show
 
 ## Known issues
 
-This release is not release 1.0. A best-effort context whose bucket runs dry in the middle of a flow row still holds the flow unit against other best-effort work, the isolation spread of `iso_chain_long` is missed, and the layout has not reached every block or proved every routed block equal.
+This release is not release 1.0. A best-effort context whose bucket runs dry in the middle of a flow row still holds the flow unit against other best-effort work, the isolation spread of `iso_chain_long` is missed, and the command processor misses setup as a whole block.
 
 - A best-effort flow row of a context whose bucket holds no tokens at rate 0 never reaches its end, and the flow unit is preempted only at block-row boundaries, so another best-effort context's flow job waits until software gives the bucket tokens (a commit now loads within 1,024 cycles) or stops the context. Deadline work is not held up, because it boosts the running segment. The flow unit would need to give up a row in mid-row and redo it from the row's saved state. Found by reasoning; `flow_leave_bucket0` loads its empty bucket while the other context already holds the unit, so it does not show this.
 - A best-effort flow context is left out of the flow unit's choice once its writes have been held for 512 cycles. If its writes stop being granted less than 512 cycles before the end of a level, its next segment can already be the first row of the next level, which waits on the unit for those writes, and another best-effort context then waits as behind an empty bucket. No case makes that timing. The flow unit would need to check its own held writes before it starts the coarse field read. Found by reasoning.
@@ -129,8 +129,8 @@ This release is not release 1.0. A best-effort context whose bucket runs dry in 
 - A best-effort turn that ends by time keeps its credit, so a context that cannot move its quantum within `WEIGHT` x 4,096 cycles gets about its weighted share of the unit's time rather than of the bytes. `iso_flow_bucket_long`, with one context throttled by its bucket, comes to 9.3%, close to the 10% target.
 - A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port. The memory chapter states it.
 - `make synth` meets its margin, but the estimate moves by tens of picoseconds between runs of small changes (`asw_flow_top` kept 205 ps before the held flow writes, 161 ps with them and 223 ps once the AXI address queues were skid buffers), because synthesis spends time beyond its aim on area. The latest paths end within about 25 ps of the aim, so a small change can take a top below 174 ps again.
-- `make pnr`: see Layout above. `asw_scat` and `asw_out_stream` route with no violation and meet timing at both corners, but the equivalence check reached no verdict within its 1,800 s budget. `asw_cmd_slots` and `asw_grad_jtag` were not run, `asw_grad_sums` has no equivalence result, and the submodules over 40,000 cells, the smaller submodules and each unit's own top-level logic were not laid out. Every block but the strip writer ran on the RTL before this release's timing and scheduling changes. This was the second attempt at the layout.
-- `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason. The stream output's `i_watchdog` to `o_watchdog_event`, which are internal nets of `asw_mv_top` but ports of the stream block, get the same budget, and no layout has run with it yet.
+- `make pnr` (third round of the layout, every unit whole): the command processor misses setup at WC by 88 ps on the path from `i_rd_eligible` to `o_rd_req`, and the path from `i_wr_eligible` to `o_wr_req`, which its synthesis estimated as the latest, has the same form. Both run through the command processor without a register (the eligible flag masks the descriptor fetch and fence write requests, a round-robin arbiter picks one and the grant selects its address), and a path from an input straight to an output of a block has only 20% of the period. The request ports of the fetch and fence logic need a register. The tile cache at the RTL before its pick stage did not route (global routing ended in congestion after 53 minutes, 592 ps short of setup after the clock tree), which the pick stage of this release addresses.
+- `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason. The stream output's `i_watchdog` to `o_watchdog_event`, which are internal nets of `asw_mv_top` but ports of the stream block, get the same budget. The stream block meets timing with both.
 - A flow write error can be reported on a later row of the same context (the job still ends with an error). The J tag stage relies on `invalidate` at every change of a context's J surface, as the specification states.
 - The pyramid builder reads ahead only within a level, so the first strip of each level and a strip after another context's strip pay the read latency. Scatter job tags wrap after four jobs, so a job waits for the clear of a stopped job four starts back (at most 2,312 cycles), and the whole ring is cleared in about 2,350 cycles after a block reset.
 - In cases with deadline work, the memory model checks best-effort contexts against the global limits rather than their own quotas, because it cannot see the boost. The AXI engine's unit test and `make formal` check the quotas exactly.
