@@ -137,3 +137,12 @@ JOB
   (cd "$out/eq" && timed equivalence eqcheck --config job.yaml) >"$out/eq/eqcheck.log" 2>&1 || status=$?
   echo "exit $status" >"$out/equivalence.txt"
 fi
+
+# The flow's databases of every stage and the proof's work files take several
+# GB a block (16 GB for the tile cache). Unless PNR_KEEP is 1, only the logs,
+# reports, stage netlists, routed netlist and final GDS stay once the proof has
+# run.
+if wants equivalence && [ "${PNR_KEEP:-0}" != 1 ]; then
+  find "$out/flow/results" -type f ! -name 6_final.v ! -name 6_final.gds ! -name 6_final.sdc -delete
+  rm -rf "$out/flow/objects" "$out/eq/in" "$out"/eq/eqcheck.work.*
+fi
