@@ -132,6 +132,22 @@ module asw_cmd
   logic         [   NUM_CTX-1:0]              fence_work;
   logic         [   NUM_CTX-1:0]              fence_outstanding;
 
+  // Eligibility flags of the AXI engine
+  logic         [   NUM_CTX-1:0]              rd_eligible_r;
+  logic         [   NUM_CTX-1:0]              wr_eligible_r;
+
+  // The flags are registered once more before the request arbiters, so that no path runs from
+  // an input of the block to its request ports. Requests follow eligibility one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_eligible_r <= '0;
+      wr_eligible_r <= '0;
+    end else begin
+      rd_eligible_r <= i_rd_eligible;
+      wr_eligible_r <= i_wr_eligible;
+    end
+  end
+
   asw_regs #(
       .VARIANT(VARIANT)
   ) u_regs (
@@ -211,7 +227,7 @@ module asw_cmd
       .i_ring_base       (ring_base),
       .i_ring_size       (ring_size),
       .i_ring_tail       (ring_tail),
-      .i_rd_eligible     (i_rd_eligible),
+      .i_rd_eligible     (rd_eligible_r),
       .o_rd_req_valid    (o_rd_req_valid),
       .i_rd_req_ready    (i_rd_req_ready),
       .o_rd_req          (o_rd_req),
@@ -290,7 +306,7 @@ module asw_cmd
       .o_retire       (retire),
       .o_retire_unit  (retire_unit),
       .i_fence_addr   (fence_addr),
-      .i_wr_eligible  (i_wr_eligible),
+      .i_wr_eligible  (wr_eligible_r),
       .o_wr_req_valid (o_wr_req_valid),
       .i_wr_req_ready (i_wr_req_ready),
       .o_wr_req       (o_wr_req),
