@@ -127,9 +127,9 @@ This release is not release 1.0. A best-effort context whose bucket runs dry in 
 - `iso_chain_long` misses the isolation target's 10% spread (41.0%). The four best-effort contexts that run the mixed chain stay within 9.0% of each other, but the context that floods the warp unit with wide strips moves the most. Each unit keeps its own deficit and charges a context its whole traffic, and the mixed chains run on four units at once and wait on their own fences, so the flood takes the warp unit's share that the others leave. Charging each unit only its own traffic would not even out total bytes. One deficit a context shared by all units would, but that is an architecture change that needs its own design review.
 - The strip writer keeps a buffer free for a second best-effort context, but its pixel port is in order, so the beats behind a throttled context's fifth segment still wait, and three or more best-effort contexts share the one buffer kept back. Found by reasoning.
 - A best-effort turn that ends by time keeps its credit, so a context that cannot move its quantum within `WEIGHT` x 4,096 cycles gets about its weighted share of the unit's time rather than of the bytes. `iso_flow_bucket_long`, with one context throttled by its bucket, comes to 9.3%, close to the 10% target.
-- A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port. The memory chapter states it.
+- A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port. For the command processor's descriptor fetches and fence writes, which see the eligibility flags through one more register, the window is two to four cycles. The memory chapter states it.
 - `make synth` meets its margin, but the estimate moves by tens of picoseconds between runs of small changes (`asw_flow_top` kept 205 ps before the held flow writes, 161 ps with them and 223 ps once the AXI address queues were skid buffers), because synthesis spends time beyond its aim on area. The latest paths end within about 25 ps of the aim, so a small change can take a top below 174 ps again.
-- `make pnr` (third round of the layout, every unit whole): the command processor misses setup at WC by 88 ps on the path from `i_rd_eligible` to `o_rd_req`, and the path from `i_wr_eligible` to `o_wr_req`, which its synthesis estimated as the latest, has the same form. Both run through the command processor without a register (the eligible flag masks the descriptor fetch and fence write requests, a round-robin arbiter picks one and the grant selects its address), and a path from an input straight to an output of a block has only 20% of the period. The request ports of the fetch and fence logic need a register. The tile cache at the RTL before its pick stage did not route (global routing ended in congestion after 53 minutes, 592 ps short of setup after the clock tree), which the pick stage of this release addresses.
+- `make pnr` (third round of the layout, every unit whole): the tile cache at the RTL before its pick stage did not route (global routing ended in congestion after 53 minutes, 592 ps short of setup after the clock tree), which the pick stage of this release addresses.
 - `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason. The stream output's `i_watchdog` to `o_watchdog_event`, which are internal nets of `asw_mv_top` but ports of the stream block, get the same budget. The stream block meets timing with both.
 - A flow write error can be reported on a later row of the same context (the job still ends with an error). The J tag stage relies on `invalidate` at every change of a context's J surface, as the specification states.
 - The pyramid builder reads ahead only within a level, so the first strip of each level and a strip after another context's strip pay the read latency. Scatter job tags wrap after four jobs, so a job waits for the clear of a stopped job four starts back (at most 2,312 cycles), and the whole ring is cleared in about 2,350 cycles after a block reset.
