@@ -40,6 +40,8 @@ module asw_cmd_tb_engine
   int unsigned ready_percent = 80;
   logic [NUM_CTX-1:0] rd_eligible_mask = '1;
   logic [NUM_CTX-1:0] wr_eligible_mask = '1;
+  // Chance in percent that a context's flag is dropped for one cycle
+  int unsigned eligible_drop_percent = 0;
   addr_t error_low = '1;
   addr_t error_high = '0;
 
@@ -48,6 +50,7 @@ module asw_cmd_tb_engine
   int error_count = 0;
   int unsigned reads_accepted = 0;
   int unsigned writes_accepted = 0;
+  int unsigned withdrawn = 0;
 
   typedef struct {
     addr_t       addr;
@@ -122,8 +125,63 @@ module asw_cmd_tb_engine
     end
   end
 
-  assign o_rd_eligible = rd_eligible_mask;
-  assign o_wr_eligible = wr_eligible_mask;
+  // Flags are registered, as in the engine, so that the block and the checks below see each change
+  // in the same cycle
+  logic [NUM_CTX-1:0] rd_eligible_last;
+  logic [NUM_CTX-1:0] wr_eligible_last;
+  logic               rd_waiting;
+  ctx_t               rd_waiting_ctx;
+  logic               wr_waiting;
+  ctx_t               wr_waiting_ctx;
+
+  always @(posedge i_clk) begin
+    logic [NUM_CTX-1:0] rd_drop;
+    logic [NUM_CTX-1:0] wr_drop;
+    rd_drop = '0;
+    wr_drop = '0;
+    if (eligible_drop_percent != 0) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        rd_drop[c] = ($urandom % 100) < eligible_drop_percent;
+        wr_drop[c] = ($urandom % 100) < eligible_drop_percent;
+      end
+    end
+    if (!i_rst_n) begin
+      o_rd_eligible <= '0;
+      o_wr_eligible <= '0;
+    end else begin
+      o_rd_eligible <= rd_eligible_mask & ~rd_drop;
+      o_wr_eligible <= wr_eligible_mask & ~wr_drop;
+    end
+    rd_eligible_last <= o_rd_eligible;
+    wr_eligible_last <= o_wr_eligible;
+  end
+
+  // A request is presented only for a context whose flag was high in the cycle before
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_waiting <= 1'b0;
+      wr_waiting <= 1'b0;
+    end else begin
+      if (i_rd_req_valid && !rd_eligible_last[i_rd_req.ctx]) begin
+        fail(
+            $sformatf(
+            "read of context %0d presented while its flag was low in the cycle before", i_rd_req.ctx
+            ));
+      end
+      if (i_wr_req_valid && !wr_eligible_last[i_wr_req.ctx]) begin
+        fail($sformatf(
+             "write of context %0d presented while its flag was low in the cycle before",
+             i_wr_req.ctx
+             ));
+      end
+      if (rd_waiting && (!i_rd_req_valid || i_rd_req.ctx != rd_waiting_ctx)) withdrawn++;
+      if (wr_waiting && (!i_wr_req_valid || i_wr_req.ctx != wr_waiting_ctx)) withdrawn++;
+      rd_waiting <= i_rd_req_valid && !o_rd_req_ready;
+      rd_waiting_ctx <= i_rd_req.ctx;
+      wr_waiting <= i_wr_req_valid && !o_wr_req_ready;
+      wr_waiting_ctx <= i_wr_req.ctx;
+    end
+  end
 
   // Requests, responses and completions
   always @(posedge i_clk) begin
@@ -157,9 +215,6 @@ module asw_cmd_tb_engine
         if (i_rd_req.addr[4:0] != '0) fail($sformatf("read address %h not aligned", i_rd_req.addr));
         if ((i_rd_req.addr & 40'hFF) + addr_t'(request.beats * BEAT_BYTES) > 40'h100) begin
           fail($sformatf("read at %h crosses 256 bytes", i_rd_req.addr));
-        end
-        if (!rd_eligible_mask[i_rd_req.ctx]) begin
-          fail($sformatf("read of ineligible context %0d", i_rd_req.ctx));
         end
         read_queue[i_rd_req.ctx].push_back(request);
         reads_accepted++;
@@ -208,9 +263,6 @@ module asw_cmd_tb_engine
         request.discard = i_stop[i_wr_req.ctx];
         request.error = !request.discard && in_error(i_wr_req.addr, BEAT_BYTES);
         if (i_wr_req.len != '0) fail("fence write longer than one beat");
-        if (!wr_eligible_mask[i_wr_req.ctx]) begin
-          fail($sformatf("write of ineligible context %0d", i_wr_req.ctx));
-        end
         write_queue[i_wr_req.ctx].push_back(request);
         beat_owner.push_back(int'(i_wr_req.ctx));
         writes_accepted++;

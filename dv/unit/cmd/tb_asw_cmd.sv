@@ -849,6 +849,7 @@ module tb_asw_cmd
     test_malformed();
     test_read_error();
     test_eligibility();
+    test_eligibility_drops();
     test_block_reset_traffic();
 
     errors += u_engine.error_count;

@@ -572,6 +572,30 @@ task automatic test_eligibility();
   end
 endtask
 
+// Flags that drop for single cycles while jobs run: requests follow them a cycle late and are
+// withdrawn or replaced when they drop
+task automatic test_eligibility_drops();
+  int contexts[$];
+  contexts = '{3, 4, 5};
+  foreach (contexts[i]) begin
+    reset_context(contexts[i]);
+    setup_context(contexts[i], RING_LOG2, i);
+    enable_context(contexts[i]);
+  end
+  u_engine.eligible_drop_percent = 30;
+  u_engine.withdrawn = 0;
+  run_random_jobs(contexts, 16, 1'b0);
+  u_engine.eligible_drop_percent = 0;
+  $display("[%0d] eligibility drops: %0d requests withdrawn or replaced", cycle,
+           u_engine.withdrawn);
+  if (u_engine.withdrawn == 0) fail("no request was withdrawn after its flag dropped");
+  foreach (contexts[i]) begin
+    apb_write(ctx_reg(contexts[i], CTX_CONTROL), 32'h0);
+    poll(ctx_reg(contexts[i], CTX_STATUS), 32'h0, 32'h3, 200, "IDLE after disable");
+    reset_context(contexts[i]);
+  end
+endtask
+
 // Block reset in mid-traffic, a doorbell in the first cycle after it, and a clean re-run
 task automatic test_block_reset_traffic();
   int contexts[$];
