@@ -109,6 +109,11 @@ A_MAX = (1 << 23) - 1
 # Time base and scheduling
 TIME_MASK = (1 << 64) - 1
 CHOICE_CYCLES = 24
+# Give-up of a stalled best-effort segment: the stall count, a turn per weight unit, and the
+# flow unit's sweep in progress at level 0
+GIVE_UP_CYCLES = 1024
+TURN_CYCLES = 4096
+FLOW_SWEEP_CYCLES = 2200
 WARP_STRIP_BURSTS = 132
 WARP_STRIP_CYCLES = 600
 MAX_READS = 32
@@ -344,6 +349,27 @@ def memory_quota(quota: list[int], deadline_class: bool, boostable: bool) -> lis
     if boostable and not deadline_class:
         return [MAX_READS, MAX_WRITES]
     return list(quota)
+
+
+def drr_quantum(drr_quantum: int, weight: int) -> int:
+    """Q[c], with DRR_QUANTUM at least 256 and a weight of 0 counted as 1."""
+    return max(drr_quantum, 256) * max(weight, 1)
+
+
+def deficit_step(deficit: int, quantum: int, round_applied: bool, charge: int) -> int:
+    """One cycle of a best-effort context's shared deficit: the round and the charge of the cycle
+    are summed and clamped once to the bounds latched at the last round, 16 quanta either side."""
+    return min(max(deficit + (quantum if round_applied else 0) - charge, -16 * quantum), 16 * quantum)
+
+
+def refill_wait(deficit: int, quantum: int) -> int:
+    """Cycles that refill rounds add to a choice that finds every candidate of a unit in debt:
+    a round is applied 2 cycles after it is asked for and the next one 4 cycles later."""
+    rounds = 0
+    while deficit <= 0:
+        deficit = deficit_step(deficit, quantum, True, 0)
+        rounds += 1
+    return 0 if rounds == 0 else 2 + 4 * (rounds - 1)
 
 
 def blocking_term(read_quota: int, write_quota: int, latency: int, bursts: int = WARP_STRIP_BURSTS,
@@ -688,6 +714,9 @@ class Program:
 
     def bytes_within(self, percent: int, contexts: list[int]):
         self.lines.append(f"bytes_within {percent} " + " ".join(str(ctx) for ctx in contexts))
+
+    def bytes_share(self, percent: int, weights: dict[int, int]):
+        self.lines.append(f"bytes_share {percent} " + " ".join(f"{ctx} {weight}" for ctx, weight in weights.items()))
 
     def bytes_report(self, label: str, contexts: list[int]):
         self.lines.append(f"bytes_report {label} " + " ".join(str(ctx) for ctx in contexts))

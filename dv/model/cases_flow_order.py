@@ -15,6 +15,9 @@ BOUND_MARGIN_LATENCIES = 6
 BOUND_MARGIN_FIXED = 500
 # A one-strip job's descriptor fetch and start, which loads a commit
 COMMIT_LOAD_CYCLES = 5_000
+GIVE_UP_MARGIN_FIXED = 300
+# Cycles from a flow start to its restore read, which opens a measured turn
+TURN_START_SLACK = 100
 
 
 class OrderContext(cases_flow.FlowContext):
@@ -46,7 +49,8 @@ class OrderContext(cases_flow.FlowContext):
         field = np.zeros((-(-height // 8), -(-width // 8)), dtype=np.uint32)
         pixels = model.warp_frame(inputs["frame"], inputs["fmt"], field, model.IDENTITY, strip_rows)
         self.expect_rows(base, pitch, pixels)
-        self.strip_check = f"strip_check {self.ctx} {base:x} {pitch:x} {width:x} {height:x} {strip_rows:x}"
+        if self.params.get("strip_check", True):
+            self.strip_check = f"strip_check {self.ctx} {base:x} {pitch:x} {width:x} {height:x} {strip_rows:x}"
         return model.WarpJob(width=width, height=height, fmt=inputs["fmt"], strip_rows=strip_rows,
                              src_base=inputs["src_base"], src_pitch=inputs["src_pitch"], field_base=0,
                              field_pitch=0, out_base=base, out_pitch=pitch, zero_field=True,
@@ -84,6 +88,22 @@ def completion_bound(case, context: OrderContext) -> int:
     """The context's flow rows at the blocking table's C each, and the margin."""
     margin = BOUND_MARGIN_LATENCIES * worst_latency(case) + BOUND_MARGIN_FIXED
     return context.flow_rows() * flow_row_cycles() + margin
+
+
+def give_up_wait(case, unit: str, weight: int) -> int:
+    """Longest wait of a best-effort candidate behind a stalled segment: the holder's turn (none on
+    the scatter unit, where another context's job ends it), GIVE_UP_CYCLES, the drain of 32 reads
+    of 8 beats at the worst latency, the flow unit's sweep in progress and the choice."""
+    turn = 0 if unit == "scatter" else weight * model.TURN_CYCLES
+    drain = worst_latency(case) + model.MAX_READS * 8
+    sweep = model.FLOW_SWEEP_CYCLES if unit == "flow" else 0
+    return turn + model.GIVE_UP_CYCLES + drain + sweep + model.CHOICE_CYCLES
+
+
+def give_up_margin(case) -> int:
+    """Descriptor fetch and decode at the worst latency before the candidate waits, and the
+    unit's first request after its start."""
+    return 2 * worst_latency(case) + GIVE_UP_MARGIN_FIXED
 
 
 # Steps that the flow scenario hands on, each called with the case, the contexts by number,
@@ -156,6 +176,51 @@ def step_flow_row_bound(case, contexts, signalled, label: str, ctx: int, directi
     step_first_access(case, contexts, signalled, label, ctx, direction, stream, limit)
 
 
+def step_give_up_bound(case, contexts, signalled, label: str, ctx: int, direction: str, stream: int,
+                       unit: str, weight: int, holders: int = 1):
+    """First access of a waiting context on a stream within the give-up wait behind each of
+    holders stalled contexts that come before it in the round, and the margin."""
+    limit = holders * give_up_wait(case, unit, weight) + give_up_margin(case)
+    case.program.comment(f"context {ctx} waits behind {holders} stalled {unit} segment(s) of weight {weight}")
+    step_first_access(case, contexts, signalled, label, ctx, direction, stream, limit)
+
+
+def step_fence_give_up_bound(case, contexts, signalled, ctx: int, unit: str, weight: int):
+    """The context's flow rows, one give-up wait and the margins."""
+    bound = completion_bound(case, contexts[ctx]) + give_up_wait(case, unit, weight) + give_up_margin(case)
+    case.program.comment(f"context {ctx} must signal within its flow rows and one give-up wait, {bound} cycles")
+    model.program_wait_fence(case.program, ctx, signalled[ctx], bound)
+
+
+def step_blocking_bound(case, contexts, signalled, label: str, ctx: int, direction: str, stream: int):
+    """First access of a deadline context within the warp strip's blocking term and the margin."""
+    latency = worst_latency(case)
+    limit = model.blocking_term(16, 16, latency) + give_up_margin(case)
+    step_first_access(case, contexts, signalled, label, ctx, direction, stream, limit)
+
+
+def step_bucket_shadow(case, contexts, signalled, ctx: int, enable: int, rate: int, depth: int):
+    """Bucket registers written without COMMIT, for a context reset to load."""
+    program = case.program
+    program.comment(f"context {ctx} bucket of rate {rate} and depth {depth}, enable {enable}, in the shadow copy")
+    program.write(ctx_reg(ctx, model.CTX_CLASS), int(contexts[ctx].deadline_class) | (enable << 1))
+    program.write(ctx_reg(ctx, model.CTX_BUCKET_RATE), rate)
+    program.write(ctx_reg(ctx, model.CTX_BUCKET_DEPTH), depth)
+
+
+def step_turn_start(case, contexts, signalled, ctx: int, quantum: int):
+    """Times the context's flow turns between writes to its save area. A turn must reach the
+    quantum in flow bytes or last a turn of time, less the restore read's place after the start."""
+    context = contexts[ctx]
+    least = model.TURN_CYCLES * max(context.params.get("weight", 1), 1) - TURN_START_SLACK
+    case.program.lines.append(f"turn_start {ctx} {context.save_base:x} {context.save_base + flow.SAVE_BYTES - 1:x} "
+                              f"{quantum * max(context.params.get('weight', 1), 1)} {least}")
+
+
+def step_turn_check(case, contexts, signalled, label: str):
+    case.program.lines.append(f"turn_check {label}")
+
+
 def step_abort_sweep(case, contexts, signalled, ctx: int, first: int, step: int, count: int):
     """Rings the context's doorbell and aborts it after a delay, count times with growing delays,
     so that some aborts land while its flow start is held or just after it was taken."""
@@ -188,6 +253,12 @@ cases_flow.STEPS.update({
     "flow_row_bound": step_flow_row_bound,
     "fence_bound": step_fence_bound,
     "abort_sweep": step_abort_sweep,
+    "give_up_bound": step_give_up_bound,
+    "fence_give_up_bound": step_fence_give_up_bound,
+    "blocking_bound": step_blocking_bound,
+    "bucket_shadow": step_bucket_shadow,
+    "turn_start": step_turn_start,
+    "turn_check": step_turn_check,
 })
 
 
