@@ -115,11 +115,14 @@ package asw_axi_engine_pkg;
   endfunction
 
   // A given-up unit discards its context's requests on every read stream, but on the write
-  // side only on the scatter's and the pyramid's. The strip writer and the flow unit present a
+  // side only on the scatter's, the pyramid's and the strip writer's. The flow unit presents a
   // context's writes only while the engine would let them out, and those writes are not redone.
+  // The strip writer does the same, but a bucket or quota committed just after it presented a
+  // burst leaves that burst at the head of the port, so its given-up strip's bursts are dropped
+  // here and the strip is redone from the first of them.
   function automatic logic [NUM_UNITS-1:0] give_up_write_unit(int stream);
     case (stream)
-      WS_SCATTER, WS_PYRAMID: return write_stream_unit(stream);
+      WS_OUTPUT, WS_SCATTER, WS_PYRAMID: return write_stream_unit(stream);
       default: return '0;
     endcase
   endfunction

@@ -197,6 +197,7 @@ module asw_core
   logic                                                 warp_give_up;
   logic          [       NUM_CTX-1:0]                   sched_warp_give_up_ctx;
   logic          [       NUM_CTX-1:0]                   warp_discard_ready;
+  logic          [       NUM_CTX-1:0]                   out_discard_ready;
   logic                                                 out_give_up_valid;
   ctx_t                                                 out_give_up_ctx;
   seg_index_t                                           out_give_up_strip;
@@ -266,13 +267,13 @@ module asw_core
   );
 
   // Memory interface. The warp unit's give-up reaches the engine only while the unit
-  // is ready for the discard, because the context's earlier strip may still wait for
-  // its reads.
+  // and the strip writer are ready for the discard, because the context's earlier
+  // strip may still wait for its reads or its writes.
   assign sched_warp_give_up_ctx = sched_give_up_ctx[UNIT_WARP];
 
   always_comb begin
     give_up            = sched_give_up_ctx;
-    give_up[UNIT_WARP] = sched_warp_give_up_ctx & warp_discard_ready;
+    give_up[UNIT_WARP] = sched_warp_give_up_ctx & warp_discard_ready & out_discard_ready;
   end
 
   asw_axi_engine u_axi (
@@ -506,6 +507,7 @@ module asw_core
       .i_give_up_strip (out_give_up_strip),
       .o_restart_valid (out_restart_valid),
       .o_restart_point (out_restart_point),
+      .o_discard_ready (out_discard_ready),
       .o_input_held    (out_input_held)
   );
 

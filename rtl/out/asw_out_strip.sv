@@ -41,6 +41,7 @@ module asw_out_strip
     input  seg_index_t                  i_give_up_strip,
     output logic                        o_restart_valid,
     output seg_index_t                  o_restart_point,
+    output logic          [NUM_CTX-1:0] o_discard_ready,
     output logic          [NUM_CTX-1:0] o_input_held
 );
 
@@ -173,6 +174,7 @@ module asw_out_strip
   logic [NUM_CTX-1:0] sender_held;
   logic [NUM_CTX-1:0] ctx_stalled;
   logic               restart_valid;
+  logic [NUM_CTX-1:0] discard_ready;
 
   asw_out_strip_issue #(
       .NUM_BUFFERS(NUM_BUFFERS),
@@ -214,6 +216,7 @@ module asw_out_strip
       .i_give_up_strip       (i_give_up_strip),
       .o_restart_valid       (restart_valid),
       .o_restart_point       (o_restart_point),
+      .o_discard_ready       (discard_ready),
       .o_wr_req_valid        (o_wr_req_valid),
       .i_wr_req_ready        (i_wr_req_ready),
       .o_wr_req              (o_wr_req),
@@ -260,6 +263,7 @@ module asw_out_strip
   end
 
   assign o_restart_valid = restart_valid && i_rst_n;
+  assign o_discard_ready = discard_ready & {NUM_CTX{i_rst_n}};
   assign o_input_held = input_held_r & {NUM_CTX{i_rst_n}};
 
 `ifndef SYNTHESIS

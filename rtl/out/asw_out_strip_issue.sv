@@ -4,7 +4,8 @@
 // list into one write burst, streamed from the buffer RAM by
 // asw_out_strip_send, and a stopped context's segments are dropped from the
 // head of its list instead. On a give-up the unrequested segments of the
-// strip, which end the context's list, are cut off it at once.
+// strip, which end the context's list, are cut off it at once, and bursts of
+// the strip that the engine then discards move the restart point back.
 module asw_out_strip_issue
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -52,6 +53,7 @@ module asw_out_strip_issue
     input  seg_index_t                                     i_give_up_strip,
     output logic                                           o_restart_valid,
     output seg_index_t                                     o_restart_point,
+    output logic       [                      NUM_CTX-1:0] o_discard_ready,
     output logic                                           o_wr_req_valid,
     input  logic                                           i_wr_req_ready,
     output mem_req_t                                       o_wr_req,
@@ -89,8 +91,9 @@ module asw_out_strip_issue
   } segment_entry_t;
 
   typedef struct packed {
-    ctx_t    ctx;
-    record_t record;
+    ctx_t       ctx;
+    seg_index_t strip;
+    record_t    record;
   } slot_entry_t;
 
   function automatic slot_t lowest_slot(logic [NUM_SLOTS-1:0] mask);
@@ -191,9 +194,14 @@ module asw_out_strip_issue
   logic                             request_accept;
   logic                             request_free;
   logic           [  NUM_SLOTS-1:0] slot_free_r;
+  slot_entry_t                      slot_table_r     [  NUM_SLOTS];
+  slot_t                            next_slot;
+  slot_t                            completion_slot;
+  slot_entry_t                      completion_entry;
   logic           [NUM_BUFFERS-1:0] listed_r;
   logic                             cut;
   logic           [    NUM_CTX-1:0] cut_hold;
+  logic           [    NUM_CTX-1:0] give_up_hold;
   logic           [NUM_BUFFERS-1:0] cut_mask;
   logic                             cut_keep_valid;
   buffer_t                          cut_keep;
@@ -203,7 +211,7 @@ module asw_out_strip_issue
 
   // A stopped context's segments are dropped from the head of its list, and
   // another context's head is requested only while its eligibility is high
-  assign candidate = list_valid_r & ~cut_hold
+  assign candidate = list_valid_r & ~cut_hold & ~give_up_hold
       & (i_stop | (i_wr_eligible & {NUM_CTX{request_free && slot_free_r != '0}}));
 
   asw_rr_arb #(
@@ -284,6 +292,13 @@ module asw_out_strip_issue
   assign cut = i_give_up_valid && !give_up_seen_r;
   assign cut_hold = cut ? NUM_CTX'(1) << i_give_up_ctx : '0;
 
+  // The engine discards the given-up context's bursts at the port head for as
+  // long as the give-up lasts, so its earlier strips' segments wait in the list
+  // meanwhile rather than be requested into the discard. A stopped context
+  // still drops its segments.
+  assign give_up_hold = (i_give_up_valid && !i_stop[i_give_up_ctx]) ?
+      NUM_CTX'(1) << i_give_up_ctx : '0;
+
   always_comb begin
     cut_keep_valid = 1'b0;
     cut_keep = '0;
@@ -308,10 +323,15 @@ module asw_out_strip_issue
   logic                           loaded_r;
   logic                           cut_r;
   logic       [      NUM_CTX-1:0] requested_valid_r;
-  seg_index_t                     requested_strip_r [NUM_CTX];
-  seg_index_t                     requested_count_r [NUM_CTX];
+  seg_index_t                     requested_strip_r    [  NUM_CTX];
+  seg_index_t                     requested_count_r    [  NUM_CTX];
   seg_index_t                     restart_point_r;
   logic       [SETTLE_CYCLES-1:0] settle_r;
+  seg_index_t                     slot_segment_r       [NUM_SLOTS];
+  logic                           discard_redo;
+  logic                           given_up_outstanding;
+  logic       [      NUM_CTX-1:0] earlier_outstanding;
+  logic       [      NUM_CTX-1:0] discard_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -337,6 +357,14 @@ module asw_out_strip_issue
 
   always_ff @(posedge i_clk) begin
     if (loaded_r) begin
+      slot_segment_r[slot_t'(request_r.tag)] <= (requested_valid_r[request_r.ctx]
+          && requested_strip_r[request_r.ctx] == segment_strip_r[request_buffer_r]) ?
+          requested_count_r[request_r.ctx] : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (loaded_r) begin
       requested_strip_r[request_r.ctx] <= segment_strip_r[request_buffer_r];
       if (requested_valid_r[request_r.ctx]
           && requested_strip_r[request_r.ctx] == segment_strip_r[request_buffer_r]) begin
@@ -349,11 +377,45 @@ module asw_out_strip_issue
       restart_point_r <= (requested_valid_r[i_give_up_ctx]
           && requested_strip_r[i_give_up_ctx] == i_give_up_strip) ?
           requested_count_r[i_give_up_ctx] : '0;
+    end else if (discard_redo && slot_segment_r[completion_slot] < restart_point_r) begin
+      restart_point_r <= slot_segment_r[completion_slot];
     end
   end
 
-  assign o_restart_valid = i_give_up_valid && settle_r[SETTLE_CYCLES-1];
+  // Bursts of the given-up strip that the engine discards are redone, so the
+  // restart point is final only once every requested burst of the strip has
+  // completed. The discard of a context waits until it has no burst of an
+  // earlier strip in the engine, because those are not redone.
+  assign discard_redo = i_wr_cpl_valid && i_wr_cpl.status == CPL_DISCARD && i_give_up_valid
+      && !i_stop[i_give_up_ctx] && completion_entry.ctx == i_give_up_ctx
+      && completion_entry.strip == i_give_up_strip;
+
+  always_comb begin
+    given_up_outstanding = 1'b0;
+    earlier_outstanding  = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (!slot_free_r[slot] && slot_table_r[slot].ctx == i_give_up_ctx) begin
+        if (slot_table_r[slot].strip == i_give_up_strip) begin
+          given_up_outstanding = 1'b1;
+        end else begin
+          earlier_outstanding[slot_table_r[slot].ctx] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_ready_r <= '0;
+    end else begin
+      discard_ready_r <= (i_give_up_valid ? NUM_CTX'(1) << i_give_up_ctx : '0)
+          & ~earlier_outstanding;
+    end
+  end
+
+  assign o_restart_valid = i_give_up_valid && settle_r[SETTLE_CYCLES-1] && !given_up_outstanding;
   assign o_restart_point = restart_point_r;
+  assign o_discard_ready = discard_ready_r;
 
   // Dropped segments of the given-up strip, all of one strip record
   always_comb begin
@@ -381,11 +443,6 @@ module asw_out_strip_issue
   assign o_ctx_stalled = stalled_r;
 
   // Request register and tag slots
-  slot_entry_t slot_table_r     [NUM_SLOTS];
-  slot_t       next_slot;
-  slot_t       completion_slot;
-  slot_entry_t completion_entry;
-
   assign next_slot = lowest_slot(slot_free_r);
 
   always_ff @(posedge i_clk) begin
@@ -405,7 +462,11 @@ module asw_out_strip_issue
           tag: TAG_W'(next_slot)
       };
       request_buffer_r <= pick_buffer;
-      slot_table_r[next_slot] <= '{ctx: pick_entry.ctx, record: pick_entry.record};
+      slot_table_r[next_slot] <= '{
+          ctx: pick_entry.ctx,
+          strip: segment_strip_r[pick_buffer],
+          record: pick_entry.record
+      };
     end
   end
 
@@ -439,7 +500,7 @@ module asw_out_strip_issue
     if (i_wr_cpl_valid) begin
       burst_done_ctx_r    <= completion_entry.ctx;
       burst_done_record_r <= completion_entry.record;
-      burst_failed_r      <= i_wr_cpl.status != CPL_OK;
+      burst_failed_r      <= i_wr_cpl.status != CPL_OK && !discard_redo;
     end
   end
 
@@ -527,6 +588,13 @@ module asw_out_strip_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_give_up_valid && !cut |-> !(load && pick_ctx == i_give_up_ctx
       && segment_strip_r[pick_buffer] == i_give_up_strip));
+
+  a_discard_after_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_redo |-> settle_r[1] && !cut_r);
+
+  a_no_request_while_given_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_give_up_valid && !i_stop[i_give_up_ctx] |-> !(load && pick_ctx == i_give_up_ctx));
 
   a_append_drop_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

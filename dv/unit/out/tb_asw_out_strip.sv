@@ -75,6 +75,7 @@ module tb_asw_out_strip;
   seg_index_t                  give_up_strip;
   logic                        restart_valid;
   seg_index_t                  restart_point;
+  logic          [NUM_CTX-1:0] discard_ready;
   logic          [NUM_CTX-1:0] input_held_flags;
 
   always #5 clk = ~clk;
@@ -106,6 +107,7 @@ module tb_asw_out_strip;
       .i_give_up_strip (give_up_strip),
       .o_restart_valid (restart_valid),
       .o_restart_point (restart_point),
+      .o_discard_ready (discard_ready),
       .o_input_held    (input_held_flags)
   );
 
