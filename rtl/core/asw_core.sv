@@ -198,6 +198,12 @@ module asw_core
   logic          [       NUM_CTX-1:0]                   sched_warp_give_up_ctx;
   logic          [       NUM_CTX-1:0]                   warp_discard_ready;
   logic          [       NUM_CTX-1:0]                   out_discard_ready;
+  logic          [       NUM_CTX-1:0]                   warp_suspended;
+  seg_index_t    [       NUM_CTX-1:0]                   warp_suspended_strip;
+  logic          [       NUM_CTX-1:0]                   out_redo_valid;
+  logic          [       NUM_CTX-1:0]                   out_redo_busy;
+  seg_index_t    [       NUM_CTX-1:0]                   out_redo_strip;
+  seg_index_t    [       NUM_CTX-1:0]                   out_redo_point;
   logic                                                 out_give_up_valid;
   ctx_t                                                 out_give_up_ctx;
   seg_index_t                                           out_give_up_strip;
@@ -268,12 +274,14 @@ module asw_core
 
   // Memory interface. The warp unit's give-up reaches the engine only while the unit
   // and the strip writer are ready for the discard, because the context's earlier
-  // strip may still wait for its reads or its writes.
+  // strip may still wait for its reads or its writes. A suspended strip whose tail
+  // the strip writer drops has its reads and writes discarded in the same way.
   assign sched_warp_give_up_ctx = sched_give_up_ctx[UNIT_WARP];
 
   always_comb begin
-    give_up            = sched_give_up_ctx;
-    give_up[UNIT_WARP] = sched_warp_give_up_ctx & warp_discard_ready & out_discard_ready;
+    give_up = sched_give_up_ctx;
+    give_up[UNIT_WARP] = (sched_warp_give_up_ctx & warp_discard_ready | out_redo_valid)
+        & out_discard_ready;
   end
 
   asw_axi_engine u_axi (
@@ -448,7 +456,13 @@ module asw_core
       .o_give_up_strip      (out_give_up_strip),
       .i_restart_valid      (out_restart_valid),
       .i_restart_point      (out_restart_point),
-      .i_input_held         (out_input_held)
+      .i_input_held         (out_input_held),
+      .o_suspended          (warp_suspended),
+      .o_suspended_strip    (warp_suspended_strip),
+      .i_redo_valid         (out_redo_valid),
+      .i_redo_busy          (out_redo_busy),
+      .i_redo_strip         (out_redo_strip),
+      .i_redo_point         (out_redo_point)
   );
 
   // Tile cache
@@ -481,34 +495,42 @@ module asw_core
   end
 
   asw_out_strip u_out (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_pixel_valid   (pix_valid && !pix_to_stream),
-      .o_pixel_ready   (strip_pix_ready),
-      .i_pixel         (pix),
-      .i_wr_eligible   (output_eligible),
-      .i_warp_job      (warp_job),
-      .i_stop          (ctx_stop),
-      .i_deadline_class(deadline_class),
-      .o_wr_req_valid  (wr_req_valid[WS_OUTPUT]),
-      .i_wr_req_ready  (wr_req_ready[WS_OUTPUT]),
-      .o_wr_req        (wr_req[WS_OUTPUT]),
-      .o_wr_beat_valid (wr_beat_valid[WS_OUTPUT]),
-      .i_wr_beat_ready (wr_beat_ready[WS_OUTPUT]),
-      .o_wr_beat       (wr_beat[WS_OUTPUT]),
-      .i_wr_cpl_valid  (wr_cpl_valid[WS_OUTPUT]),
-      .i_wr_cpl        (wr_cpl[WS_OUTPUT]),
-      .o_complete_valid(strip_complete_valid),
-      .o_complete      (strip_complete),
-      .o_ctx_pending   (out_ctx_pending),
-      .o_ctx_stalled   (out_ctx_stalled),
-      .i_give_up_valid (out_give_up_valid),
-      .i_give_up_ctx   (out_give_up_ctx),
-      .i_give_up_strip (out_give_up_strip),
-      .o_restart_valid (out_restart_valid),
-      .o_restart_point (out_restart_point),
-      .o_discard_ready (out_discard_ready),
-      .o_input_held    (out_input_held)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_pixel_valid    (pix_valid && !pix_to_stream),
+      .o_pixel_ready    (strip_pix_ready),
+      .i_pixel          (pix),
+      .i_wr_eligible    (output_eligible),
+      .i_warp_job       (warp_job),
+      .i_stop           (ctx_stop),
+      .i_deadline_class (deadline_class),
+      .o_wr_req_valid   (wr_req_valid[WS_OUTPUT]),
+      .i_wr_req_ready   (wr_req_ready[WS_OUTPUT]),
+      .o_wr_req         (wr_req[WS_OUTPUT]),
+      .o_wr_beat_valid  (wr_beat_valid[WS_OUTPUT]),
+      .i_wr_beat_ready  (wr_beat_ready[WS_OUTPUT]),
+      .o_wr_beat        (wr_beat[WS_OUTPUT]),
+      .i_wr_cpl_valid   (wr_cpl_valid[WS_OUTPUT]),
+      .i_wr_cpl         (wr_cpl[WS_OUTPUT]),
+      .o_complete_valid (strip_complete_valid),
+      .o_complete       (strip_complete),
+      .o_ctx_pending    (out_ctx_pending),
+      .o_ctx_stalled    (out_ctx_stalled),
+      .i_give_up_valid  (out_give_up_valid),
+      .i_give_up_ctx    (out_give_up_ctx),
+      .i_give_up_strip  (out_give_up_strip),
+      .o_restart_valid  (out_restart_valid),
+      .o_restart_point  (out_restart_point),
+      .o_discard_ready  (out_discard_ready),
+      .o_input_held     (out_input_held),
+      .i_suspended      (warp_suspended),
+      .i_suspended_strip(warp_suspended_strip),
+      .i_run_start_valid(start_valid[UNIT_WARP] && start_ready[UNIT_WARP]),
+      .i_run_start_ctx  (start[UNIT_WARP].ctx),
+      .o_redo_valid     (out_redo_valid),
+      .o_redo_busy      (out_redo_busy),
+      .o_redo_strip     (out_redo_strip),
+      .o_redo_point     (out_redo_point)
   );
 
   // Warp beats and completions shared by the strip writer and the stream

@@ -42,7 +42,15 @@ module asw_out_strip
     output logic                        o_restart_valid,
     output seg_index_t                  o_restart_point,
     output logic          [NUM_CTX-1:0] o_discard_ready,
-    output logic          [NUM_CTX-1:0] o_input_held
+    output logic          [NUM_CTX-1:0] o_input_held,
+    input  logic          [NUM_CTX-1:0] i_suspended,
+    input  seg_index_t    [NUM_CTX-1:0] i_suspended_strip,
+    input  logic                        i_run_start_valid,
+    input  ctx_t                        i_run_start_ctx,
+    output logic          [NUM_CTX-1:0] o_redo_valid,
+    output logic          [NUM_CTX-1:0] o_redo_busy,
+    output seg_index_t    [NUM_CTX-1:0] o_redo_strip,
+    output seg_index_t    [NUM_CTX-1:0] o_redo_point
 );
 
   localparam int NUM_SLOTS = MAX_WRITES;
@@ -76,21 +84,25 @@ module asw_out_strip
   );
 
   // Segment collection
-  logic                        pixel_room;
-  record_t                     pixel_record;
-  logic                        accept;
-  logic                        beat_drop;
-  logic                        close;
-  buffer_t                     close_buffer;
-  logic    [        LEN_W-1:0] close_len;
-  coord_t                      close_x;
-  coord_t                      close_y;
-  logic                        buffer_write;
-  logic    [RAM_ADDRESS_W-1:0] buffer_write_address;
-  logic    [        RAM_W-1:0] buffer_write_data;
-  logic    [  NUM_BUFFERS-1:0] buffer_free;
-  logic    [  NUM_BUFFERS-1:0] buffer_release;
-  logic    [      NUM_CTX-1:0] fill_held;
+  logic                           pixel_room;
+  record_t                        pixel_record;
+  logic                           accept;
+  logic                           beat_drop;
+  logic                           close;
+  buffer_t                        close_buffer;
+  logic       [        LEN_W-1:0] close_len;
+  coord_t                         close_x;
+  coord_t                         close_y;
+  logic                           buffer_write;
+  logic       [RAM_ADDRESS_W-1:0] buffer_write_address;
+  logic       [        RAM_W-1:0] buffer_write_data;
+  logic       [  NUM_BUFFERS-1:0] buffer_free;
+  logic       [  NUM_BUFFERS-1:0] buffer_release;
+  logic       [      NUM_CTX-1:0] fill_held;
+  logic                           head_wait;
+  logic       [      NUM_CTX-1:0] tail_drop;
+  seg_index_t [      NUM_CTX-1:0] tail_strip;
+  logic       [      NUM_CTX-1:0] tail_busy;
 
   asw_out_strip_fill #(
       .NUM_BUFFERS    (NUM_BUFFERS),
@@ -107,6 +119,8 @@ module asw_out_strip
       .i_give_up_valid       (i_give_up_valid),
       .i_give_up_ctx         (i_give_up_ctx),
       .i_give_up_strip       (i_give_up_strip),
+      .i_tail_drop           (tail_drop),
+      .i_tail_strip          (tail_strip),
       .i_deadline_class      (i_deadline_class),
       .i_pixel_room          (pixel_room),
       .i_buffer_release      (buffer_release),
@@ -121,7 +135,8 @@ module asw_out_strip
       .o_buffer_write_address(buffer_write_address),
       .o_buffer_write_data   (buffer_write_data),
       .o_buffer_free         (buffer_free),
-      .o_fill_held           (fill_held)
+      .o_fill_held           (fill_held),
+      .o_head_wait           (head_wait)
   );
 
   // Strip records
@@ -217,6 +232,18 @@ module asw_out_strip
       .o_restart_valid       (restart_valid),
       .o_restart_point       (o_restart_point),
       .o_discard_ready       (discard_ready),
+      .i_deadline_class      (i_deadline_class),
+      .i_head_wait           (head_wait),
+      .i_head_ctx            (pixel.ctx),
+      .i_head_strip          (pixel.strip),
+      .i_suspended           (i_suspended),
+      .i_suspended_strip     (i_suspended_strip),
+      .i_run_start_valid     (i_run_start_valid),
+      .i_run_start_ctx       (i_run_start_ctx),
+      .o_tail_drop           (tail_drop),
+      .o_tail_strip          (tail_strip),
+      .o_tail_point          (o_redo_point),
+      .o_tail_busy           (tail_busy),
       .o_wr_req_valid        (o_wr_req_valid),
       .i_wr_req_ready        (i_wr_req_ready),
       .o_wr_req              (o_wr_req),
@@ -264,6 +291,9 @@ module asw_out_strip
 
   assign o_restart_valid = restart_valid && i_rst_n;
   assign o_discard_ready = discard_ready & {NUM_CTX{i_rst_n}};
+  assign o_redo_valid = tail_drop & {NUM_CTX{i_rst_n}};
+  assign o_redo_strip = tail_strip;
+  assign o_redo_busy = tail_busy & {NUM_CTX{i_rst_n}};
   assign o_input_held = input_held_r & {NUM_CTX{i_rst_n}};
 
 `ifndef SYNTHESIS

@@ -2,8 +2,9 @@
 // current buffer of a pool of NUM_BUFFERS and write them to the buffer RAM two
 // beats to a word. A closed segment is handed on with its buffer and position,
 // and a new buffer is taken at once. The per-context and best-effort buffer
-// limits gate the beats from the input buffer. Beats of a given-up strip are
-// dropped without a buffer, and its open segment is abandoned.
+// limits gate the beats from the input buffer. Beats of a given-up strip, or
+// of a suspended strip whose tail the issue stage has dropped, are dropped
+// without a buffer, and its open segment is abandoned.
 module asw_out_strip_fill
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -26,6 +27,8 @@ module asw_out_strip_fill
     input  logic                                            i_give_up_valid,
     input  ctx_t                                            i_give_up_ctx,
     input  seg_index_t                                      i_give_up_strip,
+    input  logic        [                      NUM_CTX-1:0] i_tail_drop,
+    input  seg_index_t  [                      NUM_CTX-1:0] i_tail_strip,
     input  logic        [                      NUM_CTX-1:0] i_deadline_class,
     input  logic                                            i_pixel_room,
     input  logic        [                  NUM_BUFFERS-1:0] i_buffer_release,
@@ -40,7 +43,8 @@ module asw_out_strip_fill
     output logic        [$clog2(NUM_BUFFERS*MAX_BEATS)-1:0] o_buffer_write_address,
     output logic        [      BEAT_BYTES/4+AXI_DATA_W-1:0] o_buffer_write_data,
     output logic        [                  NUM_BUFFERS-1:0] o_buffer_free,
-    output logic        [                      NUM_CTX-1:0] o_fill_held
+    output logic        [                      NUM_CTX-1:0] o_fill_held,
+    output logic                                            o_head_wait
 );
 
   localparam int PIXEL_BYTES = 4;
@@ -100,10 +104,12 @@ module asw_out_strip_fill
   logic           [      RAM_W-1:0] ram_write_data;
 
   assign accept = i_pixel_valid && o_pixel_ready;
-  assign given_up = i_give_up_valid && i_pixel.ctx == i_give_up_ctx
-      && i_pixel.strip == i_give_up_strip && !i_stop[i_pixel.ctx];
+  assign given_up = ((i_give_up_valid && i_pixel.ctx == i_give_up_ctx
+      && i_pixel.strip == i_give_up_strip) || (i_tail_drop[i_pixel.ctx]
+      && i_tail_strip[i_pixel.ctx] == i_pixel.strip)) && !i_stop[i_pixel.ctx];
   assign abandon = fill_active_r && (i_stop[fill_ctx_r] || (i_give_up_valid
-      && fill_ctx_r == i_give_up_ctx && fill_strip_r == i_give_up_strip));
+      && fill_ctx_r == i_give_up_ctx && fill_strip_r == i_give_up_strip)
+      || (i_tail_drop[fill_ctx_r] && i_tail_strip[fill_ctx_r] == fill_strip_r));
 
   // A beat at a block start always opens a new segment. A partial segment can
   // only be left open by beats that reach us after their context was reset,
@@ -247,6 +253,7 @@ module asw_out_strip_fill
   assign o_buffer_write_data = ram_write_data;
   assign o_buffer_free = buffer_free_r;
   assign o_fill_held = fill_active_r ? NUM_CTX'(1) << fill_ctx_r : '0;
+  assign o_head_wait = i_pixel_valid && !o_pixel_ready && i_rst_n;
 
 `ifndef SYNTHESIS
   int beat_pixels_used;

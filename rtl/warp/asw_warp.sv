@@ -52,7 +52,13 @@ module asw_warp
     output seg_index_t                   o_give_up_strip,
     input  logic                         i_restart_valid,
     input  seg_index_t                   i_restart_point,
-    input  logic         [  NUM_CTX-1:0] i_input_held
+    input  logic         [  NUM_CTX-1:0] i_input_held,
+    output logic         [  NUM_CTX-1:0] o_suspended,
+    output seg_index_t   [  NUM_CTX-1:0] o_suspended_strip,
+    input  logic         [  NUM_CTX-1:0] i_redo_valid,
+    input  logic         [  NUM_CTX-1:0] i_redo_busy,
+    input  seg_index_t   [  NUM_CTX-1:0] i_redo_strip,
+    input  seg_index_t   [  NUM_CTX-1:0] i_redo_point
 );
 
   // Control
@@ -114,7 +120,13 @@ module asw_warp
       .o_give_up_strip   (o_give_up_strip),
       .i_restart_valid   (i_restart_valid),
       .i_restart_point   (i_restart_point),
-      .i_input_held      (i_input_held)
+      .i_input_held      (i_input_held),
+      .o_suspended       (o_suspended),
+      .o_suspended_strip (o_suspended_strip),
+      .i_redo_valid      (i_redo_valid),
+      .i_redo_busy       (i_redo_busy),
+      .i_redo_strip      (i_redo_strip),
+      .i_redo_point      (i_redo_point)
   );
 
   assign o_tc_invalidate_valid = invalidate_valid;

@@ -7,7 +7,9 @@
 // slot of it holds a beat. A given-up strip is released only once its beats
 // have left and the strip writer has named the restart row segment, and the
 // engine may discard a context's reads only while no other slot of it holds a
-// beat.
+// beat. A strip suspended at a turn end can still have beats on their way
+// out, and if the strip writer drops them the strip is resumed from the
+// writer's redo point instead, once none of them is left.
 module asw_warp_ctrl
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -50,7 +52,13 @@ module asw_warp_ctrl
     output seg_index_t                        o_give_up_strip,
     input  logic                              i_restart_valid,
     input  seg_index_t                        i_restart_point,
-    input  logic         [       NUM_CTX-1:0] i_input_held
+    input  logic         [       NUM_CTX-1:0] i_input_held,
+    output logic         [       NUM_CTX-1:0] o_suspended,
+    output seg_index_t   [       NUM_CTX-1:0] o_suspended_strip,
+    input  logic         [       NUM_CTX-1:0] i_redo_valid,
+    input  logic         [       NUM_CTX-1:0] i_redo_busy,
+    input  seg_index_t   [       NUM_CTX-1:0] i_redo_strip,
+    input  seg_index_t   [       NUM_CTX-1:0] i_redo_point
 );
 
   localparam int INFLIGHT_W = 12;
@@ -103,6 +111,10 @@ module asw_warp_ctrl
   logic         [            NUM_SLOTS-1:0]                 slot_free;
   slot_t                                                    free_slot;
   logic                                                     stop_now;
+  logic                                                     redo_start;
+  logic                                                     redo_wait;
+  logic         [              NUM_CTX-1:0]                 suspended_r;
+  seg_index_t   [              NUM_CTX-1:0]                 suspended_strip_r;
   logic                                                     give_up_done;
   logic                                                     given_up_slot_live;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,7 +133,7 @@ module asw_warp_ctrl
   end
 
   assign free_slot     = slot_free[0] ? slot_t'(0) : slot_t'(1);
-  assign o_start_ready = active_r && state_r == ST_IDLE && |slot_free;
+  assign o_start_ready = active_r && state_r == ST_IDLE && |slot_free && !redo_wait;
   assign start         = i_start_valid && o_start_ready;
   assign start_job     = i_warp_job[i_start.ctx];
   assign stop_now      = i_stop[ctx_r];
@@ -212,13 +224,14 @@ module asw_warp_ctrl
   // Run parameters
   always_ff @(posedge i_clk) begin
     if (start) begin
-      ctx_r        <= i_start.ctx;
-      strip_r      <= i_start.index[COORD_W-1:0];
-      resume_r     <= i_start.resume;
-      point_r      <= i_start.resume ? i_start.resume_point : '0;
-      slot_r       <= free_slot;
-      width_r      <= start_job.width;
-      height_r     <= start_job.height;
+      ctx_r <= i_start.ctx;
+      strip_r <= i_start.index[COORD_W-1:0];
+      resume_r <= i_start.resume;
+      point_r      <= i_start.resume ? (redo_start ? i_redo_point[i_start.ctx] :
+          i_start.resume_point) : '0;
+      slot_r <= free_slot;
+      width_r <= start_job.width;
+      height_r <= start_job.height;
       strip_rows_r <= start_job.strip_rows;
       if (!i_start.resume) begin
         coeff_r <= i_ctx_cfg[i_start.ctx].homography;
@@ -265,6 +278,37 @@ module asw_warp_ctrl
       release_r.resume_point <= i_restart_point;
     end
   end
+
+  // Strips suspended at a turn end, whose last beats may still be dropped by
+  // the strip writer. A start of a strip whose beats were dropped waits until
+  // none of them is left, so that the writer drops nothing of the redo, and
+  // until the writer's bursts of it have completed, so that the point is final.
+  assign redo_start = i_start.resume && i_redo_valid[i_start.ctx]
+      && i_redo_strip[i_start.ctx] == i_start.index;
+  assign redo_wait = i_redo_valid[i_start.ctx]
+      && (ctx_busy_r[i_start.ctx] || i_input_held[i_start.ctx] || i_redo_busy[i_start.ctx]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      suspended_r <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (i_stop[ctx] || (start && i_start.ctx == CTX_W'(ctx))) begin
+          suspended_r[ctx] <= 1'b0;
+        end else if (state_r == ST_RUN && i_run_end && i_run_status == SEG_SUSPENDED
+            && ctx_r == CTX_W'(ctx)) begin
+          suspended_r[ctx] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_RUN && i_run_end) suspended_strip_r[ctx_r] <= slot_info_r[slot_r].strip;
+  end
+
+  assign o_suspended = suspended_r;
+  assign o_suspended_strip = suspended_strip_r;
 
   // Slot table
   always_ff @(posedge i_clk) begin

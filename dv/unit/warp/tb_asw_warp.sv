@@ -122,7 +122,13 @@ module tb_asw_warp;
       .o_give_up_strip      (give_up_strip),
       .i_restart_valid      (restart_valid),
       .i_restart_point      (restart_point),
-      .i_input_held         (input_held)
+      .i_input_held         (input_held),
+      .o_suspended          (),
+      .o_suspended_strip    (),
+      .i_redo_valid         ('0),
+      .i_redo_busy          ('0),
+      .i_redo_strip         ('0),
+      .i_redo_point         ('0)
   );
 
   // Traffic settings, changed between phases
