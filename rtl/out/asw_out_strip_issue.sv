@@ -406,6 +406,15 @@ module asw_out_strip_issue
         requested_count_r[request_r.ctx] <= seg_index_t'(1);
       end
     end
+
+    // A discarded burst was never written, so the count goes back to it and a
+    // later give-up of the redo restarts no later than that segment
+    if ((discard_redo || discard_tail) && requested_valid_r[completion_entry.ctx]
+        && requested_strip_r[completion_entry.ctx] == completion_entry.strip
+        && slot_segment_r[completion_slot] < requested_count_r[completion_entry.ctx]) begin
+      requested_count_r[completion_entry.ctx] <= slot_segment_r[completion_slot];
+    end
+
     if (cut_r) begin
       restart_point_r <= (requested_valid_r[i_give_up_ctx]
           && requested_strip_r[i_give_up_ctx] == i_give_up_strip) ?
@@ -682,6 +691,10 @@ module asw_out_strip_issue
   a_tail_cut_not_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tail_cut |-> !(loaded_r && request_r.ctx == i_head_ctx));
+
+  a_discard_not_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (discard_redo || discard_tail) |-> !(loaded_r && request_r.ctx == completion_entry.ctx));
 
   a_tail_discard_after_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
