@@ -144,6 +144,8 @@ module asw_sched_unit
 
   logic [NUM_CTX-1:0] be_open;
   logic [NUM_CTX-1:0] skip_onehot;
+  logic [NUM_CTX-1:0] sit_out_r;
+  logic [NUM_CTX-1:0] left_out;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -157,7 +159,28 @@ module asw_sched_unit
 
   // A given-up scatter job sits out the next choice if another job waits
   assign skip_onehot   = (IS_SCAT && skip_valid_r) ? (NUM_CTX'(1) << skip_ctx_r) : '0;
-  assign be_candidates = ((be_open & ~skip_onehot) != '0) ? (be_open & ~skip_onehot) : be_open;
+  assign left_out      = skip_onehot | sit_out_r;
+  assign be_candidates = ((be_open & ~left_out) != '0) ? (be_open & ~left_out) : be_open;
+
+  // A context whose warp strip was given up sits out the next choice too, and
+  // the ones after it while it stays blocked, if another candidate waits. A
+  // blocked context spends no credit, so the deficits alone would hand the
+  // unit back to it, or to another blocked context, ahead of one that can run.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sit_out_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (!IS_WARP || i_stop[c] || (accept && (start_ctx == CTX_W'(c)))) begin
+          sit_out_r[c] <= 1'b0;
+        end else if (release_given_up && (i_release.ctx == CTX_W'(c))) begin
+          sit_out_r[c] <= 1'b1;
+        end else if (accept && !i_blocked[c]) begin
+          sit_out_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // The comparators see the deadlines of EDF_DEPTH cycles ago. A context takes
   // part only if it has been a candidate in every cycle since, because one that
