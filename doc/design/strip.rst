@@ -48,6 +48,13 @@ Port                   Dir    Meaning
 ``o_restart_point``    out    row segments of the strip requested so far, the restart point
 ``o_input_held``       out    per context, the input buffer may hold a beat of the context
 ``o_ctx_stalled``      out    per context, a closed segment waits for the context's write eligibility
+``o_discard_ready``    out    per context, the engine may discard the context's output bursts
+``i_suspended``        in     per context, the warp released a strip of the context ``SEG_SUSPENDED``
+``i_suspended_strip``  in     per context, the index of that strip
+``i_run_start_valid``  in     a warp start of ``i_run_start_ctx``, which ends a tail drop
+``o_redo_valid``       out    per context, the tail of strip ``o_redo_strip`` is being dropped
+``o_redo_point``       out    per context, the first segment of that strip that has not been written
+``o_redo_busy``        out    per context, a burst of that strip is still outstanding
 =====================  =====  ==============================================================================
 
 The warp names a given-up strip with ``i_give_up_valid``, ``i_give_up_ctx`` and ``i_give_up_strip`` until it releases the strip. While these are high the writer drops every beat of that strip as it leaves the input buffer, without a buffer and without touching the strip record, and abandons the strip's open segment. The context's other strips are not affected.
@@ -57,6 +64,10 @@ In the first cycle of the give-up the closed segments of the strip that have not
 For each context we count the segments of its current strip that have been requested, and a strip's segments are requested in walk order from its first one. The count taken in the first cycle of the give-up is therefore the first row segment that the writer has not requested, which the specification makes the restart point. It goes back on ``o_restart_point`` with ``o_restart_valid``, which rises 4 cycles after the give-up so that no segment closed before it is still in the address stages. ``o_input_held`` is registered from the beats in the input buffer and those taken at the port, so it is high whenever the buffer holds a beat of the context, and the warp releases the strip only once the context's bit is low. The count follows the request register, one cycle after the pick, and it is read in the second cycle of the give-up, because the pick in the cycle before the give-up is counted only then. The count restarts at the first request of another strip, and it is forgotten after a strip's last segment is requested and while the context is stopped.
 
 For example, a strip of 16 segments whose first 9 have been requested, with segments 9 to 11 listed and segment 12 half filled, is given up. Segments 9 to 11 return their buffers and leave the record's count, segment 12 is abandoned, the beats still arriving are dropped, and the restart point is 9. Segments 0 to 8 complete as usual, and the strip completes once the redo has delivered segments 9 to 15 and their bursts have completed.
+
+Bursts already requested can still wait in the engine. We present a context's burst only while its eligibility is high, but a bucket or quota committed in the next few cycles leaves the burst at the head of the output port, where it holds its buffer and blocks every other context's writes. The engine therefore discards the given-up context's requests on the output stream too, and we treat a ``CPL_DISCARD`` completion of the given-up strip as a dropped segment rather than a failure. Each tag slot keeps the strip and the segment index of its burst, so the restart point and the requested count move back to the first discarded segment, and ``o_restart_valid`` waits until no burst of the strip is outstanding. A discard must never meet a burst of one of the context's earlier strips, because those are not redone. ``o_discard_ready[c]`` is high only while no such burst is in the engine, the core ANDs it into the give-up that it passes to the engine, and the context takes no pick while its give-up lasts. For example, if segments 9 and 10 were requested one cycle before the bucket went to 0, the restart point is first 11 and then 9 once both have come back discarded.
+
+A strip that the warp suspended at a turn end can have beats left in the pipeline. If its context then loses its write eligibility, those beats reach the head of our input buffer once the context's buffers are full and wait there in front of every other context's beats, including those of a given-up strip that must drain before its release. The issue stage counts the cycles in which the head beat waits, its best-effort context is not eligible and not stopped, and the warp reports the beat's strip as suspended (``i_suspended``, ``i_suspended_strip``). After 1,024 such cycles we drop the strip's tail in the same way as a give-up: its listed segments are cut, its beats are dropped as they leave the input buffer, the engine discards the context's reads and bursts (``o_redo_valid`` joins the give-up in the core), and the first segment that we have not written becomes the redo point. The warp resumes the strip from ``o_redo_point`` instead of the scheduler's resume point, once none of its beats is left and ``o_redo_busy`` shows that none of its bursts is outstanding, and its start ends the drop.
 
 Verification
 ============

@@ -110,6 +110,8 @@ Signal                 Dir    Meaning
 ``i_input_held``       in     per context, the writer's input buffer may hold a beat of the context
 =====================  =====  ==========================================================================
 
+A strip released ``SEG_SUSPENDED`` at a turn end is reported on ``o_suspended`` and ``o_suspended_strip`` until the context's next start. If the strip writer drops that strip's tail (see the strip writer's notes), ``i_redo_valid`` is high for the context, a start of the strip waits until ``o_ctx_busy``, ``i_input_held`` and ``i_redo_busy`` of the context are all low, and the walk starts from ``i_redo_point`` rather than from the scheduler's resume point.
+
 The unit is released ``SEG_SUSPENDED`` with ``i_restart_point`` as the resume point once ``i_restart_valid`` is high, no beat of the context is left between the walk and the pixel port (``o_ctx_busy`` low) and the context's bit of ``i_input_held`` is low. The writer requests a strip's segments in walk order from its first one, so the count is the index of the first segment that it has not requested. It can lie before the start point of the run, when closed segments of an earlier run of the strip were still waiting for their context's write eligibility, and the redo then walks them again. A stop during the drain wins, and the unit is released ``SEG_STOPPED`` at once. For example, a 150-pixel-wide strip of 16 rows resumed at segment 20 and given up after the writer has requested 23 of its segments is released with resume point 23, and the redo starts at column block 1, row 7.
 
 Verification
@@ -166,5 +168,5 @@ Limitations
 * A beat split into lane passes takes up to four cycles in the tag and data stages, so a homography that zooms out by more than about 2.6 runs at one to two pixels a clock.
 * The setup of a start (39 cycles) is not hidden behind the previous strip's issue. It costs about 0.2% on a 32-row strip of a full eye and about 13% on 8-row strips 128 pixels wide.
 * A give-up waits while the context's previous strip has beats in the pipeline, so a context whose previous strip waits for its tokens still holds the unit until those reads are served.
-* The scheduler does not drive the warp unit's give-up at the top level yet, so the discard gate is exercised by the unit tests only.
+* The suspended strip whose tail the strip writer drops is redone from the writer's redo point, so its segments after that point are read and filtered twice. The unit testbench ties the redo inputs low, so this path is exercised only at the top level (``warp_giveup_two``).
 * The tag stage compares, chooses a victim and writes the tag in one cycle, which is one of the longest paths of the unit. Timing has only been estimated by synthesis of the unit alone, not laid out.
