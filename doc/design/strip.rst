@@ -73,3 +73,10 @@ Verification
 ============
 
 ``tb_asw_out_strip`` (``out_strip``) drives the pixel port from several contexts and answers the write port with latency, backpressure, discard and error completions, and checks every byte against its own expectation. Its model takes a beat as kept or dropped where the beat leaves the input buffer, which it reads from the fill side's handshake, and checks that the beat left the buffer unchanged and in order. The test ``out_strip_give_up`` (the same testbench with ``+test=give_up``) gives up a best-effort strip whose context is not eligible and whose earlier strip still has segments waiting, checks that a deadline context behind it streams, and redoes the strip once writes resume. A second context is given up the same way and boosted in the middle of its give-up, so its first strip's waiting segments are written while none of the second strip's is. It then gives up an eligible context's strip four times in mid-strip, checks each restart point against the requests it has seen, and redoes the strip, and it stops a context during a give-up. In every case each pixel must be written exactly once with its value, so a beat kept after the give-up, which the testbench sends with its pixels inverted, fails the test. The assertions sit with the state they check. Two inputs of ``asw_out_strip_issue``, ``i_buffer_free`` and ``i_ctx_pending``, and ``i_ctx_pending`` of ``asw_out_strip_address`` are read only by their assertions, so they go unused in synthesis.
+
+Limitations
+===========
+
+* A given-up context's burst that waits in the engine behind a burst of another context that may not write is not discarded until that context is given up or its tail is dropped, so the give-up's release waits for it.
+* Only the tail of a strip released ``SEG_SUSPENDED`` is dropped. The last beats of a best-effort strip released ``SEG_DONE`` still wait for their context's eligibility and hold up the pixel port for every context, and so do the beats of a deadline context.
+* The unit testbench does not discard output bursts on a give-up and ties the suspended-strip inputs low, so the discard of stuck bursts and the tail drop are exercised only at the top level (``warp_giveup_two``, ``warp_giveup_wquota0``).
