@@ -79,4 +79,4 @@ Limitations
 
 * A given-up context's burst that waits in the engine behind a burst of another context that may not write is not discarded until that context is given up or its tail is dropped, so the give-up's release waits for it.
 * Only the tail of a strip released ``SEG_SUSPENDED`` is dropped. The last beats of a best-effort strip released ``SEG_DONE`` still wait for their context's eligibility and hold up the pixel port for every context, and so do the beats of a deadline context.
-* The unit testbench does not discard output bursts on a give-up and ties the suspended-strip inputs low, so the discard of stuck bursts and the tail drop are exercised only at the top level (``warp_giveup_two``, ``warp_giveup_wquota0``).
+* The unit testbench does not discard output bursts on a give-up and ties the suspended-strip inputs low, so the discard of stuck bursts and the tail drop are exercised only at the top level, where ``warp_giveup_two`` was seen to reach both.
