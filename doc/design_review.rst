@@ -228,54 +228,104 @@ The per-unit deficits were replaced by one byte deficit a best-effort context, s
      - ``iso_chain_long``: chain context A reaches the warp unit with 64 KiB of credit, spends it in about 3,300 cycles at 20 bytes a clock, and then neither A nor the flooder F (at ``D_MIN``) has credit. Chain context B waits for the flow unit behind another chain's 5,600-cycle rows with credit, so no refill round is due, and step 3 hands the warp unit to A and F in turn, 4,096 contested cycles each, whatever their deficits. F takes half of every contested stretch and all of every uncontested one, and the ``D_MIN`` clamp forgives every byte past 64 KiB of it. F ends near twice a chain context's bytes, far outside 10%.
      - high
      - A refill round is due when a unit's best-effort choice finds no candidate of that unit with credit, and step 3 is removed. Rounds repeat until a candidate of the unit has credit, so the unit still never idles, and the candidate least in debt wins. The target is stated for contexts that keep candidates waiting. ``iso_chain_long`` keeps its shape, one frame of chained jobs queued per context, so its chain contexts leave units without candidates while they wait on their own fences.
-     - ``iso_chain_long`` (``make long``) and the scheduler unit test ``sched_drr_shared``, planned
+     - ``iso_chain_long`` (``make long``) and the scheduler unit test ``sched_drr_shared``, both still missing the 10% target and listed as known issues (``sched_drr_shared`` at 12.7%, because a context that waits on one unit is held at ``D_MAX`` while the rounds of other units pass it by)
    * - SD-2
      - ``DRR_QUANTUM`` written as 0 makes every ``Q[c]``, ``D_MIN`` and ``D_MAX`` zero. At the next round every deficit is brought to 0, no context ever has credit, rounds are due every 4 cycles and add nothing, and step 4 never ends, so no best-effort segment starts again on any unit.
      - high
      - A ``DRR_QUANTUM`` below 256 acts as 256, in the register table and in the engine's credit alike.
-     - ``sched_quantum_zero`` (scheduler unit), planned
+     - ``sched_quantum_zero`` (scheduler unit) and the AXI engine's ``give_up`` test with a ``DRR_QUANTUM`` of 0
    * - SD-3
      - A lone candidate at ``D_MIN = -16·Q`` needs 17 rounds before it has credit, so its choice waits 2 + 16·4 = 66 cycles, against the "at most 4 cycles later" stated under "Refill rounds" in the scheduling chapter.
      - low
      - The chapter states that a best-effort choice waits for at most 17 rounds, 66 cycles, and the progress proof uses that bound.
-     - ``formal-sched_refill`` (``make formal``), planned
+     - the scheduler unit testbench's start limits, which allow the 66 cycles of rounds. A bounded proof of the wait (``sched_refill``) was tried and was undecided after about 10 minutes, so it is not in ``make formal``
    * - SD-4
      - A charge of 512 and a round of 4,096 in one cycle at ``D = D_MAX`` give ``D_MAX`` if the sum is clamped and ``D_MAX - 512`` if the round is clamped first. A weight lowered from 8 to 1 leaves ``D = -300 KiB`` until the next round, and a charge then "passes" the new ``D_MIN`` of -64 KiB, which would raise ``D``. The model and the RTL can take either reading.
      - low
      - ``Q``, ``D_MIN`` and ``D_MAX`` are latched at each round, and every cycle ``D = clamp(D + r·Q - charge, D_MIN, D_MAX)`` with ``r`` 1 in a round and 0 otherwise, one clamp of the sum.
-     - ``sched_drr_bounds`` (scheduler unit, reference model compares ``D``), planned
+     - ``sched_drr_bounds`` (scheduler unit, whose model compares every deficit each cycle)
    * - SD-5
      - The flow unit's minimum turn counts ``i_ctx_bytes``, which holds all of the context's traffic. A chain context with a warp job running at 20 bytes a clock passes 8 KiB in about 400 cycles, so at the coarser levels, where a turn should span several rows, every row of about 1,600 cycles pays a switch of 240 to 254 cycles, about 15% against the 5% allowed.
      - medium
      - The minimum turn counts only the bytes of the flow unit's streams (read streams 5 to 7, write stream 4), which the engine reports per context as ``o_flow_bytes``.
-     - ``flow_turn_other_unit`` (top level, ``make test``), planned
+     - ``flow_turn_other_unit`` (top level, ``make test``)
    * - SD-6
      - A best-effort warp strip whose write quota is committed to 0 fills its four strip writer buffers, its fifth segment waits at the pixel port, and the pipeline stops behind it. The strip writer presents its writes only while they are eligible, and no fill is waiting, so ``i_unit_waiting`` stays low, the count never runs and the warp unit is never given up. The same holds for a flow row waiting for its own lane, and for a restore or coarse field read that waits for the context's held writes within the 512 cycles before ``o_ctx_held`` rises.
      - high
      - ``i_unit_waiting[u][c]`` is also high while unit ``u`` holds a write of ``c`` that it does not present because the context's flag is low, and while a flow read of ``c`` waits for ``c``'s own writes. The flow unit releases a best-effort restore or coarse field read at once if ``o_ctx_held`` rises at any time while it waits, not only at the row start.
-     - ``warp_giveup_wquota0`` and ``flow_giveup_restore_held`` (top level), planned
+     - ``warp_giveup_wquota0`` and ``flow_giveup_restore_held`` (top level, ``make test``)
    * - SD-7
      - A flow row given up between two beats of an output burst leaves the burst open in its lane. A burst is requested only once all its beats are queued, so the lane never drains, ``o_ctx_held`` never falls, the context never runs flow again, and two such contexts take both lanes and stop the flow unit.
      - high
      - On ``give_up`` the unit closes an open burst of the row with one beat of strobe 0, as on a stop, and it is issued normally. The redo writes the same words again.
-     - ``flow_giveup_open_burst`` (flow unit), planned
+     - ``flow_giveup_open_burst`` (flow unit)
    * - SD-8
      - A context at a ``BUCKET_RATE`` of 0x30 (0.19 bytes a clock) and a ``BUCKET_DEPTH`` of 4 KiB needs 1,365 cycles of tokens per burst, so its count reaches 1,024 between bursts, and it is given up at every turn end. A turn moves about 4.8 KB, and the first level-0 row after a switch needs 23.3 KB, so with other flow work waiting the row is redone forever. A given-up scatter job loses the whole job each time.
      - high
      - A redo of a given-up segment is given up only while its context is blocked by a zero bucket rate with ``T`` below 0, a read or write quota of 0, or writes held for 512 cycles. A slow context's redo keeps the unit to its boundary, and the chapter states that wait.
-     - ``flow_giveup_slow`` (top level), planned
+     - ``flow_giveup_slow`` (top level, ``make test``)
    * - SD-9
      - The scatter lock makes the locked job the only candidate and scatter turns are not timed, so a scatter turn never ends and a scatter job at bucket rate 0 is never given up. If it were, the lock would hand the unit straight back to it.
      - medium
      - For the scatter, the turn has ended when another best-effort context offers a scatter job, lock or not, and a given-up job releases the lock like a displaced one and is left out of the next choice while another candidate waits.
-     - ``sched_scatter_giveup`` (scheduler unit), planned
+     - ``sched_scatter_giveup`` (scheduler unit) and ``scatter_giveup_bucket0`` (top level)
    * - SD-10
      - A pyramid strip releases ``SEG_DONE`` in the cycle ``o_give_up`` rises, and its read ahead for the next strip is at the port head. The engine still sees ``i_give_up`` and discards it, and the next strip of a healthy context then ends as soon as it starts, in error.
      - medium
      - The pyramid makes no read ahead once the turn of its context has ended, and a read completed ``CPL_DISCARD`` while the context is not stopped is made again by the strip that needs it, never counted as an error.
-     - ``pyr_giveup_boundary`` (pyramid unit), planned
+     - ``pyr_give_up`` (pyramid unit), which gives strips up with reads ahead outstanding and at their boundary
    * - SD-11
      - Two best-effort contexts at bucket rate 0 are given up on the warp unit while their closed segments wait in the strip writer, one with four and one with one. Best-effort contexts then hold all five of their buffers, the next best-effort context's first beat waits at the pixel port, nothing of it waits in the engine, and best-effort warp work stops until software frees one of them.
      - medium
      - On ``give_up`` the strip writer drops the given-up strip's closed segments whose bursts have not been requested, and the restart point is the first of them, so a given-up context holds only buffers whose bursts are granted.
-     - ``out_strip_giveup`` (strip writer) and ``warp_giveup_two`` (top level), planned
+     - ``out_strip_give_up`` (strip writer) and ``warp_giveup_two`` (top level)
+
+Findings while the shared deficit and the give-up were built
+============================================================
+
+These faults were found by the unit and top-level tests of the change, by a unit's own synthesis and by the layout, after the review above. Each was fixed in the specification and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - GU-1
+     - A best-effort warp strip is given up while the context's previous strip, released ``SEG_DONE``, still drains through the in-order pipeline. The engine discards every read of the context on the warp unit's ports, that strip's vector reads among them, and its pixels are filtered from zero vectors and written as good (21 wrong pixels).
+     - high
+     - The warp unit raises ``o_discard_ready`` only once no beat, tile request or vector read of an earlier strip of the context is left in its pipeline, and the engine sees the give-up only while it is high.
+     - ``warp_give_up_drain`` (warp unit)
+   * - GU-2
+     - Two best-effort contexts stalled in mid-strip by buckets of rate and depth 0 stop a third context's warp job for good. A burst of one of them, accepted just before its bucket dropped, waits at the head of the strip writer's output port and holds every other context's writes. The other's suspended strip still has beats in the pipeline, which wait at the writer's input in front of the given-up beats. The round robin then keeps choosing the two blocked contexts, which never spend their credit.
+     - high
+     - The output port is discarded for a give-up behind the strip writer's own gate for earlier strips, and a discarded burst is redone. The tail of a suspended best-effort strip whose beat has waited ``GIVE_UP_CYCLES`` at the writer's input is dropped and redone. A given-up warp context sits out the next choice while another candidate waits.
+     - ``warp_giveup_two``, ``warp_giveup_bucket0`` and ``warp_giveup_wquota0`` (top level)
+   * - GU-3
+     - With a turn that ends by credit only while another candidate has credit, a holder whose rivals had also spent theirs kept the warp unit to the end of its 32-row strip, 64 KiB of output, and six equal-weight warp contexts spread by 10.5%.
+     - medium
+     - A turn ends once its holder has no credit while another candidate waits, and the choice after it asks for rounds.
+     - ``sr6_warp_drr`` (4.3%, ``make test``)
+   * - GU-4
+     - A flow context's save at a switch waits for a lane that two other contexts' held writes occupy, so the unit waits until one of them may write again.
+     - medium
+     - The give-up also applies while the save waits for a lane.
+     - ``flow_giveup_random`` (flow unit, seeds 1 to 30)
+   * - GU-5
+     - A scatter job whose row ends in the cycle its give-up rises, or a job behind an earlier job of the same context with writes still queued, has a request discarded although the job goes on, and that row completes in error.
+     - medium
+     - The scatter presents such a read again after the give-up, and sends such a write's beats with strobe 0 and then requests it again.
+     - ``scat_give_up`` (scatter unit)
+   * - GU-6
+     - An idle context aborted by a write in cycle A reads ``STOPPED`` in ``STATUS`` from A + 6 but ``EVENT.STOPPED`` only from A + 7, where the command chapter sets both in one cycle.
+     - low
+     - The command processor sends the ``STOPPED`` event with the state change, so the register block sets it in the same cycle.
+     - ``stop_cycle`` and ``meet_abort`` (top level)
+   * - GU-7
+     - The command processor laid out as a block of its own missed setup at the slow corner by 88 ps on the path from the engine's eligibility flags through the fetch and fence arbiters to its request ports, a path from a block input straight to an output.
+     - medium
+     - The command processor registers the eligibility flags before its arbiters, so it sees the engine's state one cycle later, as the memory chapter now states.
+     - ``cmd_unit`` (flags that drop for single cycles), ``dr11_eligibility`` and ``make pnr``
