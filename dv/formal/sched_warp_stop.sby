@@ -7,7 +7,7 @@ depth 48
 abc bmc3
 
 [script]
-read_slang -D FORMAL --top asw_sched_unit_formal -G STOPS_RISE=1 asw_pkg.sv asw_seg_pkg.sv asw_sched_pkg.sv asw_sched_edf.sv asw_sched_turn.sv asw_sched_late.sv asw_sched_running.sv asw_sched_unit.sv asw_sched_progress_check.sv asw_sched_progress_bind.sv asw_sched_unit_formal.sv
+read_slang -D FORMAL --top asw_sched_unit_formal -G STOPS_RISE=1 asw_pkg.sv asw_seg_pkg.sv asw_sched_pkg.sv asw_sched_edf.sv asw_sched_turn.sv asw_sched_late.sv asw_sched_running.sv asw_sched_jobs.sv asw_sched_unit.sv asw_sched_progress_check.sv asw_sched_progress_bind.sv asw_sched_unit_formal.sv
 prep -top asw_sched_unit_formal
 
 [files]
@@ -18,6 +18,7 @@ prep -top asw_sched_unit_formal
 ../../rtl/sched/asw_sched_turn.sv
 ../../rtl/sched/asw_sched_late.sv
 ../../rtl/sched/asw_sched_running.sv
+../../rtl/sched/asw_sched_jobs.sv
 ../../rtl/sched/asw_sched_unit.sv
 asw_sched_progress_check.sv
 asw_sched_progress_bind.sv

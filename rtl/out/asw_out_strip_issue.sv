@@ -1,13 +1,8 @@
 // Burst issue of the strip writer. A closed segment gets its burst address
-// (asw_out_strip_address) and joins its context's list of buffers. A round
-// robin among the contexts whose write eligibility is high takes the head of a
-// list into one write burst, streamed from the buffer RAM by
-// asw_out_strip_send, and a stopped context's segments are dropped from the
-// head of its list instead. On a give-up the unrequested segments of the
-// strip, which end the context's list, are cut off it at once, and bursts of
-// the strip that the engine then discards move the restart point back. The
-// beats of a strip that was suspended at a turn end and cannot be written are
-// cut off the same way once they have held up the pixel port for a while.
+// and joins its context's list of buffers, and a round robin among the
+// contexts whose write eligibility is high takes the head of a list into one
+// write burst. A stopped context's segments are dropped from the head of its
+// list instead, and a given-up or dropped strip's segments are cut off its end.
 module asw_out_strip_issue
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -88,13 +83,6 @@ module asw_out_strip_issue
   localparam int SLOT_W = $clog2(NUM_SLOTS);
   localparam int RECORD_W = $clog2(NUM_STRIPS);
   localparam int DROP_COUNT_W = $clog2(NUM_BUFFERS + 1) + 1;
-  // Cycles from a give-up until a segment closed before it has left the
-  // address stages, so it is dropped rather than listed
-  localparam int SETTLE_CYCLES = 4;
-  // Cycles that a suspended strip's beat must hold up the pixel port before
-  // the strip's tail is dropped, the same as the scheduler's give-up count
-  localparam int TAIL_WAIT_CYCLES = 1024;
-  localparam int TAIL_COUNT_W = $clog2(TAIL_WAIT_CYCLES + 1);
 
   typedef logic [BUFFER_W-1:0] buffer_t;
   typedef logic [SLOT_W-1:0] slot_t;
@@ -195,45 +183,38 @@ module asw_out_strip_issue
   end
 
   // Buffer lists, one per context in close order
-  logic           [     NUM_CTX-1:0] list_valid_r;
-  buffer_t                           list_head_r      [    NUM_CTX];
-  buffer_t                           list_tail_r      [    NUM_CTX];
-  buffer_t                           list_next_r      [NUM_BUFFERS];
-  logic           [     NUM_CTX-1:0] candidate;
-  logic           [     NUM_CTX-1:0] pick_grant;
-  ctx_t                              pick_ctx;
-  logic                              pick;
-  buffer_t                           pick_buffer;
-  segment_entry_t                    pick_entry;
-  logic                              load;
-  logic                              request_valid_r;
-  mem_req_t                          request_r;
-  buffer_t                           request_buffer_r;
-  logic                              request_accept;
-  logic                              request_free;
-  logic           [   NUM_SLOTS-1:0] slot_free_r;
-  slot_entry_t                       slot_table_r     [  NUM_SLOTS];
-  slot_t                             next_slot;
-  slot_t                             completion_slot;
-  slot_entry_t                       completion_entry;
-  logic           [ NUM_BUFFERS-1:0] listed_r;
-  logic                              cut;
-  logic           [     NUM_CTX-1:0] cut_hold;
-  logic           [     NUM_CTX-1:0] give_up_hold;
-  logic                              cut_give_up;
-  logic                              tail_wait;
-  logic           [TAIL_COUNT_W-1:0] tail_count_r;
-  logic           [     NUM_CTX-1:0] tail_drop_r;
-  seg_index_t     [     NUM_CTX-1:0] tail_strip_r;
-  seg_index_t     [     NUM_CTX-1:0] tail_point_r;
-  logic           [     NUM_CTX-1:0] tail_outstanding;
-  logic                              discard_tail;
-  logic                              tail_cut;
-  ctx_t                              cut_ctx;
-  seg_index_t                        cut_strip;
-  logic           [ NUM_BUFFERS-1:0] cut_mask;
-  logic                              cut_keep_valid;
-  buffer_t                           cut_keep;
+  logic           [    NUM_CTX-1:0] list_valid_r;
+  buffer_t                          list_head_r      [    NUM_CTX];
+  buffer_t                          list_tail_r      [    NUM_CTX];
+  buffer_t                          list_next_r      [NUM_BUFFERS];
+  logic           [    NUM_CTX-1:0] candidate;
+  logic           [    NUM_CTX-1:0] pick_grant;
+  ctx_t                             pick_ctx;
+  logic                             pick;
+  buffer_t                          pick_buffer;
+  segment_entry_t                   pick_entry;
+  logic                             load;
+  logic                             request_valid_r;
+  mem_req_t                         request_r;
+  buffer_t                          request_buffer_r;
+  logic                             request_accept;
+  logic                             request_free;
+  logic           [  NUM_SLOTS-1:0] slot_free_r;
+  slot_entry_t                      slot_table_r     [  NUM_SLOTS];
+  slot_t                            next_slot;
+  slot_t                            completion_slot;
+  slot_entry_t                      completion_entry;
+  logic           [NUM_BUFFERS-1:0] listed_r;
+  logic                             cut;
+  logic           [    NUM_CTX-1:0] cut_hold;
+  logic           [    NUM_CTX-1:0] give_up_hold;
+  logic                             discard_redo;
+  logic                             discard_tail;
+  ctx_t                             cut_ctx;
+  seg_index_t                       cut_strip;
+  logic           [NUM_BUFFERS-1:0] cut_mask;
+  logic                             cut_keep_valid;
+  buffer_t                          cut_keep;
 
   assign request_accept = o_wr_req_valid && i_wr_req_ready;
   assign request_free = !request_valid_r || request_accept;
@@ -312,25 +293,11 @@ module asw_out_strip_issue
     end
   end
 
-  // Give-up. The listed segments of the given-up strip are the last ones of
-  // its context, because the strip's beats arrive after those of its earlier
-  // strips. In the first cycle of the give-up they are cut off the list, whose
+  // Cut of a given-up or dropped strip. Its listed segments are the last ones
+  // of its context, because the strip's beats arrive after those of its
+  // earlier strips. In the cycle of the cut they are cut off the list, whose
   // new tail is the entry in front of them, and the context takes no pick.
-  logic give_up_seen_r;
-
-  assign cut_give_up = i_give_up_valid && !give_up_seen_r;
-  assign cut = cut_give_up || tail_cut;
-  assign cut_ctx = tail_cut ? i_head_ctx : i_give_up_ctx;
-  assign cut_strip = tail_cut ? i_head_strip : i_give_up_strip;
   assign cut_hold = cut ? NUM_CTX'(1) << cut_ctx : '0;
-
-  // The engine discards the bursts of a given-up context, and of one whose
-  // suspended strip's tail we drop, at the port head for as long as that
-  // lasts, so their earlier strips' segments wait in the list meanwhile rather
-  // than be requested into the discard. A stopped context still drops its
-  // segments.
-  assign give_up_hold = ((i_give_up_valid ? NUM_CTX'(1) << i_give_up_ctx : '0) | tail_drop_r)
-      & ~i_stop;
 
   always_comb begin
     cut_keep_valid = 1'b0;
@@ -348,124 +315,63 @@ module asw_out_strip_issue
     end
   end
 
-  // Segments requested of each context's current strip. Those of a strip are
-  // requested in walk order from its first, so their count is the restart
-  // point of a given-up strip. The count follows the request register a cycle
-  // after the pick, to keep the compare off the arbiter's path, and is read a
-  // cycle after the give-up, once a pick just before it has been counted.
-  logic                           loaded_r;
-  logic                           cut_r;
-  logic       [      NUM_CTX-1:0] requested_valid_r;
-  seg_index_t                     requested_strip_r    [  NUM_CTX];
-  seg_index_t                     requested_count_r    [  NUM_CTX];
-  seg_index_t                     restart_point_r;
-  logic       [SETTLE_CYCLES-1:0] settle_r;
-  seg_index_t                     slot_segment_r       [NUM_SLOTS];
-  logic                           discard_redo;
-  logic                           given_up_outstanding;
-  logic       [      NUM_CTX-1:0] earlier_outstanding;
-  logic       [      NUM_CTX-1:0] discard_ready_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      requested_valid_r <= '0;
-      give_up_seen_r    <= 1'b0;
-      settle_r          <= '0;
-      loaded_r          <= 1'b0;
-      cut_r             <= 1'b0;
-    end else begin
-      give_up_seen_r <= i_give_up_valid;
-      settle_r       <= {settle_r[SETTLE_CYCLES-2:0], i_give_up_valid};
-      loaded_r       <= load;
-      cut_r          <= cut_give_up;
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (i_stop[ctx]) begin
-          requested_valid_r[ctx] <= 1'b0;
-        end else if (loaded_r && request_r.ctx == CTX_W'(ctx)) begin
-          requested_valid_r[ctx] <= !segment_strip_last_r[request_buffer_r];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (loaded_r) begin
-      slot_segment_r[slot_t'(request_r.tag)] <= (requested_valid_r[request_r.ctx]
-          && requested_strip_r[request_r.ctx] == segment_strip_r[request_buffer_r]) ?
-          requested_count_r[request_r.ctx] : '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (loaded_r) begin
-      requested_strip_r[request_r.ctx] <= segment_strip_r[request_buffer_r];
-      if (requested_valid_r[request_r.ctx]
-          && requested_strip_r[request_r.ctx] == segment_strip_r[request_buffer_r]) begin
-        requested_count_r[request_r.ctx] <= requested_count_r[request_r.ctx] + 1'b1;
-      end else begin
-        requested_count_r[request_r.ctx] <= seg_index_t'(1);
-      end
-    end
-
-    // A discarded burst was never written, so the count goes back to it and a
-    // later give-up of the redo restarts no later than that segment
-    if ((discard_redo || discard_tail) && requested_valid_r[completion_entry.ctx]
-        && requested_strip_r[completion_entry.ctx] == completion_entry.strip
-        && slot_segment_r[completion_slot] < requested_count_r[completion_entry.ctx]) begin
-      requested_count_r[completion_entry.ctx] <= slot_segment_r[completion_slot];
-    end
-
-    if (cut_r) begin
-      restart_point_r <= (requested_valid_r[i_give_up_ctx]
-          && requested_strip_r[i_give_up_ctx] == i_give_up_strip) ?
-          requested_count_r[i_give_up_ctx] : '0;
-    end else if (discard_redo && slot_segment_r[completion_slot] < restart_point_r) begin
-      restart_point_r <= slot_segment_r[completion_slot];
-    end
-  end
-
-  // Bursts of the given-up strip, or of a dropped tail, that the engine
-  // discards are redone, so the restart or redo point is final only once every
-  // requested burst of the strip has completed. The discard of a context waits
-  // until it has no burst of an earlier strip in the engine, because those are
-  // not redone.
-  assign discard_redo = i_wr_cpl_valid && i_wr_cpl.status == CPL_DISCARD && i_give_up_valid
-      && !i_stop[i_give_up_ctx] && completion_entry.ctx == i_give_up_ctx
-      && completion_entry.strip == i_give_up_strip;
-  assign discard_tail = i_wr_cpl_valid && i_wr_cpl.status == CPL_DISCARD
-      && !i_stop[completion_entry.ctx] && tail_drop_r[completion_entry.ctx]
-      && completion_entry.strip == tail_strip_r[completion_entry.ctx];
+  // Restart and redo points, and the tail of a suspended strip
+  ctx_t       [NUM_SLOTS-1:0] slot_table_ctx;
+  seg_index_t [NUM_SLOTS-1:0] slot_table_strip;
 
   always_comb begin
-    given_up_outstanding = 1'b0;
-    earlier_outstanding  = '0;
-    tail_outstanding     = '0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (!slot_free_r[slot]) begin
-        if (i_give_up_valid && slot_table_r[slot].ctx == i_give_up_ctx) begin
-          if (slot_table_r[slot].strip == i_give_up_strip) given_up_outstanding = 1'b1;
-          else earlier_outstanding[slot_table_r[slot].ctx] = 1'b1;
-        end else if (slot_table_r[slot].strip == tail_strip_r[slot_table_r[slot].ctx]) begin
-          tail_outstanding[slot_table_r[slot].ctx] = 1'b1;
-        end else begin
-          earlier_outstanding[slot_table_r[slot].ctx] = 1'b1;
-        end
-      end
+      slot_table_ctx[slot]   = slot_table_r[slot].ctx;
+      slot_table_strip[slot] = slot_table_r[slot].strip;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      discard_ready_r <= '0;
-    end else begin
-      discard_ready_r <= ((i_give_up_valid ? NUM_CTX'(1) << i_give_up_ctx : '0) | tail_drop_r)
-          & ~earlier_outstanding;
-    end
-  end
-
-  assign o_restart_valid = i_give_up_valid && settle_r[SETTLE_CYCLES-1] && !given_up_outstanding;
-  assign o_restart_point = restart_point_r;
-  assign o_discard_ready = discard_ready_r;
+  asw_out_strip_redo #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_redo (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_stop              (i_stop),
+      .i_wr_eligible       (i_wr_eligible),
+      .i_deadline_class    (i_deadline_class),
+      .i_give_up_valid     (i_give_up_valid),
+      .i_give_up_ctx       (i_give_up_ctx),
+      .i_give_up_strip     (i_give_up_strip),
+      .i_head_wait         (i_head_wait),
+      .i_head_ctx          (i_head_ctx),
+      .i_head_strip        (i_head_strip),
+      .i_suspended         (i_suspended),
+      .i_suspended_strip   (i_suspended_strip),
+      .i_run_start_valid   (i_run_start_valid),
+      .i_run_start_ctx     (i_run_start_ctx),
+      .i_append_drop       (append_drop),
+      .i_load              (load),
+      .i_request_ctx       (request_r.ctx),
+      .i_request_slot      (slot_t'(request_r.tag)),
+      .i_request_strip     (segment_strip_r[request_buffer_r]),
+      .i_request_strip_last(segment_strip_last_r[request_buffer_r]),
+      .i_slot_busy         (~slot_free_r),
+      .i_slot_ctx          (slot_table_ctx),
+      .i_slot_strip        (slot_table_strip),
+      .i_completion_valid  (i_wr_cpl_valid),
+      .i_completion_discard(i_wr_cpl.status == CPL_DISCARD),
+      .i_completion_slot   (completion_slot),
+      .i_completion_ctx    (completion_entry.ctx),
+      .i_completion_strip  (completion_entry.strip),
+      .o_cut               (cut),
+      .o_cut_ctx           (cut_ctx),
+      .o_cut_strip         (cut_strip),
+      .o_give_up_hold      (give_up_hold),
+      .o_discard_redo      (discard_redo),
+      .o_discard_tail      (discard_tail),
+      .o_restart_valid     (o_restart_valid),
+      .o_restart_point     (o_restart_point),
+      .o_discard_ready     (o_discard_ready),
+      .o_tail_drop         (o_tail_drop),
+      .o_tail_strip        (o_tail_strip),
+      .o_tail_point        (o_tail_point),
+      .o_tail_busy         (o_tail_busy)
+  );
 
   // Dropped segments of the given-up strip, all of one strip record
   always_comb begin
@@ -478,55 +384,6 @@ module asw_out_strip_issue
   assign o_cut_drop_valid = o_cut_drop_count != '0;
   assign o_cut_drop_ctx = cut_ctx;
   assign o_cut_drop_record = append_drop ? append_record : entry_r[list_tail_r[cut_ctx]].record;
-
-  // Tail of a suspended strip. A strip released at a turn end still has beats
-  // on their way to us, and if its context may not write they wait at the
-  // head of the input buffer once its buffers are full, in front of every
-  // other context's beats. After TAIL_WAIT_CYCLES of that we cut its listed
-  // segments and drop its beats until the warp resumes it from the first
-  // segment that we have not requested. The context has not been eligible for
-  // the whole wait, so no pick of it is still to be counted.
-  assign tail_wait = i_head_wait && !i_deadline_class[i_head_ctx] && !i_stop[i_head_ctx]
-      && !i_wr_eligible[i_head_ctx] && i_suspended[i_head_ctx]
-      && i_suspended_strip[i_head_ctx] == i_head_strip && !tail_drop_r[i_head_ctx];
-  assign tail_cut = tail_wait && 32'(tail_count_r) == TAIL_WAIT_CYCLES && !cut_give_up
-      && !append_drop && !(i_run_start_valid && i_run_start_ctx == i_head_ctx);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tail_count_r <= '0;
-      tail_drop_r  <= '0;
-    end else begin
-      if (!tail_wait || tail_cut) begin
-        tail_count_r <= '0;
-      end else if (32'(tail_count_r) < TAIL_WAIT_CYCLES) begin
-        tail_count_r <= tail_count_r + 1'b1;
-      end
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (i_stop[ctx] || (i_run_start_valid && i_run_start_ctx == CTX_W'(ctx))) begin
-          tail_drop_r[ctx] <= 1'b0;
-        end else if (tail_cut && i_head_ctx == CTX_W'(ctx)) begin
-          tail_drop_r[ctx] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tail_cut) begin
-      tail_strip_r[i_head_ctx] <= i_head_strip;
-      tail_point_r[i_head_ctx] <= (requested_valid_r[i_head_ctx]
-          && requested_strip_r[i_head_ctx] == i_head_strip) ? requested_count_r[i_head_ctx] : '0;
-    end
-    if (discard_tail && slot_segment_r[completion_slot] < tail_point_r[completion_entry.ctx]) begin
-      tail_point_r[completion_entry.ctx] <= slot_segment_r[completion_slot];
-    end
-  end
-
-  assign o_tail_drop  = tail_drop_r;
-  assign o_tail_busy  = tail_drop_r & tail_outstanding;
-  assign o_tail_strip = tail_strip_r;
-  assign o_tail_point = tail_point_r;
 
   // Contexts whose listed segments wait for their write eligibility
   logic [NUM_CTX-1:0] stalled_r;
@@ -688,32 +545,9 @@ module asw_out_strip_issue
       i_give_up_valid && !cut |-> !(load && pick_ctx == i_give_up_ctx
       && segment_strip_r[pick_buffer] == i_give_up_strip));
 
-  a_tail_cut_not_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tail_cut |-> !(loaded_r && request_r.ctx == i_head_ctx));
-
-  a_discard_not_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (discard_redo || discard_tail) |-> !(loaded_r && request_r.ctx == completion_entry.ctx));
-
-  a_tail_discard_after_cut :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      discard_tail |-> !(tail_cut && i_head_ctx == completion_entry.ctx));
-
-  a_tail_drop_not_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tail_cut |-> !(i_give_up_valid && i_give_up_ctx == i_head_ctx));
-
-  a_discard_after_cut :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_redo |-> settle_r[1] && !cut_r);
-
   a_no_request_while_given_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_give_up_valid && !i_stop[i_give_up_ctx] |-> !(load && pick_ctx == i_give_up_ctx));
-
-  a_append_drop_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      append_drop |-> !settle_r[SETTLE_CYCLES-1]);
 
   // Write port
   a_request_held :

@@ -1,11 +1,8 @@
-// Segment choice and job bookkeeping for one unit.
-//
-// We keep, for every context, the job's next segment, a suspended strip's
-// resume point and the completions still owed. Deadline candidates are ordered
-// by pipelined pairwise comparators and best-effort candidates by deficit round
-// robin on the shared credit flags. A choice is made once the unit has been
-// free long enough for the comparators to see the state left by the release,
-// so every start uses a settled snapshot.
+// Segment choice for one unit. Deadline candidates are ordered by pipelined
+// pairwise comparators and best-effort candidates by deficit round robin on the
+// shared credit flags, and the job state behind them is kept in asw_sched_jobs.
+// A choice is made once the unit has been free long enough for the comparators
+// to see the state left by the release, so every start uses a settled snapshot.
 module asw_sched_unit
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -54,63 +51,47 @@ module asw_sched_unit
   localparam bit IS_WARP = (UNIT == int'(UNIT_WARP));
   localparam bit IS_SCAT = (UNIT == int'(UNIT_SCAT));
   localparam bit HAS_STREAM = IS_WARP && (VARIANT == VARIANT_MV);
-  localparam int STEP_W = 16;
-  localparam int STEPS = TIME_W / STEP_W;
-  localparam int INTERVAL_STEPS = 32 / STEP_W;
   localparam int EDF_DEPTH = 2;
 
   // Per-context job state
-  logic       [     NUM_CTX-1:0]                    open_r;
-  seg_index_t [     NUM_CTX-1:0]                    index_r;
-  logic       [     NUM_CTX-1:0]                    suspended_r;
-  seg_index_t [     NUM_CTX-1:0]                    resume_point_r;
-  logic       [     NUM_CTX-1:0][OUTSTANDING_W-1:0] outstanding_r;
-  logic       [     NUM_CTX-1:0]                    ended_r;
-  logic       [     NUM_CTX-1:0]                    error_r;
-  logic       [     NUM_CTX-1:0]                    last_done_r;
-  logic       [     NUM_CTX-1:0]                    done_pending_r;
-  logic       [     NUM_CTX-1:0]                    done_error_r;
-  logic       [     NUM_CTX-1:0]                    wait_low_r;
-  logic       [     NUM_CTX-1:0]                    redo_r;
-
-  // Warp strip deadlines, stepped by the strip interval 16 bits a cycle
-  time_t      [     NUM_CTX-1:0]                    deadline_r;
-  logic       [     NUM_CTX-1:0][        STEPS-1:0] step_r;
-  logic       [     NUM_CTX-1:0]                    step_carry_r;
+  logic       [     NUM_CTX-1:0]              job_open;
+  seg_index_t [     NUM_CTX-1:0]              job_index;
+  logic       [     NUM_CTX-1:0]              job_suspended;
+  seg_index_t [     NUM_CTX-1:0]              resume_point;
+  logic       [     NUM_CTX-1:0]              job_ended;
+  logic       [     NUM_CTX-1:0]              wait_low;
+  logic       [     NUM_CTX-1:0]              job_redo;
+  logic       [     NUM_CTX-1:0]              done_pending;
+  logic       [     NUM_CTX-1:0]              step_busy;
 
   // Unit state
-  logic                                             running_r;
-  ctx_t                                             run_ctx_r;
-  logic                                             run_best_effort_r;
-  logic                                             run_stream_r;
-  logic                                             choice_r;
-  logic                                             offer_r;
-  seg_start_t                                       start_r;
-  logic                                             holder_valid_r;
-  ctx_t                                             holder_r;
-  logic       [FREE_COUNT_W-1:0]                    free_count_r;
-  logic       [   EDF_DEPTH-1:0][      NUM_CTX-1:0] dl_history_r;
-  logic       [     NUM_CTX-1:0]                    dl_candidates_r;
-  logic       [     NUM_CTX-1:0]                    dl_steady;
-  logic       [     NUM_CTX-1:0]                    be_candidates_r;
-  logic                                             lock_pick_r;
-  logic                                             lock_dropped_r;
-  logic                                             skip_valid_r;
-  ctx_t                                             skip_ctx_r;
+  logic                                       running_r;
+  ctx_t                                       run_ctx_r;
+  logic                                       run_best_effort_r;
+  logic                                       run_stream_r;
+  logic                                       choice_r;
+  logic                                       offer_r;
+  seg_start_t                                 start_r;
+  logic                                       holder_valid_r;
+  ctx_t                                       holder_r;
+  logic       [FREE_COUNT_W-1:0]              free_count_r;
+  logic       [   EDF_DEPTH-1:0][NUM_CTX-1:0] dl_history_r;
+  logic       [     NUM_CTX-1:0]              dl_candidates_r;
+  logic       [     NUM_CTX-1:0]              dl_steady;
+  logic       [     NUM_CTX-1:0]              be_candidates_r;
+  logic                                       lock_pick_r;
+  logic                                       lock_dropped_r;
+  logic                                       skip_valid_r;
+  ctx_t                                       skip_ctx_r;
 
-  logic                                             accept;
-  logic                                             release_done;
-  logic                                             release_suspended;
-  logic                                             release_failed;
-  logic                                             release_given_up;
-  logic                                             give_up;
-  ctx_t                                             start_ctx;
+  logic                                       accept;
+  logic                                       release_suspended;
+  logic                                       release_given_up;
+  logic                                       give_up;
+  ctx_t                                       start_ctx;
 
   assign accept = offer_r && i_start_ready;
-  assign release_done = i_release_valid && (i_release.status == SEG_DONE);
   assign release_suspended = i_release_valid && (i_release.status == SEG_SUSPENDED);
-  assign release_failed = i_release_valid &&
-      ((i_release.status == SEG_STOPPED) || (i_release.status == SEG_ERROR));
   assign start_ctx = start_r.ctx;
   assign release_given_up = release_suspended && give_up;
 
@@ -128,18 +109,18 @@ module asw_sched_unit
     for (int c = 0; c < NUM_CTX; c++) begin
       on_unit[c] = (running_r && (run_ctx_r == CTX_W'(c))) ||
           ((choice_r || offer_r) && (start_ctx == CTX_W'(c)));
-      has_work[c] = suspended_r[c] || (index_r[c] < i_job_info[c].num_segments);
+      has_work[c] = job_suspended[c] || (job_index[c] < i_job_info[c].num_segments);
       grant_ok[c] = !IS_WARP || !i_job_info[c].to_stream ||
           (HAS_STREAM && i_stream_grant[i_job_info[c].channel]);
-      available[c] = i_job_info[c].valid && !i_stop[c] && !wait_low_r[c] &&
-          !done_pending_r[c] && !ended_r[c] && has_work[c] && !on_unit[c] && grant_ok[c] &&
-          (step_r[c] == '0);
+      available[c] = i_job_info[c].valid && !i_stop[c] && !wait_low[c] &&
+          !done_pending[c] && !job_ended[c] && has_work[c] && !on_unit[c] && grant_ok[c] &&
+          !step_busy[c];
     end
   end
 
   // The scatter unit stays with a job until it ends, unless a deadline job
   // displaces a best-effort one or the job is given up.
-  assign lock_active = IS_SCAT && holder_valid_r && open_r[holder_r] && !ended_r[holder_r] &&
+  assign lock_active = IS_SCAT && holder_valid_r && job_open[holder_r] && !job_ended[holder_r] &&
       has_work[holder_r] && !i_stop[holder_r] && !lock_dropped_r;
 
   logic [NUM_CTX-1:0] be_open;
@@ -153,7 +134,6 @@ module asw_sched_unit
           !(lock_active && (holder_r != CTX_W'(c)) && i_deadline_class[holder_r]);
       be_open[c] = available[c] && !i_deadline_class[c] && !i_held[c] &&
           !(lock_active && (holder_r != CTX_W'(c)));
-      deadline[c] = (IS_WARP && open_r[c]) ? deadline_r[c] : i_job_info[c].deadline;
     end
   end
 
@@ -336,9 +316,9 @@ module asw_sched_unit
   always_ff @(posedge i_clk) begin
     if (take) begin
       start_r.ctx <= take_ctx;
-      start_r.index <= index_r[take_ctx];
-      start_r.resume <= suspended_r[take_ctx];
-      start_r.resume_point <= resume_point_r[take_ctx];
+      start_r.index <= job_index[take_ctx];
+      start_r.resume <= job_suspended[take_ctx];
+      start_r.resume_point <= resume_point[take_ctx];
     end
   end
 
@@ -389,7 +369,7 @@ module asw_sched_unit
       .i_run_ctx        (run_ctx_r),
       .i_run_best_effort(run_best_effort_r),
       .i_run_stream     (run_stream_r),
-      .i_run_redo       (redo_r[run_ctx_r]),
+      .i_run_redo       (job_redo[run_ctx_r]),
       .i_deadline_waits (deadline_waits),
       .i_others_wait    (others_wait),
       .i_turn_ended     (turn_ended),
@@ -410,143 +390,46 @@ module asw_sched_unit
   assign o_give_up = give_up && i_rst_n;
 
   // Job bookkeeping
-  logic [NUM_CTX-1:0] job_end;
   logic [NUM_CTX-1:0] displaced;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      job_end[c] = open_r[c] && !on_unit[c] && (outstanding_r[c] == '0) &&
-          (last_done_r[c] || ended_r[c] || i_stop[c]);
       displaced[c] = IS_SCAT && accept && holder_valid_r && (holder_r == CTX_W'(c)) &&
-          (start_ctx != CTX_W'(c)) && open_r[c] && !ended_r[c] && has_work[c];
+          (start_ctx != CTX_W'(c)) && job_open[c] && !job_ended[c] && has_work[c];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_r <= '0;
-      index_r <= '0;
-      suspended_r <= '0;
-      resume_point_r <= '0;
-      outstanding_r <= '0;
-      ended_r <= '0;
-      error_r <= '0;
-      last_done_r <= '0;
-      done_pending_r <= '0;
-      done_error_r <= '0;
-      wait_low_r <= '0;
-      redo_r <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        logic released;
-        logic completed;
-        released  = i_release_valid && (run_ctx_r == CTX_W'(c));
-        completed = i_complete_valid && (i_complete.ctx == CTX_W'(c));
-
-        if (accept && (start_ctx == CTX_W'(c))) begin
-          open_r[c] <= 1'b1;
-          suspended_r[c] <= 1'b0;
-        end
-
-        if (released && release_done) begin
-          index_r[c] <= index_r[c] + 1'b1;
-        end else if (displaced[c]) begin
-          index_r[c] <= '0;
-        end
-
-        // A given-up scatter job restarts from row 0 like a displaced one
-        if (released && release_suspended && IS_SCAT) begin
-          index_r[c] <= '0;
-        end else if (released && release_suspended) begin
-          suspended_r[c] <= 1'b1;
-          resume_point_r[c] <= i_release.resume_point;
-        end
-
-        // A redo stays marked until it is released, and on the scatter until
-        // its job ends
-        if (released && release_given_up) begin
-          redo_r[c] <= 1'b1;
-        end else if (released && !IS_SCAT) begin
-          redo_r[c] <= 1'b0;
-        end
-
-        if (released && release_failed) begin
-          ended_r[c] <= 1'b1;
-          error_r[c] <= 1'b1;
-        end
-
-        if (completed && (i_complete.status != SEG_DONE)) begin
-          error_r[c] <= 1'b1;
-        end
-        if (completed && i_job_info[c].valid &&
-            (i_complete.index == i_job_info[c].num_segments - 1'b1)) begin
-          last_done_r[c] <= 1'b1;
-        end
-
-        case ({
-          released && release_done, completed
-        })
-          2'b10:   outstanding_r[c] <= outstanding_r[c] + 1'b1;
-          2'b01:   outstanding_r[c] <= outstanding_r[c] - 1'b1;
-          default: ;
-        endcase
-
-        if (job_end[c]) begin
-          open_r[c] <= 1'b0;
-          index_r[c] <= '0;
-          suspended_r[c] <= 1'b0;
-          ended_r[c] <= 1'b0;
-          error_r[c] <= 1'b0;
-          last_done_r[c] <= 1'b0;
-          done_pending_r[c] <= 1'b1;
-          done_error_r[c] <= error_r[c] || i_stop[c];
-          wait_low_r[c] <= 1'b1;
-          redo_r[c] <= 1'b0;
-        end else begin
-          if (i_done_ack[c]) begin
-            done_pending_r[c] <= 1'b0;
-          end
-          if (!i_job_info[c].valid) begin
-            wait_low_r[c] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Strip deadline steps, one 16-bit slice a cycle with the carry in between.
-  // The context is no candidate meanwhile, and the four cycles end before the
-  // choice after the release.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      step_r <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        step_r[c] <= {
-          step_r[c][STEPS-2:0],
-          IS_WARP && i_release_valid && release_done && (run_ctx_r == CTX_W'(c))
-        };
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (accept && (start_ctx == CTX_W'(c)) && !open_r[c]) begin
-        deadline_r[c] <= i_job_info[c].deadline;
-      end else begin
-        for (int k = 0; k < STEPS; k++) begin
-          if (step_r[c][k]) begin
-            logic [STEP_W-1:0] addend;
-            addend = (k < INTERVAL_STEPS) ? i_job_info[c].strip_interval[k*STEP_W+:STEP_W] : '0;
-            {step_carry_r[c], deadline_r[c][k*STEP_W+:STEP_W]} <=
-                {1'b0, deadline_r[c][k*STEP_W+:STEP_W]} + {1'b0, addend} +
-                (STEP_W + 1)'((k != 0) && step_carry_r[c]);
-          end
-        end
-      end
-    end
-  end
+  asw_sched_jobs #(
+      .UNIT(UNIT)
+  ) u_jobs (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_job_info            (i_job_info),
+      .i_stop                (i_stop),
+      .i_accept              (accept),
+      .i_start_ctx           (start_ctx),
+      .i_release_valid       (i_release_valid),
+      .i_release_status      (i_release.status),
+      .i_release_resume_point(i_release.resume_point),
+      .i_release_given_up    (release_given_up),
+      .i_run_ctx             (run_ctx_r),
+      .i_complete_valid      (i_complete_valid),
+      .i_complete            (i_complete),
+      .i_on_unit             (on_unit),
+      .i_displaced           (displaced),
+      .i_done_ack            (i_done_ack),
+      .o_open                (job_open),
+      .o_index               (job_index),
+      .o_suspended           (job_suspended),
+      .o_resume_point        (resume_point),
+      .o_ended               (job_ended),
+      .o_wait_low            (wait_low),
+      .o_redo                (job_redo),
+      .o_done_pending        (done_pending),
+      .o_done_error          (o_done_error),
+      .o_deadline            (deadline),
+      .o_step_busy           (step_busy)
+  );
 
   // Deadline check at completion
   asw_sched_late u_late (
@@ -577,7 +460,7 @@ module asw_sched_unit
       o_boost = o_boost | drain_boost;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
-      o_busy[c] = open_r[c] || done_pending_r[c] ||
+      o_busy[c] = job_open[c] || done_pending[c] ||
           ((choice_r || offer_r) && (start_ctx == CTX_W'(c)));
     end
   end
@@ -585,8 +468,7 @@ module asw_sched_unit
   assign o_start_valid = offer_r && i_rst_n;
   assign o_start = start_r;
   assign o_preempt = preempt && i_rst_n;
-  assign o_done_request = done_pending_r;
-  assign o_done_error = done_error_r;
+  assign o_done_request = done_pending;
 
 `ifndef SYNTHESIS
   // Progress counters for the bounds below
@@ -627,14 +509,6 @@ module asw_sched_unit
         release_suspended |-> run_best_effort_r);
   end
 
-  a_complete_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_complete_valid |-> outstanding_r[i_complete.ctx] != '0);
-
-  a_outstanding_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      release_done |-> outstanding_r[run_ctx_r] != '1);
-
   // Jobs are dropped in the cycle in which reset is asserted, as below
   a_start_has_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -644,27 +518,6 @@ module asw_sched_unit
   a_deadline_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       deadline_wait_r <= 8'(DEADLINE_START_BOUND));
-
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_job_assert
-    // The command processor drops its jobs in the cycle in which reset is asserted,
-    // so both checks also look at the reset itself.
-    a_job_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && open_r[c] && !i_stop[c] |-> i_job_info[c].valid);
-
-    a_job_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && open_r[c] && $past(
-        open_r[c]
-    ) && !i_stop[c] |-> $stable(
-        i_job_info[c].deadline
-    ) && $stable(
-        i_job_info[c].num_segments
-    ));
-
-    a_segments_nonzero :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_job_info[c].valid |-> i_job_info[c].num_segments != '0);
-  end
 `endif
 
 endmodule
