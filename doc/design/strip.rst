@@ -12,7 +12,9 @@ Module                     Job
 ``asw_out_strip_fill``     buffer pool, segment fill, buffer limits, RAM writes
 ``asw_out_strip_address``  burst address in three stages
 ``asw_out_strip_issue``    buffer lists, arbiter, write requests and tag slots,
-                           completions, give-up of a strip
+                           completions, cut of a given-up or dropped strip
+``asw_out_strip_redo``     restart and redo points, tail drop of a suspended strip,
+                           discard readiness
 ``asw_out_strip_send``     buffer RAM, beat sender
 ``asw_out_tracker``        strip records, in-order strip completion
 =========================  ====================================================================
