@@ -12,7 +12,9 @@ Module                     Job
 ``asw_out_strip_fill``     buffer pool, segment fill, buffer limits, RAM writes
 ``asw_out_strip_address``  burst address in three stages
 ``asw_out_strip_issue``    buffer lists, arbiter, write requests and tag slots,
-                           completions, give-up of a strip
+                           completions, cut of a given-up or dropped strip
+``asw_out_strip_redo``     restart and redo points, tail drop of a suspended strip,
+                           discard readiness
 ``asw_out_strip_send``     buffer RAM, beat sender
 ``asw_out_tracker``        strip records, in-order strip completion
 =========================  ====================================================================
@@ -48,6 +50,13 @@ Port                   Dir    Meaning
 ``o_restart_point``    out    row segments of the strip requested so far, the restart point
 ``o_input_held``       out    per context, the input buffer may hold a beat of the context
 ``o_ctx_stalled``      out    per context, a closed segment waits for the context's write eligibility
+``o_discard_ready``    out    per context, the engine may discard the context's output bursts
+``i_suspended``        in     per context, the warp released a strip of the context ``SEG_SUSPENDED``
+``i_suspended_strip``  in     per context, the index of that strip
+``i_run_start_valid``  in     a warp start of ``i_run_start_ctx``, which ends a tail drop
+``o_redo_valid``       out    per context, the tail of strip ``o_redo_strip`` is being dropped
+``o_redo_point``       out    per context, the first segment of that strip that has not been written
+``o_redo_busy``        out    per context, a burst of that strip is still outstanding
 =====================  =====  ==============================================================================
 
 The warp names a given-up strip with ``i_give_up_valid``, ``i_give_up_ctx`` and ``i_give_up_strip`` until it releases the strip. While these are high the writer drops every beat of that strip as it leaves the input buffer, without a buffer and without touching the strip record, and abandons the strip's open segment. The context's other strips are not affected.
@@ -58,7 +67,18 @@ For each context we count the segments of its current strip that have been reque
 
 For example, a strip of 16 segments whose first 9 have been requested, with segments 9 to 11 listed and segment 12 half filled, is given up. Segments 9 to 11 return their buffers and leave the record's count, segment 12 is abandoned, the beats still arriving are dropped, and the restart point is 9. Segments 0 to 8 complete as usual, and the strip completes once the redo has delivered segments 9 to 15 and their bursts have completed.
 
+Bursts already requested can still wait in the engine. We present a context's burst only while its eligibility is high, but a bucket or quota committed in the next few cycles leaves the burst at the head of the output port, where it holds its buffer and blocks every other context's writes. The engine therefore discards the given-up context's requests on the output stream too, and we treat a ``CPL_DISCARD`` completion of the given-up strip as a dropped segment rather than a failure. Each tag slot keeps the strip and the segment index of its burst, so the restart point and the requested count move back to the first discarded segment, and ``o_restart_valid`` waits until no burst of the strip is outstanding. A discard must never meet a burst of one of the context's earlier strips, because those are not redone. ``o_discard_ready[c]`` is high only while no such burst is in the engine, the core ANDs it into the give-up that it passes to the engine, and the context takes no pick while its give-up lasts. For example, if segments 9 and 10 were requested one cycle before the bucket went to 0, the restart point is first 11 and then 9 once both have come back discarded.
+
+A strip that the warp suspended at a turn end can have beats left in the pipeline. If its context then loses its write eligibility, those beats reach the head of our input buffer once the context's buffers are full and wait there in front of every other context's beats, including those of a given-up strip that must drain before its release. The issue stage counts the cycles in which the head beat waits, its best-effort context is not eligible and not stopped, and the warp reports the beat's strip as suspended (``i_suspended``, ``i_suspended_strip``). After 1,024 such cycles we drop the strip's tail in the same way as a give-up: its listed segments are cut, its beats are dropped as they leave the input buffer, the engine discards the context's reads and bursts (``o_redo_valid`` joins the give-up in the core), and the first segment that we have not written becomes the redo point. The warp resumes the strip from ``o_redo_point`` instead of the scheduler's resume point, once none of its beats is left and ``o_redo_busy`` shows that none of its bursts is outstanding, and its start ends the drop.
+
 Verification
 ============
 
 ``tb_asw_out_strip`` (``out_strip``) drives the pixel port from several contexts and answers the write port with latency, backpressure, discard and error completions, and checks every byte against its own expectation. Its model takes a beat as kept or dropped where the beat leaves the input buffer, which it reads from the fill side's handshake, and checks that the beat left the buffer unchanged and in order. The test ``out_strip_give_up`` (the same testbench with ``+test=give_up``) gives up a best-effort strip whose context is not eligible and whose earlier strip still has segments waiting, checks that a deadline context behind it streams, and redoes the strip once writes resume. A second context is given up the same way and boosted in the middle of its give-up, so its first strip's waiting segments are written while none of the second strip's is. It then gives up an eligible context's strip four times in mid-strip, checks each restart point against the requests it has seen, and redoes the strip, and it stops a context during a give-up. In every case each pixel must be written exactly once with its value, so a beat kept after the give-up, which the testbench sends with its pixels inverted, fails the test. The assertions sit with the state they check. Two inputs of ``asw_out_strip_issue``, ``i_buffer_free`` and ``i_ctx_pending``, and ``i_ctx_pending`` of ``asw_out_strip_address`` are read only by their assertions, so they go unused in synthesis.
+
+Limitations
+===========
+
+* A given-up context's burst that waits in the engine behind a burst of another context that may not write is not discarded until that context is given up or its tail is dropped, so the give-up's release waits for it.
+* Only the tail of a strip released ``SEG_SUSPENDED`` is dropped. The last beats of a best-effort strip released ``SEG_DONE`` still wait for their context's eligibility and hold up the pixel port for every context, and so do the beats of a deadline context.
+* The unit testbench does not discard output bursts on a give-up and ties the suspended-strip inputs low, so the discard of stuck bursts and the tail drop are exercised only at the top level, where ``warp_giveup_two`` was seen to reach both.

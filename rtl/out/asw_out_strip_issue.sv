@@ -1,10 +1,8 @@
 // Burst issue of the strip writer. A closed segment gets its burst address
-// (asw_out_strip_address) and joins its context's list of buffers. A round
-// robin among the contexts whose write eligibility is high takes the head of a
-// list into one write burst, streamed from the buffer RAM by
-// asw_out_strip_send, and a stopped context's segments are dropped from the
-// head of its list instead. On a give-up the unrequested segments of the
-// strip, which end the context's list, are cut off it at once.
+// and joins its context's list of buffers, and a round robin among the
+// contexts whose write eligibility is high takes the head of a list into one
+// write burst. A stopped context's segments are dropped from the head of its
+// list instead, and a given-up or dropped strip's segments are cut off its end.
 module asw_out_strip_issue
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -52,6 +50,19 @@ module asw_out_strip_issue
     input  seg_index_t                                     i_give_up_strip,
     output logic                                           o_restart_valid,
     output seg_index_t                                     o_restart_point,
+    output logic       [                      NUM_CTX-1:0] o_discard_ready,
+    input  logic       [                      NUM_CTX-1:0] i_deadline_class,
+    input  logic                                           i_head_wait,
+    input  ctx_t                                           i_head_ctx,
+    input  seg_index_t                                     i_head_strip,
+    input  logic       [                      NUM_CTX-1:0] i_suspended,
+    input  seg_index_t [                      NUM_CTX-1:0] i_suspended_strip,
+    input  logic                                           i_run_start_valid,
+    input  ctx_t                                           i_run_start_ctx,
+    output logic       [                      NUM_CTX-1:0] o_tail_drop,
+    output seg_index_t [                      NUM_CTX-1:0] o_tail_strip,
+    output seg_index_t [                      NUM_CTX-1:0] o_tail_point,
+    output logic       [                      NUM_CTX-1:0] o_tail_busy,
     output logic                                           o_wr_req_valid,
     input  logic                                           i_wr_req_ready,
     output mem_req_t                                       o_wr_req,
@@ -72,9 +83,6 @@ module asw_out_strip_issue
   localparam int SLOT_W = $clog2(NUM_SLOTS);
   localparam int RECORD_W = $clog2(NUM_STRIPS);
   localparam int DROP_COUNT_W = $clog2(NUM_BUFFERS + 1) + 1;
-  // Cycles from a give-up until a segment closed before it has left the
-  // address stages, so it is dropped rather than listed
-  localparam int SETTLE_CYCLES = 4;
 
   typedef logic [BUFFER_W-1:0] buffer_t;
   typedef logic [SLOT_W-1:0] slot_t;
@@ -89,8 +97,9 @@ module asw_out_strip_issue
   } segment_entry_t;
 
   typedef struct packed {
-    ctx_t    ctx;
-    record_t record;
+    ctx_t       ctx;
+    seg_index_t strip;
+    record_t    record;
   } slot_entry_t;
 
   function automatic slot_t lowest_slot(logic [NUM_SLOTS-1:0] mask);
@@ -191,9 +200,18 @@ module asw_out_strip_issue
   logic                             request_accept;
   logic                             request_free;
   logic           [  NUM_SLOTS-1:0] slot_free_r;
+  slot_entry_t                      slot_table_r     [  NUM_SLOTS];
+  slot_t                            next_slot;
+  slot_t                            completion_slot;
+  slot_entry_t                      completion_entry;
   logic           [NUM_BUFFERS-1:0] listed_r;
   logic                             cut;
   logic           [    NUM_CTX-1:0] cut_hold;
+  logic           [    NUM_CTX-1:0] give_up_hold;
+  logic                             discard_redo;
+  logic                             discard_tail;
+  ctx_t                             cut_ctx;
+  seg_index_t                       cut_strip;
   logic           [NUM_BUFFERS-1:0] cut_mask;
   logic                             cut_keep_valid;
   buffer_t                          cut_keep;
@@ -203,7 +221,7 @@ module asw_out_strip_issue
 
   // A stopped context's segments are dropped from the head of its list, and
   // another context's head is requested only while its eligibility is high
-  assign candidate = list_valid_r & ~cut_hold
+  assign candidate = list_valid_r & ~cut_hold & ~give_up_hold
       & (i_stop | (i_wr_eligible & {NUM_CTX{request_free && slot_free_r != '0}}));
 
   asw_rr_arb #(
@@ -275,24 +293,21 @@ module asw_out_strip_issue
     end
   end
 
-  // Give-up. The listed segments of the given-up strip are the last ones of
-  // its context, because the strip's beats arrive after those of its earlier
-  // strips. In the first cycle of the give-up they are cut off the list, whose
+  // Cut of a given-up or dropped strip. Its listed segments are the last ones
+  // of its context, because the strip's beats arrive after those of its
+  // earlier strips. In the cycle of the cut they are cut off the list, whose
   // new tail is the entry in front of them, and the context takes no pick.
-  logic give_up_seen_r;
-
-  assign cut = i_give_up_valid && !give_up_seen_r;
-  assign cut_hold = cut ? NUM_CTX'(1) << i_give_up_ctx : '0;
+  assign cut_hold = cut ? NUM_CTX'(1) << cut_ctx : '0;
 
   always_comb begin
     cut_keep_valid = 1'b0;
     cut_keep = '0;
     for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
-      cut_mask[buffer] = cut && listed_r[buffer] && entry_r[buffer].ctx == i_give_up_ctx
-          && segment_strip_r[buffer] == i_give_up_strip;
+      cut_mask[buffer] = cut && listed_r[buffer] && entry_r[buffer].ctx == cut_ctx
+          && segment_strip_r[buffer] == cut_strip;
     end
     for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
-      if (cut && listed_r[buffer] && entry_r[buffer].ctx == i_give_up_ctx && !cut_mask[buffer]
+      if (cut && listed_r[buffer] && entry_r[buffer].ctx == cut_ctx && !cut_mask[buffer]
           && cut_mask[list_next_r[buffer]]) begin
         cut_keep_valid = 1'b1;
         cut_keep = BUFFER_W'(buffer);
@@ -300,60 +315,63 @@ module asw_out_strip_issue
     end
   end
 
-  // Segments requested of each context's current strip. Those of a strip are
-  // requested in walk order from its first, so their count is the restart
-  // point of a given-up strip. The count follows the request register a cycle
-  // after the pick, to keep the compare off the arbiter's path, and is read a
-  // cycle after the give-up, once a pick just before it has been counted.
-  logic                           loaded_r;
-  logic                           cut_r;
-  logic       [      NUM_CTX-1:0] requested_valid_r;
-  seg_index_t                     requested_strip_r [NUM_CTX];
-  seg_index_t                     requested_count_r [NUM_CTX];
-  seg_index_t                     restart_point_r;
-  logic       [SETTLE_CYCLES-1:0] settle_r;
+  // Restart and redo points, and the tail of a suspended strip
+  ctx_t       [NUM_SLOTS-1:0] slot_table_ctx;
+  seg_index_t [NUM_SLOTS-1:0] slot_table_strip;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      requested_valid_r <= '0;
-      give_up_seen_r    <= 1'b0;
-      settle_r          <= '0;
-      loaded_r          <= 1'b0;
-      cut_r             <= 1'b0;
-    end else begin
-      give_up_seen_r <= i_give_up_valid;
-      settle_r       <= {settle_r[SETTLE_CYCLES-2:0], i_give_up_valid};
-      loaded_r       <= load;
-      cut_r          <= cut;
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (i_stop[ctx]) begin
-          requested_valid_r[ctx] <= 1'b0;
-        end else if (loaded_r && request_r.ctx == CTX_W'(ctx)) begin
-          requested_valid_r[ctx] <= !segment_strip_last_r[request_buffer_r];
-        end
-      end
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_table_ctx[slot]   = slot_table_r[slot].ctx;
+      slot_table_strip[slot] = slot_table_r[slot].strip;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (loaded_r) begin
-      requested_strip_r[request_r.ctx] <= segment_strip_r[request_buffer_r];
-      if (requested_valid_r[request_r.ctx]
-          && requested_strip_r[request_r.ctx] == segment_strip_r[request_buffer_r]) begin
-        requested_count_r[request_r.ctx] <= requested_count_r[request_r.ctx] + 1'b1;
-      end else begin
-        requested_count_r[request_r.ctx] <= seg_index_t'(1);
-      end
-    end
-    if (cut_r) begin
-      restart_point_r <= (requested_valid_r[i_give_up_ctx]
-          && requested_strip_r[i_give_up_ctx] == i_give_up_strip) ?
-          requested_count_r[i_give_up_ctx] : '0;
-    end
-  end
-
-  assign o_restart_valid = i_give_up_valid && settle_r[SETTLE_CYCLES-1];
-  assign o_restart_point = restart_point_r;
+  asw_out_strip_redo #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_redo (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_stop              (i_stop),
+      .i_wr_eligible       (i_wr_eligible),
+      .i_deadline_class    (i_deadline_class),
+      .i_give_up_valid     (i_give_up_valid),
+      .i_give_up_ctx       (i_give_up_ctx),
+      .i_give_up_strip     (i_give_up_strip),
+      .i_head_wait         (i_head_wait),
+      .i_head_ctx          (i_head_ctx),
+      .i_head_strip        (i_head_strip),
+      .i_suspended         (i_suspended),
+      .i_suspended_strip   (i_suspended_strip),
+      .i_run_start_valid   (i_run_start_valid),
+      .i_run_start_ctx     (i_run_start_ctx),
+      .i_append_drop       (append_drop),
+      .i_load              (load),
+      .i_request_ctx       (request_r.ctx),
+      .i_request_slot      (slot_t'(request_r.tag)),
+      .i_request_strip     (segment_strip_r[request_buffer_r]),
+      .i_request_strip_last(segment_strip_last_r[request_buffer_r]),
+      .i_slot_busy         (~slot_free_r),
+      .i_slot_ctx          (slot_table_ctx),
+      .i_slot_strip        (slot_table_strip),
+      .i_completion_valid  (i_wr_cpl_valid),
+      .i_completion_discard(i_wr_cpl.status == CPL_DISCARD),
+      .i_completion_slot   (completion_slot),
+      .i_completion_ctx    (completion_entry.ctx),
+      .i_completion_strip  (completion_entry.strip),
+      .o_cut               (cut),
+      .o_cut_ctx           (cut_ctx),
+      .o_cut_strip         (cut_strip),
+      .o_give_up_hold      (give_up_hold),
+      .o_discard_redo      (discard_redo),
+      .o_discard_tail      (discard_tail),
+      .o_restart_valid     (o_restart_valid),
+      .o_restart_point     (o_restart_point),
+      .o_discard_ready     (o_discard_ready),
+      .o_tail_drop         (o_tail_drop),
+      .o_tail_strip        (o_tail_strip),
+      .o_tail_point        (o_tail_point),
+      .o_tail_busy         (o_tail_busy)
+  );
 
   // Dropped segments of the given-up strip, all of one strip record
   always_comb begin
@@ -364,8 +382,8 @@ module asw_out_strip_issue
   end
 
   assign o_cut_drop_valid = o_cut_drop_count != '0;
-  assign o_cut_drop_ctx = i_give_up_ctx;
-  assign o_cut_drop_record = append_drop ? append_record : entry_r[list_tail_r[i_give_up_ctx]].record;
+  assign o_cut_drop_ctx = cut_ctx;
+  assign o_cut_drop_record = append_drop ? append_record : entry_r[list_tail_r[cut_ctx]].record;
 
   // Contexts whose listed segments wait for their write eligibility
   logic [NUM_CTX-1:0] stalled_r;
@@ -381,11 +399,6 @@ module asw_out_strip_issue
   assign o_ctx_stalled = stalled_r;
 
   // Request register and tag slots
-  slot_entry_t slot_table_r     [NUM_SLOTS];
-  slot_t       next_slot;
-  slot_t       completion_slot;
-  slot_entry_t completion_entry;
-
   assign next_slot = lowest_slot(slot_free_r);
 
   always_ff @(posedge i_clk) begin
@@ -405,7 +418,11 @@ module asw_out_strip_issue
           tag: TAG_W'(next_slot)
       };
       request_buffer_r <= pick_buffer;
-      slot_table_r[next_slot] <= '{ctx: pick_entry.ctx, record: pick_entry.record};
+      slot_table_r[next_slot] <= '{
+          ctx: pick_entry.ctx,
+          strip: segment_strip_r[pick_buffer],
+          record: pick_entry.record
+      };
     end
   end
 
@@ -439,7 +456,7 @@ module asw_out_strip_issue
     if (i_wr_cpl_valid) begin
       burst_done_ctx_r    <= completion_entry.ctx;
       burst_done_record_r <= completion_entry.record;
-      burst_failed_r      <= i_wr_cpl.status != CPL_OK;
+      burst_failed_r      <= i_wr_cpl.status != CPL_OK && !discard_redo && !discard_tail;
     end
   end
 
@@ -521,16 +538,16 @@ module asw_out_strip_issue
   // Give-up
   a_cut_takes_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cut_mask != '0 |-> cut_mask[list_tail_r[i_give_up_ctx]] && list_valid_r[i_give_up_ctx]);
+      cut_mask != '0 |-> cut_mask[list_tail_r[cut_ctx]] && list_valid_r[cut_ctx]);
 
   a_cut_leaves_no_strip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_give_up_valid && !cut |-> !(load && pick_ctx == i_give_up_ctx
       && segment_strip_r[pick_buffer] == i_give_up_strip));
 
-  a_append_drop_settled :
+  a_no_request_while_given_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      append_drop |-> !settle_r[SETTLE_CYCLES-1]);
+      i_give_up_valid && !i_stop[i_give_up_ctx] |-> !(load && pick_ctx == i_give_up_ctx));
 
   // Write port
   a_request_held :

@@ -75,38 +75,48 @@ module tb_asw_out_strip;
   seg_index_t                  give_up_strip;
   logic                        restart_valid;
   seg_index_t                  restart_point;
+  logic          [NUM_CTX-1:0] discard_ready;
   logic          [NUM_CTX-1:0] input_held_flags;
 
   always #5 clk = ~clk;
 
   asw_out_strip u_dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_pixel_valid   (pixel_valid),
-      .o_pixel_ready   (pixel_ready),
-      .i_pixel         (pixel),
-      .i_warp_job      (warp_job),
-      .i_stop          (stop),
-      .i_deadline_class(deadline_class),
-      .i_wr_eligible   (wr_eligible),
-      .o_wr_req_valid  (req_valid),
-      .i_wr_req_ready  (req_ready),
-      .o_wr_req        (req),
-      .o_wr_beat_valid (beat_valid),
-      .i_wr_beat_ready (beat_ready),
-      .o_wr_beat       (beat),
-      .i_wr_cpl_valid  (cpl_valid),
-      .i_wr_cpl        (cpl),
-      .o_complete_valid(complete_valid),
-      .o_complete      (complete),
-      .o_ctx_pending   (ctx_pending),
-      .o_ctx_stalled   (ctx_stalled),
-      .i_give_up_valid (give_up_valid),
-      .i_give_up_ctx   (give_up_ctx),
-      .i_give_up_strip (give_up_strip),
-      .o_restart_valid (restart_valid),
-      .o_restart_point (restart_point),
-      .o_input_held    (input_held_flags)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_pixel_valid    (pixel_valid),
+      .o_pixel_ready    (pixel_ready),
+      .i_pixel          (pixel),
+      .i_warp_job       (warp_job),
+      .i_stop           (stop),
+      .i_deadline_class (deadline_class),
+      .i_wr_eligible    (wr_eligible),
+      .o_wr_req_valid   (req_valid),
+      .i_wr_req_ready   (req_ready),
+      .o_wr_req         (req),
+      .o_wr_beat_valid  (beat_valid),
+      .i_wr_beat_ready  (beat_ready),
+      .o_wr_beat        (beat),
+      .i_wr_cpl_valid   (cpl_valid),
+      .i_wr_cpl         (cpl),
+      .o_complete_valid (complete_valid),
+      .o_complete       (complete),
+      .o_ctx_pending    (ctx_pending),
+      .o_ctx_stalled    (ctx_stalled),
+      .i_give_up_valid  (give_up_valid),
+      .i_give_up_ctx    (give_up_ctx),
+      .i_give_up_strip  (give_up_strip),
+      .o_restart_valid  (restart_valid),
+      .o_restart_point  (restart_point),
+      .o_discard_ready  (discard_ready),
+      .o_input_held     (input_held_flags),
+      .i_suspended      ('0),
+      .i_suspended_strip('0),
+      .i_run_start_valid(1'b0),
+      .i_run_start_ctx  ('0),
+      .o_redo_valid     (),
+      .o_redo_busy      (),
+      .o_redo_strip     (),
+      .o_redo_point     ()
   );
 
   // Jobs
