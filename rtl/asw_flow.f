@@ -11,5 +11,6 @@
 -f rtl/flow/flow.f
 -f rtl/scat/scat.f
 rtl/core/asw_core_flow_path.sv
+rtl/core/asw_core_warp_path.sv
 rtl/core/asw_core.sv
 rtl/core/asw_flow_top.sv

@@ -8,5 +8,6 @@
 -f rtl/out/out.f
 -f rtl/scat/scat.f
 rtl/core/asw_core_flow_path.sv
+rtl/core/asw_core_warp_path.sv
 rtl/core/asw_core.sv
 rtl/core/asw_mv_top.sv

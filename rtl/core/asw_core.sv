@@ -3,8 +3,8 @@
 // The command processor and register block feed jobs to the scheduler, which
 // starts segments on the units. Every unit reaches memory through the AXI
 // engine. Units that this build does not carry have their ports tied off
-// (the flow path's in asw_core_flow_path) and their job types are refused by
-// the command processor.
+// (in asw_core_flow_path and asw_core_warp_path) and their job types are
+// refused by the command processor.
 module asw_core
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -170,47 +170,12 @@ module asw_core
   logic          [     NUM_UNITS-1:0]                   complete_valid;
   seg_complete_t [     NUM_UNITS-1:0]                   complete;
 
-  // Warp to tile cache and strip writer
-  logic                                                 tc_invalidate_valid;
-  ctx_t                                                 tc_invalidate_ctx;
-  logic                                                 tc_req_valid;
-  logic                                                 tc_req_ready;
-  tc_req_t                                              tc_req;
-  logic          [     TC_USER_W-1:0]                   tc_req_user;
-  logic                                                 tc_rsp_valid;
-  logic                                                 tc_rsp_ready;
-  tc_texels_t                                           tc_rsp_texels;
-  logic          [     TC_USER_W-1:0]                   tc_rsp_user;
+  // Warp path
   logic          [       NUM_CTX-1:0]                   warp_ctx_busy;
   logic          [       NUM_CTX-1:0]                   out_ctx_pending;
-  logic                                                 pix_valid;
-  logic                                                 pix_ready;
-  pixel_beat_t                                          pix;
-  logic                                                 pix_to_stream;
-  logic                                                 strip_pix_ready;
-  logic                                                 stream_pix_ready;
-  logic                                                 strip_complete_valid;
-  seg_complete_t                                        strip_complete;
-  logic                                                 stream_complete_valid;
-  seg_complete_t                                        stream_complete;
-  logic          [       NUM_CTX-1:0]                   stream_ctx_busy;
-  logic                                                 warp_give_up;
-  logic          [       NUM_CTX-1:0]                   sched_warp_give_up_ctx;
-  logic          [       NUM_CTX-1:0]                   warp_discard_ready;
-  logic          [       NUM_CTX-1:0]                   out_discard_ready;
-  logic          [       NUM_CTX-1:0]                   warp_suspended;
-  seg_index_t    [       NUM_CTX-1:0]                   warp_suspended_strip;
-  logic          [       NUM_CTX-1:0]                   out_redo_valid;
-  logic          [       NUM_CTX-1:0]                   out_redo_busy;
-  seg_index_t    [       NUM_CTX-1:0]                   out_redo_strip;
-  seg_index_t    [       NUM_CTX-1:0]                   out_redo_point;
-  logic                                                 out_give_up_valid;
-  ctx_t                                                 out_give_up_ctx;
-  seg_index_t                                           out_give_up_strip;
-  logic                                                 out_restart_valid;
-  seg_index_t                                           out_restart_point;
-  logic          [       NUM_CTX-1:0]                   out_input_held;
   logic          [       NUM_CTX-1:0]                   out_ctx_stalled;
+  logic          [       NUM_CTX-1:0]                   stream_ctx_busy;
+  logic          [       NUM_CTX-1:0]                   warp_axi_give_up;
   logic                                                 stream_watchdog_event;
 
   // Registers and command processor
@@ -272,16 +237,10 @@ module asw_core
       .i_stream_watchdog_event(stream_watchdog_event)
   );
 
-  // Memory interface. The warp unit's give-up reaches the engine only while the unit
-  // and the strip writer are ready for the discard, because the context's earlier
-  // strip may still wait for its reads or its writes. A suspended strip whose tail
-  // the strip writer drops has its reads and writes discarded in the same way.
-  assign sched_warp_give_up_ctx = sched_give_up_ctx[UNIT_WARP];
-
+  // Memory interface, with the warp unit's give-up gated by the warp path
   always_comb begin
     give_up = sched_give_up_ctx;
-    give_up[UNIT_WARP] = (sched_warp_give_up_ctx & warp_discard_ready | out_redo_valid)
-        & out_discard_ready;
+    give_up[UNIT_WARP] = warp_axi_give_up;
   end
 
   asw_axi_engine u_axi (
@@ -415,129 +374,64 @@ module asw_core
       .i_stream_grant  (stream_grant)
   );
 
-  // Warp pipeline
-  assign warp_give_up = sched_give_up[UNIT_WARP];
-
-  asw_warp u_warp (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_start_valid        (start_valid[UNIT_WARP]),
-      .o_start_ready        (start_ready[UNIT_WARP]),
-      .i_start              (start[UNIT_WARP]),
-      .i_preempt            (preempt[UNIT_WARP]),
-      .i_give_up            (warp_give_up),
-      .o_release_valid      (release_valid[UNIT_WARP]),
-      .o_release            (release_info[UNIT_WARP]),
-      .i_warp_job           (warp_job),
-      .i_ctx_cfg            (ctx_cfg),
-      .i_stop               (ctx_stop),
-      .o_tc_invalidate_valid(tc_invalidate_valid),
-      .o_tc_invalidate_ctx  (tc_invalidate_ctx),
-      .o_tc_req_valid       (tc_req_valid),
-      .i_tc_req_ready       (tc_req_ready),
-      .o_tc_req             (tc_req),
-      .o_tc_req_user        (tc_req_user),
-      .i_tc_rsp_valid       (tc_rsp_valid),
-      .o_tc_rsp_ready       (tc_rsp_ready),
-      .i_tc_rsp_texels      (tc_rsp_texels),
-      .i_tc_rsp_user        (tc_rsp_user),
-      .o_rd_req_valid       (rd_req_valid[RS_VECTOR]),
-      .i_rd_req_ready       (rd_req_ready[RS_VECTOR]),
-      .o_rd_req             (rd_req[RS_VECTOR]),
-      .i_rd_cpl_valid       (rd_cpl_valid[RS_VECTOR]),
-      .i_rd_cpl             (rd_cpl[RS_VECTOR]),
-      .o_pix_valid          (pix_valid),
-      .i_pix_ready          (pix_ready),
-      .o_pix                (pix),
-      .o_ctx_busy           (warp_ctx_busy),
-      .o_discard_ready      (warp_discard_ready),
-      .o_give_up_valid      (out_give_up_valid),
-      .o_give_up_ctx        (out_give_up_ctx),
-      .o_give_up_strip      (out_give_up_strip),
-      .i_restart_valid      (out_restart_valid),
-      .i_restart_point      (out_restart_point),
-      .i_input_held         (out_input_held),
-      .o_suspended          (warp_suspended),
-      .o_suspended_strip    (warp_suspended_strip),
-      .i_redo_valid         (out_redo_valid),
-      .i_redo_busy          (out_redo_busy),
-      .i_redo_strip         (out_redo_strip),
-      .i_redo_point         (out_redo_point)
+  // Warp pipeline, tile cache, strip writer and stream output
+  asw_core_warp_path #(
+      .STREAM(HAS_STREAM)
+  ) u_warp_path (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_start_valid          (start_valid[UNIT_WARP]),
+      .o_start_ready          (start_ready[UNIT_WARP]),
+      .i_start                (start[UNIT_WARP]),
+      .i_preempt              (preempt[UNIT_WARP]),
+      .i_give_up              (sched_give_up[UNIT_WARP]),
+      .o_release_valid        (release_valid[UNIT_WARP]),
+      .o_release              (release_info[UNIT_WARP]),
+      .o_complete_valid       (complete_valid[UNIT_WARP]),
+      .o_complete             (complete[UNIT_WARP]),
+      .i_give_up_ctx          (sched_give_up_ctx[UNIT_WARP]),
+      .o_axi_give_up          (warp_axi_give_up),
+      .i_warp_job             (warp_job),
+      .i_ctx_cfg              (ctx_cfg),
+      .i_stop                 (ctx_stop),
+      .i_output_eligible      (output_eligible),
+      .o_warp_ctx_busy        (warp_ctx_busy),
+      .o_out_ctx_pending      (out_ctx_pending),
+      .o_out_ctx_stalled      (out_ctx_stalled),
+      .o_stream_ctx_busy      (stream_ctx_busy),
+      .o_rd_req_valid         (rd_req_valid[RS_VECTOR:RS_TEXEL]),
+      .i_rd_req_ready         (rd_req_ready[RS_VECTOR:RS_TEXEL]),
+      .o_rd_req               (rd_req[RS_VECTOR:RS_TEXEL]),
+      .i_rd_cpl_valid         (rd_cpl_valid[RS_VECTOR:RS_TEXEL]),
+      .i_rd_cpl               (rd_cpl[RS_VECTOR:RS_TEXEL]),
+      .o_wr_req_valid         (wr_req_valid[WS_OUTPUT]),
+      .i_wr_req_ready         (wr_req_ready[WS_OUTPUT]),
+      .o_wr_req               (wr_req[WS_OUTPUT]),
+      .o_wr_beat_valid        (wr_beat_valid[WS_OUTPUT]),
+      .i_wr_beat_ready        (wr_beat_ready[WS_OUTPUT]),
+      .o_wr_beat              (wr_beat[WS_OUTPUT]),
+      .i_wr_cpl_valid         (wr_cpl_valid[WS_OUTPUT]),
+      .i_wr_cpl               (wr_cpl[WS_OUTPUT]),
+      .o_tvalid               (o_tvalid),
+      .i_tready               (i_tready),
+      .o_tdata                (o_tdata),
+      .o_tuser                (o_tuser),
+      .o_tlast                (o_tlast),
+      .o_tdest                (o_tdest),
+      .i_grant_valid          (i_grant_valid),
+      .o_grant_ready          (o_grant_ready),
+      .i_grant_channel        (i_grant_channel),
+      .o_stream_grant         (stream_grant),
+      .o_hdr_valid            (o_hdr_valid),
+      .i_hdr_ready            (i_hdr_ready),
+      .o_hdr_channel          (o_hdr_channel),
+      .o_hdr_strip            (o_hdr_strip),
+      .o_hdr_lines            (o_hdr_lines),
+      .o_hdr_width            (o_hdr_width),
+      .o_hdr_error            (o_hdr_error),
+      .i_stream_watchdog      (stream_watchdog),
+      .o_stream_watchdog_event(stream_watchdog_event)
   );
-
-  // Tile cache
-  asw_tc u_tc (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_invalidate_valid(tc_invalidate_valid),
-      .i_invalidate_ctx  (tc_invalidate_ctx),
-      .i_stop            (ctx_stop),
-      .i_req_valid       (tc_req_valid),
-      .o_req_ready       (tc_req_ready),
-      .i_req             (tc_req),
-      .i_req_user        (tc_req_user),
-      .o_rsp_valid       (tc_rsp_valid),
-      .i_rsp_ready       (tc_rsp_ready),
-      .o_rsp_texels      (tc_rsp_texels),
-      .o_rsp_user        (tc_rsp_user),
-      .o_rd_req_valid    (rd_req_valid[RS_TEXEL]),
-      .i_rd_req_ready    (rd_req_ready[RS_TEXEL]),
-      .o_rd_req          (rd_req[RS_TEXEL]),
-      .i_rd_cpl_valid    (rd_cpl_valid[RS_TEXEL]),
-      .i_rd_cpl          (rd_cpl[RS_TEXEL])
-  );
-
-  // Strip writer
-  logic [NUM_CTX-1:0] deadline_class;
-
-  always_comb begin
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) deadline_class[ctx] = ctx_cfg[ctx].deadline_class;
-  end
-
-  asw_out_strip u_out (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_pixel_valid    (pix_valid && !pix_to_stream),
-      .o_pixel_ready    (strip_pix_ready),
-      .i_pixel          (pix),
-      .i_wr_eligible    (output_eligible),
-      .i_warp_job       (warp_job),
-      .i_stop           (ctx_stop),
-      .i_deadline_class (deadline_class),
-      .o_wr_req_valid   (wr_req_valid[WS_OUTPUT]),
-      .i_wr_req_ready   (wr_req_ready[WS_OUTPUT]),
-      .o_wr_req         (wr_req[WS_OUTPUT]),
-      .o_wr_beat_valid  (wr_beat_valid[WS_OUTPUT]),
-      .i_wr_beat_ready  (wr_beat_ready[WS_OUTPUT]),
-      .o_wr_beat        (wr_beat[WS_OUTPUT]),
-      .i_wr_cpl_valid   (wr_cpl_valid[WS_OUTPUT]),
-      .i_wr_cpl         (wr_cpl[WS_OUTPUT]),
-      .o_complete_valid (strip_complete_valid),
-      .o_complete       (strip_complete),
-      .o_ctx_pending    (out_ctx_pending),
-      .o_ctx_stalled    (out_ctx_stalled),
-      .i_give_up_valid  (out_give_up_valid),
-      .i_give_up_ctx    (out_give_up_ctx),
-      .i_give_up_strip  (out_give_up_strip),
-      .o_restart_valid  (out_restart_valid),
-      .o_restart_point  (out_restart_point),
-      .o_discard_ready  (out_discard_ready),
-      .o_input_held     (out_input_held),
-      .i_suspended      (warp_suspended),
-      .i_suspended_strip(warp_suspended_strip),
-      .i_run_start_valid(start_valid[UNIT_WARP] && start_ready[UNIT_WARP]),
-      .i_run_start_ctx  (start[UNIT_WARP].ctx),
-      .o_redo_valid     (out_redo_valid),
-      .o_redo_busy      (out_redo_busy),
-      .o_redo_strip     (out_redo_strip),
-      .o_redo_point     (out_redo_point)
-  );
-
-  // Warp beats and completions shared by the strip writer and the stream
-  assign pix_to_stream = HAS_STREAM && warp_job[pix.ctx].to_stream;
-  assign pix_ready = pix_to_stream ? stream_pix_ready : strip_pix_ready;
-  assign complete_valid[UNIT_WARP] = strip_complete_valid || stream_complete_valid;
-  assign complete[UNIT_WARP] = strip_complete_valid ? strip_complete : stream_complete;
 
   // Pyramid builder, gradient unit and flow solver
   asw_core_flow_path #(
@@ -611,66 +505,5 @@ module asw_core
       .i_wr_cpl        (wr_cpl[WS_SCATTER]),
       .o_ctx_pending   (scat_ctx_pending)
   );
-
-  // Stream output
-  if (HAS_STREAM) begin : g_stream
-    asw_out_stream u_stream (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_grant_valid   (i_grant_valid),
-        .o_grant_ready   (o_grant_ready),
-        .i_grant_channel (i_grant_channel),
-        .o_stream_grant  (stream_grant),
-        .i_start_valid   (start_valid[UNIT_WARP]),
-        .i_start_ready   (start_ready[UNIT_WARP]),
-        .i_start         (start[UNIT_WARP]),
-        .i_warp_job      (warp_job),
-        .i_stop          (ctx_stop),
-        .i_pixel_valid   (pix_valid && pix_to_stream),
-        .o_pixel_ready   (stream_pix_ready),
-        .i_pixel         (pix),
-        .o_hdr_valid     (o_hdr_valid),
-        .i_hdr_ready     (i_hdr_ready),
-        .o_hdr_channel   (o_hdr_channel),
-        .o_hdr_strip     (o_hdr_strip),
-        .o_hdr_lines     (o_hdr_lines),
-        .o_hdr_width     (o_hdr_width),
-        .o_hdr_error     (o_hdr_error),
-        .o_tvalid        (o_tvalid),
-        .i_tready        (i_tready),
-        .o_tdata         (o_tdata),
-        .o_tuser         (o_tuser),
-        .o_tlast         (o_tlast),
-        .o_tdest         (o_tdest),
-        .i_other_complete(strip_complete_valid),
-        .o_complete_valid(stream_complete_valid),
-        .o_complete      (stream_complete),
-        .o_ctx_busy      (stream_ctx_busy),
-        .i_watchdog      (stream_watchdog),
-        .o_watchdog_event(stream_watchdog_event)
-    );
-  end else begin : g_no_stream
-    logic unused_stream;
-    assign unused_stream = ^{stream_watchdog, i_tready, i_grant_valid, i_grant_channel, i_hdr_ready};
-
-    assign stream_grant = '0;
-    assign stream_pix_ready = 1'b0;
-    assign stream_complete_valid = 1'b0;
-    assign stream_complete = '0;
-    assign stream_ctx_busy = '0;
-    assign stream_watchdog_event = 1'b0;
-    assign o_tvalid = 1'b0;
-    assign o_tdata = '0;
-    assign o_tuser = 1'b0;
-    assign o_tlast = 1'b0;
-    assign o_tdest = '0;
-    assign o_grant_ready = 1'b0;
-    assign o_hdr_valid = 1'b0;
-    assign o_hdr_channel = '0;
-    assign o_hdr_strip = '0;
-    assign o_hdr_lines = '0;
-    assign o_hdr_width = '0;
-    assign o_hdr_error = 1'b0;
-  end
 
 endmodule
