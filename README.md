@@ -120,25 +120,27 @@ The table is written by `make pnr` on the release; a block that was not run show
 
 ## Known issues
 
-This release is not release 1.0. A best-effort context whose bucket runs dry in the middle of a flow row still holds the flow unit against other best-effort work, the isolation spread of `iso_chain_long` is missed, and the command processor misses setup as a whole block.
+This release is not release 1.0, because the isolation spread of `iso_chain_long` and the weighted shares of the two new long cases are missed. No known data corruption or hang stands in the tests, and the unbounded waits of earlier releases behind a best-effort segment that cannot move data are replaced by the give-up.
 
-- A best-effort flow row of a context whose bucket holds no tokens at rate 0 never reaches its end, and the flow unit is preempted only at block-row boundaries, so another best-effort context's flow job waits until software gives the bucket tokens (a commit now loads within 1,024 cycles) or stops the context. Deadline work is not held up, because it boosts the running segment. The flow unit would need to give up a row in mid-row and redo it from the row's saved state. Found by reasoning; `flow_leave_bucket0` loads its empty bucket while the other context already holds the unit, so it does not show this.
-- A best-effort flow context is left out of the flow unit's choice once its writes have been held for 512 cycles. If its writes stop being granted less than 512 cycles before the end of a level, its next segment can already be the first row of the next level, which waits on the unit for those writes, and another best-effort context then waits as behind an empty bucket. No case makes that timing. The flow unit would need to check its own held writes before it starts the coarse field read. Found by reasoning.
-- `iso_chain_long` misses the isolation target's 10% spread (41.0%). The four best-effort contexts that run the mixed chain stay within 9.0% of each other, but the context that floods the warp unit with wide strips moves the most. Each unit keeps its own deficit and charges a context its whole traffic, and the mixed chains run on four units at once and wait on their own fences, so the flood takes the warp unit's share that the others leave. Charging each unit only its own traffic would not even out total bytes. One deficit a context shared by all units would, but that is an architecture change that needs its own design review.
-- The strip writer keeps a buffer free for a second best-effort context, but its pixel port is in order, so the beats behind a throttled context's fifth segment still wait, and three or more best-effort contexts share the one buffer kept back. Found by reasoning.
-- A best-effort turn that ends by time keeps its credit, so a context that cannot move its quantum within `WEIGHT` x 4,096 cycles gets about its weighted share of the unit's time rather than of the bytes. `iso_flow_bucket_long`, with one context throttled by its bucket, comes to 9.3%, close to the 10% target.
-- A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port. For the command processor's descriptor fetches and fence writes, which see the eligibility flags through one more register, the window is two to four cycles. The memory chapter states it.
-- `make synth` meets its margin, but the estimate moves by tens of picoseconds between runs of small changes (`asw_flow_top` kept 205 ps before the held flow writes, 161 ps with them and 223 ps once the AXI address queues were skid buffers), because synthesis spends time beyond its aim on area. The latest paths end within about 25 ps of the aim, so a small change can take a top below 174 ps again.
-- `make pnr` (third round of the layout, every unit whole): the tile cache at the RTL before its pick stage did not route (global routing ended in congestion after 53 minutes, 592 ps short of setup after the clock tree), which the pick stage of this release addresses.
-- `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason. The stream output's `i_watchdog` to `o_watchdog_event`, which are internal nets of `asw_mv_top` but ports of the stream block, get the same budget. The stream block meets timing with both.
-- A flow write error can be reported on a later row of the same context (the job still ends with an error). The J tag stage relies on `invalidate` at every change of a context's J surface, as the specification states.
+- `iso_chain_long` misses the isolation target's 10% spread: 52.3% with one deficit a context shared by all units (41.0% with a deficit per unit, 45.2% in a trial with the turn ended on the holder's own credit). This was the second attempt at that target. The four contexts that run the mixed chain stay within 11.0% of each other, but the context that floods the warp unit with wide strips moves about twice as much. The chain contexts wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooder takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.3%, `iso_flow_long` 3.6%, `iso_flow_bucket_long` 1.9%), not contexts whose own work is limited by their fences. The later checks of the case (every job complete) are not reached because the run stops at the byte check, and no eye strip was late before it.
+- `iso_weights_long` (139.6% off the weighted share) and `iso_weights_mix_long` (18.9%) miss the target for unequal weights. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, and the mixed chains wait on their fences as in `iso_chain_long`. A weight raises a context's share only while it keeps candidates waiting.
+- `sched_drr_shared` (scheduler unit) spreads by 12.7% in Poppy and 16.1% in Verilator against 10%. A context that runs only on the warp unit is held at `D_MAX` while the rounds that other units ask for pass it by, and the choice among contexts with credit is a round robin that does not favour the one owed most. A choice by the largest deficit would need a comparison of eight deficits in the choice pipeline.
+- A redo of a given-up segment is given up again only while its context is blocked (bucket at rate 0, quota 0, or held flow writes), so a best-effort candidate can wait behind the redo of a slow context for as long as the redo takes at that context's rate. Without the rule a slow context would redo its first row forever.
+- A give-up on the warp unit waits until no beat, tile request, vector read or burst of the context's earlier strips is left in the warp path, so a context whose previous strip still waits for its tokens holds the warp unit as before. Tails of strips released `SEG_DONE`, and of deadline contexts, still hold up the strip writer's pixel port while their context cannot write. A given-up context's burst queued behind another blocked context's burst at the output port waits for that context.
+- A stream strip is never given up, because the reorder buffer holds part of it, so a best-effort stream strip whose context cannot move data holds the warp unit against other best-effort work until it can. Deadline work is not held up, because it boosts the running segment.
+- The scatter repeats a request that the engine discarded for a give-up when its job goes on, which relies on the engine seeing the give-up in the same cycle as the unit, as the core wires it. A given-up scatter job's dropped bursts keep its `ctx_pending` high until they reach the head of the burst queue. A pyramid give-up during a strip's set-up waits for the previous strip's write responses.
+- The strip writer keeps a buffer free for a second best-effort context, but its pixel port is in order, so three or more best-effort contexts share the one buffer kept back. Found by reasoning.
+- The reset of an idle context (`RESET` in `IDLE`) leaves its deficit as it is, which the scheduling chapter states. The deficit is bounded, so this only moves which context goes first for a while.
+- A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port, two to four cycles for the command processor, which registers the flags. The memory chapter states it, and the give-up discards such a request on a given-up unit.
+- `make synth` meets its margin, but the estimate moves by tens of picoseconds between runs of small changes, because synthesis spends time beyond its aim on area. The latest paths end close to the aim, so a small change can take a top below 174 ps again.
+- `make pnr`: see Layout above.
+- `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason. The stream output's `i_watchdog` to `o_watchdog_event`, which are internal nets of `asw_mv_top` but ports of the stream block, get the same budget.
+- A flow write error can be reported on a later row of the same context (the job still ends with an error). The J tag stage relies on `invalidate` at every change of a context's J surface, as the specification states. After a flow give-up, blocks already past the gradient unit's front still request a few J fills, which the engine discards.
 - The pyramid builder reads ahead only within a level, so the first strip of each level and a strip after another context's strip pay the read latency. Scatter job tags wrap after four jobs, so a job waits for the clear of a stopped job four starts back (at most 2,312 cycles), and the whole ring is cleared in about 2,350 cycles after a block reset.
-- In cases with deadline work, the memory model checks best-effort contexts against the global limits rather than their own quotas, because it cannot see the boost. The AXI engine's unit test and `make formal` check the quotas exactly.
-- The scatter stores a scaled component of +2048 (a component of -2048 at phase -256) as -2048 and compares motion on the value before the hold, where the specification holds it at 2047 for both. `scatter_held_2047` fails on it. The hole fill takes the left neighbour on equal depths, as specified, which `scatter_fill_tie_mv` checks.
+- `MISS_COUNT` reaches saturation in simulation only through a testbench preset of the counter (`miss_count_saturate`); the count from 0 to 2^32 - 3 is covered by the proof `formal-miss_count` alone.
 - The flow as specified does not track a 64-pixel object that moves 32 pixels (the float64 model fails the same way), so `flow_leading_edge` checks the leading edge at 16 pixels and compares the rest word for word. One 512x512 texture alone scores 0.40 pixel against ground truth; the mean meets the target.
 - The command processor decodes in ring order, so a fence wait on a later descriptor of the same context hangs that context. The specification states how software recovers it with `ABORT` and `RESET`, and `fence_hang_abort` and `fence_hang_reset` run that recovery beside the eyes.
 - The AXI engine keeps one holding register a read port for completions of dropped reads, so a second dropped read on a busy port waits for a gap. The tile cache stalls a whole tag pass when one tile class has no free line.
 - Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock.
 - Verilator does not count an `if` arm that ends in `return` inside a function, and gives no branch points to case items, so some function arms show as missed and case items count as lines only.
 - `make elab` warns that reads of the gradient unit's three-entry slot arrays and of the RAM wrappers' non-power-of-two arrays could pass their ends. The indices are bounded by design and asserted in simulation.
-- `rtl/cmd/asw_regs.sv` (628 lines) is above the 600-line guide with its declarations and assertions.
