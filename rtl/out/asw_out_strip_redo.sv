@@ -251,7 +251,19 @@ module asw_out_strip_redo
   // Outputs
   assign o_discard_redo = discard_redo;
   assign o_discard_tail = discard_tail;
-  assign o_restart_valid = i_give_up_valid && settle_r[SETTLE_CYCLES-1] && !given_up_outstanding;
+  // Restart report from a register, because the give-up comes straight from
+  // the warp unit and the report goes straight back to it
+  logic restart_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_valid_r <= 1'b0;
+    end else begin
+      restart_valid_r <= i_give_up_valid && settle_r[SETTLE_CYCLES-1] && !given_up_outstanding;
+    end
+  end
+
+  assign o_restart_valid = restart_valid_r && i_give_up_valid;
   assign o_restart_point = restart_point_r;
   assign o_discard_ready = discard_ready_r;
   assign o_tail_drop = tail_drop_r;
