@@ -181,14 +181,20 @@ module asw_axi_limits
   // even when its depth changes together with the enable
   logic   [NUM_CTX-1:0] bucket_on_r;
 
+  // The class goes through a register, because it comes straight from the
+  // register block's active copy and the grant choice behind it is long
+  logic   [NUM_CTX-1:0] deadline_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cap_less_rate_r <= '0;
       tokens_r        <= '0;
       bucket_on_r     <= '0;
+      deadline_r      <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         bucket_on_r[c] <= i_ctx_cfg[c].bucket_enable;
+        deadline_r[c] <= i_ctx_cfg[c].deadline_class;
         cap_less_rate_r[c] <= cap[c] - token_t'(i_ctx_cfg[c].bucket_rate);
         if (!i_ctx_cfg[c].bucket_enable || !bucket_on_r[c]) begin
           tokens_r[c] <= cap[c];
@@ -352,11 +358,11 @@ module asw_axi_limits
           rd_quota_r[c].none;
       wr_quota_ok = (wr_pending_r && wr_pending_ctx_r == ctx_t'(c)) ? wr_quota_r[c].one :
           wr_quota_r[c].none;
-      o_ctx_deadline[c] = i_ctx_cfg[c].deadline_class;
+      o_ctx_deadline[c] = deadline_r[c];
       o_rd_ok[c] = rd_global_ok && rd_quota_ok && (o_ctx_deadline[c] || rd_cap_ok) &&
-          (!i_ctx_cfg[c].bucket_enable || !tokens_r[c][TOKEN_W-1]);
+          (!bucket_on_r[c] || !tokens_r[c][TOKEN_W-1]);
       o_wr_ok[c] = wr_global_ok && wr_quota_ok && (o_ctx_deadline[c] || wr_cap_ok) &&
-          (!i_ctx_cfg[c].bucket_enable || !tokens_r[c][TOKEN_W-1]);
+          (!bucket_on_r[c] || !tokens_r[c][TOKEN_W-1]);
     end
   end
 
