@@ -197,9 +197,26 @@ module asw_out_strip_redo
   // segments and drop its beats until the warp resumes it from the first
   // segment that we have not requested. The context has not been eligible for
   // the whole wait, so no pick of it is still to be counted.
+  // The suspended strip's number comes from the warp unit through a register,
+  // because its compare sat on a block port-to-port path into the tracker
+  logic       [NUM_CTX-1:0] suspended_r;
+  seg_index_t [NUM_CTX-1:0] suspended_strip_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      suspended_r <= '0;
+    end else begin
+      suspended_r <= i_suspended;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    suspended_strip_r <= i_suspended_strip;
+  end
+
   assign tail_wait = i_head_wait && !i_deadline_class[i_head_ctx] && !i_stop[i_head_ctx]
-      && !i_wr_eligible[i_head_ctx] && i_suspended[i_head_ctx]
-      && i_suspended_strip[i_head_ctx] == i_head_strip && !tail_drop_r[i_head_ctx];
+      && !i_wr_eligible[i_head_ctx] && suspended_r[i_head_ctx] && i_suspended[i_head_ctx]
+      && suspended_strip_r[i_head_ctx] == i_head_strip && !tail_drop_r[i_head_ctx];
   assign tail_cut = tail_wait && 32'(tail_count_r) == TAIL_WAIT_CYCLES && !cut_give_up
       && !i_append_drop && !(i_run_start_valid && i_run_start_ctx == i_head_ctx);
 
