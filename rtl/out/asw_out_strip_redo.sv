@@ -284,7 +284,23 @@ module asw_out_strip_redo
   assign o_restart_point = restart_point_r;
   assign o_discard_ready = discard_ready_r;
   assign o_tail_drop = tail_drop_r;
-  assign o_tail_busy = tail_drop_r & tail_outstanding;
+  // The busy report leaves from a register, because the give-up input feeds the
+  // slot scan. In the first cycle of a drop the register has not seen the new
+  // strip yet, so the drop itself counts as busy then.
+  logic [NUM_CTX-1:0] tail_outstanding_r;
+  logic [NUM_CTX-1:0] tail_new_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_outstanding_r <= '0;
+      tail_new_r <= '0;
+    end else begin
+      tail_outstanding_r <= tail_outstanding;
+      tail_new_r <= tail_cut ? NUM_CTX'(1) << i_head_ctx : '0;
+    end
+  end
+
+  assign o_tail_busy = tail_drop_r & (tail_outstanding_r | tail_new_r);
   assign o_tail_strip = tail_strip_r;
   assign o_tail_point = tail_point_r;
 
