@@ -116,24 +116,20 @@ module asw_axi_wr_data
   assign w_in.strobe = beat.strobe;
   assign w_in.last   = head_last;
 
-  // Queue occupancy is not needed here
-  /* verilator lint_off PINCONNECTEMPTY */
-  asw_fifo #(
-      .WIDTH($bits(w_beat_t)),
-      .DEPTH(2)
+  // The beats leave from the skid buffer's output register, because a read
+  // pointer in front of o_wdata was the latest path of the whole top
+  asw_skid #(
+      .WIDTH($bits(w_beat_t))
   ) u_w_buffer (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_flush    (1'b0),
       .i_in_valid (beat_take && head.send),
       .o_in_ready (w_ready),
       .i_in_data  (w_in),
       .o_out_valid(o_wvalid),
       .i_out_ready(i_wready),
-      .o_out_data (w_out),
-      .o_count    ()
+      .o_out_data (w_out)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_wdata = w_out.data;
   assign o_wstrb = w_out.strobe;
