@@ -197,9 +197,26 @@ module asw_out_strip_redo
   // segments and drop its beats until the warp resumes it from the first
   // segment that we have not requested. The context has not been eligible for
   // the whole wait, so no pick of it is still to be counted.
+  // The suspended strip's number comes from the warp unit through a register,
+  // because its compare sat on a block port-to-port path into the tracker
+  logic       [NUM_CTX-1:0] suspended_r;
+  seg_index_t [NUM_CTX-1:0] suspended_strip_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      suspended_r <= '0;
+    end else begin
+      suspended_r <= i_suspended;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    suspended_strip_r <= i_suspended_strip;
+  end
+
   assign tail_wait = i_head_wait && !i_deadline_class[i_head_ctx] && !i_stop[i_head_ctx]
-      && !i_wr_eligible[i_head_ctx] && i_suspended[i_head_ctx]
-      && i_suspended_strip[i_head_ctx] == i_head_strip && !tail_drop_r[i_head_ctx];
+      && !i_wr_eligible[i_head_ctx] && suspended_r[i_head_ctx] && i_suspended[i_head_ctx]
+      && suspended_strip_r[i_head_ctx] == i_head_strip && !tail_drop_r[i_head_ctx];
   assign tail_cut = tail_wait && 32'(tail_count_r) == TAIL_WAIT_CYCLES && !cut_give_up
       && !i_append_drop && !(i_run_start_valid && i_run_start_ctx == i_head_ctx);
 
@@ -251,11 +268,39 @@ module asw_out_strip_redo
   // Outputs
   assign o_discard_redo = discard_redo;
   assign o_discard_tail = discard_tail;
-  assign o_restart_valid = i_give_up_valid && settle_r[SETTLE_CYCLES-1] && !given_up_outstanding;
+  // Restart report from a register, because the give-up comes straight from
+  // the warp unit and the report goes straight back to it
+  logic restart_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_valid_r <= 1'b0;
+    end else begin
+      restart_valid_r <= i_give_up_valid && settle_r[SETTLE_CYCLES-1] && !given_up_outstanding;
+    end
+  end
+
+  assign o_restart_valid = restart_valid_r && i_give_up_valid;
   assign o_restart_point = restart_point_r;
   assign o_discard_ready = discard_ready_r;
   assign o_tail_drop = tail_drop_r;
-  assign o_tail_busy = tail_drop_r & tail_outstanding;
+  // The busy report leaves from a register, because the give-up input feeds the
+  // slot scan. In the first cycle of a drop the register has not seen the new
+  // strip yet, so the drop itself counts as busy then.
+  logic [NUM_CTX-1:0] tail_outstanding_r;
+  logic [NUM_CTX-1:0] tail_new_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_outstanding_r <= '0;
+      tail_new_r <= '0;
+    end else begin
+      tail_outstanding_r <= tail_outstanding;
+      tail_new_r <= tail_cut ? NUM_CTX'(1) << i_head_ctx : '0;
+    end
+  end
+
+  assign o_tail_busy = tail_drop_r & (tail_outstanding_r | tail_new_r);
   assign o_tail_strip = tail_strip_r;
   assign o_tail_point = tail_point_r;
 
