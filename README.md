@@ -122,11 +122,12 @@ The table is written by `make pnr` on the release; a block that was not run show
 
 This release is not release 1.0, because the isolation spread of `iso_chain_long` and the weighted shares of the two new long cases are missed. No known data corruption or hang stands in the tests, and the unbounded waits of earlier releases behind a best-effort segment that cannot move data are replaced by the give-up.
 
-- `iso_chain_long` misses the isolation target's 10% spread: 52.3% with one deficit a context shared by all units (41.0% with a deficit per unit, 45.2% in a trial with the turn ended on the holder's own credit). This was the second attempt at that target. The four contexts that run the mixed chain stay within 11.0% of each other, but the context that floods the warp unit with wide strips moves about twice as much. The chain contexts wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooder takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.3%, `iso_flow_long` 3.6%, `iso_flow_bucket_long` 1.9%), not contexts whose own work is limited by their fences. The later checks of the case (every job complete) are not reached because the run stops at the byte check, and no eye strip was late before it.
-- `iso_weights_long` (139.6% off the weighted share) and `iso_weights_mix_long` (18.9%) miss the target for unequal weights. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, and the mixed chains wait on their fences as in `iso_chain_long`. A weight raises a context's share only while it keeps candidates waiting.
+- `iso_chain_long` misses the isolation target's 10% spread: 51.7% with one deficit a context shared by all units (41.0% with a deficit per unit in the last release). This was the second attempt at that target. The four contexts that run the mixed chain stay within 10.1% of each other, but the context that floods the warp unit with wide strips moves about twice as much. The chain contexts wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooder takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.5%, `iso_flow_long` 5.4%, `iso_flow_bucket_long` 2.9%), not contexts whose own work is limited by their fences. The later checks of the case (every job complete) are not reached because the run stops at the byte check, and no eye strip was late before it.
+- `iso_weights_long` (177.0% off the weighted share) and `iso_weights_mix_long` (29.2%) miss the target for unequal weights. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, and the mixed chains wait on their fences as in `iso_chain_long`. A weight raises a context's share only while it keeps candidates waiting.
 - `sched_drr_shared` (scheduler unit) spreads by 12.7% in Poppy and 16.1% in Verilator against 10%. A context that runs only on the warp unit is held at `D_MAX` while the rounds that other units ask for pass it by, and the choice among contexts with credit is a round robin that does not favour the one owed most. A choice by the largest deficit would need a comparison of eight deficits in the choice pipeline.
 - A redo of a given-up segment is given up again only while its context is blocked (bucket at rate 0, quota 0, or held flow writes), so a best-effort candidate can wait behind the redo of a slow context for as long as the redo takes at that context's rate. Without the rule a slow context would redo its first row forever.
 - A give-up on the warp unit waits until no beat, tile request, vector read or burst of the context's earlier strips is left in the warp path, so a context whose previous strip still waits for its tokens holds the warp unit as before. Tails of strips released `SEG_DONE`, and of deadline contexts, still hold up the strip writer's pixel port while their context cannot write. A given-up context's burst queued behind another blocked context's burst at the output port waits for that context.
+- `warp_giveup_bucket0` and `warp_giveup_wquota0` hung in both simulators on the RTL before the tile cache's pick stage and the warp path's give-up fixes (the second context read 8,832 bytes and then stopped), and pass since. The give-up fixes removed a jam at the strip writer's output port that fits what was seen (GU-2 in `doc/design_review.rst`), but the hang was not traced, so a timing-dependent cause may remain.
 - A stream strip is never given up, because the reorder buffer holds part of it, so a best-effort stream strip whose context cannot move data holds the warp unit against other best-effort work until it can. Deadline work is not held up, because it boosts the running segment.
 - The scatter repeats a request that the engine discarded for a give-up when its job goes on, which relies on the engine seeing the give-up in the same cycle as the unit, as the core wires it. A given-up scatter job's dropped bursts keep its `ctx_pending` high until they reach the head of the burst queue. A pyramid give-up during a strip's set-up waits for the previous strip's write responses.
 - The strip writer keeps a buffer free for a second best-effort context, but its pixel port is in order, so three or more best-effort contexts share the one buffer kept back. Found by reasoning.
