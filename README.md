@@ -73,15 +73,17 @@ Each figure names the make target that measured it. Targets are the requirements
 | The same on four full-eye frames (earlier release, the flow arithmetic is unchanged) | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel | `make flow-accuracy-full` |
 | Eye deadlines missed with both eyes running the whole chain beside six best-effort chains, one flooding and one faulting (`iso_chain`; `iso_stream` for ASW_MV) | none | none | `make test` |
 | The same over 1,000,000 cycles with every best-effort context keeping a job queued on every unit (`iso_chain_long`) | none | none up to the end of the window (the run stops at the spread check below, so the later checks were not reached) | `make long` |
-| Spread of bytes among the five equal-weight best-effort chain contexts that do not fault, over 1,000,000 cycles (`iso_chain_long`), as (most - least) / most | within 10% | 41.0% (2,310,528 to 3,915,808 bytes), missed: the four mixed-chain contexts are within 9.0% and the flooding context moves the most | `make long` |
-| Spread of bytes among six equal-weight best-effort flow contexts beside both eyes, over 1,000,000 cycles (`iso_flow_long`; `iso_flow_bucket_long` with one context throttled by its bucket) | within 10% | 5.2% (224,096 to 236,352 bytes) and 9.3% (221,856 to 244,480 bytes) | `make long` |
-| Spread of bytes among six best-effort contexts beside both eyes with one faulting (`dr5_fairness`), and among equal-weight AXI ports (`axi_fairness`) | within 10% | 5.4% (2,667,904 to 2,820,480 bytes); reads 0.09%, writes 0.18% | `make long` |
-| Spread of bytes among six equal-weight best-effort warp contexts (`sr6_warp_drr`, 134,000 cycles) | within 10% | 4.3% (473,344 to 494,848 bytes) | `make test` |
+| Spread of bytes among the five equal-weight best-effort chain contexts that do not fault, over 1,000,000 cycles (`iso_chain_long`), as (most - least) / most | within 10% | 51.7% (2,112,992 to 4,370,272 bytes), missed after two attempts (41.0% with a deficit per unit): the four mixed-chain contexts are within 10.1% and the flooding context moves the most | `make long` |
+| Spread of bytes among six equal-weight best-effort flow contexts beside both eyes, over 1,000,000 cycles (`iso_flow_long`; `iso_flow_bucket_long` with one context throttled by its bucket) | within 10% | 5.4% (210,432 to 222,432 bytes) and 2.9% (214,272 to 220,672 bytes) | `make long` |
+| Bytes of each best-effort context against its weighted share over 1,000,000 cycles beside both eyes, two contexts at each of weights 1, 2 and 4 on mixed units (`iso_weights_long`) and all on the mixed chain (`iso_weights_mix_long`) | within 10% of the share | worst 177.0% (a warp flooder at weight 2 above its share, flow-only contexts far below theirs) and 29.2%, missed | `make long` |
+| Spread of bytes among six best-effort contexts beside both eyes with one faulting (`dr5_fairness`), and among equal-weight AXI ports (`axi_fairness`) | within 10% | 0.5% (2,317,536 to 2,328,800 bytes); reads 0.09%, writes 0.18% (earlier release, the engine's arbitration is unchanged) | `make long` |
+| Spread of bytes among six equal-weight best-effort warp contexts (`sr6_warp_drr`, 134,000 cycles) | within 10% | 2.6% (415,488 to 426,752 bytes) | `make test` |
+| First access of a waiting best-effort context behind a best-effort segment stalled by a bucket of rate 0 or a write quota of 0, on each unit (`flow_giveup_bucket0`, `warp_giveup_bucket0`, `warp_giveup_wquota0`, `warp_giveup_two`, `pyr_giveup_bucket0`, `scatter_giveup_bucket0`), and of a deadline job that arrives at a give-up (`warp_giveup_deadline`) | the wait of the scheduling chapter (turn, 1,024 cycles, drain, choice) plus fetch and start | flow 4,350 (limit 8,500), warp 901, 876 and 3,823 (6,300 and 11,900), pyramid 240 (6,300), scatter 379 (2,204), deadline warp 658 (3,124) | `make test` |
 | Wait of an eye behind best-effort work at quota 0 or 1 and token rate 1/256 byte, first eye read after the doorbell (`isolation_suspend`, `dr1_quota0`, `dr1_stream_quota1`, `blocking_pyramid`, `blocking_flow`, `blocking_scatter`) | the blocking term of the specification plus fetch and start | warp 598 to 813 cycles (limit 2,924), stream strip 8,901 and 9,295 (18,964), pyramid strip 5,767 and 7,106 (27,524), flow row 4,958 and 5,997 (10,324), scatter row 704 and 934 (1,324) | `make test` |
 | Bytes of a best-effort context on the warp unit while it is boosted for the pyramid unit (`boost_scope`) and while its flow leftovers drain (`boost_scope_drain`), above its bucket's rate | within the bucket bound of the specification | 256 bytes (limit 4,352) and 5,056 bytes (limit 8,192) | `make test` |
 | First flow read of a best-effort context after its doorbell while another best-effort context holds the flow unit with its write quota committed to 0 (`flow_leave_quota0`) or its bucket emptied (`flow_leave_bucket0`) | one flow row and the margin, 8,700 cycles | 1,049 cycles (first write 1,440) and 4,825 cycles | `make test` |
-| Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | `asw_flow_top` 223 ps (922,463 cells, 157,916 registers, 289,795 µm²), `asw_mv_top` 198 ps (737,350 cells, 112,988 registers, 271,773 µm²). The latest paths are the AXI write data buffer to `o_wdata` and the warp's vector tag and vector data stages. The run before the AXI address queues became skid buffers kept 161 ps on `asw_flow_top` | `make synth` |
-| Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of this release (181 s and 460 s) | `make gate` |
+| Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | `asw_flow_top` 126 ps (930,935 cells, 172,087 registers, 294,591 µm²), `asw_mv_top` 157 ps (741,218 cells, 127,017 registers, 276,106 µm²), missed by 48 and 17 ps. The latest path of both is the scheduler's pairwise deadline compare (a deadline register to the sign of a 32-bit difference). The run before the W beats left from a register gave 77 ps on `asw_flow_top`, with the AXI write data buffer's read pointer to `o_wdata` as its latest path | `make synth` |
+| Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of this release (45 s and 150 s) | `make gate` |
 | Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 99.3% of lines (6,180 of 6,224) and 98.6% of branches (1,950 of 1,978), with 47 lines and 14 branches excluded | `make coverage` |
 | Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 62 of 62 points hit (63 of 63 cover properties and bins with the strip writer's own) | `make coverage` |
 | Bounded proofs of the AXI tracker's order, the quotas, caps and global limits, and the warp unit's start bound with and without stops | every proof passes | all four pass (depths 14, 9, 48 and 48) | `make formal` |
