@@ -135,7 +135,7 @@ This release is not release 1.0, because the isolation spread of `iso_chain_long
 - The strip writer keeps a buffer free for a second best-effort context, but its pixel port is in order, so three or more best-effort contexts share the one buffer kept back. Found by reasoning.
 - The reset of an idle context (`RESET` in `IDLE`) leaves its deficit as it is, which the scheduling chapter states. The deficit is bounded, so this only moves which context goes first for a while.
 - A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port, two to four cycles for the command processor, which registers the flags. The memory chapter states it, and the give-up discards such a request on a given-up unit.
-- `make synth` misses its margin: `asw_flow_top` keeps 126 ps and `asw_mv_top` 157 ps against 174. The latest path of both is the scheduler's pairwise deadline compare, where each deadline register feeds fourteen 32-bit differences of upper halves and the sign of each is registered. Splitting the compare into 16-bit quarters with a stage of its own would shorten it, but it moves the deadline order a cycle later, which the start bound of 24 cycles and its proof would have to absorb. The layer of this release's give-up and shared deficit added about 14,000 registers, and the estimate also moves by tens of picoseconds between runs of small changes.
+- `make synth` misses its margin: `asw_flow_top` keeps 126 ps and `asw_mv_top` 157 ps against 174. The latest path of both is the scheduler's pairwise deadline compare, where each deadline register feeds fourteen 32-bit differences of upper halves and the sign of each is registered. Splitting the compare into 16-bit quarters with a stage of its own would shorten it, but it moves the deadline order a cycle later, which the start bound of 24 cycles and its proof would have to absorb. The give-up and the shared deficit of this release added about 14,000 registers, and the estimate also moves by tens of picoseconds between runs of small changes.
 - `make pnr`: see Layout above.
 - `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason. The stream output's `i_watchdog` to `o_watchdog_event`, which are internal nets of `asw_mv_top` but ports of the stream block, get the same budget.
 - A flow write error can be reported on a later row of the same context (the job still ends with an error). The J tag stage relies on `invalidate` at every change of a context's J surface, as the specification states. After a flow give-up, blocks already past the gradient unit's front still request a few J fills, which the engine discards.
