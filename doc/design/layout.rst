@@ -29,7 +29,7 @@ stream output       asw_out_stream   ASW_MV only, 136 register-file macros
 
 If the register block moves out of the command processor into ``asw_core``, ``make pnr`` adds ``asw_regs`` as a block of its own.
 
-Blocks run side by side, largest first, each on ``PNR_CORES`` cores (four, or all the cores of a smaller machine). The number that run at once is the number of cores divided by ``PNR_CORES``, but no more than the memory divided by ``PNR_BLOCK_GIB`` (9 GiB, above the largest peak seen, which was the tile cache's layout at 8.5 GiB), so the same recipe runs two blocks at a time on 8 cores and 24 GiB, and one on 2 cores. Each step of a block records its minutes and the peak memory of its largest process, and the table gives both.
+Blocks run side by side, largest first, each on ``PNR_CORES`` cores (four, or all the cores of a smaller machine). The number that run at once is the number of cores divided by ``PNR_CORES``, but no more than the memory divided by ``PNR_BLOCK_GIB`` (9 GiB, above the largest peak seen, which was the tile cache's layout at 8.5 GiB), so the same recipe runs two blocks at a time on 8 cores and 24 GiB, and one on 2 cores. Each step of a block records its minutes and the peak memory of its largest process, and the table gives both. The flow keeps a database of every stage, 16 GB for the tile cache alone, so once a block is proved only its logs, reports, netlists and final GDS are kept (``PNR_KEEP=1`` keeps everything).
 
 Constraints
 ===========
