@@ -102,9 +102,14 @@ if wants equivalence; then
     --ignore-assertions --findings "$out/eq/findings.txt" -o "$out/eq/in/ref.v" \
     "${macro_files[@]}" -f "$file_list" >"$out/eq/ref.log" 2>&1
   # The stage netlists name the macros without defining them, and eqcheck reads
-  # none of its stage hints unless each holds the black boxes
+  # none of its stage hints unless each holds the black boxes. Stages past
+  # 60 MiB are packed by gatesyn under their .v names in a form that eqcheck
+  # 0.14.0 does not read (the tile cache's), so they are left as they are, and
+  # a block with such stages is proved without their guidance.
   for stage in "$out"/eq/in/stages/*.v; do
-    cat "$out/eq/in/ref.v.boxes" >>"$stage"
+    if ! gzip -t "$stage" 2>/dev/null; then
+      cat "$out/eq/in/ref.v.boxes" >>"$stage"
+    fi
   done
   # Where the reference holds an x (a read past the end of a RAM wrapper's
   # non-power-of-two row array, for example), the netlist may take any value
