@@ -104,8 +104,17 @@ Each routed block is proved equal to its RTL from reset, with the RAM macros com
 
 | Block | Cells | Setup / hold at WC (ps) | Setup / hold at BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes | Peak memory (GiB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `asw_warp` | 276,305 and 26 macros, 40,123 µm² | 67.5 / 76.1 | 503.0 / 9.2 | 0 | 0 | equal, RTL x open | 35 | 5.7 |
-| `asw_cmd` | 168,974 and 6 macros, 20,035 µm² | -164.5 / 35.7 | 49.8 / 19.9 | 0 | 0 | equal, RTL x open | 15 | 3.2 |
+| `asw_tc` | not run | - | - | - | - | - | - | - |
+| `asw_warp` | not run | - | - | - | - | - | - | - |
+| `asw_cmd` | not run | - | - | - | - | - | - | - |
+| `asw_grad` | not run | - | - | - | - | - | - | - |
+| `asw_sched` | not run | - | - | - | - | - | - | - |
+| `asw_axi_engine` | not run | - | - | - | - | - | - | - |
+| `asw_flow` | not run | - | - | - | - | - | - | - |
+| `asw_pyr` | not run | - | - | - | - | - | - | - |
+| `asw_scat` | not run | - | - | - | - | - | - | - |
+| `asw_out_strip` | not run | - | - | - | - | - | - | - |
+| `asw_out_stream` | not run | - | - | - | - | - | - | - |
 
 The table is written by `make pnr` on the release; a block that was not run shows `not run`.
 
