@@ -60,3 +60,5 @@ Equivalence
 Each routed netlist is proved equal to the RTL of its unit from reset: the reset is held for four cycles, and from then on every output and every macro pin must agree. The macros are black boxes in both designs and are compared at their pins. The synthesis run writes its inner stages beside the netlist, and the check takes them as guidance.
 
 The RAM wrapper reads its row array past the end where the number of macro rows is not a power of two (19 rows in the scatter unit, 68 in the stream output). The RTL gives an unknown value there, which synthesis may fill with any value. When the check had to show that the netlist agrees for every value of such an unknown, it found no relation between the registers of the two designs and gave no verdict within 1,800 s, which is what happened to the scatter unit and the stream output in the earlier rounds. A block whose reference holds such unknowns is therefore proved with an unknown of the RTL standing for any value, and the table marks its result. Both blocks are then proved in under a minute. The reads cannot pass the end in operation, because the read address is bounded by design and asserted in simulation.
+
+Synthesis packs an inner-stage netlist past 60 MiB in a form that the installed checker cannot read, so the tile cache is checked without that guidance, and its check had no verdict in this round. The gradient unit's check had none either, with its guidance read: in two runs of 1,530 s and 2,838 s it found no relation between the registers of the two designs. Both are listed in the README's known issues.
