@@ -103,9 +103,9 @@ if wants equivalence; then
     "${macro_files[@]}" -f "$file_list" >"$out/eq/ref.log" 2>&1
   # The stage netlists name the macros without defining them, and eqcheck reads
   # none of its stage hints unless each holds the black boxes. Stages past
-  # 60 MiB are packed by gatesyn under their .v names in a form that eqcheck
-  # 0.14.0 does not read (the tile cache's), so they are left as they are, and
-  # a block with such stages is proved without their guidance.
+  # 60 MiB are packed by gatesyn under their .v names, and text appended to
+  # them breaks the packing, so they are left as they are. eqcheck then leaves
+  # the ladder out for want of the boxes and proves the block without it.
   for stage in "$out"/eq/in/stages/*.v; do
     if ! gzip -t "$stage" 2>/dev/null; then
       cat "$out/eq/in/ref.v.boxes" >>"$stage"
