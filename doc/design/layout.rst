@@ -61,4 +61,4 @@ Each routed netlist is proved equal to the RTL of its unit from reset: the reset
 
 The RAM wrapper reads its row array past the end where the number of macro rows is not a power of two (19 rows in the scatter unit, 68 in the stream output). The RTL gives an unknown value there, which synthesis may fill with any value. When the check had to show that the netlist agrees for every value of such an unknown, it found no relation between the registers of the two designs and gave no verdict within 1,800 s, which is what happened to the scatter unit and the stream output in the earlier rounds. A block whose reference holds such unknowns is therefore proved with an unknown of the RTL standing for any value, and the table marks its result. Both blocks are then proved in under a minute. The reads cannot pass the end in operation, because the read address is bounded by design and asserted in simulation.
 
-Synthesis packs an inner-stage netlist past 60 MiB in a form that the installed checker cannot read, so the tile cache is checked without that guidance, and its check had no verdict in this round. The gradient unit's check had none either, with its guidance read: in two runs of 1,530 s and 2,838 s it found no relation between the registers of the two designs. Both are listed in the README's known issues.
+Synthesis packs an inner-stage netlist past 60 MiB a file, and the check then reads no stage for want of the macros, so the tile cache is proved without that guidance (in about six minutes). The gradient unit's check has no verdict, although its stages are read: in two runs of 1,530 s and 2,838 s it found no relation between the registers of the two designs. The README's known issues list it.

@@ -120,7 +120,7 @@ The table is written by `make pnr` on the release; a block that was not run show
 
 ## Known issues
 
-This release is not release 1.0. A best-effort context whose bucket runs dry in the middle of a flow row still holds the flow unit against other best-effort work, the isolation spread of `iso_chain_long` is missed, the command processor misses setup as a whole block, and the routed tile cache and gradient unit have no equivalence verdict.
+This release is not release 1.0. A best-effort context whose bucket runs dry in the middle of a flow row still holds the flow unit against other best-effort work, the isolation spread of `iso_chain_long` is missed, the command processor misses setup as a whole block, and the gradient unit's routed block has no equivalence verdict.
 
 - A best-effort flow row of a context whose bucket holds no tokens at rate 0 never reaches its end, and the flow unit is preempted only at block-row boundaries, so another best-effort context's flow job waits until software gives the bucket tokens (a commit now loads within 1,024 cycles) or stops the context. Deadline work is not held up, because it boosts the running segment. The flow unit would need to give up a row in mid-row and redo it from the row's saved state. Found by reasoning; `flow_leave_bucket0` loads its empty bucket while the other context already holds the unit, so it does not show this.
 - A best-effort flow context is left out of the flow unit's choice once its writes have been held for 512 cycles. If its writes stop being granted less than 512 cycles before the end of a level, its next segment can already be the first row of the next level, which waits on the unit for those writes, and another best-effort context then waits as behind an empty bucket. No case makes that timing. The flow unit would need to check its own held writes before it starts the coarse field read. Found by reasoning.
@@ -130,7 +130,6 @@ This release is not release 1.0. A best-effort context whose bucket runs dry in 
 - A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port. The memory chapter states it.
 - `make synth` meets its margin, but the estimate moves by tens of picoseconds between runs of small changes (`asw_flow_top` kept 205 ps before the held flow writes, 161 ps with them and 223 ps once the AXI address queues were skid buffers), because synthesis spends time beyond its aim on area. The latest paths end within about 25 ps of the aim, so a small change can take a top below 174 ps again.
 - `make pnr` (third round of the layout, every unit whole): the command processor misses setup at WC on the paths from `i_rd_eligible` to `o_rd_req` and from `i_wr_eligible` to `o_wr_req`, by 88 ps in its first layout of this round and by 165 ps in its second. Both run through the command processor without a register (the eligible flag masks the descriptor fetch and fence write requests, a round-robin arbiter picks one and the grant selects its address), and a path from an input straight to an output of a block has only 20% of the period. The request ports of the fetch and fence logic need a register. The tile cache at the RTL before its pick stage did not route (global routing ended in congestion after 53 minutes, 592 ps short of setup after the clock tree), which the pick stage of this release addresses.
-- `make pnr`: the tile cache routes with no violation and meets setup and hold at both corners with its pick stage, but its equivalence check has no verdict. Synthesis writes the intermediate netlists that guide the check in a packed form past 60 MiB a file, which the installed checker does not read, and the one run of this round read none of them and was stopped after 3,420 s. `tools/README.rst` gives the details.
 - `make pnr`: the equivalence check of the gradient unit's routed block gives no verdict. In two runs (1,530 s and 2,838 s) it found no relation between the registers of the RTL and the netlist, and 862 registers of the RTL had no partner, among them bits of `u_gather.block_r` that synthesis holds constant and registers that it merged (`u_front.row_ctx_r`). A check of a synthesis that keeps every register had no verdict either when it was stopped after 1,620 s. The block routes with no violation and meets setup and hold at both corners.
 - `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason. The stream output's `i_watchdog` to `o_watchdog_event`, which are internal nets of `asw_mv_top` but ports of the stream block, get the same budget. The stream block meets timing with both.
 - A flow write error can be reported on a later row of the same context (the job still ends with an error). The J tag stage relies on `invalidate` at every change of a context's J surface, as the specification states.
