@@ -29,7 +29,7 @@ stream output       asw_out_stream   ASW_MV only, 136 register-file macros
 
 If the register block moves out of the command processor into ``asw_core``, ``make pnr`` adds ``asw_regs`` as a block of its own.
 
-Blocks run side by side, largest first, each on ``PNR_CORES`` cores (four, or all the cores of a smaller machine). The number that run at once is the number of cores divided by ``PNR_CORES``, but no more than the memory divided by ``PNR_BLOCK_GIB`` (9 GiB, above the largest peak seen, which was the tile cache's layout at 8.5 GiB), so the same recipe runs two blocks at a time on 8 cores and 24 GiB, and one on 2 cores. Each step of a block records its minutes and the peak memory of its largest process, and the table gives both.
+Blocks run side by side, largest first, each on ``PNR_CORES`` cores (four, or all the cores of a smaller machine). The number that run at once is the number of cores divided by ``PNR_CORES``, but no more than the memory divided by ``PNR_BLOCK_GIB`` (9 GiB, above the largest peak seen, which was the tile cache's layout at 8.5 GiB), so the same recipe runs two blocks at a time on 8 cores and 24 GiB, and one on 2 cores. Each step of a block records its minutes and the peak memory of its largest process, and the table gives both. The flow keeps a database of every stage, 16 GB for the tile cache alone, so once a block is proved only its logs, reports, netlists and final GDS are kept (``PNR_KEEP=1`` keeps everything).
 
 Constraints
 ===========
@@ -60,3 +60,5 @@ Equivalence
 Each routed netlist is proved equal to the RTL of its unit from reset: the reset is held for four cycles, and from then on every output and every macro pin must agree. The macros are black boxes in both designs and are compared at their pins. The synthesis run writes its inner stages beside the netlist, and the check takes them as guidance.
 
 The RAM wrapper reads its row array past the end where the number of macro rows is not a power of two (19 rows in the scatter unit, 68 in the stream output). The RTL gives an unknown value there, which synthesis may fill with any value. When the check had to show that the netlist agrees for every value of such an unknown, it found no relation between the registers of the two designs and gave no verdict within 1,800 s, which is what happened to the scatter unit and the stream output in the earlier rounds. A block whose reference holds such unknowns is therefore proved with an unknown of the RTL standing for any value, and the table marks its result. Both blocks are then proved in under a minute. The reads cannot pass the end in operation, because the read address is bounded by design and asserted in simulation.
+
+Synthesis packs an inner-stage netlist past 60 MiB a file, and the check then reads no stage for want of the macros, so the tile cache is proved without that guidance (in about six minutes). The gradient unit's check has no verdict, although its stages are read: in two runs of 1,530 s and 2,838 s it found no relation between the registers of the two designs. The README's known issues list it.
