@@ -106,19 +106,19 @@ Each routed block is proved equal to its RTL from reset, with the RAM macros com
 
 | Block | Cells | Setup / hold at WC (ps) | Setup / hold at BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes | Peak memory (GiB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `asw_tc` | not run | - | - | - | - | - | - | - |
-| `asw_warp` | not run | - | - | - | - | - | - | - |
-| `asw_cmd` | not run | - | - | - | - | - | - | - |
-| `asw_grad` | not run | - | - | - | - | - | - | - |
-| `asw_sched` | not run | - | - | - | - | - | - | - |
-| `asw_axi_engine` | not run | - | - | - | - | - | - | - |
-| `asw_flow` | not run | - | - | - | - | - | - | - |
-| `asw_pyr` | not run | - | - | - | - | - | - | - |
-| `asw_scat` | not run | - | - | - | - | - | - | - |
-| `asw_out_strip` | not run | - | - | - | - | - | - | - |
-| `asw_out_stream` | not run | - | - | - | - | - | - | - |
+| `asw_tc` | 485,568 and 78 macros, 159,777 µm² | 79.4 / 30.3 | 513.9 / 4.0 | 0 | 0 | equal, RTL x open | 39 | 8.5 |
+| `asw_warp` | 275,122 and 26 macros, 40,301 µm² | 30.0 / 61.7 | 164.0 / 16.1 | 0 | 0 | equal, RTL x open | 24 | 5.6 |
+| `asw_cmd` | 182,878 and 6 macros, 21,560 µm² | 47.5 / 21.6 | 486.4 / 16.6 | 0 | 0 | equal, RTL x open | 7 | 3.0 |
+| `asw_grad` | 132,747 and 12 macros, 38,817 µm² | 24.5 / 48.8 | 175.7 / 8.9 | 0 | 0 | no verdict (exit 2), missed | 52 | 4.7 |
+| `asw_sched` | 116,863, 13,758 µm² | 18.3 / 86.5 | 497.2 / 19.1 | 0 | 0 | equal, RTL x open | 5 | 2.0 |
+| `asw_axi_engine` | 106,409, 11,874 µm² | 12.9 / 75.8 | 498.4 / 19.2 | 0 | 0 | equal, RTL x open | 5 | 2.0 |
+| `asw_flow` | 111,630 and 15 macros, 16,099 µm² | 46.8 / 53.6 | 178.4 / 13.1 | 0 | 0 | equal, RTL x open | 3 | 2.2 |
+| `asw_pyr` | 60,425 and 8 macros, 9,176 µm² | 19.3 / 81.1 | 527.2 / 9.0 | 0 | 0 | equal, RTL x open | 7 | 1.1 |
+| `asw_scat` | 75,594 and 89 macros, 30,876 µm² | 96.9 / 70.5 | 558.0 / 13.2 | 0 | 0 | equal, RTL x open | 9 | 1.5 |
+| `asw_out_strip` | 40,938 and 5 macros, 5,897 µm² | -29.8 / 75.7, missed | 194.1 / 21.1 | 0 | 0 | equal, RTL x open | 3 | 0.8 |
+| `asw_out_stream` | 73,476 and 136 macros, 42,649 µm² | 50.3 / 53.2 | 177.2 / 16.7 | 0 | 0 | equal, RTL x open | 11 | 2.1 |
 
-The table is written by `make pnr` on the release; a block that was not run shows `not run`.
+Every row comes from the RTL of commit d827764, the RTL of this release: the blocks were run with `tools/pnr_block.sh`, the recipe of `make pnr`, from checkouts whose files under the block's folders, `rtl/common` and `rtl/pkg` are identical to that commit, several blocks side by side on a machine that was running simulations at the same time, so the minutes are long. The tile cache ran with the equivalence settings of this release's `tools/` for packed stage netlists, and the other blocks with the settings before it, which differ only for packed netlists. Two blocks miss after two attempts each in this round. The strip writer misses setup at the slow corner on the path from the warp unit's give-up context to the tracker's segment counts, a block port-to-port path (-82.1 ps at first, -29.8 ps after the restart report and the tail compare were registered). Registering the give-up at the writer's input removes the path, but it moves the writer's drop by a cycle and failed `out_strip_give_up`, so it was left out. The gradient unit's equivalence check gives no verdict (see Known issues).
 
 ## Known issues
 
@@ -136,7 +136,8 @@ This release is not release 1.0, because the isolation spread of `iso_chain_long
 - The reset of an idle context (`RESET` in `IDLE`) leaves its deficit as it is, which the scheduling chapter states. The deficit is bounded, so this only moves which context goes first for a while.
 - A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port, two to four cycles for the command processor, which registers the flags. The memory chapter states it, and the give-up discards such a request on a given-up unit.
 - `make synth` misses its margin: `asw_flow_top` keeps 126 ps and `asw_mv_top` 157 ps against 174. The latest path of both is the scheduler's pairwise deadline compare, where each deadline register feeds fourteen 32-bit differences of upper halves and the sign of each is registered. Splitting the compare into 16-bit quarters with a stage of its own would shorten it, but it moves the deadline order a cycle later, which the start bound of 24 cycles and its proof would have to absorb. The give-up and the shared deficit of this release added about 14,000 registers, and the estimate also moves by tens of picoseconds between runs of small changes.
-- `make pnr`: see Layout above.
+- `make pnr`: the strip writer misses setup at the slow corner by 29.8 ps, and the gradient unit's routed block has no equivalence verdict. See Layout above.
+- `make pnr`: the equivalence check of the gradient unit's routed block gives no verdict. In two runs (1,530 s and 2,838 s) it found no relation between the registers of the RTL and the netlist, and 862 registers of the RTL had no partner, among them bits of `u_gather.block_r` that synthesis holds constant and registers that it merged (`u_front.row_ctx_r`). A check of a synthesis that keeps every register had no verdict either when it was stopped after 1,620 s. The block routes with no violation and meets setup and hold at both corners.
 - `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason. The stream output's `i_watchdog` to `o_watchdog_event`, which are internal nets of `asw_mv_top` but ports of the stream block, get the same budget.
 - A flow write error can be reported on a later row of the same context (the job still ends with an error). The J tag stage relies on `invalidate` at every change of a context's J surface, as the specification states. After a flow give-up, blocks already past the gradient unit's front still request a few J fills, which the engine discards.
 - The pyramid builder reads ahead only within a level, so the first strip of each level and a strip after another context's strip pay the read latency. Scatter job tags wrap after four jobs, so a job waits for the clear of a stopped job four starts back (at most 2,312 cycles), and the whole ring is cleared in about 2,350 cycles after a block reset.
