@@ -137,7 +137,7 @@ This release is not release 1.0, because the isolation spread of `iso_chain_long
 - A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port, two to four cycles for the command processor, which registers the flags. The memory chapter states it, and the give-up discards such a request on a given-up unit.
 - `make synth` misses its margin: `asw_flow_top` keeps 126 ps and `asw_mv_top` 157 ps against 174. The latest path of both is the scheduler's pairwise deadline compare, where each deadline register feeds fourteen 32-bit differences of upper halves and the sign of each is registered. Splitting the compare into 16-bit quarters with a stage of its own would shorten it, but it moves the deadline order a cycle later, which the start bound of 24 cycles and its proof would have to absorb. The give-up and the shared deficit of this release added about 14,000 registers, and the estimate also moves by tens of picoseconds between runs of small changes.
 - `make pnr`: the strip writer misses setup at the slow corner by 29.8 ps, and the gradient unit's routed block has no equivalence verdict. See Layout above.
-- `make pnr`: the equivalence check of the gradient unit's routed block gives no verdict. In two runs (1,530 s and 2,838 s) it found no relation between the registers of the RTL and the netlist, and 862 registers of the RTL had no partner, among them bits of `u_gather.block_r` that synthesis holds constant and registers that it merged (`u_front.row_ctx_r`). A check of a synthesis that keeps every register had no verdict either when it was stopped after 1,620 s. The block routes with no violation and meets setup and hold at both corners.
+- `make pnr`: the equivalence check of the gradient unit's routed block gives no verdict. In two runs of the layout round (1,530 s and 2,838 s), and again on the RTL of this release within its budget of an hour, it found no relation between the registers of the RTL and the netlist, and 862 registers of the RTL had no partner, among them bits of `u_gather.block_r` that synthesis holds constant and registers that it merged (`u_front.row_ctx_r`). A check of a synthesis that keeps every register had no verdict either when it was stopped after 1,620 s. The block routes with no violation and meets setup and hold at both corners.
 - `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason. The stream output's `i_watchdog` to `o_watchdog_event`, which are internal nets of `asw_mv_top` but ports of the stream block, get the same budget.
 - A flow write error can be reported on a later row of the same context (the job still ends with an error). The J tag stage relies on `invalidate` at every change of a context's J surface, as the specification states. After a flow give-up, blocks already past the gradient unit's front still request a few J fills, which the engine discards.
 - The pyramid builder reads ahead only within a level, so the first strip of each level and a strip after another context's strip pay the read latency. Scatter job tags wrap after four jobs, so a job waits for the clear of a stopped job four starts back (at most 2,312 cycles), and the whole ring is cleared in about 2,350 cycles after a block reset.
