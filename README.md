@@ -55,20 +55,20 @@ This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (P
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are the requirements' figures. The `make test`, `make coverage`, `make formal`, `make mutants`, `make flow-accuracy`, `make synth` and `make gate` figures come from the RTL of this release. `make throughput` and `make long` ran on the merge before the last two RTL changes, the held flow writes and the skid buffers of the AXI address queues. The held flow writes act only when a best-effort context's flow writes wait 512 cycles, which no throughput case and no warp-only long case does, and the skid buffers leave every port cycle the same (the top-level cases gave the same cycle counts before and after). The layout's provenance is under Layout.
+Each figure names the make target that measured it. Targets are the requirements' figures. Every figure comes from the RTL of this release (commit d827764; the commits after it change documents, test lists and `tools/` only), except `flow_chain_full_eye` and `axi_fairness` of `make long` and the full-eye run of `make flow-accuracy-full`, which were not run again and name the release they come from. The layout's provenance is under Layout.
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
 | Warp output over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% memory backpressure (`full_eye_throughput`) | at least 3.4 pixels a clock | 3.756 pixels a clock (1,242,010 cycles) | `make throughput` |
 | Warp output to the stream over a full eye, the same with TREADY always high (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.681 pixels a clock (1,267,471 cycles) | `make throughput` |
 | The same with 20% TREADY drops as well (`stream_full_eye_tready_drops`) | the port's ceiling of 3.2 pixels a clock (four pixels a beat) | 3.174 pixels a clock (1,469,890 cycles) | `make throughput` |
-| Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations (`flow_full_eye`, doorbell to fence) | one block iteration every 8 clocks (0.125) | 0.134 (290,715 block iterations in 2,172,718 cycles) | `make throughput` |
+| Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations (`flow_full_eye`, doorbell to fence) | one block iteration every 8 clocks (0.125) | 0.134 (290,715 block iterations in 2,172,534 cycles) | `make throughput` |
 | Vector scatter job over a full eye (270x270 blocks), 200-cycle latency (`scatter_full_eye`, doorbell to fence) | at most 200,000 cycles | 157,582 cycles | `make throughput` |
 | Pyramid job over a full eye, 2160x2160 RGBA8 to four levels of luma, fixed 200-cycle latency (`pyr_full_eye`, doorbell to fence) | at most 1,560,000 cycles | 1,296,124 cycles, every pyramid word equal to the model | `make throughput` |
 | The same at the unit, starts 12 cycles after each release (`pyr_unit_full_eye`) | at most 1,560,000 cycles | 1,248,008 cycles, level 0 at 4.94 pixels a clock | `make throughput` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency (`pyr_perf`) | four pixels a clock | 4.98 pixels a clock | `make test` |
 | Flow unit's context switch at level 0, 270-block rows, 200-cycle latency (`flow_switch_cost`) | under 5% of a best-effort flow turn (`FLOW_QUANTUM` of 8 KiB, one level-0 row of 5,576 cycles) | 250 cycles a switch, 4.5% of a turn | `make test` |
-| Whole chain over a full eye (`flow_chain_full_eye`): pyramids of two 2160x2160 frames, flow, scatter and warp with fences | output equal to the model | 5,620,942 words equal, 0 mismatches | `make long` |
+| Whole chain over a full eye (`flow_chain_full_eye`): pyramids of two 2160x2160 frames, flow, scatter and warp with fences | output equal to the model | 5,620,942 words equal, 0 mismatches (earlier release, not run again) | `make long` |
 | Mean endpoint error of the bit-exact flow against the float64 model and against ground truth, six 256x256 and six 512x512 textures moved up to 24 pixels | at most 0.1 and 0.3 pixel | 0.076 and 0.178 pixel | `make flow-accuracy` |
 | The same on four full-eye frames (earlier release, the flow arithmetic is unchanged) | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel | `make flow-accuracy-full` |
 | Eye deadlines missed with both eyes running the whole chain beside six best-effort chains, one flooding and one faulting (`iso_chain`; `iso_stream` for ASW_MV) | none | none | `make test` |
