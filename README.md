@@ -51,7 +51,7 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (bounded proofs in `dv/formal`), `make mutants`, `make flow-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run on a clean clone of this release with an empty `HOME` took 27 minutes 33 seconds on an 8-core machine and passed: 208 model tests, 174 tests in each simulator, four of four proofs, every mutant killed or shown equivalent, and both accuracy and both coverage targets. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (bounded proofs in `dv/formal`), `make mutants`, `make flow-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run on a clean clone of this release's RTL with an empty `HOME` took about 25 minutes on an 8-core machine that was also running layouts: 236 model tests and 215 tests in each simulator passed (one known issue in each), the five proofs passed, every mutant was killed or shown equivalent and both accuracy targets were met. Its coverage step stopped on an exclusion whose line had moved, and `make coverage` on the same coverage files, with that line corrected, met both coverage targets. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
 
 ## Measured results
 
@@ -67,7 +67,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Pyramid job over a full eye, 2160x2160 RGBA8 to four levels of luma, fixed 200-cycle latency (`pyr_full_eye`, doorbell to fence) | at most 1,560,000 cycles | 1,296,124 cycles, every pyramid word equal to the model | `make throughput` |
 | The same at the unit, starts 12 cycles after each release (`pyr_unit_full_eye`) | at most 1,560,000 cycles | 1,248,008 cycles, level 0 at 4.94 pixels a clock | `make throughput` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency (`pyr_perf`) | four pixels a clock | 4.98 pixels a clock | `make test` |
-| Flow unit's context switch at level 0, 270-block rows, 200-cycle latency (`flow_switch_cost`) | under 5% of a best-effort flow turn (`FLOW_QUANTUM` of 8 KiB, one level-0 row of 5,576 cycles) | 250 cycles a switch, 4.5% of a turn | `make test` |
+| Flow unit's context switch at level 0, 270-block rows, 200-cycle latency (`flow_switch_cost`) | under 5% of a best-effort flow turn (`FLOW_QUANTUM` of 8 KiB, one level-0 row of 5,576 cycles) | 253 cycles a switch, 4.5% of a turn | `make test` |
 | Whole chain over a full eye (`flow_chain_full_eye`): pyramids of two 2160x2160 frames, flow, scatter and warp with fences | output equal to the model | 5,620,942 words equal, 0 mismatches (earlier release, not run again) | `make long` |
 | Mean endpoint error of the bit-exact flow against the float64 model and against ground truth, six 256x256 and six 512x512 textures moved up to 24 pixels | at most 0.1 and 0.3 pixel | 0.076 and 0.178 pixel | `make flow-accuracy` |
 | The same on four full-eye frames (earlier release, the flow arithmetic is unchanged) | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel | `make flow-accuracy-full` |
@@ -81,13 +81,13 @@ Each figure names the make target that measured it. Targets are the requirements
 | First access of a waiting best-effort context behind a best-effort segment stalled by a bucket of rate 0 or a write quota of 0, on each unit (`flow_giveup_bucket0`, `warp_giveup_bucket0`, `warp_giveup_wquota0`, `warp_giveup_two`, `pyr_giveup_bucket0`, `scatter_giveup_bucket0`), and of a deadline job that arrives at a give-up (`warp_giveup_deadline`) | the wait of the scheduling chapter (turn, 1,024 cycles, drain, choice) plus fetch and start | flow 4,350 (limit 8,500), warp 901, 876 and 3,823 (6,300 and 11,900), pyramid 240 (6,300), scatter 379 (2,204), deadline warp 658 (3,124) | `make test` |
 | Wait of an eye behind best-effort work at quota 0 or 1 and token rate 1/256 byte, first eye read after the doorbell (`isolation_suspend`, `dr1_quota0`, `dr1_stream_quota1`, `blocking_pyramid`, `blocking_flow`, `blocking_scatter`) | the blocking term of the specification plus fetch and start | warp 598 to 813 cycles (limit 2,924), stream strip 8,901 and 9,295 (18,964), pyramid strip 5,767 and 7,106 (27,524), flow row 4,958 and 5,997 (10,324), scatter row 704 and 934 (1,324) | `make test` |
 | Bytes of a best-effort context on the warp unit while it is boosted for the pyramid unit (`boost_scope`) and while its flow leftovers drain (`boost_scope_drain`), above its bucket's rate | within the bucket bound of the specification | 256 bytes (limit 4,352) and 5,056 bytes (limit 8,192) | `make test` |
-| First flow read of a best-effort context after its doorbell while another best-effort context holds the flow unit with its write quota committed to 0 (`flow_leave_quota0`) or its bucket emptied (`flow_leave_bucket0`) | one flow row and the margin, 8,700 cycles | 1,049 cycles (first write 1,440) and 4,825 cycles | `make test` |
+| First flow read of a best-effort context after its doorbell while another best-effort context holds the flow unit with its write quota committed to 0 (`flow_leave_quota0`) or its bucket emptied (`flow_leave_bucket0`) | one flow row and the margin, 8,700 cycles | 1,047 cycles (first write 1,438) and 4,789 cycles | `make test` |
 | Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | `asw_flow_top` 126 ps (930,935 cells, 172,087 registers, 294,591 µm²), `asw_mv_top` 157 ps (741,218 cells, 127,017 registers, 276,106 µm²), missed by 48 and 17 ps. The latest path of both is the scheduler's pairwise deadline compare (a deadline register to the sign of a 32-bit difference). The run before the W beats left from a register gave 77 ps on `asw_flow_top`, with the AXI write data buffer's read pointer to `o_wdata` as its latest path | `make synth` |
 | Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of this release (45 s and 150 s) | `make gate` |
-| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 99.3% of lines (6,180 of 6,224) and 98.6% of branches (1,950 of 1,978), with 47 lines and 14 branches excluded | `make coverage` |
+| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 99.2% of lines (6,699 of 6,752) and 98.3% of branches (2,145 of 2,182), with 47 lines and 14 branches excluded | `make coverage` |
 | Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 62 of 62 points hit (63 of 63 cover properties and bins with the strip writer's own) | `make coverage` |
-| Bounded proofs of the AXI tracker's order, the quotas, caps and global limits, and the warp unit's start bound with and without stops | every proof passes | all four pass (depths 14, 9, 48 and 48) | `make formal` |
-| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`) | every mutant killed or shown equivalent | 33 mutants: 30 killed, 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
+| Bounded proofs of the AXI tracker's order, the quotas, caps and global limits, and the warp unit's start bound with and without stops, and an inductive proof of the miss counter's saturation | every proof passes | all five pass (depths 14, 9, 48 and 48, and the induction at depth 2) | `make formal` |
+| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`) | every mutant killed or shown equivalent | 42 mutants: 39 killed (nine new ones in the shared deficit, the turns and the give-up), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`, an earlier release) | `make mutants` |
 
 ### Layout
 
