@@ -87,7 +87,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 99.2% of lines (6,699 of 6,752) and 98.3% of branches (2,145 of 2,182), with 47 lines and 14 branches excluded | `make coverage` |
 | Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 62 of 62 points hit (63 of 63 cover properties and bins with the strip writer's own) | `make coverage` |
 | Bounded proofs of the AXI tracker's order, the quotas, caps and global limits, and the warp unit's start bound with and without stops, and an inductive proof of the miss counter's saturation | every proof passes | all five pass (depths 14, 9, 48 and 48, and the induction at depth 2) | `make formal` |
-| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`) | every mutant killed or shown equivalent | 42 mutants: 39 killed (nine new ones in the shared deficit, the turns and the give-up), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`, an earlier release) | `make mutants` |
+| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`) | every mutant killed or shown equivalent | 42 mutants: 39 killed (nine new ones in the shared deficit, the turns and the give-up), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`) | `make mutants` |
 
 ### Layout
 
