@@ -160,11 +160,8 @@ module asw_core
   logic          [     NUM_UNITS-1:0]                   start_ready;
   seg_start_t    [     NUM_UNITS-1:0]                   start;
   logic          [     NUM_UNITS-1:0]                   preempt;
-  // The give-up goes to the AXI engine and the units once they take it
-  /* verilator lint_off UNUSEDSIGNAL */
   logic          [     NUM_UNITS-1:0]                   sched_give_up;
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] sched_give_up_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [     NUM_UNITS-1:0]                   release_valid;
   seg_release_t  [     NUM_UNITS-1:0]                   release_info;
   logic          [     NUM_UNITS-1:0]                   complete_valid;
