@@ -151,6 +151,9 @@ module asw_out_strip
   ctx_t                       cut_drop_ctx;
   record_t                    cut_drop_record;
   logic    [DROP_COUNT_W-1:0] cut_drop_count;
+  logic                       append_drop_valid;
+  ctx_t                       append_drop_ctx;
+  record_t                    append_drop_record;
   logic                       complete_valid;
   logic    [     NUM_CTX-1:0] tracker_held;
 
@@ -176,6 +179,9 @@ module asw_out_strip
       .i_cut_drop_ctx       (cut_drop_ctx),
       .i_cut_drop_record    (cut_drop_record),
       .i_cut_drop_count     (STRIP_COUNT_W'(cut_drop_count)),
+      .i_append_drop_valid  (append_drop_valid),
+      .i_append_drop_ctx    (append_drop_ctx),
+      .i_append_drop_record (append_drop_record),
       .i_burst_done_valid   (burst_done_valid),
       .i_burst_done_ctx     (burst_done_ctx),
       .i_burst_done_record  (burst_done_record),
@@ -224,6 +230,9 @@ module asw_out_strip
       .o_cut_drop_ctx        (cut_drop_ctx),
       .o_cut_drop_record     (cut_drop_record),
       .o_cut_drop_count      (cut_drop_count),
+      .o_append_drop_valid   (append_drop_valid),
+      .o_append_drop_ctx     (append_drop_ctx),
+      .o_append_drop_record  (append_drop_record),
       .o_sender_held         (sender_held),
       .o_ctx_stalled         (ctx_stalled),
       .i_give_up_valid       (i_give_up_valid),

@@ -43,6 +43,9 @@ module asw_out_strip_issue
     output ctx_t                                           o_cut_drop_ctx,
     output logic       [           $clog2(NUM_STRIPS)-1:0] o_cut_drop_record,
     output logic       [      $clog2(NUM_BUFFERS+1)+1-1:0] o_cut_drop_count,
+    output logic                                           o_append_drop_valid,
+    output ctx_t                                           o_append_drop_ctx,
+    output logic       [           $clog2(NUM_STRIPS)-1:0] o_append_drop_record,
     output logic       [                      NUM_CTX-1:0] o_sender_held,
     output logic       [                      NUM_CTX-1:0] o_ctx_stalled,
     input  logic                                           i_give_up_valid,
@@ -112,8 +115,9 @@ module asw_out_strip_issue
 
   // Tracker events
   logic                segment_drop;
-  ctx_t                segment_drop_ctx;
-  record_t             segment_drop_record;
+  logic                segment_drop_r;
+  ctx_t                segment_drop_ctx_r;
+  record_t             segment_drop_record_r;
   logic                burst_done_valid_r;
   ctx_t                burst_done_ctx_r;
   record_t             burst_done_record_r;
@@ -155,6 +159,9 @@ module asw_out_strip_issue
   seg_index_t                   segment_strip_r      [NUM_BUFFERS];
   logic       [NUM_BUFFERS-1:0] segment_strip_last_r;
   logic                         append_drop;
+  logic                         cut;
+  ctx_t                         cut_ctx;
+  seg_index_t                   cut_strip;
   logic                         list_append;
 
   always_ff @(posedge i_clk) begin
@@ -164,8 +171,11 @@ module asw_out_strip_issue
     end
   end
 
-  assign append_drop = append && i_give_up_valid && append_ctx == i_give_up_ctx
-      && segment_strip_r[append_buffer] == i_give_up_strip;
+  // The cut follows the give-up by a cycle, so a give-up that ends in that
+  // cycle still drops the segment as the cut would have
+  assign append_drop = append && ((i_give_up_valid && append_ctx == i_give_up_ctx
+      && segment_strip_r[append_buffer] == i_give_up_strip)
+      || (cut && append_ctx == cut_ctx && segment_strip_r[append_buffer] == cut_strip));
   assign list_append = append && !append_drop;
 
   // Burst address, stored with the buffer as it joins its list
@@ -205,13 +215,10 @@ module asw_out_strip_issue
   slot_t                            completion_slot;
   slot_entry_t                      completion_entry;
   logic           [NUM_BUFFERS-1:0] listed_r;
-  logic                             cut;
   logic           [    NUM_CTX-1:0] cut_hold;
   logic           [    NUM_CTX-1:0] give_up_hold;
   logic                             discard_redo;
   logic                             discard_tail;
-  ctx_t                             cut_ctx;
-  seg_index_t                       cut_strip;
   logic           [NUM_BUFFERS-1:0] cut_mask;
   logic                             cut_keep_valid;
   buffer_t                          cut_keep;
@@ -240,8 +247,6 @@ module asw_out_strip_issue
   assign pick_entry = entry_r[pick_buffer];
   assign load = pick && !i_stop[pick_ctx];
   assign segment_drop = pick && i_stop[pick_ctx];
-  assign segment_drop_ctx = pick_ctx;
-  assign segment_drop_record = pick_entry.record;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -297,6 +302,9 @@ module asw_out_strip_issue
   // of its context, because the strip's beats arrive after those of its
   // earlier strips. In the cycle of the cut they are cut off the list, whose
   // new tail is the entry in front of them, and the context takes no pick.
+  // The cut comes from a register a cycle after the give-up, to keep the
+  // give-up port off the list and the segment counts. The context's give-up
+  // hold keeps its list unpicked in between.
   assign cut_hold = cut ? NUM_CTX'(1) << cut_ctx : '0;
 
   always_comb begin
@@ -373,17 +381,52 @@ module asw_out_strip_issue
       .o_tail_busy         (o_tail_busy)
   );
 
-  // Dropped segments of the given-up strip, all of one strip record
+  // Dropped segments reach the tracker a cycle later. The cut segments are
+  // all of one strip record, and a segment dropped at the append may belong
+  // to another context than a tail cut in the same cycle.
+  logic    [DROP_COUNT_W-1:0] cut_count;
+  logic    [DROP_COUNT_W-1:0] cut_drop_count_r;
+  ctx_t                       cut_drop_ctx_r;
+  record_t                    cut_drop_record_r;
+  logic                       append_drop_r;
+  ctx_t                       append_drop_ctx_r;
+  record_t                    append_drop_record_r;
+
   always_comb begin
-    o_cut_drop_count = DROP_COUNT_W'(append_drop);
+    cut_count = '0;
     for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
-      o_cut_drop_count += DROP_COUNT_W'(cut_mask[buffer]);
+      cut_count += DROP_COUNT_W'(cut_mask[buffer]);
     end
   end
 
-  assign o_cut_drop_valid = o_cut_drop_count != '0;
-  assign o_cut_drop_ctx = cut_ctx;
-  assign o_cut_drop_record = append_drop ? append_record : entry_r[list_tail_r[cut_ctx]].record;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      segment_drop_r   <= 1'b0;
+      cut_drop_count_r <= '0;
+      append_drop_r    <= 1'b0;
+    end else begin
+      segment_drop_r   <= segment_drop;
+      cut_drop_count_r <= cut_count;
+      append_drop_r    <= append_drop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    segment_drop_ctx_r    <= pick_ctx;
+    segment_drop_record_r <= pick_entry.record;
+    cut_drop_ctx_r        <= cut_ctx;
+    cut_drop_record_r     <= entry_r[list_tail_r[cut_ctx]].record;
+    append_drop_ctx_r     <= append_ctx;
+    append_drop_record_r  <= append_record;
+  end
+
+  assign o_cut_drop_valid = cut_drop_count_r != '0;
+  assign o_cut_drop_ctx = cut_drop_ctx_r;
+  assign o_cut_drop_record = cut_drop_record_r;
+  assign o_cut_drop_count = cut_drop_count_r;
+  assign o_append_drop_valid = append_drop_r;
+  assign o_append_drop_ctx = append_drop_ctx_r;
+  assign o_append_drop_record = append_drop_record_r;
 
   // Contexts whose listed segments wait for their write eligibility
   logic [NUM_CTX-1:0] stalled_r;
@@ -500,9 +543,9 @@ module asw_out_strip_issue
   end
 
   assign o_buffer_release      = buffer_release;
-  assign o_segment_drop_valid  = segment_drop;
-  assign o_segment_drop_ctx    = segment_drop_ctx;
-  assign o_segment_drop_record = segment_drop_record;
+  assign o_segment_drop_valid  = segment_drop_r;
+  assign o_segment_drop_ctx    = segment_drop_ctx_r;
+  assign o_segment_drop_record = segment_drop_record_r;
   assign o_burst_done_valid    = burst_done_valid_r;
   assign o_burst_done_ctx      = burst_done_ctx_r;
   assign o_burst_done_record   = burst_done_record_r;

@@ -218,7 +218,7 @@ module asw_out_strip_redo
       && !i_wr_eligible[i_head_ctx] && suspended_r[i_head_ctx] && i_suspended[i_head_ctx]
       && suspended_strip_r[i_head_ctx] == i_head_strip && !tail_drop_r[i_head_ctx];
   assign tail_cut = tail_wait && 32'(tail_count_r) == TAIL_WAIT_CYCLES && !cut_give_up
-      && !i_append_drop && !(i_run_start_valid && i_run_start_ctx == i_head_ctx);
+      && !(i_run_start_valid && i_run_start_ctx == i_head_ctx);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -251,11 +251,30 @@ module asw_out_strip_redo
     end
   end
 
-  // Cut of the listed segments, on the first cycle of a give-up or on a tail
-  // drop
-  assign o_cut = cut_give_up || tail_cut;
-  assign o_cut_ctx = tail_cut ? i_head_ctx : i_give_up_ctx;
-  assign o_cut_strip = tail_cut ? i_head_strip : i_give_up_strip;
+  // Cut of the listed segments, in the cycle after the first cycle of a
+  // give-up or after a tail drop. The cut leaves from a register, because the
+  // give-up comes straight from the warp unit, and its compare with every
+  // listed segment fed the segment counts on a block port-to-register path.
+  logic       cut_valid_r;
+  ctx_t       cut_ctx_r;
+  seg_index_t cut_strip_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_valid_r <= 1'b0;
+    end else begin
+      cut_valid_r <= cut_give_up || tail_cut;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cut_ctx_r   <= tail_cut ? i_head_ctx : i_give_up_ctx;
+    cut_strip_r <= tail_cut ? i_head_strip : i_give_up_strip;
+  end
+
+  assign o_cut = cut_valid_r;
+  assign o_cut_ctx = cut_ctx_r;
+  assign o_cut_strip = cut_strip_r;
 
   // The engine discards the bursts of a given-up context, and of one whose
   // suspended strip's tail we drop, at the port head for as long as that
@@ -300,7 +319,7 @@ module asw_out_strip_redo
     end
   end
 
-  assign o_tail_busy = tail_drop_r & (tail_outstanding_r | tail_new_r);
+  assign o_tail_busy  = tail_drop_r & (tail_outstanding_r | tail_new_r);
   assign o_tail_strip = tail_strip_r;
   assign o_tail_point = tail_point_r;
 

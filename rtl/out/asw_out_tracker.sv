@@ -29,6 +29,9 @@ module asw_out_tracker
     input  ctx_t                         i_cut_drop_ctx,
     input  logic          [RECORD_W-1:0] i_cut_drop_record,
     input  logic          [ COUNT_W-1:0] i_cut_drop_count,
+    input  logic                         i_append_drop_valid,
+    input  ctx_t                         i_append_drop_ctx,
+    input  logic          [RECORD_W-1:0] i_append_drop_record,
     input  logic                         i_burst_done_valid,
     input  ctx_t                         i_burst_done_ctx,
     input  logic          [RECORD_W-1:0] i_burst_done_record,
@@ -121,6 +124,7 @@ module asw_out_tracker
   logic [NUM_CTX-1:0][NUM_STRIPS-1:0] pixel_hit;
   logic [NUM_CTX-1:0][NUM_STRIPS-1:0] drop_hit;
   logic [NUM_CTX-1:0][NUM_STRIPS-1:0] cut_hit;
+  logic [NUM_CTX-1:0][NUM_STRIPS-1:0] append_hit;
   logic [NUM_CTX-1:0][NUM_STRIPS-1:0] done_hit;
   logic [NUM_CTX-1:0][NUM_STRIPS-1:0] clear;
 
@@ -133,6 +137,8 @@ module asw_out_tracker
             && i_segment_drop_record == RECORD_W'(record);
         cut_hit[ctx][record] = i_cut_drop_valid && i_cut_drop_ctx == CTX_W'(ctx)
             && i_cut_drop_record == RECORD_W'(record);
+        append_hit[ctx][record] = i_append_drop_valid && i_append_drop_ctx == CTX_W'(ctx)
+            && i_append_drop_record == RECORD_W'(record);
         done_hit[ctx][record] = i_burst_done_valid && i_burst_done_ctx == CTX_W'(ctx)
             && i_burst_done_record == RECORD_W'(record);
         // A context reset starts its open strip afresh, because that strip was
@@ -159,7 +165,7 @@ module asw_out_tracker
           count_r[ctx][record] <= count_r[ctx][record]
               + count_t'(pixel_hit[ctx][record] && i_segment_close)
               - count_t'(drop_hit[ctx][record]) - count_t'(done_hit[ctx][record])
-              - (cut_hit[ctx][record] ? i_cut_drop_count : '0);
+              - count_t'(append_hit[ctx][record]) - (cut_hit[ctx][record] ? i_cut_drop_count : '0);
           closed_r[ctx][record] <= (closed_r[ctx][record] && !clear[ctx][record])
               || (pixel_hit[ctx][record] && i_strip_last);
           failed_r[ctx][record] <= (failed_r[ctx][record] && !clear[ctx][record])
@@ -243,13 +249,15 @@ module asw_out_tracker
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       for (int record = 0; record < NUM_STRIPS; record++) begin
         if (32'(drop_hit[ctx][record]) + 32'(done_hit[ctx][record])
+            + 32'(append_hit[ctx][record])
             + (cut_hit[ctx][record] ? 32'(i_cut_drop_count) : 0) > 32'(count_r[ctx][record])) begin
           count_underflow = 1'b1;
         end
         if (pixel_hit[ctx][record] && i_segment_close && count_r[ctx][record] == '1) begin
           count_overflow = 1'b1;
         end
-        if ((drop_hit[ctx][record] || done_hit[ctx][record] || cut_hit[ctx][record])
+        if ((drop_hit[ctx][record] || done_hit[ctx][record] || cut_hit[ctx][record]
+            || append_hit[ctx][record])
             && pointer_t'(record_t'(RECORD_W'(record) - head_record[ctx])) >= occupancy[ctx]) begin
           hit_outside_ring = 1'b1;
         end
@@ -285,11 +293,17 @@ module asw_out_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_segment_drop_valid |-> i_stop[i_segment_drop_ctx]);
 
-  // A given-up strip is still open, because its last beat has not arrived
+  // A given-up strip is the newest of its context. Its last beat has not
+  // arrived, unless a stop let it in after the give-up.
   a_cut_open_strip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cut_drop_valid |-> open_r[i_cut_drop_ctx]
+      i_cut_drop_valid |-> (open_r[i_cut_drop_ctx] || i_stop[i_cut_drop_ctx])
       && i_cut_drop_record == open_record[i_cut_drop_ctx]);
+
+  a_append_drop_open_strip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_append_drop_valid |-> (open_r[i_append_drop_ctx] || i_stop[i_append_drop_ctx])
+      && i_append_drop_record == open_record[i_append_drop_ctx]);
 
   a_retire_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire));
