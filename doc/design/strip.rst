@@ -33,7 +33,7 @@ Issuing bursts
 
 A closed segment gets its burst address in three stages (``asw_out_strip_address``), because the row times the pitch is split into two 12x16 partial products. It then joins its context's list of buffers, in close order. An ``asw_rr_arb`` picks among the contexts with a listed buffer whose write eligibility is high, or whose ``stop`` is high, in which case the head segment is dropped instead of requested. A burst takes the lowest free of 16 tag slots, which hold its context and strip record until its write completion.
 
-The beat sender (``asw_out_strip_send``) reads a burst's words one a cycle into a three-entry queue while it has room, and releases the buffer with the last read. A FIFO of burst contexts, counted per context, keeps ``ctx_pending`` high until the last beat has left, because a discard completion can arrive before the beats of its burst. Completions reach the tracker one cycle after the write port.
+The beat sender (``asw_out_strip_send``) reads a burst's words one a cycle into a three-entry queue while it has room, and releases the buffer with the last read. A FIFO of burst contexts, counted per context, keeps ``ctx_pending`` high until the last beat has left, because a discard completion can arrive before the beats of its burst. Completions reach the tracker one cycle after the write port, and so do the segments dropped for a stop, a cut or a give-up at the end of the address stages. The tracker therefore holds a dropped segment in its count one cycle longer, which keeps ``ctx_pending`` high for that cycle and never lets a strip complete early.
 
 A context's ``o_ctx_stalled`` bit is high, one cycle late, while its list holds a segment and its write eligibility is low and it is not stopped, so the scheduler can count the stall toward a give-up.
 
@@ -61,7 +61,7 @@ Port                   Dir    Meaning
 
 The warp names a given-up strip with ``i_give_up_valid``, ``i_give_up_ctx`` and ``i_give_up_strip`` until it releases the strip. While these are high the writer drops every beat of that strip as it leaves the input buffer, without a buffer and without touching the strip record, and abandons the strip's open segment. The context's other strips are not affected.
 
-In the first cycle of the give-up the closed segments of the strip that have not been requested are dropped as well. They are always the last entries of the context's list, because the strip's beats arrive after those of its earlier strips, so we cut them off in one cycle. The new tail is the listed entry whose successor is the first of them, their buffers return to the pool, and the tracker takes their count off the strip record. The context takes no pick in that cycle. A segment of the strip that is still in the three address stages is dropped as it comes out of them instead of being listed.
+The closed segments of the strip that have not been requested are dropped as well. They are always the last entries of the context's list, because the strip's beats arrive after those of its earlier strips, so we cut them off in one cycle. The new tail is the listed entry whose successor is the first of them, their buffers return to the pool, and the tracker takes their count off the strip record. The cut is made in the second cycle of the give-up from a register that holds the give-up's context and strip, because comparing the give-up port with every listed segment and counting the matches did not fit the slow corner on the way to the tracker. The context takes no pick from the first cycle of the give-up on, so the cut drops exactly the segments that were listed when the give-up rose. A segment of the strip that is still in the three address stages is dropped as it comes out of them instead of being listed, and in the cycle of the cut this also holds for a give-up that has already fallen.
 
 For each context we count the segments of its current strip that have been requested, and a strip's segments are requested in walk order from its first one. The count taken in the first cycle of the give-up is therefore the first row segment that the writer has not requested, which the specification makes the restart point. It goes back on ``o_restart_point`` with ``o_restart_valid``, which rises 4 cycles after the give-up so that no segment closed before it is still in the address stages. ``o_input_held`` is registered from the beats in the input buffer and those taken at the port, so it is high whenever the buffer holds a beat of the context, and the warp releases the strip only once the context's bit is low. The count follows the request register, one cycle after the pick, and it is read in the second cycle of the give-up, because the pick in the cycle before the give-up is counted only then. The count restarts at the first request of another strip, and it is forgotten after a strip's last segment is requested and while the context is stopped.
 
