@@ -1,9 +1,10 @@
 // Earliest-deadline choice among the deadline candidates of one unit.
 //
 // Every pair of contexts has its own comparator, two stages deep, so the order of all
-// deadlines is known two cycles after they are presented. The choice itself is combinational,
-// with membership and the holder taken in the cycle of the choice. A context that leaves, for
-// example by a stop, is therefore out of that same choice, and the one behind it is chosen.
+// deadlines is known two cycles after they are presented. The first stage compares the
+// deadlines in 16-bit parts and the second joins the parts into one order flag a pair. The
+// choice itself is combinational, with membership and the holder taken in the cycle of the
+// choice, so a context that leaves (for example by a stop) is out of that same choice.
 module asw_sched_edf
   import asw_pkg::*;
   import asw_sched_pkg::*;
@@ -18,46 +19,65 @@ module asw_sched_edf
     output ctx_t                o_ctx
 );
 
-  localparam int HALF_W = 32;
+  localparam int PART_W = 16;
+  localparam int NUM_PARTS = TIME_W / PART_W;
+  localparam int TOP = NUM_PARTS - 1;
 
-  time_t [NUM_CTX-1:0] deadline_r;
-
-  always_ff @(posedge i_clk) begin
-    deadline_r <= i_deadline;
-  end
-
-  // Half-width flags of every pair i < j
-  // left - right - 1 is formed as left + ~right, so the two upper-half adders run in parallel.
-  logic [NUM_CTX-1:0][NUM_CTX-1:0] low_borrow_r;
-  logic [NUM_CTX-1:0][NUM_CTX-1:0] low_equal_r;
-  logic [NUM_CTX-1:0][NUM_CTX-1:0] high_equal_r;
-  logic [NUM_CTX-1:0][NUM_CTX-1:0] high_sign_r;
-  logic [NUM_CTX-1:0][NUM_CTX-1:0] high_sign_borrow_r;
+  // Part flags of every pair i < j
+  // The deadlines are taken as a signed 64-bit difference, so the top part keeps the sign of
+  // left - right and of left - right - 1 (left + ~right), and the borrow of the lower parts
+  // picks one in the next stage.
+  logic [NUM_CTX-1:0][NUM_CTX-1:0][      TOP-1:0] part_less_r;
+  logic [NUM_CTX-1:0][NUM_CTX-1:0][NUM_PARTS-1:0] part_equal_r;
+  logic [NUM_CTX-1:0][NUM_CTX-1:0]                top_sign_r;
+  logic [NUM_CTX-1:0][NUM_CTX-1:0]                top_sign_borrow_r;
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NUM_CTX; i++) begin
       for (int j = 0; j < NUM_CTX; j++) begin
-        logic [HALF_W-1:0] left_high;
-        logic [HALF_W-1:0] right_high;
-        logic [HALF_W-1:0] high_diff;
-        logic [HALF_W-1:0] high_diff_borrow;
-        left_high = deadline_r[i][2*HALF_W-1:HALF_W];
-        right_high = deadline_r[j][2*HALF_W-1:HALF_W];
-        high_diff = left_high - right_high;
-        high_diff_borrow = left_high + ~right_high;
+        logic [PART_W-1:0] left_top;
+        logic [PART_W-1:0] right_top;
+        logic [PART_W-1:0] top_diff;
+        logic [PART_W-1:0] top_diff_borrow;
+        left_top = i_deadline[i][TOP*PART_W+:PART_W];
+        right_top = i_deadline[j][TOP*PART_W+:PART_W];
+        top_diff = left_top - right_top;
+        top_diff_borrow = left_top + ~right_top;
         if (i < j) begin
-          low_borrow_r[i][j] <= deadline_r[i][HALF_W-1:0] < deadline_r[j][HALF_W-1:0];
-          low_equal_r[i][j] <= deadline_r[i][HALF_W-1:0] == deadline_r[j][HALF_W-1:0];
-          high_equal_r[i][j] <= left_high == right_high;
-          high_sign_r[i][j] <= high_diff[HALF_W-1];
-          high_sign_borrow_r[i][j] <= high_diff_borrow[HALF_W-1];
+          for (int p = 0; p < NUM_PARTS; p++) begin
+            if (p < TOP) begin
+              part_less_r[i][j][p] <= i_deadline[i][p*PART_W+:PART_W] <
+                  i_deadline[j][p*PART_W+:PART_W];
+            end
+            part_equal_r[i][j][p] <= i_deadline[i][p*PART_W+:PART_W] ==
+                i_deadline[j][p*PART_W+:PART_W];
+          end
+          top_sign_r[i][j] <= top_diff[PART_W-1];
+          top_sign_borrow_r[i][j] <= top_diff_borrow[PART_W-1];
         end else begin
-          low_borrow_r[i][j] <= 1'b0;
-          low_equal_r[i][j] <= 1'b0;
-          high_equal_r[i][j] <= 1'b0;
-          high_sign_r[i][j] <= 1'b0;
-          high_sign_borrow_r[i][j] <= 1'b0;
+          part_less_r[i][j] <= '0;
+          part_equal_r[i][j] <= '0;
+          top_sign_r[i][j] <= 1'b0;
+          top_sign_borrow_r[i][j] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Order flags of every pair i < j
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] earlier_r;
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] equal_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_CTX; i++) begin
+      for (int j = 0; j < NUM_CTX; j++) begin
+        logic low_borrow;
+        low_borrow = 1'b0;
+        for (int p = 0; p < TOP; p++) begin
+          low_borrow = part_less_r[i][j][p] || (part_equal_r[i][j][p] && low_borrow);
+        end
+        earlier_r[i][j] <= low_borrow ? top_sign_borrow_r[i][j] : top_sign_r[i][j];
+        equal_r[i][j]   <= &part_equal_r[i][j];
       end
     end
   end
@@ -70,13 +90,9 @@ module asw_sched_edf
     goes_first = '0;
     for (int i = 0; i < NUM_CTX; i++) begin
       for (int j = i + 1; j < NUM_CTX; j++) begin
-        logic earlier;
-        logic equal;
         logic holder_j;
-        earlier = low_borrow_r[i][j] ? high_sign_borrow_r[i][j] : high_sign_r[i][j];
-        equal = low_equal_r[i][j] && high_equal_r[i][j];
         holder_j = i_holder_valid && (i_holder == CTX_W'(j));
-        goes_first[i][j] = equal ? !holder_j : earlier;
+        goes_first[i][j] = equal_r[i][j] ? !holder_j : earlier_r[i][j];
         goes_first[j][i] = !goes_first[i][j];
       end
     end
