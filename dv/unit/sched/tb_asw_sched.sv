@@ -170,6 +170,7 @@ module tb_asw_sched;
   int dl_seg_max;
   int slack_max;
   int tie_step;
+  bit spread_parts;
   int interval_max;
   int stream_per_mille;
   int grant_per_mille;
@@ -1005,6 +1006,9 @@ module tb_asw_sched;
     time_t deadline;
     deadline = now_time +
         time_t'(longint'($urandom_range(slack_max - slack_min, 0)) + longint'(slack_min));
+    if (spread_parts) begin
+      for (int p = 1; p < 4; p++) deadline += time_t'($urandom_range(2, 0)) << (16 * p);
+    end
     if (tie_step > 1) deadline &= ~(time_t'(tie_step) - 1);
     return deadline;
   endfunction
@@ -1833,6 +1837,7 @@ module tb_asw_sched;
     slack_min = -2000;
     slack_max = 40_000;
     tie_step = 0;
+    spread_parts = 0;
     dl_seg_max = 0;
     interval_max = 3000;
     stream_per_mille = 0;
@@ -1897,7 +1902,7 @@ module tb_asw_sched;
     int other;
     setup_defaults();
     for (int u = 0; u < UNITS; u++) setup_stub(u, 1, 8, 8, 2, 32, 0);
-    if (test_name inside {"edf", "edf_wrap", "stop", "reset", "random"}) begin
+    if (test_name inside {"edf", "edf_wrap", "edf_parts", "stop", "reset", "random"}) begin
       g_stub[UNIT_PYR].u_stub.drain_min  = 0;
       g_stub[UNIT_PYR].u_stub.drain_max  = 300;
       g_stub[UNIT_FLOW].u_stub.drain_min = 0;
@@ -1921,6 +1926,19 @@ module tb_asw_sched;
         end
         for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 5;
         run_cycles = (test_name == "edf") ? 60_000 : 40_000;
+      end
+      "edf_parts": begin
+        // Deadlines that differ in every 16-bit part, with ties in each part, so
+        // that the order of the upper parts decides as often as the lowest
+        spread_parts = 1;
+        tie_step = 4096;
+        slack_min = 0;
+        slack_max = 8192;
+        for (int u = 0; u < UNITS; u++) begin
+          for (int c = 0; c < CTXS; c++) job_enable[u][c] = 1;
+        end
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 5;
+        run_cycles = 40_000;
       end
       "drr", "drr_flow": begin
         // Unequal and equal weights on the warp unit and on the pyramid or,
