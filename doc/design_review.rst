@@ -329,3 +329,24 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - medium
      - The command processor registers the eligibility flags before its arbiters, so it sees the engine's state one cycle later, as the memory chapter now states.
      - ``cmd_unit`` (flags that drop for single cycles), ``dr11_eligibility`` and ``make pnr``
+
+Findings from reading the give-up RTL
+=====================================
+
+The give-up and redo RTL of the flow, warp, pyramid and scatter units and the scheduler's job and running-segment modules were read against the scheduling chapter after they had landed. Each finding was worked as a concrete case, and the ones marked fixed were shown by a test that failed before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - GR-1
+     - A pyramid strip is released ``SEG_DONE`` once its last tile write has been taken at the port, while its last writes still wait in the AXI engine's port buffer for tokens. A give-up of the context's next strip makes the engine discard them at the buffer head. The released strip completes ``SEG_DONE``, because a discard of a running context is no error, and is never redone, so its tiles are missing (404 wrong pixels in the unit test).
+     - high
+     - The pyramid releases a strip only once all its writes have been acknowledged, so no write of a released strip is left for a give-up to discard. A give-up during that wait gives the strip up and it is redone. The first pass at 200 cycles of latency fell from 4.98 to 4.59 pixels a clock, above the four that the requirements set.
+     - ``pyr_give_up_queued`` (pyramid unit), ``pyr_giveup_queued`` (top level, which passed before the fix too because its timing did not reach the loss)
+

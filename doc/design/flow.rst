@@ -171,5 +171,5 @@ Limits
 * The beat and request FIFOs of the writer are shared by all contexts. A context whose writes are held by a write quota of 0 or an empty token bucket therefore holds up the writes of the contexts queued behind it, and the row completions behind its records, until a waiting deadline segment boosts it. A best-effort row of another context can stall on a full beat FIFO in the meantime.
 * The I line buffer holds one context, so the first row after a switch reloads both of its tile rows (see `Switch cost`_).
 * Blocks that have passed the gradient front when a row is given up still go through the J tag stage, so a few pair fills can still be requested, and the engine discards them at the port. Dropping them in the tag stage would also have to return their I slot counts.
-* The core ties ``i_give_up`` to 0 and leaves ``o_ctx_stalled`` unconnected until the scheduler drives and reads them, so no top-level test gives the flow unit up yet.
+* The top-level cases whose names begin with ``flow_giveup`` give the flow unit up through the scheduler. Only the unit tests time a give-up against a particular step of a row.
 * The upsampled start vector is clamped to the 12-bit vector range, as the flow model does. The specification gives the doubled sum without a clamp, and an unclamped vector would not fit the field word.

@@ -46,7 +46,7 @@ For example, on a 2160-wide level-0 strip the planner finishes 250 to 300 cycles
 Segments, errors and reset
 ==========================
 
-A strip is released once its last write beat has left, so the next strip can start while its write responses are on their way, and it is completed once they have all returned. The writes of a strip carry its slot (0 or 1) in the low tag bit, and the write side counts the outstanding writes and any error response of each slot. At most one released strip waits for its responses. The next strip takes the other slot, and it cannot be released before the waiting strip has been completed, so completions keep the order of the releases.
+A strip is released once its last write has been acknowledged, and it is completed in the cycle after. We used to release it as soon as its last write beat had left, so that the next strip could start while the responses were on their way. That lost tiles. With the context short of tokens, the strip's last writes wait in the AXI engine's port buffer, and a give-up of the context's next strip makes the engine discard them there, while the strip itself was released ``SEG_DONE`` and is never redone. Waiting costs one write latency a strip, and the reads made ahead for the next strip go on meanwhile (see `Throughput`_). A give-up that comes during the wait gives the strip up like any other. The writes of a strip carry its slot (0 or 1) in the low tag bit, and the write side counts the outstanding writes and any error response of each slot. The slots alternate between strips, and the next strip cannot be released before the strip before it has been completed, so completions keep the order of the releases.
 
 The read-after-write rule for surfaces is kept by address. The released strip that waits for its responses leaves behind the range of its output tile row, and a strip waits at the end of set-up while the range that it reads overlaps that one. A strip read ahead is checked in the same way, and also against the output tile row of the running strip. Within a level the two never overlap, because a strip reads the level below the one it writes. For example, strip 0 of level 1 of a 29-row frame reads rows 0 to 14 of level 0 and waits for the responses of the level-0 strip before it, which wrote rows 8 to 14. On a 2160-row frame no strip waits, because the last strip of a level is far below the rows that the first strip of the next level reads.
 
@@ -85,18 +85,18 @@ A full-width strip is limited by the number of reads in flight. At 32 outstandin
 =======================================================  =====================  ====================================
 Figure                                                   Value                  Measured by
 =======================================================  =====================  ====================================
-first pass, 512x256 RGBA8, latency 200, no               4.98 pixels a clock    ``make test`` (``pyr_perf``)
+first pass, 512x256 RGBA8, latency 200, no               4.59 pixels a clock    ``make test`` (``pyr_perf``)
 backpressure, 32 reads and 16 writes outstanding
-full eye, 2160x2160 RGBA8, four levels, latency 200,     1,247,989 cycles       ``make throughput`` (``pyr_unit_full_eye``)
+full eye, 2160x2160 RGBA8, four levels, latency 200,     1,283,846 cycles       ``make throughput`` (``pyr_unit_full_eye``)
 each start 12 cycles after the release before it
-level 0 of the same run                                  944,896 cycles,        ``make throughput`` (``pyr_unit_full_eye``)
-                                                         4.94 pixels a
+level 0 of the same run                                  967,455 cycles,        ``make throughput`` (``pyr_unit_full_eye``)
+                                                         4.82 pixels a
                                                          clock
 =======================================================  =====================  ====================================
 
 The requirement is four full-resolution pixels a clock for the first pass. The pyramid of a full eye has a budget of 1,560,000 cycles from doorbell to fence, which is 1.17 M cycles for the first pass at four pixels a clock and about a third more for the smaller levels. ``pyr_unit_full_eye`` counts from the first start to the last completion and fails above that budget, and the doorbell, the descriptor fetch and the fence are left to the top-level case. The first-pass figure of ``pyr_perf`` is taken from the first start to the completion of the last level-0 strip.
 
-At level 0 of the full eye a strip takes about 6,999 cycles, so reading ahead leaves about 80 cycles a strip for the start and the hand-over. In that run 250 of the 254 strips were released with reads of the next strip in flight. The other four are the last strips of the levels, and the first strip of each level still pays the whole read latency.
+At level 0 of the full eye a strip takes about 7,170 cycles, of which about 170 go to the wait for the last write responses before the release and to the start and the hand-over. The full-eye figures are from Verilator, and ``pyr_perf`` gave the same figure in both simulators. Before the release waited for write responses, the same run took 1,247,989 cycles (944,896 at level 0), and 250 of its 254 strips were released with reads of the next strip in flight. That count was not taken again. The last strips of the levels make no reads ahead, and the first strip of each level still pays the whole read latency.
 
 A level-0 strip of a 2160-wide frame moves 1,080 read bursts and 135 write bursts and feeds for about 5,150 cycles. That is more bursts than the 1,120 of the blocking term's pyramid row but fewer cycles than its 13,000, and at the boosted quota of 16 the wait is about 20,400 cycles, under the 27,024 of the table. Reading ahead does not add to the term. A strip that is preempted before it has requested its last read makes no reads ahead, and one preempted later has at most 32 reads ahead in flight, far less than the work of a whole strip that the term counts.
 
@@ -124,6 +124,9 @@ Test                    What it runs
                         the redo, a give-up with reads ahead in flight, another strip and the redo, a stop
                         during the drain of a given-up strip, and a give-up in the cycle of a release,
                         after which the next strip reads again
+``pyr_give_up_queued``  a strip whose tile writes wait unissued in the engine's port buffer (the testbench
+                        holds them and discards those still held when the give-up rises), given up as its
+                        release waits for them, then redone, and the whole pyramid compared
 ``pyr_unit_full_eye``   2160x2160 RGBA8, four levels, fixed latency of 200 cycles, each start 12 cycles after
                         the release before it, prints PERF lines for level 0 and the whole pyramid and fails
                         above 1,560,000 cycles (``make throughput``, outside CI)
@@ -136,5 +139,6 @@ Known limits
 * Reads made ahead are requested before their strip's start, so the AXI engine checks them against the context's windows as they stand then, not against a copy loaded at that start.
 * A deadline strip that follows another context's deadline strip on this unit also waits for that strip's reads ahead, at most 32 reads, because ``preempt`` is raised only over best-effort strips.
 * Levels 1 to 3 read one luma tile a burst (64 bytes or less), so they are bound by the reads in flight. A burst of four adjacent tiles would read a row of a level in a quarter of the bursts, but the feeder would then have to pick its beats out of order, and this has not been built.
-* The core ties ``i_give_up`` low until the scheduler's give-up is wired, so only ``pyr_give_up`` reaches the give-up. After it was added, ``pyr_context_abort``, ``pyr_block_reset`` and ``blocking_pyramid`` were run in the team's simulator and passed.
+* The top-level cases ``pyr_giveup_bucket0`` and ``pyr_giveup_queued`` give a pyramid strip up through the scheduler. The second commits the bucket under a write quota of 1, so that the strip before the given-up one still has writes in the engine when the bucket is loaded. It passed before the release waited for write responses too, so the timing that loses tiles was not reached there, and only ``pyr_give_up_queued`` shows the loss.
+* Because a strip is now released only after its write responses, the second slot, the pending strip's address range and its read-after-write wait are held for one cycle at most and no longer overlap two strips. They are left in place.
 * The unit's own tests run it against port models that behave like the AXI engine's ports. The same strips at the top level run only in the cases of the test plan.

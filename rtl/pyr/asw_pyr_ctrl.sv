@@ -4,8 +4,8 @@
 // rows and tile-row addresses that the strip reads. Once the running strip has
 // requested its last read, we set up the next strip of the same level and let
 // the planner read ahead for it, so a start of that strip finds its reads in
-// flight, and any other start drops them. A strip is released once its last write
-// has left and completed once its writes are acknowledged. A given-up strip
+// flight, and any other start drops them. A strip is released and completed once
+// its writes are acknowledged. A given-up strip
 // drains like a stopped one and is released SEG_SUSPENDED, to be redone whole.
 module asw_pyr_ctrl
   import asw_pkg::*;
@@ -396,6 +396,9 @@ module asw_pyr_ctrl
           end
         end
 
+        // A strip is released only once its writes are acknowledged. Writes still queued in the
+        // AXI engine would be discarded by a give-up of the context's next strip, and a strip
+        // released SEG_DONE is never redone.
         CTRL_RUN: begin
           if (stopped) begin
             status_r <= SEG_STOPPED;
@@ -405,7 +408,7 @@ module asw_pyr_ctrl
             status_r <= SEG_ERROR;
             ahead_r  <= AHEAD_NONE;
             state_r  <= CTRL_ABORT;
-          end else if (i_strip_done && !strip_start_r && !pending_r) begin
+          end else if (i_strip_done && !strip_start_r && !pending_r && i_slot_idle[slot_r]) begin
             release_valid_r        <= 1'b1;
             o_release.ctx          <= ctx_r;
             o_release.status       <= SEG_DONE;

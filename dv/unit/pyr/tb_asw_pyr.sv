@@ -306,6 +306,9 @@ module tb_asw_pyr;
 
   int latency_low = 20;
   int latency_high = 80;
+  // Write latency when not negative, and data landing with the write completion
+  int write_latency = -1;
+  bit raw_hazard = 1'b0;
   int backpressure = 0;
   int error_after = -1;
   logic [NUM_CTX-1:0] faulted;
@@ -313,6 +316,11 @@ module tb_asw_pyr;
   int give_up_ctx;
   int discarded_reads;
   int discarded_writes;
+  // Writes taken into the engine's port buffer and not issued yet. A give-up of their context
+  // discards them when they reach the head, so queue_discard turns them into discards.
+  bit queue_writes;
+  bit queue_discard;
+  bit queued_write[longint unsigned];
   int running_ctx;
   int levels_allowed;
   longint unsigned last_read_addr;
@@ -380,7 +388,18 @@ module tb_asw_pyr;
         discarded_writes++;
         return CPL_DISCARD;
       end
+      if (queue_writes) queued_write[addr] = 1'b1;
       return faulted[req.ctx] ? CPL_DISCARD : CPL_OK;
+    endfunction
+
+    virtual function cpl_status_e write_status(mem_req_t req, cpl_status_e status);
+      longint unsigned addr;
+      addr = longint'(req.addr);
+      if (!queued_write.exists(addr)) return status;
+      queued_write.delete(addr);
+      if (!queue_discard || status != CPL_OK) return status;
+      discarded_writes++;
+      return CPL_DISCARD;
     endfunction
 
     virtual function cpl_status_e read_status(int port, mem_req_t req, int beat,
@@ -398,13 +417,13 @@ module tb_asw_pyr;
       .i_stop          (stop),
       .i_rd_latency_min(latency_low),
       .i_rd_latency_max(latency_high),
-      .i_wr_latency_min(latency_low),
-      .i_wr_latency_max(latency_high),
+      .i_wr_latency_min(write_latency >= 0 ? write_latency : latency_low),
+      .i_wr_latency_max(write_latency >= 0 ? write_latency : latency_high),
       .i_ready_percent (100 - backpressure),
       .i_max_reads     (MAX_READS),
       .i_max_writes    (MAX_WRITES),
       .i_reorder       (1'b0),
-      .i_raw_hazard    (1'b0),
+      .i_raw_hazard    (raw_hazard),
       .i_rd_hold       (1'b0),
       .i_wr_hold       (1'b0),
       .i_rd_req_valid  (rd_req_valid),
@@ -755,9 +774,16 @@ module tb_asw_pyr;
     wait_completions("ahead error");
     clear_fault(3);
 
-    // Block reset while the next strip is read ahead
-    run_segments(3, 0, 1, "ahead before reset");
+    // Block reset while the next strip is read ahead. A strip is released only after its write
+    // responses, by which time the reads ahead may be in, so we reset before the release.
+    run_segments(3, 0, 0, "ahead before reset");
+    offer(3, 1);
+    for (int waited = 0; waited < 20000; waited++) begin
+      if (u_dut.u_ctrl.ahead_r == u_dut.u_ctrl.AHEAD_READS && u_mem.outstanding_reads() != 0) break;
+      @(negedge clk);
+    end
     if (u_mem.outstanding_reads() == 0) fail("ahead reset: no reads in flight at the reset");
+    if (u_dut.u_ctrl.ahead_r != u_dut.u_ctrl.AHEAD_READS) fail("ahead reset: no strip read ahead");
     block_reset(3);
     releases.delete();
     writes_seen.delete();
@@ -849,7 +875,8 @@ module tb_asw_pyr;
     // dropped, so the next strip of the context reads again instead of taking them up
     offer(3, 4);
     while (!(u_dut.u_ctrl.state_r == u_dut.u_ctrl.CTRL_RUN && u_dut.u_ctrl.i_strip_done &&
-             !u_dut.u_ctrl.strip_start_r && !u_dut.u_ctrl.pending_r)) begin
+             !u_dut.u_ctrl.strip_start_r && !u_dut.u_ctrl.pending_r &&
+             u_dut.u_ctrl.i_slot_idle[u_dut.u_ctrl.slot_r])) begin
       @(negedge clk);
     end
     give_up_ctx = 3;
@@ -881,6 +908,62 @@ module tb_asw_pyr;
     $display("give-up: %0d reads and %0d writes discarded", discarded_reads, discarded_writes);
     if (discarded_reads == 0 || discarded_writes == 0)
       fail("give-up: no read or no write was discarded");
+  endtask
+
+  // A strip's last tile writes still wait in the engine's port buffer, unissued, when the
+  // context's next strip is given up. The engine discards them at the head, so the strip must
+  // not have been released SEG_DONE by then.
+  task automatic test_give_up_queued();
+    seg_release_t result;
+    int redo;
+    latency_low = 100;
+    latency_high = 200;
+    backpressure = 0;
+    discarded_reads = 0;
+    discarded_writes = 0;
+    fresh(3);
+    make_job(3, 64, 128, 0, 3, 1200);
+    levels_allowed = 4;
+    run_segments(3, 0, 0, "queued first strip");
+    wait_completions("queued first strip");
+
+    // Strip 1 writes into the queue, whose writes the engine holds for want of tokens
+    raw_hazard = 1'b1;
+    write_latency = 3000;
+    queue_writes = 1'b1;
+    offer(3, 1);
+    redo = 1;
+    for (int waited = 0; waited < 2500 && releases.size() == 0; waited++) @(negedge clk);
+    if (releases.size() != 0) begin
+      result = releases.pop_front();
+      if (result.status != SEG_DONE)
+        fail($sformatf("queued: strip 1 released with status %0d", result.status));
+      // Strip 2 runs into the same tokens and is given up
+      queue_writes = 1'b0;
+      wait_cycles(12);
+      offer(3, 2);
+      wait_cycles(200);
+      redo = 2;
+    end
+    queue_discard = 1'b1;
+    give_up_running(3, "queued give-up");
+    queue_writes = 1'b0;
+    write_latency = -1;
+    wait_cycles(3500);
+    queue_discard = 1'b0;
+    queued_write.delete();
+    raw_hazard = 1'b0;
+
+    offer(3, redo, 1'b1);
+    wait_release("queued redo", result);
+    if (result.status != SEG_DONE)
+      fail($sformatf("queued: redo of strip %0d released with status %0d", redo, result.status));
+    run_segments(3, redo + 1, model[3].segments - 1, "queued rest");
+    wait_completions("queued");
+    check_job(3, "queued", 1'b0);
+    $display("queued: %0d writes discarded from the queue, redo of strip %0d", discarded_writes,
+             redo);
+    if (discarded_writes == 0) fail("queued: no queued write was discarded");
   endtask
 
   // Two contexts take turns strip by strip
@@ -998,6 +1081,8 @@ module tb_asw_pyr;
     jobs = '0;
     faulted = '0;
     give_up_ctx = 0;
+    queue_writes = 1'b0;
+    queue_discard = 1'b0;
     running_ctx = 0;
     levels_allowed = 0;
     start_gap = 0;
@@ -1017,6 +1102,7 @@ module tb_asw_pyr;
     if (test == "all" || test == "perf") test_perf();
     if (test == "all" || test == "ahead") test_ahead();
     if (test == "all" || test == "give_up") test_give_up();
+    if (test == "all" || test == "give_up_queued") test_give_up_queued();
     // Outside the list of all tests, because it runs for minutes
     if (test == "full_eye") test_full_eye();
 
