@@ -146,6 +146,9 @@ Test                        Content
                             then a job given up behind the queued last rows of an earlier job of its
                             context, a give-up that rises as a row ends, and a stop during the drain of a
                             given-up row, with every completion checked in order
+``scat_give_up_queued``     a row that ends as ``give_up`` rises while the final-row burst of the row before
+                            it waits unissued in the engine's port buffer, which the testbench discards
+                            at the give-up (known issue, see `Open points`_)
 ``scat_displace_starved``   a deadline job displaces a best-effort job whose context has no tokens unless
                             boosted, with the scheduler's drain boost modelled from ``o_ctx_pending``
 ==========================  ==============================================================================
@@ -159,8 +162,8 @@ Mutants M22 to M24 of the mutant table are the scatter's. All three are killed b
 Open points
 ===========
 
-* The core ties ``i_give_up`` low until the scheduler's give-up is wired, so only the unit tests reach the give-up. After it was added, ``scatter_depth``, ``scatter_phases``, ``scatter_error``, ``scatter_abort``, ``scatter_block_reset``, ``mv_scatter_warp`` and ``blocking_scatter`` were run in the team's simulator and passed. The other top-level scatter cases were not run again.
-* Requesting a discarded burst again relies on the AXI engine discarding exactly the requests that it takes while ``i_give_up`` is high. If the engine saw the level a cycle later than the unit, a request taken in the cycle after the level falls would be discarded without a repeat, and a write would then complete its record with ``SEG_ERROR``. The unit tests model the engine with the same cycle.
+* The top-level case ``scatter_giveup_bucket0`` gives a scatter job up through the scheduler. The other top-level scatter cases were not run again after the give-up was wired.
+* Requesting a discarded request again covers only the requests that the AXI engine takes while ``i_give_up`` is high. The engine discards at the head of its two-entry port buffer, so a request of the context taken shortly before the level rose, and still waiting there for tokens, is discarded as well and is not repeated. When a row ends as the level rises and the job goes on, such a write of a released row completes its record with ``SEG_ERROR`` and its words are lost, and such a read fails the next row. The same holds for writes of the job's records from before a displacement. ``scat_give_up_queued`` shows the lost row and is a known issue. A fix needs the engine to see the scatter's give-up only once the unit has taken it, which is a change to the core.
 * The release of a given-up job does not wait for its abandoned bursts to leave the burst queue, which can take until a burst of another context ahead of them is written. They are never requested.
 * The ring RAM has 2,312 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.

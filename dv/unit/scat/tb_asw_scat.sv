@@ -172,6 +172,14 @@ module tb_asw_scat;
   int give_up_ctx;
   int discarded_reads;
   int discarded_writes;
+  // Writes taken into the engine's port buffer and not issued for want of tokens. At most two
+  // of them are left there when a give-up of their context rises, and the engine discards
+  // those at the buffer head.
+  bit queue_writes;
+  bit raw_hazard;
+  longint queued_writes[$];
+  bit queued_discard[longint];
+  int queued_discards;
 
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -231,6 +239,7 @@ module tb_asw_scat;
         discarded_writes++;
         return CPL_DISCARD;
       end
+      if (queue_writes) queued_writes.push_back(longint'(req.addr));
       return CPL_OK;
     endfunction
 
@@ -240,6 +249,19 @@ module tb_asw_scat;
     endfunction
 
     virtual function cpl_status_e write_status(mem_req_t req, cpl_status_e status);
+      longint address;
+      address = longint'(req.addr);
+      foreach (queued_writes[k]) begin
+        if (queued_writes[k] == address) begin
+          queued_writes.delete(k);
+          break;
+        end
+      end
+      if (queued_discard.exists(address)) begin
+        queued_discard.delete(address);
+        queued_discards++;
+        return CPL_DISCARD;
+      end
       return (status == CPL_OK && in_error(req.addr)) ? CPL_ERROR : status;
     endfunction
   endclass
@@ -256,7 +278,7 @@ module tb_asw_scat;
       .i_max_reads     (0),
       .i_max_writes    (0),
       .i_reorder       (1'b0),
-      .i_raw_hazard    (1'b0),
+      .i_raw_hazard    (raw_hazard),
       .i_rd_hold       (starved[rd_req.ctx]),
       .i_wr_hold       (starved[wr_req.ctx]),
       .i_rd_req_valid  (rd_req_valid),
@@ -1120,6 +1142,50 @@ module tb_asw_scat;
     give_up_then_stop();
   endtask
 
+  // A row ends in the cycle in which give_up rises, so its release stands and the job goes on,
+  // while the bursts of its final rows still wait unissued in the engine's port buffer. The
+  // engine discards the two at the buffer head until the scheduler drops the level. Those rows
+  // were released done and are not redone, so their words must still be written and the rows
+  // completed done.
+  task automatic phase_give_up_queued();
+    job_t job;
+    seg_complete_t due[$];
+    int released;
+    job = make_job(5, 40, 24, 200, 1'b1, 40'hC0_0000);
+    prepare_job(job);
+    completions.delete();
+    run_rows(job, 0, 16, due);
+
+    raw_hazard = 1'b1;
+    wr_latency = 5000;
+    queue_writes = 1'b1;
+    run_rows(job, 17, 17, due);
+    released = releases.size();
+    offer_segment(job.ctx, 18);
+    @(negedge clk);
+    while (!u_dut.u_ctrl.segment_done) @(negedge clk);
+    if (queued_writes.size() == 0) fail("queued: no write waiting in the buffer");
+    for (int k = queued_writes.size() - 1; k >= 0 && k >= queued_writes.size() - 2; k--)
+      queued_discard[queued_writes[k]] = 1'b1;
+    give_up_ctx = job.ctx;
+    give_up <= 1'b1;
+    while (releases.size() == released) @(posedge clk);
+    if (releases[released].status != SEG_DONE)
+      fail($sformatf("queued: row 18 released with %0d", releases[released].status));
+    expect_done(job, 18, due);
+    @(posedge clk);
+    give_up <= 1'b0;
+    queue_writes = 1'b0;
+    wr_latency = 30;
+
+    run_rows(job, 19, job.height - 1, due);
+    check_due(due, "row end with writes queued");
+    check_destination(job);
+    raw_hazard = 1'b0;
+    $display("queued: %0d writes discarded in the engine's buffer", queued_discards);
+    if (queued_discards == 0) fail("queued: no queued write was discarded");
+  endtask
+
   // A stop during the drain of a given-up row turns its release into SEG_STOPPED
   task automatic give_up_then_stop();
     job_t job;
@@ -1378,6 +1444,9 @@ module tb_asw_scat;
     stop = '0;
     give_up = 1'b0;
     give_up_ctx = 0;
+    queue_writes = 1'b0;
+    raw_hazard = 1'b0;
+    queued_discards = 0;
     scatter_job = '0;
     foreach (starve_until[c]) starve_until[c] = 0;
     deadline_waits = 0;
@@ -1401,6 +1470,7 @@ module tb_asw_scat;
       "reset": phase_reset();
       "corners": phase_corners();
       "give_up": phase_give_up();
+      "give_up_queued": phase_give_up_queued();
       "displace_starved": phase_displace_starved();
       "full_eye": begin
         repeat (SCRUB_CYCLES) @(posedge clk);
