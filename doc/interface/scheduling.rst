@@ -122,7 +122,7 @@ scatter     a read request presented, a segment record with bursts queued or not
 flow        a segment, a read, an unacknowledged write or a gradient command in the flow unit, or
             transactions on the flow unit's streams in the AXI engine
 pyramid     transactions on the pyramid's streams in the AXI engine (a strip is released only
-            after its last write beat and with no read request presented)
+            after its last write response and with no read request presented)
 ==========  ========================================================================================
 
 The AXI engine's share is its ``o_unit_pending[u][c]``, which counts only the requests of the unit's own streams. Traffic of the same context on another unit therefore neither earns nor prolongs a boost on ``u``, and a best-effort context that keeps another unit busy gets no bucket bypass there. The boost never starts for a context that has not run on the unit.
