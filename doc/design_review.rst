@@ -354,4 +354,9 @@ The give-up and redo RTL of the flow, warp, pyramid and scatter units and the sc
      - high
      - None in this change. The scatter's give-up should reach the engine only once the unit has taken it (dropped the job and abandoned its records), in the way the core gates the warp's give-up, so that a release that meets the give-up loses nothing. That is a change to the core, which was outside this change.
      - ``scat_give_up_queued`` (scatter unit), failing and listed as a known issue
+   * - GR-3
+     - A flow switch queues the held context's save beat in the cycle in which the row is given up (or its own context stopped). The held position was dropped only when the switch went on to the load step, so it stayed valid, and the redo's switch wrote the same save beat a second time.
+     - low
+     - The held position is dropped whenever its save is queued.
+     - ``flow_giveup_save_push`` (flow unit, one save write up to the redo, failed with two before the fix)
 

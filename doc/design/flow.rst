@@ -141,11 +141,11 @@ a sweep                                      issue stops, the pipeline drains, a
 the cycle of the row's last result           not taken, the row is released ``SEG_DONE``
 ===========================================  ==========================================================
 
-A row that was given up after its own restore, or at index 0, holds exactly what its save area already has, so the next switch writes no save beat and only sets the saved flag again. This matters because such a row may have been given up while it waited for a lane, with both lanes held by other contexts' writes, and its save would then find no lane either. A switch that is given up while its save waits for a lane keeps the held position, and the next switch saves it. A stop wins over a give-up at every point, also in the cycle of the release, and the row is released ``SEG_STOPPED``.
+A row that was given up after its own restore, or at index 0, holds exactly what its save area already has, so the next switch writes no save beat and only sets the saved flag again. This matters because such a row may have been given up while it waited for a lane, with both lanes held by other contexts' writes, and its save would then find no lane either. A switch that is given up while its save waits for a lane keeps the held position, and the next switch saves it. A save that is queued in the cycle of the give-up or of a stop is done, so the held position is dropped with it and no later switch writes it again (``flow_giveup_save_push``). A stop wins over a give-up at every point, also in the cycle of the release, and the row is released ``SEG_STOPPED``.
 
 ``o_ctx_stalled`` tells the scheduler about work that we hold back before it reaches the engine, because the engine's own waiting flags cannot see it. It is high, one cycle late, while a lane holds a burst that it does not offer because the context is not eligible, and while a restore or coarse field read waits for the context's own writes.
 
-The unit tests ``flow_giveup_sweeps``, ``flow_giveup_open_burst``, ``flow_giveup_save``, ``flow_giveup_reads``, ``flow_giveup_other``, ``flow_giveup_abort``, ``flow_giveup_end``, ``flow_giveup_random`` and ``flow_held_level`` drive the give-up and the held writes in ``tb_asw_flow_path`` and compare the fields with the flow model's. Its memory completes every read of the given-up context that it accepts while give-up is high as a discard, which stands in for the engine's discard at the port heads. ``flow_giveup_random`` gives up half of the starts of three jobs at random times, with held writes in a quarter of them. It passed on seeds 1 to 30 in Poppy, and ``make test`` runs seed 1.
+The unit tests ``flow_giveup_sweeps``, ``flow_giveup_open_burst``, ``flow_giveup_save``, ``flow_giveup_save_push``, ``flow_giveup_reads``, ``flow_giveup_other``, ``flow_giveup_abort``, ``flow_giveup_end``, ``flow_giveup_random`` and ``flow_held_level`` drive the give-up and the held writes in ``tb_asw_flow_path`` and compare the fields with the flow model's. Its memory completes every read of the given-up context that it accepts while give-up is high as a discard, which stands in for the engine's discard at the port heads. ``flow_giveup_random`` gives up half of the starts of three jobs at random times, with held writes in a quarter of them. It passed on seeds 1 to 30 in Poppy, and ``make test`` runs seed 1.
 
 Measured
 ========

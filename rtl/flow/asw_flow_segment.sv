@@ -379,8 +379,9 @@ module asw_flow_segment
       end
 
       // The held position stays until it is saved, so a switch that is given
-      // up or stopped before its save leaves it to the next switch
-      if ((state_r == S_DRAIN_SWITCH || state_r == S_SAVE) && state_nxt == S_LOAD) begin
+      // up or stopped before its save leaves it to the next switch. A save queued
+      // in the cycle of a give-up or stop is done, and is not written again.
+      if (save_push || ((state_r == S_DRAIN_SWITCH || state_r == S_SAVE) && state_nxt == S_LOAD)) begin
         held_valid_r <= 1'b0;
       end
       if (state_r == S_RELEASE) begin

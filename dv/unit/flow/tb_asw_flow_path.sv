@@ -1215,6 +1215,28 @@ module tb_asw_flow_path;
         $display("%0d switches found the given-up row in its save area already", saves_kept);
         if (give_ups < 5) fail("fewer than 5 rows given up");
       end
+      "giveup_save_push": begin
+        // The second job's first row is given up in the cycle in which its switch
+        // queues the first job's save beat. The save is written once, and the redo
+        // of the row finds the first job saved already.
+        int saves;
+        for (int s = 0; s < 3; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        saves = save_requests;
+        fork
+          run_segment(job_ctx[1], 0, SEG_SUSPENDED);
+          begin
+            do @(negedge clk); while (u_flow.u_segment.state_r != u_flow.u_segment.S_SAVE);
+            raise_give_up(job_ctx[1]);
+            if (!u_flow.u_segment.save_push) fail("the save was not queued as give-up rose");
+          end
+        join
+        resume_segment(job_ctx[1], 0, SEG_DONE);
+        if (save_requests - saves != 1)
+          fail($sformatf("%0d save writes up to the redo, expected 1", save_requests - saves));
+        alternate(1, 1, 0, 3);
+        check_finished(0);
+        check_finished(1);
+      end
       "giveup_end": begin
         // Give-up rises in the cycle in which the row's last result arrives, so the
         // row ends as it would have, and the job goes on
