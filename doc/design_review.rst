@@ -350,7 +350,7 @@ The give-up and redo RTL of the flow, warp, pyramid and scatter units and the sc
      - The pyramid releases a strip only once all its writes have been acknowledged, so no write of a released strip is left for a give-up to discard. A give-up during that wait gives the strip up and it is redone. The first pass at 200 cycles of latency fell from 4.98 to 4.59 pixels a clock, above the four that the requirements set.
      - ``pyr_give_up_queued`` (pyramid unit), ``pyr_giveup_queued`` (top level, which passed before the fix too because its timing did not reach the loss)
    * - GR-2
-     - A scatter row ends in the cycle in which ``give_up`` rises, so its release stands and the job goes on, while a write of the row before it waits unissued in the AXI engine's two-entry port buffer for tokens. The engine discards it at the buffer head while the level is high. The scatter repeats only requests taken while the level is high, so the earlier row completes ``SEG_ERROR`` and its words are lost. A read of the next row waiting there fails that row in the same way, and writes from before a displacement of the job are discarded alike when the restarted job is given up.
+     - A scatter row ends in the cycle in which ``give_up`` rises, so its release stands and the job goes on, while a write of the row before it waits unissued in the AXI engine's two-entry port buffer for tokens. The engine discards it at the buffer head while the level is high. The scatter repeats only requests taken while the level is high, so the earlier row completes ``SEG_ERROR`` and its words are lost. By reasoning, not by a test, a read of the next row waiting there fails that row in the same way, and writes from before a displacement of the job are discarded alike when the restarted job is given up.
      - high
      - None in this change. The scatter's give-up should reach the engine only once the unit has taken it (dropped the job and abandoned its records), in the way the core gates the warp's give-up, so that a release that meets the give-up loses nothing. That is a change to the core, which was outside this change.
      - ``scat_give_up_queued`` (scatter unit), failing and listed as a known issue
