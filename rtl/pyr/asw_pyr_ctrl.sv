@@ -160,6 +160,7 @@ module asw_pyr_ctrl
   logic                         slot_r;
   logic                         stopped;
   logic                         give_up;
+  logic                         setting_up;
   logic                         ahead_dropped_r;
   logic                         located;
   strips_t                      strips_here;
@@ -177,6 +178,8 @@ module asw_pyr_ctrl
   assign start = i_start_valid && o_start_ready;
   assign stopped = state_r != CTRL_IDLE && i_stop[ctx_r];
   assign give_up = i_give_up && !(state_r inside {CTRL_IDLE, CTRL_ABORT});
+  assign setting_up = state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS, CTRL_WAIT,
+      CTRL_JOIN, CTRL_DROP};
   assign strips_here = strips_at[level_r];
   assign located = seg_index_t'(strips_here) > remain_r || level_r == job_r.last_level;
   assign level_units = PRODUCT_W'(blocks_at[level_r]) * PRODUCT_W'(strips_here);
@@ -452,8 +455,7 @@ module asw_pyr_ctrl
       end
 
       // A give-up during set-up drops the strip at once, and the redo starts it again
-      if (give_up && state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS, CTRL_WAIT,
-          CTRL_JOIN, CTRL_DROP}) begin
+      if (give_up && setting_up) begin
         status_r <= SEG_SUSPENDED;
         ahead_r  <= AHEAD_NONE;
         state_r  <= CTRL_ABORT;
@@ -464,8 +466,7 @@ module asw_pyr_ctrl
       else if (start) ahead_dropped_r <= 1'b0;
 
       // A stop during set-up ends the segment at once
-      if (stopped && state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS, CTRL_WAIT,
-          CTRL_JOIN, CTRL_DROP}) begin
+      if (stopped && setting_up) begin
         status_r <= SEG_STOPPED;
         ahead_r  <= AHEAD_NONE;
         state_r  <= CTRL_ABORT;
