@@ -329,3 +329,39 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - medium
      - The command processor registers the eligibility flags before its arbiters, so it sees the engine's state one cycle later, as the memory chapter now states.
      - ``cmd_unit`` (flags that drop for single cycles), ``dr11_eligibility`` and ``make pnr``
+
+Findings from reading the give-up RTL
+=====================================
+
+The give-up and redo RTL of the flow, warp, pyramid and scatter units and the scheduler's job and running-segment modules were read against the scheduling chapter after they had landed. Each finding was worked as a concrete case, and the ones marked fixed were shown by a test that failed before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - GR-1
+     - A pyramid strip is released ``SEG_DONE`` once its last tile write has been taken at the port, while its last writes still wait in the AXI engine's port buffer for tokens. A give-up of the context's next strip makes the engine discard them at the buffer head. The released strip completes ``SEG_DONE``, because a discard of a running context is no error, and is never redone, so its tiles are missing (404 wrong pixels in the unit test).
+     - high
+     - The pyramid releases a strip only once all its writes have been acknowledged, so no write of a released strip is left for a give-up to discard. A give-up during that wait gives the strip up and it is redone. The first pass at 200 cycles of latency fell from 4.98 to 4.59 pixels a clock, above the four that the requirements set.
+     - ``pyr_give_up_queued`` (pyramid unit), ``pyr_giveup_queued`` (top level, which passed before the fix too because its timing did not reach the loss)
+   * - GR-2
+     - A scatter row ends in the cycle in which ``give_up`` rises, so its release stands and the job goes on, while a write of the row before it waits unissued in the AXI engine's two-entry port buffer for tokens. The engine discards it at the buffer head while the level is high. The scatter repeats only requests taken while the level is high, so the earlier row completes ``SEG_ERROR`` and its words are lost. By reasoning, not by a test, a read of the next row waiting there fails that row in the same way, and writes from before a displacement of the job are discarded alike when the restarted job is given up.
+     - high
+     - None in this change. The scatter's give-up should reach the engine only once the unit has taken it (dropped the job and abandoned its records), in the way the core gates the warp's give-up, so that a release that meets the give-up loses nothing. That is a change to the core, which was outside this change.
+     - ``scat_give_up_queued`` (scatter unit), failing and listed as a known issue
+   * - GR-3
+     - A flow switch queues the held context's save beat in the cycle in which the row is given up (or its own context stopped). The held position was dropped only when the switch went on to the load step, so it stayed valid, and the redo's switch wrote the same save beat a second time.
+     - low
+     - The held position is dropped whenever its save is queued.
+     - ``flow_giveup_save_push`` (flow unit, one save write up to the redo, failed with two before the fix)
+   * - GR-4
+     - A best-effort warp strip is given up, and its redo is suspended at a row segment by a deadline candidate. The scheduler clears the redo mark at every release of the context on the unit, so when the strip is resumed it counts as a first run, and a slow context that is not blocked can be given up a second time, where the scheduling chapter gives up a segment at most once unless its context is blocked. The strip keeps its progress across a give-up, so this costs a turn, not a livelock. Found by reading, not shown by a test.
+     - low
+     - None in this change. The mark should stay until the strip is released ``SEG_DONE``, or the chapter should say that a suspension ends the redo. The scheduler's files were being changed by others at the time.
+     - none yet
+

@@ -141,11 +141,11 @@ a sweep                                      issue stops, the pipeline drains, a
 the cycle of the row's last result           not taken, the row is released ``SEG_DONE``
 ===========================================  ==========================================================
 
-A row that was given up after its own restore, or at index 0, holds exactly what its save area already has, so the next switch writes no save beat and only sets the saved flag again. This matters because such a row may have been given up while it waited for a lane, with both lanes held by other contexts' writes, and its save would then find no lane either. A switch that is given up while its save waits for a lane keeps the held position, and the next switch saves it. A stop wins over a give-up at every point, also in the cycle of the release, and the row is released ``SEG_STOPPED``.
+A row that was given up after its own restore, or at index 0, holds exactly what its save area already has, so the next switch writes no save beat and only sets the saved flag again. This matters because such a row may have been given up while it waited for a lane, with both lanes held by other contexts' writes, and its save would then find no lane either. A switch that is given up while its save waits for a lane keeps the held position, and the next switch saves it. A save that is queued in the cycle of the give-up or of a stop is done, so the held position is dropped with it and no later switch writes it again (``flow_giveup_save_push``). A stop wins over a give-up at every point, also in the cycle of the release, and the row is released ``SEG_STOPPED``.
 
 ``o_ctx_stalled`` tells the scheduler about work that we hold back before it reaches the engine, because the engine's own waiting flags cannot see it. It is high, one cycle late, while a lane holds a burst that it does not offer because the context is not eligible, and while a restore or coarse field read waits for the context's own writes.
 
-The unit tests ``flow_giveup_sweeps``, ``flow_giveup_open_burst``, ``flow_giveup_save``, ``flow_giveup_reads``, ``flow_giveup_other``, ``flow_giveup_abort``, ``flow_giveup_end``, ``flow_giveup_random`` and ``flow_held_level`` drive the give-up and the held writes in ``tb_asw_flow_path`` and compare the fields with the flow model's. Its memory completes every read of the given-up context that it accepts while give-up is high as a discard, which stands in for the engine's discard at the port heads. ``flow_giveup_random`` gives up half of the starts of three jobs at random times, with held writes in a quarter of them. It passed on seeds 1 to 30 in Poppy, and ``make test`` runs seed 1.
+The unit tests ``flow_giveup_sweeps``, ``flow_giveup_open_burst``, ``flow_giveup_save``, ``flow_giveup_save_push``, ``flow_giveup_reads``, ``flow_giveup_other``, ``flow_giveup_abort``, ``flow_giveup_end``, ``flow_giveup_random`` and ``flow_held_level`` drive the give-up and the held writes in ``tb_asw_flow_path`` and compare the fields with the flow model's. Its memory completes every read of the given-up context that it accepts while give-up is high as a discard, which stands in for the engine's discard at the port heads. ``flow_giveup_random`` gives up half of the starts of three jobs at random times, with held writes in a quarter of them. It passed on seeds 1 to 30 in Poppy, and ``make test`` runs seed 1.
 
 Measured
 ========
@@ -171,5 +171,5 @@ Limits
 * The beat and request FIFOs of the writer are shared by all contexts. A context whose writes are held by a write quota of 0 or an empty token bucket therefore holds up the writes of the contexts queued behind it, and the row completions behind its records, until a waiting deadline segment boosts it. A best-effort row of another context can stall on a full beat FIFO in the meantime.
 * The I line buffer holds one context, so the first row after a switch reloads both of its tile rows (see `Switch cost`_).
 * Blocks that have passed the gradient front when a row is given up still go through the J tag stage, so a few pair fills can still be requested, and the engine discards them at the port. Dropping them in the tag stage would also have to return their I slot counts.
-* The core ties ``i_give_up`` to 0 and leaves ``o_ctx_stalled`` unconnected until the scheduler drives and reads them, so no top-level test gives the flow unit up yet.
+* The top-level cases whose names begin with ``flow_giveup`` give the flow unit up through the scheduler. Only the unit tests time a give-up against a particular step of a row.
 * The upsampled start vector is clamped to the 12-bit vector range, as the flow model does. The specification gives the doubled sum without a clamp, and an unclamped vector would not fit the field word.

@@ -4,8 +4,8 @@
 // rows and tile-row addresses that the strip reads. Once the running strip has
 // requested its last read, we set up the next strip of the same level and let
 // the planner read ahead for it, so a start of that strip finds its reads in
-// flight, and any other start drops them. A strip is released once its last write
-// has left and completed once its writes are acknowledged. A given-up strip
+// flight, and any other start drops them. A strip is released and completed once
+// its writes are acknowledged. A given-up strip
 // drains like a stopped one and is released SEG_SUSPENDED, to be redone whole.
 module asw_pyr_ctrl
   import asw_pkg::*;
@@ -160,6 +160,7 @@ module asw_pyr_ctrl
   logic                         slot_r;
   logic                         stopped;
   logic                         give_up;
+  logic                         setting_up;
   logic                         ahead_dropped_r;
   logic                         located;
   strips_t                      strips_here;
@@ -177,6 +178,8 @@ module asw_pyr_ctrl
   assign start = i_start_valid && o_start_ready;
   assign stopped = state_r != CTRL_IDLE && i_stop[ctx_r];
   assign give_up = i_give_up && !(state_r inside {CTRL_IDLE, CTRL_ABORT});
+  assign setting_up = state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS, CTRL_WAIT,
+      CTRL_JOIN, CTRL_DROP};
   assign strips_here = strips_at[level_r];
   assign located = seg_index_t'(strips_here) > remain_r || level_r == job_r.last_level;
   assign level_units = PRODUCT_W'(blocks_at[level_r]) * PRODUCT_W'(strips_here);
@@ -396,6 +399,9 @@ module asw_pyr_ctrl
           end
         end
 
+        // A strip is released only once its writes are acknowledged. Writes still queued in the
+        // AXI engine would be discarded by a give-up of the context's next strip, and a strip
+        // released SEG_DONE is never redone.
         CTRL_RUN: begin
           if (stopped) begin
             status_r <= SEG_STOPPED;
@@ -405,7 +411,7 @@ module asw_pyr_ctrl
             status_r <= SEG_ERROR;
             ahead_r  <= AHEAD_NONE;
             state_r  <= CTRL_ABORT;
-          end else if (i_strip_done && !strip_start_r && !pending_r) begin
+          end else if (i_strip_done && !strip_start_r && !pending_r && i_slot_idle[slot_r]) begin
             release_valid_r        <= 1'b1;
             o_release.ctx          <= ctx_r;
             o_release.status       <= SEG_DONE;
@@ -449,8 +455,7 @@ module asw_pyr_ctrl
       end
 
       // A give-up during set-up drops the strip at once, and the redo starts it again
-      if (give_up && state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS, CTRL_WAIT,
-          CTRL_JOIN, CTRL_DROP}) begin
+      if (give_up && setting_up) begin
         status_r <= SEG_SUSPENDED;
         ahead_r  <= AHEAD_NONE;
         state_r  <= CTRL_ABORT;
@@ -461,8 +466,7 @@ module asw_pyr_ctrl
       else if (start) ahead_dropped_r <= 1'b0;
 
       // A stop during set-up ends the segment at once
-      if (stopped && state_r inside {CTRL_LOCATE, CTRL_FIELDS, CTRL_MULTIPLY, CTRL_ROWS, CTRL_WAIT,
-          CTRL_JOIN, CTRL_DROP}) begin
+      if (stopped && setting_up) begin
         status_r <= SEG_STOPPED;
         ahead_r  <= AHEAD_NONE;
         state_r  <= CTRL_ABORT;
