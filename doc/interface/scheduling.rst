@@ -163,7 +163,7 @@ scatter
 
 ``i_unit_issued[u][c]`` is the engine's pulse for each burst of ``c`` on the unit's streams that completes its address handshake. The scheduler counts the cycles in which the running best-effort context of ``u`` is stalled on ``u``, and clears the count whenever a burst of it is issued there or it is not stalled. ``o_give_up[u]`` is raised once the count reaches ``GIVE_UP_CYCLES`` (1,024) while the turn of that context on ``u`` has ended, and stays high until the segment is released. The count runs whether or not the turn has ended, so a context that was already stalled when its turn ended is given up at once. A context that moves at least one burst every 1,024 cycles is never given up, however slowly it runs. A flow sweep that hits the J cache for thousands of cycles has nothing waiting and is not given up either.
 
-A segment is given up at most once unless its context is blocked. The redo of a given-up segment is given up again only while ``i_ctx_blocked[c]`` from the AXI engine is high, which it is while the context's bucket is enabled with ``BUCKET_RATE`` 0 and its count below zero, or while its read or write quota is 0, or while the flow unit's ``o_ctx_held`` of the context is high. Otherwise the redo keeps the unit to its boundary like any segment. Without this rule a context that is slow but not blocked (a bucket rate of 0x30, about 0.19 bytes a clock, with a 4 KiB depth needs about 1,365 cycles of tokens a burst) would be given up at every turn and redo its first row forever. The cost is that a best-effort candidate can wait behind such a redo for as long as the redo takes at the context's rate, as before this rule existed.
+A segment is given up at most once unless its context is blocked. The redo of a given-up segment is given up again only while ``i_ctx_blocked[c]`` from the AXI engine is high, which it is while the context's bucket is enabled with ``BUCKET_RATE`` 0 and its count below zero, or while its read or write quota is 0, or while the flow unit's ``o_ctx_held`` of the context is high. Otherwise the redo keeps the unit to its boundary like any segment. A warp redo that is suspended for a deadline segment is still the redo when it resumes, and only its end, a stop or a further give-up ends it. Without this rule a context that is slow but not blocked (a bucket rate of 0x30, about 0.19 bytes a clock, with a 4 KiB depth needs about 1,365 cycles of tokens a burst) would be given up at every turn and redo its first row forever. The cost is that a best-effort candidate can wait behind such a redo for as long as the redo takes at the context's rate, as before this rule existed.
 
 ``o_give_up`` is raised only for best-effort segments and never while a deadline candidate waits for the unit, because the boost then lets the context move. A deadline candidate that appears while ``o_give_up`` is high boosts the context as usual, and the give-up goes on. A stream strip is never given up, because the reorder buffer holds part of it.
 

@@ -123,11 +123,12 @@ module asw_sched_jobs
           resume_point_r[c] <= i_release_resume_point;
         end
 
-        // A redo stays marked until it is released, and on the scatter until
-        // its job ends
+        // A redo stays marked until it is released other than suspended, so a
+        // warp redo suspended for a deadline strip is still the redo when it
+        // resumes. On the scatter the mark lasts until the job ends.
         if (released && i_release_given_up) begin
           redo_r[c] <= 1'b1;
-        end else if (released && !IS_SCAT) begin
+        end else if (released && !IS_SCAT && !release_suspended) begin
           redo_r[c] <= 1'b0;
         end
 

@@ -823,7 +823,7 @@ module tb_asw_sched;
         if (release_info[u].status == SEG_SUSPENDED && give_up[u]) begin
           m_redo[u][c] = 1;
           given_up[u]++;
-        end else if (u != int'(UNIT_SCAT)) begin
+        end else if (u != int'(UNIT_SCAT) && release_info[u].status != SEG_SUSPENDED) begin
           m_redo[u][c] = 0;
         end
         case (release_info[u].status)
@@ -1769,6 +1769,35 @@ module tb_asw_sched;
     wait_done(warp, 7, 1, 40_000);
     wait_done(warp, 6, 1, 40_000);
 
+    // A redo suspended for a deadline strip is still the redo when it resumes
+    offer_job(warp, 6, now_time, 0, 1, 0, 0);
+    wait_start(warp, 6, 40, at);
+    wait_cycles(700);
+    ctx_stall[6] <= 1'b1;
+    offer_job(warp, 7, now_time, 0, 1, 0, 0);
+    expect_give_up(warp, TURN_CYCLES + GIVE_UP_CYCLES + 200);
+    wait_release(warp, 6, 40, status, released);
+    if (status != SEG_SUSPENDED) fail("given-up warp strip not suspended");
+    ctx_stall[6] <= 1'b0;
+    wait_start(warp, 7, 40, at);
+    wait_start(warp, 6, 40_000, at);
+    offer_job(warp, 1, now_time, 0, 1, 0, 0);
+    wait_release(warp, 6, 2000, status, released);
+    if (status != SEG_SUSPENDED) fail("redo not suspended for the deadline strip");
+    wait_start(warp, 1, 40, at);
+    offer_job(warp, 3, now_time, 0, 4, 0, 0);
+    wait_start(warp, 6, 60_000, at);
+    ctx_stall[6] <= 1'b1;
+    repeat (TURN_CYCLES + GIVE_UP_CYCLES + 800) begin
+      if (give_up[warp]) fail("resumed redo given up while its context is not blocked");
+      @(posedge clk);
+    end
+    ctx_stall[6] <= 1'b0;
+    wait_done(warp, 1, 1, 40_000);
+    wait_done(warp, 6, 2, 40_000);
+    wait_done(warp, 7, 2, 40_000);
+    wait_done(warp, 3, 1, 80_000);
+
     // A stream strip is never given up
     grant_count[1] = 1;
     offer_job(warp, 5, now_time, 0, 1, 1, 1);
@@ -1783,7 +1812,7 @@ module tb_asw_sched;
     wait_done(warp, 5, 1, 40_000);
     wait_done(warp, 4, 1, 40_000);
 
-    if (given_up[pyr] != 2 || given_up[flow] != 1 || given_up[warp] != 1) begin
+    if (given_up[pyr] != 2 || given_up[flow] != 1 || given_up[warp] != 2) begin
       fail("give-ups not as many as expected");
     end
   endtask
@@ -2041,7 +2070,7 @@ module tb_asw_sched;
       "giveup", "scatter_giveup": begin
         check_drr    = 1;
         run_cycles   = 0;
-        max_cycles   = 200_000;
+        max_cycles   = 300_000;
         drr_quantum  = 24'h10000;
         flow_quantum = 24'd8192;
         for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 3;
