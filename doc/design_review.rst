@@ -360,7 +360,7 @@ The give-up and redo RTL of the flow, warp, pyramid and scatter units and the sc
      - The held position is dropped whenever its save is queued.
      - ``flow_giveup_save_push`` (flow unit, one save write up to the redo, failed with two before the fix)
    * - GR-4
-     - A best-effort warp strip is given up, and its redo is suspended at a row segment by a deadline candidate. The scheduler clears the redo mark at every release of the context on the unit, so when the strip is resumed it counts as a first run, and a slow context that is not blocked can be given up a second time, where the scheduling chapter gives up a segment at most once unless its context is blocked. The strip keeps its progress across a give-up, so this costs a turn, not a livelock. Found by reading, not shown by a test.
+     - A best-effort warp strip is given up, and its redo is suspended at a row segment by a deadline candidate. The scheduler clears the redo mark at every release of the context on the unit, so when the strip is resumed it counts as a first run, and a slow context that is not blocked can be given up a second time, where the scheduling chapter gives up a segment at most once unless its context is blocked. The strip keeps its progress across a give-up, so this costs a turn, not a livelock. Found by reading.
      - low
      - The mark now stays across a release ``SEG_SUSPENDED`` that is not a give-up, and ends at any other release (on the scatter at the end of the job, as before). The scheduling chapter says that a redo suspended for a deadline segment is still the redo when it resumes.
      - the scheduler unit test ``sched_giveup`` (a warp redo suspended for a deadline strip, resumed and stalled beside a waiting best-effort context, is not given up again; it failed before the fix)
