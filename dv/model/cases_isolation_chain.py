@@ -150,17 +150,18 @@ class ChainContext(cases_flow.FlowContext):
         }
 
 
-def eye_schedule(case, eyes: list[ChainContext], others: list[ChainContext]) -> dict:
+def eye_schedule(case, eyes: list[ChainContext], others: list[ChainContext], extra: int = 0) -> dict:
     """Offsets from an eye frame's doorbell to each job's deadline.
 
     Every eye segment is a deadline segment, so each job's deadline allows both eyes' work on
     that unit at half the specified rate, the wait for the best-effort holder and the jobs
     before it. A deadline scatter job can wait for a whole best-effort scatter job, and the
-    warp strips follow the eye plan of the warp-only isolation cases."""
+    warp strips follow the eye plan of the warp-only isolation cases. extra is added to the
+    wait for the holder of each unit, for a holder that runs a whole deadline segment."""
     latency = case.worst_latency()
     eye = eyes[0]
     work = eye.work(latency)
-    blocking = model.blocking_term(16, 16, latency) + 4 * latency
+    blocking = model.blocking_term(16, 16, latency) + 4 * latency + extra
     longest_scatter = max([c.work(latency)["scatter"] for c in others if c.role != "flow"] or [0])
     pyramid_due = 2 * len(eyes) * work["pyramid"] + blocking
     flow_due = pyramid_due + len(eyes) * work["flow"] + blocking

@@ -6,6 +6,7 @@ from __future__ import annotations
 import argparse
 import dataclasses
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -15,11 +16,13 @@ import asw_model as model
 import cases_flow
 import cases_flow_order
 import cases_isolation_chain
+import cases_soak
 from asw_model import ctx_reg
 from cases_scatter import ScatterScenarios
 
 cases_flow.SCENARIOS.update(cases_isolation_chain.SCENARIOS)
 cases_flow.SCENARIOS.update(cases_flow_order.SCENARIOS)
+cases_flow.SCENARIOS.update(cases_soak.SCENARIOS)
 
 CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
@@ -1412,6 +1415,19 @@ def case_names(ci_only: bool = False) -> list[str]:
     return names
 
 
+def case_params(name: str) -> dict | None:
+    """The parameters of a case. A seeded case NAME_sN takes NAME.json with seed N."""
+    path = CASE_DIR / f"{name}.json"
+    if path.exists():
+        return json.loads(path.read_text())
+    match = re.fullmatch(r"(.+)_s(\d+)", name)
+    if match and (CASE_DIR / f"{match[1]}.json").exists():
+        params = json.loads((CASE_DIR / f"{match[1]}.json").read_text())
+        if params.get("seeded"):
+            return dict(params, seed=int(match[2]))
+    return None
+
+
 def main(argv: list[str]) -> int:
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", action="store_true", help="print the case names")
@@ -1424,10 +1440,10 @@ def main(argv: list[str]) -> int:
         return 0
     if args.name is None or args.outdir is None:
         parser.error("NAME and OUTDIR are required")
-    path = CASE_DIR / f"{args.name}.json"
-    if not path.exists():
+    params = case_params(args.name)
+    if params is None:
         parser.error(f"no case {args.name}")
-    case = Case(args.name, json.loads(path.read_text()))
+    case = Case(args.name, params)
     case.build()
     case.write(args.outdir)
     return 0

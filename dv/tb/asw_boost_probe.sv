@@ -1,12 +1,38 @@
-// Scheduler boost for the testbench's quota checker, bound to asw_sched's output port
+// Scheduler boost for the testbench's quota checker, and a count of give-ups, bound to asw_sched's ports
 module asw_boost_probe (
-    input logic [3:0][7:0] i_boost
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input logic [3:0][7:0] i_boost,
+    input logic [3:0]      i_give_up
 );
+
+  logic [3:0] give_up_r;
+  int unsigned give_up_count[4];
 
   initial asw_tb_probe_pkg::boost_visible = 1'b1;
 
   always_comb asw_tb_probe_pkg::boost = i_boost;
 
+  // Rises of o_give_up per unit, printed when any was seen
+  always_ff @(posedge i_clk) begin
+    give_up_r <= i_rst_n ? i_give_up : '0;
+    for (int unit = 0; unit < 4; unit++) begin
+      if (i_rst_n && i_give_up[unit] && !give_up_r[unit]) give_up_count[unit]++;
+    end
+  end
+
+  final begin
+    if (give_up_count[0] + give_up_count[1] + give_up_count[2] + give_up_count[3] != 0) begin
+      $display("PERF give_up_rises pyramid=%0d flow=%0d scatter=%0d warp=%0d", give_up_count[0],
+               give_up_count[1], give_up_count[2], give_up_count[3]);
+    end
+  end
+
 endmodule
 
-bind asw_sched asw_boost_probe u_boost_probe (.i_boost(o_boost));
+bind asw_sched asw_boost_probe u_boost_probe (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_boost(o_boost),
+    .i_give_up(o_give_up)
+);
