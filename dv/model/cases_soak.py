@@ -35,6 +35,8 @@ STOP_POLL = 4_000
 RESET_SLOT = STOP_POLL + 60
 # No event lands this close before an eye doorbell or check, so that neither is delayed
 EYE_GUARD = 100
+# Limit of each completion poll after the last event, the case's own
+COMPLETION_CYCLES = 600_000
 
 
 @dataclasses.dataclass(frozen=True)
@@ -373,8 +375,7 @@ def scenario_soak(case):
     program.wait_until(end + COMMIT_SPACING)
 
     # Completion
-    # The budgets are generous, so reruns after a reset fit in them too
-    budget = sum(context.budget() for context in contexts) + 100_000
+    budget = COMPLETION_CYCLES
     program.comment("completion")
     for context in others:
         model.program_wait_fence(program, context.ctx, len(context.jobs), budget)

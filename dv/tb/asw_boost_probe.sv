@@ -8,16 +8,26 @@ module asw_boost_probe (
 
   logic [3:0] give_up_r;
   int unsigned give_up_count[4];
+  longint unsigned cycle;
+  longint unsigned give_up_since[4];
+  longint unsigned give_up_longest[4];
 
   initial asw_tb_probe_pkg::boost_visible = 1'b1;
 
   always_comb asw_tb_probe_pkg::boost = i_boost;
 
-  // Rises of o_give_up per unit, printed when any was seen
+  // Rises of o_give_up per unit and the longest time it stayed high, printed when any was seen
   always_ff @(posedge i_clk) begin
+    cycle <= cycle + 1;
     give_up_r <= i_rst_n ? i_give_up : '0;
     for (int unit = 0; unit < 4; unit++) begin
-      if (i_rst_n && i_give_up[unit] && !give_up_r[unit]) give_up_count[unit]++;
+      if (i_rst_n && i_give_up[unit] && !give_up_r[unit]) begin
+        give_up_count[unit]++;
+        give_up_since[unit] <= cycle;
+      end
+      if (give_up_r[unit] && cycle - give_up_since[unit] > give_up_longest[unit]) begin
+        give_up_longest[unit] <= cycle - give_up_since[unit];
+      end
     end
   end
 
@@ -25,6 +35,8 @@ module asw_boost_probe (
     if (give_up_count[0] + give_up_count[1] + give_up_count[2] + give_up_count[3] != 0) begin
       $display("PERF give_up_rises pyramid=%0d flow=%0d scatter=%0d warp=%0d", give_up_count[0],
                give_up_count[1], give_up_count[2], give_up_count[3]);
+      $display("PERF give_up_longest_cycles pyramid=%0d flow=%0d scatter=%0d warp=%0d high_at_end=%b",
+               give_up_longest[0], give_up_longest[1], give_up_longest[2], give_up_longest[3], give_up_r);
     end
   end
 
