@@ -131,7 +131,7 @@ A context is stopped while ``i_stop[c]`` is high. After a fault of its own, dete
 Given-up segments
 -----------------
 
-The scheduler gives up a stalled best-effort segment (see the scheduling chapter) and tells the engine which context of which unit with ``i_give_up[u][c]``. While it is high, a request of ``c`` that is at the head of one of unit ``u``'s given-up ports, or reaches it, is completed with ``CPL_DISCARD`` without being issued, in the same way as a request of a stopped context, except that no other request of the context is affected and the context is not stopped. The given-up ports are every port of the unit: for the warp unit read streams 1 and 2 and write stream 1, for the scatter read stream 3 and write stream 2, for the pyramid read stream 4 and write stream 3, and for the flow unit read streams 5 to 7. The flow unit's write stream 4 is never discarded. For the warp unit the core raises ``i_give_up`` only once the warp pipeline holds nothing of the context's earlier strips (see the scheduling chapter), so the discard never meets a read of a strip that was released ``SEG_DONE``. The engine still takes the beats of a discarded write. Transactions already issued complete normally with their own status.
+The scheduler gives up a stalled best-effort segment (see the scheduling chapter) and tells the engine which context of which unit with ``i_give_up[u][c]``. While it is high, a request of ``c`` that is at the head of one of unit ``u``'s given-up ports, or reaches it, is completed with ``CPL_DISCARD`` without being issued, in the same way as a request of a stopped context, except that no other request of the context is affected and the context is not stopped. The given-up ports are every port of the unit: for the warp unit read streams 1 and 2 and write stream 1, for the scatter read stream 3 and write stream 2, for the pyramid read stream 4 and write stream 3, and for the flow unit read streams 5 to 7. The flow unit's write stream 4 is never discarded. For the warp unit the core raises ``i_give_up`` only once the warp pipeline holds nothing of the context's earlier strips, and for the scatter only once the scatter has dropped the given-up job and every write of the context's other rows has completed (see the scheduling chapter), so the discard never meets a request of a segment that was released ``SEG_DONE``. The engine still takes the beats of a discarded write. Transactions already issued complete normally with their own status.
 
 For the give-up rule the engine reports these flags. All are registered.
 

@@ -169,6 +169,8 @@ A segment is given up at most once unless its context is blocked. The redo of a 
 
 While ``o_give_up[u]`` is high for context ``c``, the AXI engine completes the requests of ``c`` that reach the heads of the unit's given-up ports without issuing them, as ``CPL_DISCARD``, so a request that waits at a port for tokens does not block the next context. These ports are every read port of the unit, the write ports of the pyramid and the scatter, and the strip writer's output port. The flow unit's writes are not discarded, because its lanes present a context's writes only while the engine would let them out, and they belong to rows that are not redone. The strip writer presents a context's writes only while the engine would let them out too, but a burst accepted just before the context's bucket or quota dropped still waits at the head of the output port and would hold every other context's writes behind it, so it is discarded and redone. A ``CPL_DISCARD`` completion of a context that is not stopped comes only from a give-up, and a unit never counts it as an error.
 
+Every request that the engine discards for a give-up must be redone. It is either a request of the given-up segment itself or one of work that the redo does again, and never a request of a segment that was released ``SEG_DONE`` or of a job that goes on. Where a unit can still hold such requests in the engine when ``o_give_up`` rises, the core passes the give-up to the engine only while the unit's discard gate ``o_discard_ready[c]`` is high. The warp unit, the strip writer and the scatter have such a gate, as described below. While a gate is low the give-up waits, and the segment is released only once the gate has opened and the unit has drained.
+
 ==========  =================================================  ================================================
 Unit        Restart point of a given-up segment                Released
 ==========  =================================================  ================================================
@@ -183,14 +185,14 @@ scatter     the job from its first source row, as a            ``SEG_SUSPENDED``
 
 A given-up segment is resumed like a suspended strip: with ``resume`` set, the same index and the resume point, and it stays a candidate of its class with its own deadline. A given-up segment is completed only after it has been redone and finished.
 
-The unit releases a given-up segment once it holds nothing of it but writes already requested: no request of it presented, no read of it outstanding, no beat of it in its pipeline. A unit that sees ``give_up`` also drops the reads that it made ahead for its next segment, even if its segment ends in the same cycle, and the next segment then reads again what it needs. If the segment reaches its preemption point or its end in the cycle in which ``give_up`` rises, the release stands as it is and nothing is redone. The units differ in what they hold:
+The unit releases a given-up segment once it holds nothing of it but writes already requested: no request of it presented, no read of it outstanding, no beat of it in its pipeline. A unit that sees ``give_up`` also drops the reads that it made ahead for its next segment, even if its segment ends in the same cycle, and the next segment then reads again what it needs. The scatter is the exception, because it cannot read a source row of a running job a second time. It keeps the read of its next row when its row ends as ``give_up`` rises, and its gate keeps the engine from discarding it. If the segment reaches its preemption point or its end in the cycle in which ``give_up`` rises, the release stands as it is and nothing is redone. The units differ in what they hold:
 
 * The warp pipeline drains in order, so it can still hold beats of the context's previous strip, released ``SEG_DONE``, whose tile and vector reads wait at the engine's ports behind the same tokens. Those reads must not be discarded. The warp unit therefore raises ``o_discard_ready[c]`` only once no beat, tile cache request or vector read of an earlier strip of ``c`` is left between its issue stage and the pixel port, and the core passes the warp unit's give-up to the engine only while it is high. Until then the give-up waits, and a context whose previous strip still waits for its tokens holds the warp unit as it did before give-ups existed.
 * The strip writer drops every beat of the given-up strip from the restart row segment on, and the closed row segments of that strip whose bursts it has not requested, until the strip is resumed. A burst of the strip that the engine discards is dropped as well, and the restart point moves back to the first such segment. The writer also raises ``o_discard_ready[c]`` only while no burst of an earlier strip of ``c`` is in the engine, and the core passes the give-up of the output port to the engine only while it is high, so the discard never meets a burst of a strip that was released ``SEG_DONE``. The restart point is reported once no burst of the given-up strip is outstanding.
 * A suspended best-effort warp strip can still have beats in the pipeline after its release. If its next beat has waited ``GIVE_UP_CYCLES`` at the head of the strip writer's input while its context may not write, the writer drops the strip's tail from its first unwritten row segment on, in the same way, and the strip is resumed from that row segment rather than from the resume point of its release, so its beats no longer stand in front of another context's.
 * On the warp unit a context whose strip was given up sits out the next best-effort choice while another candidate waits, and the choices after it while it stays blocked, so two contexts that cannot move do not take every turn between them. The pixel port is then free for the next context. Row segments of the context's earlier strips that are closed and not yet requested stay, within the writer's per-context limit, and are written when the context may write again.
 * The flow unit closes a row's open output burst with one beat of strobe 0, as on a stop, and requests it as usual, so its lane drains once the context may write. Writes of the given-up row already in a lane go out as the lane allows. Before a level's first row reads the coarser field, and whenever a best-effort restore or coarse field read waits for its own context's writes, the unit releases the row ``SEG_SUSPENDED`` at once, without reading, as soon as the context's ``o_ctx_held`` is high, and the scheduler leaves the context out of the flow unit's choice until its writes drain.
-* The scatter unit loses a given-up job like a displaced one. The lock is released, the job restarts from row 0 when it is chosen again, its rows released so far are still completed, and it is left out of the next choice while another candidate waits.
+* The scatter unit loses a given-up job like a displaced one. The lock is released, the job restarts from row 0 when it is chosen again, its rows released so far are still completed, and it is left out of the next choice while another candidate waits. The restart writes every destination row again, so the engine may discard the writes of the job's rows released before the give-up. It must not discard the writes of a row that stands, which is a row of an earlier job of the context or a row whose end met the rise of ``give_up``. The scatter therefore raises ``o_discard_ready[c]`` only once it has dropped the given-up job and no segment record of ``c`` other than the given-up job's is open, that is, every write of an earlier row of ``c`` has been acknowledged. A give-up that the scatter does not take, because the row ends in the cycle in which ``give_up`` rises, never opens the gate. For example, when row 18 ends as ``give_up`` rises while the final-row burst of row 17 waits unissued in the engine's port buffer for tokens, row 18 is released ``SEG_DONE``, the gate stays low, and the burst is issued once the context has tokens again. A give-up of a job that starts while the last rows of the context's earlier job wait for tokens is held until those rows are written.
 
 A best-effort candidate behind a stalled segment therefore waits at most the turn (``WEIGHT · 4,096`` cycles of contested holding, or the turn's end by credit), ``GIVE_UP_CYCLES``, the drain of the given-up segment's reads in flight (at most 32 reads at the memory latency), and the 24 cycles of the choice, unless the segment is a redo whose context is not blocked. At weight 1 and 200 cycles of latency that is about 5,600 cycles after the turn began plus the drain, which for the flow unit includes the pipeline's sweep in progress (at most 2,200 cycles at level 0).
 
@@ -273,6 +275,8 @@ give-up count reached while a deadline candidate     ``o_give_up`` is not raised
 waits
 the given-up segment reaches its preemption point     the unit's release stands as it is (``SEG_DONE`` or suspended at its
 as ``o_give_up`` rises                               preemption point), nothing is redone
+a request of a segment released ``SEG_DONE``         it is issued and completes as usual, because the unit's discard gate
+waits in the engine as ``o_give_up`` rises           holds the give-up back from the engine until it has completed
 stop of a context whose segment is being given up    the segment is released ``SEG_STOPPED``
 tokens of a context return while it is given up      the give-up goes on
 ===================================================  ======================================================================

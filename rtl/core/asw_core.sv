@@ -234,10 +234,14 @@ module asw_core
       .i_stream_watchdog_event(stream_watchdog_event)
   );
 
-  // Memory interface, with the warp unit's give-up gated by the warp path
+  // Memory interface, with the give-ups of the warp unit and the scatter gated by
+  // the units, because a segment released as the give-up rose must lose nothing
+  logic [NUM_CTX-1:0] scat_discard_ready;
+
   always_comb begin
     give_up = sched_give_up_ctx;
     give_up[UNIT_WARP] = warp_axi_give_up;
+    give_up[UNIT_SCAT] = sched_give_up_ctx[UNIT_SCAT] & scat_discard_ready;
   end
 
   asw_axi_engine u_axi (
@@ -481,6 +485,7 @@ module asw_core
       .i_start         (start[UNIT_SCAT]),
       .i_preempt       (preempt[UNIT_SCAT]),
       .i_give_up       (scat_give_up),
+      .o_discard_ready (scat_discard_ready),
       .o_release_valid (release_valid[UNIT_SCAT]),
       .o_release       (release_info[UNIT_SCAT]),
       .o_complete_valid(complete_valid[UNIT_SCAT]),

@@ -5,7 +5,8 @@
 // destination rows, then writes out the rows that are final, hole-filled. The
 // ring RAM is shared in time by the splat pipeline, the final-row pass and the
 // idle scrub, which the sequencer never runs together. A given-up job is
-// dropped in mid-row and restarts from row 0 under a new job tag.
+// dropped in mid-row and restarts from row 0 under a new job tag, and the AXI
+// engine sees the give-up only through o_discard_ready.
 module asw_scat
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -23,6 +24,8 @@ module asw_scat
     /* verilator lint_on UNUSEDSIGNAL */
     // Give the running job up, until the release
     input  logic                        i_give_up,
+    // Contexts whose requests the AXI engine may discard for the give-up
+    output logic          [NUM_CTX-1:0] o_discard_ready,
     output logic                        o_release_valid,
     output seg_release_t                o_release,
     output logic                        o_complete_valid,
@@ -110,6 +113,7 @@ module asw_scat
   logic                           reads_idle;
   logic       [      NUM_CTX-1:0] write_pending;
   logic       [      NUM_CTX-1:0] read_pending;
+  logic       [      NUM_CTX-1:0] ctx_live;
 
   asw_scat_ctrl #(
       .BEAT_DEPTH   (BEAT_DEPTH),
@@ -125,6 +129,8 @@ module asw_scat
       .i_give_up           (i_give_up),
       .i_reads_idle        (reads_idle),
       .i_request_abandoned (request_abandoned),
+      .i_ctx_live          (ctx_live),
+      .o_discard_ready     (o_discard_ready),
       .o_release_valid     (o_release_valid),
       .o_release           (o_release),
       .i_scatter_job       (i_scatter_job),
@@ -172,7 +178,6 @@ module asw_scat
       .i_rst_n             (i_rst_n),
       .i_job_start         (job_start),
       .i_kill              (kill),
-      .i_give_up           (i_give_up),
       .i_job               (job),
       .i_slot_release      (slot_release),
       .i_slot_release_index(slot_release_index),
@@ -264,8 +269,7 @@ module asw_scat
       .i_tag              (tag),
       .i_record_abandon   (record_abandon),
       .o_request_abandoned(request_abandoned),
-      .i_give_up          (i_give_up),
-      .i_give_up_ctx      (record_ctx),
+      .o_ctx_live         (ctx_live),
       .o_wr_req_valid     (o_wr_req_valid),
       .i_wr_req_ready     (i_wr_req_ready),
       .o_wr_req           (o_wr_req),

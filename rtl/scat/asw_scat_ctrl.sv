@@ -7,7 +7,9 @@
 // even when a stopped or displaced job left rows behind. We track per ring row
 // which tags it may still hold and scrub such rows while the unit is idle. A
 // given-up job is dropped in mid-row like a stopped one, and its segment is
-// released SEG_SUSPENDED once its reads have drained.
+// released SEG_SUSPENDED once its reads have drained. The AXI engine may
+// discard the context's requests only once the job is dropped and no row of
+// the context that stands has a write left.
 module asw_scat_ctrl
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -30,6 +32,8 @@ module asw_scat_ctrl
     input  logic                             i_give_up,
     input  logic                             i_reads_idle,
     input  logic                             i_request_abandoned,
+    input  logic         [      NUM_CTX-1:0] i_ctx_live,
+    output logic         [      NUM_CTX-1:0] o_discard_ready,
     output logic                             o_release_valid,
     output seg_release_t                     o_release,
     input  scatter_job_t [      NUM_CTX-1:0] i_scatter_job,
@@ -120,6 +124,7 @@ module asw_scat_ctrl
   logic                                              record_kill_r;
   logic                                              giving_up_r;
   logic                                              give_up_stopped_r;
+  logic         [     NUM_CTX-1:0]                   discard_ready_r;
 
   logic                                              start;
   logic                                              stop_start;
@@ -320,6 +325,17 @@ module asw_scat_ctrl
     end
   end
 
+  // Discard gate. A row that ends as give_up rises stands, and so do the rows of an
+  // earlier job of the context, so their requests must reach memory.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_ready_r <= '0;
+    end else begin
+      discard_ready_r <= '0;
+      if (giving_up_r && !i_ctx_live[seg_ctx_r]) discard_ready_r[seg_ctx_r] <= 1'b1;
+    end
+  end
+
   // Segment and job fields
   always_ff @(posedge i_clk) begin
     if (start) begin
@@ -476,6 +492,7 @@ module asw_scat_ctrl
   assign o_record_kill        = record_kill_r;
   // The records are marked in the cycle of the give-up, ahead of any discard that it causes
   assign o_record_abandon     = give_up_segment && !stop_segment;
+  assign o_discard_ready      = discard_ready_r;
   assign o_scrub_write        = scrub_busy_r && scrub_enable;
   assign o_scrub_address      = scrub_addr_r;
 
@@ -489,6 +506,11 @@ module asw_scat_ctrl
       o_release_valid && o_release.status == SEG_SUSPENDED |-> $past(
       giving_up_r && give_up_drained
   ));
+
+  a_discard_only_given_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_discard_ready != '0 |-> $onehot(
+      o_discard_ready
+  ) && (o_discard_ready & i_ctx_live) == '0);
 
   a_give_up_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) giving_up_r |-> state_r == ST_DRAIN);

@@ -4,9 +4,7 @@
 // row slots, so that the next row is in flight while the current one is
 // splatted. Each burst has its own tag, and a tag is reused only after its
 // last beat, so beats of a dropped job can never land in a later job's slot.
-// The feed then reads a complete slot back one block a clock. A request of the
-// running job that the AXI engine takes during a give-up is discarded there,
-// so we present it again once the give-up has ended.
+// The feed then reads a complete slot back one block a clock.
 module asw_scat_fetch
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -16,7 +14,6 @@ module asw_scat_fetch
     input  logic                      i_rst_n,
     input  logic                      i_job_start,
     input  logic                      i_kill,
-    input  logic                      i_give_up,
     // Only the source fields of the job are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  scat_job_t                 i_job,
@@ -92,8 +89,6 @@ module asw_scat_fetch
   logic                                      depth_carry_r;
   logic                                      req_valid_r;
   logic                                      req_stale_r;
-  logic                                      retry_r;
-  logic                                      retry;
   mem_req_t                                  req_r;
 
   logic         [NUM_SLOTS-1:0]              slot_owned_r;
@@ -120,11 +115,9 @@ module asw_scat_fetch
   assign last_burst = kind_r ? burst_r == depth_last_burst_r : burst_r == vec_last_burst_r;
   assign begin_row  = live_r && !filling_r && !upper_pending_r &&
       (row_r < ROW_W'(rows_r)) && !slot_owned_r[row_slot];
-  assign load = live_r && filling_r && !req_valid_r && !retry_r && !tag_busy_r[next_tag];
+  assign load = live_r && filling_r && !req_valid_r && !tag_busy_r[next_tag];
   assign accept = req_valid_r && i_rd_req_ready;
   assign accept_tag = local_tag_t'(req_r.tag);
-  // Only a job whose row ends as give_up rises keeps running, so only then does this matter
-  assign retry = accept && i_give_up && !req_stale_r && !reset_job;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -135,21 +128,11 @@ module asw_scat_fetch
       burst_r     <= '0;
       req_valid_r <= 1'b0;
       req_stale_r <= 1'b0;
-      retry_r     <= 1'b0;
     end else begin
       if (accept) begin
         req_valid_r <= 1'b0;
         req_stale_r <= 1'b0;
       end
-
-      // The discarded burst's tag is freed by its completion, which is thrown away
-      if (retry) begin
-        retry_r <= 1'b1;
-      end else if (retry_r && !i_give_up && !tag_busy_r[accept_tag]) begin
-        retry_r     <= 1'b0;
-        req_valid_r <= 1'b1;
-      end
-      if (reset_job) retry_r <= 1'b0;
 
       if (reset_job) begin
         live_r    <= i_job_start;
@@ -298,7 +281,7 @@ module asw_scat_fetch
 
       if (accept) begin
         tag_busy_r[accept_tag] <= 1'b1;
-        tag_drop_r[accept_tag] <= req_stale_r || reset_job || i_give_up;
+        tag_drop_r[accept_tag] <= req_stale_r || reset_job;
         tag_beat_r[accept_tag] <= '0;
       end
     end
@@ -416,7 +399,7 @@ module asw_scat_fetch
   always_comb begin
     o_ctx_pending = '0;
     if (live_r && row_r < ROW_W'(rows_r)) o_ctx_pending[ctx_r] = 1'b1;
-    if (req_valid_r || retry_r) o_ctx_pending[req_r.ctx] = 1'b1;
+    if (req_valid_r) o_ctx_pending[req_r.ctx] = 1'b1;
   end
 
   // Outputs
@@ -425,7 +408,7 @@ module asw_scat_fetch
   assign o_block_valid  = block_valid_r;
   assign o_block        = block_r;
   assign o_feed_idle    = !feeding_r && !block_valid_r;
-  assign o_reads_idle   = !req_valid_r && !retry_r && tag_busy_r == '0;
+  assign o_reads_idle   = !req_valid_r && tag_busy_r == '0;
 
   logic unused_fetch;
   assign unused_fetch = ^{cpl_r.ctx, cpl_r.tag[TAG_W-1:TAG_BITS]};

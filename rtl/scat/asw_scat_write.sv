@@ -5,10 +5,9 @@
 // owns a record that counts its bursts from queueing to write completion. The
 // oldest record completes its segment once it is closed and its count is zero.
 // Records of a given-up job are marked abandoned, and their bursts that are
-// not requested yet are dropped without changing the completion status. A
-// burst of another record that the AXI engine takes during a give-up of its
-// context is discarded there, so we send its beats as filler and request it
-// again once the give-up has ended.
+// not requested yet are dropped without changing the completion status. The
+// give-up reaches the AXI engine only while a context has no other record
+// open, so the engine never discards a burst of a row that stands.
 module asw_scat_write
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -43,8 +42,8 @@ module asw_scat_write
     input  job_tag_t                          i_tag,
     input  logic                              i_record_abandon,
     output logic                              o_request_abandoned,
-    input  logic                              i_give_up,
-    input  ctx_t                              i_give_up_ctx,
+    // A record of the context is open and not abandoned or stopped
+    output logic          [      NUM_CTX-1:0] o_ctx_live,
     output logic                              o_wr_req_valid,
     input  logic                              i_wr_req_ready,
     output mem_req_t                          o_wr_req,
@@ -60,13 +59,11 @@ module asw_scat_write
 
   localparam int COUNT_W = 8;
 
-  typedef enum logic [2:0] {
-    SEND_IDLE   = 3'd0,
-    SEND_REQ    = 3'd1,
-    SEND_DATA   = 3'd2,
-    SEND_DROP   = 3'd3,
-    SEND_FILLER = 3'd4,
-    SEND_RETRY  = 3'd5
+  typedef enum logic [1:0] {
+    SEND_IDLE = 2'd0,
+    SEND_REQ  = 2'd1,
+    SEND_DATA = 2'd2,
+    SEND_DROP = 2'd3
   } send_state_e;
 
   // Queues
@@ -123,11 +120,7 @@ module asw_scat_write
   logic                          take_burst;
   logic                          req_accept;
   logic                          beat_accept;
-  logic                          filler_accept;
   logic                          req_abandoned;
-  logic                          req_dropped;
-  logic                          retry;
-  logic                          retry_drop;
   record_t                       req_record;
 
   // Bursts of a stopped segment are dropped even once its context runs again
@@ -140,14 +133,8 @@ module asw_scat_write
   assign beat_accept   = state_r == SEND_DATA && beat_out_valid && i_wr_beat_ready;
   assign beat_pop      = beat_accept || (state_r == SEND_DROP && beat_out_valid);
 
-  // A request of the given-up context is discarded, and unless its record is abandoned too we
-  // must write it later. Its beats stay queued and the head beat stands in for each of them.
   assign req_record    = record_t'(req_r.tag);
   assign req_abandoned = abandoned_r[req_record];
-  assign req_dropped   = i_stop[req_r.ctx] || killed_r[req_record] || req_abandoned;
-  assign retry         = req_accept && i_give_up && req_r.ctx == i_give_up_ctx && !req_abandoned;
-  assign filler_accept = state_r == SEND_FILLER && i_wr_beat_ready;
-  assign retry_drop    = state_r == SEND_RETRY && req_dropped;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,18 +146,10 @@ module asw_scat_write
           if (take_burst) state_r <= SEND_REQ;
         end
         SEND_REQ: begin
-          if (retry) state_r <= SEND_FILLER;
-          else if (req_accept) state_r <= SEND_DATA;
+          if (req_accept) state_r <= SEND_DATA;
         end
         SEND_DATA, SEND_DROP: begin
           if (beat_pop && beats_left_r == '0) state_r <= SEND_IDLE;
-        end
-        SEND_FILLER: begin
-          if (filler_accept && beats_left_r == '0) state_r <= SEND_RETRY;
-        end
-        SEND_RETRY: begin
-          if (retry_drop) state_r <= SEND_DROP;
-          else if (!i_give_up) state_r <= SEND_REQ;
         end
         default: state_r <= SEND_IDLE;
       endcase
@@ -184,10 +163,8 @@ module asw_scat_write
       req_r.addr   <= burst_head.addr;
       req_r.len    <= burst_head.len;
       req_r.tag    <= tag_t'(burst_head.record);
-    end else if (beat_pop || filler_accept) begin
+    end else if (beat_pop) begin
       beats_left_r <= beats_left_r - 1'b1;
-    end else if (state_r == SEND_RETRY) begin
-      beats_left_r <= req_r.len;
     end
   end
 
@@ -200,9 +177,6 @@ module asw_scat_write
   job_tag_t      [NUM_RECORDS-1:0]              job_tag_r;
   logic                                         write_failed;
   logic          [NUM_RECORDS-1:0][COUNT_W-1:0] count_r;
-  // Discards still due for bursts that are requested again
-  logic          [NUM_RECORDS-1:0][COUNT_W-1:0] retries_r;
-  logic                                         retry_completion;
   ctx_t          [NUM_RECORDS-1:0]              ctx_r;
   seg_index_t    [NUM_RECORDS-1:0]              index_r;
   record_t                                      head_r;
@@ -213,12 +187,10 @@ module asw_scat_write
   record_t                                      cpl_record;
 
   assign cpl_record = record_t'(i_wr_cpl.tag);
-  // A discard of an abandoned record comes from its job's give-up, and that of a burst requested
-  // again from a give-up of its context. Neither is an error. Any other discard comes from a
-  // stop or a fault and still counts.
-  assign retry_completion = i_wr_cpl.status == CPL_DISCARD && retries_r[cpl_record] != '0;
+  // A discard of an abandoned record comes from its job's give-up and is no error. Any other
+  // discard comes from a stop or a fault and still counts.
   assign write_failed = i_wr_cpl.status == CPL_ERROR ||
-      (i_wr_cpl.status == CPL_DISCARD && !abandoned_r[cpl_record] && !retry_completion);
+      (i_wr_cpl.status == CPL_DISCARD && !abandoned_r[cpl_record]);
   assign retire = used_r[head_r] && closed_r[head_r] && count_r[head_r] == '0;
 
   always_ff @(posedge i_clk) begin
@@ -231,24 +203,18 @@ module asw_scat_write
       killed_r         <= '0;
       abandoned_r      <= '0;
       count_r          <= '0;
-      retries_r        <= '0;
       head_r           <= '0;
       tail_r           <= '0;
       complete_valid_r <= 1'b0;
     end else begin
       for (int r = 0; r < NUM_RECORDS; r++) begin
         count_r[r] <= count_r[r] + COUNT_W'(i_burst_push && i_burst.record == record_t'(r))
-            + COUNT_W'(retry && req_record == record_t'(r))
             - COUNT_W'(i_wr_cpl_valid && cpl_record == record_t'(r))
-            - COUNT_W'(drop_burst && burst_head.record == record_t'(r))
-            - COUNT_W'(retry_drop && req_record == record_t'(r));
-        retries_r[r] <= retries_r[r] + COUNT_W'(retry && req_record == record_t'(r))
-            - COUNT_W'(i_wr_cpl_valid && retry_completion && cpl_record == record_t'(r));
+            - COUNT_W'(drop_burst && burst_head.record == record_t'(r));
       end
 
       if (i_wr_cpl_valid && write_failed) error_r[cpl_record] <= 1'b1;
       if (drop_burst && drop_stopped) dropped_r[burst_head.record] <= 1'b1;
-      if (retry_drop && !req_abandoned) dropped_r[req_record] <= 1'b1;
 
       if (i_record_abandon) begin
         for (int r = 0; r < NUM_RECORDS; r++) begin
@@ -294,19 +260,12 @@ module asw_scat_write
   end
 
   // Outputs
-  assign o_record_free = !used_r[tail_r];
-  assign o_record_next = tail_r;
-  assign o_wr_req_valid = i_rst_n && state_r == SEND_REQ;
-  assign o_wr_req = req_r;
-  assign o_wr_beat_valid = i_rst_n && (state_r == SEND_DATA && beat_out_valid ||
-      state_r == SEND_FILLER);
-  always_comb begin
-    o_wr_beat = beat_head;
-    if (state_r == SEND_FILLER) begin
-      o_wr_beat.strobe = '0;
-      o_wr_beat.last   = beats_left_r == '0;
-    end
-  end
+  assign o_record_free       = !used_r[tail_r];
+  assign o_record_next       = tail_r;
+  assign o_wr_req_valid      = i_rst_n && state_r == SEND_REQ;
+  assign o_wr_req            = req_r;
+  assign o_wr_beat_valid     = i_rst_n && state_r == SEND_DATA && beat_out_valid;
+  assign o_wr_beat           = beat_head;
   assign o_complete_valid    = i_rst_n && complete_valid_r;
   assign o_complete          = complete_r;
   assign o_request_abandoned = state_r == SEND_REQ && req_abandoned;
@@ -314,8 +273,10 @@ module asw_scat_write
   // A record holds its bursts from queueing to completion
   always_comb begin
     o_ctx_pending = '0;
+    o_ctx_live    = '0;
     for (int r = 0; r < NUM_RECORDS; r++) begin
       if (used_r[r]) o_ctx_pending[ctx_r[r]] = 1'b1;
+      if (used_r[r] && !abandoned_r[r] && !killed_r[r]) o_ctx_live[ctx_r[r]] = 1'b1;
     end
   end
 
@@ -342,13 +303,6 @@ module asw_scat_write
 
   a_open_free_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_open |-> o_record_free);
-
-  a_filler_beats_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == SEND_FILLER |-> beat_out_valid);
-
-  a_retries_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_cpl_valid && retry_completion |-> count_r[cpl_record] >= retries_r[cpl_record]);
 
   a_push_open_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -72,6 +72,7 @@ module tb_asw_scat;
   wr_cpl_t                     wr_cpl;
   logic          [NUM_CTX-1:0] ctx_pending;
   logic                        give_up;
+  logic          [NUM_CTX-1:0] discard_ready;
 
   asw_scat u_dut (
       .i_clk           (clk),
@@ -81,6 +82,7 @@ module tb_asw_scat;
       .i_start         (start),
       .i_preempt       (1'b0),
       .i_give_up       (give_up),
+      .o_discard_ready (discard_ready),
       .o_release_valid (release_valid),
       .o_release       (release_info),
       .o_complete_valid(complete_valid),
@@ -166,27 +168,48 @@ module tb_asw_scat;
   logic [NUM_CTX-1:0] drain_boost;
   logic [NUM_CTX-1:0] starved;
 
-  // The scheduler's give-up stays high until the release, and meanwhile the AXI
-  // engine discards the given-up context's requests at the port heads, tokens
-  // or not
+  // The scheduler's give-up stays high until the release. The core passes it to
+  // the AXI engine while the unit's discard gate of the context is open, and the
+  // engine then discards the context's requests at the port heads, tokens or not.
   int give_up_ctx;
+  logic engine_discard;
   int discarded_reads;
   int discarded_writes;
   // Writes taken into the engine's port buffer and not issued for want of tokens. At most two
-  // of them are left there when a give-up of their context rises, and the engine discards
-  // those at the buffer head.
+  // of them are left there when the engine starts to discard for a give-up of their context,
+  // and it discards those at the buffer head.
   bit queue_writes;
   bit raw_hazard;
   longint queued_writes[$];
   bit queued_discard[longint];
   int queued_discards;
 
+  assign engine_discard = give_up && discard_ready[give_up_ctx];
+
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
       drain_boost[c] <= rst_n && best_effort[c] && ctx_pending[c] &&
           (deadline_waits || drain_boost[c]) && !(start_valid && start_ready && start.ctx == ctx_t'(c));
-      starved[c] <= cycle < starve_until[c] && !drain_boost[c] && !(give_up && c == give_up_ctx);
+      starved[c] <= cycle < starve_until[c] && !drain_boost[c] &&
+          !(engine_discard && c == give_up_ctx);
     end
+  end
+
+  // The buffered writes are discarded once the engine starts to discard
+  logic engine_discard_r;
+
+  always @(posedge clk) begin
+    engine_discard_r <= engine_discard;
+    if (queue_writes && engine_discard && !engine_discard_r) begin
+      for (int k = queued_writes.size() - 1; k >= 0 && k >= queued_writes.size() - 2; k--)
+        queued_discard[queued_writes[k]] = 1'b1;
+    end
+  end
+
+  // The gate opens only for the given-up context
+  always @(posedge clk) begin
+    if (rst_n && discard_ready != '0 && !(give_up && discard_ready == NUM_CTX'(1) << give_up_ctx))
+      fail($sformatf("discard gate %b open without a give-up of that context", discard_ready));
   end
 
   // Every request presented must be reported as pending work of its context
@@ -226,7 +249,7 @@ module tb_asw_scat;
     endfunction
 
     virtual function cpl_status_e accept_read(int port, mem_req_t req);
-      if (give_up && int'(req.ctx) == give_up_ctx) begin
+      if (engine_discard && int'(req.ctx) == give_up_ctx) begin
         discarded_reads++;
         return CPL_DISCARD;
       end
@@ -235,7 +258,7 @@ module tb_asw_scat;
 
     virtual function cpl_status_e accept_write(mem_req_t req);
       if (req.addr[7:0] != '0) fail($sformatf("write burst at %h not on 256 bytes", req.addr));
-      if (give_up && int'(req.ctx) == give_up_ctx) begin
+      if (engine_discard && int'(req.ctx) == give_up_ctx) begin
         discarded_writes++;
         return CPL_DISCARD;
       end
@@ -307,8 +330,6 @@ module tb_asw_scat;
   int stopped_segments;
   int stale_waits;
   int abandoned_bursts;
-  int read_retries;
-  int write_retries;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_splat.compare_valid_r && u_dut.u_splat.compare_match_r != '0) forwards++;
@@ -318,8 +339,6 @@ module tb_asw_scat;
     end
     if (rst_n && release_valid && release_info.status == SEG_STOPPED) stopped_segments++;
     if (rst_n && u_dut.u_write.drop_burst && !u_dut.u_write.drop_stopped) abandoned_bursts++;
-    if (rst_n && u_dut.u_fetch.retry) read_retries++;
-    if (rst_n && u_dut.u_write.retry) write_retries++;
   end
 
   // Segment events
@@ -1061,8 +1080,9 @@ module tb_asw_scat;
            ));
     end
     if (rd_req_valid) fail($sformatf("%s: read presented at the release", what));
-    if (wr_req_valid && wr_req.ctx == ctx_t'(ctx)) begin
-      fail($sformatf("%s: write of the given-up context presented at the release", what));
+    if (wr_req_valid && wr_req.ctx == ctx_t'(ctx) && in_destination(0, wr_req.ctx, wr_req.addr))
+    begin
+      fail($sformatf("%s: write of the given-up job presented at the release", what));
     end
     if (u_mem.outstanding_reads() != 0) fail($sformatf("%s: reads in flight at the release", what));
     repeat ($urandom_range(24, 12)) @(posedge clk);
@@ -1143,10 +1163,9 @@ module tb_asw_scat;
   endtask
 
   // A row ends in the cycle in which give_up rises, so its release stands and the job goes on,
-  // while the bursts of its final rows still wait unissued in the engine's port buffer. The
-  // engine discards the two at the buffer head until the scheduler drops the level. Those rows
-  // were released done and are not redone, so their words must still be written and the rows
-  // completed done.
+  // while the bursts of its final rows still wait unissued in the engine's port buffer. Those
+  // rows were released done and are not redone, so the unit must keep the engine from
+  // discarding them, and their words must be written and the rows completed done.
   task automatic phase_give_up_queued();
     job_t job;
     seg_complete_t due[$];
@@ -1165,8 +1184,6 @@ module tb_asw_scat;
     @(negedge clk);
     while (!u_dut.u_ctrl.segment_done) @(negedge clk);
     if (queued_writes.size() == 0) fail("queued: no write waiting in the buffer");
-    for (int k = queued_writes.size() - 1; k >= 0 && k >= queued_writes.size() - 2; k--)
-      queued_discard[queued_writes[k]] = 1'b1;
     give_up_ctx = job.ctx;
     give_up <= 1'b1;
     while (releases.size() == released) @(posedge clk);
@@ -1183,7 +1200,7 @@ module tb_asw_scat;
     check_destination(job);
     raw_hazard = 1'b0;
     $display("queued: %0d writes discarded in the engine's buffer", queued_discards);
-    if (queued_discards == 0) fail("queued: no queued write was discarded");
+    if (queued_discards != 0) fail("queued: a write of a released row was discarded");
   endtask
 
   // A stop during the drain of a given-up row turns its release into SEG_STOPPED
@@ -1243,11 +1260,14 @@ module tb_asw_scat;
   endtask
 
   // The last rows of a job wait at the write port when the next job of the same context is
-  // given up. The engine discards the one presented, and it is requested again afterwards.
+  // given up. Those rows stand, so the engine must not discard anything of the context until
+  // they are written, and the give-up waits for them.
   task automatic give_up_earlier_job();
     job_t first;
     job_t second;
     seg_complete_t due[$];
+    int released;
+    int discards;
     first  = make_job(4, 20, 12, 256, 1'b1, 40'hD0_0000);
     second = make_job(4, 30, 20, 128, 1'b1, 40'hD8_0000);
     prepare_job(first);
@@ -1260,28 +1280,38 @@ module tb_asw_scat;
     offer_segment(second.ctx, 0);
     repeat (1100) @(posedge clk);
     if (!wr_req_valid || wr_req.ctx != ctx_t'(first.ctx)) fail("earlier job: no write waiting");
-    give_up_running(second.ctx, "give-up behind an earlier job");
-    repeat (200) @(posedge clk);
-    starve_until[first.ctx] = 0;
+    released = releases.size();
+    discards = discarded_reads + discarded_writes;
+    fork
+      give_up_running(second.ctx, "give-up behind an earlier job");
+      begin
+        repeat (2000) @(posedge clk);
+        if (releases.size() != released) fail("earlier job: released while its writes waited");
+        if (discarded_reads + discarded_writes != discards)
+          fail("earlier job: a request discarded while the earlier rows waited");
+        starve_until[first.ctx] = 0;
+      end
+    join
     check_due(due, "earlier job");
     check_destination(first);
     run_rows(second, 0, second.height - 1, due);
     check_due(due, "job after the earlier one");
     check_destination(second);
-    $display("give-up behind an earlier job: %0d writes requested again", write_retries);
-    if (write_retries == 0) fail("earlier job: no write requested again");
+    $display("give-up behind an earlier job: released at cycle %0d", cycle);
   endtask
 
   // A row that ends in the cycle in which give_up rises keeps its release, and the job goes
-  // on. The read and the write that the engine discards meanwhile are requested again.
+  // on. The unit never took the give-up, so the engine discards none of its requests.
   task automatic give_up_at_row_end();
     job_t job;
     seg_complete_t due[$];
     int released;
+    int discards;
     job = make_job(5, 40, 24, 200, 1'b1, 40'hC0_0000);
     prepare_job(job);
     completions.delete();
     run_rows(job, 0, 17, due);
+    discards = discarded_reads + discarded_writes;
     released = releases.size();
     offer_segment(job.ctx, 18);
     while (u_dut.u_ctrl.state_r != u_dut.u_ctrl.ST_SPLAT) @(posedge clk);
@@ -1302,9 +1332,8 @@ module tb_asw_scat;
     run_rows(job, 19, job.height - 1, due);
     check_due(due, "row end");
     check_destination(job);
-    $display("give-up at a row end: %0d reads and %0d writes requested again", read_retries,
-             write_retries);
-    if (read_retries == 0) fail("row end: no read requested again");
+    if (discarded_reads + discarded_writes != discards)
+      fail("row end: a request of the running job discarded");
   endtask
 
   // A row released done, expected to complete
@@ -1436,8 +1465,6 @@ module tb_asw_scat;
     forwards = 0;
     stopped_segments = 0;
     abandoned_bursts = 0;
-    read_retries = 0;
-    write_retries = 0;
     rst_n = 1'b0;
     start_valid = 1'b0;
     start = '0;
