@@ -317,7 +317,7 @@ These faults were found by the unit and top-level tests of the change, by a unit
    * - GU-5
      - A scatter job whose row ends in the cycle its give-up rises, or a job behind an earlier job of the same context with writes still queued, has a request discarded although the job goes on, and that row completes in error.
      - medium
-     - The scatter presents such a read again after the give-up, and sends such a write's beats with strobe 0 and then requests it again.
+     - The scatter presented such a read again after the give-up, and sent such a write's beats with strobe 0 and then requested it again. This covered only requests taken while the level was high, and GU-8 replaced it.
      - ``scat_give_up`` (scatter unit)
    * - GU-6
      - An idle context aborted by a write in cycle A reads ``STOPPED`` in ``STATUS`` from A + 6 but ``EVENT.STOPPED`` only from A + 7, where the command chapter sets both in one cycle.
@@ -329,6 +329,11 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - medium
      - The command processor registers the eligibility flags before its arbiters, so it sees the engine's state one cycle later, as the memory chapter now states.
      - ``cmd_unit`` (flags that drop for single cycles), ``dr11_eligibility`` and ``make pnr``
+   * - GU-8
+     - A scatter row ends in the cycle in which ``give_up`` rises, so its release stands and the job goes on, while the final-row burst of the row before it waits unissued in the AXI engine's port buffer. The engine discards it at the buffer head while the level is high, and the fix of GU-5 repeats only requests taken while the level is high, so row 17 completes ``SEG_ERROR`` and 40 of its words are never written. Reads of the next row and writes of an earlier job of the context are lost the same way.
+     - high
+     - The engine sees the scatter's give-up of a context only while the scatter's ``o_discard_ready`` is high, which it is once the job has been dropped for the give-up and no record of the context other than the given-up job's is open. A give-up that meets a row end never opens it. Everything discarded then belongs to the given-up job and is rewritten by its restart, so the repeat of GU-5 is taken out.
+     - ``scat_give_up_queued`` and ``scat_give_up`` (scatter unit, engine modelled by the testbench), ``scatter_giveup_bucket0`` (top level, gate opening only)
 
 Findings from reading the give-up RTL
 =====================================
@@ -352,8 +357,8 @@ The give-up and redo RTL of the flow, warp, pyramid and scatter units and the sc
    * - GR-2
      - A scatter row ends in the cycle in which ``give_up`` rises, so its release stands and the job goes on, while a write of the row before it waits unissued in the AXI engine's two-entry port buffer for tokens. The engine discards it at the buffer head while the level is high. The scatter repeats only requests taken while the level is high, so the earlier row completes ``SEG_ERROR`` and its words are lost. By reasoning, not by a test, a read of the next row waiting there fails that row in the same way, and writes from before a displacement of the job are discarded alike when the restarted job is given up.
      - high
-     - None in this change. The scatter's give-up should reach the engine only once the unit has taken it (dropped the job and abandoned its records), in the way the core gates the warp's give-up, so that a release that meets the give-up loses nothing. That is a change to the core, which was outside this change.
-     - ``scat_give_up_queued`` (scatter unit), failing and listed as a known issue
+     - Fixed later as GU-8. The scatter's give-up reaches the engine only once the unit has taken it and no other record of the context is open, in the way the core gates the warp's give-up, so that a release that meets the give-up loses nothing.
+     - ``scat_give_up_queued`` (scatter unit)
    * - GR-3
      - A flow switch queues the held context's save beat in the cycle in which the row is given up (or its own context stopped). The held position was dropped only when the switch went on to the load step, so it stayed valid, and the redo's switch wrote the same save beat a second time.
      - low

@@ -9,7 +9,8 @@ The unit runs one job at a time. The ring carries state from one segment to the 
 =====================  ================================================================
 Module                 Job
 =====================  ================================================================
-``asw_scat_ctrl``      segment sequencer, job fields, job tag, stale flags and idle scrub
+``asw_scat_ctrl``      segment sequencer, job fields, job tag, stale flags, idle scrub and
+                       discard gate
 ``asw_scat_fetch``     source row reads, two row buffers, block feed
 ``asw_scat_splat``     scale, place and merge pipeline with forwarding
 ``asw_scat_fill``      final-row pass: read, clear, hole fill, packing into bursts
@@ -99,15 +100,17 @@ A start with index 0 always begins a new job, also when it displaces a best-effo
 Giving up a job
 ===============
 
-``i_give_up`` is a level from the scheduler that stays high until the release. When it meets a segment in progress (set-up, waiting for its row, splat or final rows), we drop the job in mid-row as for a stop. The fetch marks its busy read tags so that their beats are thrown away, the feed stops, the splat pipeline drains into the ring under the job's tag, and a final row already being read is read to its end. Unlike a stop, the segment is not released at once. We wait until the read request that may still be presented has been taken (the AXI engine discards it while the level is high), every read tag is free again and no write of the job is presented on the write port, and then release the segment ``SEG_SUSPENDED`` with resume point 0. Waiting for the reads costs at most one read latency.
+``i_give_up`` is a level from the scheduler that stays high until the release. When it meets a segment in progress (set-up, waiting for its row, splat or final rows), we drop the job in mid-row as for a stop. The fetch marks its busy read tags so that their beats are thrown away, the feed stops, the splat pipeline drains into the ring under the job's tag, and a final row already being read is read to its end. Unlike a stop, the segment is not released at once. We wait until the read request that may still be presented has been taken (the AXI engine discards it once the discard gate below is open), every read tag is free again and no write of the job is presented on the write port, and then release the segment ``SEG_SUSPENDED`` with resume point 0. Waiting for the reads costs at most one read latency.
 
 Every record carries the job tag of its segment. In the cycle of the give-up we mark every record of the running job abandoned, so the queued bursts of the given-up row and of the job's earlier rows are dropped when they reach the head of the burst queue instead of being requested, and a ``CPL_DISCARD`` completion of an abandoned record is not an error. The given-up segment's record closes silently, and the records of rows already released still complete ``SEG_DONE`` (``SEG_STOPPED`` if a stop dropped their bursts). At most four records are open and they retire in order, so the job tag names the running job's records exactly. The restarted job rewrites every destination row, so dropping the earlier rows' bursts loses nothing.
 
 The job is restarted by a start with index 0, which begins a new job under the next tag, so its splats never take the entries that the given-up job left in the ring. Those rows keep their stale flags and are scrubbed like the rows of a displaced job. A stop that comes during the drain makes the release ``SEG_STOPPED``. If the segment ends in the cycle in which ``i_give_up`` rises, its release stands.
 
-A request of a job that goes on running can also meet a give-up of its context, because the segment may end in the cycle in which ``i_give_up`` rises, or an earlier job of the same context may still have bursts queued. The AXI engine discards such a request, and its row would be lost. So when the fetch's request is taken while ``i_give_up`` is high, we throw its beats away by tag and present it again once the level has fallen. When the sender's request of a record that is not abandoned is taken while ``i_give_up`` is high for its context, the sender sends the burst's beats as filler with strobe 0 and the queued beats left in place, waits for the level to fall and requests the burst again, or drops it if its record has been abandoned or stopped in the meantime. The record counts the repeated burst once more, and the discard of the first request is no error. Note that the specification asks a unit to drop its reads made ahead when its segment ends as ``give_up`` rises. The scatter cannot read a row of a running job a second time, so it keeps them and requests only the discarded burst again.
+The AXI engine sees the give-up only through the discard gate ``o_discard_ready``. The core passes the scheduler's ``o_give_up_ctx`` of the scatter on to the engine only where the gate is high. The gate of the running context opens the cycle after the job has been dropped for the give-up (two cycles after the level rises), and only while no record of that context is open other than the abandoned ones of the given-up job. A record of an earlier job of the context, or of a row whose end met the rise of the level, therefore keeps it shut until that record's last write has completed. A give-up that meets a row end is never taken, so the gate does not open at all, the job goes on, and the read of its next row and the bursts of its released rows reach memory as usual. Everything the engine does discard belongs to the given-up job and is written again by its restart.
 
-``o_ctx_pending`` keeps its definition through a give-up. The fetch's bit falls when the job is dropped, a presented read keeps the bit until it is taken, a read to be requested again keeps it until then, and the records keep it until they retire.
+For example, the last rows of job A of context 4 still wait for tokens at the write port when job B of the same context is given up. B is dropped at once, but its read of row 0 stays at the head of the read port until A's writes have completed and the gate opens. If the context's tokens never return, the give-up waits as long, which is the case of a warp strip behind its context's earlier strip. Only the read of B is held by this, because A's bursts hold the write port in any case.
+
+``o_ctx_pending`` keeps its definition through a give-up. The fetch's bit falls when the job is dropped, a presented read keeps the bit until it is taken, and the records keep it until they retire.
 
 Stale rows and the scrub
 ========================
@@ -119,7 +122,7 @@ Rows with any flag set are scrubbed while the unit has no job, and while a new j
 Verification
 ============
 
-The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the hole fill, and compares every word of the field. Its memory model checks that every write lies inside the destination rows, and for the give-up it discards the given-up context's requests as the AXI engine does. ``scat_random``, ``scat_collide``, ``scat_stop``, ``scat_reset``, ``scat_corners`` and ``scat_give_up`` also pass under Verilator with seeds 1 to 8, and with seed 1 from a random register state in the unit (the test runner's ``--random-state asw_scat`` option).
+The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the hole fill, and compares every word of the field. Its memory model checks that every write lies inside the destination rows, and for the give-up it discards the given-up context's requests as the AXI engine does, while the scheduler's level is high and the unit's discard gate of that context is open. ``scat_random``, ``scat_collide``, ``scat_stop``, ``scat_reset``, ``scat_corners`` and ``scat_give_up`` also pass under Verilator with seeds 1 to 8, and with seed 1 from a random register state in the unit (the test runner's ``--random-state asw_scat`` option).
 
 ==========================  ==============================================================================
 Test                        Content
@@ -137,18 +140,19 @@ Test                        Content
 ``scat_reset``              block reset in mid-traffic, a start in the first cycle after it, then a full
                             job
 ``scat_full_eye``           the figure above
-``scat_corners``           a scaled component of 2048 held at 2047 in a collision, alone and in both
+``scat_corners``            a scaled component of 2048 held at 2047 in a collision, alone and in both
                             components, with and without depth, and the hole fill with neighbours of equal
                             depth, without depth, and of equal motion
 ``scat_give_up``            a stalled best-effort job given up while it waits for a source row, with a read
                             and a final-row burst at the port heads, another job that runs past its
                             leftovers, a restart given up again in a final row, a third job and a full run,
                             then a job given up behind the queued last rows of an earlier job of its
-                            context, a give-up that rises as a row ends, and a stop during the drain of a
-                            given-up row, with every completion checked in order
+                            context (no discard and no release until they are written), a give-up that
+                            rises as a row ends (no discard), and a stop during the drain of a given-up
+                            row, with every completion checked in order
 ``scat_give_up_queued``     a row that ends as ``give_up`` rises while the final-row burst of the row before
                             it waits unissued in the engine's port buffer, which the testbench discards
-                            at the give-up (known issue, see `Open points`_)
+                            if the gate opens, so the gate must stay shut and every word be written
 ``scat_displace_starved``   a deadline job displaces a best-effort job whose context has no tokens unless
                             boosted, with the scheduler's drain boost modelled from ``o_ctx_pending``
 ==========================  ==============================================================================
@@ -163,7 +167,8 @@ Open points
 ===========
 
 * The top-level case ``scatter_giveup_bucket0`` gives a scatter job up through the scheduler. The other top-level scatter cases were not run again after the give-up was wired.
-* Requesting a discarded request again covers only the requests that the AXI engine takes while ``i_give_up`` is high. The engine discards at the head of its two-entry port buffer, so a request of the context taken shortly before the level rose, and still waiting there for tokens, is discarded as well and is not repeated. When a row ends as the level rises and the job goes on, such a write of a released row completes its record with ``SEG_ERROR`` and its words are lost, and such a read fails the next row. The same holds for writes of the job's records from before a displacement. ``scat_give_up_queued`` shows the lost row and is a known issue. A fix needs the engine to see the scatter's give-up only once the unit has taken it, which is a change to the core.
+* The discard gate is shown at the unit level only, with the AXI engine modelled by the testbench. No top-level case times a row end to the cycle in which the scheduler raises ``o_give_up``, so the closed gate is not reached there. ``scatter_giveup_bucket0`` shows the gate opening through the core.
+* A give-up of a job whose context still has writes of an earlier job waiting for tokens waits for them, and meanwhile the given-up job's read holds the scatter's read port. The same happens to the writes of a job's rows from before a displacement when its restart is given up.
 * The release of a given-up job does not wait for its abandoned bursts to leave the burst queue, which can take until a burst of another context ahead of them is written. They are never requested.
 * The ring RAM has 2,312 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.

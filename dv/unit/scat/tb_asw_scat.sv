@@ -202,7 +202,7 @@ module tb_asw_scat;
     engine_discard_r <= engine_discard;
     if (queue_writes && engine_discard && !engine_discard_r) begin
       for (int k = queued_writes.size() - 1; k >= 0 && k >= queued_writes.size() - 2; k--)
-        queued_discard[queued_writes[k]] = 1'b1;
+      queued_discard[queued_writes[k]] = 1'b1;
     end
   end
 
@@ -1064,6 +1064,7 @@ module tb_asw_scat;
   // Give the running segment up as the scheduler does, until its release
   task automatic give_up_running(int ctx, string what);
     int released;
+    bit own_write;
     released = releases.size();
     give_up_ctx = ctx;
     give_up <= 1'b1;
@@ -1080,10 +1081,9 @@ module tb_asw_scat;
            ));
     end
     if (rd_req_valid) fail($sformatf("%s: read presented at the release", what));
-    if (wr_req_valid && wr_req.ctx == ctx_t'(ctx) && in_destination(0, wr_req.ctx, wr_req.addr))
-    begin
-      fail($sformatf("%s: write of the given-up job presented at the release", what));
-    end
+    own_write = wr_req_valid && wr_req.ctx == ctx_t'(ctx) &&
+        in_destination(0, wr_req.ctx, wr_req.addr);
+    if (own_write) fail($sformatf("%s: write of the given-up job presented at the release", what));
     if (u_mem.outstanding_reads() != 0) fail($sformatf("%s: reads in flight at the release", what));
     repeat ($urandom_range(24, 12)) @(posedge clk);
   endtask

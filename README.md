@@ -131,7 +131,7 @@ This release is not release 1.0, because the isolation spread of `iso_chain_long
 - A give-up on the warp unit waits until no beat, tile request, vector read or burst of the context's earlier strips is left in the warp path, so a context whose previous strip still waits for its tokens holds the warp unit as before. Tails of strips released `SEG_DONE`, and of deadline contexts, still hold up the strip writer's pixel port while their context cannot write. A given-up context's burst queued behind another blocked context's burst at the output port waits for that context.
 - `warp_giveup_bucket0` and `warp_giveup_wquota0` hung in both simulators on the RTL before the tile cache's pick stage and the warp path's give-up fixes (the second context read 8,832 bytes and then stopped), and pass since. The give-up fixes removed a jam at the strip writer's output port that fits what was seen (GU-2 in `doc/design_review.rst`), but the hang was not traced, so a timing-dependent cause may remain.
 - A stream strip is never given up, because the reorder buffer holds part of it, so a best-effort stream strip whose context cannot move data holds the warp unit against other best-effort work until it can. Deadline work is not held up, because it boosts the running segment.
-- The scatter repeats a request that the engine discarded for a give-up when its job goes on, which relies on the engine seeing the give-up in the same cycle as the unit, as the core wires it. A given-up scatter job's dropped bursts keep its `ctx_pending` high until they reach the head of the burst queue. A pyramid give-up during a strip's set-up waits for the previous strip's write responses.
+- A scatter give-up waits while the context still has writes of another job or of a row released as the give-up rose waiting for tokens, because the engine sees the give-up only through the scatter's discard gate, and meanwhile the given-up job's read holds the scatter's read port. A given-up scatter job's dropped bursts keep its `ctx_pending` high until they reach the head of the burst queue. A pyramid give-up during a strip's set-up waits for the previous strip's write responses.
 - The strip writer keeps a buffer free for a second best-effort context, but its pixel port is in order, so three or more best-effort contexts share the one buffer kept back. Found by reasoning.
 - The reset of an idle context (`RESET` in `IDLE`) leaves its deficit as it is, which the scheduling chapter states. The deficit is bounded, so this only moves which context goes first for a while.
 - A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port, two to four cycles for the command processor, which registers the flags. The memory chapter states it, and the give-up discards such a request on a given-up unit.
