@@ -122,7 +122,7 @@ Rows with any flag set are scrubbed while the unit has no job, and while a new j
 Verification
 ============
 
-The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the hole fill, and compares every word of the field. Its memory model checks that every write lies inside the destination rows, and for the give-up it discards the given-up context's requests as the AXI engine does, while the scheduler's level is high and the unit's discard gate of that context is open. ``scat_random``, ``scat_collide``, ``scat_stop``, ``scat_reset``, ``scat_corners`` and ``scat_give_up`` also pass under Verilator with seeds 1 to 8, and with seed 1 from a random register state in the unit (the test runner's ``--random-state asw_scat`` option).
+The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the hole fill, and compares every word of the field. Its memory model checks that every write lies inside the destination rows, and for the give-up it discards the given-up context's requests as the AXI engine does, while the scheduler's level is high and the unit's discard gate of that context is open. ``scat_random``, ``scat_stop``, ``scat_give_up`` and ``scat_give_up_queued`` also pass under Verilator with seeds 1 to 8, and these with ``scat_collide``, ``scat_reset`` and ``scat_corners`` with seed 1 from a random register state in the unit (the test runner's ``--random-state asw_scat`` option). ``scat_collide``, ``scat_reset`` and ``scat_corners`` passed seeds 1 to 8 before the discard gate and were not run on other seeds since.
 
 ==========================  ==============================================================================
 Test                        Content
@@ -159,14 +159,13 @@ Test                        Content
 
 A line and branch coverage build of the unit testbench under Verilator, run outside the make targets on the five passing runs before the ring entries carried job tags, reached every line and branch of the unit except the release of an out-of-order start (which the scheduler never sends), the two ``default`` branches of the state machines, and the marking of a read request that is still waiting when its job is dropped. That last case arises in ``scat_displace_starved``, which was not part of that coverage build.
 
-The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. All nineteen passed under both simulators of the test runner (``make test``) before the ring entries carried job tags, and since then they have been run in the team's simulator, where they pass together with ``blocking_scatter``. The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence. Run alone as ``make throughput`` runs it, under Verilator, it took 157,582 cycles against the limit of 200,000 (164,434 before the job tags, when the first job after reset waited for a scrub of about 9,200 cycles).
+The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. With the discard gate in place, all of them, ``blocking_scatter`` and ``scatter_giveup_bucket0`` passed under both simulators of the test runner (the cases of ``make test``, run alone). The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence. Run alone as ``make throughput`` runs it, under Verilator, it took 157,582 cycles against the limit of 200,000 (164,434 before the job tags, when the first job after reset waited for a scrub of about 9,200 cycles).
 
 Mutants M22 to M24 of the mutant table are the scatter's. All three are killed by ``scat_random`` (``dv/mutants/run_mutants.py --only M22 M23 M24`` with the team's simulator), two of them by the testbench's cycle watchdog.
 
 Open points
 ===========
 
-* The top-level case ``scatter_giveup_bucket0`` gives a scatter job up through the scheduler. The other top-level scatter cases were not run again after the give-up was wired.
 * The discard gate is shown at the unit level only, with the AXI engine modelled by the testbench. No top-level case times a row end to the cycle in which the scheduler raises ``o_give_up``, so the closed gate is not reached there. ``scatter_giveup_bucket0`` shows the gate opening through the core.
 * A give-up of a job whose context still has writes of an earlier job waiting for tokens waits for them, and meanwhile the given-up job's read holds the scatter's read port. The same happens to the writes of a job's rows from before a displacement when its restart is given up.
 * The release of a given-up job does not wait for its abandoned bursts to leave the burst queue, which can take until a burst of another context ahead of them is written. They are never requested.

@@ -78,7 +78,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Bytes of each best-effort context against its weighted share over 1,000,000 cycles beside both eyes, two contexts at each of weights 1, 2 and 4 on mixed units (`iso_weights_long`) and all on the mixed chain (`iso_weights_mix_long`) | within 10% of the share | worst 177.0% (a warp flooder at weight 2 above its share, flow-only contexts far below theirs) and 29.2%, missed | `make long` |
 | Spread of bytes among six best-effort contexts beside both eyes with one faulting (`dr5_fairness`), and among equal-weight AXI ports (`axi_fairness`) | within 10% | 0.5% (2,317,536 to 2,328,800 bytes); reads 0.09%, writes 0.18% (earlier release, the engine's arbitration is unchanged) | `make long` |
 | Spread of bytes among six equal-weight best-effort warp contexts (`sr6_warp_drr`, 134,000 cycles) | within 10% | 2.6% (415,488 to 426,752 bytes) | `make test` |
-| First access of a waiting best-effort context behind a best-effort segment stalled by a bucket of rate 0 or a write quota of 0, on each unit (`flow_giveup_bucket0`, `warp_giveup_bucket0`, `warp_giveup_wquota0`, `warp_giveup_two`, `pyr_giveup_bucket0`, `scatter_giveup_bucket0`), and of a deadline job that arrives at a give-up (`warp_giveup_deadline`) | the wait of the scheduling chapter (turn, 1,024 cycles, drain, choice) plus fetch and start | flow 4,350 (limit 8,500), warp 901, 876 and 3,823 (6,300 and 11,900), pyramid 240 (6,300), scatter 379 (2,204), deadline warp 658 (3,124) | `make test` |
+| First access of a waiting best-effort context behind a best-effort segment stalled by a bucket of rate 0 or a write quota of 0, on each unit (`flow_giveup_bucket0`, `warp_giveup_bucket0`, `warp_giveup_wquota0`, `warp_giveup_two`, `pyr_giveup_bucket0`, `scatter_giveup_bucket0`), and of a deadline job that arrives at a give-up (`warp_giveup_deadline`) | the wait of the scheduling chapter (turn, 1,024 cycles, drain, choice) plus fetch and start | flow 4,350 (limit 8,500), warp 901, 876 and 3,823 (6,300 and 11,900), pyramid 240 (6,300), scatter 381 (2,204), deadline warp 658 (3,124) | `make test` |
 | Wait of an eye behind best-effort work at quota 0 or 1 and token rate 1/256 byte, first eye read after the doorbell (`isolation_suspend`, `dr1_quota0`, `dr1_stream_quota1`, `blocking_pyramid`, `blocking_flow`, `blocking_scatter`) | the blocking term of the specification plus fetch and start | warp 598 to 813 cycles (limit 2,924), stream strip 8,901 and 9,295 (18,964), pyramid strip 5,897 and 7,264 (27,524), flow row 4,958 and 5,997 (10,324), scatter row 704 and 934 (1,324) | `make test` |
 | Bytes of a best-effort context on the warp unit while it is boosted for the pyramid unit (`boost_scope`) and while its flow leftovers drain (`boost_scope_drain`), above its bucket's rate | within the bucket bound of the specification | 256 bytes (limit 4,352) and 5,056 bytes (limit 8,192) | `make test` |
 | First flow read of a best-effort context after its doorbell while another best-effort context holds the flow unit with its write quota committed to 0 (`flow_leave_quota0`) or its bucket emptied (`flow_leave_bucket0`) | one flow row and the margin, 8,700 cycles | 1,047 cycles (first write 1,438) and 4,789 cycles | `make test` |
