@@ -105,7 +105,7 @@ Module              Ports beyond clock and reset
 ``asw_pyr``         segment port with release and completion, ``i_pyramid_job``, ``i_stop``, read port
                     (stream 4), write port (stream 3)
 ``asw_scat``        segment port with release and completion, ``i_scatter_job``, ``i_stop``, read port
-                    (stream 3), write port (stream 2), ``o_ctx_pending``
+                    (stream 3), write port (stream 2), ``o_ctx_pending``, ``o_discard_ready``
 ==================  ===========================================================================================
 
 Arrays indexed by context, unit or stream are packed arrays on the ports, index 0 at the least significant end. Port names follow the signal names above with ``i_`` or ``o_`` and, on a unit with several ports, a prefix (``i_tc_rsp_valid``).

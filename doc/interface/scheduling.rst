@@ -194,7 +194,7 @@ The unit releases a given-up segment once it holds nothing of it but writes alre
 * The flow unit closes a row's open output burst with one beat of strobe 0, as on a stop, and requests it as usual, so its lane drains once the context may write. Writes of the given-up row already in a lane go out as the lane allows. Before a level's first row reads the coarser field, and whenever a best-effort restore or coarse field read waits for its own context's writes, the unit releases the row ``SEG_SUSPENDED`` at once, without reading, as soon as the context's ``o_ctx_held`` is high, and the scheduler leaves the context out of the flow unit's choice until its writes drain.
 * The scatter unit loses a given-up job like a displaced one. The lock is released, the job restarts from row 0 when it is chosen again, its rows released so far are still completed, and it is left out of the next choice while another candidate waits. The restart writes every destination row again, so the engine may discard the writes of the job's rows released before the give-up. It must not discard the writes of a row that stands, which is a row of an earlier job of the context or a row whose end met the rise of ``give_up``. The scatter therefore raises ``o_discard_ready[c]`` only once it has dropped the given-up job and no segment record of ``c`` other than the given-up job's is open, that is, every write of an earlier row of ``c`` has been acknowledged. A give-up that the scatter does not take, because the row ends in the cycle in which ``give_up`` rises, never opens the gate. For example, when row 18 ends as ``give_up`` rises while the final-row burst of row 17 waits unissued in the engine's port buffer for tokens, row 18 is released ``SEG_DONE``, the gate stays low, and the burst is issued once the context has tokens again. A give-up of a job that starts while the last rows of the context's earlier job wait for tokens is held until those rows are written.
 
-A best-effort candidate behind a stalled segment therefore waits at most the turn (``WEIGHT · 4,096`` cycles of contested holding, or the turn's end by credit), ``GIVE_UP_CYCLES``, the drain of the given-up segment's reads in flight (at most 32 reads at the memory latency), and the 24 cycles of the choice, unless the segment is a redo whose context is not blocked. At weight 1 and 200 cycles of latency that is about 5,600 cycles after the turn began plus the drain, which for the flow unit includes the pipeline's sweep in progress (at most 2,200 cycles at level 0).
+A best-effort candidate behind a stalled segment therefore waits at most the turn (``WEIGHT · 4,096`` cycles of contested holding, or the turn's end by credit), ``GIVE_UP_CYCLES``, the drain of the given-up segment's reads in flight (at most 32 reads at the memory latency), and the 24 cycles of the choice, unless the segment is a redo whose context is not blocked or a discard gate of its unit waits for the context's earlier work. At weight 1 and 200 cycles of latency that is about 5,600 cycles after the turn began plus the drain, which for the flow unit includes the pipeline's sweep in progress (at most 2,200 cycles at level 0).
 
 Blocking term
 -------------
