@@ -330,7 +330,7 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - The command processor registers the eligibility flags before its arbiters, so it sees the engine's state one cycle later, as the memory chapter now states.
      - ``cmd_unit`` (flags that drop for single cycles), ``dr11_eligibility`` and ``make pnr``
    * - GU-8
-     - A scatter row ends in the cycle in which ``give_up`` rises, so its release stands and the job goes on, while the final-row burst of the row before it waits unissued in the AXI engine's port buffer. The engine discards it at the buffer head while the level is high, and the fix of GU-5 repeats only requests taken while the level is high, so row 17 completes ``SEG_ERROR`` and 40 of its words are never written. Reads of the next row and writes of an earlier job of the context are lost the same way.
+     - A scatter row ends in the cycle in which ``give_up`` rises, so its release stands and the job goes on, while the final-row burst of the row before it waits unissued in the AXI engine's port buffer. The engine discards it at the buffer head while the level is high, and the fix of GU-5 repeats only requests taken while the level is high, so row 17 completes ``SEG_ERROR`` and 40 of its words are never written. Reads of the next row and writes of an earlier job of the context are lost the same way. Found by reading the RTL (GR-2 below).
      - high
      - The engine sees the scatter's give-up of a context only while the scatter's ``o_discard_ready`` is high, which it is once the job has been dropped for the give-up and no record of the context other than the given-up job's is open. A give-up that meets a row end never opens it. Everything discarded then belongs to the given-up job and is rewritten by its restart, so the repeat of GU-5 is taken out.
      - ``scat_give_up_queued`` and ``scat_give_up`` (scatter unit, engine modelled by the testbench), ``scatter_giveup_bucket0`` (top level, gate opening only)
