@@ -1,5 +1,4 @@
-"""Random soak: eye chains on deadlines beside best-effort chains whose buckets, quotas, weights
-and classes are committed, and which are aborted and reset, at random times."""
+"""Random soak of commits, give-ups, aborts and resets beside the eyes' deadline chains."""
 
 from __future__ import annotations
 
@@ -56,7 +55,6 @@ class SoakState:
     mode: str = "normal"
     last_commit: int | None = None
     after_reset: str = "normal"
-    aborts: int = 0
 
 
 def throttled(normal: Registers, kind: str, rng: random.Random) -> Registers:
@@ -209,7 +207,6 @@ class Planner:
             if restore:
                 state.shadow = state.normal
             state.mode = "stopped"
-            state.aborts += 1
         elif action == "weight":
             self.events.append((time, "weight", ctx, (rng.choice(WEIGHTS), state.last_commit is not None)))
             state.last_commit = time
