@@ -65,6 +65,7 @@ module asw_ram_1p #(
   localparam int COLUMNS = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
   localparam int ROWS = (WORDS + MACRO_WORDS - 1) / MACRO_WORDS;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int ROW_SLOTS = 2 ** ROW_W;
 
   if (USE_MACROS) begin : g_macros
     typedef logic [COLUMNS*MACRO_BITS-1:0] padded_t;
@@ -73,7 +74,7 @@ module asw_ram_1p #(
     logic    [  ROW_W-1:0] row_select;
     logic    [  ROW_W-1:0] read_row_r;
     padded_t               write_padded;
-    padded_t               read_rows     [ROWS];
+    padded_t               read_rows     [ROW_SLOTS];
 
     assign local_address = LOCAL_W'(i_address);
     assign write_padded  = padded_t'(i_write_data);
@@ -143,6 +144,14 @@ module asw_ram_1p #(
           );
         end
       end
+    end
+
+    // Spare row slots repeat the last row. The row register can point past
+    // the last row before the first read or after a read out of range, and the
+    // read data must still be defined there. A copy keeps the row mux as it is
+    // and adds only select logic, where zeros would gate every bit.
+    for (genvar row = ROWS; row < ROW_SLOTS; row++) begin : g_spare_row
+      assign read_rows[row] = read_rows[ROWS-1];
     end
 
     assign o_read_data = WIDTH'(read_rows[read_row_r]);

@@ -64,6 +64,7 @@ module asw_ram_1r1w #(
   localparam int COLUMNS = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
   localparam int ROWS = (WORDS + MACRO_WORDS - 1) / MACRO_WORDS;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int ROW_SLOTS = 2 ** ROW_W;
 
   if (USE_MACROS) begin : g_macros
     typedef logic [COLUMNS*MACRO_BITS-1:0] padded_t;
@@ -74,7 +75,7 @@ module asw_ram_1r1w #(
     logic    [  ROW_W-1:0] write_row;
     logic    [  ROW_W-1:0] read_row_r;
     padded_t               write_padded;
-    padded_t               read_rows    [ROWS];
+    padded_t               read_rows    [ROW_SLOTS];
 
     assign read_local   = LOCAL_W'(i_read_address);
     assign write_local  = LOCAL_W'(i_write_address);
@@ -140,6 +141,14 @@ module asw_ram_1r1w #(
           );
         end
       end
+    end
+
+    // Spare row slots repeat the last row. The row register can point past
+    // the last row before the first read or after a read out of range, and the
+    // read data must still be defined there. A copy keeps the row mux as it is
+    // and adds only select logic, where zeros would gate every bit.
+    for (genvar row = ROWS; row < ROW_SLOTS; row++) begin : g_spare_row
+      assign read_rows[row] = read_rows[ROWS-1];
     end
 
     assign o_read_data = WIDTH'(read_rows[read_row_r]);
