@@ -111,14 +111,6 @@ if wants equivalence; then
       cat "$out/eq/in/ref.v.boxes" >>"$stage"
     fi
   done
-  # Where the reference holds an x (a read past the end of a RAM wrapper's
-  # non-power-of-two row array, for example), the netlist may take any value
-  # there. Under golden_x free eqcheck must show that every such value agrees,
-  # which ends in no verdict, so those blocks are proved with dont_care.
-  golden_x=free
-  if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$out/eq/findings.txt"; then
-    golden_x=dont_care
-  fi
   lib_list=$(printf "'%s', " $(printf '%s\n' "${cell_libs[@]}" | grep -v '^--lib$'))
   cat >"$out/eq/job.yaml" <<JOB
 input_paths:
@@ -128,7 +120,7 @@ verilog_design1_top: '$block'
 verilog_design2_top: '$block'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: ['i_clk']
 reset: {i_rst_n: 0}

@@ -84,9 +84,10 @@ def read_equivalence(block_dir):
         raise ReportError(f"{path}: cannot parse '{text}'")
     status = int(match[1])
     if status == 0:
+        # An x of the RTL that may match any value of the netlist is no proof
         job = read_text(block_dir / "eq" / "job.yaml")
-        if re.search(r"^golden_x: dont_care$", job, re.M):
-            return "equal, RTL x open", True
+        if not re.search(r"^golden_x: free$", job, re.M):
+            raise ReportError(f"{block_dir / 'eq' / 'job.yaml'}: golden_x is not free")
         return "equal", True
     if status == 1:
         return "differ (exit 1)", False
