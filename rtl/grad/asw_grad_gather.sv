@@ -67,7 +67,24 @@ module asw_grad_gather
     end
   end
 
-  assign slots_ready = !i_slot_loading[i_block.slot_low] && !i_slot_loading[i_block.slot_high];
+  // Slot and step views padded to every index value, the extra entries
+  // repeating the last. Step 3 means the reads are done, and the RAM address
+  // must still be defined then.
+  logic    [       2**SLOT_W-1:0]            slot_loading;
+  i_read_t [2**$bits(step_t)-1:0][BANKS-1:0] i_read_steps;
+  j_read_t [2**$bits(step_t)-1:0]            j_read_steps;
+
+  always_comb begin
+    for (int s = 0; s < 2 ** SLOT_W; s++) begin
+      slot_loading[s] = i_slot_loading[view_entry(s, I_SLOTS)];
+    end
+    for (int step = 0; step < 2 ** $bits(step_t); step++) begin
+      i_read_steps[step] = block_r.i_reads[view_entry(step, READS)];
+      j_read_steps[step] = block_r.j_reads[view_entry(step, READS)];
+    end
+  end
+
+  assign slots_ready = !slot_loading[i_block.slot_low] && !slot_loading[i_block.slot_high];
   assign start = !active_r && i_block_valid && lines_ready && slots_ready &&
       (!window_valid_r || i_window_ready);
   assign o_block_pop = start;
@@ -79,9 +96,9 @@ module asw_grad_gather
   logic             j_skip;
   logic [BANKS-1:0] j_bank_read;
 
-  assign i_skip = active_r && i_step_r != 2'd3 && !block_r.i_reads[i_step_r][0].enable;
+  assign i_skip = active_r && i_step_r != 2'd3 && !i_read_steps[i_step_r][0].enable;
   assign i_read = active_r && i_step_r != 2'd3 && !i_skip && !i_ifill_valid;
-  assign j_skip = active_r && j_step_r != 2'd3 && !block_r.j_reads[j_step_r].enable;
+  assign j_skip = active_r && j_step_r != 2'd3 && !j_read_steps[j_step_r].enable;
   assign j_read = active_r && j_step_r != 2'd3 && !j_skip && !i_jfill_valid;
   assign done   = active_r && i_step_r == 2'd3 && j_step_r == 2'd3 && !i_capture_r && !j_capture_r;
 
@@ -137,7 +154,7 @@ module asw_grad_gather
         .i_rst_n     (i_rst_n),
         .i_enable    (i_write_here || i_read),
         .i_write     (i_write_here),
-        .i_address   (i_write_here ? i_ifill_word : block_r.i_reads[i_step_r][b].word),
+        .i_address   (i_write_here ? i_ifill_word : i_read_steps[i_step_r][b].word),
         .i_write_data(i_ifill_data),
         .o_read_data (i_data[b])
     );
@@ -151,8 +168,8 @@ module asw_grad_gather
         .i_enable(j_write_here || j_bank_read[b]),
         .i_write(j_write_here),
         .i_address   (j_write_here ? i_jfill_word :
-                          {block_r.j_lines[block_r.j_reads[j_step_r].y_high][block_r.j_bank_x_high[b]],
-                           block_r.j_reads[j_step_r].half}),
+                          {block_r.j_lines[j_read_steps[j_step_r].y_high][block_r.j_bank_x_high[b]],
+                           j_read_steps[j_step_r].half}),
         .i_write_data(i_jfill_data),
         .o_read_data(j_data[b])
     );

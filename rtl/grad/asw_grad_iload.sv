@@ -163,6 +163,21 @@ module asw_grad_iload
     if (i_rd_cpl_valid) cpl_r <= i_rd_cpl;
   end
 
+  // The tag comes back from the bus and may name any slot and burst, so the
+  // beat counts and totals are read through views padded to every tag value,
+  // the extra entries repeating the last.
+  logic   [2**SLOT_W-1:0][2**BURST_W-1:0][BEAT_IN_BURST_W-1:0] beat_view;
+  beats_t [2**SLOT_W-1:0]                                      total_view;
+
+  always_comb begin
+    for (int s = 0; s < 2 ** SLOT_W; s++) begin
+      total_view[s] = total_r[view_entry(s, I_SLOTS)];
+      for (int b = 0; b < 2 ** BURST_W; b++) begin
+        beat_view[s][b] = beat_r[view_entry(s, I_SLOTS)][view_entry(b, ROW_BURSTS)];
+      end
+    end
+  end
+
   // Completions: the tag names slot and burst, beats of one burst arrive in order
   slot_t                        cpl_slot;
   burst_t                       cpl_burst;
@@ -171,7 +186,7 @@ module asw_grad_iload
 
   assign cpl_slot  = cpl_r.tag[BURST_W+:SLOT_W];
   assign cpl_burst = cpl_r.tag[BURST_W-1:0];
-  assign cpl_beat  = beat_r[cpl_slot][cpl_burst];
+  assign cpl_beat  = beat_view[cpl_slot][cpl_burst];
   assign cpl_index = {cpl_burst, cpl_beat};
 
   // A burst may end early with a single error or discard beat
@@ -179,7 +194,7 @@ module asw_grad_iload
   beats_t burst_beats;
   beats_t cpl_done;
 
-  assign burst_rest  = total_r[cpl_slot] - beats_t'({cpl_burst, 3'b000});
+  assign burst_rest  = total_view[cpl_slot] - beats_t'({cpl_burst, 3'b000});
   assign burst_beats = burst_rest > beats_t'(MAX_BEATS) ? beats_t'(MAX_BEATS) : burst_rest;
   assign cpl_done    = cpl_r.last ? burst_beats - beats_t'(cpl_beat) : beats_t'(1);
 

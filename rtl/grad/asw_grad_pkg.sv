@@ -125,6 +125,11 @@ package asw_grad_pkg;
     endcase
   endfunction
 
+  // Entry of a view padded to every index value, where entries past the end repeat the last
+  function automatic int view_entry(int index, int count);
+    return index < count ? index : count - 1;
+  endfunction
+
   function automatic logic [I_WORD_W-1:0] slot_base(slot_t slot);
     return I_WORD_W'(slot) * I_WORD_W'(SLOT_WORDS);
   endfunction

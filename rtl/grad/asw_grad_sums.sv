@@ -74,6 +74,21 @@ module asw_grad_sums
     if (start) window_r <= i_window;
   end
 
+  // Window rows for every row_r and the two rows below it. The walk rests at
+  // row 5 with stage 1 still loading, so rows past the window repeat the last
+  // one to keep those loads defined.
+  localparam int ROW_VIEW = 2 ** $bits(row_t) + 2;
+
+  luma_t [ROW_VIEW-1:0][I_SPAN-1:0] i_rows;
+  luma_t [ROW_VIEW-1:0][J_SPAN-1:0] j_rows;
+
+  always_comb begin
+    for (int r = 0; r < ROW_VIEW; r++) begin
+      i_rows[r] = window_r.i_pixels[view_entry(r, I_SPAN)];
+      j_rows[r] = window_r.j_pixels[view_entry(r, J_SPAN)];
+    end
+  end
+
   // Stage 1: the row's taps
   logic                         s1_valid_r;
   tag_t                         s1_tag_r;
@@ -99,13 +114,13 @@ module asw_grad_sums
     s1_fx_r        <= window_r.fx;
     s1_fy_r        <= window_r.fy;
     for (int c = 0; c < WINDOW; c++) begin
-      s1_left_r[c]   <= window_r.i_pixels[32'(row_r)+1][c];
-      s1_right_r[c]  <= window_r.i_pixels[32'(row_r)+1][c+2];
-      s1_up_r[c]     <= window_r.i_pixels[row_r][c+1];
-      s1_down_r[c]   <= window_r.i_pixels[32'(row_r)+2][c+1];
-      s1_centre_r[c] <= window_r.i_pixels[32'(row_r)+1][c+1];
+      s1_left_r[c]   <= i_rows[32'(row_r)+1][c];
+      s1_right_r[c]  <= i_rows[32'(row_r)+1][c+2];
+      s1_up_r[c]     <= i_rows[row_r][c+1];
+      s1_down_r[c]   <= i_rows[32'(row_r)+2][c+1];
+      s1_centre_r[c] <= i_rows[32'(row_r)+1][c+1];
       for (int y = 0; y < 2; y++) begin
-        for (int x = 0; x < 2; x++) s1_j_r[c][y][x] <= window_r.j_pixels[32'(row_r)+y][c+x];
+        for (int x = 0; x < 2; x++) s1_j_r[c][y][x] <= j_rows[32'(row_r)+y][c+x];
       end
     end
   end
