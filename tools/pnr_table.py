@@ -85,9 +85,15 @@ def read_equivalence(block_dir):
     status = int(match[1])
     if status == 0:
         # An x of the RTL that may match any value of the netlist is no proof
-        job = read_text(block_dir / "eq" / "job.yaml")
-        if not re.search(r"^golden_x: free$", job, re.M):
-            raise ReportError(f"{block_dir / 'eq' / 'job.yaml'}: golden_x is not free")
+        job_path = block_dir / "eq" / "job.yaml"
+        if not re.search(r"^golden_x: free$", read_text(job_path), re.M):
+            raise ReportError(f"{job_path}: golden_x is not free")
+        log_path = block_dir / "eq" / "eqcheck.log"
+        verdicts = re.findall(r"Verdict: (.*)", read_text(log_path))
+        if not verdicts or not verdicts[-1].startswith("EQUIVALENT (exit 0)"):
+            raise ReportError(f"{log_path}: no EQUIVALENT verdict")
+        if "dont_care" in verdicts[-1]:
+            raise ReportError(f"{log_path}: the verdict lets an x of the RTL pass")
         return "equal", True
     if status == 1:
         return "differ (exit 1)", False
