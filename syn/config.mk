@@ -35,10 +35,12 @@ export MACRO_PLACE_HALO = 5 5
 # second track along the die edge holds, so pins may take every track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Hold is repaired with 25 ps in hand for the change from estimated to
+# Hold is repaired with 40 ps in hand for the change from estimated to
 # routed wires. With 10 ps the gradient unit missed hold by 8 ps at BC after
-# detailed routing, into a write data pin of one of its RAM macros.
-export HOLD_SLACK_MARGIN = 25
+# detailed routing, into a write data pin of one of its RAM macros, and with
+# 25 ps the scatter unit missed by 8 ps from its read completion port, whose
+# hold had been repaired to 25 ps on the global routes.
+export HOLD_SLACK_MARGIN = 40
 
 # Hooks
 export PRE_FLOORPLAN_TCL = $(ASW_ROOT)/syn/reset_untimed.tcl
