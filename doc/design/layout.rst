@@ -48,7 +48,7 @@ The reset is a single net with thousands of loads and no buffers until placement
 Hold, pins and macros
 =====================
 
-Hold is repaired with 10 ps in hand (``HOLD_SLACK_MARGIN``), to cover the change from estimated to routed wires. The stock clock tree step stops adding hold buffers at 20% of the cell count, which the first layouts reached with hold still failing, so a hook after it (``syn/cts_hold.tcl``) repairs hold again without the cap.
+Hold is repaired with 40 ps in hand (``HOLD_SLACK_MARGIN``), to cover the change from estimated to routed wires. With 25 ps the scatter unit's read completion port, repaired to 25 ps on the global routes, ended 8.3 ps short at the fast corner after detailed routing, and with 40 ps it kept 7.6 ps. The stock clock tree step stops adding hold buffers at 20% of the cell count, which the first layouts reached with hold still failing, so a hook after it (``syn/cts_hold.tcl``) repairs hold again without the cap.
 
 The scheduler and the AXI engine have more port bits than every second track along the edge of their die holds at 25% utilization, so pins may take every track (``PLACE_PINS_ARGS``).
 
@@ -59,6 +59,11 @@ Equivalence
 
 Each routed netlist is proved equal to the RTL of its unit from reset: the reset is held for four cycles, and from then on every output and every macro pin must agree. The macros are black boxes in both designs and are compared at their pins. The synthesis run writes its inner stages beside the netlist, and the check takes them as guidance.
 
-The RAM wrapper reads its row array past the end where the number of macro rows is not a power of two (19 rows in the scatter unit, 68 in the stream output). The RTL gives an unknown value there, which synthesis may fill with any value. When the check had to show that the netlist agrees for every value of such an unknown, it found no relation between the registers of the two designs and gave no verdict within 1,800 s, which is what happened to the scatter unit and the stream output in the earlier rounds. A block whose reference holds such unknowns is therefore proved with an unknown of the RTL standing for any value, and the table marks its result. Both blocks are then proved in under a minute. The reads cannot pass the end in operation, because the read address is bounded by design and asserted in simulation.
+An unknown value of the RTL gets no allowance: wherever the RTL gives x, the netlist must agree for every value that the x can take. A read past the end of an array is such an x, and one that reaches an output or a macro pin leaves the check without a relation between the registers of the two designs. We therefore keep every read of the RTL inside its array:
 
-Synthesis packs an inner-stage netlist past 60 MiB a file, and the check then reads no stage for want of the macros, so the tile cache is proved without that guidance (in about six minutes). The gradient unit's check has no verdict, although its stages are read: in two runs of 1,530 s and 2,838 s it found no relation between the registers of the two designs. The README's known issues list it.
+* The RAM wrapper selects its macro row with a registered row index. Where the number of macro rows is not a power of two (19 rows in the scatter unit, 68 in the stream output), that index can point past the last row before the first read or after a read out of range. The spare row slots repeat the last row, so only the select logic grows and no compare enters the address path.
+* The gradient unit reads its three line-buffer slots by a completion tag from the bus, its three read steps by a 2-bit step counter and its seven window rows by a row counter that rests at row 5 while stage 1 keeps loading. Each of these goes through a view padded to every index value, the extra entries again repeating the last.
+
+Before these changes the scatter unit and the stream output gave no verdict within 1,800 s, and the gradient unit none in runs of 1,530 s, 2,838 s and an hour. Afterwards ``make pnr`` with ``PNR_CORES=2`` proved the routed netlists of the scatter unit in 21 s, the stream output in 8 s and the gradient unit in 70 s.
+
+Synthesis packs an inner-stage netlist past 60 MiB a file, and the check then reads no stage for want of the macros, so the tile cache is proved without that guidance (in about six minutes).
