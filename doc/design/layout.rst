@@ -64,6 +64,6 @@ An unknown value of the RTL gets no allowance: wherever the RTL gives x, the net
 * The RAM wrapper selects its macro row with a registered row index. Where the number of macro rows is not a power of two (19 rows in the scatter unit, 68 in the stream output), that index can point past the last row before the first read or after a read out of range. The spare row slots repeat the last row, so only the select logic grows and no compare enters the address path.
 * The gradient unit reads its three line-buffer slots by a completion tag from the bus, its three read steps by a 2-bit step counter and its seven window rows by a row counter that rests at row 5 while stage 1 keeps loading. Each of these goes through a view padded to every index value, the extra entries again repeating the last.
 
-Before these changes the scatter unit and the stream output gave no verdict within 1,800 s, and the gradient unit none in runs of 1,530 s, 2,838 s and an hour. Afterwards ``make pnr`` with ``PNR_CORES=2`` proved the routed netlists of the scatter unit in 21 s, the stream output in 8 s and the gradient unit in 70 s.
+Before these changes the scatter unit and the stream output gave no verdict within 1,800 s, and the gradient unit none in runs of 1,530 s, 2,838 s and an hour. Afterwards ``make pnr`` with ``PNR_CORES=2`` proved the routed netlists of the scatter unit in 21 s, the stream output in 8 s and the gradient unit in 70 s, and those of the command processor, scheduler, AXI engine, flow solver, pyramid builder and strip writer in 13 to 110 s each. The tile cache and the warp pipeline have not been run since.
 
 Synthesis packs an inner-stage netlist past 60 MiB a file, and the check then reads no stage for want of the macros, so the tile cache is proved without that guidance (in about six minutes).
