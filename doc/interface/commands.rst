@@ -22,7 +22,7 @@ A context is active when its state is ``RUN``, its ``ENABLE`` is set and the glo
 Fetch and decode
 ----------------
 
-A context requests a descriptor read when it is active, ``RING_HEAD`` differs from ``RING_TAIL`` and it has no descriptor in flight or waiting for decode. The read is one request of four beats (len 3) at ``RING_BASE + RING_HEAD · 128`` on read stream 0. Only contexts whose ``rd_eligible`` bit from the AXI engine was high in the cycle before are presented, because the command processor registers the bits before its arbiter. Among them the port is given round robin, and the priority moves past a context when its request is accepted. A request that has not been accepted is withdrawn, or replaced by another context's, in the cycle after its context's eligibility drops, or in the cycle in which the context stops, so an ineligible context does not hold the port (see the memory chapter for the cycles around a change of quota, cap or bucket). Fence writes on write stream 0 follow the same rules with ``wr_eligible``.
+A context requests a descriptor read when it is active, ``RING_HEAD`` differs from ``RING_TAIL`` and it has no descriptor in flight or waiting for decode. The read is one request of four beats (len 3) at ``RING_BASE + RING_HEAD · 128`` on read stream 0. Only contexts whose ``rd_eligible`` bit from the AXI engine was high in the cycle before are presented, because the command processor registers the bits before its arbiter. Among them the port is given round robin, and the priority moves past a context when its request is accepted. A request that has not been accepted is withdrawn, or replaced by another context's, in the cycle after its context's eligibility drops, or in the cycle in which the context stops, so an ineligible context does not hold the port. A request accepted just before its context's eligibility drops can still reach the head of the engine's port, and the engine then bounces it (see the memory chapter). A descriptor read that completes with ``CPL_DISCARD`` while its context is not stopping was bounced. ``RING_HEAD`` stays where it was, and the same read is requested again under the rules above. Fence writes on write stream 0 follow the same rules with ``wr_eligible``, and a bounced fence write stays at the head of its context's queue and is requested again.
 
 When all four beats of a descriptor have arrived, it waits for the job slot of its type's unit. Descriptors whose slot is free are decoded one at a time, round robin among contexts. A descriptor whose type is unknown or not built does not wait for a slot, but one that fails another check of `Malformed descriptors`_ (below) faults only once its slot is free. Decoding takes about twenty cycles. In the cycle in which the job is written into its slot, ``RING_HEAD`` advances by one modulo the ring size, and the next descriptor read of that context can then be requested. Words 19 to 31 are read but not used, and bits that the descriptor tables do not list are ignored.
 

@@ -97,7 +97,14 @@ A change of ``DRR_QUANTUM`` or ``WEIGHT`` reaches the credit within sixteen cycl
 Eligibility
 -----------
 
-``o_rd_eligible[c]`` is high when an unboosted read request of context ``c`` at the head of a port would pass its quota, the best-effort cap if ``c`` is best effort, the global read limit and its bucket, or when ``c`` is stopped. ``o_wr_eligible[c]`` says the same for writes. They describe the command processor's streams, which are never boosted. The engine itself takes each context's class and bucket enable from the active copy through a register, so a change of either reaches arbitration one cycle after the active copy. ``o_output_eligible[c]`` is the write flag of output stream 1. It equals ``o_wr_eligible[c]`` while ``i_boost`` of the warp unit is low for ``c``, and otherwise it is high when the global write limit would pass or ``c`` is stopped. ``o_flow_eligible[c]`` is the write flag of flow stream 4 in the same way, following ``i_boost`` of the flow unit. The four are registered and lag the engine's own state and ``i_boost`` by one or two cycles. The command processor registers ``o_rd_eligible`` and ``o_wr_eligible`` once more before its request arbiters, so its requests follow the engine's state two or three cycles late. The flags do not include other ports' competing requests. A unit that serves several contexts (the command processor, the strip writer and the flow unit's write lanes) presents a request of a context only while its flag is high, so that no ineligible context waits at the head of its port and blocks the others. A request presented this way can still wait for arbitration or for a slot that another port took in the same cycle. Note that a change of quota, cap or bucket in the cycles between the flag and the grant can still leave a request of that context waiting at the head of its port until the context may issue again. This holds for a request presented in the one to three cycles before the change, and in the two to four cycles before it for the command processor.
+``o_rd_eligible[c]`` is high when an unboosted read request of context ``c`` at the head of a port would pass its quota, the best-effort cap if ``c`` is best effort, the global read limit and its bucket, or when ``c`` is stopped. ``o_wr_eligible[c]`` says the same for writes. They describe the command processor's streams, which are never boosted. The engine itself takes each context's class and bucket enable from the active copy through a register, so a change of either reaches arbitration one cycle after the active copy. ``o_output_eligible[c]`` is the write flag of output stream 1. It equals ``o_wr_eligible[c]`` while ``i_boost`` of the warp unit is low for ``c``, and otherwise it is high when the global write limit would pass or ``c`` is stopped. ``o_flow_eligible[c]`` is the write flag of flow stream 4 in the same way, following ``i_boost`` of the flow unit. The four are registered and lag the engine's own state and ``i_boost`` by one or two cycles. The command processor registers ``o_rd_eligible`` and ``o_wr_eligible`` once more before its request arbiters, so its requests follow the engine's state two or three cycles late. The flags do not include other ports' competing requests. A unit that serves several contexts (the command processor, the strip writer and the flow unit's write lanes) presents a request of a context only while its flag is high, so that no ineligible context waits at the head of its port and blocks the others. A request presented this way can still wait for arbitration or for a slot that another port took in the same cycle. Note that a change of quota, cap or bucket in the cycles between the flag and the grant can still leave a request of that context waiting at the head of its port. This holds for a request presented in the one to three cycles before the change, and in the two to four cycles before it for the command processor. At the strip writer and the flow unit's write lanes the request waits until the context may issue again. At the command processor's ports it is bounced (see below).
+
+Command processor bounce
+------------------------
+
+Read stream 0 and write stream 0 carry the descriptor reads and fence writes of every context, the eyes' included. A head there that its own context may not issue would hold up every other context's fetch, so the engine bounces it. Each of the two ports counts the cycles in which its head waits without a grant, from 0 in the cycle the request reaches the head. Once the count has reached 16, the head is bounced in any cycle in which its context fails its quota, its bucket or, for a best-effort context, the best-effort cap, while the global limit passes. A bounced request is granted as a drain request, in the same way as a request of a stopped context. It is not issued, not window-checked and not charged, raises no fault, and completes with ``CPL_DISCARD``. The context is not stopped and its other requests are not affected. A head that waits for the global limit alone is not bounced, because every context waits for it alike.
+
+A bounced head therefore leaves its port within 16 cycles of reaching the head plus one grant for each other port that holds a drain request, not counting the cycles in which the issue step stalls. Because the port buffers two requests, a request of another context waits behind at most two such heads. The command processor presents a bounced request again, unchanged, once its context's flag is high (see the command chapter), so each descriptor is read and each fence value written on AXI exactly once, in ring order.
 
 Responses and completions
 -------------------------
