@@ -4,7 +4,8 @@
 // given up on the port's unit first, then
 // deadline-class requests by rotation over the ports, then best-effort requests by deficit
 // round robin over contexts. Deficit updates are applied one cycle after the decision, so
-// the adders stay out of the grant path.
+// the adders stay out of the grant path. The command processor's port serves every context,
+// so a head there that its own context's limits hold for BOUNCE_WAIT cycles is drained too.
 module asw_axi_arb
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -31,6 +32,10 @@ module asw_axi_arb
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
+  localparam int CMD_PORT = 0;
+  localparam int BOUNCE_WAIT = 16;
+  localparam int BOUNCE_WAIT_W = $clog2(BOUNCE_WAIT + 1);
+
   // Heads padded to eight ports, so that a port index never reads past the array
   mem_req_t [7:0] head_padded;
   logic     [7:0] boost_padded;
@@ -52,6 +57,25 @@ module asw_axi_arb
     for (int p = 0; p < NUM_PORTS; p++) port_drain[p] = i_ctx_stopped | i_port_give_up[p];
   end
 
+  // Command processor bounce. The wait counts every cycle the head is not granted, but the
+  // bounce needs the context's own quota, cap or bucket to fail while the global limit passes,
+  // because a wait for the global limit holds every context alike.
+  logic [BOUNCE_WAIT_W-1:0] bounce_wait_r;
+  logic                     bounce_request;
+
+  assign bounce_request = i_head_valid[CMD_PORT] && bounce_wait_r == BOUNCE_WAIT_W'(BOUNCE_WAIT)
+      && i_boost_ok && !i_ctx_ok[i_head[CMD_PORT].ctx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bounce_wait_r <= '0;
+    end else if (!i_head_valid[CMD_PORT] || o_grant_pop[CMD_PORT]) begin
+      bounce_wait_r <= '0;
+    end else if (bounce_wait_r != BOUNCE_WAIT_W'(BOUNCE_WAIT)) begin
+      bounce_wait_r <= bounce_wait_r + 1'b1;
+    end
+  end
+
   // Requests by class. A boosted head is served as deadline class with the boosted limits,
   // while other heads of the same context keep its own class and limits.
   logic [7:0] drain_request;
@@ -67,7 +91,7 @@ module asw_axi_arb
     best_effort_ready = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (i_head_valid[p]) begin
-        drain_request[p] = port_drain[p][i_head[p].ctx];
+        drain_request[p] = port_drain[p][i_head[p].ctx] || (p == CMD_PORT && bounce_request);
         deadline_request[p] = !drain_request[p] &&
             (i_head_boost[p] ? i_boost_ok :
              i_ctx_deadline[i_head[p].ctx] && i_ctx_ok[i_head[p].ctx]);
@@ -229,6 +253,24 @@ module asw_axi_arb
   a_drain_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant_valid && |drain_request |-> o_grant.kind == GRANT_DRAIN);
+
+  // A drained head that is neither stopped nor given up is a command processor bounce
+  a_bounce_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid && o_grant.kind == GRANT_DRAIN && !port_drain[o_grant.port][o_grant.req.ctx]
+      |-> o_grant.port == port_t'(CMD_PORT) && bounce_wait_r == BOUNCE_WAIT_W'(BOUNCE_WAIT)
+      && i_boost_ok && !i_ctx_ok[o_grant.req.ctx]);
+
+  // A bounce waits only for other drains and the issue step
+  a_bounce_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bounce_request && i_enable |-> o_grant_valid && o_grant.kind == GRANT_DRAIN);
+
+  a_bounce_wait_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_valid[CMD_PORT] && !o_grant_pop[CMD_PORT] |=> i_head_valid[CMD_PORT] && $stable(
+      i_head[CMD_PORT]
+  ));
 
   a_best_effort_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

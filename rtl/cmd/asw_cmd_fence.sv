@@ -171,13 +171,16 @@ module asw_cmd_fence
           order_count = order_count + 1'b1;
         end
 
-        // Write-backs: an acknowledged head leaves, a retire appends the new value
+        // Write-backs: an acknowledged head leaves, a retire appends the new value. A
+        // discard of a running context is the engine's bounce, so the head is written again.
         if (cpl_hit[c]) begin
           if (i_wr_cpl.status == CPL_OK && writeback[0].irq_enable && !i_stop[c]) begin
             event_r[c] <= 1'b1;
           end
-          for (int e = 0; e < WRITEBACK_DEPTH - 1; e++) writeback[e] = writeback[e+1];
-          writeback_count = writeback_count - 1'b1;
+          if (i_wr_cpl.status != CPL_DISCARD || i_stop[c]) begin
+            for (int e = 0; e < WRITEBACK_DEPTH - 1; e++) writeback[e] = writeback[e+1];
+            writeback_count = writeback_count - 1'b1;
+          end
           inflight = 1'b0;
         end
         if (accept && grant[c]) inflight = 1'b1;
@@ -256,6 +259,14 @@ module asw_cmd_fence
     a_inflight_is_queued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         inflight_r[c] |-> writeback_count_r[c] != '0);
+
+    // A bounced write stays at the head of its queue and is requested again
+    a_bounce_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cpl_hit[c] && i_wr_cpl.status == CPL_DISCARD && !i_stop[c] && !i_ctx_reset[c]
+        |=> !inflight_r[c] && writeback_count_r[c] >= $past(
+        writeback_count_r[c]
+    ));
 
     a_fence_steps_by_one :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -230,6 +230,17 @@ module asw_cmd_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_decode_done |-> state_r[i_decode_ctx] == FETCH_FULL);
 
+  // A discard of a running context is the engine's bounce, and the same descriptor is
+  // requested again
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_bounce_checks
+    a_bounce_refetch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        beat_hit[c] && i_rd_cpl.last && cpl_discard && !i_stop[c] && !i_ctx_reset[c]
+        |=> state_r[c] == FETCH_IDLE && $stable(
+        head_r[c]
+    ));
+  end
+
   a_reset_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctx_reset & o_outstanding) == '0);
 `endif

@@ -316,6 +316,7 @@ module tb_asw_axi_engine #(
   bit give_up_seen[NUM_UNITS][NUM_CTX];
   longint give_up_rise[NUM_UNITS][NUM_CTX];
   int give_up_discards = 0;
+  int bounce_discards = 0;
   int waiting_high_cycles[NUM_UNITS][NUM_CTX];
   int issued_pulses[NUM_UNITS][NUM_CTX];
   longint unsigned flow_bytes_seen[NUM_CTX];
@@ -737,6 +738,13 @@ module tb_asw_axi_engine #(
                  ));
           end
           if (first) give_up_discards++;
+        end else if (!blocked_at(int'(r.ctx), cycle) && port == (write ? WS_CMD : RS_CMD)) begin
+          // The command processor's port bounces a head that its own context's limits hold
+          if (r.issued) begin
+            fail($sformatf("%s port %0d ctx %0d: an issued request completed as bounced", kind,
+                           port, r.ctx));
+          end
+          if (first) bounce_discards++;
         end else if (first) begin
           discards_in_epoch[r.ctx]++;
         end
@@ -2250,6 +2258,67 @@ module tb_asw_axi_engine #(
     if (unit_waiting != '0) fail("give_up: waiting after the drain");
   endtask
 
+  // A head of the command processor's port that its context's quota or bucket holds is
+  // bounced once it has waited 16 cycles, and other contexts' requests behind it go on. A head
+  // that waits for the global limit alone is never bounced.
+  task automatic test_bounce();
+    longint unsigned held_read;
+    longint unsigned held_write;
+    longint unsigned other_read;
+    longint unsigned other_write;
+    longint unsigned bucket_read;
+    longint unsigned uid;
+    longint unsigned start;
+    int bounces_before;
+    start_phase("bounce");
+    drr_quantum = 24'd0;
+
+    // Quotas of 0 on a best-effort and a deadline context
+    cfg[5].read_quota = 6'd0;
+    cfg[5].write_quota = 5'd0;
+    cfg[6].read_quota = 6'd0;
+    cfg[6].deadline_class = 1'b1;
+    windows_dirty = 1'b1;
+    wait_cycles(4);
+
+    bounces_before = bounce_discards;
+    start = cycle;
+    plan_read(RS_CMD, 5, read_base(5), 3, held_read);
+    plan_read(RS_CMD, 1, read_base(1), 3, other_read);
+    plan_write(WS_CMD, 5, write_base(5), 0, held_write);
+    plan_write(WS_CMD, 1, write_base(1), 0, other_write);
+    expect_result("bounce: read held by its quota", held_read, CPL_DISCARD, 1);
+    expect_result("bounce: write held by its quota", held_write, CPL_DISCARD, 0);
+    if (cycle - start > 60) fail($sformatf("bounce: held heads left after %0d cycles", cycle - start));
+    expect_result("bounce: read behind the bounced head", other_read, CPL_OK, 4);
+    expect_result("bounce: write behind the bounced head", other_write, CPL_OK, 0);
+    plan_read(RS_CMD, 6, read_base(6), 0, uid);
+    expect_result("bounce: deadline read held by its quota", uid, CPL_DISCARD, 1);
+
+    // A bucket below zero at rate 0 holds the head as well
+    cfg[4].bucket_enable = 1'b1;
+    cfg[4].bucket_rate   = 16'h0000;
+    cfg[4].bucket_depth  = 24'h000000;
+    wait_cycles(4);
+    plan_read(RS_CMD, 4, read_base(4), 0, uid);
+    expect_result("bounce: read that empties the bucket", uid, CPL_OK, 1);
+    plan_read(RS_CMD, 4, read_base(4) + 32, 0, bucket_read);
+    expect_result("bounce: read held by its bucket", bucket_read, CPL_DISCARD, 1);
+    if (bounce_discards - bounces_before != 4) begin
+      fail($sformatf("bounce: %0d bounces, expected 4", bounce_discards - bounces_before));
+    end
+
+    // The same read once the quota is back goes out
+    cfg[5].read_quota = 6'd8;
+    windows_dirty = 1'b1;
+    wait_cycles(4);
+    plan_read(RS_CMD, 5, read_base(5), 3, uid);
+    expect_result("bounce: read with its quota back", uid, CPL_OK, 4);
+    cfg[4].bucket_enable = 1'b0;
+    cfg[6].deadline_class = 1'b0;
+    drain("bounce", 20000);
+  endtask
+
   // Block reset in mid-traffic and requests in the first cycle after it
   task automatic test_reset();
     longint unsigned rd_uid;
@@ -2435,6 +2504,7 @@ module tb_asw_axi_engine #(
             test_reset();
             test_protocol();
             test_give_up();
+            test_bounce();
           end
           "random": test_random();
           "limits": test_limits();
@@ -2446,6 +2516,7 @@ module tb_asw_axi_engine #(
           "reset": test_reset();
           "protocol": test_protocol();
           "give_up": test_give_up();
+          "bounce": test_bounce();
           "fairness": test_fairness(1000000);
           default: fail({"unknown test ", name});
         endcase
