@@ -36,6 +36,11 @@ HOLE_CANARY = 0xA500_0000
 OUTSIDE_OFFSET = 0x0200_0000
 # Cycles from ABORT of a context with nothing issued to STOPPED, with room for a descriptor read
 HANG_STOP_CYCLES = 2000
+# Role quota_at_fetch: commits 40 cycles apart, the last doorbell about 40 cycles before the
+# eyes' frame, and doorbell offsets from the end of the commit wait stepping up from -14
+QUOTA_AT_FETCH_SPACING = 40
+QUOTA_AT_FETCH_LEAD = 1030
+QUOTA_AT_FETCH_FIRST = -14
 
 
 class Allocator:
@@ -795,8 +800,9 @@ class Case(ScatterScenarios):
 
     def scenario_isolation(self):
         """Eyes submit periodic frames with per-strip deadlines while best-effort contexts flood,
-        stall on their bucket, wait behind an ineligible descriptor fetch or fault; an optional
-        window measures the best-effort contexts' bytes."""
+        stall on their bucket, wait behind an ineligible descriptor fetch, fault, or get quotas of
+        0 committed as their descriptor read is presented; an optional window measures the
+        best-effort contexts' bytes."""
         params = self.params
         program = self.program
         eyes = [c for c in self.contexts if c.params.get("role") == "eye"]
@@ -840,7 +846,8 @@ class Case(ScatterScenarios):
             model.program_context(program, context.setup())
         program.comment("best-effort doorbells")
         for context in others:
-            model.program_doorbell(program, context.ctx, len(context.runs))
+            if roles[context.ctx] != "quota_at_fetch":
+                model.program_doorbell(program, context.ctx, len(context.runs))
 
         plan = self.eye_plan(eyes, others) if eyes else {}
         if plan:
@@ -851,6 +858,13 @@ class Case(ScatterScenarios):
         for frame in range(frames):
             events.append((begin + frame * plan["period"], 1, "frame", frame))
             events.append((begin + frame * plan["period"] + plan["check"], 2, "check", frame))
+        held = [c for c in others if roles[c.ctx] == "quota_at_fetch"]
+        if held:
+            for frame in range(frames):
+                start = begin + frame * plan["period"]
+                events.append((start - QUOTA_AT_FETCH_LEAD - QUOTA_AT_FETCH_SPACING * len(held), 0,
+                               "quota_at_fetch", frame))
+                events.append((start + plan["check"], 3, "quota_back", frame))
         if "release_frame" in params:
             events.append((begin + params["release_frame"] * plan["period"] - 20, 0, "release", 0))
         recover = params.get("recover")
@@ -902,6 +916,14 @@ class Case(ScatterScenarios):
                         model.program_commit(program, context.ctx)
                         program.read(ctx_reg(context.ctx, model.CTX_STATUS), model.STATUS_COMMIT_PENDING,
                                      model.STATUS_COMMIT_PENDING)
+            elif action == "quota_at_fetch":
+                self.quota_at_fetch(held, frame)
+            elif action == "quota_back":
+                program.comment("quotas back for the contexts whose read was bounced")
+                for context in held:
+                    quota = context.params.get("quota", [16, 8])
+                    program.write(ctx_reg(context.ctx, model.CTX_QUOTA), quota[0] | (quota[1] << 16))
+                    model.program_commit(program, context.ctx)
             elif action == "recover":
                 self.recover_hang(self.context(recover["ctx"]), recover.get("reset_first", False))
             elif action == "bytes_start":
@@ -959,7 +981,7 @@ class Case(ScatterScenarios):
             eye.add_expected(self.expect, frames)
             self.strip_checked.add(eye.ctx)
         for context in others:
-            if roles[context.ctx] in ("overlay", "flood") and context.ctx not in aborted:
+            if roles[context.ctx] in ("overlay", "flood", "quota_at_fetch") and context.ctx not in aborted:
                 program.read(ctx_reg(context.ctx, model.CTX_STATUS), 0, model.STATUS_JOBS)
                 program.read(ctx_reg(context.ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
                 program.read(ctx_reg(context.ctx, model.CTX_MISS_COUNT), 0)
@@ -967,6 +989,25 @@ class Case(ScatterScenarios):
                 program.read(ctx_reg(context.ctx, model.CTX_STATUS), 0, model.STATUS_COMMIT_PENDING)
         end = max([time for time, *_ in events] or [begin])
         self.max_cycles = end + 3 * budget
+
+    def quota_at_fetch(self, held: list[Context], frame: int):
+        """Commits quotas of 0 for each held context and rings its doorbell so that the descriptor
+        read is presented in the cycles around the commit's load. The offsets of the doorbell from
+        the end of the commit wait step by one cycle from context to context and frame to frame,
+        so the case sweeps the read across the load."""
+        program = self.program
+        program.comment(f"frame {frame}: quotas of 0 committed as the descriptor reads are presented")
+        commits = []
+        for index, context in enumerate(held):
+            program.write(ctx_reg(context.ctx, model.CTX_QUOTA), 0)
+            commits.append(program.cycle)
+            model.program_commit(program, context.ctx)
+            program.wait_until(commits[0] + QUOTA_AT_FETCH_SPACING * (index + 1))
+        for index, context in enumerate(held):
+            offset = QUOTA_AT_FETCH_FIRST + frame * len(held) + index
+            program.wait_until(commits[index] + model.COMMIT_WAIT_CYCLES + offset)
+            program.comment(f"context {context.ctx}: doorbell {offset} cycles after the commit wait")
+            model.program_doorbell(program, context.ctx, frame + 1)
 
     def recover_hang(self, context: Context, reset_first: bool):
         """Ends a fence hang the way the specification leaves to software: ABORT drops the waiting
