@@ -181,3 +181,34 @@ def test_cfg_load_meetings():
     h00 = f"write {model.ctx_reg(0, model.CTX_HOMOGRAPHY):x}"
     writes = [cycle + 1 for cycle, line in timed if line.startswith(h00)]
     assert access(timed, f"{tail} 6") + load in writes
+
+
+def test_quota_at_fetch_sweep():
+    """Each held context's doorbell lands at its own COMMIT of quotas of 0 plus the commit wait
+    plus an offset, the offsets step by one from -14 over every held context and frame, and
+    every one comes before the eyes ring."""
+    case = build("fetch_quota_bounce")
+    held = [0, 1, 3, 4, 5]
+    eyes = [2, 6]
+    zeroed = set()
+    commits = {}
+    offsets = []
+    for cycle, line in timed_lines(case.program):
+        words = line.split()
+        if words[0] != "write":
+            continue
+        address, data = int(words[1], 16), int(words[2], 16)
+        for ctx in held:
+            if address == model.ctx_reg(ctx, model.CTX_QUOTA):
+                if data == 0:
+                    zeroed.add(ctx)
+                else:
+                    zeroed.discard(ctx)
+            elif address == model.ctx_reg(ctx, model.CTX_CONTROL) and data & model.CONTROL_COMMIT:
+                if ctx in zeroed:
+                    commits[ctx] = cycle
+            elif address == model.ctx_reg(ctx, model.CTX_RING_TAIL):
+                offsets.append(cycle - commits.pop(ctx) - WAIT)
+        if any(address == model.ctx_reg(eye, model.CTX_RING_TAIL) for eye in eyes):
+            assert not commits
+    assert offsets == list(range(-14, -14 + 4 * len(held)))
