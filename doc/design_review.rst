@@ -332,5 +332,5 @@ These faults were found by the unit and top-level tests of the change, by a unit
    * - GU-8
      - In the random soak (``soak_mix_s10``) best-effort context 6 has quotas of 0 committed in the cycles in which its descriptor read is presented. The read reaches the head of read stream 0 and waits there until the context may issue again, so no descriptor of any context is read for 36,000 cycles, both eyes' frame-1 descriptors come 25,000 cycles after their doorbell, and all 7 pyramid strips of each eye are late. A fence write on write stream 0 can be held the same way.
      - high
-     - The engine bounces a head of the command processor's ports whose own context's quota, cap or bucket holds it once it has waited 16 cycles. It completes with ``CPL_DISCARD`` without being issued, and the command processor requests the same descriptor read or fence write again once the context is eligible.
+     - The engine bounces a head of the command processor's ports whose own context's quota, cap or bucket holds it once it has waited 16 cycles and another request waits behind it. It completes with ``CPL_DISCARD`` without being issued, and the command processor requests the same descriptor read or fence write again once the context is eligible.
      - ``axi_engine`` (bounce phase), ``fetch_quota_bounce`` and ``soak_mix_s10`` (top level)

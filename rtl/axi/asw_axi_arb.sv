@@ -5,7 +5,8 @@
 // deadline-class requests by rotation over the ports, then best-effort requests by deficit
 // round robin over contexts. Deficit updates are applied one cycle after the decision, so
 // the adders stay out of the grant path. The command processor's port serves every context,
-// so a head there that its own context's limits hold for BOUNCE_WAIT cycles is drained too.
+// so a head there that its own context's limits hold for BOUNCE_WAIT cycles is drained too,
+// once another request waits behind it.
 module asw_axi_arb
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -18,6 +19,7 @@ module asw_axi_arb
     input  logic     [NUM_PORTS-1:0]               i_head_valid,
     input  mem_req_t [NUM_PORTS-1:0]               i_head,
     input  logic     [NUM_PORTS-1:0]               i_head_boost,
+    input  logic                                   i_cmd_behind,
     input  logic     [  NUM_CTX-1:0]               i_ctx_stopped,
     input  logic     [NUM_PORTS-1:0][ NUM_CTX-1:0] i_port_give_up,
     input  logic     [  NUM_CTX-1:0]               i_ctx_deadline,
@@ -59,12 +61,13 @@ module asw_axi_arb
 
   // Command processor bounce. The wait counts every cycle the head is not granted, but the
   // bounce needs the context's own quota, cap or bucket to fail while the global limit passes,
-  // because a wait for the global limit holds every context alike.
+  // because a wait for the global limit holds every context alike. A head with nothing behind
+  // it keeps its place, so that a context's own streams cannot starve its lone fetch.
   logic [BOUNCE_WAIT_W-1:0] bounce_wait_r;
   logic                     bounce_request;
 
-  assign bounce_request = i_head_valid[CMD_PORT] && bounce_wait_r == BOUNCE_WAIT_W'(BOUNCE_WAIT)
-      && i_boost_ok && !i_ctx_ok[i_head[CMD_PORT].ctx];
+  assign bounce_request = i_head_valid[CMD_PORT] && i_cmd_behind &&
+      bounce_wait_r == BOUNCE_WAIT_W'(BOUNCE_WAIT) && i_boost_ok && !i_ctx_ok[i_head[CMD_PORT].ctx];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -258,8 +261,8 @@ module asw_axi_arb
   a_bounce_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant_valid && o_grant.kind == GRANT_DRAIN && !port_drain[o_grant.port][o_grant.req.ctx]
-      |-> o_grant.port == port_t'(CMD_PORT) && bounce_wait_r == BOUNCE_WAIT_W'(BOUNCE_WAIT)
-      && i_boost_ok && !i_ctx_ok[o_grant.req.ctx]);
+      |-> o_grant.port == port_t'(CMD_PORT) && i_cmd_behind &&
+      bounce_wait_r == BOUNCE_WAIT_W'(BOUNCE_WAIT) && i_boost_ok && !i_ctx_ok[o_grant.req.ctx]);
 
   // A bounce waits only for other drains and the issue step
   a_bounce_served :

@@ -741,8 +741,8 @@ module tb_asw_axi_engine #(
         end else if (!blocked_at(int'(r.ctx), cycle) && port == (write ? WS_CMD : RS_CMD)) begin
           // The command processor's port bounces a head that its own context's limits hold
           if (r.issued) begin
-            fail($sformatf("%s port %0d ctx %0d: an issued request completed as bounced", kind,
-                           port, r.ctx));
+            fail($sformatf(
+                 "%s port %0d ctx %0d: an issued request completed as bounced", kind, port, r.ctx));
           end
           if (first) bounce_discards++;
         end else if (first) begin
@@ -2259,14 +2259,13 @@ module tb_asw_axi_engine #(
   endtask
 
   // A head of the command processor's port that its context's quota or bucket holds is
-  // bounced once it has waited 16 cycles, and other contexts' requests behind it go on. A head
-  // that waits for the global limit alone is never bounced.
+  // bounced once it has waited 16 cycles with another request behind it, and that request goes
+  // on. A held head alone keeps its place.
   task automatic test_bounce();
     longint unsigned held_read;
     longint unsigned held_write;
     longint unsigned other_read;
     longint unsigned other_write;
-    longint unsigned bucket_read;
     longint unsigned uid;
     longint unsigned start;
     int bounces_before;
@@ -2282,18 +2281,32 @@ module tb_asw_axi_engine #(
     wait_cycles(4);
 
     bounces_before = bounce_discards;
-    start = cycle;
     plan_read(RS_CMD, 5, read_base(5), 3, held_read);
-    plan_read(RS_CMD, 1, read_base(1), 3, other_read);
     plan_write(WS_CMD, 5, write_base(5), 0, held_write);
+    wait_cycles(100);
+    expect_open("bounce: lone read held by its quota", held_read);
+    expect_open("bounce: lone write held by its quota", held_write);
+
+    start = cycle;
+    plan_read(RS_CMD, 1, read_base(1), 3, other_read);
     plan_write(WS_CMD, 1, write_base(1), 0, other_write);
     expect_result("bounce: read held by its quota", held_read, CPL_DISCARD, 1);
     expect_result("bounce: write held by its quota", held_write, CPL_DISCARD, 0);
-    if (cycle - start > 60) fail($sformatf("bounce: held heads left after %0d cycles", cycle - start));
+    if (cycle - start > 30) begin
+      fail($sformatf(
+           "bounce: held heads left %0d cycles after a request came behind them", cycle - start));
+    end
     expect_result("bounce: read behind the bounced head", other_read, CPL_OK, 4);
     expect_result("bounce: write behind the bounced head", other_write, CPL_OK, 0);
-    plan_read(RS_CMD, 6, read_base(6), 0, uid);
-    expect_result("bounce: deadline read held by its quota", uid, CPL_DISCARD, 1);
+
+    start = cycle;
+    plan_read(RS_CMD, 6, read_base(6), 0, held_read);
+    plan_read(RS_CMD, 1, read_base(1) + 32, 0, other_read);
+    expect_result("bounce: deadline read held by its quota", held_read, CPL_DISCARD, 1);
+    expect_result("bounce: read behind the deadline read", other_read, CPL_OK, 1);
+    if (cycle - start > 60) begin
+      fail($sformatf("bounce: deadline read took %0d cycles to leave", cycle - start));
+    end
 
     // A bucket below zero at rate 0 holds the head as well
     cfg[4].bucket_enable = 1'b1;
@@ -2302,8 +2315,10 @@ module tb_asw_axi_engine #(
     wait_cycles(4);
     plan_read(RS_CMD, 4, read_base(4), 0, uid);
     expect_result("bounce: read that empties the bucket", uid, CPL_OK, 1);
-    plan_read(RS_CMD, 4, read_base(4) + 32, 0, bucket_read);
-    expect_result("bounce: read held by its bucket", bucket_read, CPL_DISCARD, 1);
+    plan_read(RS_CMD, 4, read_base(4) + 32, 0, held_read);
+    plan_read(RS_CMD, 1, read_base(1) + 64, 0, other_read);
+    expect_result("bounce: read held by its bucket", held_read, CPL_DISCARD, 1);
+    expect_result("bounce: read behind the bucket", other_read, CPL_OK, 1);
     if (bounce_discards - bounces_before != 4) begin
       fail($sformatf("bounce: %0d bounces, expected 4", bounce_discards - bounces_before));
     end
@@ -2314,7 +2329,7 @@ module tb_asw_axi_engine #(
     wait_cycles(4);
     plan_read(RS_CMD, 5, read_base(5), 3, uid);
     expect_result("bounce: read with its quota back", uid, CPL_OK, 4);
-    cfg[4].bucket_enable = 1'b0;
+    cfg[4].bucket_enable  = 1'b0;
     cfg[6].deadline_class = 1'b0;
     drain("bounce", 20000);
   endtask
