@@ -42,6 +42,9 @@ module asw_cmd_tb_engine
   logic [NUM_CTX-1:0] wr_eligible_mask = '1;
   // Chance in percent that a context's flag is dropped for one cycle
   int unsigned eligible_drop_percent = 0;
+  // Chance in percent that an accepted request of a running context is bounced, as the engine
+  // does with a held head of the command processor's port
+  int unsigned bounce_percent = 0;
   addr_t error_low = '1;
   addr_t error_high = '0;
 
@@ -51,6 +54,7 @@ module asw_cmd_tb_engine
   int unsigned reads_accepted = 0;
   int unsigned writes_accepted = 0;
   int unsigned withdrawn = 0;
+  int unsigned bounced = 0;
 
   typedef struct {
     addr_t       addr;
@@ -207,6 +211,10 @@ module asw_cmd_tb_engine
         request.sent = 0;
         request.due = cycle + latency();
         request.discard = i_stop[i_rd_req.ctx];
+        if (!request.discard && ($urandom % 100) < bounce_percent) begin
+          request.discard = 1'b1;
+          bounced++;
+        end
         request.error = !request.discard && in_error(i_rd_req.addr, request.beats * BEAT_BYTES);
         if (request.discard) begin
           request.beats = 1;
@@ -261,6 +269,10 @@ module asw_cmd_tb_engine
         request.has_beat = 1'b0;
         request.beat = '0;
         request.discard = i_stop[i_wr_req.ctx];
+        if (!request.discard && ($urandom % 100) < bounce_percent) begin
+          request.discard = 1'b1;
+          bounced++;
+        end
         request.error = !request.discard && in_error(i_wr_req.addr, BEAT_BYTES);
         if (i_wr_req.len != '0) fail("fence write longer than one beat");
         write_queue[i_wr_req.ctx].push_back(request);

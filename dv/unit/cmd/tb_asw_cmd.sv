@@ -599,6 +599,8 @@ module tb_asw_cmd
 
   int write_owner[$];
   int fence_writes_seen = 0;
+  // A bounced fence write of a running context is written again with the same value
+  bit [NUM_CTX-1:0] rewrite_allowed = '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -622,7 +624,9 @@ module tb_asw_cmd
         value = wr_beat.data[32*lane+:32];
         fence_writes_seen++;
         if (wr_beat.strobe != (32'hF << (4 * lane))) fail("fence write strobe");
-        if (!stop[c]) begin
+        if (!stop[c] && rewrite_allowed[c] && int'(value) == fence_written[c]) begin
+          rewrite_allowed[c] = 1'b0;
+        end else if (!stop[c]) begin
           if (int'(value) != fence_written[c] + 1) begin
             fail($sformatf("ctx %0d fence write %0d after %0d", c, value, fence_written[c]));
           end
@@ -634,6 +638,9 @@ module tb_asw_cmd
           end
           fence_written[c] = int'(value);
         end
+      end
+      if (wr_cpl_valid && wr_cpl.status == CPL_DISCARD && !stop[wr_cpl.ctx]) begin
+        rewrite_allowed[wr_cpl.ctx] = 1'b1;
       end
     end
   end
@@ -850,6 +857,7 @@ module tb_asw_cmd
     test_read_error();
     test_eligibility();
     test_eligibility_drops();
+    test_bounce();
     test_block_reset_traffic();
 
     errors += u_engine.error_count;

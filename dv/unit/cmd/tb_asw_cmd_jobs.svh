@@ -596,6 +596,29 @@ task automatic test_eligibility_drops();
   end
 endtask
 
+// Descriptor reads and fence writes that the engine bounces are made again, so every job still
+// runs once and in ring order, and every fence value reaches memory
+task automatic test_bounce();
+  int contexts[$];
+  contexts = '{1, 2, 6};
+  foreach (contexts[i]) begin
+    reset_context(contexts[i]);
+    setup_context(contexts[i], RING_LOG2, i);
+    enable_context(contexts[i]);
+  end
+  u_engine.bounce_percent = 30;
+  u_engine.bounced = 0;
+  run_random_jobs(contexts, 16, 1'b0);
+  u_engine.bounce_percent = 0;
+  $display("[%0d] bounce: %0d requests bounced", cycle, u_engine.bounced);
+  if (u_engine.bounced == 0) fail("no request was bounced");
+  foreach (contexts[i]) begin
+    apb_write(ctx_reg(contexts[i], CTX_CONTROL), 32'h0);
+    poll(ctx_reg(contexts[i], CTX_STATUS), 32'h0, 32'h3, 200, "IDLE after disable");
+    reset_context(contexts[i]);
+  end
+endtask
+
 // Block reset in mid-traffic, a doorbell in the first cycle after it, and a clean re-run
 task automatic test_block_reset_traffic();
   int contexts[$];
