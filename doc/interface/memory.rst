@@ -97,7 +97,7 @@ A change of ``DRR_QUANTUM`` or ``WEIGHT`` reaches the credit within sixteen cycl
 Eligibility
 -----------
 
-``o_rd_eligible[c]`` is high when an unboosted read request of context ``c`` at the head of a port would pass its quota, the best-effort cap if ``c`` is best effort, the global read limit and its bucket, or when ``c`` is stopped. ``o_wr_eligible[c]`` says the same for writes. They describe the command processor's streams, which are never boosted. The engine itself takes each context's class and bucket enable from the active copy through a register, so a change of either reaches arbitration one cycle after the active copy. ``o_output_eligible[c]`` is the write flag of output stream 1. It equals ``o_wr_eligible[c]`` while ``i_boost`` of the warp unit is low for ``c``, and otherwise it is high when the global write limit would pass or ``c`` is stopped. ``o_flow_eligible[c]`` is the write flag of flow stream 4 in the same way, following ``i_boost`` of the flow unit. The four are registered and lag the engine's own state and ``i_boost`` by one or two cycles. The command processor registers ``o_rd_eligible`` and ``o_wr_eligible`` once more before its request arbiters, so its requests follow the engine's state two or three cycles late. The flags do not include other ports' competing requests. A unit that serves several contexts (the command processor, the strip writer and the flow unit's write lanes) presents a request of a context only while its flag is high, so that no ineligible context waits at the head of its port and blocks the others. A request presented this way can still wait for arbitration or for a slot that another port took in the same cycle. Note that a change of quota, cap or bucket in the cycles between the flag and the grant can still leave a request of that context waiting at the head of its port. This holds for a request presented in the one to three cycles before the change, and in the two to four cycles before it for the command processor. At the strip writer and the flow unit's write lanes the request waits until the context may issue again. At the command processor's ports it is bounced (see below).
+``o_rd_eligible[c]`` is high when an unboosted read request of context ``c`` at the head of a port would pass its quota, the best-effort cap if ``c`` is best effort, the global read limit and its bucket, or when ``c`` is stopped. ``o_wr_eligible[c]`` says the same for writes. They describe the command processor's streams, which are never boosted. The engine itself takes each context's class and bucket enable from the active copy through a register, so a change of either reaches arbitration one cycle after the active copy. ``o_output_eligible[c]`` is the write flag of output stream 1. It equals ``o_wr_eligible[c]`` while ``i_boost`` of the warp unit is low for ``c``, and otherwise it is high when the global write limit would pass or ``c`` is stopped. ``o_flow_eligible[c]`` is the write flag of flow stream 4 in the same way, following ``i_boost`` of the flow unit. The four are registered and lag the engine's own state and ``i_boost`` by one or two cycles. The command processor registers ``o_rd_eligible`` and ``o_wr_eligible`` once more before its request arbiters, so its requests follow the engine's state two or three cycles late. The flags do not include other ports' competing requests. A unit that serves several contexts (the command processor, the strip writer and the flow unit's write lanes) presents a request of a context only while its flag is high, so that no ineligible context waits at the head of its port and blocks the others. A request presented this way can still wait for arbitration or for a slot that another port took in the same cycle. Note that a change of quota, cap or bucket in the cycles between the flag and the grant can still leave a request of that context waiting at the head of its port. This holds for a request presented in the one to three cycles before the change, and in the two to four cycles before it for the command processor. At the strip writer and the flow unit's write lanes the request waits until the context may issue again. At the command processor's ports it is bounced once it holds up another request (see below).
 
 Command processor bounce
 ------------------------
