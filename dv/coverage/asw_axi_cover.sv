@@ -23,7 +23,9 @@ module asw_axi_cover
     input logic                        i_bvalid,
     input logic                        i_bready,
     input logic     [AXI_ID_W-1:0]     i_bid,
-    input logic     [         1:0]     i_bresp
+    input logic     [         1:0]     i_bresp,
+    input logic                        i_cmd_rd_cpl_valid,
+    input rd_cpl_t                     i_cmd_rd_cpl
 );
 
   localparam int BLOCK_W = ADDR_W - 8;
@@ -156,6 +158,11 @@ module asw_axi_cover
   axi_write_quota_and_limit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       write_quota_full && writes_total == count_t'(16));
+
+  // Descriptor read bounced at the head of read stream 0
+  axi_cmd_read_bounce :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_rd_cpl_valid && i_cmd_rd_cpl.status == CPL_DISCARD && !i_stop[i_cmd_rd_cpl.ctx]);
 
   // Error responses
   axi_read_error :
