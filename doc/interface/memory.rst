@@ -104,7 +104,7 @@ Command processor bounce
 
 Read stream 0 and write stream 0 carry the descriptor reads and fence writes of every context, the eyes' included. A head there that its own context may not issue would hold up every other context's fetch, so the engine bounces it. Each of the two ports counts the cycles in which its head waits without a grant, from 0 in the cycle the request reaches the head. Once the count has reached 16 and a second request waits behind the head in the port's buffer, the head is bounced in any cycle in which its context fails its quota, its bucket or, for a best-effort context, the best-effort cap, while the global limit passes. A bounced request is granted as a drain request, in the same way as a request of a stopped context. It is not issued, not window-checked and not charged, raises no fault, and completes with ``CPL_DISCARD``. The context is not stopped and its other requests are not affected. A head that waits for the global limit alone is not bounced, because every context waits for it alike. Nor is a head with nothing behind it, so a context whose own streams keep its quota full still gets its lone descriptor read through in turn.
 
-A request of another context that is accepted behind a held head therefore reaches the head within 17 cycles of its acceptance plus one grant for each other port that holds a drain request, not counting the cycles in which the issue step stalls. A request that the command processor presents while the buffer is full waits for at most two such heads. The command processor presents a bounced request again, unchanged, once its context's flag is high (see the command chapter), so each descriptor is read and each fence value written on AXI exactly once, in ring order.
+A request of another context that is accepted behind a held head therefore reaches the head within 17 cycles of its acceptance plus one grant for each other port that holds a drain request, not counting the cycles in which the issue step stalls. A request that the command processor presents while the buffer is full waits for at most two such heads. The command processor presents a bounced request again, unchanged, once its context's flag is high (see the command chapter), so each descriptor is read and each fence value written on AXI exactly once, in ring order. The bounce relies on the command processor keeping at most one request of a context on each of its ports, from its presentation to its completion. Because of that, a bounced request never lets a later request of its own context go ahead of it.
 
 Responses and completions
 -------------------------

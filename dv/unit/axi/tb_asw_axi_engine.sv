@@ -1223,6 +1223,25 @@ module tb_asw_axi_engine #(
     end
   endtask
 
+  // The command processor keeps at most one request of a context on its ports, and the bounce
+  // relies on it
+  function automatic bit cmd_open(bit write, int ctx);
+    if (write) begin
+      foreach (wr_plan[WS_CMD][i]) if (wr_plan[WS_CMD][i].ctx == 3'(ctx)) return 1'b1;
+      if (wr_presenting[WS_CMD] && wr_present[WS_CMD].ctx == 3'(ctx)) return 1'b1;
+      for (int t = 0; t < tag_count; t++) begin
+        if (wr_rec[WS_CMD][t].live && wr_rec[WS_CMD][t].ctx == 3'(ctx)) return 1'b1;
+      end
+    end else begin
+      foreach (rd_plan[RS_CMD][i]) if (rd_plan[RS_CMD][i].ctx == 3'(ctx)) return 1'b1;
+      if (rd_presenting[RS_CMD] && rd_present[RS_CMD].ctx == 3'(ctx)) return 1'b1;
+      for (int t = 0; t < tag_count; t++) begin
+        if (rd_rec[RS_CMD][t].live && rd_rec[RS_CMD][t].ctx == 3'(ctx)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic generate_traffic();
     longint unsigned addr;
     longint unsigned uid;
@@ -1234,7 +1253,8 @@ module tb_asw_axi_engine #(
       if (rd_plan[p].size() < plan_depth && rand_below(100) < rd_rate[p]) begin
         choices.delete();
         for (int c = 0; c < contexts; c++)
-        if (rd_port_mask[p][c] && !quiesce[c]) choices.push_back(c);
+        if (rd_port_mask[p][c] && !quiesce[c] && !(p == RS_CMD && cmd_open(1'b0, c)))
+          choices.push_back(c);
         if (choices.size() > 0) begin
           ctx = choices[rand_below(choices.size())];
           random_burst(ctx, 1'b0, addr, len);
@@ -1246,7 +1266,8 @@ module tb_asw_axi_engine #(
       if (wr_plan[p].size() < plan_depth && rand_below(100) < wr_rate[p]) begin
         choices.delete();
         for (int c = 0; c < contexts; c++)
-        if (wr_port_mask[p][c] && !quiesce[c]) choices.push_back(c);
+        if (wr_port_mask[p][c] && !quiesce[c] && !(p == WS_CMD && cmd_open(1'b1, c)))
+          choices.push_back(c);
         if (choices.size() > 0) begin
           ctx = choices[rand_below(choices.size())];
           random_burst(ctx, 1'b1, addr, len);
