@@ -334,6 +334,11 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - high
      - The engine sees the scatter's give-up of a context only while the scatter's ``o_discard_ready`` is high, which it is once the job has been dropped for the give-up and no record of the context other than the given-up job's is open. A give-up that meets a row end never opens it. Everything discarded then belongs to the given-up job and is rewritten by its restart, so the repeat of GU-5 is taken out.
      - ``scat_give_up_queued`` and ``scat_give_up`` (scatter unit, engine modelled by the testbench), ``scatter_giveup_bucket0`` (top level, gate opening only)
+   * - GU-9
+     - In the random soak (``soak_mix_s10``) best-effort context 6 has quotas of 0 committed in the cycles in which its descriptor read is presented. The read reaches the head of read stream 0 and waits there until the context may issue again, so no descriptor of any context is read for 36,000 cycles, both eyes' frame-1 descriptors come 25,000 cycles after their doorbell, and all 7 pyramid strips of each eye are late. A fence write on write stream 0 can be held the same way.
+     - high
+     - The engine bounces a head of the command processor's ports whose own context's quota, cap or bucket holds it once it has waited 16 cycles and another request waits behind it. It completes with ``CPL_DISCARD`` without being issued, and the command processor requests the same descriptor read or fence write again once the context is eligible.
+     - ``axi_engine`` (bounce phase), ``fetch_quota_bounce`` and ``soak_mix_s10`` (top level)
 
 Findings from reading the give-up RTL
 =====================================

@@ -316,6 +316,7 @@ module tb_asw_axi_engine #(
   bit give_up_seen[NUM_UNITS][NUM_CTX];
   longint give_up_rise[NUM_UNITS][NUM_CTX];
   int give_up_discards = 0;
+  int bounce_discards = 0;
   int waiting_high_cycles[NUM_UNITS][NUM_CTX];
   int issued_pulses[NUM_UNITS][NUM_CTX];
   longint unsigned flow_bytes_seen[NUM_CTX];
@@ -737,6 +738,13 @@ module tb_asw_axi_engine #(
                  ));
           end
           if (first) give_up_discards++;
+        end else if (!blocked_at(int'(r.ctx), cycle) && port == (write ? WS_CMD : RS_CMD)) begin
+          // The command processor's port bounces a head that its own context's limits hold
+          if (r.issued) begin
+            fail($sformatf(
+                 "%s port %0d ctx %0d: an issued request completed as bounced", kind, port, r.ctx));
+          end
+          if (first) bounce_discards++;
         end else if (first) begin
           discards_in_epoch[r.ctx]++;
         end
@@ -1215,6 +1223,25 @@ module tb_asw_axi_engine #(
     end
   endtask
 
+  // The command processor keeps at most one request of a context on its ports, and the bounce
+  // relies on it
+  function automatic bit cmd_open(bit write, int ctx);
+    if (write) begin
+      foreach (wr_plan[WS_CMD][i]) if (wr_plan[WS_CMD][i].ctx == 3'(ctx)) return 1'b1;
+      if (wr_presenting[WS_CMD] && wr_present[WS_CMD].ctx == 3'(ctx)) return 1'b1;
+      for (int t = 0; t < tag_count; t++) begin
+        if (wr_rec[WS_CMD][t].live && wr_rec[WS_CMD][t].ctx == 3'(ctx)) return 1'b1;
+      end
+    end else begin
+      foreach (rd_plan[RS_CMD][i]) if (rd_plan[RS_CMD][i].ctx == 3'(ctx)) return 1'b1;
+      if (rd_presenting[RS_CMD] && rd_present[RS_CMD].ctx == 3'(ctx)) return 1'b1;
+      for (int t = 0; t < tag_count; t++) begin
+        if (rd_rec[RS_CMD][t].live && rd_rec[RS_CMD][t].ctx == 3'(ctx)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic generate_traffic();
     longint unsigned addr;
     longint unsigned uid;
@@ -1226,7 +1253,8 @@ module tb_asw_axi_engine #(
       if (rd_plan[p].size() < plan_depth && rand_below(100) < rd_rate[p]) begin
         choices.delete();
         for (int c = 0; c < contexts; c++)
-        if (rd_port_mask[p][c] && !quiesce[c]) choices.push_back(c);
+        if (rd_port_mask[p][c] && !quiesce[c] && !(p == RS_CMD && cmd_open(1'b0, c)))
+          choices.push_back(c);
         if (choices.size() > 0) begin
           ctx = choices[rand_below(choices.size())];
           random_burst(ctx, 1'b0, addr, len);
@@ -1238,7 +1266,8 @@ module tb_asw_axi_engine #(
       if (wr_plan[p].size() < plan_depth && rand_below(100) < wr_rate[p]) begin
         choices.delete();
         for (int c = 0; c < contexts; c++)
-        if (wr_port_mask[p][c] && !quiesce[c]) choices.push_back(c);
+        if (wr_port_mask[p][c] && !quiesce[c] && !(p == WS_CMD && cmd_open(1'b1, c)))
+          choices.push_back(c);
         if (choices.size() > 0) begin
           ctx = choices[rand_below(choices.size())];
           random_burst(ctx, 1'b1, addr, len);
@@ -2250,6 +2279,82 @@ module tb_asw_axi_engine #(
     if (unit_waiting != '0) fail("give_up: waiting after the drain");
   endtask
 
+  // A head of the command processor's port that its context's quota or bucket holds is
+  // bounced once it has waited 16 cycles with another request behind it, and that request goes
+  // on. A held head alone keeps its place.
+  task automatic test_bounce();
+    longint unsigned held_read;
+    longint unsigned held_write;
+    longint unsigned other_read;
+    longint unsigned other_write;
+    longint unsigned uid;
+    longint unsigned start;
+    int bounces_before;
+    start_phase("bounce");
+    drr_quantum = 24'd0;
+
+    // Quotas of 0 on a best-effort and a deadline context
+    cfg[5].read_quota = 6'd0;
+    cfg[5].write_quota = 5'd0;
+    cfg[6].read_quota = 6'd0;
+    cfg[6].deadline_class = 1'b1;
+    windows_dirty = 1'b1;
+    wait_cycles(4);
+
+    bounces_before = bounce_discards;
+    plan_read(RS_CMD, 5, read_base(5), 3, held_read);
+    plan_write(WS_CMD, 5, write_base(5), 0, held_write);
+    wait_cycles(100);
+    expect_open("bounce: lone read held by its quota", held_read);
+    expect_open("bounce: lone write held by its quota", held_write);
+
+    start = cycle;
+    plan_read(RS_CMD, 1, read_base(1), 3, other_read);
+    plan_write(WS_CMD, 1, write_base(1), 0, other_write);
+    expect_result("bounce: read held by its quota", held_read, CPL_DISCARD, 1);
+    expect_result("bounce: write held by its quota", held_write, CPL_DISCARD, 0);
+    if (cycle - start > 30) begin
+      fail($sformatf(
+           "bounce: held heads left %0d cycles after a request came behind them", cycle - start));
+    end
+    expect_result("bounce: read behind the bounced head", other_read, CPL_OK, 4);
+    expect_result("bounce: write behind the bounced head", other_write, CPL_OK, 0);
+
+    start = cycle;
+    plan_read(RS_CMD, 6, read_base(6), 0, held_read);
+    plan_read(RS_CMD, 1, read_base(1) + 32, 0, other_read);
+    expect_result("bounce: deadline read held by its quota", held_read, CPL_DISCARD, 1);
+    expect_result("bounce: read behind the deadline read", other_read, CPL_OK, 1);
+    if (cycle - start > 60) begin
+      fail($sformatf("bounce: deadline read took %0d cycles to leave", cycle - start));
+    end
+
+    // A bucket below zero at rate 0 holds the head as well
+    cfg[4].bucket_enable = 1'b1;
+    cfg[4].bucket_rate   = 16'h0000;
+    cfg[4].bucket_depth  = 24'h000000;
+    wait_cycles(4);
+    plan_read(RS_CMD, 4, read_base(4), 0, uid);
+    expect_result("bounce: read that empties the bucket", uid, CPL_OK, 1);
+    plan_read(RS_CMD, 4, read_base(4) + 32, 0, held_read);
+    plan_read(RS_CMD, 1, read_base(1) + 64, 0, other_read);
+    expect_result("bounce: read held by its bucket", held_read, CPL_DISCARD, 1);
+    expect_result("bounce: read behind the bucket", other_read, CPL_OK, 1);
+    if (bounce_discards - bounces_before != 4) begin
+      fail($sformatf("bounce: %0d bounces, expected 4", bounce_discards - bounces_before));
+    end
+
+    // The same read once the quota is back goes out
+    cfg[5].read_quota = 6'd8;
+    windows_dirty = 1'b1;
+    wait_cycles(4);
+    plan_read(RS_CMD, 5, read_base(5), 3, uid);
+    expect_result("bounce: read with its quota back", uid, CPL_OK, 4);
+    cfg[4].bucket_enable  = 1'b0;
+    cfg[6].deadline_class = 1'b0;
+    drain("bounce", 20000);
+  endtask
+
   // Block reset in mid-traffic and requests in the first cycle after it
   task automatic test_reset();
     longint unsigned rd_uid;
@@ -2435,6 +2540,7 @@ module tb_asw_axi_engine #(
             test_reset();
             test_protocol();
             test_give_up();
+            test_bounce();
           end
           "random": test_random();
           "limits": test_limits();
@@ -2446,6 +2552,7 @@ module tb_asw_axi_engine #(
           "reset": test_reset();
           "protocol": test_protocol();
           "give_up": test_give_up();
+          "bounce": test_bounce();
           "fairness": test_fairness(1000000);
           default: fail({"unknown test ", name});
         endcase
