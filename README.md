@@ -134,7 +134,7 @@ This release is not release 1.0, because the isolation spread of `iso_chain_long
 - A scatter give-up waits while the context still has writes of another job or of a row released as the give-up rose waiting for tokens, because the engine sees the give-up only through the scatter's discard gate, and meanwhile the given-up job's read holds the scatter's read port. A given-up scatter job's dropped bursts keep its `ctx_pending` high until they reach the head of the burst queue. A pyramid give-up during a strip's set-up waits for the previous strip's write responses.
 - The strip writer keeps a buffer free for a second best-effort context, but its pixel port is in order, so three or more best-effort contexts share the one buffer kept back. Found by reasoning.
 - The reset of an idle context (`RESET` in `IDLE`) leaves its deficit as it is, which the scheduling chapter states. The deficit is bounded, so this only moves which context goes first for a while.
-- A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port. The memory chapter states it, and the give-up discards such a request on a given-up unit. At the command processor's ports, which serve every context, the engine bounces such a head once it has waited 16 cycles with another request behind it, and the command processor requests it again (GU-8 in `doc/design_review.rst`). The strip writer's port and the flow unit's write lanes still hold such a request until its context may issue, so a deadline context's request behind it waits as long. Found by reasoning, not by a test.
+- A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port. The memory chapter states it, and the give-up discards such a request on a given-up unit. At the command processor's ports, which serve every context, the engine bounces such a head once it has waited 16 cycles with another request behind it, and the command processor requests it again (GU-9 in `doc/design_review.rst`). The strip writer's port and the flow unit's write lanes still hold such a request until its context may issue, so a deadline context's request behind it waits as long. Found by reasoning, not by a test.
 - `make synth` misses its margin: `asw_flow_top` keeps 126 ps and `asw_mv_top` 157 ps against 174. The latest path of both is the scheduler's pairwise deadline compare, where each deadline register feeds fourteen 32-bit differences of upper halves and the sign of each is registered. Splitting the compare into 16-bit quarters with a stage of its own would shorten it, but it moves the deadline order a cycle later, which the start bound of 24 cycles and its proof would have to absorb. The give-up and the shared deficit of this release added about 14,000 registers, and the estimate also moves by tens of picoseconds between runs of small changes.
 - `make pnr`: the strip writer misses setup at the slow corner by 29.8 ps, and the gradient unit's routed block has no equivalence verdict. See Layout above.
 - `make pnr`: the equivalence check of the gradient unit's routed block gives no verdict. In two runs of the layout round (1,530 s and 2,838 s), and again on the RTL of this release within its budget of an hour, it found no relation between the registers of the RTL and the netlist, and 862 registers of the RTL had no partner, among them bits of `u_gather.block_r` that synthesis holds constant and registers that it merged (`u_front.row_ctx_r`). A check of a synthesis that keeps every register had no verdict either when it was stopped after 1,620 s. The block routes with no violation and meets setup and hold at both corners.
