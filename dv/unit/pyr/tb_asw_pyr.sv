@@ -310,6 +310,7 @@ module tb_asw_pyr;
   int write_latency = -1;
   bit raw_hazard = 1'b0;
   int backpressure = 0;
+  int max_reads = MAX_READS;
   int error_after = -1;
   logic [NUM_CTX-1:0] faulted;
   // The AXI engine discards a given-up context's requests at the port heads
@@ -420,7 +421,7 @@ module tb_asw_pyr;
       .i_wr_latency_min(write_latency >= 0 ? write_latency : latency_low),
       .i_wr_latency_max(write_latency >= 0 ? write_latency : latency_high),
       .i_ready_percent (100 - backpressure),
-      .i_max_reads     (MAX_READS),
+      .i_max_reads     (max_reads),
       .i_max_writes    (MAX_WRITES),
       .i_reorder       (1'b0),
       .i_raw_hazard    (raw_hazard),
@@ -947,7 +948,7 @@ module tb_asw_pyr;
     end
     queue_discard = 1'b1;
     give_up_running(3, "queued give-up");
-    queue_writes = 1'b0;
+    queue_writes  = 1'b0;
     write_latency = -1;
     wait_cycles(3500);
     queue_discard = 1'b0;
@@ -1016,6 +1017,60 @@ module tb_asw_pyr;
     end
     writes_seen.delete();
     run_job(4, "abort rerun");
+  endtask
+
+  // A stop a few cycles after a start that takes up the reads made ahead for it. The read quota
+  // of 4 keeps reads ahead in flight and a request waiting at the port, and the sweep of delays
+  // puts the stop on the first cycle in which the planner goes on with the strip.
+  task automatic test_stop_after_join();
+    seg_release_t result;
+    int presented;
+    int planned_at_stop;
+    bit was_presented;
+    latency_low  = 250;
+    latency_high = 250;
+    backpressure = 0;
+    max_reads    = 4;
+    start_gap    = SCHED_START_GAP;
+    presented    = 0;
+    planned_at_stop = 0;
+    fresh(2);
+    make_job(2, 64, 128, 0, 2, 1300);
+    levels_allowed = 3;
+    for (int delay = 0; delay < 8; delay++) begin
+      string name;
+      name = $sformatf("stop %0d cycles after a join", delay);
+      run_segments(2, 0, 0, name);
+      while (cycle < release_cycle + longint'(start_gap)) @(negedge clk);
+      offer(2, 1);
+      if (u_dut.u_ctrl.state_r != u_dut.u_ctrl.CTRL_JOIN)
+        fail($sformatf("%s: the start did not take up the reads ahead", name));
+      wait_cycles(delay);
+      if (u_mem.outstanding_reads() == 0) fail($sformatf("%s: no reads in flight", name));
+      was_presented = rd_req_valid;
+      if (was_presented) presented++;
+      stop[2] = 1'b1;
+      // A request that rises at the edge that first sees the stop was planned as it arrived
+      @(negedge clk);
+      if (rd_req_valid && !was_presented) planned_at_stop++;
+      wait_release(name, result);
+      if (result.status != SEG_STOPPED)
+        fail($sformatf("%s: release status %0d", name, result.status));
+      if (u_mem.outstanding_reads() != 0 || rd_req_valid)
+        fail($sformatf("%s: released with a read presented or in flight", name));
+      wait_completions(name);
+      wait_cycles(20);
+      if (rd_req_valid) fail($sformatf("%s: read request after the release", name));
+      stop[2] = 1'b0;
+    end
+    $display("stop after join: %0d stops with a read presented, %0d with one planned as it came",
+             presented, planned_at_stop);
+    if (presented == 0) fail("stop after join: no stop came with a read request presented");
+
+    writes_seen.delete();
+    run_job(2, "stop after join rerun");
+    max_reads = MAX_READS;
+    start_gap = 0;
   endtask
 
   // A read error ends the strip with SEG_ERROR once everything has drained
@@ -1096,6 +1151,7 @@ module tb_asw_pyr;
     if (test == "all" || test == "sizes") test_sizes();
     if (test == "all" || test == "contexts") test_contexts();
     if (test == "all" || test == "abort") test_abort();
+    if (test == "all" || test == "stop_after_join") test_stop_after_join();
     if (test == "all" || test == "error") test_error();
     if (test == "all" || test == "reset") test_reset();
     if (test == "all" || test == "extremes") test_extremes();
