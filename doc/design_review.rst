@@ -283,7 +283,7 @@ The per-unit deficits were replaced by one byte deficit a best-effort context, s
 Findings while the shared deficit and the give-up were built
 ============================================================
 
-These faults were found by the unit and top-level tests of the change, by a unit's own synthesis and by the layout, after the review above. Each was fixed in the specification and the RTL.
+These faults were found by the unit and top-level tests of the change, by a unit's own synthesis and by the layout, after the review above. Each was fixed in the specification and the RTL. GU-8 is the exception, a check that said more than the specification, and the check was corrected.
 
 .. list-table::
    :header-rows: 1
@@ -329,6 +329,11 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - medium
      - The command processor registers the eligibility flags before its arbiters, so it sees the engine's state one cycle later, as the memory chapter now states.
      - ``cmd_unit`` (flags that drop for single cycles), ``dr11_eligibility`` and ``make pnr``
+   * - GU-8
+     - A stop lands 3 cycles after a pyramid start that takes up the reads made ahead for it, in the first cycle in which the planner goes on with that strip. The planner makes a burst in the cycle in which the control sees the stop, so the request rises in the first cycle of the drain, and the check ``a_no_request_when_idle``, which let a new request rise only while a strip runs, fired at cycle 21,735 of ``soak_pyr_abort_quota`` in both simulators. The drain waited for that request, the release came with no request presented, and the pyramid matched the model.
+     - low
+     - None in the RTL. The interface asks only that a strip is released with no read request presented, and the AXI engine completes a stopped context's new requests without issuing them, so the check said more than the specification. It now states that no read request is presented outside a running strip and its drain, and a second check lets a new request rise only in the cycle after a strip ran. The pyramid's design notes say when the planner stops.
+     - ``pyr_stop_after_join`` (pyramid unit, fired the old check at a delay of 2 cycles) and ``soak_pyr_abort_quota`` (top level, which passes but no longer meets this timing, because since strips are released after their write responses all of its 40 stops fall more than 1,000 cycles into the first strip)
 
 Findings from reading the give-up RTL
 =====================================

@@ -50,7 +50,11 @@ A strip is released once its last write has been acknowledged, and it is complet
 
 The read-after-write rule for surfaces is kept by address. The released strip that waits for its responses leaves behind the range of its output tile row, and a strip waits at the end of set-up while the range that it reads overlaps that one. A strip read ahead is checked in the same way, and also against the output tile row of the running strip. Within a level the two never overlap, because a strip reads the level below the one it writes. For example, strip 0 of level 1 of a 29-row frame reads rows 0 to 14 of level 0 and waits for the responses of the level-0 strip before it, which wrote rows 8 to 14. On a 2160-row frame no strip waits, because the last strip of a level is far below the rows that the first strip of the next level reads.
 
-The completion status is ``SEG_ERROR`` if a write response of the strip was ``CPL_ERROR``, or ``CPL_DISCARD`` while the context is stopped. A stop of the running context, seen at any point after the start, ends the segment. The planner requests nothing more, a request already presented is kept until it is taken, the beats of a write already requested are sent, and the unit waits until every read (those made ahead included) and every write of the strip has completed before it releases the segment ``SEG_STOPPED``. A read completion with ``CPL_ERROR`` ends it in the same way with ``SEG_ERROR``, unless the stop came first. A ``CPL_DISCARD`` is never an error, because it comes from a give-up or from a fault or stop of the context, and the stop that follows a fault ends the strip. Neither is completed. A read made ahead belongs to the next strip, but an error on it still ends the running strip with ``SEG_ERROR``. If the running strip has already been released, the error ends the strip read ahead as soon as it starts. Either way the error has faulted or is stopping the context, so its job ends. A block reset clears all control state and every valid and ready output is low while it is asserted.
+The completion status is ``SEG_ERROR`` if a write response of the strip was ``CPL_ERROR``, or ``CPL_DISCARD`` while the context is stopped. A stop of the running context, seen at any point after the start, ends the segment. The planner requests nothing after the cycle in which the stop is seen, a request already presented is kept until it is taken, the beats of a write already requested are sent, and the unit waits until every read (those made ahead included) and every write of the strip has completed before it releases the segment ``SEG_STOPPED``. A read completion with ``CPL_ERROR`` ends it in the same way with ``SEG_ERROR``, unless the stop came first. A ``CPL_DISCARD`` is never an error, because it comes from a give-up or from a fault or stop of the context, and the stop that follows a fault ends the strip. Neither is completed. A read made ahead belongs to the next strip, but an error on it still ends the running strip with ``SEG_ERROR``. If the running strip has already been released, the error ends the strip read ahead as soon as it starts. Either way the error has faulted or is stopping the context, so its job ends.
+
+Note that the planner does not look at the stop or the error itself. A burst that it plans in the cycle in which the control sees either one is presented in the first cycle of the drain, and the AXI engine completes it without issuing it if the context is stopped. The interface asks only that the strip is released with no read request presented, and the drain waits for that request as for any other, so we do not hold the planner back for it. The checks of ``asw_pyr`` therefore allow a new read request to rise in that one cycle after the strip stopped running, and at no other time outside a running strip. For example, a stop 3 cycles after a start that takes up the reads made ahead meets the first burst that the planner makes for that strip (``pyr_stop_after_join``).
+
+A block reset clears all control state and every valid and ready output is low while it is asserted.
 
 Giving up a strip
 =================
@@ -105,32 +109,34 @@ Unit tests
 
 The unit testbench (``dv/unit/pyr``) computes every level from the formulas of the specification in its own code, serves the read and write ports with models that behave like the AXI engine's ports, and compares every pixel of every level built. It also checks that every byte written is a pixel of a level and is written once, that no read touches a tile whose write has not been acknowledged, and that every segment released ``SEG_DONE`` is completed once, in order and after its release.
 
-======================  ===================================================================================
-Test                    What it runs
-======================  ===================================================================================
-``pyr_formats``         64x40 RGBA8 and 37x29 RGB10A2, four levels, full-scale white areas
-``pyr_sizes``           16x16, 130x72, 200x136, 24x200 and 71x17, with 30% backpressure
-``pyr_contexts``        two contexts with different jobs taking turns strip by strip
-``pyr_abort``           a stop at the start and in mid-strip of a 128x96 job, then the whole job again
-``pyr_error``           an error response on a read, ``SEG_ERROR`` after the drain, then the whole job again
-``pyr_reset``           block reset with reads in flight, a start in the first cycle after it
-``pyr_extremes``        2160x24, 20x2160 and eight random sizes
-``pyr_perf``            512x256 RGBA8 at a fixed latency of 200 cycles, prints the first pass as a PERF line
-``pyr_ahead``           a 256x96 job with late starts, preempt high from the start and preempt rising while
-                        the next strip is read ahead, a stop and a restart from strip 0 while the next
-                        strip is read ahead, an error on a read made ahead, and a block reset with reads
-                        ahead in flight
-``pyr_give_up``         a give-up in mid-strip with a tile write at the port head, another context's strip,
-                        the redo, a give-up with reads ahead in flight, another strip and the redo, a stop
-                        during the drain of a given-up strip, and a give-up in the cycle of a release,
-                        after which the next strip reads again
-``pyr_give_up_queued``  a strip whose tile writes wait unissued in the engine's port buffer (the testbench
-                        holds them and discards those still held when the give-up rises), given up as its
-                        release waits for them, then redone, and the whole pyramid compared
-``pyr_unit_full_eye``   2160x2160 RGBA8, four levels, fixed latency of 200 cycles, each start 12 cycles after
-                        the release before it, prints PERF lines for level 0 and the whole pyramid and fails
-                        above 1,560,000 cycles (``make throughput``, outside CI)
-======================  ===================================================================================
+========================  ===================================================================================
+Test                      What it runs
+========================  ===================================================================================
+``pyr_formats``           64x40 RGBA8 and 37x29 RGB10A2, four levels, full-scale white areas
+``pyr_sizes``             16x16, 130x72, 200x136, 24x200 and 71x17, with 30% backpressure
+``pyr_contexts``          two contexts with different jobs taking turns strip by strip
+``pyr_abort``             a stop at the start and in mid-strip of a 128x96 job, then the whole job again
+``pyr_stop_after_join``   a stop 0 to 7 cycles after a start that takes up the reads made ahead, at a read
+                          quota of 4 and a latency of 250 cycles, then the whole job again
+``pyr_error``             an error response on a read, ``SEG_ERROR`` after the drain, then the whole job again
+``pyr_reset``             block reset with reads in flight, a start in the first cycle after it
+``pyr_extremes``          2160x24, 20x2160 and eight random sizes
+``pyr_perf``              512x256 RGBA8 at a fixed latency of 200 cycles, prints the first pass as a PERF line
+``pyr_ahead``             a 256x96 job with late starts, preempt high from the start and preempt rising while
+                          the next strip is read ahead, a stop and a restart from strip 0 while the next
+                          strip is read ahead, an error on a read made ahead, and a block reset with reads
+                          ahead in flight
+``pyr_give_up``           a give-up in mid-strip with a tile write at the port head, another context's strip,
+                          the redo, a give-up with reads ahead in flight, another strip and the redo, a stop
+                          during the drain of a given-up strip, and a give-up in the cycle of a release,
+                          after which the next strip reads again
+``pyr_give_up_queued``    a strip whose tile writes wait unissued in the engine's port buffer (the testbench
+                          holds them and discards those still held when the give-up rises), given up as its
+                          release waits for them, then redone, and the whole pyramid compared
+``pyr_unit_full_eye``     2160x2160 RGBA8, four levels, fixed latency of 200 cycles, each start 12 cycles after
+                          the release before it, prints PERF lines for level 0 and the whole pyramid and fails
+                          above 1,560,000 cycles (``make throughput``, outside CI)
+========================  ===================================================================================
 
 Known limits
 ============

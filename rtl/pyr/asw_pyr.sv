@@ -186,10 +186,17 @@ module asw_pyr
   assert property (@(posedge i_clk) !i_rst_n |-> !o_start_ready && !o_rd_req_valid &&
       !o_wr_req_valid && !o_wr_beat_valid);
 
+  // A burst planned in the cycle in which a stop or an error is seen is still presented in
+  // the first cycle of the drain, and the release waits until the AXI engine has taken it.
   a_no_request_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req_valid |-> strip_active || abort);
+
+  a_request_planned_in_strip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req_valid && !$past(
       o_rd_req_valid
-  ) |-> strip_active);
+  ) |-> $past(
+      strip_active
+  ));
 
   a_no_read_presented_at_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
