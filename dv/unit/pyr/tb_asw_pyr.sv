@@ -1021,7 +1021,8 @@ module tb_asw_pyr;
 
   // A stop a few cycles after a start that takes up the reads made ahead for it. The read quota
   // of 4 keeps reads ahead in flight and a request waiting at the port, and the sweep of delays
-  // puts the stop on the first cycle in which the planner goes on with the strip.
+  // puts the stop on the first cycle in which the planner goes on with the strip. Writes are
+  // acknowledged quickly, so a strip ends while a read made ahead still waits at the port.
   task automatic test_stop_after_join();
     seg_release_t result;
     int presented;
@@ -1029,6 +1030,7 @@ module tb_asw_pyr;
     bit was_presented;
     latency_low  = 250;
     latency_high = 250;
+    write_latency = 4;
     backpressure = 0;
     max_reads    = 4;
     start_gap    = SCHED_START_GAP;
@@ -1069,6 +1071,7 @@ module tb_asw_pyr;
 
     writes_seen.delete();
     run_job(2, "stop after join rerun");
+    write_latency = -1;
     max_reads = MAX_READS;
     start_gap = 0;
   endtask
