@@ -117,7 +117,8 @@ Test                      What it runs
 ``pyr_contexts``          two contexts with different jobs taking turns strip by strip
 ``pyr_abort``             a stop at the start and in mid-strip of a 128x96 job, then the whole job again
 ``pyr_stop_after_join``   a stop 0 to 7 cycles after a start that takes up the reads made ahead, at a read
-                          quota of 4 and a latency of 250 cycles, then the whole job again
+                          quota of 4, a read latency of 250 cycles and a write latency of 4, then the whole
+                          job again
 ``pyr_error``             an error response on a read, ``SEG_ERROR`` after the drain, then the whole job again
 ``pyr_reset``             block reset with reads in flight, a start in the first cycle after it
 ``pyr_extremes``          2160x24, 20x2160 and eight random sizes
