@@ -567,15 +567,21 @@ module tb_asw_grad;
     $display("thrash: done, %0d results checked, %0d J reads", checked, requests[PORT_J]);
   endtask
 
+  // Each level invalidates on the first row it runs, as the flow unit does on a level's first
+  // row. Both contexts may still hold lines of an earlier level at the same tiles.
   task automatic phase_jumps();
     int first;
     int second;
+    bit opened [int];
     first  = make_level(48, 44, 3'd1);
     second = make_level(30, 27, 3'd2);
     for (int n = 0; n < 24; n++) begin
       int index;
-      index = ($urandom_range(0, 1) != 0) ? first : second;
-      queue_sweep(index, $urandom_range(0, (levels[index].height + 3) / 4 - 1), n < 2,
+      bit invalidate;
+      index         = ($urandom_range(0, 1) != 0) ? first : second;
+      invalidate    = !opened.exists(index);
+      opened[index] = 1'b1;
+      queue_sweep(index, $urandom_range(0, (levels[index].height + 3) / 4 - 1), invalidate,
                   $urandom_range(1, 2), $urandom_range(0, 3));
     end
     wait_drained();
@@ -709,6 +715,8 @@ module tb_asw_grad;
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = DEFAULT_SEED;
+    // A test line's own seed wins over the runner's
+    void'($value$plusargs("fixed_seed=%d", seed));
     if (!$value$plusargs("test=%s", test)) test = "random";
     void'($urandom(seed));
     cycle               = 0;
