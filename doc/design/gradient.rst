@@ -52,7 +52,7 @@ fill                   one 4-beat read of ``j_base + t·pitch + 128·p``, tag = 
 
 The four lookups of a block therefore fall in four classes and are made in one cycle, from keys formed as the block enters the stage. A miss chooses a free way, and the choice is registered and takes effect the next cycle, so a block's misses are allocated one every two cycles. The allocation requests the pair, and the block moves on to the block FIFO without waiting for the data, which is how hits pass misses. A line counts the queued blocks that will read it and is marked busy until its fill has ended, and only a line that is neither pending nor busy can be replaced. When every way of a set is pending, the tag stage waits for the data stage to release one. The product ``t·pitch`` is 8 by 8 bits, because pitches are multiples of 256, and the address is formed in three stages behind the allocation, which reserves room in a four-entry request FIFO.
 
-Each line also holds the context that filled it, and a lookup hits only a line of the current surface's context. The tag has no base. Instead the front sends a surface mark, in order with the blocks, whenever the context, J base or pitch changes and on ``invalidate``. The mark makes its context and surface current, and a mark with ``invalidate`` drops every line of its own context. Lines of other contexts stay valid, so a context that gets the unit back after another context's rows still finds the lines that were not evicted in between. The flow unit sets ``invalidate`` on the first row of every level, which is where the J surface of a context changes, and only there. A restore in the middle of a level therefore keeps the context's lines.
+Each line also holds the context that filled it, and a lookup hits only a line of the current surface's context. The tag has no base. Instead the front sends a surface mark, in order with the blocks, whenever the context, J base or pitch changes and on ``invalidate``. The mark makes its context and surface current, and a mark with ``invalidate`` drops every line of its own context. Lines of other contexts stay valid, so a context that gets the unit back after another context's rows still finds the lines that were not evicted in between. The flow unit sets ``invalidate`` on the first row of every level, which is where the J surface of a context changes, and only there. A restore in the middle of a level therefore keeps the context's lines. An assertion in the front checks the rule, because a row of a context that opens a J base or pitch other than its last one without ``invalidate`` would hit that context's old lines.
 
 For example, context 2 runs rows 5 and 6 of level 0 and fills about 30 lines a row, then context 5 runs one row of its level 1. Context 5's mark drops none of context 2's lines, and its fills take unused ways first and then rotate through the free ways. When context 2 resumes at row 7, its mark without ``invalidate`` makes context 2 current again, and the lines of row 6 that context 5 did not evict hit. Lines that are still pending or busy are kept from reuse as before, so blocks of the old surface already in the FIFO still read their data. A fill that ends with an error or a discard drops its line and writes nothing.
 

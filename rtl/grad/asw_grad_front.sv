@@ -424,6 +424,35 @@ module asw_grad_front
   a_neighbour_slots_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ROW_LOAD_LOW && tile_high_r != tile_low_r |-> slot_high_r != slot_low_r);
+
+  // The J tags hold no base, so a context that opens another J surface must
+  // invalidate, or its old lines of the same pair and tile row would hit.
+  logic  [NUM_CTX-1:0]                    opened_r;
+  addr_t [NUM_CTX-1:0]                    opened_base_r;
+  logic  [NUM_CTX-1:0][LEVEL_PITCH_W-1:0] opened_pitch_r;
+  logic                                   surface_moved;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      opened_r <= '0;
+    end else if (state_r == ROW_GEOMETRY) begin
+      opened_r[row_ctx_r] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ROW_GEOMETRY) begin
+      opened_base_r[row_ctx_r]  <= row_cmd_r.j_base;
+      opened_pitch_r[row_ctx_r] <= row_cmd_r.pitch;
+    end
+  end
+
+  assign surface_moved = opened_r[row_ctx_r] && (opened_base_r[row_ctx_r] != row_cmd_r.j_base ||
+      opened_pitch_r[row_ctx_r] != row_cmd_r.pitch);
+
+  a_new_surface_invalidates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ROW_GEOMETRY && surface_moved |-> row_cmd_r.invalidate);
 `endif
 
 endmodule
