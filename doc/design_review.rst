@@ -335,10 +335,10 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - The engine sees the scatter's give-up of a context only while the scatter's ``o_discard_ready`` is high, which it is once the job has been dropped for the give-up and no record of the context other than the given-up job's is open. A give-up that meets a row end never opens it. Everything discarded then belongs to the given-up job and is rewritten by its restart, so the repeat of GU-5 is taken out.
      - ``scat_give_up_queued`` and ``scat_give_up`` (scatter unit, engine modelled by the testbench), ``scatter_giveup_bucket0`` (top level, gate opening only)
    * - GU-9
-     - ``grad_random`` gave wrong ``bx`` and ``by`` sums on 14 of the seeds 1 to 40 in Verilator (11 and 14 among them), from the first rows of its jumps phase on, while ``Gxx``, ``Gxy`` and ``Gyy`` matched. The phase alternates rows of two levels of contexts 1 and 2 and set ``invalidate`` only on its first two rows, so when both fell on one level, the other level's first row came without it. J lines that an earlier level of the same context had left at the same pair and tile row then hit, because the J tags hold no base. The flow unit sets ``invalidate`` on the first row of every level, so the testbench broke the unit's contract and the RTL was right.
+     - ``grad_random`` gave wrong ``bx`` and ``by`` sums on 14 of the seeds 1 to 40 in Verilator and on 11 of them in the team's simulator (seed 14 in both, seed 11 in Verilator), from the first rows of its jumps phase on, while ``Gxx``, ``Gxy`` and ``Gyy`` matched. The phase alternates rows of two levels of contexts 1 and 2 and set ``invalidate`` only on its first two rows, so when both fell on one level, the other level's first row came without it. J lines that an earlier level of the same context had left at the same pair and tile row then hit, because the J tags hold no base. The flow unit sets ``invalidate`` on the first row of every level, so the testbench broke the unit's contract and the RTL was right.
      - low
-     - The testbench sets ``invalidate`` on the first row that it runs of each level. The front now asserts (``a_new_surface_invalidates``) that a row command whose context opens a J base or pitch other than the one it last opened carries ``invalidate``, and the assertion fired on the old testbench before the first wrong sum.
-     - ``grad_random_s11`` and ``grad_random_s14`` (gradient unit, fixed seeds), ``grad_random`` seeds 1 to 40 in Verilator
+     - The testbench sets ``invalidate`` on the first row that it runs of each level. The front now asserts (``a_new_surface_invalidates``) that a row command whose context opens a J base or pitch other than the one it last opened carries ``invalidate``, and on the old testbench it fired before the first wrong sum (seed 11, Verilator).
+     - ``grad_random_s11`` and ``grad_random_s14`` (gradient unit, fixed seeds), ``grad_random`` seeds 1 to 40 in both simulators
 
 Findings from reading the give-up RTL
 =====================================
