@@ -283,7 +283,7 @@ The per-unit deficits were replaced by one byte deficit a best-effort context, s
 Findings while the shared deficit and the give-up were built
 ============================================================
 
-These faults were found by the unit and top-level tests of the change, by a unit's own synthesis and by the layout, after the review above. Each was fixed in the specification and the RTL. GU-10 is the exception, a check that said more than the specification, and the check was corrected.
+These faults were found by the unit and top-level tests of the change, by a unit's own synthesis and by the layout, after the review above. Each was fixed in the specification and the RTL, with two exceptions: GU-10 was a check that said more than the specification, and the check was corrected, and GU-11 was a testbench fault.
 
 .. list-table::
    :header-rows: 1
@@ -344,6 +344,11 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - low
      - None in the RTL. The interface asks only that a strip is released with no read request presented, and the AXI engine completes a stopped context's new requests without issuing them, so the check said more than the specification. It now states that no read request is presented outside a running strip and its drain, and a second check lets a new request rise only in the cycle after a strip ran. The pyramid's design notes say when the planner stops.
      - ``pyr_stop_after_join`` (pyramid unit, fired the old check at a delay of 2 cycles) and ``soak_pyr_abort_quota`` (top level, which passes but no longer meets this timing, because since strips are released after their write responses all of its 40 stops fall more than 1,000 cycles into the first strip)
+   * - GU-11
+     - ``grad_random`` gave wrong ``bx`` and ``by`` sums on 14 of the seeds 1 to 40 in Verilator and on 11 of them in the team's simulator (seed 14 in both, seed 11 in Verilator), from the first rows of its jumps phase on, while ``Gxx``, ``Gxy`` and ``Gyy`` matched. The phase alternates rows of two levels of contexts 1 and 2 and set ``invalidate`` only on its first two rows, so when both fell on one level, the other level's first row came without it. J lines that an earlier level of the same context had left at the same pair and tile row then hit, because the J tags hold no base. The flow unit sets ``invalidate`` on the first row of every level, so the testbench broke the unit's contract and the RTL was right.
+     - low
+     - The testbench sets ``invalidate`` on the first row that it runs of each level. The front now asserts (``a_new_surface_invalidates``) that a row command whose context opens a J base or pitch other than the one it last opened carries ``invalidate``, and on the old testbench it fired before the first wrong sum (seed 11, Verilator).
+     - ``grad_random_s11`` and ``grad_random_s14`` (gradient unit, fixed seeds), ``grad_random`` seeds 1 to 40 in both simulators
 
 Findings from reading the give-up RTL
 =====================================
