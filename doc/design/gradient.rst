@@ -110,7 +110,7 @@ The sum pipeline takes a block every five cycles, but the data stage needs six: 
 Known limits
 ============
 
-* The unit is not part of a top yet, so ``make synth`` has not timed it. A synthesis of the unit alone with the project's synthesis script, outside the make targets, left the least margin on ``o_idle`` (an AND of every stage's busy flag), the lane products and the vertical J taps, the line buffer's use counts, and the row state of the front.
+* The unit sits in the flow path of ``asw_flow_top`` (``asw_core_flow_path``), so ``make synth`` times it with that top. A synthesis of the unit alone with the project's synthesis script, outside the make targets, left the least margin on ``o_idle`` (an AND of every stage's busy flag), the lane products and the vertical J taps, the line buffer's use counts, and the row state of the front.
 * The I line buffer still holds one context. Two contexts that alternate rows reload the one or two tile rows of each row after every switch (about 63 bursts at 1080 pixels).
 * A block command that arrives before any row command, or for a row whose context was stopped, is dropped without a result.
 * Results of a context whose fill ends with ``CPL_ERROR`` are computed from stale data and delivered unless ``i_stop`` of that context has risen by the time they reach the output.
