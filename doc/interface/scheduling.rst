@@ -40,8 +40,12 @@ For example, with context 5 holding the warp unit and strips of contexts 2 and 5
 When no deadline candidate is waiting, best-effort candidates share the units by deficit round robin at the level of the context. Each best-effort context has one signed byte deficit ``D[c]``, shared by the choices of all four units and charged with the bytes of all of its traffic, so that equal-weight contexts move equal bytes whichever units they use and however their jobs wait on their own fences. A context has credit when ``D[c]`` is above zero. Each unit keeps its own turn pointer (context 7 after reset), and the context of the last best-effort segment started on a unit holds the turn there. The choice on a unit is made in this order:
 
 #. The context that holds the turn keeps the unit if it is a candidate, has credit and its turn has not ended by time (see `Turn length`_). On the flow unit it also keeps the unit, with or without credit, while it has moved fewer than ``FLOW_QUANTUM · WEIGHT`` bytes on the flow unit's streams since its turn there began and its turn has not ended by time.
-#. Otherwise the turn passes to the first candidate with credit, searching upward from the context after the turn pointer and wrapping around, so the context that held the turn is searched last.
-#. If no candidate of the unit has credit, refill rounds come first, one after another, until one of the unit's candidates has credit, and step 2 is repeated. A unit therefore never idles while best-effort work waits for it, and among candidates that are all in debt the one least in debt runs first.
+#. Otherwise the turn passes to the candidate with credit whose room ``D_MAX[c] - D[c]`` is least (see `Refill rounds`_ for the bounds). Candidates with equal room are taken in round-robin order, upward from the context after the turn pointer and wrapping around, so the context that held the turn comes last among them.
+#. If no candidate of the unit has credit, refill rounds come first, one after another, until one of the unit's candidates has credit, and step 2 is repeated. A unit therefore never idles while best-effort work waits for it, and among candidates that are all in debt the one that needs the fewest rounds runs first. Among equal weights that is the one least in debt, because a round raises every deficit by the same quantum and step 2 then takes the largest deficit of those that have credit.
+
+Among contexts of equal weight the bounds are equal, so step 2 takes the largest deficit. We order by the room rather than by the deficit itself because a byte deficit grows with the weight. When rounds asked for by another unit keep every deficit near its bound, a weight-4 context would stay ahead of a weight-1 context and take every turn (``sched_drr`` of ``make test`` moved no byte of a weight-1 context on the warp unit in that order). By the room, all contexts held at their bounds are equal and take turns in round-robin order.
+
+The order is registered and shared by the four units, and it lags the credit flags by one cycle. A choice made in cycle ``t``, which is the cycle before ``o_cfg_load`` is pulsed, reads credit from ``D[c]`` of cycle ``t - 1`` and the order from ``D_MAX[c] - D[c]`` of cycle ``t - 2``. For example, with ``D_MAX`` at 32 KiB for contexts 3 to 7, the turn pointer at 4 and contexts 3, 5 and 6 waiting with deficits of 32 KiB, 2 KiB and 32 KiB, the turn passes to context 6. Contexts 3 and 6 both have no room left, and context 6 comes before context 3 in the rotation from context 5 on.
 
 A weight of 0 counts as 1 everywhere. The quantum of context ``c`` is ``Q[c] = max(DRR_QUANTUM, 256) · WEIGHT[c]``, so a ``DRR_QUANTUM`` below 256 acts as 256.
 
@@ -59,7 +63,7 @@ where ``r`` is 1 in the cycle in which a round is applied and 0 otherwise, ``cha
 * A context that sits idle, or waits on its own fences, while others run is owed at most ``D_MAX``. When it returns it has precedence on every unit until it has moved that much, after which it shares equally again.
 * A context that runs alone on a unit that no other best-effort context wants owes at most ``|D_MIN|``. When the others then compete with it on a unit, it waits at most until they have moved that much more than it has, after which it shares equally again.
 
-Over an interval in which every best-effort context keeps candidates waiting and the deficits stay inside the bounds, each context's bytes differ from its weighted share by at most ``D_MAX - D_MIN`` plus one segment's overdraw, 128 KiB and a segment at weight 1, which is under 1% of the 15 to 40 MB that a best-effort context moves in 1,000,000 cycles beside both eyes. This is the case the isolation target speaks of. A context that leaves its units without candidates for longer than its ``D_MAX`` covers, because its own jobs wait on its fences, can be short of its share by more, because a unit never idles to let it catch up.
+Over an interval in which every best-effort context keeps candidates waiting and the deficits stay inside the bounds, each context's bytes differ from its weighted share by at most ``D_MAX - D_MIN`` plus one segment's overdraw, 128 KiB and a segment at weight 1, which is under 1% of the 15 to 40 MB that a best-effort context moves in 1,000,000 cycles beside both eyes. This is the case the isolation target speaks of. Step 2 keeps a context inside its bounds where round robin did not. A context whose work waits on one unit while the other units ask for rounds gains a quantum a round and moves bytes only on that unit. It reaches ``D_MAX`` and loses the rounds above it if it takes only one turn in the rotation there, and by the room it takes the unit ahead of the contexts that spend their credit on other units as well. A context that leaves its units without candidates for longer than its ``D_MAX`` covers, because its own jobs wait on its fences, can be short of its share by more, because a unit never idles to let it catch up.
 
 Charge
 ~~~~~~
@@ -85,7 +89,7 @@ The turn of the holder of unit ``u`` has ended when it runs a best-effort segmen
 
 An ended turn raises ``o_preempt[u]`` (see `Preemption and priority inheritance`_). The warp unit then gives way at the next row segment, the pyramid makes no more reads ahead for its next strip, and the flow and scatter units go on to the end of their segment. On every unit an ended turn lets a stalled segment be given up (see `Giving up a stalled segment`_). On the scatter unit the turn ends only for the give-up, and the lock still keeps a job that is not given up until it ends.
 
-A best-effort candidate that is next in the round therefore waits at most ``WEIGHT · 4,096`` cycles of the holder's segments, plus the rest of the holder's segment in progress or its give-up, and the 24 cycles of the choice. When other contexts come before the waiting one in the round, each of them takes at most one such turn first.
+A best-effort candidate that comes next in step 2 therefore waits at most ``WEIGHT · 4,096`` cycles of the holder's segments, plus the rest of the holder's segment in progress or its give-up, and the 24 cycles of the choice. Contexts with less room go before it, and one of them can take several turns first, because a turn raises its room only by the bytes that it moved. A context that its bucket holds to 1 byte a clock, for example, raises its room by about 4 KiB a turn, so it can take up to 32 turns of 4,096 cycles before a waiting context of equal weight with 128 KiB more room. Rounds lower the room of every context that is not stopped, down to 0 at ``D_MAX``, and contexts at equal room take turns in round-robin order, so the wait ends once the others have caught up or the clamp has made them equal.
 
 Held flow writes
 ~~~~~~~~~~~~~~~~
