@@ -13,6 +13,7 @@ module asw_sched_unit_formal
     input logic         [NUM_CTX-1:0]                   i_stop,
     input logic         [NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_flow_bytes,
     input logic         [NUM_CTX-1:0]                   i_credit,
+    input logic         [NUM_CTX-1:0][             3:0] i_deficit,
     input logic         [NUM_CTX-1:0]                   i_unit_waiting,
     input logic         [NUM_CTX-1:0]                   i_unit_issued,
     input logic         [NUM_CTX-1:0]                   i_blocked,
@@ -25,7 +26,8 @@ module asw_sched_unit_formal
 
   // Jobs, classes and quanta are registers without reset or load, so the solver picks them
   // once for the whole run. Credit flags, stalls and flow bytes are free inputs, so every
-  // deficit and every engine report is covered.
+  // deficit and every engine report is covered. The deficit order is formed from small free
+  // deficits, so that it is a consistent order in every cycle as the comparators make it.
   job_info_t [NUM_CTX-1:0] job_info;
   logic      [NUM_CTX-1:0] deadline_class;
   quantum_t  [NUM_CTX-1:0] flow_quantum;
@@ -36,6 +38,18 @@ module asw_sched_unit_formal
     deadline_class <= deadline_class;
     flow_quantum   <= flow_quantum;
     weight         <= weight;
+  end
+
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] ahead;
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] equal;
+
+  always_comb begin
+    for (int a = 0; a < NUM_CTX; a++) begin
+      for (int b = 0; b < NUM_CTX; b++) begin
+        ahead[a][b] = $signed(i_deficit[a]) > $signed(i_deficit[b]);
+        equal[a][b] = i_deficit[a] == i_deficit[b];
+      end
+    end
   end
 
   logic       [NUM_CTX-1:0] cfg_load;
@@ -63,6 +77,8 @@ module asw_sched_unit_formal
       .i_deadline_class(deadline_class),
       .i_weight        (weight),
       .i_credit        (i_credit),
+      .i_ahead         (ahead),
+      .i_equal         (equal),
       .i_flow_quantum  (flow_quantum),
       .i_flow_bytes    (i_flow_bytes),
       .i_stop          (i_stop),

@@ -94,7 +94,9 @@ module asw_sched
 
   // Shared deficit
   logic [NUM_UNITS-1:0] round_request;
-  logic [  NUM_CTX-1:0] credit;
+  logic [NUM_CTX-1:0] credit;
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] ahead;
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] equal;
 
   asw_sched_deficit u_deficit (
       .i_clk           (i_clk),
@@ -104,7 +106,9 @@ module asw_sched
       .i_stop          (i_stop),
       .i_quantum       (quantum_r[QUANTUM_DRR]),
       .i_round_request (round_request != '0),
-      .o_credit        (credit)
+      .o_credit        (credit),
+      .o_ahead         (ahead),
+      .o_equal         (equal)
   );
 
   // Units
@@ -128,6 +132,8 @@ module asw_sched
         .i_deadline_class(deadline_class),
         .i_weight        (weight),
         .i_credit        (credit),
+        .i_ahead         (ahead),
+        .i_equal         (equal),
         .i_flow_quantum  (quantum_r[QUANTUM_FLOW]),
         .i_flow_bytes    (i_flow_bytes),
         .i_stop          (i_stop),

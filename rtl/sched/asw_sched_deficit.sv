@@ -4,7 +4,8 @@
 // is charged to its deficit together with a refill round when one is applied,
 // in a single bounded sum a cycle. Rounds are asked for by the units' choices
 // and spaced so that every unit has seen the last one before the next is
-// taken. The units read only the registered credit flags.
+// taken. The units read only registered flags: credit, and the order of every
+// pair of contexts by the room left below their upper bounds.
 module asw_sched_deficit
   import asw_pkg::*;
   import asw_sched_pkg::*;
@@ -16,7 +17,9 @@ module asw_sched_deficit
     input  logic     [NUM_CTX-1:0]                   i_stop,
     input  quantum_t [NUM_CTX-1:0]                   i_quantum,
     input  logic                                     i_round_request,
-    output logic     [NUM_CTX-1:0]                   o_credit
+    output logic     [NUM_CTX-1:0]                   o_credit,
+    output logic     [NUM_CTX-1:0][     NUM_CTX-1:0] o_ahead,
+    output logic     [NUM_CTX-1:0][     NUM_CTX-1:0] o_equal
 );
 
   // Sum of two deficit-wide operands and a carry in, the upper half formed for
@@ -200,6 +203,43 @@ module asw_sched_deficit
 
   assign o_credit = credit_r;
 
+  // Room of each deficit below its bound, then the order of every pair by
+  // it. The lower triangle is the mirror of the upper one, so every pair is
+  // ordered exactly one way. The order lags the credit flags by a cycle,
+  // because the subtraction and the comparison take a stage each.
+  deficit_t [NUM_CTX-1:0] room_r;
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] ahead_r;
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] equal_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      room_r  <= {NUM_CTX{RESET_BOUND}};
+      ahead_r <= '0;
+      equal_r <= '1;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        room_r[c] <= bound_r[c] - deficit_r[c];
+      end
+      for (int a = 0; a < NUM_CTX; a++) begin
+        ahead_r[a][a] <= 1'b0;
+        equal_r[a][a] <= 1'b1;
+        for (int b = a + 1; b < NUM_CTX; b++) begin
+          logic nearer;
+          logic same;
+          nearer = $signed(room_r[a]) < $signed(room_r[b]);
+          same   = room_r[a] == room_r[b];
+          ahead_r[a][b] <= nearer;
+          ahead_r[b][a] <= !nearer && !same;
+          equal_r[a][b] <= same;
+          equal_r[b][a] <= same;
+        end
+      end
+    end
+  end
+
+  assign o_ahead = ahead_r;
+  assign o_equal = equal_r;
+
 `ifndef SYNTHESIS
   logic [NUM_CTX-1:0] class_q;
   logic round_q;
@@ -224,6 +264,16 @@ module asw_sched_deficit
 
     a_deadline_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) class_q[c] |-> deficit_r[c] == '0);
+  end
+
+  // Exactly one of ahead, behind and equal for every pair
+  for (genvar a = 0; a < NUM_CTX; a++) begin : g_order_assert
+    for (genvar b = 0; b < NUM_CTX; b++) begin : g_pair
+      a_order_exclusive :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
+          {ahead_r[a][b], ahead_r[b][a], equal_r[a][b]}
+      ));
+    end
   end
 
   a_round_spacing :

@@ -1,10 +1,12 @@
-// Best-effort turn of one unit: the round-robin choice and the turn's end.
+// Best-effort turn of one unit: the choice by deficit and the turn's end.
 //
 // The turn holder keeps the unit while it has credit and its turn has not run
-// out of time, otherwise the turn passes upward to the next candidate with
-// credit. When no candidate has credit we ask for refill rounds and then search
-// with the holder last. On the flow unit a turn lasts at least the flow
-// quantum in bytes of the flow streams, because a switch there is costly.
+// out of time. Otherwise the turn passes to the candidate with credit whose
+// deficit lies nearest its upper bound, ties in round-robin order from the
+// turn pointer, read from the shared registered order. When no candidate has
+// credit we ask for refill rounds and then choose again with the holder last
+// among equals. On the flow unit a turn lasts at least the flow quantum in
+// bytes of the flow streams, because a switch there is costly.
 module asw_sched_turn
   import asw_pkg::*;
   import asw_sched_pkg::*;
@@ -15,6 +17,8 @@ module asw_sched_turn
     input  logic                                     i_rst_n,
     input  weight_t  [NUM_CTX-1:0]                   i_weight,
     input  logic     [NUM_CTX-1:0]                   i_credit,
+    input  logic     [NUM_CTX-1:0][     NUM_CTX-1:0] i_ahead,
+    input  logic     [NUM_CTX-1:0][     NUM_CTX-1:0] i_equal,
     // Only the flow unit's turn counts flow bytes
     /* verilator lint_off UNUSEDSIGNAL */
     input  quantum_t [NUM_CTX-1:0]                   i_flow_quantum,
@@ -147,18 +151,41 @@ module asw_sched_turn
   assign keep = !starved_r && i_candidates[turn_r] && !expired_r &&
       (i_credit[turn_r] || flow_short);
 
-  // Turn holder first, then upward from the turn pointer
+  // Round-robin order from the turn pointer, the holder last
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] earlier;
+
   always_comb begin
-    o_choice_valid = 1'b0;
-    o_choice_ctx   = turn_r;
-    if (keep) begin
-      o_choice_valid = 1'b1;
-    end else begin
-      for (int step = NUM_CTX; step >= 1; step--) begin
-        if (ready[CTX_W'(turn_r+CTX_W'(step))]) begin
-          o_choice_valid = 1'b1;
-          o_choice_ctx   = CTX_W'(turn_r + CTX_W'(step));
+    for (int a = 0; a < NUM_CTX; a++) begin
+      for (int b = 0; b < NUM_CTX; b++) begin
+        earlier[a][b] = CTX_W'(CTX_W'(a) - turn_r - 1'b1) < CTX_W'(CTX_W'(b) - turn_r - 1'b1);
+      end
+    end
+  end
+
+  // Nearest its bound among the members with credit. A context is best when
+  // no other ready one is ahead of it, or equal and earlier in the rotation.
+  logic [NUM_CTX-1:0] best;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      best[c] = ready[c];
+      for (int o = 0; o < NUM_CTX; o++) begin
+        if (o != c && ready[o] && !(i_ahead[c][o] || (i_equal[c][o] && earlier[c][o]))) begin
+          best[c] = 1'b0;
         end
+      end
+    end
+  end
+
+  // Turn holder first, then the best
+  always_comb begin
+    o_choice_valid = keep || (best != '0);
+    o_choice_ctx   = '0;
+    if (keep) begin
+      o_choice_ctx = turn_r;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        o_choice_ctx = o_choice_ctx | (best[c] ? CTX_W'(c) : '0);
       end
     end
   end
@@ -194,6 +221,9 @@ module asw_sched_turn
   a_pass_over :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_take && pass_over |-> o_choice_ctx != turn_r);
+
+  a_best_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ready != '0) |-> $onehot(best));
 
   a_choice_member :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

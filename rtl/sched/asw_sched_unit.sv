@@ -1,6 +1,6 @@
 // Segment choice for one unit. Deadline candidates are ordered by pipelined
-// pairwise comparators and best-effort candidates by deficit round robin on the
-// shared credit flags, and the job state behind them is kept in asw_sched_jobs.
+// pairwise comparators and best-effort candidates by the shared credit flags and
+// deficit order, and the job state behind them is kept in asw_sched_jobs.
 // A choice is made once the unit has been free long enough for the comparators
 // to see the state left by the release, so every start uses a settled snapshot.
 module asw_sched_unit
@@ -18,6 +18,8 @@ module asw_sched_unit
     input  logic          [NUM_CTX-1:0]                   i_deadline_class,
     input  weight_t       [NUM_CTX-1:0]                   i_weight,
     input  logic          [NUM_CTX-1:0]                   i_credit,
+    input  logic          [NUM_CTX-1:0][     NUM_CTX-1:0] i_ahead,
+    input  logic          [NUM_CTX-1:0][     NUM_CTX-1:0] i_equal,
     input  quantum_t      [NUM_CTX-1:0]                   i_flow_quantum,
     input  logic          [NUM_CTX-1:0][BYTE_COUNT_W-1:0] i_flow_bytes,
     input  logic          [NUM_CTX-1:0]                   i_stop,
@@ -282,6 +284,8 @@ module asw_sched_unit
       .i_rst_n              (i_rst_n),
       .i_weight             (i_weight),
       .i_credit             (i_credit),
+      .i_ahead              (i_ahead),
+      .i_equal              (i_equal),
       .i_flow_quantum       (i_flow_quantum),
       .i_flow_bytes         (i_flow_bytes),
       .i_candidates         (be_candidates_r),

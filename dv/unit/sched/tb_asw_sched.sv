@@ -237,7 +237,10 @@ module tb_asw_sched;
   longint rounds;
   longint d_floor_hits;
   longint d_ceiling_hits;
+  longint d_room[CTXS];
+  longint d_order[CTXS];
   logic [CTXS-1:0] hist_credit[HIST];
+  longint hist_room[HIST][CTXS];
   logic [CTXS-1:0] hist_dl[HIST][UNITS];
   logic [CTXS-1:0] hist_be[HIST][UNITS];
   time_t hist_deadline[HIST][UNITS][CTXS];
@@ -335,26 +338,31 @@ module tb_asw_sched;
     return longint'(flow_quantum) * longint'(weight_of(c));
   endfunction
 
-  // Round-robin choice of the rules, for one reading of the uncertain flags
-  function automatic int rule_choice(logic [CTXS-1:0] candidates, logic [CTXS-1:0] credit, int turn,
-                                     bit expired, bit flow_short, bit starved);
+  // Best-effort choice of the rules, for one reading of the uncertain flags:
+  // the holder, or else the least room below D_MAX with credit, ties in
+  // round-robin order from the turn pointer
+  function automatic int rule_choice(logic [CTXS-1:0] candidates, logic [CTXS-1:0] credit,
+                                     longint room[CTXS], int turn, bit expired, bit flow_short,
+                                     bit starved);
     logic [CTXS-1:0] members;
     bit pass_over;
+    int choice;
     pass_over = expired && ((candidates & ~(CTXS'(1) << turn)) != '0);
     members   = candidates;
     if (pass_over) members[turn] = 1'b0;
     if (!starved && candidates[turn] && !expired && (credit[turn] || flow_short)) return turn;
+    choice = -1;
     for (int step = 1; step <= CTXS; step++) begin
       int c;
       c = (turn + step) % CTXS;
-      if (members[c] && credit[c]) return c;
+      if (members[c] && credit[c] && (choice < 0 || room[c] < room[choice])) choice = c;
     end
-    return -1;
+    return choice;
   endfunction
 
   // Whether a round-robin start of ctx c at decision cycle age k fits the rules
   function automatic bit drr_fits(int u, int c, logic [CTXS-1:0] candidates,
-                                  logic [CTXS-1:0] credit, bit starved_may);
+                                  logic [CTXS-1:0] credit, longint room[CTXS], bit starved_may);
     int turn;
     bit expired_may;
     bit expired_must;
@@ -379,7 +387,9 @@ module tb_asw_sched;
           if (e == 1 && !expired_may || e == 0 && expired_must) continue;
           if (f == 1 && !short_may || f == 0 && short_must) continue;
           if (v == 1 && !starved_may) continue;
-          if (rule_choice(candidates, credit, turn, e == 1, f == 1, v == 1) == c) return 1;
+          if (rule_choice(candidates, credit, room, turn, e == 1, f == 1, v == 1) == c) begin
+            return 1;
+          end
         end
       end
     end
@@ -446,10 +456,14 @@ module tb_asw_sched;
       if (!lock_active(u)) begin
         logic [CTXS-1:0] candidates;
         logic [CTXS-1:0] credit;
+        longint room[CTXS];
         bit starved_may;
         longint first;
+        // Credit comes from the deficits of the cycle before the choice, and the
+        // order from the room below D_MAX two cycles before it
         candidates = hist_be[DECISION_AGE][u];
         credit = hist_credit[DECISION_AGE-1];
+        room = hist_room[DECISION_AGE-1];
         // The choice waited for refill rounds if, in an earlier cycle of its
         // settled wait, no candidate other than the holder had credit
         first = m_release_at[u] + SETTLE_AT;
@@ -465,13 +479,13 @@ module tb_asw_sched;
         end
         if (check_drr) begin
           choice_checks++;
-          if (!drr_fits(u, c, candidates, credit, starved_may)) begin
-            fail($sformatf("unit %0d: round robin chose ctx %0d against the rules", u, c));
+          if (!drr_fits(u, c, candidates, credit, room, starved_may)) begin
+            fail($sformatf("unit %0d: best-effort choice of ctx %0d against the rules", u, c));
             if (debug) begin
               $display("  turn %0d count %0d starved %0b", m_turn[u], m_turn_count[u], starved_may);
               for (int o = 0; o < CTXS; o++) begin
-                $display("  ctx %0d member %0b credit %0b deficit %0d", o, candidates[o],
-                         credit[o], d_deficit[o]);
+                $display("  ctx %0d member %0b credit %0b room %0d", o, candidates[o], credit[o],
+                         room[o]);
               end
             end
           end
@@ -494,8 +508,14 @@ module tb_asw_sched;
   task automatic deficit_cycle();
     bit accept;
     longint quantum_now[CTXS];
-    for (int h = HIST - 1; h > 0; h--) hist_credit[h] = hist_credit[h-1];
-    for (int c = 0; c < CTXS; c++) hist_credit[0][c] = d_credit[c];
+    for (int h = HIST - 1; h > 0; h--) begin
+      hist_credit[h] = hist_credit[h-1];
+      hist_room[h]   = hist_room[h-1];
+    end
+    for (int c = 0; c < CTXS; c++) begin
+      hist_credit[0][c] = d_credit[c];
+      hist_room[0][c]   = d_order[c];
+    end
     for (int c = 0; c < CTXS; c++) quantum_now[c] = quantum(c);
     accept = dut.u_deficit.round_accept;
 
@@ -511,6 +531,8 @@ module tb_asw_sched;
         d_stop_r[c] = 0;
         d_cleared_r[c] = 0;
         d_credit[c] = 0;
+        d_room[c] = RESET_BOUND;
+        d_order[c] = RESET_BOUND;
       end
       d_spacing = 0;
     end else begin
@@ -530,6 +552,20 @@ module tb_asw_sched;
         if (dut.u_deficit.o_credit[c] !== d_credit[c]) begin
           fail($sformatf(
                "credit of ctx %0d is %0b, model %0b", c, dut.u_deficit.o_credit[c], d_credit[c]));
+        end
+        for (int o = 0; o < CTXS; o++) begin
+          if (dut.u_deficit.o_ahead[c][o] !== (d_order[c] < d_order[o]) ||
+              dut.u_deficit.o_equal[c][o] !== (d_order[c] == d_order[o])) begin
+            fail($sformatf(
+                 "order of ctx %0d and %0d is ahead %0b equal %0b, model %0d and %0d",
+                 c,
+                 o,
+                 dut.u_deficit.o_ahead[c][o],
+                 dut.u_deficit.o_equal[c][o],
+                 d_order[c],
+                 d_order[o]
+                 ));
+          end
         end
       end
 
@@ -556,6 +592,8 @@ module tb_asw_sched;
       for (int c = 0; c < CTXS; c++) begin
         longint sum;
         longint next;
+        d_order[c] = d_room[c];
+        d_room[c] = d_bound[c] - d_deficit[c];
         sum = d_deficit[c] + d_gain[c] - d_charge[c];
         if (sum > d_bound[c]) begin
           next = d_bound[c];
@@ -1521,6 +1559,52 @@ module tb_asw_sched;
     wait_done(warp, 4, int'(done_before[4]) + 1, 20_000);
   endtask
 
+  // A context far ahead in deficit wins the next turn on the warp unit. Ctx 3
+  // sits idle at D_MAX while ctx 4 and 5 share the unit, and it is offered a
+  // strip while ctx 4 runs and ctx 5, next in round-robin order, waits with
+  // credit.
+  task automatic scenario_ahead();
+    longint at;
+    int warp;
+    int next;
+    bit offered;
+    warp = int'(UNIT_WARP);
+    offer_job(warp, 4, now_time, 0, 400, 0, 0);
+    offer_job(warp, 5, now_time, 0, 400, 0, 0);
+    wait_deficit(3, 16 * quantum(3), 60_000);
+
+    offered = 0;
+    for (int attempt = 0; attempt < 40 && !offered; attempt++) begin
+      wait_start(warp, 4, 20_000, at);
+      if (d_credit[5] && d_deficit[5] < d_deficit[3]) begin
+        offer_job(warp, 3, now_time, 0, 1, 0, 0);
+        offered = 1;
+      end
+    end
+    if (!offered) fail("ctx 5 never had credit while ctx 4 started");
+
+    // The holder may keep the unit, and the turn must then pass to ctx 3
+    next = 4;
+    while (offered && next == 4) begin
+      while (!(start_valid[warp] && start_ready[warp])) @(posedge clk);
+      next = int'(start[warp].ctx);
+      @(posedge clk);
+    end
+    if (offered && next != 3) begin
+      fail($sformatf("ctx %0d won the turn over ctx 3, which was far ahead in deficit", next));
+    end
+
+    stop[4] <= 1'b1;
+    stop[5] <= 1'b1;
+    job_info[warp][4].valid <= 1'b0;
+    job_info[warp][5].valid <= 1'b0;
+    wait_cycles(2);
+    while (unit_busy[4] || unit_busy[5]) @(posedge clk);
+    stop[4] <= 1'b0;
+    stop[5] <= 1'b0;
+    wait_cycles(2);
+  endtask
+
   task automatic scenario_held();
     longint at;
     longint released;
@@ -2032,6 +2116,13 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_WARP), 30, 30, 300, 0, 2, 0);
         setup_stub(int'(UNIT_SCAT), 1, 1, 20, 0, 2, 0);
       end
+      "drr_ahead": begin
+        // Strips of about 2 KB against a 4 KiB quantum, so rounds come often
+        run_cycles  = 0;
+        max_cycles  = 120_000;
+        drr_quantum = 24'd4096;
+        setup_stub(int'(UNIT_WARP), 8, 8, 16, 0, 32, 0);
+      end
       "turn", "held": begin
         // Slow segments and quanta too large to be used up within a turn
         run_cycles   = 0;
@@ -2103,7 +2194,10 @@ module tb_asw_sched;
     prev_give_up = '0;
     m_flow_start = '0;
     m_flow_turn  = 0;
-    for (int h = 0; h < HIST; h++) hist_credit[h] = '0;
+    for (int h = 0; h < HIST; h++) begin
+      hist_credit[h] = '0;
+      for (int c = 0; c < CTXS; c++) hist_room[h][c] = RESET_BOUND;
+    end
     for (int h = 0; h < HIST; h++) begin
       for (int u = 0; u < UNITS; u++) begin
         hist_dl[h][u] = '0;
@@ -2300,6 +2394,7 @@ module tb_asw_sched;
       "sched_late": scenario_late();
       "sched_turn": scenario_turn();
       "sched_held": scenario_held();
+      "sched_drr_ahead": scenario_ahead();
       "sched_drr_bounds": scenario_bounds();
       "sched_giveup": scenario_giveup();
       "sched_scatter_giveup": scenario_scatter_giveup();
