@@ -332,5 +332,5 @@ These faults were found by the unit and top-level tests of the change, by a unit
    * - GU-8
      - Rounds asked for by other units leave a context that runs on one unit alone at ``D_MAX``, and the round robin of step 2 gives it one turn in the rotation like the others, so the rounds above ``D_MAX`` are lost. In ``sched_drr_shared`` the warp-only context moved 0.180 of the bytes against 0.200 for the four contexts that also run on the pyramid or flow unit.
      - medium
-     - Step 2 passes the turn to the candidate with credit whose room below ``D_MAX`` is least, ties in round-robin order, from a registered order of every pair that the four units share. Ordering by the byte deficit itself was tried first and let higher weights take every turn while rounds held all deficits near their bounds.
+     - Step 2 passes the turn to the candidate with credit whose room below ``D_MAX``, shifted down by the largest power of two in its weight, is least, ties in round-robin order, from a registered order of every pair that the four units share. Ordering by the byte deficit itself let higher weights take every turn while rounds held all deficits near their bounds, and the room in bytes favoured lower weights.
      - ``sched_drr_shared`` (seeds 1 to 3 in both simulators), ``sched_drr_ahead`` and ``sched_drr`` (scheduler unit), ``sr6_warp_drr`` and the fairness cases of ``make long``

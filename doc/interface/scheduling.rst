@@ -40,12 +40,12 @@ For example, with context 5 holding the warp unit and strips of contexts 2 and 5
 When no deadline candidate is waiting, best-effort candidates share the units by deficit round robin at the level of the context. Each best-effort context has one signed byte deficit ``D[c]``, shared by the choices of all four units and charged with the bytes of all of its traffic, so that equal-weight contexts move equal bytes whichever units they use and however their jobs wait on their own fences. A context has credit when ``D[c]`` is above zero. Each unit keeps its own turn pointer (context 7 after reset), and the context of the last best-effort segment started on a unit holds the turn there. The choice on a unit is made in this order:
 
 #. The context that holds the turn keeps the unit if it is a candidate, has credit and its turn has not ended by time (see `Turn length`_). On the flow unit it also keeps the unit, with or without credit, while it has moved fewer than ``FLOW_QUANTUM · WEIGHT`` bytes on the flow unit's streams since its turn there began and its turn has not ended by time.
-#. Otherwise the turn passes to the candidate with credit whose room ``D_MAX[c] - D[c]`` is least (see `Refill rounds`_ for the bounds). Candidates with equal room are taken in round-robin order, upward from the context after the turn pointer and wrapping around, so the context that held the turn comes last among them.
+#. Otherwise the turn passes to the candidate with credit whose room is least. The room of context ``c`` is ``D_MAX[c] - D[c]`` (see `Refill rounds`_ for the bounds) shifted right arithmetically by ``floor(log2(WEIGHT[c]))``, which divides it by the largest power of two that is not above the weight and rounds down. Candidates with equal room are taken in round-robin order, upward from the context after the turn pointer and wrapping around, so the context that held the turn comes last among them.
 #. If no candidate of the unit has credit, refill rounds come first, one after another, until one of the unit's candidates has credit, and step 2 is repeated. A unit therefore never idles while best-effort work waits for it, and among candidates that are all in debt the one that needs the fewest rounds runs first. Among equal weights that is the one least in debt, because a round raises every deficit by the same quantum and step 2 then takes the largest deficit of those that have credit.
 
-Among contexts of equal weight the bounds are equal, so step 2 takes the largest deficit. We order by the room rather than by the deficit itself because a byte deficit grows with the weight. When rounds asked for by another unit keep every deficit near its bound, a weight-4 context would stay ahead of a weight-1 context and take every turn (``sched_drr`` of ``make test`` moved no byte of a weight-1 context on the warp unit in that order). By the room, all contexts held at their bounds are equal and take turns in round-robin order.
+Among contexts of equal weight the bounds and the shifts are equal, so step 2 takes the largest deficit. We order by the room in quanta rather than by the deficit itself because a byte deficit and its bounds grow with the weight. When rounds asked for by another unit keep every deficit near its bound, a weight-4 context would stay ahead of a weight-1 context and take every turn (``sched_drr`` of ``make test`` moved no byte of a weight-1 context on the warp unit in that order). By the room, all contexts held at their bounds are equal and take turns in round-robin order. The room in bytes, without the shift, put a weight-1 context first whenever it was as many quanta below its bound as a weight-4 context, and the weight-1 contexts of ``iso_weights_mix_long`` (``make long``, Verilator) then moved 37% more than their shares. The shift divides exactly by weights that are powers of two. A weight of 3 is ordered as a weight of 2, which keeps a divider out of the order.
 
-The order is registered and shared by the four units, and it lags the credit flags by one cycle. A choice made in cycle ``t``, which is the cycle before ``o_cfg_load`` is pulsed, reads credit from ``D[c]`` of cycle ``t - 1`` and the order from ``D_MAX[c] - D[c]`` of cycle ``t - 2``. For example, with ``D_MAX`` at 32 KiB for contexts 3 to 7, the turn pointer at 4 and contexts 3, 5 and 6 waiting with deficits of 32 KiB, 2 KiB and 32 KiB, the turn passes to context 6. Contexts 3 and 6 both have no room left, and context 6 comes before context 3 in the rotation from context 5 on.
+The order is registered and shared by the four units, and it lags the credit flags by one cycle. A choice made in cycle ``t``, which is the cycle before ``o_cfg_load`` is pulsed, reads credit from ``D[c]`` of cycle ``t - 1`` and the order from ``D[c]``, ``D_MAX[c]`` and ``WEIGHT[c]`` of cycle ``t - 3``. For example, with ``D_MAX`` at 32 KiB for contexts 3 to 7 at weight 1, the turn pointer at 4 and contexts 3, 5 and 6 waiting with deficits of 32 KiB, 2 KiB and 32 KiB, the turn passes to context 6. Contexts 3 and 6 both have no room left, and context 6 comes before context 3 in the rotation from context 5 on. Had context 5 weight 2, with ``D_MAX`` at 64 KiB and a deficit of 40 KiB, its room would be 12 KiB, still behind the other two.
 
 A weight of 0 counts as 1 everywhere. The quantum of context ``c`` is ``Q[c] = max(DRR_QUANTUM, 256) · WEIGHT[c]``, so a ``DRR_QUANTUM`` below 256 acts as 256.
 

@@ -105,6 +105,7 @@ module asw_sched
       .i_deadline_class(deadline_class),
       .i_stop          (i_stop),
       .i_quantum       (quantum_r[QUANTUM_DRR]),
+      .i_weight        (weight),
       .i_round_request (round_request != '0),
       .o_credit        (credit),
       .o_ahead         (ahead),

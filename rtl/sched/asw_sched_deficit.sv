@@ -5,7 +5,7 @@
 // in a single bounded sum a cycle. Rounds are asked for by the units' choices
 // and spaced so that every unit has seen the last one before the next is
 // taken. The units read only registered flags: credit, and the order of every
-// pair of contexts by the room left below their upper bounds.
+// pair of contexts by the room left below their upper bounds, in quanta.
 module asw_sched_deficit
   import asw_pkg::*;
   import asw_sched_pkg::*;
@@ -16,6 +16,7 @@ module asw_sched_deficit
     input  logic     [NUM_CTX-1:0]                   i_deadline_class,
     input  logic     [NUM_CTX-1:0]                   i_stop,
     input  quantum_t [NUM_CTX-1:0]                   i_quantum,
+    input  weight_t  [NUM_CTX-1:0]                   i_weight,
     input  logic                                     i_round_request,
     output logic     [NUM_CTX-1:0]                   o_credit,
     output logic     [NUM_CTX-1:0][     NUM_CTX-1:0] o_ahead,
@@ -203,22 +204,36 @@ module asw_sched_deficit
 
   assign o_credit = credit_r;
 
-  // Room of each deficit below its bound, then the order of every pair by
-  // it. The lower triangle is the mirror of the upper one, so every pair is
-  // ordered exactly one way. The order lags the credit flags by a cycle,
-  // because the subtraction and the comparison take a stage each.
+  // Room of each deficit below its bound, scaled down by the largest power
+  // of two in the weight, then the order of every pair by it. The lower
+  // triangle is the mirror of the upper one, so every pair is ordered exactly
+  // one way. The subtraction, the shift and the comparison take a stage each,
+  // so the order lags the credit flags by two cycles.
+  localparam int SHIFT_W = 3;
+
+  logic [NUM_CTX-1:0][SHIFT_W-1:0] shift_r;
   deficit_t [NUM_CTX-1:0] room_r;
+  deficit_t [NUM_CTX-1:0] scaled_r;
   logic [NUM_CTX-1:0][NUM_CTX-1:0] ahead_r;
   logic [NUM_CTX-1:0][NUM_CTX-1:0] equal_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      room_r  <= {NUM_CTX{RESET_BOUND}};
-      ahead_r <= '0;
-      equal_r <= '1;
+      shift_r  <= '0;
+      room_r   <= {NUM_CTX{RESET_BOUND}};
+      scaled_r <= {NUM_CTX{RESET_BOUND}};
+      ahead_r  <= '0;
+      equal_r  <= '1;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        room_r[c] <= bound_r[c] - deficit_r[c];
+        shift_r[c] <= '0;
+        for (int bit_index = 1; bit_index < $bits(weight_t); bit_index++) begin
+          if (i_weight[c][bit_index]) begin
+            shift_r[c] <= SHIFT_W'(bit_index);
+          end
+        end
+        room_r[c]   <= bound_r[c] - deficit_r[c];
+        scaled_r[c] <= $signed(room_r[c]) >>> shift_r[c];
       end
       for (int a = 0; a < NUM_CTX; a++) begin
         ahead_r[a][a] <= 1'b0;
@@ -226,8 +241,8 @@ module asw_sched_deficit
         for (int b = a + 1; b < NUM_CTX; b++) begin
           logic nearer;
           logic same;
-          nearer = $signed(room_r[a]) < $signed(room_r[b]);
-          same   = room_r[a] == room_r[b];
+          nearer = $signed(scaled_r[a]) < $signed(scaled_r[b]);
+          same   = scaled_r[a] == scaled_r[b];
           ahead_r[a][b] <= nearer;
           ahead_r[b][a] <= !nearer && !same;
           equal_r[a][b] <= same;

@@ -238,6 +238,8 @@ module tb_asw_sched;
   longint d_floor_hits;
   longint d_ceiling_hits;
   longint d_room[CTXS];
+  longint d_scaled[CTXS];
+  int d_shift[CTXS];
   longint d_order[CTXS];
   logic [CTXS-1:0] hist_credit[HIST];
   longint hist_room[HIST][CTXS];
@@ -339,7 +341,7 @@ module tb_asw_sched;
   endfunction
 
   // Best-effort choice of the rules, for one reading of the uncertain flags:
-  // the holder, or else the least room below D_MAX with credit, ties in
+  // the holder, or else the least scaled room below D_MAX with credit, ties in
   // round-robin order from the turn pointer
   function automatic int rule_choice(logic [CTXS-1:0] candidates, logic [CTXS-1:0] credit,
                                      longint room[CTXS], int turn, bit expired, bit flow_short,
@@ -460,7 +462,7 @@ module tb_asw_sched;
         bit starved_may;
         longint first;
         // Credit comes from the deficits of the cycle before the choice, and the
-        // order from the room below D_MAX two cycles before it
+        // order from the room below D_MAX three cycles before it
         candidates = hist_be[DECISION_AGE][u];
         credit = hist_credit[DECISION_AGE-1];
         room = hist_room[DECISION_AGE-1];
@@ -531,7 +533,9 @@ module tb_asw_sched;
         d_stop_r[c] = 0;
         d_cleared_r[c] = 0;
         d_credit[c] = 0;
+        d_shift[c] = 0;
         d_room[c] = RESET_BOUND;
+        d_scaled[c] = RESET_BOUND;
         d_order[c] = RESET_BOUND;
       end
       d_spacing = 0;
@@ -592,8 +596,10 @@ module tb_asw_sched;
       for (int c = 0; c < CTXS; c++) begin
         longint sum;
         longint next;
-        d_order[c] = d_room[c];
+        d_order[c] = d_scaled[c];
+        d_scaled[c] = d_room[c] >>> d_shift[c];
         d_room[c] = d_bound[c] - d_deficit[c];
+        d_shift[c] = $clog2(weight_of(c) + 1) - 1;
         sum = d_deficit[c] + d_gain[c] - d_charge[c];
         if (sum > d_bound[c]) begin
           next = d_bound[c];
