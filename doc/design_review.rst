@@ -228,7 +228,7 @@ The per-unit deficits were replaced by one byte deficit a best-effort context, s
      - ``iso_chain_long``: chain context A reaches the warp unit with 64 KiB of credit, spends it in about 3,300 cycles at 20 bytes a clock, and then neither A nor the flooder F (at ``D_MIN``) has credit. Chain context B waits for the flow unit behind another chain's 5,600-cycle rows with credit, so no refill round is due, and step 3 hands the warp unit to A and F in turn, 4,096 contested cycles each, whatever their deficits. F takes half of every contested stretch and all of every uncontested one, and the ``D_MIN`` clamp forgives every byte past 64 KiB of it. F ends near twice a chain context's bytes, far outside 10%.
      - high
      - A refill round is due when a unit's best-effort choice finds no candidate of that unit with credit, and step 3 is removed. Rounds repeat until a candidate of the unit has credit, so the unit still never idles, and the candidate least in debt wins. The target is stated for contexts that keep candidates waiting. ``iso_chain_long`` keeps its shape, one frame of chained jobs queued per context, so its chain contexts leave units without candidates while they wait on their own fences.
-     - ``iso_chain_long`` (``make long``) and the scheduler unit test ``sched_drr_shared``, both still missing the 10% target and listed as known issues (``sched_drr_shared`` at 12.7%, because a context that waits on one unit is held at ``D_MAX`` while the rounds of other units pass it by)
+     - ``iso_chain_long`` (``make long``), still missing the 10% target and listed as a known issue, and the scheduler unit test ``sched_drr_shared`` (``make test``), which missed at 12.7% until the choice of GU-8 and passes with it
    * - SD-2
      - ``DRR_QUANTUM`` written as 0 makes every ``Q[c]``, ``D_MIN`` and ``D_MAX`` zero. At the next round every deficit is brought to 0, no context ever has credit, rounds are due every 4 cycles and add nothing, and step 4 never ends, so no best-effort segment starts again on any unit.
      - high
@@ -334,3 +334,8 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - medium
      - Step 2 passes the turn to the candidate with credit whose room below ``D_MAX``, shifted down by the largest power of two in its weight, is least, ties in round-robin order, from a registered order of every pair that the four units share. Ordering by the byte deficit itself let higher weights take every turn while rounds held all deficits near their bounds, and the room in bytes favoured lower weights.
      - ``sched_drr_shared`` (seeds 1 to 3 in both simulators), ``sched_drr_ahead`` and ``sched_drr`` (scheduler unit), ``sr6_warp_drr`` and the fairness cases of ``make long``
+   * - GU-9
+     - A best-effort warp strip is suspended when its turn ends by credit, and its context is blocked (a bucket committed to rate 0) while beats of the strip's earlier row segments are still in the in-order warp pipeline. Their reads wait for tokens that never come, no give-up acts on them because the context no longer runs, and every later strip waits behind them. ``warp_giveup_two`` reaches this with the choice of GU-8 and hangs, where round robin happened to leave the context running when its bucket dropped, so that it was given up.
+     - high
+     - None yet. Leaving a blocked context that still drains on the warp unit out of the choice does not help, because the stuck beats block the pipeline whoever runs. The warp unit needs a way to drop the in-flight work of a suspended strip whose context is blocked.
+     - ``warp_giveup_two`` (top level, failing, listed as a known issue)
