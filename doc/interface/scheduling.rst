@@ -45,7 +45,7 @@ When no deadline candidate is waiting, best-effort candidates share the units by
 
 Among contexts of equal weight the bounds and the shifts are equal, so step 2 takes the largest deficit. We order by the room in quanta rather than by the deficit itself because a byte deficit and its bounds grow with the weight. When rounds asked for by another unit keep every deficit near its bound, a weight-4 context would stay ahead of a weight-1 context and take every turn (``sched_drr`` of ``make test`` moved no byte of a weight-1 context on the warp unit in that order). By the room, all contexts held at their bounds are equal and take turns in round-robin order. The room in bytes, without the shift, put a weight-1 context first whenever it was as many quanta below its bound as a weight-4 context, and the weight-1 contexts of ``iso_weights_mix_long`` (``make long``, Verilator) then moved 37% more than their shares. The shift divides exactly by weights that are powers of two. A weight of 3 is ordered as a weight of 2, which keeps a divider out of the order.
 
-The order is registered and shared by the four units, and it lags the credit flags by one cycle. A choice made in cycle ``t``, which is the cycle before ``o_cfg_load`` is pulsed, reads credit from ``D[c]`` of cycle ``t - 1`` and the order from ``D[c]``, ``D_MAX[c]`` and ``WEIGHT[c]`` of cycle ``t - 3``. For example, with ``D_MAX`` at 32 KiB for contexts 3 to 7 at weight 1, the turn pointer at 4 and contexts 3, 5 and 6 waiting with deficits of 32 KiB, 2 KiB and 32 KiB, the turn passes to context 6. Contexts 3 and 6 both have no room left, and context 6 comes before context 3 in the rotation from context 5 on. Had context 5 weight 2, with ``D_MAX`` at 64 KiB and a deficit of 40 KiB, its room would be 12 KiB, still behind the other two.
+The order is registered and shared by the four units, and it lags the credit flags by two cycles. A choice made in cycle ``t``, which is the cycle before ``o_cfg_load`` is pulsed, reads credit from ``D[c]`` of cycle ``t - 1`` and the order from ``D[c]``, ``D_MAX[c]`` and ``WEIGHT[c]`` of cycle ``t - 3``. For example, with ``D_MAX`` at 32 KiB for contexts 3 to 7 at weight 1, the turn pointer at 4 and contexts 3, 5 and 6 waiting with deficits of 32 KiB, 2 KiB and 32 KiB, the turn passes to context 6. Contexts 3 and 6 both have no room left, and context 6 comes before context 3 in the rotation from context 5 on. Had context 5 weight 2, with ``D_MAX`` at 64 KiB and a deficit of 40 KiB, its room would be 12 KiB, still behind the other two.
 
 A weight of 0 counts as 1 everywhere. The quantum of context ``c`` is ``Q[c] = max(DRR_QUANTUM, 256) · WEIGHT[c]``, so a ``DRR_QUANTUM`` below 256 acts as 256.
 
@@ -63,7 +63,7 @@ where ``r`` is 1 in the cycle in which a round is applied and 0 otherwise, ``cha
 * A context that sits idle, or waits on its own fences, while others run is owed at most ``D_MAX``. When it returns it has precedence on every unit until it has moved that much, after which it shares equally again.
 * A context that runs alone on a unit that no other best-effort context wants owes at most ``|D_MIN|``. When the others then compete with it on a unit, it waits at most until they have moved that much more than it has, after which it shares equally again.
 
-Over an interval in which every best-effort context keeps candidates waiting and the deficits stay inside the bounds, each context's bytes differ from its weighted share by at most ``D_MAX - D_MIN`` plus one segment's overdraw, 128 KiB and a segment at weight 1, which is under 1% of the 15 to 40 MB that a best-effort context moves in 1,000,000 cycles beside both eyes. This is the case the isolation target speaks of. Step 2 keeps a context inside its bounds where round robin did not. A context whose work waits on one unit while the other units ask for rounds gains a quantum a round and moves bytes only on that unit. It reaches ``D_MAX`` and loses the rounds above it if it takes only one turn in the rotation there, and by the room it takes the unit ahead of the contexts that spend their credit on other units as well. A context that leaves its units without candidates for longer than its ``D_MAX`` covers, because its own jobs wait on its fences, can be short of its share by more, because a unit never idles to let it catch up.
+Over an interval in which every best-effort context keeps candidates waiting and the deficits stay inside the bounds, each context's bytes differ from its weighted share by at most ``D_MAX - D_MIN`` plus one segment's overdraw, 128 KiB and a segment at weight 1, which is under 1% of the 15 to 40 MB that a best-effort context moves in 1,000,000 cycles beside both eyes. This is the case the isolation target speaks of. The order of step 2 also serves a context whose work waits on one unit while the other units ask for rounds. It gains a quantum a round but moves bytes only on that unit, so with one turn in the rotation there it reached ``D_MAX`` and lost the rounds above it. By the room it takes that unit ahead of the contexts that spend their credit on other units as well. In ``sched_drr_shared`` (``make test``) the five contexts then spread by 4.3% in the simulator and 2.6% in Verilator, against 12.7% and 16.1% with round robin. A context that leaves its units without candidates for longer than its ``D_MAX`` covers, because its own jobs wait on its fences, can be short of its share by more, because a unit never idles to let it catch up.
 
 Charge
 ~~~~~~
