@@ -3,9 +3,9 @@
 // The turn holder keeps the unit while it has credit and its turn has not run
 // out of time. Otherwise the turn passes to the candidate with credit whose
 // room below its upper bound, in quanta, is least, ties in round-robin order
-// from the turn pointer, read from the shared registered order. When no candidate has
-// credit we ask for refill rounds and then choose again with the holder last
-// among equals. On the flow unit a turn lasts at least the flow quantum in
+// from the turn pointer, read from the shared registered order. When no
+// candidate has credit we ask for refill rounds and then choose again with the
+// holder last among equals. On the flow unit a turn lasts at least the flow quantum in
 // bytes of the flow streams, because a switch there is costly.
 module asw_sched_turn
   import asw_pkg::*;
