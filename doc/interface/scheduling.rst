@@ -40,12 +40,12 @@ For example, with context 5 holding the warp unit and strips of contexts 2 and 5
 When no deadline candidate is waiting, best-effort candidates share the units by deficit round robin at the level of the context. Each best-effort context has one signed byte deficit ``D[c]``, shared by the choices of all four units and charged with the bytes of all of its traffic, so that equal-weight contexts move equal bytes whichever units they use and however their jobs wait on their own fences. A context has credit when ``D[c]`` is above zero. Each unit keeps its own turn pointer (context 7 after reset), and the context of the last best-effort segment started on a unit holds the turn there. The choice on a unit is made in this order:
 
 #. The context that holds the turn keeps the unit if it is a candidate, has credit and its turn has not ended by time (see `Turn length`_). On the flow unit it also keeps the unit, with or without credit, while it has moved fewer than ``FLOW_QUANTUM · WEIGHT`` bytes on the flow unit's streams since its turn there began and its turn has not ended by time.
-#. Otherwise the turn passes to the candidate with credit whose room is least. The room of context ``c`` is ``D_MAX[c] - D[c]`` (see `Refill rounds`_ for the bounds) shifted right arithmetically by ``floor(log2(WEIGHT[c]))``, which divides it by the largest power of two that is not above the weight and rounds down. Candidates with equal room are taken in round-robin order, upward from the context after the turn pointer and wrapping around, so the context that held the turn comes last among them.
+#. Otherwise the turn passes to the candidate with credit whose room is least, leaving out every candidate that still owes a turn to another candidate with credit (see `Owed turns`_). The room of context ``c`` is ``D_MAX[c] - D[c]`` (see `Refill rounds`_ for the bounds) shifted right arithmetically by ``floor(log2(WEIGHT[c]))``, which divides it by the largest power of two that is not above the weight and rounds down. Candidates with equal room are taken in round-robin order, upward from the context after the turn pointer and wrapping around, so the context that held the turn comes last among them.
 #. If no candidate of the unit has credit, refill rounds come first, one after another, until one of the unit's candidates has credit, and step 2 is repeated. A unit therefore never idles while best-effort work waits for it, and among candidates that are all in debt the one that needs the fewest rounds runs first. Among equal weights that is the one least in debt, because a round raises every deficit by the same quantum and step 2 then takes the largest deficit of those that have credit.
 
 Among contexts of equal weight the bounds and the shifts are equal, so step 2 takes the largest deficit. We order by the room in quanta rather than by the deficit itself because a byte deficit and its bounds grow with the weight. When rounds asked for by another unit keep every deficit near its bound, a weight-4 context would stay ahead of a weight-1 context and take every turn (``sched_drr`` of ``make test`` moved no byte of a weight-1 context on the warp unit in that order). By the room, all contexts held at their bounds are equal and take turns in round-robin order. The room in bytes, without the shift, put a weight-1 context first whenever it was as many quanta below its bound as a weight-4 context, and the weight-1 contexts of ``iso_weights_mix_long`` (``make long``, Verilator) then moved 37% more than their shares. The shift divides exactly by weights that are powers of two. A weight of 3 is ordered as a weight of 2, which keeps a divider out of the order.
 
-The order is registered and shared by the four units, and it lags the credit flags by two cycles. A choice made in cycle ``t``, which is the cycle before ``o_cfg_load`` is pulsed, reads credit from ``D[c]`` of cycle ``t - 1`` and the order from ``D[c]``, ``D_MAX[c]`` and ``WEIGHT[c]`` of cycle ``t - 3``. For example, with ``D_MAX`` at 32 KiB for contexts 3 to 7 at weight 1, the turn pointer at 4 and contexts 3, 5 and 6 waiting with deficits of 32 KiB, 2 KiB and 32 KiB, the turn passes to context 6. Contexts 3 and 6 both have no room left, and context 6 comes before context 3 in the rotation from context 5 on. Had context 5 weight 2, with ``D_MAX`` at 64 KiB and a deficit of 40 KiB, its room would be 12 KiB, still behind the other two.
+The order is registered and shared by the four units, and it lags the credit flags by two cycles. A choice made in cycle ``t``, which is the cycle before ``o_cfg_load`` is pulsed, reads credit from ``D[c]`` of cycle ``t - 1``, the order from ``D[c]``, ``D_MAX[c]`` and ``WEIGHT[c]`` of cycle ``t - 3``, the end of the holder's turn by time as counted up to cycle ``t - 1``, and the owed turns as the unit's best-effort starts chosen before cycle ``t`` left them. For example, with ``D_MAX`` at 32 KiB for contexts 3 to 7 at weight 1, the turn pointer at 4 and contexts 3, 5 and 6 waiting with deficits of 32 KiB, 2 KiB and 32 KiB, the turn passes to context 6. Contexts 3 and 6 both have no room left, and context 6 comes before context 3 in the rotation from context 5 on. Had context 5 weight 2, with ``D_MAX`` at 64 KiB and a deficit of 40 KiB, its room would be 12 KiB, still behind the other two.
 
 A weight of 0 counts as 1 everywhere. The quantum of context ``c`` is ``Q[c] = max(DRR_QUANTUM, 256) · WEIGHT[c]``, so a ``DRR_QUANTUM`` below 256 acts as 256.
 
@@ -63,7 +63,7 @@ where ``r`` is 1 in the cycle in which a round is applied and 0 otherwise, ``cha
 * A context that sits idle, or waits on its own fences, while others run is owed at most ``D_MAX``. When it returns it has precedence on every unit until it has moved that much, after which it shares equally again.
 * A context that runs alone on a unit that no other best-effort context wants owes at most ``|D_MIN|``. When the others then compete with it on a unit, it waits at most until they have moved that much more than it has, after which it shares equally again.
 
-Over an interval in which every best-effort context keeps candidates waiting and the deficits stay inside the bounds, each context's bytes differ from its weighted share by at most ``D_MAX - D_MIN`` plus one segment's overdraw, 128 KiB and a segment at weight 1, which is under 1% of the 15 to 40 MB that a best-effort context moves in 1,000,000 cycles beside both eyes. This is the case the isolation target speaks of. The order of step 2 also serves a context whose work waits on one unit while the other units ask for rounds. It gains a quantum a round but moves bytes only on that unit, so with one turn in the rotation there it reached ``D_MAX`` and lost the rounds above it. By the room it takes that unit ahead of the contexts that spend their credit on other units as well. In ``sched_drr_shared`` (``make test``) the five contexts then spread by 4.3% in the simulator and 2.6% in Verilator, against 12.7% and 16.1% with round robin. A context that leaves its units without candidates for longer than its ``D_MAX`` covers, because its own jobs wait on its fences, can be short of its share by more, because a unit never idles to let it catch up.
+Over an interval in which every best-effort context keeps candidates waiting and the deficits stay inside the bounds, each context's bytes differ from its weighted share by at most ``D_MAX - D_MIN`` plus one segment's overdraw, 128 KiB and a segment at weight 1, which is under 1% of the 15 to 40 MB that a best-effort context moves in 1,000,000 cycles beside both eyes. This is the case the isolation target speaks of. The order of step 2 also serves a context whose work waits on one unit while the other units ask for rounds. It gains a quantum a round but moves bytes only on that unit, so with one turn in the rotation there it reached ``D_MAX`` and lost the rounds above it. By the room it takes that unit ahead of the contexts that spend their credit on other units as well. In ``sched_drr_shared`` (``make test``) the five contexts then spread by 4.3% in the simulator and 2.6% in Verilator, against 12.7% and 16.1% with round robin. A context that leaves its units without candidates for longer than its ``D_MAX`` covers, because its own jobs wait on its fences, can be short of its share by more, because a unit never idles to let it catch up. So can a context whose turns end by time, because it gets the round-robin share of a unit's time (see `Owed turns`_) rather than more turns to make up its bytes.
 
 Charge
 ~~~~~~
@@ -89,7 +89,18 @@ The turn of the holder of unit ``u`` has ended when it runs a best-effort segmen
 
 An ended turn raises ``o_preempt[u]`` (see `Preemption and priority inheritance`_). The warp unit then gives way at the next row segment, the pyramid makes no more reads ahead for its next strip, and the flow and scatter units go on to the end of their segment. On every unit an ended turn lets a stalled segment be given up (see `Giving up a stalled segment`_). On the scatter unit the turn ends only for the give-up, and the lock still keeps a job that is not given up until it ends.
 
-A best-effort candidate that comes next in step 2 therefore waits at most ``WEIGHT · 4,096`` cycles of the holder's segments, plus the rest of the holder's segment in progress or its give-up, and the 24 cycles of the choice. Contexts with less room go before it, and one of them can take several turns first, because a turn raises its room only by the bytes that it moved. A context that its bucket holds to 1 byte a clock, for example, raises its room by about 4 KiB a turn, so it can take up to 32 turns of 4,096 cycles before a waiting context of equal weight with 128 KiB more room. Rounds lower the room of every context that is not stopped, down to 0 at ``D_MAX``, and contexts at equal room take turns in round-robin order, so the wait ends once the others have caught up or the clamp has made them equal.
+A best-effort candidate that comes next in step 2 therefore waits at most ``WEIGHT · 4,096`` cycles of the holder's segments, plus the rest of the holder's segment in progress or its give-up, and the 24 cycles of the choice. Contexts with less room can go before it, and one whose turns end by credit can take several turns first, because a turn raises its room only by the bytes that it moved. A context whose turn ended by time takes no second turn before it while it has credit (see `Owed turns`_).
+
+Owed turns
+~~~~~~~~~~
+
+A context that moves few bytes a cycle keeps the least room, because it spends almost nothing, so by room alone it would win nearly every turn on its unit and hold each one for a whole timed turn. A unit held by a context that barely moves is nearly idle for everyone else. We therefore let a turn that ends by time cost a place in the rotation. When a unit's turn passes from a holder whose turn has ended by time, that holder owes a turn to every other context except the one that takes the turn. Each best-effort start that the unit chooses for a context pays that context's turn in every debt on the unit and clears the debts of the started context itself. While a context owes a turn to a candidate that has credit, step 2 leaves it out. Starts of deadline segments and of a locked scatter job pay nothing, and debts stay across jobs, stops and class changes until they are paid.
+
+Between two turns of a context whose turns end by time, every other candidate that has credit at a choice therefore takes a turn on the unit first. Such a context gets one turn of at most ``WEIGHT · 4,096`` cycles and the rest of its segment for every turn of each of the others, which is what round robin gives it, and it still gets that turn, because a candidate that owes nothing is never left out. Debts cannot run in a circle, because a context that took a turn after another's timed turn passed is no longer owed by it, so step 2 always finds a candidate when one has credit. Contexts whose turns end by credit owe nothing and share bytes by room as before.
+
+For example, with contexts 4, 5 and 6 of weight 1 waiting for the warp unit, context 4 held back by its bucket to half a byte a clock and contexts 5 and 6 moving 8 bytes a clock, context 4 holds the unit for 4,096 cycles and the turn passes to context 5, say. Context 4 now owes context 6 a turn, so it is left out while context 6 has credit, even though its room is least. Once context 6 has started, context 4 owes nothing and takes the next turn by its room. ``sched_drr_slow`` (``make test``) checks this share.
+
+We chose this over charging a timed turn the shortfall of its bytes up to a quantum. A quantum is 4 KiB at weight 1, while a context with credit up to ``D_MAX`` moves up to 64 KiB in its turn, so a slow context charged a quantum a turn would still win many turns for each of theirs. Owed turns bound it to round robin whatever the byte rates, and they add no charge to the deficit's pipeline.
 
 Held flow writes
 ~~~~~~~~~~~~~~~~

@@ -2,11 +2,11 @@
 //
 // The turn holder keeps the unit while it has credit and its turn has not run
 // out of time. Otherwise the turn passes to the candidate with credit whose
-// room below its upper bound, in quanta, is least, ties in round-robin order
-// from the turn pointer, read from the shared registered order. When no
-// candidate has credit we ask for refill rounds and then choose again with the
-// holder last among equals. On the flow unit a turn lasts at least the flow quantum in
-// bytes of the flow streams, because a switch there is costly.
+// room below its upper bound, in quanta, is least, ties in round-robin order,
+// but a context whose last turn here ran out of time waits until every other
+// one with credit has had a turn since. When no candidate has credit we ask
+// for refill rounds, and on the flow unit a turn lasts at least the flow
+// quantum, because a switch there is costly.
 module asw_sched_turn
   import asw_pkg::*;
   import asw_sched_pkg::*;
@@ -138,15 +138,47 @@ module asw_sched_turn
     assign flow_short = 1'b0;
   end
 
-  // An expired turn is passed over only when another candidate can take it
+  // Turns owed before a timed-out holder goes again. When a turn that ended
+  // by time passes on, its row lists every other context, and a context's
+  // column is cleared when it is chosen.
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else if (i_take) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        owed_r[c][o_choice_ctx] <= 1'b0;
+      end
+      owed_r[o_choice_ctx] <= '0;
+      if (passed && expired_r) begin
+        owed_r[turn_r] <= ~(turn_onehot | (NUM_CTX'(1) << o_choice_ctx));
+      end
+    end
+  end
+
+  // An expired turn is passed over only when another candidate can take it.
+  // A context whose last turn ended by time sits out while one that it owes a
+  // turn has credit, because a slow context keeps the least room and would
+  // otherwise win every turn.
   logic pass_over;
+  logic [NUM_CTX-1:0] eligible;
+  logic [NUM_CTX-1:0] deferred;
   logic [NUM_CTX-1:0] members;
   logic [NUM_CTX-1:0] ready;
   logic keep;
   logic starved_r;
 
   assign pass_over = expired_r && ((i_candidates & ~turn_onehot) != '0);
-  assign members = i_candidates & ~(pass_over ? turn_onehot : '0);
+  assign eligible  = i_candidates & ~(pass_over ? turn_onehot : '0);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      deferred[c] = (owed_r[c] & eligible & i_credit) != '0;
+    end
+  end
+
+  assign members = eligible & ~deferred;
   assign ready = members & i_credit;
   assign keep = !starved_r && i_candidates[turn_r] && !expired_r &&
       (i_credit[turn_r] || flow_short);
@@ -224,6 +256,17 @@ module asw_sched_turn
 
   a_best_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ready != '0) |-> $onehot(best));
+
+  // Debts cannot form a circle, so some context with credit always owes
+  // nothing
+  a_owed_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((eligible & i_credit) != '0) |-> (ready != '0));
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_owed_assert
+    a_owed_not_self :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !owed_r[c][c]);
+  end
 
   a_choice_member :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -41,6 +41,8 @@ module asw_sched_tb_unit
   int drain_min = 0;
   int drain_max = 0;
   int give_up_delay = 3;
+  // Byte rate of one context, or -1 for the unit's own
+  int ctx_rate[NUM_CTX] = '{default: -1};
 
   // Segment in progress
   bit running;
@@ -155,7 +157,7 @@ module asw_sched_tb_unit
           waiting[run_ctx] <= 1'b1;
         end else begin
           int step;
-          step = $urandom_range(byte_rate, 0);
+          step = $urandom_range(ctx_rate[run_ctx] >= 0 ? ctx_rate[run_ctx] : byte_rate, 0);
           bytes_step[run_ctx] <= 8'(step);
           waiting[run_ctx] <= 1'b1;
           issued[run_ctx] <= step != 0;

@@ -208,6 +208,10 @@ module tb_asw_sched;
   int m_skip_ctx[UNITS];
   bit m_redo[UNITS][CTXS];
   longint m_turn_count[UNITS];
+  logic [CTXS-1:0] m_owed[UNITS][CTXS];
+  logic [CTXS-1:0] m_owed_unsure[UNITS];
+  longint turns_taken[UNITS][CTXS];
+  longint run_cycles_of[UNITS][CTXS];
   logic [31:0] m_flow_start;
   bit m_flow_turn;
   int m_stall[UNITS];
@@ -342,27 +346,33 @@ module tb_asw_sched;
 
   // Best-effort choice of the rules, for one reading of the uncertain flags:
   // the holder, or else the least scaled room below D_MAX with credit, ties in
-  // round-robin order from the turn pointer
+  // round-robin order from the turn pointer, leaving out every context whose
+  // last turn ended by time while one that it owes a turn has credit
   function automatic int rule_choice(logic [CTXS-1:0] candidates, logic [CTXS-1:0] credit,
                                      longint room[CTXS], int turn, bit expired, bit flow_short,
-                                     bit starved);
+                                     bit starved, logic [CTXS-1:0] owed[CTXS]);
     logic [CTXS-1:0] members;
+    logic [CTXS-1:0] ready;
     bit pass_over;
     int choice;
     pass_over = expired && ((candidates & ~(CTXS'(1) << turn)) != '0);
     members   = candidates;
     if (pass_over) members[turn] = 1'b0;
     if (!starved && candidates[turn] && !expired && (credit[turn] || flow_short)) return turn;
+    ready  = members & credit;
     choice = -1;
     for (int step = 1; step <= CTXS; step++) begin
       int c;
       c = (turn + step) % CTXS;
-      if (members[c] && credit[c] && (choice < 0 || room[c] < room[choice])) choice = c;
+      if (ready[c] && (owed[c] & ready) == '0 && (choice < 0 || room[c] < room[choice])) begin
+        choice = c;
+      end
     end
     return choice;
   endfunction
 
-  // Whether a round-robin start of ctx c at decision cycle age k fits the rules
+  // Whether a round-robin start of ctx c at decision cycle age k fits the rules.
+  // A mark left by a turn that passed near its time limit is taken both ways.
   function automatic bit drr_fits(int u, int c, logic [CTXS-1:0] candidates,
                                   logic [CTXS-1:0] credit, longint room[CTXS], bit starved_may);
     int turn;
@@ -383,14 +393,23 @@ module tb_asw_sched;
       short_must = m_flow_turn && moved < flow_turn_bytes(turn);
       short_may = short_must;
     end
-    for (int e = 0; e < 2; e++) begin
-      for (int f = 0; f < 2; f++) begin
-        for (int v = 0; v < 2; v++) begin
-          if (e == 1 && !expired_may || e == 0 && expired_must) continue;
-          if (f == 1 && !short_may || f == 0 && short_must) continue;
-          if (v == 1 && !starved_may) continue;
-          if (rule_choice(candidates, credit, room, turn, e == 1, f == 1, v == 1) == c) begin
-            return 1;
+    for (int mask = 0; mask < (1 << CTXS); mask++) begin
+      logic [CTXS-1:0] owed[CTXS];
+      if ((CTXS'(mask) & ~m_owed_unsure[u]) != '0) continue;
+      for (int o = 0; o < CTXS; o++) begin
+        owed[o] = (m_owed_unsure[u][o] && !mask[o]) ? '0 : m_owed[u][o];
+      end
+      for (int e = 0; e < 2; e++) begin
+        for (int f = 0; f < 2; f++) begin
+          for (int v = 0; v < 2; v++) begin
+            if (e == 1 && !expired_may || e == 0 && expired_must) continue;
+            if (f == 1 && !short_may || f == 0 && short_must) continue;
+            if (v == 1 && !starved_may) continue;
+            if (rule_choice(
+                    candidates, credit, room, turn, e == 1, f == 1, v == 1, owed
+                ) == c) begin
+              return 1;
+            end
           end
         end
       end
@@ -492,7 +511,20 @@ module tb_asw_sched;
             end
           end
         end
+        // A turn that passes on after its time limit owes the others a turn
+        for (int o = 0; o < CTXS; o++) m_owed[u][o][c] = 1'b0;
+        m_owed[u][c] = '0;
+        m_owed_unsure[u][c] = 1'b0;
         if (c != m_turn[u]) begin
+          longint turn_limit;
+          int h;
+          h = m_turn[u];
+          turn_limit = longint'(weight_of(h)) * TURN_CYCLES;
+          if (m_turn_count[u] >= turn_limit - 2) begin
+            m_owed[u][h] = ~((CTXS'(1) << h) | (CTXS'(1) << c));
+            m_owed_unsure[u][h] = m_turn_count[u] < turn_limit + 2;
+          end
+          turns_taken[u][c]++;
           m_turn_count[u] = 0;
           if (u == int'(UNIT_FLOW)) begin
             m_flow_start = flow_bytes[c];
@@ -681,6 +713,7 @@ module tb_asw_sched;
     for (int u = 0; u < UNITS; u++) begin
       int run;
       run = int'(m_run_ctx[u]);
+      if (m_running[u]) run_cycles_of[u][run]++;
       if (u != int'(UNIT_SCAT) && m_running[u] && m_run_be[u] && hist_be[1][u] != '0 &&
           run == m_turn[u]) begin
         m_turn_count[u]++;
@@ -1611,6 +1644,79 @@ module tb_asw_sched;
     wait_cycles(2);
   endtask
 
+  // A slow context beside two fast ones on the warp unit. Ctx 4 moves about
+  // half a byte a cycle, so its turns end by time, and ctx 5 and 6 use up their
+  // credit in a few hundred cycles. Ctx 4 must get one turn for every turn of
+  // each of the others, no more and no fewer, and no turn longer than a timed
+  // turn and the row in progress, while ctx 5 and 6 move equal bytes.
+  task automatic scenario_slow();
+    int warp;
+    longint fast_turns;
+    longint slow_limit;
+    longint total;
+    warp = int'(UNIT_WARP);
+    g_stub[0].u_stub.ctx_rate[4] = 1;
+    g_stub[1].u_stub.ctx_rate[4] = 1;
+    g_stub[2].u_stub.ctx_rate[4] = 1;
+    g_stub[3].u_stub.ctx_rate[4] = 1;
+    offer_job(warp, 4, now_time, 0, 1000, 0, 0);
+    offer_job(warp, 5, now_time, 0, 1000, 0, 0);
+    offer_job(warp, 6, now_time, 0, 1000, 0, 0);
+    wait_cycles(20_000);
+    for (int c = 4; c <= 6; c++) begin
+      turns_taken[warp][c]   = 0;
+      run_cycles_of[warp][c] = 0;
+      bytes_moved[warp][c]   = 0;
+    end
+    wait_cycles(200_000);
+
+    total = 0;
+    for (int c = 4; c <= 6; c++) total += run_cycles_of[warp][c];
+    for (int c = 4; c <= 6; c++) begin
+      $display("sched_drr_slow: ctx %0d: %0d turns, %0d cycles (%.1f%% of the unit), %0d bytes", c,
+               turns_taken[warp][c], run_cycles_of[warp][c],
+               100.0 * real'(run_cycles_of[warp][c]) / real'(total), bytes_moved[warp][c]);
+    end
+    fast_turns = turns_taken[warp][5] < turns_taken[warp][6] ? turns_taken[warp][5] :
+        turns_taken[warp][6];
+    if (turns_taken[warp][4] > fast_turns + 1) begin
+      fail(
+          $sformatf(
+          "slow ctx 4 took %0d turns against %0d of each fast one", turns_taken[warp][4], fast_turns
+          ));
+    end
+    if (turns_taken[warp][4] + 1 < fast_turns) begin
+      fail($sformatf(
+           "slow ctx 4 took only %0d turns against %0d of each fast one",
+           turns_taken[warp][4],
+           fast_turns
+           ));
+    end
+    slow_limit = (turns_taken[warp][4] + 1) * longint'(TURN_CYCLES + 300 + TURN_SLACK);
+    if (run_cycles_of[warp][4] > slow_limit) begin
+      fail($sformatf(
+           "slow ctx 4 held the unit %0d cycles in %0d turns",
+           run_cycles_of[warp][4],
+           turns_taken[warp][4]
+           ));
+    end
+    if (bytes_moved[warp][5] - bytes_moved[warp][6] > 2 * RESET_BOUND + 16_384 ||
+        bytes_moved[warp][6] - bytes_moved[warp][5] > 2 * RESET_BOUND + 16_384) begin
+      fail("fast ctx 5 and 6 moved unequal bytes");
+    end
+
+    stop[4] <= 1'b1;
+    stop[5] <= 1'b1;
+    stop[6] <= 1'b1;
+    for (int c = 4; c <= 6; c++) job_info[warp][c].valid <= 1'b0;
+    wait_cycles(2);
+    while (unit_busy[4] || unit_busy[5] || unit_busy[6]) @(posedge clk);
+    stop[4] <= 1'b0;
+    stop[5] <= 1'b0;
+    stop[6] <= 1'b0;
+    wait_cycles(2);
+  endtask
+
   task automatic scenario_held();
     longint at;
     longint released;
@@ -2122,6 +2228,14 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_WARP), 30, 30, 300, 0, 2, 0);
         setup_stub(int'(UNIT_SCAT), 1, 1, 20, 0, 2, 0);
       end
+      "drr_slow": begin
+        // Strips of 30 rows of 300 cycles, and a 4 KiB quantum
+        run_cycles  = 0;
+        max_cycles  = 260_000;
+        drr_quantum = 24'd4096;
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 3;
+        setup_stub(int'(UNIT_WARP), 30, 30, 300, 0, 16, 0);
+      end
       "drr_ahead": begin
         // Strips of about 2 KB against a 4 KiB quantum, so rounds come often
         run_cycles  = 0;
@@ -2221,6 +2335,12 @@ module tb_asw_sched;
       m_release_at[u] = -10;
       m_turn[u] = CTXS - 1;
       m_turn_count[u] = 0;
+      m_owed_unsure[u] = '0;
+      for (int c = 0; c < CTXS; c++) begin
+        m_owed[u][c] = '0;
+        turns_taken[u][c] = 0;
+        run_cycles_of[u][c] = 0;
+      end
       m_lock_dropped[u] = 0;
       m_skip_valid[u] = 0;
       m_skip_ctx[u] = 0;
@@ -2401,6 +2521,7 @@ module tb_asw_sched;
       "sched_turn": scenario_turn();
       "sched_held": scenario_held();
       "sched_drr_ahead": scenario_ahead();
+      "sched_drr_slow": scenario_slow();
       "sched_drr_bounds": scenario_bounds();
       "sched_giveup": scenario_giveup();
       "sched_scatter_giveup": scenario_scatter_giveup();
