@@ -140,19 +140,37 @@ module asw_sched_turn
 
   // Turns owed before a timed-out holder goes again. When a turn that ended
   // by time passes on, its row lists every other context, and a context's
-  // column is cleared when it is chosen.
+  // column is cleared when it is chosen. The rows are written in the cycle
+  // after the choice to keep them off its path, which is safe because a unit
+  // chooses at most once in three cycles.
   logic [NUM_CTX-1:0][NUM_CTX-1:0] owed_r;
+  logic taken_r;
+  logic timed_pass_r;
+  ctx_t taken_ctx_r;
+  ctx_t timed_holder_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_r <= 1'b0;
+      timed_pass_r <= 1'b0;
+    end else begin
+      taken_r <= i_take;
+      timed_pass_r <= passed && expired_r;
+    end
+    taken_ctx_r <= o_choice_ctx;
+    timed_holder_r <= turn_r;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owed_r <= '0;
-    end else if (i_take) begin
+    end else if (taken_r) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        owed_r[c][o_choice_ctx] <= 1'b0;
+        owed_r[c][taken_ctx_r] <= 1'b0;
       end
-      owed_r[o_choice_ctx] <= '0;
-      if (passed && expired_r) begin
-        owed_r[turn_r] <= ~(turn_onehot | (NUM_CTX'(1) << o_choice_ctx));
+      owed_r[taken_ctx_r] <= '0;
+      if (timed_pass_r) begin
+        owed_r[timed_holder_r] <= ~((NUM_CTX'(1) << timed_holder_r) | (NUM_CTX'(1) << taken_ctx_r));
       end
     end
   end
@@ -267,6 +285,9 @@ module asw_sched_turn
     a_owed_not_self :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !owed_r[c][c]);
   end
+
+  a_owed_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_r |-> !i_take);
 
   a_choice_member :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
