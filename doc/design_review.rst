@@ -342,5 +342,5 @@ These faults were found by the unit and top-level tests of the change, by a unit
    * - GU-10
      - A best-effort context that its bucket holds back moves few bytes in a turn but is never given up, so it keeps the least room below ``D_MAX`` and wins nearly every choice of step 2 on its unit, holding each turn for ``WEIGHT · 4,096`` cycles. In ``iso_weights_long`` the six best-effort contexts moved 3.68 MB in the window against 9.64 MB with round robin, and the warp flooder 0.78 MB against 3.81 MB.
      - high
-     - A holder whose turn ends by time owes a turn to every other context, and step 2 leaves it out while a context that it owes has credit, so between two of its turns every other candidate with credit takes one. Charging a timed turn the shortfall of its bytes up to a quantum was not taken, because a context with credit up to ``D_MAX`` moves many quanta in a turn and the slow context would still win several turns for each of theirs.
+     - A holder whose turn ends by time owes a turn to every other context, and step 2 leaves it out while a context that it owes has credit, so between two of its turns every other candidate with credit takes one. Charging a timed turn the shortfall of its bytes up to a quantum was not taken, because a context with credit up to ``D_MAX`` moves many quanta in a turn and the slow context would still win several turns for each of theirs. In ``iso_weights_long`` (``make long``, Verilator) the six contexts then moved 8.64 MB and the flooder 3.05 MB, and the case still misses its share target (see the known issues).
      - ``sched_drr_slow`` (scheduler unit), ``iso_weights_long`` and the other fairness cases of ``make long``

@@ -94,11 +94,11 @@ A best-effort candidate that comes next in step 2 therefore waits at most ``WEIG
 Owed turns
 ~~~~~~~~~~
 
-A context that moves few bytes a cycle keeps the least room, because it spends almost nothing, so by room alone it would win nearly every turn on its unit and hold each one for a whole timed turn. A unit held by a context that barely moves is nearly idle for everyone else. We therefore let a turn that ends by time cost a place in the rotation. When a unit's turn passes from a holder whose turn has ended by time, that holder owes a turn to every other context except the one that takes the turn. Each best-effort start that the unit chooses for a context pays that context's turn in every debt on the unit and clears the debts of the started context itself. While a context owes a turn to a candidate that has credit, step 2 leaves it out. Starts of deadline segments and of a locked scatter job pay nothing, and debts stay across jobs, stops and class changes until they are paid.
+A context that moves few bytes a cycle keeps the least room, because it spends almost nothing, so by room alone it would win nearly every turn on its unit and hold each one for a whole timed turn. A unit held by a context that barely moves is nearly idle for everyone else. We therefore let a turn that ends by time cost a place in the rotation. When a unit's turn passes from a holder whose turn has ended by time, that holder owes a turn to every other context except the one that takes the turn. Each best-effort start that the unit chooses for a context pays that context's turn in every debt on the unit and clears the debts of the started context itself. While a context owes a turn to a candidate that has credit, step 2 leaves it out. Starts of deadline segments and of a locked scatter job pay nothing, and debts stay across jobs, stops and class changes until they are paid or the block is reset.
 
 A context whose turns end by time therefore takes no second turn on a unit while another context that has not had a turn there since is a candidate with credit. It gets at most one turn of ``WEIGHT · 4,096`` cycles and the rest of its segment for every turn of each of the others that keep credit, which is what round robin gives it, and it still gets that turn, because a candidate that owes nothing is never left out. Debts cannot run in a circle, because a context that took a turn after another's timed turn passed is no longer owed by it, so step 2 always finds a candidate when one has credit. Contexts whose turns end by credit owe nothing and share bytes by room as before. Note that round robin can still give a slow context most of a unit's time, when the turns of the others end by credit after a few hundred cycles.
 
-For example, with contexts 4, 5 and 6 of weight 1 waiting for the warp unit, context 4 held back by its bucket to half a byte a clock and contexts 5 and 6 moving 8 bytes a clock, context 4 holds the unit for 4,096 cycles and the turn passes to context 5, say. Context 4 now owes context 6 a turn, so it is left out while context 6 has credit, even though its room is least. Once context 6 has started, context 4 owes nothing and takes the next turn by its room. ``sched_drr_slow`` (``make test``) runs this case for 200,000 cycles. Context 4 took 38 turns, as many as each of the others, and 80.6% of the unit's cycles in Verilator, against 42 turns to 21 and 88.9% of the cycles with the choice by room alone.
+For example, with contexts 4, 5 and 6 of weight 1 waiting for the warp unit, context 4 held back by its bucket to half a byte a clock and contexts 5 and 6 moving 8 bytes a clock, context 4 holds the unit for 4,096 cycles and the turn passes to context 5, say. Context 4 now owes context 6 a turn, so it is left out while context 6 has credit, even though its room is least. Once context 6 has started, context 4 owes nothing and takes the next turn by its room. ``sched_drr_slow`` (``make test``) runs this case for 200,000 cycles. Context 4 took 38 turns, as many as each of the others, and 80.6% of the unit's cycles in Verilator (80.4% in the simulator), against 42 turns to 21 and 88.9% of the cycles with the choice by room alone.
 
 We chose this over charging a timed turn the shortfall of its bytes up to a quantum. A quantum is 4 KiB at weight 1, while a context with credit up to ``D_MAX`` moves up to 64 KiB in its turn, so a slow context charged a quantum a turn would still win many turns for each of theirs. Owed turns bound it to round robin whatever the byte rates, and they add no charge to the deficit's pipeline.
 
