@@ -372,7 +372,7 @@ module tb_asw_sched;
   endfunction
 
   // Whether a round-robin start of ctx c at decision cycle age k fits the rules.
-  // A mark left by a turn that passed near its time limit is taken both ways.
+  // A debt left by a turn that passed near its time limit is taken both ways.
   function automatic bit drr_fits(int u, int c, logic [CTXS-1:0] candidates,
                                   logic [CTXS-1:0] credit, longint room[CTXS], bit starved_may);
     int turn;
@@ -1647,8 +1647,8 @@ module tb_asw_sched;
   // A slow context beside two fast ones on the warp unit. Ctx 4 moves about
   // half a byte a cycle, so its turns end by time, and ctx 5 and 6 use up their
   // credit in a few hundred cycles. Ctx 4 must get one turn for every turn of
-  // each of the others, no more and no fewer, and no turn longer than a timed
-  // turn and the row in progress, while ctx 5 and 6 move equal bytes.
+  // each of the others, within one, and hold the unit no longer than a timed
+  // turn and a row a turn, while ctx 5 and 6 move equal bytes.
   task automatic scenario_slow();
     int warp;
     longint fast_turns;
