@@ -228,7 +228,7 @@ The per-unit deficits were replaced by one byte deficit a best-effort context, s
      - ``iso_chain_long``: chain context A reaches the warp unit with 64 KiB of credit, spends it in about 3,300 cycles at 20 bytes a clock, and then neither A nor the flooder F (at ``D_MIN``) has credit. Chain context B waits for the flow unit behind another chain's 5,600-cycle rows with credit, so no refill round is due, and step 3 hands the warp unit to A and F in turn, 4,096 contested cycles each, whatever their deficits. F takes half of every contested stretch and all of every uncontested one, and the ``D_MIN`` clamp forgives every byte past 64 KiB of it. F ends near twice a chain context's bytes, far outside 10%.
      - high
      - A refill round is due when a unit's best-effort choice finds no candidate of that unit with credit, and step 3 is removed. Rounds repeat until a candidate of the unit has credit, so the unit still never idles, and the candidate least in debt wins. The target is stated for contexts that keep candidates waiting. ``iso_chain_long`` keeps its shape, one frame of chained jobs queued per context, so its chain contexts leave units without candidates while they wait on their own fences.
-     - ``iso_chain_long`` (``make long``) and the scheduler unit test ``sched_drr_shared``, both still missing the 10% target and listed as known issues (``sched_drr_shared`` at 12.7%, because a context that waits on one unit is held at ``D_MAX`` while the rounds of other units pass it by)
+     - ``iso_chain_long`` (``make long``), still missing the 10% target and listed as a known issue, and the scheduler unit test ``sched_drr_shared`` (``make test``), which missed at 12.7% until the choice of GU-8 and passes with it
    * - SD-2
      - ``DRR_QUANTUM`` written as 0 makes every ``Q[c]``, ``D_MIN`` and ``D_MAX`` zero. At the next round every deficit is brought to 0, no context ever has credit, rounds are due every 4 cycles and add nothing, and step 4 never ends, so no best-effort segment starts again on any unit.
      - high
@@ -283,7 +283,7 @@ The per-unit deficits were replaced by one byte deficit a best-effort context, s
 Findings while the shared deficit and the give-up were built
 ============================================================
 
-These faults were found by the unit and top-level tests of the change, by a unit's own synthesis and by the layout, after the review above. Each was fixed in the specification and the RTL, with two exceptions: GU-10 was a check that said more than the specification, and the check was corrected, and GU-11 was a testbench fault.
+These faults were found by the unit and top-level tests of the change, by a unit's own synthesis and by the layout, after the review above. Each was fixed in the specification and the RTL, with these exceptions: GU-10 was a check that said more than the specification, and the check was corrected, GU-11 was a testbench fault, and GU-13 is not fixed yet.
 
 .. list-table::
    :header-rows: 1
@@ -349,6 +349,21 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - low
      - The testbench sets ``invalidate`` on the first row that it runs of each level. The front now asserts (``a_new_surface_invalidates``) that a row command whose context opens a J base or pitch other than the one it last opened carries ``invalidate``, and on the old testbench it fired before the first wrong sum (seed 11, Verilator).
      - ``grad_random_s11`` and ``grad_random_s14`` (gradient unit, fixed seeds), ``grad_random`` seeds 1 to 40 in both simulators
+   * - GU-12
+     - Rounds asked for by other units leave a context that runs on one unit alone at ``D_MAX``, and the round robin of step 2 gives it one turn in the rotation like the others, so the rounds above ``D_MAX`` are lost. In ``sched_drr_shared`` the warp-only context moved 0.180 of the bytes against 0.200 for the four contexts that also run on the pyramid or flow unit.
+     - medium
+     - Step 2 passes the turn to the candidate with credit whose room below ``D_MAX``, shifted down by the largest power of two in its weight, is least, ties in round-robin order, from a registered order of every pair that the four units share. Ordering by the byte deficit itself let higher weights take every turn while rounds held all deficits near their bounds, and the room in bytes favoured lower weights.
+     - ``sched_drr_shared`` (seeds 1 to 3 in both simulators), ``sched_drr_ahead`` and ``sched_drr`` (scheduler unit), ``sr6_warp_drr`` and the fairness cases of ``make long``
+   * - GU-13
+     - A best-effort warp strip is suspended when its turn ends by credit, and its context is blocked (a bucket committed to rate 0) while beats of the strip's earlier row segments are still in the in-order warp pipeline. Their reads wait for tokens that never come, no give-up acts on them because the context no longer runs, and every later strip waits behind them. ``warp_giveup_two`` reaches this with the choice of GU-12 and hangs, where round robin happened to leave the context running when its bucket dropped, so that it was given up.
+     - high
+     - None yet. Leaving a blocked context that still drains on the warp unit out of the choice does not help, because the stuck beats block the pipeline whoever runs. The warp unit needs a way to drop the in-flight work of a suspended strip whose context is blocked.
+     - ``warp_giveup_two`` (top level, failing, listed as a known issue)
+   * - GU-14
+     - A best-effort context that its bucket holds back moves few bytes in a turn but is never given up, so it keeps the least room below ``D_MAX`` and wins nearly every choice of step 2 on its unit, holding each turn for ``WEIGHT · 4,096`` cycles. In ``iso_weights_long`` the six best-effort contexts moved 3.68 MB in the window against 9.64 MB with round robin, and the warp flooder 0.78 MB against 3.81 MB.
+     - high
+     - A holder whose turn ends by time owes a turn to every other context, and step 2 leaves it out while a context that it owes has credit, so between two of its turns every other candidate with credit takes one. Charging a timed turn the shortfall of its bytes up to a quantum was not taken, because a context with credit up to ``D_MAX`` moves many quanta in a turn and the slow context would still win several turns for each of theirs. In ``iso_weights_long`` (``make long``, Verilator) the six contexts then moved 8.64 MB and the flooder 3.05 MB, and the case still misses its share target (see the known issues).
+     - ``sched_drr_slow`` (scheduler unit), ``iso_weights_long`` and the other fairness cases of ``make long``
 
 Findings from reading the give-up RTL
 =====================================

@@ -4,7 +4,8 @@
 // is charged to its deficit together with a refill round when one is applied,
 // in a single bounded sum a cycle. Rounds are asked for by the units' choices
 // and spaced so that every unit has seen the last one before the next is
-// taken. The units read only the registered credit flags.
+// taken. The units read only registered flags: credit, and the order of every
+// pair of contexts by the room left below their upper bounds, in quanta.
 module asw_sched_deficit
   import asw_pkg::*;
   import asw_sched_pkg::*;
@@ -15,8 +16,11 @@ module asw_sched_deficit
     input  logic     [NUM_CTX-1:0]                   i_deadline_class,
     input  logic     [NUM_CTX-1:0]                   i_stop,
     input  quantum_t [NUM_CTX-1:0]                   i_quantum,
+    input  weight_t  [NUM_CTX-1:0]                   i_weight,
     input  logic                                     i_round_request,
-    output logic     [NUM_CTX-1:0]                   o_credit
+    output logic     [NUM_CTX-1:0]                   o_credit,
+    output logic     [NUM_CTX-1:0][     NUM_CTX-1:0] o_ahead,
+    output logic     [NUM_CTX-1:0][     NUM_CTX-1:0] o_equal
 );
 
   // Sum of two deficit-wide operands and a carry in, the upper half formed for
@@ -200,6 +204,57 @@ module asw_sched_deficit
 
   assign o_credit = credit_r;
 
+  // Room of each deficit below its bound, scaled down by the largest power
+  // of two in the weight, then the order of every pair by it. The lower
+  // triangle is the mirror of the upper one, so every pair is ordered exactly
+  // one way. The subtraction, the shift and the comparison take a stage each,
+  // so the order lags the credit flags by two cycles.
+  localparam int SHIFT_W = 3;
+
+  logic [NUM_CTX-1:0][SHIFT_W-1:0] shift_r;
+  deficit_t [NUM_CTX-1:0] room_r;
+  deficit_t [NUM_CTX-1:0] scaled_r;
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] ahead_r;
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] equal_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_r  <= '0;
+      room_r   <= {NUM_CTX{RESET_BOUND}};
+      scaled_r <= {NUM_CTX{RESET_BOUND}};
+      ahead_r  <= '0;
+      equal_r  <= '1;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        shift_r[c] <= '0;
+        for (int bit_index = 1; bit_index < $bits(weight_t); bit_index++) begin
+          if (i_weight[c][bit_index]) begin
+            shift_r[c] <= SHIFT_W'(bit_index);
+          end
+        end
+        room_r[c]   <= bound_r[c] - deficit_r[c];
+        scaled_r[c] <= $signed(room_r[c]) >>> shift_r[c];
+      end
+      for (int a = 0; a < NUM_CTX; a++) begin
+        ahead_r[a][a] <= 1'b0;
+        equal_r[a][a] <= 1'b1;
+        for (int b = a + 1; b < NUM_CTX; b++) begin
+          logic nearer;
+          logic same;
+          nearer = $signed(scaled_r[a]) < $signed(scaled_r[b]);
+          same   = scaled_r[a] == scaled_r[b];
+          ahead_r[a][b] <= nearer;
+          ahead_r[b][a] <= !nearer && !same;
+          equal_r[a][b] <= same;
+          equal_r[b][a] <= same;
+        end
+      end
+    end
+  end
+
+  assign o_ahead = ahead_r;
+  assign o_equal = equal_r;
+
 `ifndef SYNTHESIS
   logic [NUM_CTX-1:0] class_q;
   logic round_q;
@@ -224,6 +279,16 @@ module asw_sched_deficit
 
     a_deadline_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) class_q[c] |-> deficit_r[c] == '0);
+  end
+
+  // Exactly one of ahead, behind and equal for every pair
+  for (genvar a = 0; a < NUM_CTX; a++) begin : g_order_assert
+    for (genvar b = 0; b < NUM_CTX; b++) begin : g_pair
+      a_order_exclusive :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
+          {ahead_r[a][b], ahead_r[b][a], equal_r[a][b]}
+      ));
+    end
   end
 
   a_round_spacing :

@@ -1,10 +1,12 @@
-// Best-effort turn of one unit: the round-robin choice and the turn's end.
+// Best-effort turn of one unit: the choice by deficit and the turn's end.
 //
 // The turn holder keeps the unit while it has credit and its turn has not run
-// out of time, otherwise the turn passes upward to the next candidate with
-// credit. When no candidate has credit we ask for refill rounds and then search
-// with the holder last. On the flow unit a turn lasts at least the flow
-// quantum in bytes of the flow streams, because a switch there is costly.
+// out of time. Otherwise the turn passes to the candidate with credit whose
+// room below its upper bound, in quanta, is least, ties in round-robin order,
+// but a context whose last turn here ran out of time waits until every other
+// one with credit has had a turn since. When no candidate has credit we ask
+// for refill rounds, and on the flow unit a turn lasts at least the flow
+// quantum, because a switch there is costly.
 module asw_sched_turn
   import asw_pkg::*;
   import asw_sched_pkg::*;
@@ -15,6 +17,8 @@ module asw_sched_turn
     input  logic                                     i_rst_n,
     input  weight_t  [NUM_CTX-1:0]                   i_weight,
     input  logic     [NUM_CTX-1:0]                   i_credit,
+    input  logic     [NUM_CTX-1:0][     NUM_CTX-1:0] i_ahead,
+    input  logic     [NUM_CTX-1:0][     NUM_CTX-1:0] i_equal,
     // Only the flow unit's turn counts flow bytes
     /* verilator lint_off UNUSEDSIGNAL */
     input  quantum_t [NUM_CTX-1:0]                   i_flow_quantum,
@@ -134,31 +138,104 @@ module asw_sched_turn
     assign flow_short = 1'b0;
   end
 
-  // An expired turn is passed over only when another candidate can take it
+  // Turns owed before a timed-out holder goes again. When a turn that ended
+  // by time passes on, its row lists every other context, and a context's
+  // column is cleared when it is chosen. The rows are written in the cycle
+  // after the choice to keep them off its path, which is safe because a unit
+  // chooses at most once in three cycles.
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] owed_r;
+  logic taken_r;
+  logic timed_pass_r;
+  ctx_t taken_ctx_r;
+  ctx_t timed_holder_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_r <= 1'b0;
+      timed_pass_r <= 1'b0;
+    end else begin
+      taken_r <= i_take;
+      timed_pass_r <= passed && expired_r;
+    end
+    taken_ctx_r <= o_choice_ctx;
+    timed_holder_r <= turn_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else if (taken_r) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        owed_r[c][taken_ctx_r] <= 1'b0;
+      end
+      owed_r[taken_ctx_r] <= '0;
+      if (timed_pass_r) begin
+        owed_r[timed_holder_r] <= ~((NUM_CTX'(1) << timed_holder_r) | (NUM_CTX'(1) << taken_ctx_r));
+      end
+    end
+  end
+
+  // An expired turn is passed over only when another candidate can take it.
+  // A context whose last turn ended by time sits out while one that it owes a
+  // turn has credit, because a slow context keeps the least room and would
+  // otherwise win every turn.
   logic pass_over;
+  logic [NUM_CTX-1:0] eligible;
+  logic [NUM_CTX-1:0] deferred;
   logic [NUM_CTX-1:0] members;
   logic [NUM_CTX-1:0] ready;
   logic keep;
   logic starved_r;
 
   assign pass_over = expired_r && ((i_candidates & ~turn_onehot) != '0);
-  assign members = i_candidates & ~(pass_over ? turn_onehot : '0);
+  assign eligible  = i_candidates & ~(pass_over ? turn_onehot : '0);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      deferred[c] = (owed_r[c] & eligible & i_credit) != '0;
+    end
+  end
+
+  assign members = eligible & ~deferred;
   assign ready = members & i_credit;
   assign keep = !starved_r && i_candidates[turn_r] && !expired_r &&
       (i_credit[turn_r] || flow_short);
 
-  // Turn holder first, then upward from the turn pointer
+  // Round-robin order from the turn pointer, the holder last
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] earlier;
+
   always_comb begin
-    o_choice_valid = 1'b0;
-    o_choice_ctx   = turn_r;
-    if (keep) begin
-      o_choice_valid = 1'b1;
-    end else begin
-      for (int step = NUM_CTX; step >= 1; step--) begin
-        if (ready[CTX_W'(turn_r+CTX_W'(step))]) begin
-          o_choice_valid = 1'b1;
-          o_choice_ctx   = CTX_W'(turn_r + CTX_W'(step));
+    for (int a = 0; a < NUM_CTX; a++) begin
+      for (int b = 0; b < NUM_CTX; b++) begin
+        earlier[a][b] = CTX_W'(CTX_W'(a) - turn_r - 1'b1) < CTX_W'(CTX_W'(b) - turn_r - 1'b1);
+      end
+    end
+  end
+
+  // Nearest its bound among the members with credit. A context is best when
+  // no other ready one is ahead of it, or equal and earlier in the rotation.
+  logic [NUM_CTX-1:0] best;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      best[c] = ready[c];
+      for (int o = 0; o < NUM_CTX; o++) begin
+        if (o != c && ready[o] && !(i_ahead[c][o] || (i_equal[c][o] && earlier[c][o]))) begin
+          best[c] = 1'b0;
         end
+      end
+    end
+  end
+
+  // Turn holder first, then the best
+  always_comb begin
+    o_choice_valid = keep || (best != '0);
+    o_choice_ctx   = '0;
+    if (keep) begin
+      o_choice_ctx = turn_r;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        o_choice_ctx = o_choice_ctx | (best[c] ? CTX_W'(c) : '0);
       end
     end
   end
@@ -194,6 +271,23 @@ module asw_sched_turn
   a_pass_over :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_take && pass_over |-> o_choice_ctx != turn_r);
+
+  a_best_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ready != '0) |-> $onehot(best));
+
+  // Debts cannot form a circle, so some context with credit always owes
+  // nothing
+  a_owed_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((eligible & i_credit) != '0) |-> (ready != '0));
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_owed_assert
+    a_owed_not_self :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !owed_r[c][c]);
+  end
+
+  a_owed_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_r |-> !i_take);
 
   a_choice_member :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
