@@ -329,3 +329,8 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - medium
      - The command processor registers the eligibility flags before its arbiters, so it sees the engine's state one cycle later, as the memory chapter now states.
      - ``cmd_unit`` (flags that drop for single cycles), ``dr11_eligibility`` and ``make pnr``
+   * - GU-8
+     - A best-effort context at a write quota of 0 holds four closed segments of its first warp strip in the strip writer, the rest of that strip waits at the pixel port, and its second strip is given up. When the quota returns, the writer still takes no pick of the context while the give-up lasts, so the first strip's beats never leave the pipeline, the warp never releases the given-up strip and ``o_give_up`` stays high. The warp unit then serves no other context, and in the soak both eyes missed a frame's warp.
+     - high
+     - While the context may write, the strip writer requests its earlier strips' listed segments during the give-up and keeps ``o_discard_ready`` low until none is listed. It holds the context's picks only while that bit is high and in the give-up's first cycle.
+     - ``out_strip_give_up`` (strip writer), ``soak_warp_giveup_release`` and the ``soak_mix`` seeds (top level)

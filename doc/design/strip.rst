@@ -61,20 +61,22 @@ Port                   Dir    Meaning
 
 The warp names a given-up strip with ``i_give_up_valid``, ``i_give_up_ctx`` and ``i_give_up_strip`` until it releases the strip. While these are high the writer drops every beat of that strip as it leaves the input buffer, without a buffer and without touching the strip record, and abandons the strip's open segment. The context's other strips are not affected.
 
-The closed segments of the strip that have not been requested are dropped as well. They are always the last entries of the context's list, because the strip's beats arrive after those of its earlier strips, so we cut them off in one cycle. The new tail is the listed entry whose successor is the first of them, their buffers return to the pool, and the tracker takes their count off the strip record. The cut is made in the second cycle of the give-up from a register that holds the give-up's context and strip, because comparing the give-up port with every listed segment and counting the matches did not fit the slow corner on the way to the tracker. The context takes no pick from the first cycle of the give-up on, so the cut drops exactly the segments that were listed when the give-up rose. A segment of the strip that is still in the three address stages is dropped as it comes out of them instead of being listed, and in the cycle of the cut this also holds for a give-up that has already fallen.
+The closed segments of the strip that have not been requested are dropped as well. They are always the last entries of the context's list, because the strip's beats arrive after those of its earlier strips, so we cut them off in one cycle. The new tail is the listed entry whose successor is the first of them, their buffers return to the pool, and the tracker takes their count off the strip record. The cut is made in the second cycle of the give-up from a register that holds the give-up's context and strip, because comparing the give-up port with every listed segment and counting the matches did not fit the slow corner on the way to the tracker. The context takes no pick in the first cycle of the give-up or in the cycle of the cut, so the cut drops exactly the segments that were listed when the give-up rose. A segment of the strip that is still in the three address stages is dropped as it comes out of them instead of being listed, and in the cycle of the cut this also holds for a give-up that has already fallen.
 
 For each context we count the segments of its current strip that have been requested, and a strip's segments are requested in walk order from its first one. The count taken in the first cycle of the give-up is therefore the first row segment that the writer has not requested, which the specification makes the restart point. It goes back on ``o_restart_point`` with ``o_restart_valid``, which rises 4 cycles after the give-up so that no segment closed before it is still in the address stages. ``o_input_held`` is registered from the beats in the input buffer and those taken at the port, so it is high whenever the buffer holds a beat of the context, and the warp releases the strip only once the context's bit is low. The count follows the request register, one cycle after the pick, and it is read in the second cycle of the give-up, because the pick in the cycle before the give-up is counted only then. The count restarts at the first request of another strip, and it is forgotten after a strip's last segment is requested and while the context is stopped.
 
 For example, a strip of 16 segments whose first 9 have been requested, with segments 9 to 11 listed and segment 12 half filled, is given up. Segments 9 to 11 return their buffers and leave the record's count, segment 12 is abandoned, the beats still arriving are dropped, and the restart point is 9. Segments 0 to 8 complete as usual, and the strip completes once the redo has delivered segments 9 to 15 and their bursts have completed.
 
-Bursts already requested can still wait in the engine. We present a context's burst only while its eligibility is high, but a bucket or quota committed in the next few cycles leaves the burst at the head of the output port, where it holds its buffer and blocks every other context's writes. The engine therefore discards the given-up context's requests on the output stream too, and we treat a ``CPL_DISCARD`` completion of the given-up strip as a dropped segment rather than a failure. Each tag slot keeps the strip and the segment index of its burst, so the restart point and the requested count move back to the first discarded segment, and ``o_restart_valid`` waits until no burst of the strip is outstanding. A discard must never meet a burst of one of the context's earlier strips, because those are not redone. ``o_discard_ready[c]`` is high only while no such burst is in the engine, the core ANDs it into the give-up that it passes to the engine, and the context takes no pick while its give-up lasts. For example, if segments 9 and 10 were requested one cycle before the bucket went to 0, the restart point is first 11 and then 9 once both have come back discarded.
+Bursts already requested can still wait in the engine. We present a context's burst only while its eligibility is high, but a bucket or quota committed in the next few cycles leaves the burst at the head of the output port, where it holds its buffer and blocks every other context's writes. The engine therefore discards the given-up context's requests on the output stream too, and we treat a ``CPL_DISCARD`` completion of the given-up strip as a dropped segment rather than a failure. Each tag slot keeps the strip and the segment index of its burst, so the restart point and the requested count move back to the first discarded segment, and ``o_restart_valid`` waits until no burst of the strip is outstanding. A discard must never meet a burst of one of the context's earlier strips, because those are not redone. ``o_discard_ready[c]`` is high only while no such burst is in the engine, and the core ANDs it into the give-up that it passes to the engine. For example, if segments 9 and 10 were requested one cycle before the bucket went to 0, the restart point is first 11 and then 9 once both have come back discarded.
+
+The context takes no pick while its ``o_discard_ready`` bit is high, or in the first cycle of its give-up, before the cut. Segments of its earlier strips that are still listed are requested during the give-up as usual while the context is eligible, and the bit stays low until none is listed. Holding them for the whole give-up would hang it. Once the context holds its four buffers, the rest of the earlier strip waits at the pixel port, and the warp releases the given-up strip only after those beats have left. A pick of the context is counted as listed in its own cycle, and its burst holds a tag slot from the next, so the bit never rises while the burst reaches the port. For example, a context at a write quota of 0 holds four closed segments of strip 0, with the rest of strip 0 and the start of strip 1 in the pipeline, and strip 1 is given up. When the quota returns, the four segments and the rest of strip 0 are written, the beats of strip 1 are dropped as they arrive, the bit rises once the last burst of strip 0 has completed, and the warp releases strip 1 with restart point 0.
 
 A strip that the warp suspended at a turn end can have beats left in the pipeline. If its context then loses its write eligibility, those beats reach the head of our input buffer once the context's buffers are full and wait there in front of every other context's beats, including those of a given-up strip that must drain before its release. The issue stage counts the cycles in which the head beat waits, its best-effort context is not eligible and not stopped, and the warp reports the beat's strip as suspended (``i_suspended``, ``i_suspended_strip``). After 1,024 such cycles we drop the strip's tail in the same way as a give-up: its listed segments are cut, its beats are dropped as they leave the input buffer, the engine discards the context's reads and bursts (``o_redo_valid`` joins the give-up in the core), and the first segment that we have not written becomes the redo point. The warp resumes the strip from ``o_redo_point`` instead of the scheduler's resume point, once none of its beats is left and ``o_redo_busy`` shows that none of its bursts is outstanding, and its start ends the drop.
 
 Verification
 ============
 
-``tb_asw_out_strip`` (``out_strip``) drives the pixel port from several contexts and answers the write port with latency, backpressure, discard and error completions, and checks every byte against its own expectation. Its model takes a beat as kept or dropped where the beat leaves the input buffer, which it reads from the fill side's handshake, and checks that the beat left the buffer unchanged and in order. The test ``out_strip_give_up`` (the same testbench with ``+test=give_up``) gives up a best-effort strip whose context is not eligible and whose earlier strip still has segments waiting, checks that a deadline context behind it streams, and redoes the strip once writes resume. A second context is given up the same way and boosted in the middle of its give-up, so its first strip's waiting segments are written while none of the second strip's is. It then gives up an eligible context's strip four times in mid-strip, checks each restart point against the requests it has seen, and redoes the strip, and it stops a context during a give-up. In every case each pixel must be written exactly once with its value, so a beat kept after the give-up, which the testbench sends with its pixels inverted, fails the test. The assertions sit with the state they check. Two inputs of ``asw_out_strip_issue``, ``i_buffer_free`` and ``i_ctx_pending``, and ``i_ctx_pending`` of ``asw_out_strip_address`` are read only by their assertions, so they go unused in synthesis.
+``tb_asw_out_strip`` (``out_strip``) drives the pixel port from several contexts and answers the write port with latency, backpressure, discard and error completions, and checks every byte against its own expectation. Its model takes a beat as kept or dropped where the beat leaves the input buffer, which it reads from the fill side's handshake, and checks that the beat left the buffer unchanged and in order. The test ``out_strip_give_up`` (the same testbench with ``+test=give_up``) gives up a best-effort strip whose context is not eligible and whose earlier strip still has segments waiting, checks that a deadline context behind it streams, and redoes the strip once writes resume. A second context is given up the same way and boosted in the middle of its give-up, so its first strip's waiting segments are written while none of the second strip's is. A third context holds more closed segments of its first strip than it may hold buffers, so that strip's later beats wait at the pixel port in front of the given-up strip's, and it becomes eligible again one cycle into the give-up. The first strip's segments must then be written during the give-up, so that its beats leave the pixel port and the give-up settles. While a give-up lasts, the testbench fails if ``o_discard_ready`` of the context is high while a burst of one of its earlier strips is at the write port or outstanding. It then gives up an eligible context's strip four times in mid-strip, checks each restart point against the requests it has seen, and redoes the strip, and it stops a context during a give-up. In every case each pixel must be written exactly once with its value, so a beat kept after the give-up, which the testbench sends with its pixels inverted, fails the test. The assertions sit with the state they check. Two inputs of ``asw_out_strip_issue``, ``i_buffer_free`` and ``i_ctx_pending``, and ``i_ctx_pending`` of ``asw_out_strip_address`` are read only by their assertions, so they go unused in synthesis.
 
 Limitations
 ===========

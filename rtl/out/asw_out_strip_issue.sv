@@ -341,6 +341,7 @@ module asw_out_strip_issue
       .i_rst_n             (i_rst_n),
       .i_stop              (i_stop),
       .i_wr_eligible       (i_wr_eligible),
+      .i_listed            (list_valid_r),
       .i_deadline_class    (i_deadline_class),
       .i_give_up_valid     (i_give_up_valid),
       .i_give_up_ctx       (i_give_up_ctx),
@@ -588,9 +589,13 @@ module asw_out_strip_issue
       i_give_up_valid && !cut |-> !(load && pick_ctx == i_give_up_ctx
       && segment_strip_r[pick_buffer] == i_give_up_strip));
 
-  a_no_request_while_given_up :
+  a_no_request_into_discard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_give_up_valid && !i_stop[i_give_up_ctx] |-> !(load && pick_ctx == i_give_up_ctx));
+      load |-> !o_discard_ready[pick_ctx]);
+
+  a_request_outside_discard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load |=> !o_discard_ready[$past(pick_ctx)]);
 
   // Write port
   a_request_held :

@@ -13,6 +13,7 @@ module asw_out_strip_redo
     input  logic                               i_rst_n,
     input  logic       [          NUM_CTX-1:0] i_stop,
     input  logic       [          NUM_CTX-1:0] i_wr_eligible,
+    input  logic       [          NUM_CTX-1:0] i_listed,
     input  logic       [          NUM_CTX-1:0] i_deadline_class,
     input  logic                               i_give_up_valid,
     input  ctx_t                               i_give_up_ctx,
@@ -181,12 +182,22 @@ module asw_out_strip_redo
     end
   end
 
+  // A context that may write and still lists segments of an earlier strip
+  // has them requested before its discard opens. Its earlier strip's beats
+  // can wait behind them at the pixel port, and the warp releases the given-up
+  // strip only once those beats have left. A pick is counted as listed in its
+  // own cycle, so the discard stays closed until its burst shows in a slot.
+  logic [NUM_CTX-1:0] discarding;
+  logic [NUM_CTX-1:0] flushing;
+
+  assign discarding = (i_give_up_valid ? NUM_CTX'(1) << i_give_up_ctx : '0) | tail_drop_r;
+  assign flushing = i_listed & i_wr_eligible;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       discard_ready_r <= '0;
     end else begin
-      discard_ready_r <= ((i_give_up_valid ? NUM_CTX'(1) << i_give_up_ctx : '0) | tail_drop_r)
-          & ~earlier_outstanding;
+      discard_ready_r <= discarding & ~earlier_outstanding & ~flushing;
     end
   end
 
@@ -277,12 +288,12 @@ module asw_out_strip_redo
   assign o_cut_strip = cut_strip_r;
 
   // The engine discards the bursts of a given-up context, and of one whose
-  // suspended strip's tail we drop, at the port head for as long as that
-  // lasts, so their earlier strips' segments wait in the list meanwhile rather
-  // than be requested into the discard. A stopped context still drops its
-  // segments.
-  assign o_give_up_hold = ((i_give_up_valid ? NUM_CTX'(1) << i_give_up_ctx : '0) | tail_drop_r)
-      & ~i_stop;
+  // suspended strip's tail we drop, at the port head while our discard bit is
+  // high, so its earlier strips' segments wait in the list meanwhile rather
+  // than be requested into the discard. The first cycle of a give-up is held
+  // as well, because its strip's listed segments are cut only in the next. A
+  // stopped context still drops its segments.
+  assign o_give_up_hold = discarding & (discard_ready_r | {NUM_CTX{cut_give_up}}) & ~i_stop;
 
   // Outputs
   assign o_discard_redo = discard_redo;
@@ -324,6 +335,10 @@ module asw_out_strip_redo
   assign o_tail_point = tail_point_r;
 
 `ifndef SYNTHESIS
+  a_discard_meets_no_earlier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (discard_ready_r & discarding & earlier_outstanding) == '0);
+
   a_tail_cut_not_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tail_cut |-> !(loaded_r && i_request_ctx == i_head_ctx));

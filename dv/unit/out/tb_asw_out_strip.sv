@@ -561,6 +561,20 @@ module tb_asw_out_strip;
     int waiting;
     c = int'(give_up_ctx);
     k = int'(give_up_strip);
+    // The engine would discard the context's bursts now, so none of an
+    // earlier strip may be at the port or outstanding
+    if (discard_ready[c] && !stop[c]) begin
+      if (req_valid && int'(req.ctx) == c && request_strip() != k) begin
+        fail($sformatf("ctx %0d discard ready with a burst of strip %0d at the port", c,
+                       request_strip()));
+      end
+      foreach (pending[i]) begin
+        if (pending[i].ctx == c && pending[i].epoch == epoch[c] && pending[i].strip != k) begin
+          fail($sformatf("ctx %0d discard ready with a burst of strip %0d outstanding", c,
+                         pending[i].strip));
+        end
+      end
+    end
     if (!give_up_cut) begin
       give_up_cut = 1'b1;
       restart_expected = count_of(strip_key(c, epoch[c], k), 1'b1);
@@ -1056,6 +1070,27 @@ module tb_asw_out_strip;
     wait_idle();
     check_job_done(3);
     deadline_class[3] = 1'b1;
+
+    // The first strip has more segments waiting than the context may hold in
+    // buffers, so its later beats wait at the pixel port in front of the
+    // given-up strip's. Writes resume while the give-up lasts, and the first
+    // strip must then go out so that the give-up can settle.
+    epoch[4]++;
+    set_job(4, 256, 16, 8);
+    deadline_class[4] = 1'b0;
+    for (int t = 0; t < strip_segments(4, 0); t++) add_segment(4, 0, t);
+    for (int t = 0; t < strip_segments(4, 1); t++) add_segment(4, 1, t);
+    start_cycle = cycle;
+    while (requests_seen[4] < 6 && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
+    hold_ineligible[4] = 1'b1;
+    repeat (300) @(negedge clk);
+    if (!strip_in_source(4, 0)) fail("ctx 4's first strip did not wait at the pixel port");
+    give_up_run(4, 1, $urandom_range(6), point, 1'b1);
+    if (point != 0) fail($sformatf("restart point %0d with nothing of the strip requested", point));
+    for (int t = point; t < strip_segments(4, 1); t++) add_segment(4, 1, t);
+    wait_idle();
+    check_job_done(4);
+    deadline_class[4] = 1'b1;
 
     // Give-ups in mid-strip of an eligible best-effort context, with the
     // restart point after the segments already requested, then the redo
