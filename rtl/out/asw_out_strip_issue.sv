@@ -590,12 +590,11 @@ module asw_out_strip_issue
       && segment_strip_r[pick_buffer] == i_give_up_strip));
 
   a_no_request_into_discard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load |-> !o_discard_ready[pick_ctx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !o_discard_ready[pick_ctx]);
 
   a_request_outside_discard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load |=> !o_discard_ready[$past(pick_ctx)]);
+      load |=> !o_discard_ready[request_r.ctx]);
 
   // Write port
   a_request_held :

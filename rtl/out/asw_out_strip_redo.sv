@@ -191,7 +191,7 @@ module asw_out_strip_redo
   logic [NUM_CTX-1:0] flushing;
 
   assign discarding = (i_give_up_valid ? NUM_CTX'(1) << i_give_up_ctx : '0) | tail_drop_r;
-  assign flushing = i_listed & i_wr_eligible;
+  assign flushing   = i_listed & i_wr_eligible;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -293,7 +293,8 @@ module asw_out_strip_redo
   // than be requested into the discard. The first cycle of a give-up is held
   // as well, because its strip's listed segments are cut only in the next. A
   // stopped context still drops its segments.
-  assign o_give_up_hold = discarding & (discard_ready_r | {NUM_CTX{cut_give_up}}) & ~i_stop;
+  assign o_give_up_hold = (discard_ready_r | (cut_give_up ? NUM_CTX'(1) << i_give_up_ctx : '0))
+      & ~i_stop;
 
   // Outputs
   assign o_discard_redo = discard_redo;

@@ -565,13 +565,13 @@ module tb_asw_out_strip;
     // earlier strip may be at the port or outstanding
     if (discard_ready[c] && !stop[c]) begin
       if (req_valid && int'(req.ctx) == c && request_strip() != k) begin
-        fail($sformatf("ctx %0d discard ready with a burst of strip %0d at the port", c,
-                       request_strip()));
+        fail($sformatf(
+             "ctx %0d discard ready with a burst of strip %0d at the port", c, request_strip()));
       end
       foreach (pending[i]) begin
         if (pending[i].ctx == c && pending[i].epoch == epoch[c] && pending[i].strip != k) begin
-          fail($sformatf("ctx %0d discard ready with a burst of strip %0d outstanding", c,
-                         pending[i].strip));
+          fail($sformatf(
+               "ctx %0d discard ready with a burst of strip %0d outstanding", c, pending[i].strip));
         end
       end
     end
