@@ -1004,6 +1004,41 @@ module tb_asw_out_strip;
     return 1'b0;
   endfunction
 
+  // A best-effort context's second strip is given up while the writes of
+  // its first are held, and writes resume one cycle into the give-up. The
+  // first strip completes, and the second is redone from its first segment.
+  task automatic give_up_behind_first_strip(int c, int job_width, int requested,
+                                            bit first_strip_waits);
+    int point;
+    int start_cycle;
+    int start_requests;
+    epoch[c]++;
+    set_job(c, job_width, 16, 8);
+    deadline_class[c] = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      for (int t = 0; t < strip_segments(c, s); t++) add_segment(c, s, t);
+    end
+    start_cycle = cycle;
+    start_requests = requests_seen[c];
+    while (requests_seen[c] - start_requests < requested && cycle - start_cycle < PHASE_CYCLES) begin
+      @(negedge clk);
+    end
+    hold_ineligible[c] = 1'b1;
+    repeat (300) @(negedge clk);
+    if (first_strip_waits && !strip_in_source(c, 0)) begin
+      fail($sformatf("ctx %0d's first strip did not wait at the pixel port", c));
+    end
+    give_up_run(c, 1, $urandom_range(6), point, 1'b1);
+    if (point != 0) fail($sformatf("restart point %0d with nothing of the strip requested", point));
+    start_cycle = cycle;
+    while (next_strip[c] != 1 && cycle - start_cycle < 4000) @(negedge clk);
+    if (next_strip[c] != 1) fail($sformatf("ctx %0d's first strip did not complete", c));
+    for (int t = point; t < strip_segments(c, 1); t++) add_segment(c, 1, t);
+    wait_idle();
+    check_job_done(c);
+    deadline_class[c] = 1'b1;
+  endtask
+
   task automatic run_give_up_test();
     int contexts[$];
     int point;
@@ -1052,45 +1087,12 @@ module tb_asw_out_strip;
 
     // The same with the context boosted while it is given up, so the waiting
     // segments of its first strip are written then, and none of the second
-    epoch[3]++;
-    set_job(3, 128, 16, 8);
-    deadline_class[3] = 1'b0;
-    for (int t = 0; t < strip_segments(3, 0); t++) add_segment(3, 0, t);
-    for (int t = 0; t < strip_segments(3, 1); t++) add_segment(3, 1, t);
-    start_cycle = cycle;
-    while (requests_seen[3] < 15 && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
-    hold_ineligible[3] = 1'b1;
-    repeat (300) @(negedge clk);
-    give_up_run(3, 1, $urandom_range(6), point, 1'b1);
-    if (point != 0) fail($sformatf("restart point %0d with nothing of the strip requested", point));
-    start_cycle = cycle;
-    while (next_strip[3] != 1 && cycle - start_cycle < 4000) @(negedge clk);
-    if (next_strip[3] != 1) fail("the boosted context's first strip did not complete");
-    for (int t = point; t < strip_segments(3, 1); t++) add_segment(3, 1, t);
-    wait_idle();
-    check_job_done(3);
-    deadline_class[3] = 1'b1;
+    give_up_behind_first_strip(3, 128, 15, 1'b0);
 
     // The first strip has more segments waiting than the context may hold in
     // buffers, so its later beats wait at the pixel port in front of the
-    // given-up strip's. Writes resume while the give-up lasts, and the first
-    // strip must then go out so that the give-up can settle.
-    epoch[4]++;
-    set_job(4, 256, 16, 8);
-    deadline_class[4] = 1'b0;
-    for (int t = 0; t < strip_segments(4, 0); t++) add_segment(4, 0, t);
-    for (int t = 0; t < strip_segments(4, 1); t++) add_segment(4, 1, t);
-    start_cycle = cycle;
-    while (requests_seen[4] < 6 && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
-    hold_ineligible[4] = 1'b1;
-    repeat (300) @(negedge clk);
-    if (!strip_in_source(4, 0)) fail("ctx 4's first strip did not wait at the pixel port");
-    give_up_run(4, 1, $urandom_range(6), point, 1'b1);
-    if (point != 0) fail($sformatf("restart point %0d with nothing of the strip requested", point));
-    for (int t = point; t < strip_segments(4, 1); t++) add_segment(4, 1, t);
-    wait_idle();
-    check_job_done(4);
-    deadline_class[4] = 1'b1;
+    // given-up strip's, and they must go out before the give-up can settle
+    give_up_behind_first_strip(4, 256, 6, 1'b1);
 
     // Give-ups in mid-strip of an eligible best-effort context, with the
     // restart point after the segments already requested, then the redo
