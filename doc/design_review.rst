@@ -364,6 +364,11 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - high
      - A holder whose turn ends by time owes a turn to every other context, and step 2 leaves it out while a context that it owes has credit, so between two of its turns every other candidate with credit takes one. Charging a timed turn the shortfall of its bytes up to a quantum was not taken, because a context with credit up to ``D_MAX`` moves many quanta in a turn and the slow context would still win several turns for each of theirs. In ``iso_weights_long`` (``make long``, Verilator) the six contexts then moved 8.64 MB and the flooder 3.05 MB, and the case still misses its share target (see the known issues).
      - ``sched_drr_slow`` (scheduler unit), ``iso_weights_long`` and the other fairness cases of ``make long``
+   * - GU-15
+     - A best-effort context at a write quota of 0 holds four closed segments of its first warp strip in the strip writer, the rest of that strip waits at the pixel port, and its second strip is given up. When the quota returns, the writer still takes no pick of the context while the give-up lasts, so the first strip's beats never leave the pipeline, the warp never releases the given-up strip and ``o_give_up`` stays high. The warp unit then serves no other context, and in the soak both eyes missed a frame's warp.
+     - high
+     - While the context may write, the strip writer requests its earlier strips' listed segments during the give-up and keeps ``o_discard_ready`` low until none is listed. It holds the context's picks only while that bit is high and in the give-up's first cycle.
+     - ``out_strip_give_up`` (strip writer), ``soak_warp_giveup_release`` and the ``soak_mix`` seeds (top level)
 
 Findings from reading the give-up RTL
 =====================================

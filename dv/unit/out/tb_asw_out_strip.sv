@@ -561,6 +561,20 @@ module tb_asw_out_strip;
     int waiting;
     c = int'(give_up_ctx);
     k = int'(give_up_strip);
+    // The engine would discard the context's bursts now, so none of an
+    // earlier strip may be at the port or outstanding
+    if (discard_ready[c] && !stop[c]) begin
+      if (req_valid && int'(req.ctx) == c && request_strip() != k) begin
+        fail($sformatf(
+             "ctx %0d discard ready with a burst of strip %0d at the port", c, request_strip()));
+      end
+      foreach (pending[i]) begin
+        if (pending[i].ctx == c && pending[i].epoch == epoch[c] && pending[i].strip != k) begin
+          fail($sformatf(
+               "ctx %0d discard ready with a burst of strip %0d outstanding", c, pending[i].strip));
+        end
+      end
+    end
     if (!give_up_cut) begin
       give_up_cut = 1'b1;
       restart_expected = count_of(strip_key(c, epoch[c], k), 1'b1);
@@ -990,6 +1004,41 @@ module tb_asw_out_strip;
     return 1'b0;
   endfunction
 
+  // A best-effort context's second strip is given up while the writes of
+  // its first are held, and writes resume one cycle into the give-up. The
+  // first strip completes, and the second is redone from its first segment.
+  task automatic give_up_behind_first_strip(int c, int job_width, int requested,
+                                            bit first_strip_waits);
+    int point;
+    int start_cycle;
+    int start_requests;
+    epoch[c]++;
+    set_job(c, job_width, 16, 8);
+    deadline_class[c] = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      for (int t = 0; t < strip_segments(c, s); t++) add_segment(c, s, t);
+    end
+    start_cycle = cycle;
+    start_requests = requests_seen[c];
+    while (requests_seen[c] - start_requests < requested && cycle - start_cycle < PHASE_CYCLES) begin
+      @(negedge clk);
+    end
+    hold_ineligible[c] = 1'b1;
+    repeat (300) @(negedge clk);
+    if (first_strip_waits && !strip_in_source(c, 0)) begin
+      fail($sformatf("ctx %0d's first strip did not wait at the pixel port", c));
+    end
+    give_up_run(c, 1, $urandom_range(6), point, 1'b1);
+    if (point != 0) fail($sformatf("restart point %0d with nothing of the strip requested", point));
+    start_cycle = cycle;
+    while (next_strip[c] != 1 && cycle - start_cycle < 4000) @(negedge clk);
+    if (next_strip[c] != 1) fail($sformatf("ctx %0d's first strip did not complete", c));
+    for (int t = point; t < strip_segments(c, 1); t++) add_segment(c, 1, t);
+    wait_idle();
+    check_job_done(c);
+    deadline_class[c] = 1'b1;
+  endtask
+
   task automatic run_give_up_test();
     int contexts[$];
     int point;
@@ -1038,24 +1087,12 @@ module tb_asw_out_strip;
 
     // The same with the context boosted while it is given up, so the waiting
     // segments of its first strip are written then, and none of the second
-    epoch[3]++;
-    set_job(3, 128, 16, 8);
-    deadline_class[3] = 1'b0;
-    for (int t = 0; t < strip_segments(3, 0); t++) add_segment(3, 0, t);
-    for (int t = 0; t < strip_segments(3, 1); t++) add_segment(3, 1, t);
-    start_cycle = cycle;
-    while (requests_seen[3] < 15 && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
-    hold_ineligible[3] = 1'b1;
-    repeat (300) @(negedge clk);
-    give_up_run(3, 1, $urandom_range(6), point, 1'b1);
-    if (point != 0) fail($sformatf("restart point %0d with nothing of the strip requested", point));
-    start_cycle = cycle;
-    while (next_strip[3] != 1 && cycle - start_cycle < 4000) @(negedge clk);
-    if (next_strip[3] != 1) fail("the boosted context's first strip did not complete");
-    for (int t = point; t < strip_segments(3, 1); t++) add_segment(3, 1, t);
-    wait_idle();
-    check_job_done(3);
-    deadline_class[3] = 1'b1;
+    give_up_behind_first_strip(3, 128, 15, 1'b0);
+
+    // The first strip has more segments waiting than the context may hold in
+    // buffers, so its later beats wait at the pixel port in front of the
+    // given-up strip's, and they must go out before the give-up can settle
+    give_up_behind_first_strip(4, 256, 6, 1'b1);
 
     // Give-ups in mid-strip of an eligible best-effort context, with the
     // restart point after the segments already requested, then the redo
