@@ -2,9 +2,9 @@
 //
 // While deadline work waits, a best-effort segment is told to stop at its next
 // preemption point and its context is boosted, and a context that left work
-// draining on the unit keeps a boost of its own. A best-effort segment whose
-// turn has ended is told to give way, and given up once it has been stalled
-// for GIVE_UP_CYCLES.
+// draining on the unit keeps a boost of its own while the unit is needed by
+// others. A best-effort segment whose turn has ended is told to give way, and
+// given up once it has been stalled for GIVE_UP_CYCLES.
 module asw_sched_running
   import asw_pkg::*;
   import asw_sched_pkg::*;
@@ -106,10 +106,20 @@ module asw_sched_running
   assign o_give_up = give_up_r;
 
   // A unit can hold requests of a context after its release, ahead of the
-  // deadline work that takes the unit next. Such a context is boosted while
-  // deadline work waits, and keeps the boost until its work has drained or it
-  // starts again. Only a context that ran here since its draining bit last fell
+  // work that takes the unit next. Such a context is boosted while deadline
+  // work waits or another context runs here, and keeps the boost until its work
+  // has drained or it starts again. Without the second term a blocked context's
+  // leftovers would hold every later segment of the unit for as long as it stays
+  // blocked. Only a context that ran here since its draining bit last fell
   // counts, so traffic of other units does not earn a boost on this one.
+  logic [NUM_CTX-1:0] other_runs;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      other_runs[c] = i_running && (i_run_ctx != CTX_W'(c));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       leftover_r <= '0;
@@ -119,7 +129,8 @@ module asw_sched_running
         leftover_r[c] <= (i_accept && (i_start_ctx == CTX_W'(c))) ||
             (i_running && (i_run_ctx == CTX_W'(c))) || (leftover_r[c] && i_ctx_draining[c]);
         drain_boost_r[c] <= leftover_r[c] && i_ctx_draining[c] && !i_deadline_class[c] &&
-            (i_deadline_waits || drain_boost_r[c]) && !(i_accept && (i_start_ctx == CTX_W'(c)));
+            (i_deadline_waits || other_runs[c] || drain_boost_r[c]) &&
+            !(i_accept && (i_start_ctx == CTX_W'(c)));
       end
     end
   end

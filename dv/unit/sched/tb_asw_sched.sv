@@ -952,7 +952,7 @@ module tb_asw_sched;
 
     // Boost on a unit belongs to a best-effort segment running there, or to a
     // best-effort context that left work on that unit while deadline work waits
-    // or waited for it
+    // or another context runs there, or did so since the work was left
     for (int c = 0; c < CTXS; c++) begin
       bit held;
       held = 0;
@@ -975,7 +975,8 @@ module tb_asw_sched;
         bit restart;
         restart = start_valid[u] && start_ready[u] && start[u].ctx == ctx_t'(c);
         m_hold_on[u][c] = m_left[u][c] && ctx_draining[u][c] && !is_deadline(c) &&
-            (hist_dl[1][u] != '0 || m_hold_on[u][c]) && !restart;
+            (hist_dl[1][u] != '0 || (was_running[u] && was_ctx[u] != ctx_t'(c)) ||
+             m_hold_on[u][c]) && !restart;
         m_left[u][c] = restart || (was_running[u] && was_ctx[u] == ctx_t'(c)) ||
             (m_left[u][c] && ctx_draining[u][c]);
       end
@@ -1336,6 +1337,63 @@ module tb_asw_sched;
     wait_done(warp, 7, int'(done_before[7]) + 1, 4000);
     if (boost[1]) fail("boost of a deadline context");
     drain_force[1] = 1'b0;
+    if (hold_cycles == 0) fail("no boost held for a drain");
+  endtask
+
+  // Boost of a finished best-effort strip's leftovers while another context runs
+  task automatic scenario_drain_other();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int warp;
+    longint done_before[CTXS];
+    warp = int'(UNIT_WARP);
+    for (int c = 0; c < CTXS; c++) done_before[c] = done_count[warp][c];
+
+    // No boost while nothing else runs on the unit
+    setup_stub(warp, 1, 1, 60, 0, 16, 0);
+    drain_force[6] = 1'b1;
+    offer_job(warp, 6, now_time, 0, 1, 0, 0);
+    wait_start(warp, 6, 40, at);
+    wait_release(warp, 6, 100, status, released);
+    if (status != SEG_DONE) fail("one-row strip was not finished");
+    repeat (100) begin
+      if (unit_boost[warp][6]) fail("boost of leftovers with nothing else running");
+      @(posedge clk);
+    end
+
+    // A best-effort start of another context boosts the leftovers until they drain
+    setup_stub(warp, 4, 4, 60, 0, 16, 0);
+    offer_job(warp, 5, now_time, 0, 1, 0, 0);
+    wait_start(warp, 5, 100, at);
+    expect_boost(6, warp, 4);
+    wait_release(warp, 5, 400, status, released);
+    wait_cycles(20);
+    if (!unit_boost[warp][6]) fail("boost dropped while the leftovers drain");
+    if (unit_boost[warp][5]) fail("boost of the other context without leftovers");
+    drain_force[6] = 1'b0;
+    wait_cycles(2);
+    if (unit_boost[warp][6]) fail("boost kept after the drain");
+    wait_done(warp, 5, int'(done_before[5]) + 1, 2000);
+    wait_done(warp, 6, int'(done_before[6]) + 1, 2000);
+
+    // The boost ends when the draining context starts again
+    drain_force[4] = 1'b1;
+    offer_job(warp, 4, now_time, 0, 1, 0, 0);
+    wait_start(warp, 4, 100, at);
+    wait_done(warp, 4, int'(done_before[4]) + 1, 2000);
+    offer_job(warp, 7, now_time, 0, 1, 0, 0);
+    wait_start(warp, 7, 100, at);
+    expect_boost(4, warp, 4);
+    wait_done(warp, 7, int'(done_before[7]) + 1, 2000);
+    wait_cycles(2);
+    if (!unit_boost[warp][4]) fail("boost dropped while the leftovers drain");
+    offer_job(warp, 4, now_time, 0, 1, 0, 0);
+    wait_start(warp, 4, 200, at);
+    wait_cycles(2);
+    if (unit_boost[warp][4]) fail("boost kept after the context started again");
+    drain_force[4] = 1'b0;
+    wait_done(warp, 4, int'(done_before[4]) + 2, 2000);
     if (hold_cycles == 0) fail("no boost held for a drain");
   endtask
 
@@ -2198,7 +2256,7 @@ module tb_asw_sched;
         setup_stub(other, 4, 40, 8, 2, 32, 0);
         gap_max = 3000;
       end
-      "inherit", "scatter", "late", "drain", "drain_scatter": begin
+      "inherit", "scatter", "late", "drain", "drain_scatter", "drain_other": begin
         // Small quantum, so that only the lock keeps a best-effort scatter job
         run_cycles  = 0;
         max_cycles  = 60_000;
@@ -2563,6 +2621,7 @@ module tb_asw_sched;
       end
       "sched_drain": scenario_drain();
       "sched_drain_scatter": scenario_drain_scatter();
+      "sched_drain_other": scenario_drain_other();
       "sched_scatter": scenario_scatter();
       "sched_late": scenario_late();
       "sched_turn": scenario_turn();
