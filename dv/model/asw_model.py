@@ -343,9 +343,15 @@ def boosted_quota(read_quota: int, write_quota: int) -> int:
     return min(reads, writes)
 
 
+def boostable(deadline_classes: list[bool]) -> bool:
+    """Whether a best-effort context of the case can be boosted: deadline work can wait for its unit,
+    or another context can run on a unit where its leftovers drain."""
+    return len(deadline_classes) > 1 or any(deadline_classes)
+
+
 def memory_quota(quota: list[int], deadline_class: bool, boostable: bool) -> list[int]:
-    """Quotas that the memory model checks. A best-effort context beside deadline work can be
-    boosted, and the engine then serves it at the global limits; the memory cannot see the boost."""
+    """Quotas that the memory model checks. A boostable best-effort context is served at the global
+    limits while boosted, and the memory cannot see the boost."""
     if boostable and not deadline_class:
         return [MAX_READS, MAX_WRITES]
     return list(quota)

@@ -539,7 +539,7 @@ def scenario_flow_steps(case):
             program.read(ctx_reg(ctx, model.CTX_MISS_COUNT), misses)
             program.read(ctx_reg(ctx, model.CTX_EVENT), model.EVENT_MISS if misses else 0, model.EVENT_MISS)
             context.add_expected(case.expect, signalled[ctx])
-        case.config_extra += context.config(any(c.deadline_class for c in contexts.values()))
+        case.config_extra += context.config(model.boostable([c.deadline_class for c in contexts.values()]))
     case.max_cycles = case.params.get("max_cycles", 3 * budget)
 
 

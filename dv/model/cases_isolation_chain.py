@@ -321,7 +321,7 @@ def scenario_isolation_chain(case):
             model.program_wait_fence(program, ctx, len(context.jobs), budget)
     model.program_wait_idle(program, budget)
 
-    boostable = bool(eyes)
+    boostable = model.boostable([context.role == "eye" for context in contexts])
     for context in contexts:
         ctx = context.ctx
         if context.role != "fault" and ctx not in aborted:

@@ -370,7 +370,7 @@ class ScatterScenarios:
     def scatter_output(self):
         for context in self.scatter_list:
             context.add_memory(self.memory)
-            self.config_extra += context.config_lines(any(c.deadline_class for c in self.scatter_list))
+            self.config_extra += context.config_lines(model.boostable([c.deadline_class for c in self.scatter_list]))
 
     def scenario_scatter(self):
         """Every context runs its scatter jobs in ring order."""

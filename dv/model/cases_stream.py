@@ -286,7 +286,7 @@ def add_memory(case, contexts: list[StreamContext], fences: dict[int, int | None
         for index, window in enumerate(context.windows()):
             case.config_extra.append(f"window {context.ctx} {index} {window.base:x} {window.limit:x} "
                                      f"{window.perm()}")
-        boostable = any(other.deadline_class for other in contexts)
+        boostable = model.boostable([other.deadline_class for other in contexts])
         quota = model.memory_quota(context.quota, context.deadline_class, boostable)
         case.config_extra.append(f"quota {context.ctx} {quota[0]} {quota[1]}")
 

@@ -1426,7 +1426,7 @@ class Case(ScatterScenarios):
         for key in ("backpressure", "reorder", "interleave", "raw_hazard"):
             lines.append(f"{key} {memory.get(key, 0)}")
         lines += self.config_extra
-        boostable = any(c.deadline_class for c in self.contexts)
+        boostable = model.boostable([c.deadline_class for c in self.contexts])
         for context in self.contexts:
             for index, window in enumerate(context.windows):
                 lines.append(f"window {context.ctx} {index} {window.base:x} {window.limit:x} {window.perm()}")
