@@ -357,7 +357,7 @@ These faults were found by the unit and top-level tests of the change, by a unit
    * - GU-13
      - A best-effort warp strip is suspended when its turn ends by credit, and its context is blocked (a bucket committed to rate 0) while beats of the strip's earlier row segments are still in the in-order warp pipeline. Their reads wait for tokens that never come, no give-up acts on them because the context no longer runs, and every later strip waits behind them. ``warp_giveup_two`` reaches this with the choice of GU-12 and hangs, where round robin happened to leave the context running when its bucket dropped, so that it was given up.
      - high
-     - None yet. Leaving a blocked context that still drains on the warp unit out of the choice does not help, because the stuck beats block the pipeline whoever runs. The warp unit needs a way to drop the in-flight work of a suspended strip whose context is blocked.
+     - Fixed later as GU-16 for a strip that has left the unit while another context runs. Leaving a blocked context that still drains on the warp unit out of the choice does not help, because the stuck beats block the pipeline whoever runs.
      - ``warp_giveup_two`` (top level, failing, listed as a known issue)
    * - GU-14
      - A best-effort context that its bucket holds back moves few bytes in a turn but is never given up, so it keeps the least room below ``D_MAX`` and wins nearly every choice of step 2 on its unit, holding each turn for ``WEIGHT · 4,096`` cycles. In ``iso_weights_long`` the six best-effort contexts moved 3.68 MB in the window against 9.64 MB with round robin, and the warp flooder 0.78 MB against 3.81 MB.
@@ -369,6 +369,11 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - high
      - While the context may write, the strip writer requests its earlier strips' listed segments during the give-up and keeps ``o_discard_ready`` low until none is listed. It holds the context's picks only while that bit is high and in the give-up's first cycle.
      - ``out_strip_give_up`` (strip writer), ``soak_warp_giveup_release`` and the ``soak_mix`` seeds (top level)
+   * - GU-16
+     - The warp pipeline and the strip writer's pixel port are in order, so a best-effort strip released ``SEG_DONE`` or ``SEG_SUSPENDED`` can still have reads, beats or row segments in the warp path. If its context is then blocked (a bucket at rate 0, a quota of 0), they never drain. No give-up acts on them, because their context no longer runs, and only a waiting deadline candidate boosted the context. Best-effort work and the drain of aborted contexts behind them waited for as long as the context stayed blocked. In ``soak_mix_s1``, ``soak_mix_s5``, ``soak_mix_s11`` and ``soak_mix_s16`` an aborted context stayed ``STOPPING`` behind the finished strip of another context whose quotas or bucket held its writes, and ``warp_giveup_two`` hung behind the reads of a suspended strip (GU-13).
+     - high
+     - A best-effort context with work draining on a unit is also boosted while a segment of another context runs there, and keeps the boost until its draining bit falls or it starts again on the unit. Its leftovers drain at the global limits, which is at most what it left in the unit (132 bursts on the warp unit). A deadline context's leftovers are not boosted, because its segments hold the unit just as long when it is blocked and a boost would let it pass its own quota and bucket. The soak seeds now pass. ``warp_giveup_two`` still hangs, because the context resumes its strip before another context runs and its give-up then waits on the warp unit's discard gate for beats of the strip's earlier run (see the known issues).
+     - ``sched_drain_other`` (scheduler unit, mutant M52), ``soak_mix_s1``, ``soak_mix_s5``, ``soak_mix_s11`` and ``soak_mix_s16``, ``warp_giveup_two`` (top level, still failing)
 
 Findings from reading the give-up RTL
 =====================================
