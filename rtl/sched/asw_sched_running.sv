@@ -107,16 +107,19 @@ module asw_sched_running
 
   // A unit can hold requests of a context after its release, ahead of the
   // work that takes the unit next. Such a context is boosted while deadline
-  // work waits or another context runs here, and keeps the boost until its work
-  // has drained or it starts again. Without the second term a blocked context's
-  // leftovers would hold every later segment of the unit for as long as it stays
-  // blocked. Only a context that ran here since its draining bit last fell
-  // counts, so traffic of other units does not earn a boost on this one.
+  // work waits, or while it is blocked and another context runs here, and keeps
+  // the boost until its work has drained or it starts again. Without the second
+  // term a blocked context's leftovers would hold every later segment of the
+  // unit for as long as it stays blocked. A context that is only slow is not
+  // boosted for another best-effort context, so its bucket and the best-effort
+  // cap still hold for its leftovers. Only a context that ran here since its
+  // draining bit last fell counts, so traffic of other units does not earn a
+  // boost on this one.
   logic [NUM_CTX-1:0] other_runs;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      other_runs[c] = i_running && (i_run_ctx != CTX_W'(c));
+      other_runs[c] = i_running && (i_run_ctx != CTX_W'(c)) && i_blocked[c];
     end
   end
 

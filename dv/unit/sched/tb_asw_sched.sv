@@ -673,11 +673,13 @@ module tb_asw_sched;
     bit model_busy[CTXS];
     bit was_running[UNITS];
     ctx_t was_ctx[UNITS];
+    bit was_blocked[CTXS];
 
     for (int u = 0; u < UNITS; u++) begin
       was_running[u] = m_running[u];
       was_ctx[u] = m_run_ctx[u];
     end
+    for (int c = 0; c < CTXS; c++) was_blocked[c] = ctx_blocked[c] || flow_held[c];
 
     // Candidates of this cycle
     for (int u = 0; u < UNITS; u++) begin
@@ -975,7 +977,8 @@ module tb_asw_sched;
         bit restart;
         restart = start_valid[u] && start_ready[u] && start[u].ctx == ctx_t'(c);
         m_hold_on[u][c] = m_left[u][c] && ctx_draining[u][c] && !is_deadline(c) &&
-            (hist_dl[1][u] != '0 || (was_running[u] && was_ctx[u] != ctx_t'(c)) ||
+            (hist_dl[1][u] != '0 ||
+             (was_running[u] && was_ctx[u] != ctx_t'(c) && was_blocked[c]) ||
              m_hold_on[u][c]) && !restart;
         m_left[u][c] = restart || (was_running[u] && was_ctx[u] == ctx_t'(c)) ||
             (m_left[u][c] && ctx_draining[u][c]);
@@ -1362,8 +1365,20 @@ module tb_asw_sched;
       @(posedge clk);
     end
 
-    // A best-effort start of another context boosts the leftovers until they drain
+    // A start of another context does not boost the leftovers of a context that is
+    // only slow
     setup_stub(warp, 4, 4, 60, 0, 16, 0);
+    offer_job(warp, 5, now_time, 0, 1, 0, 0);
+    wait_start(warp, 5, 100, at);
+    repeat (100) begin
+      if (unit_boost[warp][6]) fail("boost of leftovers of a context that is not blocked");
+      @(posedge clk);
+    end
+    wait_done(warp, 5, int'(done_before[5]) + 1, 2000);
+
+    // Once blocked, a best-effort start of another context boosts the leftovers until
+    // they drain
+    ctx_blocked[6] <= 1'b1;
     offer_job(warp, 5, now_time, 0, 1, 0, 0);
     wait_start(warp, 5, 100, at);
     expect_boost(6, warp, 4);
@@ -1374,11 +1389,13 @@ module tb_asw_sched;
     drain_force[6] = 1'b0;
     wait_cycles(2);
     if (unit_boost[warp][6]) fail("boost kept after the drain");
-    wait_done(warp, 5, int'(done_before[5]) + 1, 2000);
+    ctx_blocked[6] <= 1'b0;
+    wait_done(warp, 5, int'(done_before[5]) + 2, 2000);
     wait_done(warp, 6, int'(done_before[6]) + 1, 2000);
 
     // The boost ends when the draining context starts again
     drain_force[4] = 1'b1;
+    ctx_blocked[4] <= 1'b1;
     offer_job(warp, 4, now_time, 0, 1, 0, 0);
     wait_start(warp, 4, 100, at);
     wait_done(warp, 4, int'(done_before[4]) + 1, 2000);
@@ -1393,6 +1410,7 @@ module tb_asw_sched;
     wait_cycles(2);
     if (unit_boost[warp][4]) fail("boost kept after the context started again");
     drain_force[4] = 1'b0;
+    ctx_blocked[4] <= 1'b0;
     wait_done(warp, 4, int'(done_before[4]) + 2, 2000);
     if (hold_cycles == 0) fail("no boost held for a drain");
   endtask
