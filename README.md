@@ -51,7 +51,7 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (bounded proofs in `dv/formal`), `make mutants`, `make flow-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run on a clean clone of this release's RTL with an empty `HOME` took about 40 minutes on an 8-core machine at three test jobs, beside layouts and long runs: 266 model tests and 233 tests in each simulator passed (one known issue in each, `warp_giveup_two`), the six proofs passed, every mutant was killed or shown equivalent, both accuracy targets were met and both coverage targets were met. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (bounded proofs in `dv/formal`), `make mutants`, `make flow-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run on a clean clone of this release's RTL with an empty `HOME` took about 40 minutes on an 8-core machine at three test jobs, beside layouts and long runs, and a second run on the documentation commit after it took about 21 minutes at eight: 266 model tests and 233 tests in each simulator passed (one known issue in each, `warp_giveup_two`), the six proofs passed, every mutant was killed or shown equivalent, both accuracy targets were met and both coverage targets were met. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
 
 ## Measured results
 
