@@ -1949,6 +1949,27 @@ module tb_asw_sched;
   endtask
 
   // Stalled best-effort segments given up on every unit
+  // Ctx 6's warp strip stalls in mid-strip, is given up for ctx 7 and is
+  // started again as a redo once ctx 7's strip has run
+  task automatic give_up_warp_strip();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int warp;
+    warp = int'(UNIT_WARP);
+    offer_job(warp, 6, now_time, 0, 1, 0, 0);
+    wait_start(warp, 6, 40, at);
+    wait_cycles(700);
+    ctx_stall[6] <= 1'b1;
+    offer_job(warp, 7, now_time, 0, 1, 0, 0);
+    expect_give_up(warp, TURN_CYCLES + GIVE_UP_CYCLES + 200);
+    wait_release(warp, 6, 40, status, released);
+    if (status != SEG_SUSPENDED) fail("given-up warp strip not suspended");
+    ctx_stall[6] <= 1'b0;
+    wait_start(warp, 7, 40, at);
+    wait_start(warp, 6, 40_000, at);
+  endtask
+
   task automatic scenario_giveup();
     longint at;
     longint released;
@@ -2026,33 +2047,13 @@ module tb_asw_sched;
     wait_done(flow, 4, 1, 40_000);
 
     // Warp strip given up at its row in progress
-    offer_job(warp, 6, now_time, 0, 1, 0, 0);
-    wait_start(warp, 6, 40, at);
-    wait_cycles(700);
-    ctx_stall[6] <= 1'b1;
-    offer_job(warp, 7, now_time, 0, 1, 0, 0);
-    expect_give_up(warp, TURN_CYCLES + GIVE_UP_CYCLES + 200);
-    wait_release(warp, 6, 40, status, released);
-    if (status != SEG_SUSPENDED) fail("given-up warp strip not suspended");
-    ctx_stall[6] <= 1'b0;
-    wait_start(warp, 7, 40, at);
-    wait_start(warp, 6, 40_000, at);
+    give_up_warp_strip();
     if (!start[warp].resume || start[warp].resume_point == 0) fail("warp redo not at its row");
     wait_done(warp, 7, 1, 40_000);
     wait_done(warp, 6, 1, 40_000);
 
     // A redo suspended for a deadline strip is still the redo when it resumes
-    offer_job(warp, 6, now_time, 0, 1, 0, 0);
-    wait_start(warp, 6, 40, at);
-    wait_cycles(700);
-    ctx_stall[6] <= 1'b1;
-    offer_job(warp, 7, now_time, 0, 1, 0, 0);
-    expect_give_up(warp, TURN_CYCLES + GIVE_UP_CYCLES + 200);
-    wait_release(warp, 6, 40, status, released);
-    if (status != SEG_SUSPENDED) fail("given-up warp strip not suspended");
-    ctx_stall[6] <= 1'b0;
-    wait_start(warp, 7, 40, at);
-    wait_start(warp, 6, 40_000, at);
+    give_up_warp_strip();
     offer_job(warp, 1, now_time, 0, 1, 0, 0);
     wait_release(warp, 6, 2000, status, released);
     if (status != SEG_SUSPENDED) fail("redo not suspended for the deadline strip");
