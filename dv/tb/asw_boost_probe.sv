@@ -11,6 +11,8 @@ module asw_boost_probe (
   longint unsigned cycle;
   longint unsigned give_up_since[4];
   longint unsigned give_up_longest[4];
+  longint unsigned give_up_first_rise[4];
+  longint unsigned give_up_first_fall[4];
 
   initial asw_tb_probe_pkg::boost_visible = 1'b1;
 
@@ -24,6 +26,10 @@ module asw_boost_probe (
       if (i_rst_n && i_give_up[unit] && !give_up_r[unit]) begin
         give_up_count[unit]++;
         give_up_since[unit] <= cycle;
+        if (give_up_count[unit] == 1) give_up_first_rise[unit] <= cycle;
+      end
+      if (i_rst_n && !i_give_up[unit] && give_up_r[unit] && give_up_count[unit] == 1) begin
+        give_up_first_fall[unit] <= cycle;
       end
       if (give_up_r[unit] && cycle - give_up_since[unit] > give_up_longest[unit]) begin
         give_up_longest[unit] <= cycle - give_up_since[unit];
@@ -37,6 +43,10 @@ module asw_boost_probe (
                give_up_count[1], give_up_count[2], give_up_count[3]);
       $display("PERF give_up_longest_cycles pyramid=%0d flow=%0d scatter=%0d warp=%0d high_at_end=%b",
                give_up_longest[0], give_up_longest[1], give_up_longest[2], give_up_longest[3], give_up_r);
+      // Cycles of the first rise and fall on each unit, to place events against a give-up
+      $display("PERF give_up_first_cycles pyramid=%0d-%0d flow=%0d-%0d scatter=%0d-%0d warp=%0d-%0d",
+               give_up_first_rise[0], give_up_first_fall[0], give_up_first_rise[1], give_up_first_fall[1],
+               give_up_first_rise[2], give_up_first_fall[2], give_up_first_rise[3], give_up_first_fall[3]);
     end
   end
 
