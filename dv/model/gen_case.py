@@ -13,6 +13,7 @@ from pathlib import Path
 import numpy as np
 
 import asw_model as model
+import cases_abort_giveup
 import cases_flow
 import cases_flow_order
 import cases_isolation_chain
@@ -23,6 +24,7 @@ from cases_scatter import ScatterScenarios
 cases_flow.SCENARIOS.update(cases_isolation_chain.SCENARIOS)
 cases_flow.SCENARIOS.update(cases_flow_order.SCENARIOS)
 cases_flow.SCENARIOS.update(cases_soak.SCENARIOS)
+cases_flow.SCENARIOS.update(cases_abort_giveup.SCENARIOS)
 
 CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
