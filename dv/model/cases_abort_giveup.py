@@ -6,6 +6,7 @@ from __future__ import annotations
 import dataclasses
 
 import asw_model as model
+import cases_flow
 import cases_flow_order
 from asw_model import ctx_reg
 from cases_soak import at
@@ -94,6 +95,22 @@ def waiting_limit(case) -> int:
     """The waiting context's first access on the unit's stream after its doorbell: the give-up
     wait of the scheduling chapter and the margin."""
     return cases_flow_order.give_up_wait(case, case.params["unit"], 1) + cases_flow_order.give_up_margin(case)
+
+
+def job_bound(job, latency: int) -> int:
+    """Cycles of one job at half the specified rates with a few latencies a segment, as the eye
+    chains count them: 2 pixels a clock for the warp and the pyramid, 16 clocks a block
+    iteration for the flow and 6 clocks a scatter block."""
+    import asw_scatter_model as scatter
+
+    if isinstance(job, model.WarpJob):
+        return job.width * job.height // 2 + 4 * latency * job.strips
+    if isinstance(job, cases_flow.PyramidJob):
+        return job.width * job.height // 2 + 3 * latency * job.segments()
+    if isinstance(job, cases_flow.FlowJob):
+        return 16 * job.block_iterations() + 4 * latency * job.segments()
+    assert isinstance(job, scatter.ScatterJob)
+    return job.rows * (6 * job.columns + 2 * latency) + 4 * latency
 
 
 class Timeline:
@@ -257,10 +274,13 @@ def scenario_abort_giveup(case):
         latest = doorbell + wait_limit + shadow
     else:
         first_access(program, label, WAITING, stream, wait_limit)
-        model.program_wait_fence(program, WAITING, len(contexts[WAITING].jobs), budget)
+        # The waiting context's job on the unit, the scatter's flow job having run before
+        done = job_bound(contexts[WAITING].jobs[-1], cases_flow_order.worst_latency(case))
+        program.comment(f"context {WAITING} must finish within {done} cycles of its first read")
+        model.program_wait_fence(program, WAITING, len(contexts[WAITING].jobs), done)
         program.comment("the redo of the stalled context holds the unit alone")
         program.wait(REDO_DELAY)
-        latest = doorbell + wait_limit + budget + REDO_DELAY + shadow
+        latest = doorbell + wait_limit + done + REDO_DELAY + shadow
     timeline.note("abort")
     stop_limit = abort_and_reset(case, unit, contexts, timeline, latest)
     if timing in ("before", "during"):
