@@ -1,5 +1,4 @@
-"""Aborts that meet a give-up on each unit beside an eye's deadline strips, and pyramid give-ups
-swept against the end of a strip."""
+"""Aborts around a give-up beside an eye, and pyramid give-ups between the writes of a strip."""
 
 from __future__ import annotations
 
