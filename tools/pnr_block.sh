@@ -101,21 +101,16 @@ if wants equivalence; then
   gatesyn ref --top "$block" "${cell_libs[@]}" "${boxes[@]}" -D ASW_ASAP7_MACROS \
     --ignore-assertions --findings "$out/eq/findings.txt" -o "$out/eq/in/ref.v" \
     "${macro_files[@]}" -f "$file_list" >"$out/eq/ref.log" 2>&1
-  # The stage netlists name the macros without defining them, and eqcheck reads
-  # none of its stage hints unless each holds the black boxes. Stages past
-  # 60 MiB are packed by gatesyn under their .v names, and text appended to
-  # them breaks the packing, so they are left as they are. eqcheck then leaves
-  # the ladder out for want of the boxes and proves the block without it.
-  for stage in "$out"/eq/in/stages/*.v; do
-    if ! gzip -t "$stage" 2>/dev/null; then
-      cat "$out/eq/in/ref.v.boxes" >>"$stage"
-    fi
-  done
-  lib_list=$(printf "'%s', " $(printf '%s\n' "${cell_libs[@]}" | grep -v '^--lib$'))
+  # The stage netlists name the macros without defining them. The macros'
+  # Liberty defines them for every stage, packed or plain, so the job lists it
+  # in place of the reference's box file. Without it eqcheck leaves out the
+  # stage ladder, which records the registers that synthesis merged, and the
+  # tile cache then ran out of its hour without a verdict.
+  lib_list=$(printf "'%s', " $(printf '%s\n' "${libs[@]}" | grep -v '^--lib$'))
   cat >"$out/eq/job.yaml" <<JOB
 input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/final.v', 'in/ref.v.boxes']
+  - ['in/ref.v']
+  - ['in/final.v']
 verilog_design1_top: '$block'
 verilog_design2_top: '$block'
 liberty_files: [${lib_list%, }]
@@ -133,6 +128,9 @@ JOB
   status=0
   (cd "$out/eq" && timed equivalence eqcheck --config job.yaml) >"$out/eq/eqcheck.log" 2>&1 || status=$?
   echo "exit $status" >"$out/equivalence.txt"
+  if grep -q 'ladder left out' "$out/eq/eqcheck.log"; then
+    echo "$block: eqcheck read no synthesis stage, see $out/eq/eqcheck.log" >&2
+  fi
 fi
 
 # The flow's databases of every stage and the proof's work files take several
