@@ -64,6 +64,6 @@ An unknown value of the RTL gets no allowance: wherever the RTL gives x, the net
 * The RAM wrapper selects its macro row with a registered row index. Where the number of macro rows is not a power of two (19 rows in the scatter unit, 68 in the stream output), that index can point past the last row before the first read or after a read out of range. The spare row slots repeat the last row, so only the select logic grows and no compare enters the address path.
 * The gradient unit reads its three line-buffer slots by a completion tag from the bus, its three read steps by a 2-bit step counter and its seven window rows by a row counter that rests at row 5 while stage 1 keeps loading. Each of these goes through a view padded to every index value, the extra entries again repeating the last.
 
-Before these changes the scatter unit and the stream output gave no verdict within 1,800 s, and the gradient unit none in runs of 1,530 s, 2,838 s and an hour. Afterwards ``make pnr`` with ``PNR_CORES=2`` proved the routed netlists of the scatter unit in 21 s, the stream output in 8 s and the gradient unit in 70 s, and those of the command processor, scheduler, AXI engine, flow solver, pyramid builder and strip writer in 13 to 110 s each. The tile cache and the warp pipeline have not been run since.
+Before these changes the scatter unit and the stream output gave no verdict within 1,800 s, and the gradient unit none in runs of 1,530 s, 2,838 s and an hour. Afterwards ``make pnr`` with ``PNR_CORES=2`` proved the routed netlists of the scatter unit in 21 s, the stream output in 8 s and the gradient unit in 70 s, and those of the command processor, scheduler, AXI engine, flow solver, pyramid builder and strip writer in 13 to 110 s each.
 
-Synthesis packs an inner-stage netlist past 60 MiB a file, and the check then reads no stage for want of the macros, so the tile cache is proved without that guidance (in about six minutes).
+The inner stages name the RAM macros without defining them. The check reads a stage only where every macro is defined, so its job lists the macros' Liberty along with that of the cells. The stages carry the record of the registers that synthesis merged or removed. Without them the tile cache left 74 compare points undecided after an hour, with 856 registers of the RTL unpaired. Its stages are large enough to be packed, so the macro definitions could not be appended to them as text, as they had been for the smaller blocks. With the Liberty the check proves the routed tile cache equal in about four minutes, and the pyramid builder, whose stages are not packed, as before.
