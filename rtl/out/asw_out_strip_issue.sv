@@ -1,8 +1,8 @@
 // Burst issue of the strip writer. A closed segment gets its burst address
-// and joins its context's list of buffers, and a round robin among the
-// contexts whose write eligibility is high takes the head of a list into one
-// write burst. A stopped context's segments are dropped from the head of its
-// list instead, and a given-up or dropped strip's segments are cut off its end.
+// and joins its context's list of buffers (asw_out_strip_list), and a round
+// robin among the contexts whose write eligibility is high takes the head of
+// a list into one write burst with a tag slot. A stopped context's segments
+// are dropped from the head of its list instead.
 module asw_out_strip_issue
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -85,19 +85,10 @@ module asw_out_strip_issue
   localparam int NUM_SLOTS = MAX_WRITES;
   localparam int SLOT_W = $clog2(NUM_SLOTS);
   localparam int RECORD_W = $clog2(NUM_STRIPS);
-  localparam int DROP_COUNT_W = $clog2(NUM_BUFFERS + 1) + 1;
 
   typedef logic [BUFFER_W-1:0] buffer_t;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [RECORD_W-1:0] record_t;
-
-  // Closed segment waiting in its context's list
-  typedef struct packed {
-    ctx_t             ctx;
-    addr_t            addr;
-    logic [LEN_W-1:0] len;
-    record_t          record;
-  } segment_entry_t;
 
   typedef struct packed {
     ctx_t       ctx;
@@ -154,81 +145,98 @@ module asw_out_strip_issue
       .i_ctx_pending  (i_ctx_pending)
   );
 
-  // Strip of each closed segment, and the give-up that drops a segment
-  // still in the address stages instead of listing it
-  seg_index_t                   segment_strip_r      [NUM_BUFFERS];
-  logic       [NUM_BUFFERS-1:0] segment_strip_last_r;
+  // Buffer lists and the cut of a given-up strip
+  logic       [    NUM_CTX-1:0] list_valid;
+  logic       [    NUM_CTX-1:0] cut_hold;
+  logic       [NUM_BUFFERS-1:0] cut_mask;
   logic                         append_drop;
   logic                         cut;
   ctx_t                         cut_ctx;
   seg_index_t                   cut_strip;
-  logic                         list_append;
+  logic       [    NUM_CTX-1:0] candidate;
+  logic       [    NUM_CTX-1:0] pick_grant;
+  ctx_t                         pick_ctx;
+  logic                         pick;
+  buffer_t                      pick_buffer;
+  ctx_t                         pick_entry_ctx;
+  addr_t                        pick_addr;
+  logic       [      LEN_W-1:0] pick_len;
+  record_t                      pick_record;
+  seg_index_t                   pick_strip;
+  logic                         request_valid_r;
+  mem_req_t                     request_r;
+  buffer_t                      request_buffer_r;
+  seg_index_t                   request_strip;
+  logic                         request_strip_last;
 
-  always_ff @(posedge i_clk) begin
-    if (i_close) begin
-      segment_strip_r[i_close_buffer]      <= i_close_strip;
-      segment_strip_last_r[i_close_buffer] <= i_close_strip_last;
-    end
-  end
+  asw_out_strip_list #(
+      .NUM_BUFFERS(NUM_BUFFERS),
+      .NUM_STRIPS (NUM_STRIPS)
+  ) u_list (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_close             (i_close),
+      .i_close_buffer      (i_close_buffer),
+      .i_close_strip       (i_close_strip),
+      .i_close_strip_last  (i_close_strip_last),
+      .i_append            (append),
+      .i_append_buffer     (append_buffer),
+      .i_append_ctx        (append_ctx),
+      .i_append_addr       (append_addr),
+      .i_append_len        (append_len),
+      .i_append_record     (append_record),
+      .i_give_up_valid     (i_give_up_valid),
+      .i_give_up_ctx       (i_give_up_ctx),
+      .i_give_up_strip     (i_give_up_strip),
+      .i_cut               (cut),
+      .i_cut_ctx           (cut_ctx),
+      .i_cut_strip         (cut_strip),
+      .i_pick              (pick),
+      .i_pick_grant        (pick_grant),
+      .i_pick_ctx          (pick_ctx),
+      .i_request_buffer    (request_buffer_r),
+      .o_list_valid        (list_valid),
+      .o_cut_hold          (cut_hold),
+      .o_cut_mask          (cut_mask),
+      .o_append_drop       (append_drop),
+      .o_head_buffer       (pick_buffer),
+      .o_head_ctx          (pick_entry_ctx),
+      .o_head_addr         (pick_addr),
+      .o_head_len          (pick_len),
+      .o_head_record       (pick_record),
+      .o_head_strip        (pick_strip),
+      .o_request_strip     (request_strip),
+      .o_request_strip_last(request_strip_last),
+      .o_cut_drop_valid    (o_cut_drop_valid),
+      .o_cut_drop_ctx      (o_cut_drop_ctx),
+      .o_cut_drop_record   (o_cut_drop_record),
+      .o_cut_drop_count    (o_cut_drop_count),
+      .o_append_drop_valid (o_append_drop_valid),
+      .o_append_drop_ctx   (o_append_drop_ctx),
+      .o_append_drop_record(o_append_drop_record),
+      .i_buffer_free       (i_buffer_free),
+      .i_ctx_pending       (i_ctx_pending)
+  );
 
-  // The cut follows the give-up by a cycle, so a give-up that ends in that
-  // cycle still drops the segment as the cut would have
-  assign append_drop = append && ((i_give_up_valid && append_ctx == i_give_up_ctx
-      && segment_strip_r[append_buffer] == i_give_up_strip)
-      || (cut && append_ctx == cut_ctx && segment_strip_r[append_buffer] == cut_strip));
-  assign list_append = append && !append_drop;
-
-  // Burst address, stored with the buffer as it joins its list
-  segment_entry_t entry_r[NUM_BUFFERS];
-
-  always_ff @(posedge i_clk) begin
-    if (append) begin
-      entry_r[append_buffer] <= '{
-          ctx: append_ctx,
-          addr: append_addr,
-          len: append_len,
-          record: append_record
-      };
-    end
-  end
-
-  // Buffer lists, one per context in close order
-  logic           [    NUM_CTX-1:0] list_valid_r;
-  buffer_t                          list_head_r      [    NUM_CTX];
-  buffer_t                          list_tail_r      [    NUM_CTX];
-  buffer_t                          list_next_r      [NUM_BUFFERS];
-  logic           [    NUM_CTX-1:0] candidate;
-  logic           [    NUM_CTX-1:0] pick_grant;
-  ctx_t                             pick_ctx;
-  logic                             pick;
-  buffer_t                          pick_buffer;
-  segment_entry_t                   pick_entry;
-  logic                             load;
-  logic                             request_valid_r;
-  mem_req_t                         request_r;
-  buffer_t                          request_buffer_r;
-  logic                             request_accept;
-  logic                             request_free;
-  logic           [  NUM_SLOTS-1:0] slot_free_r;
-  slot_entry_t                      slot_table_r     [  NUM_SLOTS];
-  slot_t                            next_slot;
-  slot_t                            completion_slot;
-  slot_entry_t                      completion_entry;
-  logic           [NUM_BUFFERS-1:0] listed_r;
-  logic           [    NUM_CTX-1:0] cut_hold;
-  logic           [    NUM_CTX-1:0] give_up_hold;
-  logic                             discard_redo;
-  logic                             discard_tail;
-  logic           [NUM_BUFFERS-1:0] cut_mask;
-  logic                             cut_keep_valid;
-  buffer_t                          cut_keep;
+  // Round robin and tag slots
+  logic                        load;
+  logic                        request_accept;
+  logic                        request_free;
+  logic        [NUM_SLOTS-1:0] slot_free_r;
+  slot_entry_t                 slot_table_r     [NUM_SLOTS];
+  slot_t                       next_slot;
+  slot_t                       completion_slot;
+  slot_entry_t                 completion_entry;
+  logic        [  NUM_CTX-1:0] give_up_hold;
+  logic                        discard_redo;
+  logic                        discard_tail;
 
   assign request_accept = o_wr_req_valid && i_wr_req_ready;
   assign request_free = !request_valid_r || request_accept;
 
   // A stopped context's segments are dropped from the head of its list, and
   // another context's head is requested only while its eligibility is high
-  assign candidate = list_valid_r & ~cut_hold & ~give_up_hold
+  assign candidate = list_valid & ~cut_hold & ~give_up_hold
       & (i_stop | (i_wr_eligible & {NUM_CTX{request_free && slot_free_r != '0}}));
 
   asw_rr_arb #(
@@ -243,85 +251,8 @@ module asw_out_strip_issue
   );
 
   assign pick = candidate != '0;
-  assign pick_buffer = list_head_r[pick_ctx];
-  assign pick_entry = entry_r[pick_buffer];
   assign load = pick && !i_stop[pick_ctx];
   assign segment_drop = pick && i_stop[pick_ctx];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      list_valid_r <= '0;
-    end else begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (list_append && append_ctx == CTX_W'(ctx)) begin
-          list_valid_r[ctx] <= 1'b1;
-        end else if (pick_grant[ctx] && list_head_r[ctx] == list_tail_r[ctx]) begin
-          list_valid_r[ctx] <= 1'b0;
-        end else if (cut_hold[ctx] && cut_mask != '0 && !cut_keep_valid) begin
-          list_valid_r[ctx] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      if (cut_hold[ctx] && cut_keep_valid) begin
-        list_tail_r[ctx] <= cut_keep;
-      end else if (list_append && append_ctx == CTX_W'(ctx)) begin
-        list_tail_r[ctx] <= append_buffer;
-        if (!list_valid_r[ctx] || (pick_grant[ctx] && list_head_r[ctx] == list_tail_r[ctx])) begin
-          list_head_r[ctx] <= append_buffer;
-        end else if (pick_grant[ctx]) begin
-          list_head_r[ctx] <= list_next_r[list_head_r[ctx]];
-        end
-      end else if (pick_grant[ctx]) begin
-        list_head_r[ctx] <= list_next_r[list_head_r[ctx]];
-      end
-    end
-    if (list_append && list_valid_r[append_ctx]) begin
-      list_next_r[list_tail_r[append_ctx]] <= append_buffer;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      listed_r <= '0;
-    end else begin
-      for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
-        if (list_append && append_buffer == BUFFER_W'(buffer)) begin
-          listed_r[buffer] <= 1'b1;
-        end else if ((pick && pick_buffer == BUFFER_W'(buffer)) || cut_mask[buffer]) begin
-          listed_r[buffer] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Cut of a given-up or dropped strip. Its listed segments are the last ones
-  // of its context, because the strip's beats arrive after those of its
-  // earlier strips. In the cycle of the cut they are cut off the list, whose
-  // new tail is the entry in front of them, and the context takes no pick.
-  // The cut comes from a register a cycle after the give-up, to keep the
-  // give-up port off the list and the segment counts. The context's give-up
-  // hold keeps its list unpicked in between.
-  assign cut_hold = cut ? NUM_CTX'(1) << cut_ctx : '0;
-
-  always_comb begin
-    cut_keep_valid = 1'b0;
-    cut_keep = '0;
-    for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
-      cut_mask[buffer] = cut && listed_r[buffer] && entry_r[buffer].ctx == cut_ctx
-          && segment_strip_r[buffer] == cut_strip;
-    end
-    for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
-      if (cut && listed_r[buffer] && entry_r[buffer].ctx == cut_ctx && !cut_mask[buffer]
-          && cut_mask[list_next_r[buffer]]) begin
-        cut_keep_valid = 1'b1;
-        cut_keep = BUFFER_W'(buffer);
-      end
-    end
-  end
 
   // Restart and redo points, and the tail of a suspended strip
   ctx_t       [NUM_SLOTS-1:0] slot_table_ctx;
@@ -341,7 +272,7 @@ module asw_out_strip_issue
       .i_rst_n             (i_rst_n),
       .i_stop              (i_stop),
       .i_wr_eligible       (i_wr_eligible),
-      .i_listed            (list_valid_r),
+      .i_listed            (list_valid),
       .i_deadline_class    (i_deadline_class),
       .i_give_up_valid     (i_give_up_valid),
       .i_give_up_ctx       (i_give_up_ctx),
@@ -357,8 +288,8 @@ module asw_out_strip_issue
       .i_load              (load),
       .i_request_ctx       (request_r.ctx),
       .i_request_slot      (slot_t'(request_r.tag)),
-      .i_request_strip     (segment_strip_r[request_buffer_r]),
-      .i_request_strip_last(segment_strip_last_r[request_buffer_r]),
+      .i_request_strip     (request_strip),
+      .i_request_strip_last(request_strip_last),
       .i_slot_busy         (~slot_free_r),
       .i_slot_ctx          (slot_table_ctx),
       .i_slot_strip        (slot_table_strip),
@@ -382,52 +313,20 @@ module asw_out_strip_issue
       .o_tail_busy         (o_tail_busy)
   );
 
-  // Dropped segments reach the tracker a cycle later. The cut segments are
-  // all of one strip record, and a segment dropped at the append may belong
-  // to another context than a tail cut in the same cycle.
-  logic    [DROP_COUNT_W-1:0] cut_count;
-  logic    [DROP_COUNT_W-1:0] cut_drop_count_r;
-  ctx_t                       cut_drop_ctx_r;
-  record_t                    cut_drop_record_r;
-  logic                       append_drop_r;
-  ctx_t                       append_drop_ctx_r;
-  record_t                    append_drop_record_r;
-
-  always_comb begin
-    cut_count = '0;
-    for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
-      cut_count += DROP_COUNT_W'(cut_mask[buffer]);
-    end
-  end
-
+  // Segments dropped for a stop reach the tracker a cycle later
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      segment_drop_r   <= 1'b0;
-      cut_drop_count_r <= '0;
-      append_drop_r    <= 1'b0;
+      segment_drop_r <= 1'b0;
     end else begin
-      segment_drop_r   <= segment_drop;
-      cut_drop_count_r <= cut_count;
-      append_drop_r    <= append_drop;
+      segment_drop_r <= segment_drop;
     end
   end
 
   always_ff @(posedge i_clk) begin
     segment_drop_ctx_r    <= pick_ctx;
-    segment_drop_record_r <= pick_entry.record;
-    cut_drop_ctx_r        <= cut_ctx;
-    cut_drop_record_r     <= entry_r[list_tail_r[cut_ctx]].record;
-    append_drop_ctx_r     <= append_ctx;
-    append_drop_record_r  <= append_record;
+    segment_drop_record_r <= pick_record;
   end
 
-  assign o_cut_drop_valid = cut_drop_count_r != '0;
-  assign o_cut_drop_ctx = cut_drop_ctx_r;
-  assign o_cut_drop_record = cut_drop_record_r;
-  assign o_cut_drop_count = cut_drop_count_r;
-  assign o_append_drop_valid = append_drop_r;
-  assign o_append_drop_ctx = append_drop_ctx_r;
-  assign o_append_drop_record = append_drop_record_r;
 
   // Contexts whose listed segments wait for their write eligibility
   logic [NUM_CTX-1:0] stalled_r;
@@ -436,7 +335,7 @@ module asw_out_strip_issue
     if (!i_rst_n) begin
       stalled_r <= '0;
     end else begin
-      stalled_r <= list_valid_r & ~i_wr_eligible & ~i_stop;
+      stalled_r <= list_valid & ~i_wr_eligible & ~i_stop;
     end
   end
 
@@ -456,17 +355,13 @@ module asw_out_strip_issue
   always_ff @(posedge i_clk) begin
     if (load) begin
       request_r <= '{
-          ctx: pick_entry.ctx,
-          addr: pick_entry.addr,
-          len: pick_entry.len,
+          ctx: pick_entry_ctx,
+          addr: pick_addr,
+          len: pick_len,
           tag: TAG_W'(next_slot)
       };
       request_buffer_r <= pick_buffer;
-      slot_table_r[next_slot] <= '{
-          ctx: pick_entry.ctx,
-          strip: segment_strip_r[pick_buffer],
-          record: pick_entry.record
-      };
+      slot_table_r[next_slot] <= '{ctx: pick_entry_ctx, strip: pick_strip, record: pick_record};
     end
   end
 
@@ -560,34 +455,15 @@ module asw_out_strip_issue
       && ((append_drop ? NUM_BUFFERS'(1) << append_buffer : '0) & (sender_release | cut_mask)) == '0
       && (sender_release & cut_mask) == '0);
 
-  a_append_unlisted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      append |-> !listed_r[append_buffer] && !i_buffer_free[append_buffer]);
-
-  a_pick_listed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick |-> listed_r[pick_buffer] && pick_entry.ctx == pick_ctx);
-
-  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_list_check
-    a_list_ends_listed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        list_valid_r[ctx] |-> listed_r[list_head_r[ctx]] && listed_r[list_tail_r[ctx]]
-        && entry_r[list_head_r[ctx]].ctx == CTX_W'(ctx));
-  end
-
   a_load_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load |-> i_wr_eligible[pick_ctx] && request_free && slot_free_r[next_slot]);
 
   // Give-up
-  a_cut_takes_tail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cut_mask != '0 |-> cut_mask[list_tail_r[cut_ctx]] && list_valid_r[cut_ctx]);
-
   a_cut_leaves_no_strip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_give_up_valid && !cut |-> !(load && pick_ctx == i_give_up_ctx
-      && segment_strip_r[pick_buffer] == i_give_up_strip));
+      && pick_strip == i_give_up_strip));
 
   a_no_request_into_discard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !o_discard_ready[pick_ctx]);
@@ -615,16 +491,11 @@ module asw_out_strip_issue
       i_wr_cpl_valid |-> !slot_free_r[completion_slot] && i_wr_cpl.tag < TAG_W'(NUM_SLOTS)
       && i_wr_cpl.ctx == completion_entry.ctx);
 
-  // Pending contexts against the lists and slots directly
-  logic [NUM_CTX-1:0] listed_ctx;
+  // Pending contexts against the slots directly
   logic [NUM_CTX-1:0] slot_ctx;
 
   always_comb begin
-    listed_ctx = '0;
-    slot_ctx   = '0;
-    for (int buffer = 0; buffer < NUM_BUFFERS; buffer++) begin
-      if (listed_r[buffer]) listed_ctx[entry_r[buffer].ctx] = 1'b1;
-    end
+    slot_ctx = '0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       if (!slot_free_r[slot]) slot_ctx[slot_table_r[slot].ctx] = 1'b1;
     end
@@ -632,9 +503,8 @@ module asw_out_strip_issue
     if (burst_done_valid_r) slot_ctx[burst_done_ctx_r] = 1'b1;
   end
 
-  a_pending_covers_lists :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((listed_ctx | slot_ctx) & ~i_ctx_pending) == '0);
+  a_pending_covers_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_ctx & ~i_ctx_pending) == '0);
 `endif
 
 endmodule

@@ -4,6 +4,7 @@ rtl/out/asw_out_strip_fill.sv
 rtl/out/asw_out_strip_address.sv
 rtl/out/asw_out_strip_send.sv
 rtl/out/asw_out_strip_redo.sv
+rtl/out/asw_out_strip_list.sv
 rtl/out/asw_out_strip_issue.sv
 rtl/out/asw_out_strip.sv
 rtl/out/asw_out_stream_pkg.sv
