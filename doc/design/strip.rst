@@ -76,7 +76,7 @@ A strip that the warp suspended at a turn end can have beats left in the pipelin
 Verification
 ============
 
-``tb_asw_out_strip`` (``out_strip``) drives the pixel port from several contexts and answers the write port with latency, backpressure, discard and error completions, and checks every byte against its own expectation. Its model takes a beat as kept or dropped where the beat leaves the input buffer, which it reads from the fill side's handshake, and checks that the beat left the buffer unchanged and in order. The test ``out_strip_give_up`` (the same testbench with ``+test=give_up``) gives up a best-effort strip whose context is not eligible and whose earlier strip still has segments waiting, checks that a deadline context behind it streams, and redoes the strip once writes resume. A second context is given up the same way and boosted in the middle of its give-up, so its first strip's waiting segments are written while none of the second strip's is. A third context holds more closed segments of its first strip than it may hold buffers, so that strip's later beats wait at the pixel port in front of the given-up strip's, and it becomes eligible again one cycle into the give-up. The first strip's segments must then be written during the give-up, so that its beats leave the pixel port and the give-up settles. While a give-up lasts, the testbench fails if ``o_discard_ready`` of the context is high while a burst of one of its earlier strips is at the write port or outstanding. It then gives up an eligible context's strip four times in mid-strip, checks each restart point against the requests it has seen, and redoes the strip, and it stops a context during a give-up. In every case each pixel must be written exactly once with its value, so a beat kept after the give-up, which the testbench sends with its pixels inverted, fails the test. The assertions sit with the state they check. Two inputs of ``asw_out_strip_issue`` and ``asw_out_strip_list``, ``i_buffer_free`` and ``i_ctx_pending``, and ``i_ctx_pending`` of ``asw_out_strip_address`` are read only by their assertions, so they go unused in synthesis.
+``tb_asw_out_strip`` (``out_strip``) drives the pixel port from several contexts and answers the write port with latency, backpressure, discard and error completions, and checks every byte against its own expectation. Its model takes a beat as kept or dropped where the beat leaves the input buffer, which it reads from the fill side's handshake, and checks that the beat left the buffer unchanged and in order. The test ``out_strip_give_up`` (the same testbench with ``+test=give_up``) gives up a best-effort strip whose context is not eligible and whose earlier strip still has segments waiting, checks that a deadline context behind it streams, and redoes the strip once writes resume. A second context is given up the same way and boosted in the middle of its give-up, so its first strip's waiting segments are written while none of the second strip's is. A third context holds more closed segments of its first strip than it may hold buffers, so that strip's later beats wait at the pixel port in front of the given-up strip's, and it becomes eligible again one cycle into the give-up. The first strip's segments must then be written during the give-up, so that its beats leave the pixel port and the give-up settles. While a give-up lasts, the testbench fails if ``o_discard_ready`` of the context is high while a burst of one of its earlier strips is at the write port or outstanding. It then gives up an eligible context's strip four times in mid-strip, checks each restart point against the requests it has seen, and redoes the strip, and it stops a context during a give-up. In every case each pixel must be written exactly once with its value, so a beat kept after the give-up, which the testbench sends with its pixels inverted, fails the test. The test ``out_strip_stop_at_give_up`` (``+test=stop_at_give_up``) stops a best-effort context in the first cycle of its give-up, as the warp does when the context stops, so the give-up falls in the cycle of the registered cut. The context is held from writing with segments of its first strip and of the given-up strip listed, and over 20 runs the give-up rises 0 to 4 cycles after one of the given-up strip's segments has closed. A deadline context streams beside it and must be written exactly once, the stopped context must request nothing after its stop, and its job is run again after its reset. The testbench counts the cuts that take segments, that keep an earlier strip's, and that meet a segment leaving the address stages, and fails if any kind is missing. Note that a stopped context's segments are dropped at the head of its list anyway, so a cut that was skipped in that cycle would not show at the ports, and only that count and the assertions on buffer releases catch it. The assertions sit with the state they check. Two inputs of ``asw_out_strip_issue`` and ``asw_out_strip_list``, ``i_buffer_free`` and ``i_ctx_pending``, and ``i_ctx_pending`` of ``asw_out_strip_address`` are read only by their assertions, so they go unused in synthesis.
 
 Limitations
 ===========

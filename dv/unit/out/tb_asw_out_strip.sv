@@ -26,6 +26,9 @@ module tb_asw_out_strip;
   // context gets a pick at least every NUM_CTX cycles.
   localparam int STOP_DROP_CYCLES = 8 * NUM_CTX + 8;
   localparam string NAME = "asw_out_strip";
+  // Runs of the stop in the first cycle of a give-up, over which the give-up
+  // rises from 0 to 4 cycles after a segment of its strip has closed
+  localparam int STOP_AT_GIVE_UP_RUNS = 20;
 
   typedef struct {
     int          ctx;
@@ -935,6 +938,16 @@ module tb_asw_out_strip;
     if (completions_owed() != 0) fail("strips left without completion");
   endtask
 
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("TEST PASSED: %s", NAME);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s", NAME);
+      $fatal(1, "%0d errors", errors);
+    end
+  endtask
+
   // Context reset: the stop falls once nothing of the context is in flight,
   // and a strip that never delivered its last beat is forgotten
   task automatic reset_context(int c);
@@ -1151,13 +1164,145 @@ module tb_asw_out_strip;
              status_count[SEG_STOPPED], status_count[SEG_ERROR]);
     if (ctx_pending != '0) fail($sformatf("pending bits %b left at the end", ctx_pending));
     if (beats_given_up == 0 || give_ups_done < 3) fail("a give-up case did not happen");
-    if (errors == 0) begin
-      $display("TEST PASSED: %s", NAME);
-      $finish;
-    end else begin
-      $display("TEST FAILED: %s", NAME);
-      $fatal(1, "%0d errors", errors);
+    finish_test();
+  endtask
+
+  // The cut of a given-up strip leaves from a register in the cycle after the
+  // give-up rises. Cycles of that cut in which the give-up has already fallen,
+  // as seen inside the writer's lists.
+  int cuts_after_fall;
+  int cuts_after_fall_taking;
+  int cuts_after_fall_keeping;
+  int append_drops_after_fall;
+
+  initial begin
+    cuts_after_fall = 0;
+    cuts_after_fall_taking = 0;
+    cuts_after_fall_keeping = 0;
+    append_drops_after_fall = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_issue.u_list.i_cut && !give_up_valid) begin
+      cuts_after_fall++;
+      if (u_dut.u_issue.u_list.o_cut_mask != '0) cuts_after_fall_taking++;
+      if (u_dut.u_issue.u_list.cut_keep_valid) cuts_after_fall_keeping++;
+      if (u_dut.u_issue.u_list.o_append_drop) append_drops_after_fall++;
     end
+  end
+
+  // A stop in the first cycle of a give-up, so that the give-up falls in the
+  // cycle of its cut, as the warp ends a give-up whose context stops. The
+  // best-effort context 2 has closed segments of its first strip and of the
+  // given-up second strip listed while it may not write, and the deadline
+  // context 6 streams beside it. The give-up rises 0 to 4 cycles after one of
+  // the second strip's segments has closed, so that segment leaves the address
+  // stages around the cut. Context 6 must be written exactly once, context 2
+  // must write nothing after its stop, and its job is run again after its
+  // reset and written exactly once.
+  task automatic run_stop_at_give_up_test();
+    int start_cycle;
+    int closes;
+    int close_target;
+    int delay;
+    int issued;
+    int seen;
+    int first_listed;
+    int held_after;
+
+    pixel_percent = 100;
+    beat_percent = 100;
+    eligible_percent = 100;
+    latency_min = 20;
+    latency_max = 60;
+    deadline_class[2] = 1'b0;
+    for (int run = 0; run < STOP_AT_GIVE_UP_RUNS; run++) begin
+      epoch[2]++;
+      epoch[6]++;
+      set_job(2, 256, 16, 8);
+      set_job(6, 128, 16, 8);
+      req_percent = 50;
+      for (int t = 0; t < strip_segments(2, 0); t++) add_segment(2, 0, t);
+      for (int t = 0; t < strip_segments(6, 0); t++) add_segment(6, 0, t);
+      for (int t = 0; t < strip_segments(2, 1); t++) begin
+        add_segment(2, 1, t);
+        if (t < strip_segments(6, 1)) add_segment(6, 1, t);
+      end
+
+      // Hold context 2's writes with a few segments of its first strip left
+      first_listed = $urandom_range(1, 3);
+      held_after   = requests_seen[2] + strip_segments(2, 0) - first_listed;
+      start_cycle  = cycle;
+      while (requests_seen[2] < held_after && cycle - start_cycle < PHASE_CYCLES) @(negedge clk);
+      hold_ineligible[2] = 1'b1;
+
+      // Wait for a close of the second strip, then for the delay
+      close_target = $urandom_range(1, 4 - first_listed);
+      delay = (run % 2 == 0) ? 2 : $urandom_range(4);
+      closes = 0;
+      start_cycle = cycle;
+      while (closes < close_target && cycle - start_cycle < 2000) begin
+        @(negedge clk);
+        if (u_dut.u_issue.i_close && int'(u_dut.u_issue.i_close_ctx) == 2
+            && int'(u_dut.u_issue.i_close_strip) == 1) begin
+          closes++;
+        end
+      end
+      repeat (delay) @(negedge clk);
+
+      // The warp's beats of the second strip already issued still arrive,
+      // garbled so that a kept one fails, and its later beats never come
+      issued = $urandom_range(8);
+      seen   = 0;
+      for (int i = 0; i < source.size(); i++) begin
+        if (int'(source[i].ctx) == 2 && int'(source[i].strip) == 1) begin
+          if (seen >= issued && !(i == 0 && pixel_valid)) begin
+            source.delete(i);
+            i--;
+            beats_cut++;
+          end else begin
+            for (int lane = 0; lane < LANES; lane++) begin
+              source[i].pixels[lane] = ~source[i].pixels[lane];
+            end
+          end
+          seen++;
+        end
+      end
+      $display("run %0d: give-up and stop at cycle %0d, %0d cycles after close %0d", run,
+               cycle + 1, delay, closes);
+      give_up_ctx = 3'd2;
+      give_up_strip = SEG_INDEX_W'(1);
+      give_up_cut = 1'b0;
+      give_up_valid = 1'b1;
+      stop[2] = 1'b1;
+      @(negedge clk);
+      give_up_valid = 1'b0;
+      hold_ineligible[2] = 1'b0;
+      req_percent = 70;
+
+      wait_idle();
+      check_job_done(6);
+      reset_context(2);
+      set_job(2, 256, 16, 8);
+      for (int s = 0; s < strip_count(2); s++) begin
+        for (int t = 0; t < strip_segments(2, s); t++) add_segment(2, s, t);
+      end
+      wait_idle();
+      check_job_done(2);
+    end
+
+    $display("cuts after the give-up fell: %0d, taking segments %0d, keeping an earlier strip %0d",
+             cuts_after_fall, cuts_after_fall_taking, cuts_after_fall_keeping);
+    $display("segments dropped leaving the address stages in such a cut: %0d",
+             append_drops_after_fall);
+    $display("completions: %0d done, %0d stopped, %0d error", status_count[SEG_DONE],
+             status_count[SEG_STOPPED], status_count[SEG_ERROR]);
+    if (ctx_pending != '0) fail($sformatf("pending bits %b left at the end", ctx_pending));
+    if (cuts_after_fall != STOP_AT_GIVE_UP_RUNS || cuts_after_fall_taking == 0
+        || cuts_after_fall_keeping == 0 || append_drops_after_fall == 0) begin
+      fail("a cut after the give-up fell did not happen");
+    end
+    finish_test();
   endtask
 
   initial begin
@@ -1174,6 +1319,7 @@ module tb_asw_out_strip;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     if ($test$plusargs("test=give_up")) run_give_up_test();
+    if ($test$plusargs("test=stop_at_give_up")) run_stop_at_give_up_test();
 
     // Full rate with 16 writes outstanding and a 200-cycle write latency
     set_job(0, 1024, 16, 16);
@@ -1491,13 +1637,7 @@ module tb_asw_out_strip;
         || beats_dropped == 0 || beats_cut == 0) begin
       fail("a stop or error case did not happen");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED: %s", NAME);
-      $finish;
-    end else begin
-      $display("TEST FAILED: %s", NAME);
-      $fatal(1, "%0d errors", errors);
-    end
+    finish_test();
   end
 
   /* verilator lint_on UNUSEDSIGNAL */

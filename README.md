@@ -133,7 +133,6 @@ This release is not release 1.0. `warp_giveup_two` hangs (a best-effort warp str
 - The memory model's own quota check sees no boosts, so in cases with more than one context it checks best-effort contexts against the global limits. The quota checker at the AXI port (`dv/tb/asw_quota_check.sv`) takes the scheduler's boost and checks every context's quotas and bucket bound exactly in every case.
 - A give-up on the warp unit waits until no beat, tile request, vector read or burst of the context's own earlier strips is left in the warp path. While the context may write, the strip writer lets the earlier strips' listed segments out during the give-up (GU-15). A given-up context's burst queued behind a deadline context's burst that may not write waits for that context.
 - The pyramid releases a strip only once its writes are acknowledged, so that a give-up of the next strip cannot discard them in the engine (GR-1). This costs the first pass 4.59 pixels a clock against 4.98 before (`pyr_perf`, target 4). `pyr_giveup_queued` passed before that fix as well, because its timing does not reach the loss, and `soak_pyr_abort_quota` no longer reaches the timing of the check it was written for. The pyramid unit tests `pyr_give_up_queued` and `pyr_stop_after_join` do.
-- The strip writer's cut of a given-up strip now leaves from a register a cycle after the give-up. The case of a give-up that falls again in the cycle of the cut, which only a stop in the give-up's first cycle causes, is not reached by any test.
 - Five faults planted in copies of the deadline compare's parts while it was split were caught by `sched_edf_parts` and missed by `sched_edf` and `sched_edf_wrap`, whose deadlines lie within a few thousand cycles of each other, so that the upper parts change together. Only one of them is in the mutant table (M50).
 - `make synth` meets its margin on this release's RTL (199 and 204 ps against 174), but the estimate moves by tens of picoseconds between runs of nearly the same RTL: the commit before the last scheduler change gave 171 and 157 ps. `asw_flow_top` keeps 25 ps above the margin, on the shared deficit's byte charge.
 - `make pnr`: the tile cache's routed block gets no equivalence verdict within the budget of an hour once the allowance for an unknown value of the RTL is gone (74 compare points undecided, 856 registers of the RTL without a partner, among them registers that synthesis merged). The last release proved it equal with the allowance and packed stage netlists. Every other block is proved equal. The pyramid builder keeps 0.4 ps and the gradient unit 4.5 ps of setup at the slow corner.
