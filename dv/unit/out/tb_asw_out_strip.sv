@@ -967,13 +967,11 @@ module tb_asw_out_strip;
     drive_job(c);
   endtask
 
-  // Give-up as the warp drives it: the first `issued` beats of the strip
-  // still in the source arrive garbled, later ones are never issued, and the
-  // give-up is held until the restart point is known and no beat of the strip
-  // is left in the writer's input buffer. Returns the restart point.
-  task automatic give_up_run(int c, int k, int issued, output int point, input bit boost = 1'b0);
+  // Beats of a given-up strip in the source: the first `issued` ones are in
+  // the warp's pipeline and arrive garbled, so that a kept one fails, and the
+  // later ones are never issued. A presented beat counts as issued.
+  task automatic give_up_source(int c, int k, int issued);
     int seen;
-    int start;
     seen = 0;
     for (int i = 0; i < source.size(); i++) begin
       if (int'(source[i].ctx) == c && int'(source[i].strip) == k) begin
@@ -986,6 +984,15 @@ module tb_asw_out_strip;
         seen++;
       end
     end
+  endtask
+
+  // Give-up as the warp drives it, held until the restart point is known and
+  // no beat of the strip is left in the writer's input buffer. Returns the
+  // restart point.
+  task automatic give_up_run(int c, int k, int issued, output int point, input bit boost = 1'b0);
+    int start;
+
+    give_up_source(c, k, issued);
     give_up_ctx = CTX_W'(c);
     give_up_strip = SEG_INDEX_W'(k);
     give_up_cut = 1'b0;
@@ -1205,8 +1212,6 @@ module tb_asw_out_strip;
     int closes;
     int close_target;
     int delay;
-    int issued;
-    int seen;
     int first_listed;
     int held_after;
 
@@ -1250,24 +1255,8 @@ module tb_asw_out_strip;
       end
       repeat (delay) @(negedge clk);
 
-      // The warp's beats of the second strip already issued still arrive,
-      // garbled so that a kept one fails, and its later beats never come
-      issued = $urandom_range(8);
-      seen   = 0;
-      for (int i = 0; i < source.size(); i++) begin
-        if (int'(source[i].ctx) == 2 && int'(source[i].strip) == 1) begin
-          if (seen >= issued && !(i == 0 && pixel_valid)) begin
-            source.delete(i);
-            i--;
-            beats_cut++;
-          end else begin
-            for (int lane = 0; lane < LANES; lane++) begin
-              source[i].pixels[lane] = ~source[i].pixels[lane];
-            end
-          end
-          seen++;
-        end
-      end
+      // Beats of the second strip already in the warp still arrive
+      give_up_source(2, 1, $urandom_range(8));
       $display("run %0d: give-up and stop at cycle %0d, %0d cycles after close %0d", run,
                cycle + 1, delay, closes);
       give_up_ctx = 3'd2;
