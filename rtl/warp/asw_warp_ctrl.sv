@@ -6,8 +6,8 @@
 // last beat has left the pixel port, and a context counts as busy while any
 // slot of it holds a beat. A given-up strip is released only once its beats
 // have left and the strip writer has named the restart row segment, and the
-// engine may discard a context's reads only while no other slot of it holds a
-// beat. A strip suspended at a turn end can still have beats on their way
+// engine may discard a context's reads only while no slot of another strip of
+// it holds a beat. A strip suspended at a turn end can still have beats on their way
 // out, and if the strip writer drops them the strip is resumed from the
 // writer's redo point instead, once none of them is left.
 module asw_warp_ctrl
@@ -117,6 +117,7 @@ module asw_warp_ctrl
   seg_index_t   [              NUM_CTX-1:0]                 suspended_strip_r;
   logic                                                     give_up_done;
   logic                                                     given_up_slot_live;
+  logic         [            NUM_SLOTS-1:0]                 given_up_run;
   /* verilator lint_off UNUSEDSIGNAL */
   // The output surface of the job belongs to the strip writer
   warp_job_t                                                start_job;
@@ -340,17 +341,27 @@ module asw_warp_ctrl
     end
   end
 
-  // Discard readiness per context. Only the slot of a strip whose walk has
-  // stopped for a give-up is left out. The running strip's own beats count
+  // Discard readiness per context. Only the slots of a strip whose walk has
+  // stopped for a give-up are left out. The running strip's own beats count
   // until then, because a release that meets the give-up stands and its reads
-  // must not be lost.
+  // must not be lost. A strip suspended at a turn end and resumed at once can
+  // still have its earlier run in the other slot. That run's beats are dropped
+  // by the strip writer and redone with the strip, so its reads are discarded
+  // too rather than waited for behind the context's tokens.
   assign given_up_slot_live = (state_r == ST_GIVE_UP && !stop_now) || (state_r == ST_RUN
       && i_run_end && i_run_give_up);
 
   always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      given_up_run[s] = given_up_slot_live && slot_info_r[s].ctx == ctx_r
+          && slot_info_r[s].strip == slot_info_r[slot_r].strip;
+    end
+  end
+
+  always_comb begin
     discard_ready_nxt = '1;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (inflight_nxt[s] != '0 && !(given_up_slot_live && slot_r == slot_t'(s))) begin
+      if (inflight_nxt[s] != '0 && !given_up_run[s]) begin
         discard_ready_nxt[slot_info_r[s].ctx] = 1'b0;
       end
     end
@@ -474,10 +485,10 @@ module asw_warp_ctrl
 
   // Beats of another strip of the context keep its reads from being discarded
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_discard
-    a_discard_only_given_up_slot :
+    a_discard_only_given_up_strip :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         inflight_r[s] != '0 && discard_ready_r[slot_info_r[s].ctx] |-> state_r == ST_GIVE_UP
-        && slot_r == slot_t'(s));
+        && slot_info_r[s].ctx == ctx_r && slot_info_r[s].strip == slot_info_r[slot_r].strip);
   end
 
   a_run_end_while_running :

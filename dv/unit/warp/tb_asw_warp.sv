@@ -11,6 +11,10 @@ module tb_asw_warp;
   localparam int FILL_BEATS = 8;
   localparam int WORDS_PER_BEAT = 8;
   localparam int QUIET_CYCLES = 300;
+  // Vector latency that stands for reads stalled behind their context's
+  // tokens, and the bound on a give-up that must not wait for them
+  localparam int STALL_CYCLES = 20_000;
+  localparam int RESUME_RELEASE_CYCLES = 2_000;
 
   // Clock, reset, cycle count
   logic   clk;
@@ -302,6 +306,12 @@ module tb_asw_warp;
 
   initial check_drain = $test$plusargs("test=give_up_drain");
 
+  // +test=give_up_resume adds a give-up of a strip resumed at once after its
+  // suspension, while the reads of its earlier run are stalled
+  bit check_resume;
+
+  initial check_resume = $test$plusargs("test=give_up_resume");
+
   // Runs in start order, each checked against the walk order
   typedef struct {
     job_view_t job;
@@ -318,10 +328,15 @@ module tb_asw_warp;
 
   run_t runs[$];
 
+  function automatic bit same_strip(run_t a, run_t b);
+    return a.job.ctx == b.job.ctx && a.job.strip == b.job.strip && a.job.src_base == b.job.src_base;
+  endfunction
+
   // AXI engine discard of the given-up context. The engine sees the unit's
   // give-up only while the unit's discard_ready bit of the context is high.
   int give_up_discards;
   int discard_waits;
+  int earlier_discards;
 
   function automatic bit give_up_discard(int ctx);
     return give_up && given_up_ctx[ctx] && discard_ready[ctx] && !stop[ctx];
@@ -330,14 +345,19 @@ module tb_asw_warp;
   // A discarded read or tile fill of a context must not meet a beat of an
   // earlier strip of it that is still on its way to the pixel port. A run not
   // yet released is marked, and fails at its release unless it was given up.
+  // An earlier run of the given-up strip is part of the give-up, so it is
+  // marked and its pixels are checked for position only.
   task automatic note_discard(int ctx, string what);
     give_up_discards++;
     foreach (runs[i]) begin
       bit in_flight;
+      bit given_up_strip;
       in_flight = !run_finished(runs[i]) && !runs[i].stopped &&
           !(runs[i].given_up && runs[i].released);
+      given_up_strip = i < runs.size() - 1 && same_strip(runs[i], runs[runs.size()-1]);
       if (runs[i].job.ctx == ctx && in_flight) begin
-        if (runs[i].released && !runs[i].given_up) begin
+        if (runs[i].released && !runs[i].given_up && given_up_strip) earlier_discards++;
+        if (runs[i].released && !runs[i].given_up && !given_up_strip) begin
           fail($sformatf(
                "%s of context %0d discarded while its released strip %0d still had beats in flight",
                what,
@@ -425,7 +445,7 @@ module tb_asw_warp;
                  seg_last,
                  strip_last
                  ));
-          end else if (!run.stopped && !run.given_up) begin
+          end else if (!run.stopped && !run.given_up && !run.discarded) begin
             for (int l = 0; l < LANES; l++) begin
               if (lanes[l]) begin
                 texel_t expected;
@@ -620,9 +640,10 @@ module tb_asw_warp;
   // Strip writer side of a give-up. At the first cycle of the warp's give-up
   // we take as requested a random number of the segments that have fully
   // left the pixel port, at most two fewer than all of them, and answer that
-  // count as the restart point after a random delay. Beats of the context
-  // seen at the port hold the release off for a few cycles, as the writer's
-  // input buffer would.
+  // count as the restart point after a random delay. While an earlier run of
+  // the strip still has beats to deliver, we count that run's segments
+  // instead. Beats of the context seen at the port hold the release off for a
+  // few cycles, as the writer's input buffer would.
   int     restart_expected;
   int     restart_delay;
   int     hold_tail;
@@ -659,6 +680,11 @@ module tb_asw_warp;
           give_up_cycle = cycle;
           give_ups_taken++;
           completed = runs.size() > 0 ? runs[runs.size()-1].next_segment : 0;
+          for (int i = runs.size() - 2; i >= 0; i--) begin
+            bit earlier_run;
+            earlier_run = same_strip(runs[i], runs[runs.size()-1]) && !runs[i].stopped;
+            if (earlier_run && !run_finished(runs[i])) completed = runs[i].next_segment;
+          end
           restart_expected = completed - int'($urandom_range(2));
           if (restart_expected < 0) restart_expected = 0;
           restart_delay = int'($urandom_range(8, 1));
@@ -1452,6 +1478,46 @@ module tb_asw_warp;
       if (discard_waits == waits_before) fail("the give-up never waited for the earlier strip");
     end
 
+    // With +test=give_up_resume: a strip suspended at a turn end while its
+    // vector reads wait far longer than a give-up, resumed at once and given
+    // up. Its earlier run belongs to the given-up strip, so the reads of both
+    // runs are discarded and the release does not wait for them. The redo
+    // from the restart point is checked against the reference.
+    if (check_resume) begin
+      longint resumed;
+      int     discards_before;
+      rotation_coeff(128, 32, 5.0, 10.0, coeff);
+      best_effort = make_job(6, 128, 32, 16, 0, 1'b0, coeff, 512);
+      present_job(best_effort);
+      @(posedge clk);
+      rd_latency_min = STALL_CYCLES;
+      rd_latency_max = STALL_CYCLES;
+      run_strip(best_effort, 0, 1'b0, 0, 150, -1);
+      if (strip_status != SEG_SUSPENDED) fail("first run of the strip not suspended");
+      if (vec_queue[best_effort.ctx].size() == 0) fail("no vector read of the first run waiting");
+      resumed = cycle;
+      discards_before = earlier_discards;
+      run_strip(best_effort, 0, 1'b1, strip_point, -1, -1, 20);
+      if (earlier_discards == discards_before) fail("no read of the earlier run discarded");
+      $display("give-up of a resumed strip released after %0d cycles", cycle - resumed);
+      if (strip_status != SEG_SUSPENDED || !strip_given_up) begin
+        fail("resumed strip not given up");
+      end else if (cycle - resumed > longint'(RESUME_RELEASE_CYCLES)) begin
+        fail($sformatf(
+             "give-up of the resumed strip released after %0d cycles, waiting for its earlier run",
+             cycle - resumed
+             ));
+      end
+      rd_latency_min = 60;
+      rd_latency_max = 250;
+      drain();
+      run_strip(best_effort, 0, 1'b1, strip_point, -1, -1);
+      if (strip_status != SEG_DONE) fail("redone strip not done");
+      run_strip(best_effort, 1, 1'b0, 0, -1, -1);
+      if (strip_status != SEG_DONE) fail("strip after the redo not done");
+      drain();
+    end
+
     // A stop while the strip is given up wins
     rotation_coeff(200, 32, 5.0, 10.0, coeff);
     best_effort = make_job(6, 200, 32, 32, 0, 1'b0, coeff, 512);
@@ -1653,6 +1719,7 @@ module tb_asw_warp;
     give_up_beats       = 0;
     give_up_discards    = 0;
     discard_waits       = 0;
+    earlier_discards    = 0;
     checked_beats       = 0;
     checked_pixels      = 0;
     tc_requests         = 0;
