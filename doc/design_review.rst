@@ -283,7 +283,7 @@ The per-unit deficits were replaced by one byte deficit a best-effort context, s
 Findings while the shared deficit and the give-up were built
 ============================================================
 
-These faults were found by the unit and top-level tests of the change, by a unit's own synthesis and by the layout, after the review above. Each was fixed in the specification and the RTL, with these exceptions: GU-10 was a check that said more than the specification, and the check was corrected, GU-11 was a testbench fault, and GU-13 is not fixed yet.
+These faults were found by the unit and top-level tests of the change, by a unit's own synthesis and by the layout, after the review above. Each was fixed in the specification and the RTL, with these exceptions: GU-10 was a check that said more than the specification, and the check was corrected, and GU-11 was a testbench fault.
 
 .. list-table::
    :header-rows: 1
@@ -357,8 +357,8 @@ These faults were found by the unit and top-level tests of the change, by a unit
    * - GU-13
      - A best-effort warp strip is suspended when its turn ends by credit, and its context is blocked (a bucket committed to rate 0) while beats of the strip's earlier row segments are still in the in-order warp pipeline. Their reads wait for tokens that never come, no give-up acts on them because the context no longer runs, and every later strip waits behind them. ``warp_giveup_two`` reaches this with the choice of GU-12 and hangs, where round robin happened to leave the context running when its bucket dropped, so that it was given up.
      - high
-     - Fixed later as GU-16 for a strip that has left the unit while another context runs. Leaving a blocked context that still drains on the warp unit out of the choice does not help, because the stuck beats block the pipeline whoever runs.
-     - ``warp_giveup_two`` (top level, failing, listed as a known issue)
+     - Fixed later as GU-16 for a strip that has left the unit while another context runs. Leaving a blocked context that still drains on the warp unit out of the choice does not help, because the stuck beats block the pipeline whoever runs. The case that GU-16 left, a strip resumed by its own context before the reads of its earlier run had drained, is fixed in the warp unit. Its discard gate leaves out every slot of the given-up strip, not only the slot of the run that was given up, so the earlier run's reads are discarded with the strip and its row segments redone. The strip writer already dropped that run's beats, because it matches beats by context and strip index.
+     - ``warp_give_up_resume`` (warp unit, which failed before the fix with the release 20,133 cycles after the resume in the simulator, behind the earlier run's reads), ``warp_giveup_two`` (top level, passes in both simulators with a longest warp give-up of 591 cycles)
    * - GU-14
      - A best-effort context that its bucket holds back moves few bytes in a turn but is never given up, so it keeps the least room below ``D_MAX`` and wins nearly every choice of step 2 on its unit, holding each turn for ``WEIGHT · 4,096`` cycles. In ``iso_weights_long`` the six best-effort contexts moved 3.68 MB in the window against 9.64 MB with round robin, and the warp flooder 0.78 MB against 3.81 MB.
      - high
@@ -372,8 +372,8 @@ These faults were found by the unit and top-level tests of the change, by a unit
    * - GU-16
      - The warp pipeline and the strip writer's pixel port are in order, so a best-effort strip released ``SEG_DONE`` or ``SEG_SUSPENDED`` can still have reads, beats or row segments in the warp path. If its context is then blocked (a bucket at rate 0, a quota of 0), they never drain. No give-up acts on them, because their context no longer runs, and only a waiting deadline candidate boosted the context. Best-effort work and the drain of aborted contexts behind them waited for as long as the context stayed blocked. In ``soak_mix_s1``, ``soak_mix_s5``, ``soak_mix_s11`` and ``soak_mix_s16`` an aborted context stayed ``STOPPING`` behind the finished strip of another context whose quotas or bucket held its writes, and ``warp_giveup_two`` hung behind the reads of a suspended strip (GU-13).
      - high
-     - A best-effort context with work draining on a unit is also boosted while it is blocked and a segment of another context runs there, and keeps the boost until its draining bit falls or it starts again on the unit. Its leftovers drain at the global limits, which is at most what it left in the unit (132 bursts on the warp unit). A deadline context's leftovers are not boosted, because its segments hold the unit just as long when it is blocked and a boost would let it pass its own quota and bucket. The four soak seeds and ``soak_mix_s35``, which showed the same symptom, now pass in both simulators. ``warp_giveup_two`` still hangs, because the context resumes its strip before another context runs and its give-up then waits on the warp unit's discard gate for beats of the strip's earlier run (see the known issues).
-     - ``sched_drain_other`` (scheduler unit, mutant M52), ``be_cap_shared`` (top level, failed with the first form of the fix, which boosted every context that left work behind and so let best-effort leftovers pass the best-effort cap at every change of turn), ``soak_mix_s1``, ``soak_mix_s5``, ``soak_mix_s11``, ``soak_mix_s16`` and ``soak_mix_s35``, ``warp_giveup_two`` (top level, still failing). ``soak_mix_s6`` and ``soak_mix_s26``, which passed before the fix, fail after it in ``make long`` and are listed as known issues, not traced
+     - A best-effort context with work draining on a unit is also boosted while it is blocked and a segment of another context runs there, and keeps the boost until its draining bit falls or it starts again on the unit. Its leftovers drain at the global limits, which is at most what it left in the unit (132 bursts on the warp unit). A deadline context's leftovers are not boosted, because its segments hold the unit just as long when it is blocked and a boost would let it pass its own quota and bucket. The four soak seeds and ``soak_mix_s35``, which showed the same symptom, now pass in both simulators. ``warp_giveup_two`` still hung, because the context resumed its strip before another context ran and its give-up then waited on the warp unit's discard gate for beats of the strip's earlier run (fixed as GU-13).
+     - ``sched_drain_other`` (scheduler unit, mutant M52), ``be_cap_shared`` (top level, failed with the first form of the fix, which boosted every context that left work behind and so let best-effort leftovers pass the best-effort cap at every change of turn), ``soak_mix_s1``, ``soak_mix_s5``, ``soak_mix_s11``, ``soak_mix_s16`` and ``soak_mix_s35``, ``warp_giveup_two`` (top level, passes since the fix of GU-13). ``soak_mix_s6`` and ``soak_mix_s26``, which passed before the fix, fail after it in ``make long`` and are listed as known issues, not traced
 
 Findings from reading the give-up RTL
 =====================================

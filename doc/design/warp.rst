@@ -97,7 +97,9 @@ Giving up a strip
 
 ``i_give_up`` stops the walk at once, like a stop, unless the walk issues the strip's last beat or takes its preemption point in the same cycle, in which case that release stands. The beats already issued drain through the pipeline in order. The AXI engine completes the context's reads at the port heads as ``CPL_DISCARD`` while the scheduler's give-up and our ``o_discard_ready`` bit of the context are both high (the core forms the AND), so the vector cache marks those lines bad and the tile cache answers with whatever its failed fill left. None of these beats is kept, because the strip writer drops every beat of the strip while the give-up lasts. A give-up during the setup of a start ends the setup in the same way.
 
-Because the pipeline drains in order, the context's previous strip, released ``SEG_DONE``, can still be in flight while its reads wait for the same tokens, and those reads must not be discarded. ``o_discard_ready[c]`` is a register that is low while any parameter slot of ``c`` holds a beat, except the slot of a strip whose walk has stopped for a give-up. The slot counts cover the strip's vector reads and tile cache requests as well, because a pass leaves the pass FIFO only once its lines have been filled and a beat leaves the pixel port only after its tile cache response. The running strip's own slot counts until its walk has stopped, so a release that meets the give-up keeps its reads. For example, if strip 1 is given up 45 cycles after its start while strip 0 still waits 250 cycles for its vector reads, the discard begins in the cycle after strip 0's last beat has left the pixel port, and strip 1 waits in the give-up state until its own beats have drained too. The strip writer drops only the beats of the given-up strip index, so strip 0 is written as usual.
+Because the pipeline drains in order, the context's previous strip, released ``SEG_DONE``, can still be in flight while its reads wait for the same tokens, and those reads must not be discarded. ``o_discard_ready[c]`` is a register that is low while any parameter slot of ``c`` holds a beat, except the slots of a strip whose walk has stopped for a give-up. The slot counts cover the strip's vector reads and tile cache requests as well, because a pass leaves the pass FIFO only once its lines have been filled and a beat leaves the pixel port only after its tile cache response. The running strip's own slot counts until its walk has stopped, so a release that meets the give-up keeps its reads. For example, if strip 1 is given up 45 cycles after its start while strip 0 still waits 250 cycles for its vector reads, the discard begins in the cycle after strip 0's last beat has left the pixel port, and strip 1 waits in the give-up state until its own beats have drained too. The strip writer drops only the beats of the given-up strip index, so strip 0 is written as usual.
+
+The other slot can also hold an earlier run of the given-up strip itself, when the strip was suspended at a turn end and resumed before that run's beats had left. We leave that slot out of the gate as well, because its beats carry the same context and strip index and the strip writer drops them with the rest of the strip. Its unrequested row segments are at or after the restart point, so the redo walks them again. Waiting for its reads instead would hold the give-up for as long as the context has no tokens. For example, if strip 0 is suspended at segment 5 while its vector reads wait for tokens, resumed 15 cycles later and given up, the discard begins as soon as the walk has stopped, both runs drain with discarded reads, and the strip is released with the writer's count (here 0) as its resume point.
 
 The restart row segment comes from the strip writer, which is the only place that knows which bursts of the strip it has requested. The control holds ``o_give_up_valid`` with the context and strip index from the give-up until the release, and the writer answers as follows.
 
@@ -138,14 +140,18 @@ give-up                    best-effort strips given up at random points, in the 
                            after a strip of another context, and a stop during a give-up. With
                            ``+test=give_up_drain`` (``warp_give_up_drain``) it also gives up a strip
                            while the context's previous strip still waits for vector reads, checks
-                           that strip's pixels and that the discard waited for it
+                           that strip's pixels and that the discard waited for it. With
+                           ``+test=give_up_resume`` (``warp_give_up_resume``) it suspends a strip
+                           whose vector reads take 20,000 cycles, resumes it at once and gives it up,
+                           and checks that the earlier run's reads are discarded, that the release
+                           comes within 2,000 cycles of the resume and that the redo is exact
 reset                      a reset in mid-strip, then a strip started in the first cycle after reset
 throughput                 a 640x64 job with 200-cycle vector latency and nothing else stalling
 =========================  =============================================================================
 
 In the give-up phase the testbench stands in for the strip writer. It answers with a restart point of up to two segments fewer than the strip has fully delivered, after a random delay, holds the context's bit of ``i_input_held`` for up to three cycles after a beat of the context, and checks the release and the redone pixels against the reference. The pixels that cross the port after the give-up are checked for position only, and those of a strip whose release met the give-up are checked against the reference like any others.
 
-The testbench also stands in for the engine's discard. While ``i_give_up`` and the context's ``o_discard_ready`` bit are both high it discards the context's queued vector reads and marks its queued tile requests failed, which are then answered with inverted texels. Every such discard must find no beat of an earlier strip of the context still on its way to the pixel port, and a strip-run that sees one must end given up.
+The testbench also stands in for the engine's discard. While ``i_give_up`` and the context's ``o_discard_ready`` bit are both high it discards the context's queued vector reads and marks its queued tile requests failed, which are then answered with inverted texels. Every such discard must find no beat of an earlier strip of the context still on its way to the pixel port, and a strip-run that sees one must end given up. Beats of an earlier run of the given-up strip may be met, and that run's pixels are then checked for position only. While such a run still has beats to deliver, the writer's stand-in takes its restart point from that run's delivered segments.
 
 Backpressure means ready at 80% on the tile cache request, response and pixel ports and on the vector read port, tile cache latency of 2 to 40 cycles and vector latency of 20 to 250 cycles. The testbench also checks that no vector read leaves the field, that zero-field jobs read no vectors, that tile requests name the job's surface, and that the invalidate of a job's first strip comes before its first tile request. The seed is the plusarg ``+seed`` (1 unless given).
 
@@ -158,6 +164,8 @@ strips given up and redone            9                   9                    `
 reads and fills discarded             690                 878                  ``make test`` (``warp``), seed 1
 cycles a give-up waited for an        703                 573                  ``make test``
 earlier strip                                                                  (``warp_give_up_drain``), seed 1
+cycles from the resume to the         236                 229                  ``make test``
+release of a given-up resumed strip                                            (``warp_give_up_resume``), seed 1
 ====================================  ==================  ===================  ==================================
 
 The target for the throughput phase is 4 pixels a clock. The two simulators draw different random sequences from the same seed, so their jobs and counts differ. The full-eye throughput target with 20% backpressure is measured at the top level and not here.
@@ -167,6 +175,6 @@ Limitations
 
 * A beat split into lane passes takes up to four cycles in the tag and data stages, so a homography that zooms out by more than about 2.6 runs at one to two pixels a clock.
 * The setup of a start (39 cycles) is not hidden behind the previous strip's issue. It costs about 0.2% on a 32-row strip of a full eye and about 13% on 8-row strips 128 pixels wide.
-* A give-up waits while the context's previous strip has beats in the pipeline, so a context whose previous strip waits for its tokens still holds the unit until those reads are served. The gate counts every start's slot, so beats of an earlier run of the same strip hold it in the same way. A strip that is suspended and resumed at once while its context's bucket drops therefore holds the unit until the bucket returns (``warp_giveup_two``). Reads and beats of another best-effort context's earlier strip do not hold the give-up when that context is blocked, because it is then boosted while the running one holds the unit. Those of a context that is only slow drain at its own rate. A deadline context's are not boosted and wait for its own tokens. The same holds for the previous strip's writes once its closed row segments fill the context's buffers in the strip writer, because its later beats then wait at the pixel port until the context may write again.
+* A give-up waits while the context's previous strip has beats in the pipeline, so a context whose previous strip waits for its tokens still holds the unit until those reads are served. Reads and beats of another best-effort context's earlier strip do not hold the give-up when that context is blocked, because it is then boosted while the running one holds the unit. Those of a context that is only slow drain at its own rate. A deadline context's are not boosted and wait for its own tokens. The same holds for the previous strip's writes once its closed row segments fill the context's buffers in the strip writer, because its later beats then wait at the pixel port until the context may write again.
 * The suspended strip whose tail the strip writer drops is redone from the writer's redo point, so its segments after that point are read and filtered twice. The unit testbench ties the redo inputs low, so this path is exercised only at the top level (``warp_giveup_two``).
 * The tag stage compares, chooses a victim and writes the tag in one cycle, which is one of the longest paths of the unit. Timing has only been estimated by synthesis of the unit alone, not laid out.

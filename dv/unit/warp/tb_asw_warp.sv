@@ -301,16 +301,17 @@ module tb_asw_warp;
   endfunction
 
   // +test=give_up_drain adds a give-up while the context's previous strip
-  // still waits for its vector reads
+  // still waits for its vector reads, and +test=give_up_resume one of a strip
+  // resumed at once after its suspension while its earlier run's reads stall.
+  // Both are read in one block, so that the random sequence of the other
+  // processes stays as it was.
   bit check_drain;
-
-  initial check_drain = $test$plusargs("test=give_up_drain");
-
-  // +test=give_up_resume adds a give-up of a strip resumed at once after its
-  // suspension, while the reads of its earlier run are stalled
   bit check_resume;
 
-  initial check_resume = $test$plusargs("test=give_up_resume");
+  initial begin
+    check_drain  = $test$plusargs("test=give_up_drain");
+    check_resume = $test$plusargs("test=give_up_resume");
+  end
 
   // Runs in start order, each checked against the walk order
   typedef struct {

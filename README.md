@@ -78,7 +78,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Bytes of each best-effort context against its weighted share over 1,000,000 cycles beside both eyes, two contexts at each of weights 1, 2 and 4 on mixed units (`iso_weights_long`) and all on the mixed chain (`iso_weights_mix_long`) | within 10% of the share | worst 168.3% (a warp flooder at weight 2 above its share, flow-only contexts far below theirs), missed after the second attempt (best 64.3%), and 9.7% | `make long` |
 | Spread of bytes among six best-effort contexts beside both eyes with one faulting (`dr5_fairness`), and among equal-weight AXI ports (`axi_fairness`) | within 10% | 0.24% (2,282,208 to 2,287,584 bytes); reads 0.08%, writes 0.08% | `make long` |
 | Spread of bytes among six equal-weight best-effort warp contexts (`sr6_warp_drr`, 134,000 cycles), and among five contexts that share the warp, pyramid and flow units in different combinations (`sched_drr_shared`, scheduler unit) | within 10% | 2.5% (413,440 to 424,192 bytes); `sched_drr_shared` passes its 10% check in both simulators | `make test` |
-| First access of a waiting best-effort context behind a best-effort segment stalled by a bucket of rate 0 or a write quota of 0, on each unit (`flow_giveup_bucket0`, `warp_giveup_bucket0`, `warp_giveup_wquota0`, `warp_giveup_two`, `pyr_giveup_bucket0`, `scatter_giveup_bucket0`), and of a deadline job that arrives at a give-up (`warp_giveup_deadline`) | the wait of the scheduling chapter (turn, 1,024 cycles, drain, choice) plus fetch and start | flow 4,350 (limit 8,500), warp 901, 876 and 2,800 (6,300 and 11,900; `warp_giveup_two` then hangs, see Known issues), pyramid 240 (6,300), scatter 381 (2,204), deadline warp 658 (3,124) | `make test` |
+| First access of a waiting best-effort context behind a best-effort segment stalled by a bucket of rate 0 or a write quota of 0, on each unit (`flow_giveup_bucket0`, `warp_giveup_bucket0`, `warp_giveup_wquota0`, `warp_giveup_two`, `pyr_giveup_bucket0`, `scatter_giveup_bucket0`), and of a deadline job that arrives at a give-up (`warp_giveup_deadline`) | the wait of the scheduling chapter (turn, 1,024 cycles, drain, choice) plus fetch and start | flow 4,350 (limit 8,500), warp 901, 876 and 2,800 (6,300 and 11,900) and 3,082 for the first write of `warp_giveup_two` (11,900), whose longest give-up lasts 591 cycles, pyramid 240 (6,300), scatter 381 (2,204), deadline warp 658 (3,124) | `make test` |
 | Wait of an eye behind best-effort work at quota 0 or 1 and token rate 1/256 byte, first eye read after the doorbell (`isolation_suspend`, `dr1_quota0`, `dr1_stream_quota1`, `blocking_pyramid`, `blocking_flow`, `blocking_scatter`) | the blocking term of the specification plus fetch and start | warp 598 to 813 cycles (limit 2,924), stream strip 8,901 and 9,295 (18,964), pyramid strip 5,897 and 7,264 (27,524), flow row 4,958 and 5,997 (10,324), scatter row 704 and 934 (1,324) | `make test` |
 | Bytes of a best-effort context on the warp unit while it is boosted for the pyramid unit (`boost_scope`) and while its flow leftovers drain (`boost_scope_drain`), above its bucket's rate | within the bucket bound of the specification | 256 bytes (limit 4,352) and 5,056 bytes (limit 8,192) | `make test` |
 | First flow read of a best-effort context after its doorbell while another best-effort context holds the flow unit with its write quota committed to 0 (`flow_leave_quota0`) or its bucket emptied (`flow_leave_bucket0`) | one flow row and the margin, 8,700 cycles | 1,047 cycles (first write 1,477) and 4,896 cycles | `make test` |
@@ -122,9 +122,8 @@ Every row comes from the RTL of commit f8c905d, the RTL of this release. The row
 
 ## Known issues
 
-This release is not release 1.0. `warp_giveup_two` hangs (a best-effort warp strip that is suspended and resumed at once while its bucket drops keeps its give-up raised until the bucket returns), five of the 40 random soak seeds fail (an aborted context that stays `STOPPING`, and bytes above a best-effort context's bucket that the quota checker reports), the fairness targets of `iso_chain_long` and `iso_weights_long` are missed after their second attempt, and the tile cache's routed block has no equivalence verdict. No data corruption is known: every case that completes, the random soak's included, ends with every surface equal to the model. Deadline work is boosted past every best-effort wait listed here.
+This release is not release 1.0. Five of the 40 random soak seeds fail (an aborted context that stays `STOPPING`, and bytes above a best-effort context's bucket that the quota checker reports), the fairness targets of `iso_chain_long` and `iso_weights_long` are missed after their second attempt, and the tile cache's routed block has no equivalence verdict. No data corruption is known: every case that completes, the random soak's included, ends with every surface equal to the model. Deadline work is boosted past every best-effort wait listed here.
 
-- `warp_giveup_two` hangs in both simulators (GU-13 in `doc/design_review.rst`). Context 1's strip is suspended when its turn ends by credit, about when its bucket is committed to rate 0, and context 1 resumes it about 15 cycles later with no other context run in between. Reads of the strip's first run still wait for its tokens, and the warp unit's discard gate counts a slot for each start, so those reads keep the gate closed and the give-up stays raised until the buckets are switched off at cycle 336,000. The fix belongs in the warp unit, which should treat an earlier run of the given-up strip as part of it. The case passed with the round-robin choice of the last release, which happened to leave the context running when its bucket dropped.
 - The random soak (`soak_mix_s1` to `s3` in `make test`, `s4` to `s40` in `make long`) passes 35 of its 40 seeds in Verilator on this release, against 16 before the give-up fixes of this round. In `soak_mix_s6`, `s27` and `s29` an aborted best-effort context still reads `STOPPING` 4,000 cycles after the poll starts (`s6` passed before the blocked leftovers' boost, GU-16). In `soak_mix_s12` and `s26` the quota checker finds a best-effort context's unboosted bytes 40,928 and 21,616 bytes above its bucket of rate 0 (`s12` fails the same way on the RTL before GU-16, `s26` passed there). None of these was traced, so a boost that the checker does not see is not excluded for the two bucket failures. Every seed that completes ends with every surface equal to the model.
 - `iso_chain_long` misses the isolation target's 10% spread: 54.1% on this release, after the second attempt with the shared deficit (the choice by room and the owed turns of this round). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%).
 - `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on this release, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
