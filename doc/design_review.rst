@@ -358,7 +358,7 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - A best-effort warp strip is suspended when its turn ends by credit, and its context is blocked (a bucket committed to rate 0) while beats of the strip's earlier row segments are still in the in-order warp pipeline. Their reads wait for tokens that never come, no give-up acts on them because the context no longer runs, and every later strip waits behind them. ``warp_giveup_two`` reaches this with the choice of GU-12 and hangs, where round robin happened to leave the context running when its bucket dropped, so that it was given up.
      - high
      - Fixed later as GU-16 for a strip that has left the unit while another context runs. Leaving a blocked context that still drains on the warp unit out of the choice does not help, because the stuck beats block the pipeline whoever runs. The case that GU-16 left, a strip resumed by its own context before the reads of its earlier run had drained, is fixed in the warp unit. Its discard gate leaves out every slot of the given-up strip, not only the slot of the run that was given up, so the earlier run's reads are discarded with the strip and its row segments redone. The strip writer already dropped that run's beats, because it matches beats by context and strip index.
-     - ``warp_give_up_resume`` (warp unit, which failed before the fix with the release 20,133 cycles after the resume in the simulator, behind the earlier run's reads), ``warp_giveup_two`` (top level, passes in both simulators with a longest warp give-up of 591 cycles)
+     - ``warp_give_up_resume`` (warp unit, mutant M53, which failed before the fix with the release 20,133 cycles after the resume in the simulator, behind the earlier run's reads), ``warp_giveup_two`` (top level, passes in both simulators with a longest warp give-up of 591 cycles)
    * - GU-14
      - A best-effort context that its bucket holds back moves few bytes in a turn but is never given up, so it keeps the least room below ``D_MAX`` and wins nearly every choice of step 2 on its unit, holding each turn for ``WEIGHT · 4,096`` cycles. In ``iso_weights_long`` the six best-effort contexts moved 3.68 MB in the window against 9.64 MB with round robin, and the warp flooder 0.78 MB against 3.81 MB.
      - high

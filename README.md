@@ -87,7 +87,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 99.3% of lines (6,801 of 6,851) and 98.2% of branches (2,159 of 2,198), with 47 lines and 14 branches excluded | `make coverage` |
 | Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 63 of 63 points hit | `make coverage` |
 | Bounded proofs of the AXI tracker's order, the quotas, caps and global limits, the command processor bounce's bound, and the warp unit's start bound with and without stops, and an inductive proof of the miss counter's saturation | every proof passes | all six pass | `make formal` |
-| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) | every mutant killed or shown equivalent | 48 mutants: 45 killed (M46 to M48 and M50 to M52 new, in the deficit order, the owed turns, the deadline compare's parts, the redo mark and the leftover boost), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`, run again on this release) | `make mutants` |
+| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) | every mutant killed or shown equivalent | 48 mutants: 45 killed (M46 to M48 and M50 to M52 new, in the deficit order, the owed turns, the deadline compare's parts, the redo mark and the leftover boost), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`, run again on this release). M53, in the warp unit's discard gate, was added after that run and has been run alone (`dv/mutants/run_mutants.py --only M53` in the simulator), where `warp_give_up_resume` kills it | `make mutants` |
 
 ### Layout
 
