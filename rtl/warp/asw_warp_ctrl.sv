@@ -7,9 +7,9 @@
 // slot of it holds a beat. A given-up strip is released only once its beats
 // have left and the strip writer has named the restart row segment, and the
 // engine may discard a context's reads only while no slot of another strip of
-// it holds a beat. A strip suspended at a turn end can still have beats on their way
-// out, and if the strip writer drops them the strip is resumed from the
-// writer's redo point instead, once none of them is left.
+// it holds a beat. A strip suspended at a turn end can still have beats on
+// their way out, and if the strip writer drops them the strip is resumed from
+// the writer's redo point instead, once none of them is left.
 module asw_warp_ctrl
   import asw_pkg::*;
   import asw_seg_pkg::*;
