@@ -101,6 +101,8 @@ Because the pipeline drains in order, the context's previous strip, released ``S
 
 The other slot can also hold an earlier run of the given-up strip itself, when the strip was suspended at a turn end and resumed before that run's beats had left. We leave that slot out of the gate as well, because its beats carry the same context and strip index and the strip writer drops them with the rest of the strip. Its unrequested row segments are at or after the restart point, so the redo walks them again. Waiting for its reads instead would hold the give-up for as long as the context has no tokens. For example, if strip 0 is suspended at segment 5 while its vector reads wait for tokens, resumed 15 cycles later and given up, the discard begins as soon as the walk has stopped, both runs drain with discarded reads, and the strip is released with the writer's count (here 0) as its resume point.
 
+The match by context and strip index cannot take a slot of another job of the context, because the command processor offers a context's next job only once the scheduler has reported the last one. That happens after the strip writer has completed the job's last strip, when every beat of the job has left the pixel port, or after a stop, and a stopping context stays ``STOPPING`` while ``o_ctx_busy`` is high. An assertion in the control checks that a start with ``resume`` low finds no beat of its context and strip index in flight.
+
 The restart row segment comes from the strip writer, which is the only place that knows which bursts of the strip it has requested. The control holds ``o_give_up_valid`` with the context and strip index from the give-up until the release, and the writer answers as follows.
 
 =====================  =====  ==========================================================================

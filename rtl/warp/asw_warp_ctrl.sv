@@ -491,6 +491,17 @@ module asw_warp_ctrl
         && slot_info_r[s].ctx == ctx_r && slot_info_r[s].strip == slot_info_r[slot_r].strip);
   end
 
+  // The discard gate takes a busy slot of the given-up context and strip index
+  // for an earlier run of that strip. A fresh start never meets such a slot,
+  // because a context's next job is offered only once its last strip has been
+  // completed or its stop has drained the pipeline.
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_fresh_strip
+    a_fresh_strip_not_in_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        start && !i_start.resume && inflight_r[s] != '0 && slot_info_r[s].ctx == i_start.ctx
+        |-> slot_info_r[s].strip != i_start.index);
+  end
+
   a_run_end_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run_end |-> state_r == ST_RUN);
 
