@@ -131,7 +131,7 @@ This release is not release 1.0. Five of the 40 random soak seeds fail (an abort
 - A blocked best-effort context's leftovers on a unit are boosted while another context runs there (GU-16), so after each suspension it can move up to what it left in the unit beyond its bucket and quotas (at most 132 bursts on the warp unit, by the queue depths, not measured). The bytes are charged to its deficit. A deadline context's leftovers are not boosted, so a deadline context that cannot write holds up the strip writer's pixel port until it can, as its next segment would.
 - The memory model's own quota check sees no boosts, so in cases with more than one context it checks best-effort contexts against the global limits. The quota checker at the AXI port (`dv/tb/asw_quota_check.sv`) takes the scheduler's boost and checks every context's quotas and bucket bound exactly in every case.
 - A give-up on the warp unit waits until no beat, tile request, vector read or burst of the context's own earlier strips is left in the warp path. While the context may write, the strip writer lets the earlier strips' listed segments out during the give-up (GU-15). A given-up context's burst queued behind a deadline context's burst that may not write waits for that context.
-- In `soak_mix_s1` and `soak_mix_s3` the longest warp give-up stays raised for 52,140 and 33,603 cycles in both simulators, and for as long in the simulator on the RTL before the fix of GU-13. Both seeds pass. The scheduling chapter allows a give-up that long only while a discard gate waits for the context's earlier work. Whether that is the cause was not traced.
+- In `soak_mix_s1` and `soak_mix_s3` the longest warp give-up stays raised for 52,140 and 33,603 cycles in both simulators (`make test`). A probe of the simulator's runs traced both to the same case. Context 7 (`s1`) and context 6 (`s3`) have strip 1 of a job given up about 50 cycles after its start, while the 512 beats of strip 0, released `SEG_DONE`, still wait in the warp pipeline for vector and tile reads that the engine holds because the context is blocked. The warp unit's discard gate stays closed until strip 0 has drained, which begins only when the context is unblocked about 49,700 and 32,800 cycles after the rise, and the strip is released about 2,400 and 800 cycles after that. The scheduling chapter allows this wait (a context whose previous strip waits for its tokens holds the warp unit as it did before give-ups existed), so it is no fault of the RTL, and the fix of GU-13 does not touch it because strip 0 is another strip. The cost is that best-effort candidates wait behind such a give-up for as long as the context stays blocked. Boosting a blocked context's earlier strip during its own give-up, as its leftovers are boosted while another context runs, would bound the wait, but that is a change of the scheduling chapter and was not made.
 - The pyramid releases a strip only once its writes are acknowledged, so that a give-up of the next strip cannot discard them in the engine (GR-1). This costs the first pass 4.59 pixels a clock against 4.98 before (`pyr_perf`, target 4). `pyr_giveup_queued` passed before that fix as well, because its timing does not reach the loss, and `soak_pyr_abort_quota` no longer reaches the timing of the check it was written for. The pyramid unit tests `pyr_give_up_queued` and `pyr_stop_after_join` do.
 - The strip writer's cut of a given-up strip now leaves from a register a cycle after the give-up. The case of a give-up that falls again in the cycle of the cut, which only a stop in the give-up's first cycle causes, is not reached by any test.
 - Five faults planted in copies of the deadline compare's parts while it was split were caught by `sched_edf_parts` and missed by `sched_edf` and `sched_edf_wrap`, whose deadlines lie within a few thousand cycles of each other, so that the upper parts change together. Only one of them is in the mutant table (M50).
