@@ -74,6 +74,8 @@ A request that is dropped by the window check or by a stop keeps its charge. For
 
 While the bucket is enabled, the bytes of the context's bursts that were granted without a boost and complete the ``AR`` or ``AW`` handshake in any ``N`` consecutive cycles are at most ``BUCKET_DEPTH + N · BUCKET_RATE / 256 + 4096``, whatever its boosted streams move meanwhile. The last term covers the overdraw above, the charge delay, and the bursts that were granted before the interval and are still in the issue queues. Verification can rely on this bound. For example, a best-effort context that is boosted on the flow unit while it streams through the warp unit moves no more than this on streams 1 and 2 and write stream 1.
 
+When a commit changes ``BUCKET_DEPTH`` or ``BUCKET_RATE`` while the bucket stays enabled, the bound of an interval takes ``BUCKET_DEPTH`` as it was in the interval's first cycle and the sum of each cycle's ``BUCKET_RATE / 256`` in place of ``N · BUCKET_RATE / 256``. A lowered depth clips ``T`` to the new cap from the second cycle after the load on, so the bursts taken before the load are bounded by the deeper bucket and those after it by the new depth. For example, a context with a bucket of 64 KiB at 16 bytes a cycle may move 64 KiB above the rate in the cycles up to a commit of depth 0 and rate 0, and no more than the last term once it is loaded.
+
 Arbitration
 -----------
 

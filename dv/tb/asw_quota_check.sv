@@ -100,12 +100,15 @@ module asw_quota_check #(
   int read_beats[64];
   int write_count[64];
 
-  // Bucket bound: G = 256 * unboosted bytes - rate, against its lowest earlier value
+  // Bucket bound: G = 256 * unboosted bytes - rate. A run that starts after cycle a is held to the
+  // depth in force at a, because a commit that lowers the depth leaves the bursts already taken
+  // under the deeper bucket, so G is compared with the lowest earlier G + 256 * depth.
   longint bucket_level[NUM_CTX];
   longint bucket_lowest[NUM_CTX];
+  longint bucket_floor[NUM_CTX];
   longint bucket_worst[NUM_CTX];
+  longint bucket_excess[NUM_CTX];
   longint bucket_bytes[NUM_CTX];
-  longint bucket_limit[NUM_CTX];
   bit bucket_failed[NUM_CTX];
   bit bucket_seen[NUM_CTX];
   longint unsigned boosted_bursts = 0;
@@ -228,9 +231,10 @@ module asw_quota_check #(
       pending[c] = 1'b0;
       ctx_reads[c] = 0;
       ctx_writes[c] = 0;
+      update_bounds(c);
       bucket_level[c] = 0;
       bucket_lowest[c] = 0;
-      update_bounds(c);
+      bucket_floor[c] = 256 * upper_depth[c];
     end
     for (int i = 0; i < 64; i++) begin
       read_lens[i].delete();
@@ -308,31 +312,33 @@ module asw_quota_check #(
     if (!bucket_sure[ctx]) begin
       bucket_level[ctx]  = 0;
       bucket_lowest[ctx] = 0;
+      bucket_floor[ctx]  = 256 * upper_depth[ctx];
       return;
     end
     bucket_seen[ctx] = 1'b1;
     bucket_level[ctx] += 256 * moved - upper_rate[ctx];
-    if (bucket_level[ctx] - bucket_lowest[ctx] > bucket_worst[ctx]) begin
-      bucket_worst[ctx] = bucket_level[ctx] - bucket_lowest[ctx];
-      bucket_limit[ctx] = upper_depth[ctx] + BUCKET_SLACK;
-    end
-    if (bucket_level[ctx] - bucket_lowest[ctx] > 256 * (upper_depth[ctx] + BUCKET_SLACK) &&
-        !bucket_failed[ctx]) begin
-      bucket_failed[ctx] = 1'b1;
-      report($sformatf(
-             "context %0d: unboosted bursts %0d bytes above the bucket rate, limit %0d (depth %0d, rate %0d)",
-             ctx, (bucket_level[ctx] - bucket_lowest[ctx] + 255) / 256,
-             upper_depth[ctx] + BUCKET_SLACK, upper_depth[ctx], upper_rate[ctx]));
+    bucket_worst[ctx] = max_long(bucket_worst[ctx], bucket_level[ctx] - bucket_lowest[ctx]);
+    if (bucket_level[ctx] - bucket_floor[ctx] > bucket_excess[ctx]) begin
+      bucket_excess[ctx] = bucket_level[ctx] - bucket_floor[ctx];
+      if (bucket_excess[ctx] > 256 * BUCKET_SLACK && !bucket_failed[ctx]) begin
+        bucket_failed[ctx] = 1'b1;
+        report($sformatf(
+               "context %0d: unboosted bursts %0d bytes above the bucket rate and the depth at the start of the run, limit %0d (depth %0d, rate %0d now)",
+               ctx, (bucket_excess[ctx] + 255) / 256, BUCKET_SLACK, upper_depth[ctx],
+               upper_rate[ctx]));
+      end
     end
     if (bucket_level[ctx] < bucket_lowest[ctx]) bucket_lowest[ctx] = bucket_level[ctx];
+    if (bucket_level[ctx] + 256 * upper_depth[ctx] < bucket_floor[ctx])
+      bucket_floor[ctx] = bucket_level[ctx] + 256 * upper_depth[ctx];
   endfunction
 
   // Figures for the log
   function automatic void summary();
     for (int c = 0; c < NUM_CTX; c++) begin
       if (!bucket_seen[c]) continue;
-      $display("BYTES %s ctx%0d bucket_burst=%0d limit=%0d", NAME, c, (bucket_worst[c] + 255) / 256,
-               bucket_limit[c]);
+      $display("BYTES %s ctx%0d bucket_burst=%0d above_depth=%0d limit=%0d", NAME, c,
+               (bucket_worst[c] + 255) / 256, (bucket_excess[c] + 255) / 256, BUCKET_SLACK);
     end
     $display("%s: %0d bursts boosted, %0d at a boost edge, %0d grant ranges cut to %0d cycles%s",
              NAME, boosted_bursts, mixed_bursts, window_clamps, HISTORY,
@@ -399,7 +405,7 @@ module asw_quota_check #(
   initial begin
     for (int c = 0; c < NUM_CTX; c++) begin
       bucket_worst[c]  = 0;
-      bucket_limit[c]  = 0;
+      bucket_excess[c] = 0;
       bucket_failed[c] = 1'b0;
       bucket_seen[c]   = 1'b0;
       bucket_bytes[c]  = 0;
