@@ -373,7 +373,7 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - The warp pipeline and the strip writer's pixel port are in order, so a best-effort strip released ``SEG_DONE`` or ``SEG_SUSPENDED`` can still have reads, beats or row segments in the warp path. If its context is then blocked (a bucket at rate 0, a quota of 0), they never drain. No give-up acts on them, because their context no longer runs, and only a waiting deadline candidate boosted the context. Best-effort work and the drain of aborted contexts behind them waited for as long as the context stayed blocked. In ``soak_mix_s1``, ``soak_mix_s5``, ``soak_mix_s11`` and ``soak_mix_s16`` an aborted context stayed ``STOPPING`` behind the finished strip of another context whose quotas or bucket held its writes, and ``warp_giveup_two`` hung behind the reads of a suspended strip (GU-13).
      - high
      - A best-effort context with work draining on a unit is also boosted while it is blocked and a segment of another context runs there, and keeps the boost until its draining bit falls or it starts again on the unit. Its leftovers drain at the global limits, which is at most what it left in the unit (132 bursts on the warp unit). A deadline context's leftovers are not boosted, because its segments hold the unit just as long when it is blocked and a boost would let it pass its own quota and bucket. The four soak seeds and ``soak_mix_s35``, which showed the same symptom, now pass in both simulators. ``warp_giveup_two`` still hangs, because the context resumes its strip before another context runs and its give-up then waits on the warp unit's discard gate for beats of the strip's earlier run (see the known issues).
-     - ``sched_drain_other`` (scheduler unit, mutant M52), ``be_cap_shared`` (top level, failed with the first form of the fix, which boosted every context that left work behind and so let best-effort leftovers pass the best-effort cap at every change of turn), ``soak_mix_s1``, ``soak_mix_s5``, ``soak_mix_s11``, ``soak_mix_s16`` and ``soak_mix_s35``, ``warp_giveup_two`` (top level, still failing). ``soak_mix_s6`` and ``soak_mix_s26``, which passed before the fix, fail after it in ``make long`` and are listed as known issues, not traced
+     - ``sched_drain_other`` (scheduler unit, mutant M52), ``be_cap_shared`` (top level, failed with the first form of the fix, which boosted every context that left work behind and so let best-effort leftovers pass the best-effort cap at every change of turn), ``soak_mix_s1``, ``soak_mix_s5``, ``soak_mix_s11``, ``soak_mix_s16`` and ``soak_mix_s35``, ``warp_giveup_two`` (top level, still failing). ``soak_mix_s6``, which passed before the fix, fails after it in ``make long`` and is listed as a known issue, not traced. ``soak_mix_s26`` failed after it only on the quota checker, whose bucket bound was wrong (see the test plan), and passes with the checker fixed
 
 Findings from reading the give-up RTL
 =====================================

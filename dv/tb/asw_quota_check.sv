@@ -109,6 +109,7 @@ module asw_quota_check #(
   longint bucket_worst[NUM_CTX];
   longint bucket_excess[NUM_CTX];
   longint bucket_bytes[NUM_CTX];
+  bit bucket_on[NUM_CTX];
   bit bucket_failed[NUM_CTX];
   bit bucket_seen[NUM_CTX];
   longint unsigned boosted_bursts = 0;
@@ -231,10 +232,10 @@ module asw_quota_check #(
       pending[c] = 1'b0;
       ctx_reads[c] = 0;
       ctx_writes[c] = 0;
-      update_bounds(c);
       bucket_level[c] = 0;
       bucket_lowest[c] = 0;
-      bucket_floor[c] = 256 * upper_depth[c];
+      bucket_on[c] = 1'b0;
+      update_bounds(c);
     end
     for (int i = 0; i < 64; i++) begin
       read_lens[i].delete();
@@ -312,9 +313,13 @@ module asw_quota_check #(
     if (!bucket_sure[ctx]) begin
       bucket_level[ctx]  = 0;
       bucket_lowest[ctx] = 0;
-      bucket_floor[ctx]  = 256 * upper_depth[ctx];
+      bucket_on[ctx]     = 1'b0;
       return;
     end
+
+    // An enabled bucket starts full, so the first run is held to the depth it starts with
+    if (!bucket_on[ctx]) bucket_floor[ctx] = 256 * upper_depth[ctx];
+    bucket_on[ctx]   = 1'b1;
     bucket_seen[ctx] = 1'b1;
     bucket_level[ctx] += 256 * moved - upper_rate[ctx];
     bucket_worst[ctx] = max_long(bucket_worst[ctx], bucket_level[ctx] - bucket_lowest[ctx]);
