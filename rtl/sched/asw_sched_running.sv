@@ -18,6 +18,7 @@ module asw_sched_running
     input  logic [NUM_CTX-1:0] i_unit_waiting,
     input  logic [NUM_CTX-1:0] i_unit_issued,
     input  logic [NUM_CTX-1:0] i_blocked,
+    input  logic [NUM_CTX-1:0] i_stopped_busy,
     input  logic               i_accept,
     input  ctx_t               i_start_ctx,
     input  logic               i_release_valid,
@@ -107,19 +108,22 @@ module asw_sched_running
 
   // A unit can hold requests of a context after its release, ahead of the
   // work that takes the unit next. Such a context is boosted while deadline
-  // work waits, or while it is blocked and another context runs here, and keeps
-  // the boost until its work has drained or it starts again. Without the second
-  // term a blocked context's leftovers would hold every later segment of the
-  // unit for as long as it stays blocked. A context that is only slow is not
-  // boosted for another best-effort context, so its bucket and the best-effort
-  // cap still hold for its leftovers. Only a context that ran here since its
-  // draining bit last fell counts, so traffic of other units does not earn a
-  // boost on this one.
+  // work waits, or while it is blocked and another context runs here or waits
+  // here after a stop, and keeps the boost until its work has drained or it
+  // starts again. Without the second term a blocked context's leftovers would
+  // hold every later segment of the unit, and the drain of an aborted context
+  // that no segment follows, for as long as it stays blocked. A context that is
+  // only slow is not boosted for another best-effort context, so its bucket and
+  // the best-effort cap still hold for its leftovers. Only a context that ran
+  // here since its draining bit last fell counts, so traffic of other units
+  // does not earn a boost on this one.
   logic [NUM_CTX-1:0] other_runs;
+  logic [NUM_CTX-1:0] other_stops;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       other_runs[c] = i_running && (i_run_ctx != CTX_W'(c)) && i_blocked[c];
+      other_stops[c] = ((i_stopped_busy & ~(NUM_CTX'(1) << c)) != '0) && i_blocked[c];
     end
   end
 
@@ -132,7 +136,7 @@ module asw_sched_running
         leftover_r[c] <= (i_accept && (i_start_ctx == CTX_W'(c))) ||
             (i_running && (i_run_ctx == CTX_W'(c))) || (leftover_r[c] && i_ctx_draining[c]);
         drain_boost_r[c] <= leftover_r[c] && i_ctx_draining[c] && !i_deadline_class[c] &&
-            (i_deadline_waits || other_runs[c] || drain_boost_r[c]) &&
+            (i_deadline_waits || other_runs[c] || other_stops[c] || drain_boost_r[c]) &&
             !(i_accept && (i_start_ctx == CTX_W'(c)));
       end
     end

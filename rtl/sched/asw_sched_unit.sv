@@ -366,6 +366,7 @@ module asw_sched_unit
       .i_unit_waiting   (i_unit_waiting),
       .i_unit_issued    (i_unit_issued),
       .i_blocked        (i_blocked),
+      .i_stopped_busy   (i_stop & (i_ctx_draining | o_busy)),
       .i_accept         (accept),
       .i_start_ctx      (start_ctx),
       .i_release_valid  (i_release_valid),
