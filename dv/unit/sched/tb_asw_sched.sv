@@ -674,10 +674,15 @@ module tb_asw_sched;
     bit was_running[UNITS];
     ctx_t was_ctx[UNITS];
     bit was_blocked[CTXS];
+    logic [CTXS-1:0] was_stop_drain[UNITS];
 
     for (int u = 0; u < UNITS; u++) begin
       was_running[u] = m_running[u];
       was_ctx[u] = m_run_ctx[u];
+      for (int c = 0; c < CTXS; c++) begin
+        was_stop_drain[u][c] = stop[c] &&
+            (ctx_draining[u][c] || m_open[u][c] || m_expect_done[u][c] || on_unit(u, c));
+      end
     end
     for (int c = 0; c < CTXS; c++) was_blocked[c] = ctx_blocked[c] || flow_held[c];
 
@@ -979,6 +984,7 @@ module tb_asw_sched;
         m_hold_on[u][c] = m_left[u][c] && ctx_draining[u][c] && !is_deadline(c) &&
             (hist_dl[1][u] != '0 ||
              (was_running[u] && was_ctx[u] != ctx_t'(c) && was_blocked[c]) ||
+             ((was_stop_drain[u] & ~(CTXS'(1) << c)) != '0 && was_blocked[c]) ||
              m_hold_on[u][c]) && !restart;
         m_left[u][c] = restart || (was_running[u] && was_ctx[u] == ctx_t'(c)) ||
             (m_left[u][c] && ctx_draining[u][c]);
@@ -1412,6 +1418,66 @@ module tb_asw_sched;
     drain_force[4] = 1'b0;
     ctx_blocked[4] <= 1'b0;
     wait_done(warp, 4, int'(done_before[4]) + 2, 2000);
+    if (hold_cycles == 0) fail("no boost held for a drain");
+  endtask
+
+  // Boost of a blocked context's leftovers while an aborted context drains behind
+  // them and no segment runs on the unit
+  task automatic scenario_drain_stop();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int warp;
+    int n;
+    longint done_before[CTXS];
+    warp = int'(UNIT_WARP);
+    for (int c = 0; c < CTXS; c++) done_before[c] = done_count[warp][c];
+
+    // Context 6 leaves work behind while it is only slow
+    setup_stub(warp, 4, 4, 60, 0, 16, 0);
+    drain_force[6] = 1'b1;
+    offer_job(warp, 6, now_time, 0, 1, 0, 0);
+    wait_start(warp, 6, 40, at);
+    wait_release(warp, 6, 400, status, released);
+    if (status != SEG_DONE) fail("strip of ctx 6 was not finished");
+
+    // Context 5 runs next and is aborted in mid-strip
+    offer_job(warp, 5, now_time, 0, 1, 0, 0);
+    wait_start(warp, 5, 100, at);
+    wait_cycles(20);
+    drain_force[5] = 1'b1;
+    stop_hold[5] = 1;
+    stop[5] <= 1'b1;
+    job_info[warp][5].valid <= 1'b0;
+    wait_release(warp, 5, 100, status, released);
+    if (status != SEG_STOPPED) fail("aborted strip of ctx 5 was not stopped");
+    repeat (50) begin
+      if (unit_boost[warp][6]) fail("boost of leftovers of a context that is not blocked");
+      @(posedge clk);
+    end
+
+    // Blocked now, context 6 is boosted for the stopped drain alone
+    ctx_blocked[6] <= 1'b1;
+    expect_boost(6, warp, 4);
+    wait_cycles(50);
+    if (!unit_boost[warp][6]) fail("boost dropped while the leftovers drain");
+    if (unit_boost[warp][5]) fail("boost of the stopped context");
+    drain_force[6] = 1'b0;
+    wait_cycles(2);
+    if (unit_boost[warp][6]) fail("boost kept after the drain");
+
+    // Its drain over, the stopped context lets go of the unit
+    drain_force[5] = 1'b0;
+    n = 0;
+    while (unit_busy[5] && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (unit_busy[5]) fail("stopped ctx 5 still busy 2,000 cycles after its drain");
+    stop_hold[5] = 0;
+    stop[5] <= 1'b0;
+    ctx_blocked[6] <= 1'b0;
+    wait_done(warp, 6, int'(done_before[6]) + 1, 2000);
     if (hold_cycles == 0) fail("no boost held for a drain");
   endtask
 
@@ -2275,7 +2341,7 @@ module tb_asw_sched;
         setup_stub(other, 4, 40, 8, 2, 32, 0);
         gap_max = 3000;
       end
-      "inherit", "scatter", "late", "drain", "drain_scatter", "drain_other": begin
+      "inherit", "scatter", "late", "drain", "drain_scatter", "drain_other", "drain_stop": begin
         // Small quantum, so that only the lock keeps a best-effort scatter job
         run_cycles  = 0;
         max_cycles  = 60_000;
@@ -2641,6 +2707,7 @@ module tb_asw_sched;
       "sched_drain": scenario_drain();
       "sched_drain_scatter": scenario_drain_scatter();
       "sched_drain_other": scenario_drain_other();
+      "sched_drain_stop": scenario_drain_stop();
       "sched_scatter": scenario_scatter();
       "sched_late": scenario_late();
       "sched_turn": scenario_turn();
