@@ -123,6 +123,11 @@ module asw_sched_running
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       other_runs[c] = i_running && (i_run_ctx != CTX_W'(c)) && i_blocked[c];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
       other_stops[c] = ((i_stopped_busy & ~(NUM_CTX'(1) << c)) != '0) && i_blocked[c];
     end
   end
