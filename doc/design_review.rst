@@ -374,6 +374,11 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - high
      - A best-effort context with work draining on a unit is also boosted while it is blocked and a segment of another context runs there, and keeps the boost until its draining bit falls or it starts again on the unit. Its leftovers drain at the global limits, which is at most what it left in the unit (132 bursts on the warp unit). A deadline context's leftovers are not boosted, because its segments hold the unit just as long when it is blocked and a boost would let it pass its own quota and bucket. The four soak seeds and ``soak_mix_s35``, which showed the same symptom, now pass in both simulators. ``warp_giveup_two`` still hangs, because the context resumes its strip before another context runs and its give-up then waits on the warp unit's discard gate for beats of the strip's earlier run (see the known issues).
      - ``sched_drain_other`` (scheduler unit, mutant M52), ``be_cap_shared`` (top level, failed with the first form of the fix, which boosted every context that left work behind and so let best-effort leftovers pass the best-effort cap at every change of turn), ``soak_mix_s1``, ``soak_mix_s5``, ``soak_mix_s11``, ``soak_mix_s16`` and ``soak_mix_s35``, ``warp_giveup_two`` (top level, still failing). ``soak_mix_s6`` and ``soak_mix_s26``, which passed before the fix, fail after it in ``make long`` and are listed as known issues, not traced
+   * - GU-17
+     - The boost of GU-16 needs a segment of another context running on the unit. A best-effort strip aborted in mid-run can be the last work on the warp unit, with its beats behind the finished strip of a context whose reads wait for tokens of a bucket at rate 0. Nothing starts on the unit after the stop, so the leftovers are never boosted, and the aborted context stays ``STOPPING`` for as long as the other context stays blocked. In ``soak_mix_s6`` context 5 still read ``STOPPING`` 19,455 cycles after its stop, behind context 7, and ``soak_mix_s27`` (context 4 behind context 6) failed the same way. In ``soak_mix_s29`` context 7's warp job stayed open behind context 4's held writes, with no draining bit of its own.
+     - high
+     - A blocked best-effort context with work draining on a unit is also boosted while another context is stopped and still holds that unit, that is, while its draining bit is high, a job of it is open there or a start of it is offered. The boost is bounded by the leftovers as before. Traced with a probe of the scheduler's unit state, the draining and busy bits and the AXI engine's idle flags, kept out of the repository.
+     - ``sched_drain_stop`` (scheduler unit, failed before the fix, mutant M53), ``soak_mix_s6``, ``soak_mix_s27`` and ``soak_mix_s29`` (``make long``)
 
 Findings from reading the give-up RTL
 =====================================

@@ -81,5 +81,5 @@ Verification
 Limitations
 ===========
 
-* Only the tail of a strip released ``SEG_SUSPENDED`` is dropped. The last beats and segments of a best-effort strip released ``SEG_DONE`` are not dropped, but while their context is blocked (a bucket at rate 0, a quota of 0) the scheduler boosts it on the warp unit whenever another context runs there, so ``o_output_eligible`` lets them out at the global write limit and they hold up the pixel port only for their own drain (see "Preemption and priority inheritance" in the scheduling chapter). The beats of a deadline context are not boosted, so a deadline context that may not write holds up the pixel port for every context, and a given-up context's burst that waits in the engine behind such a burst is not discarded until it has gone.
+* Only the tail of a strip released ``SEG_SUSPENDED`` is dropped. The last beats and segments of a best-effort strip released ``SEG_DONE`` are not dropped, but while their context is blocked (a bucket at rate 0, a quota of 0) the scheduler boosts it on the warp unit whenever another context runs there or is stopped and still holds the unit, so ``o_output_eligible`` lets them out at the global write limit and they hold up the pixel port only for their own drain (see "Preemption and priority inheritance" in the scheduling chapter). The beats of a deadline context are not boosted, so a deadline context that may not write holds up the pixel port for every context, and a given-up context's burst that waits in the engine behind such a burst is not discarded until it has gone.
 * The unit testbench does not discard output bursts on a give-up and ties the suspended-strip inputs low, so the discard of stuck bursts and the tail drop are exercised only at the top level, where ``warp_giveup_two`` was seen to reach both.

@@ -33,7 +33,7 @@ Both variants carry every unit the specification names for them. ASW_FLOW has al
 - APB4 register block with per-context shadow registers, a commit loaded at the context's next segment start or at most 1,024 cycles after `COMMIT`, W1C events and one level interrupt.
 - Command processor: eight descriptor rings with doorbells, fetch limited to eligible contexts, descriptor checks that fault only their context, one job slot per context and unit, fence wait, in-order fence signals with write-back, abort, fault, drain and context reset.
 - AXI engine: eight read and five write request ports with `{context, stream}` IDs, four base/limit windows per context checked on every burst before issue, read and write quotas, global and best-effort caps, token buckets, a boost per unit and context that lifts only that unit's streams to deadline class, the global limits and no bucket, deadline-first arbitration and per-context byte deficit round robin, eligibility export, pending transactions per unit, drain on stop, the discard of a given-up segment's requests on its unit's ports behind the units' discard gates, the bounce of a command processor head that its own context's limits hold while another request waits behind it, waiting, issue and blocked flags for the give-up rule, error responses and byte counters for each context and for the flow unit's streams.
-- Scheduler: earliest deadline first from a pairwise deadline order formed in 16-bit parts over two registered stages, with the tie rules and 64-bit wrap, deficit round robin among best-effort work on one byte deficit a context shared by all four units (charged from the engine's byte counters, refilled in rounds that a unit's choice asks for, held within 16 quanta either way), the turn passed to the candidate with credit nearest its upper bound in quanta from a registered order of every pair, a holder whose turn ran out of time sitting out until every other context with credit has had a turn, a least flow turn in flow bytes (`FLOW_QUANTUM`) and a turn of at most `WEIGHT` x 4,096 cycles while other best-effort work waits, suspension of best-effort warp strips at row segments, the give-up of a best-effort segment that has stalled for 1,024 cycles after its turn ended, priority inheritance per unit with bucket bypass, a boost of a released best-effort context's leftovers while deadline work waits or another context runs on that unit, a scatter lock, per-strip deadline check with a miss counter.
+- Scheduler: earliest deadline first from a pairwise deadline order formed in 16-bit parts over two registered stages, with the tie rules and 64-bit wrap, deficit round robin among best-effort work on one byte deficit a context shared by all four units (charged from the engine's byte counters, refilled in rounds that a unit's choice asks for, held within 16 quanta either way), the turn passed to the candidate with credit nearest its upper bound in quanta from a registered order of every pair, a holder whose turn ran out of time sitting out until every other context with credit has had a turn, a least flow turn in flow bytes (`FLOW_QUANTUM`) and a turn of at most `WEIGHT` x 4,096 cycles while other best-effort work waits, suspension of best-effort warp strips at row segments, the give-up of a best-effort segment that has stalled for 1,024 cycles after its turn ended, priority inheritance per unit with bucket bypass, a boost of a released best-effort context's leftovers while deadline work waits or, for a blocked context, while another context runs or waits after a stop on that unit, a scatter lock, per-strip deadline check with a miss counter.
 - Tile cache: 64 KiB of 8x8 tiles in 16 skewed banks, four bilinear quads a clock inside a 16x16 window, hit under miss with 32 fills in flight.
 - Warp pipeline: homography by incremental sums, table-seeded Newton-Raphson reciprocal, decoupled vector-field cache with bilinear lookup and clamping, edge clamp, bilinear filter for RGBA8 and RGB10A2, four pixels a clock, and the give-up of a stalled best-effort strip once no earlier strip of its context is left in the pipeline.
 - Strip writer: a registered pixel port ready from a two-beat input buffer, 256-byte bursts with strobes at the right edge, per-context order, at most six of its eight segment buffers held by one context, five by best-effort contexts and four by one best-effort context, the drop of a given-up strip's beats and unrequested segments with its restart row segment reported to the warp unit, the writes of the context's earlier strips let out during a give-up while it may write, strip completion after the last write response.
@@ -129,7 +129,7 @@ This release is not release 1.0. `warp_giveup_two` hangs (a best-effort warp str
 - `iso_chain_long` misses the isolation target's 10% spread: 54.1% on this release, after the second attempt with the shared deficit (the choice by room and the owed turns of this round). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%).
 - `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on this release, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
 - A context whose turn ends by time owes every other context a turn, so a context that moves few bytes a turn gets the round-robin share of turns. When the others' turns end by credit after a few hundred cycles, that can still be most of a unit's time (80% in `sched_drr_slow`), which the scheduling chapter states. Debts outlast stops and class changes until they are paid or the block is reset, so a stale debt can hold a returning context back once.
-- A blocked best-effort context's leftovers on a unit are boosted while another context runs there (GU-16), so after each suspension it can move up to what it left in the unit beyond its bucket and quotas (at most 132 bursts on the warp unit, by the queue depths, not measured). The bytes are charged to its deficit. A deadline context's leftovers are not boosted, so a deadline context that cannot write holds up the strip writer's pixel port until it can, as its next segment would.
+- A blocked best-effort context's leftovers on a unit are boosted while another context runs there (GU-16) or is stopped and still holds the unit (GU-17), so after each suspension it can move up to what it left in the unit beyond its bucket and quotas (at most 132 bursts on the warp unit, by the queue depths, not measured). The bytes are charged to its deficit. A deadline context's leftovers are not boosted, so a deadline context that cannot write holds up the strip writer's pixel port until it can, as its next segment would.
 - The memory model's own quota check sees no boosts, so in cases with more than one context it checks best-effort contexts against the global limits. The quota checker at the AXI port (`dv/tb/asw_quota_check.sv`) takes the scheduler's boost and checks every context's quotas and bucket bound exactly in every case.
 - A give-up on the warp unit waits until no beat, tile request, vector read or burst of the context's own earlier strips is left in the warp path. While the context may write, the strip writer lets the earlier strips' listed segments out during the give-up (GU-15). A given-up context's burst queued behind a deadline context's burst that may not write waits for that context.
 - The pyramid releases a strip only once its writes are acknowledged, so that a give-up of the next strip cannot discard them in the engine (GR-1). This costs the first pass 4.59 pixels a clock against 4.98 before (`pyr_perf`, target 4). `pyr_giveup_queued` passed before that fix as well, because its timing does not reach the loss, and `soak_pyr_abort_quota` no longer reaches the timing of the check it was written for. The pyramid unit tests `pyr_give_up_queued` and `pyr_stop_after_join` do.
