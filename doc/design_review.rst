@@ -377,7 +377,7 @@ These faults were found by the unit and top-level tests of the change, by a unit
    * - GU-17
      - The boost of GU-16 needs a segment of another context running on the unit. A best-effort strip aborted in mid-run can be the last work on the warp unit, with its beats behind the finished strip of a context whose reads wait for tokens of a bucket at rate 0. Nothing starts on the unit after the stop, so the leftovers are never boosted, and the aborted context stays ``STOPPING`` for as long as the other context stays blocked. In ``soak_mix_s6`` context 5 still read ``STOPPING`` 19,455 cycles after its stop, behind context 7, and ``soak_mix_s27`` (context 4 behind context 6) failed the same way. In ``soak_mix_s29`` context 7's warp job stayed open behind context 4's held writes, with no draining bit of its own.
      - high
-     - A blocked best-effort context with work draining on a unit is also boosted while another context is stopped and still holds that unit, that is, while its draining bit is high, a job of it is open there or a start of it is offered. The boost is bounded by the leftovers as before. Traced with a probe of the scheduler's unit state, the draining and busy bits and the AXI engine's idle flags, kept out of the repository.
+     - A blocked best-effort context with work draining on a unit is also boosted while another context is stopped and still holds that unit, that is, while its draining bit is high, a job of it is open there or a start of it is offered. The boost is bounded by the leftovers as before. The change moved the timing of ``soak_mix_s1``, which then failed by the quota checker after a commit that lowered a bucket (see the known issues). Traced with a probe of the scheduler's unit state, the draining and busy bits and the AXI engine's idle flags, kept out of the repository.
      - ``sched_drain_stop`` (scheduler unit, failed before the fix, mutant M53), ``soak_mix_s6``, ``soak_mix_s27`` and ``soak_mix_s29`` (``make long``)
 
 Findings from reading the give-up RTL
