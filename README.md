@@ -125,7 +125,7 @@ Every row comes from the RTL of commit f8c905d, the RTL of this release. The row
 This release is not release 1.0. `warp_giveup_two` hangs (a best-effort warp strip that is suspended and resumed at once while its bucket drops keeps its give-up raised until the bucket returns), three of the 40 random soak seeds fail (bytes above a best-effort context's bucket that the quota checker reports), the fairness targets of `iso_chain_long` and `iso_weights_long` are missed after their second attempt, and the tile cache's routed block has no equivalence verdict. No data corruption is known: every case that completes, the random soak's included, ends with every surface equal to the model. Deadline work is boosted past every best-effort wait listed here.
 
 - `warp_giveup_two` hangs in both simulators (GU-13 in `doc/design_review.rst`). Context 1's strip is suspended when its turn ends by credit, about when its bucket is committed to rate 0, and context 1 resumes it about 15 cycles later with no other context run in between. Reads of the strip's first run still wait for its tokens, and the warp unit's discard gate counts a slot for each start, so those reads keep the gate closed and the give-up stays raised until the buckets are switched off at cycle 336,000. The fix belongs in the warp unit, which should treat an earlier run of the given-up strip as part of it. The case passed with the round-robin choice of the last release, which happened to leave the context running when its bucket dropped.
-- The random soak (`soak_mix_s1` to `s3` in `make test`, `s4` to `s40` in `make long`) passed 35 of its 40 seeds in Verilator on the release RTL, against 16 before the give-up fixes of this round. In `soak_mix_s6`, `s27` and `s29` an aborted best-effort context still read `STOPPING` 4,000 cycles after the poll started. A trace showed each one behind the leftovers of a blocked context on the warp unit with nothing running there, and the boost now covers that case (GU-17), so the three seeds pass in Verilator. The change moved the timing of `soak_mix_s1`, which now fails in both simulators with the quota checker's report of 10,528 bytes above context 5's new bucket of rate 0. A probe shows those bytes moved before the commit was loaded, under the old bucket, so the checker's bound looks wrong there. In `soak_mix_s12` and `s26` the quota checker finds a best-effort context's unboosted bytes 40,928 and 21,616 bytes above its bucket of rate 0 (`s12` fails the same way on the RTL before GU-16, `s26` passed there). These two were not traced. Every seed that completes ends with every surface equal to the model.
+- The random soak (`soak_mix_s1` to `s3` in `make test`, `s4` to `s40` in `make long`) passed 35 of its 40 seeds in Verilator on the release RTL, against 16 before the give-up fixes of this round. In `soak_mix_s6`, `s27` and `s29` an aborted best-effort context still read `STOPPING` 4,000 cycles after the poll started. A trace showed each one behind the leftovers of a blocked context on the warp unit with nothing running there, and the boost now covers that case (GU-17), so the three seeds pass in Verilator, and 37 of the 40 seeds pass there after the change. The change moved the timing of `soak_mix_s1`, which now fails in both simulators with the quota checker's report of 10,528 bytes above context 5's new bucket of rate 0. A probe shows those bytes moved before the commit was loaded, under the old bucket, so the checker's bound looks wrong there. In `soak_mix_s12` and `s26` the quota checker finds a best-effort context's unboosted bytes 40,928 and 21,616 bytes above its bucket of rate 0 (`s12` fails the same way on the RTL before GU-16, `s26` passed there). These two were not traced. Every seed that completes ends with every surface equal to the model.
 - `iso_chain_long` misses the isolation target's 10% spread: 54.1% on this release, after the second attempt with the shared deficit (the choice by room and the owed turns of this round). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%).
 - `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on this release, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
 - A context whose turn ends by time owes every other context a turn, so a context that moves few bytes a turn gets the round-robin share of turns. When the others' turns end by credit after a few hundred cycles, that can still be most of a unit's time (80% in `sched_drr_slow`), which the scheduling chapter states. Debts outlast stops and class changes until they are paid or the block is reset, so a stale debt can hold a returning context back once.
