@@ -117,8 +117,13 @@ module asw_sched_running
   // the best-effort cap still hold for its leftovers. Only a context that ran
   // here since its draining bit last fell counts, so traffic of other units
   // does not earn a boost on this one.
+  //
+  // A blocked context whose own segment is being given up is boosted as well.
+  // The warp unit's discard gate waits for the context's earlier strips, and
+  // their reads would otherwise wait for its tokens with the unit held.
   logic [NUM_CTX-1:0] other_runs;
   logic [NUM_CTX-1:0] other_stops;
+  logic [NUM_CTX-1:0] own_give_up;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -132,6 +137,12 @@ module asw_sched_running
     end
   end
 
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      own_give_up[c] = give_up_r && (i_run_ctx == CTX_W'(c)) && i_blocked[c];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       leftover_r <= '0;
@@ -141,7 +152,8 @@ module asw_sched_running
         leftover_r[c] <= (i_accept && (i_start_ctx == CTX_W'(c))) ||
             (i_running && (i_run_ctx == CTX_W'(c))) || (leftover_r[c] && i_ctx_draining[c]);
         drain_boost_r[c] <= leftover_r[c] && i_ctx_draining[c] && !i_deadline_class[c] &&
-            (i_deadline_waits || other_runs[c] || other_stops[c] || drain_boost_r[c]) &&
+            (i_deadline_waits || other_runs[c] || other_stops[c] || own_give_up[c] ||
+             drain_boost_r[c]) &&
             !(i_accept && (i_start_ctx == CTX_W'(c)));
       end
     end
