@@ -675,10 +675,12 @@ module tb_asw_sched;
     ctx_t was_ctx[UNITS];
     bit was_blocked[CTXS];
     logic [CTXS-1:0] was_stop_drain[UNITS];
+    bit was_give_up[UNITS];
 
     for (int u = 0; u < UNITS; u++) begin
       was_running[u] = m_running[u];
       was_ctx[u] = m_run_ctx[u];
+      was_give_up[u] = give_up[u];
       for (int c = 0; c < CTXS; c++) begin
         was_stop_drain[u][c] = stop[c] &&
             (ctx_draining[u][c] || m_open[u][c] || m_expect_done[u][c] || on_unit(u, c));
@@ -958,8 +960,9 @@ module tb_asw_sched;
     end
 
     // Boost on a unit belongs to a best-effort segment running there, or to a
-    // best-effort context that left work on that unit while deadline work waits
-    // or another context runs there, or did so since the work was left
+    // best-effort context that left work on that unit while deadline work waits,
+    // another context runs or stops there or its own segment is given up while
+    // it is blocked, or did so since the work was left
     for (int c = 0; c < CTXS; c++) begin
       bit held;
       held = 0;
@@ -985,6 +988,7 @@ module tb_asw_sched;
             (hist_dl[1][u] != '0 ||
              (was_running[u] && was_ctx[u] != ctx_t'(c) && was_blocked[c]) ||
              ((was_stop_drain[u] & ~(CTXS'(1) << c)) != '0 && was_blocked[c]) ||
+             (was_give_up[u] && was_ctx[u] == ctx_t'(c) && was_blocked[c]) ||
              m_hold_on[u][c]) && !restart;
         m_left[u][c] = restart || (was_running[u] && was_ctx[u] == ctx_t'(c)) ||
             (m_left[u][c] && ctx_draining[u][c]);
@@ -2014,6 +2018,61 @@ module tb_asw_sched;
     end
   endtask
 
+  // A blocked context whose own warp strip is given up is boosted until the
+  // release, so that its earlier work, which holds the discard gate, drains.
+  // The stub holds the release as long as the gate would.
+  task automatic scenario_drain_give_up();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int warp;
+    longint done_before[CTXS];
+    warp = int'(UNIT_WARP);
+    for (int c = 0; c < CTXS; c++) done_before[c] = done_count[warp][c];
+
+    // Blocked while its strip is given up
+    g_stub[3].u_stub.give_up_delay = 1_000_000;
+    offer_job(warp, 6, now_time, 0, 1, 0, 0);
+    wait_start(warp, 6, 40, at);
+    wait_cycles(700);
+    ctx_stall[6] <= 1'b1;
+    ctx_blocked[6] <= 1'b1;
+    offer_job(warp, 7, now_time, 0, 1, 0, 0);
+    expect_give_up(warp, TURN_CYCLES + GIVE_UP_CYCLES + 200);
+    expect_boost(6, warp, 4);
+    repeat (200) begin
+      if (!unit_boost[warp][6]) fail("boost dropped while the give-up waits");
+      if (unit_boost[warp][7]) fail("boost of the waiting context");
+      @(posedge clk);
+    end
+    g_stub[3].u_stub.give_up_delay = 3;
+    wait_release(warp, 6, 40, status, released);
+    if (status != SEG_SUSPENDED) fail("given-up warp strip not suspended");
+    ctx_stall[6] <= 1'b0;
+    ctx_blocked[6] <= 1'b0;
+    wait_done(warp, 7, int'(done_before[7]) + 1, 40_000);
+    wait_done(warp, 6, int'(done_before[6]) + 1, 40_000);
+
+    // Not boosted for its give-up while it is only slow
+    g_stub[3].u_stub.give_up_delay = 1_000_000;
+    offer_job(warp, 6, now_time, 0, 1, 0, 0);
+    wait_start(warp, 6, 40, at);
+    wait_cycles(700);
+    ctx_stall[6] <= 1'b1;
+    offer_job(warp, 7, now_time, 0, 1, 0, 0);
+    expect_give_up(warp, TURN_CYCLES + GIVE_UP_CYCLES + 200);
+    repeat (200) begin
+      if (unit_boost[warp][6]) fail("boost of a given-up context that is not blocked");
+      @(posedge clk);
+    end
+    g_stub[3].u_stub.give_up_delay = 3;
+    wait_release(warp, 6, 40, status, released);
+    if (status != SEG_SUSPENDED) fail("given-up warp strip not suspended");
+    ctx_stall[6] <= 1'b0;
+    wait_done(warp, 7, int'(done_before[7]) + 2, 40_000);
+    wait_done(warp, 6, int'(done_before[6]) + 2, 40_000);
+  endtask
+
   // Stalled best-effort segments given up on every unit
   // Ctx 6's warp strip stalls in mid-strip, is given up for ctx 7 and is
   // started again as a redo once ctx 7's strip has run
@@ -2406,7 +2465,7 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_WARP), 64, 64, 16, 1, 16, 0);
         setup_stub(int'(UNIT_PYR), 8, 8, 16, 1, 16, 0);
       end
-      "giveup", "scatter_giveup": begin
+      "giveup", "scatter_giveup", "drain_give_up": begin
         check_drr    = 1;
         run_cycles   = 0;
         max_cycles   = 300_000;
@@ -2708,6 +2767,7 @@ module tb_asw_sched;
       "sched_drain_scatter": scenario_drain_scatter();
       "sched_drain_other": scenario_drain_other();
       "sched_drain_stop": scenario_drain_stop();
+      "sched_drain_give_up": scenario_drain_give_up();
       "sched_scatter": scenario_scatter();
       "sched_late": scenario_late();
       "sched_turn": scenario_turn();
