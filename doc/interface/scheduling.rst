@@ -125,7 +125,7 @@ Deadline segments are never preempted. A deadline segment that finds its unit bu
 
 While a best-effort segment runs and a deadline candidate waits for the same unit ``u``, ``o_preempt[u]`` and ``o_boost[u][c]`` of the running context ``c`` are raised 2 cycles after the deadline candidate appears. ``o_preempt`` stays high until that segment is released, even if the deadline candidate goes away. While ``o_boost[u][c]`` is high, the AXI engine serves the requests of context ``c`` on the streams of unit ``u`` as deadline class, without the token bucket and with the global limits (32 reads and 16 writes) as their quotas. The context's requests on other units' streams keep its own class, quotas and bucket (see the memory chapter). The running segment then goes on to its next preemption point.
 
-A unit can still hold requests of a segment after its release, and they sit ahead of the deadline segment's own requests on the unit's ports or in its pipeline. We therefore keep the boost past the release for as long as that work drains. Each unit ``u`` reports its own bit ``i_ctx_draining[u][c]`` for every context ``c``, as listed below. A best-effort context is boosted for unit ``u`` when it has run on ``u`` since its bit last fell, its bit is high, and either a deadline candidate waits for ``u``, or the context is blocked (``i_ctx_blocked[c]`` or ``i_flow_held[c]``, as for the give-up) and another context either runs a segment on ``u`` or is stopped and still holds ``u``. A stopped context holds ``u`` while its own bit ``i_ctx_draining[u]`` is high, a job of it is open on ``u`` or a start of it is offered there. The boost is raised 2 cycles after the deadline candidate appears or after the start handshake of the other segment, 1 cycle after the stop when the other context is stopped, and it then stays until the bit falls or the context starts again on ``u``, even if the deadline candidate goes away or starts or the other segment is released. A deadline context is never boosted this way, and the boost is raised only in ``o_boost[u]``. For example, a best-effort scatter job displaced by a deadline job keeps its boost while its read of the next source row and its final-row bursts are still queued, so the deadline job's first read does not wait for the best-effort context's tokens.
+A unit can still hold requests of a segment after its release, and they sit ahead of the deadline segment's own requests on the unit's ports or in its pipeline. We therefore keep the boost past the release for as long as that work drains. Each unit ``u`` reports its own bit ``i_ctx_draining[u][c]`` for every context ``c``, as listed below. A best-effort context is boosted for unit ``u`` when it has run on ``u`` since its bit last fell, its bit is high, and either a deadline candidate waits for ``u``, or the context is blocked (``i_ctx_blocked[c]`` or ``i_flow_held[c]``, as for the give-up) and another context either runs a segment on ``u`` or is stopped and still holds ``u``, or the context's own segment on ``u`` is being given up (``o_give_up[u]`` is high). A stopped context holds ``u`` while its own bit ``i_ctx_draining[u]`` is high, a job of it is open on ``u`` or a start of it is offered there. The boost is raised 2 cycles after the deadline candidate appears or after the start handshake of the other segment, 1 cycle after the stop when the other context is stopped, 1 cycle after ``o_give_up[u]`` rises for the context's own give-up, and it then stays until the bit falls or the context starts again on ``u``, even if the deadline candidate goes away or starts or the other segment is released. A deadline context is never boosted this way, and the boost is raised only in ``o_boost[u]``. For example, a best-effort scatter job displaced by a deadline job keeps its boost while its read of the next source row and its final-row bursts are still queued, so the deadline job's first read does not wait for the best-effort context's tokens.
 
 The second condition covers best-effort work behind the leftovers of a context that cannot move data. A context that is only slow is not boosted for another best-effort context, because its leftovers drain at its own rate, and its bucket and the best-effort cap hold for them as for the rest of its traffic. Boosting every context that leaves work behind would let each one pass its bucket at every change of turn. The warp pipeline and the strip writer's pixel port are in order, so a strip released ``SEG_DONE`` or ``SEG_SUSPENDED`` can still have reads, beats or row segments ahead of the next context's strip. If the context then cannot move data (a bucket at rate 0, a quota of 0), they would never drain, and no give-up acts on them, because their context no longer runs. Every later segment of the unit, and the drain of an aborted context, would then wait for as long as the context stays blocked. An aborted context counts like a running one, because its strip can be the last work on the unit, and no later segment then starts that would boost the leftovers ahead of it. In ``soak_mix_s6`` (``make long``) context 5 was aborted in mid-strip behind the finished strip of context 7, whose reads waited for tokens of a bucket at rate 0, and it still read ``STOPPING`` when the case's poll timed out 19,455 cycles after the stop. With the boost the leftovers drain at the global limits, without the context's bucket and quotas. The bytes that a context moves this way are bounded by what it left in the unit, which is at most the ``N`` of the unit's row in the table of `Blocking term`_: 132 bursts (33 KiB) on the warp unit, 211 on the flow unit and 88 on the scatter, and on the pyramid the 32 reads made ahead for its next strip. They are charged to the deficit like any other bytes (see `Charge`_). A context that has nothing left on the unit at its release is not boosted, so a context that is merely slow is still held to its bucket whenever it does not run.
 
@@ -206,7 +206,7 @@ A given-up segment is resumed like a suspended strip: with ``resume`` set, the s
 
 The unit releases a given-up segment once it holds nothing of it but writes already requested: no request of it presented, no read of it outstanding, no beat of it in its pipeline. A unit that sees ``give_up`` also drops the reads that it made ahead for its next segment, even if its segment ends in the same cycle, and the next segment then reads again what it needs. The scatter is the exception, because it cannot read a source row of a running job a second time. It keeps the read of its next row when its row ends as ``give_up`` rises, and its gate keeps the engine from discarding it. If the segment reaches its preemption point or its end in the cycle in which ``give_up`` rises, the release stands as it is and nothing is redone. The units differ in what they hold:
 
-* The warp pipeline drains in order, so it can still hold beats of the context's previous strip, released ``SEG_DONE``, whose tile and vector reads wait at the engine's ports behind the same tokens. Those reads must not be discarded. The warp unit therefore raises ``o_discard_ready[c]`` only once no beat, tile cache request or vector read of an earlier strip of ``c`` is left between its issue stage and the pixel port, and the core passes the warp unit's give-up to the engine only while it is high. Until then the give-up waits, and a context whose previous strip still waits for its tokens holds the warp unit as it did before give-ups existed. An earlier run of the given-up strip itself does not count as an earlier strip. When a strip suspended at a turn end is resumed before that run's beats have left, they belong to the given-up segment. Their reads are discarded with it, the strip writer drops them with the strip's other beats, and the redo does their row segments again, because the restart point lies at or before the first of them that the writer has not requested.
+* The warp pipeline drains in order, so it can still hold beats of the context's previous strip, released ``SEG_DONE``, whose tile and vector reads wait at the engine's ports behind the same tokens. Those reads must not be discarded. The warp unit therefore raises ``o_discard_ready[c]`` only once no beat, tile cache request or vector read of an earlier strip of ``c`` is left between its issue stage and the pixel port, and the core passes the warp unit's give-up to the engine only while it is high. Until then the give-up waits. A blocked best-effort context is boosted on the warp unit from 1 cycle after its give-up rises (see `Preemption and priority inheritance`_), so the reads and beats of its earlier strips drain at the global limits instead of waiting for its tokens. The give-up then lasts at most the drain of what the context left in the unit, which is the warp row's ``N`` of `Blocking term`_ (132 bursts), on top of what it lasts for a context that is not blocked. Without the boost the give-up, and every best-effort candidate of the warp unit behind it, waited until software unblocked the context. In ``soak_mix_s1`` (``make test``) context 7 had strip 1 of a job given up about 50 cycles after its start while 512 beats of its strip 0 waited for tokens of a bucket at rate 0, and the give-up lasted 52,140 cycles. An earlier run of the given-up strip itself does not count as an earlier strip. When a strip suspended at a turn end is resumed before that run's beats have left, they belong to the given-up segment. Their reads are discarded with it, the strip writer drops them with the strip's other beats, and the redo does their row segments again, because the restart point lies at or before the first of them that the writer has not requested.
 * The strip writer drops every beat of the given-up strip from the restart row segment on, and the closed row segments of that strip whose bursts it has not requested, until the strip is resumed. A burst of the strip that the engine discards is dropped as well, and the restart point moves back to the first such segment. The writer also raises ``o_discard_ready[c]`` only while no burst of an earlier strip of ``c`` is in the engine, and the core passes the give-up of the output port to the engine only while it is high, so the discard never meets a burst of a strip that was released ``SEG_DONE``. While ``c`` may write, the writer requests the closed row segments of its earlier strips during the give-up as at any other time, and holds ``o_discard_ready[c]`` low until none of them is left unrequested. The rest of the earlier strip can wait at the pixel port behind those segments, and the warp unit releases the given-up strip only once those beats have left. The restart point is reported once no burst of the given-up strip is outstanding.
 * A suspended best-effort warp strip can still have beats in the pipeline after its release. If its next beat has waited ``GIVE_UP_CYCLES`` at the head of the strip writer's input while its context may not write, the writer drops the strip's tail from its first unwritten row segment on, in the same way, and the strip is resumed from that row segment rather than from the resume point of its release, so its beats no longer stand in front of another context's.
 * On the warp unit a context whose strip was given up sits out the next best-effort choice while another candidate waits, and the choices after it while it stays blocked, so two contexts that cannot move do not take every turn between them. The pixel port is then free for the next context. Row segments of the context's earlier strips that are closed and not yet requested stay, within the writer's per-context limit, and are written as soon as the context may write again, also while its give-up lasts.
