@@ -128,10 +128,10 @@ This release is not release 1.0. The fairness targets of `iso_chain_long` and `i
 - `iso_chain_long` misses the isolation target's 10% spread: 54.1% on this release, after the second attempt with the shared deficit (the choice by room and the owed turns of this round). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%).
 - `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on this release, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
 - A context whose turn ends by time owes every other context a turn, so a context that moves few bytes a turn gets the round-robin share of turns. When the others' turns end by credit after a few hundred cycles, that can still be most of a unit's time (80% in `sched_drr_slow`), which the scheduling chapter states. Debts outlast stops and class changes until they are paid or the block is reset, so a stale debt can hold a returning context back once.
-- A blocked best-effort context's leftovers on a unit are boosted while another context runs there (GU-16) or is stopped and still holds the unit (GU-17), so after each suspension it can move up to what it left in the unit beyond its bucket and quotas (at most 132 bursts on the warp unit, by the queue depths, not measured). The bytes are charged to its deficit. A deadline context's leftovers are not boosted, so a deadline context that cannot write holds up the strip writer's pixel port until it can, as its next segment would.
+- A blocked best-effort context's leftovers on a unit are boosted while another context runs there (GU-16), is stopped and still holds the unit (GU-17) or gives up the blocked context's own segment there (GU-18), so after each suspension it can move up to what it left in the unit beyond its bucket and quotas (at most 132 bursts on the warp unit, by the queue depths, not measured). The bytes are charged to its deficit. A deadline context's leftovers are not boosted, so a deadline context that cannot write holds up the strip writer's pixel port until it can, as its next segment would.
 - The memory model's own quota check sees no boosts, so in cases with more than one context it checks best-effort contexts against the global limits. The quota checker at the AXI port (`dv/tb/asw_quota_check.sv`) takes the scheduler's boost and checks every context's quotas and bucket bound exactly in every case.
 - A give-up on the warp unit waits until no beat, tile request, vector read or burst of the context's own earlier strips is left in the warp path. While the context may write, the strip writer lets the earlier strips' listed segments out during the give-up (GU-15). A given-up context's burst queued behind a deadline context's burst that may not write waits for that context.
-- In `soak_mix_s1` and `soak_mix_s3` the longest warp give-up stays raised for 52,140 and 33,603 cycles in both simulators (`make test`). A probe of the simulator's runs traced both to the same case. Context 7 (`s1`) and context 6 (`s3`) have strip 1 of a job given up about 50 cycles after its start, while the 512 beats of strip 0, released `SEG_DONE`, still wait in the warp pipeline for vector and tile reads that the engine holds because the context is blocked. The warp unit's discard gate stays closed until strip 0 has drained, which begins only when the context is unblocked about 49,700 and 32,800 cycles after the rise, and the strip is released about 2,400 and 800 cycles after that. The scheduling chapter allows this wait (a context whose previous strip waits for its tokens holds the warp unit as it did before give-ups existed), so it is no fault of the RTL, and the fix of GU-13 does not touch it because strip 0 is another strip. The cost is that best-effort candidates wait behind such a give-up for as long as the context stays blocked. Boosting a blocked context's earlier strip during its own give-up, as its leftovers are boosted while another context runs, would bound the wait, but that is a change of the scheduling chapter and was not made.
+- In `soak_mix_s1` and `soak_mix_s3` (`make test`) the longest warp give-up lasted 53,121 and 29,760 cycles in both simulators while the context whose strip was given up stayed blocked, because the warp unit's discard gate waits for the reads of the context's earlier strip, which waited for its tokens. A blocked context is now boosted during its own give-up (GU-18), and the longest warp give-up is 907 and 1,119 cycles.
 - The pyramid releases a strip only once its writes are acknowledged, so that a give-up of the next strip cannot discard them in the engine (GR-1). This costs the first pass 4.59 pixels a clock against 4.98 before (`pyr_perf`, target 4). `pyr_giveup_queued` passed before that fix as well, because its timing does not reach the loss, and `soak_pyr_abort_quota` no longer reaches the timing of the check it was written for. The pyramid unit tests `pyr_give_up_queued` and `pyr_stop_after_join` do.
 - Five faults planted in copies of the deadline compare's parts while it was split were caught by `sched_edf_parts` and missed by `sched_edf` and `sched_edf_wrap`, whose deadlines lie within a few thousand cycles of each other, so that the upper parts change together. Only one of them is in the mutant table (M50).
 - `make synth` meets its margin on this release's RTL (199 and 204 ps against 174), but the estimate moves by tens of picoseconds between runs of nearly the same RTL: the commit before the last scheduler change gave 171 and 157 ps. `asw_flow_top` keeps 25 ps above the margin, on the shared deficit's byte charge.
