@@ -380,7 +380,7 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - A blocked best-effort context with work draining on a unit is also boosted while another context is stopped and still holds that unit, that is, while its draining bit is high, a job of it is open there or a start of it is offered. The boost is bounded by the leftovers as before. The change moved the timing of ``soak_mix_s1``, which then failed on the quota checker's bound after a commit that lowered a bucket, the same fault of the checker as in ``soak_mix_s12`` and ``s26``. Traced with a probe of the scheduler's unit state, the draining and busy bits and the AXI engine's idle flags, kept out of the repository.
      - ``sched_drain_stop`` (scheduler unit, failed before the fix, mutant M54), ``soak_mix_s6``, ``soak_mix_s27`` and ``soak_mix_s29`` (``make long``)
    * - GU-18
-     - The warp unit's discard gate holds a give-up until the earlier strips of the same context have left the warp path, because their reads must not be lost. When the context is blocked, those reads wait for its tokens, and no boost of GU-16 or GU-17 acts on them, because the given-up context itself still runs on the unit. The give-up, and every best-effort candidate of the warp unit behind it, waited until software unblocked the context. In ``soak_mix_s1`` context 7 had strip 1 of a job given up about 50 cycles after its start while 512 beats of its strip 0, released ``SEG_DONE``, waited for tokens of a bucket at rate 0, and the longest warp give-up lasted 53,121 cycles (29,760 in ``soak_mix_s3``). The scheduling chapter allowed the wait.
+     - The warp unit's discard gate holds a give-up until the earlier strips of the same context have left the warp path, because their reads must not be lost. When the context is blocked, those reads wait for its tokens, and no boost of GU-16 or GU-17 acts on them, because the given-up context itself still runs on the unit. The give-up, and every best-effort candidate of the warp unit behind it, waited until software unblocked the context. In ``soak_mix_s1`` on the RTL before GU-17, context 7 had strip 1 of a job given up about 50 cycles after its start while 512 beats of its strip 0, released ``SEG_DONE``, waited for tokens of a bucket at rate 0, and the longest warp give-up lasted 52,140 cycles (33,603 in ``soak_mix_s3``, 53,121 and 29,760 with GU-17, not traced). The scheduling chapter allowed the wait.
      - medium
      - A blocked best-effort context with work draining on a unit is also boosted while the unit gives up its own segment. The term is taken from the give-up register, the running context and the blocked bit, and the boost is held until the draining bit falls or the context starts again, as for the other terms. The earlier strip's reads then drain at the global limits, bounded by what the context left in the unit (132 bursts on the warp unit), and the discard gate opens. The scheduling chapter states the bound in place of the sentence that allowed the wait. Deadline contexts stay out, as in GU-16.
      - ``sched_drain_give_up`` (scheduler unit, failed before the fix, mutant M55), ``soak_mix_s1`` and ``soak_mix_s3`` (``make test``, longest warp give-up 907 and 1,119 cycles in both simulators)

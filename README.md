@@ -131,7 +131,7 @@ This release is not release 1.0. The fairness targets of `iso_chain_long` and `i
 - A blocked best-effort context's leftovers on a unit are boosted while another context runs there (GU-16), is stopped and still holds the unit (GU-17) or gives up the blocked context's own segment there (GU-18), so after each suspension it can move up to what it left in the unit beyond its bucket and quotas (at most 132 bursts on the warp unit, by the queue depths, not measured). The bytes are charged to its deficit. A deadline context's leftovers are not boosted, so a deadline context that cannot write holds up the strip writer's pixel port until it can, as its next segment would.
 - The memory model's own quota check sees no boosts, so in cases with more than one context it checks best-effort contexts against the global limits. The quota checker at the AXI port (`dv/tb/asw_quota_check.sv`) takes the scheduler's boost and checks every context's quotas and bucket bound exactly in every case.
 - A give-up on the warp unit waits until no beat, tile request, vector read or burst of the context's own earlier strips is left in the warp path. While the context may write, the strip writer lets the earlier strips' listed segments out during the give-up (GU-15). A given-up context's burst queued behind a deadline context's burst that may not write waits for that context.
-- In `soak_mix_s1` and `soak_mix_s3` (`make test`) the longest warp give-up lasted 53,121 and 29,760 cycles in both simulators while the context whose strip was given up stayed blocked, because the warp unit's discard gate waits for the reads of the context's earlier strip, which waited for its tokens. A blocked context is now boosted during its own give-up (GU-18), and the longest warp give-up is 907 and 1,119 cycles.
+- In `soak_mix_s1` and `soak_mix_s3` (`make test`) the longest warp give-up lasted 53,121 and 29,760 cycles in both simulators before a blocked context was boosted during its own give-up (GU-18), and lasts 907 and 1,119 cycles with it. On the RTL before GU-17 the figures were 52,140 and 33,603, and a probe traced both to a context whose strip was given up while its earlier strip's reads waited for tokens of a bucket at rate 0, which held the warp unit's discard gate closed. The runs on this release were not traced, so the long give-ups before the change are taken to be the same case from the figures alone.
 - The pyramid releases a strip only once its writes are acknowledged, so that a give-up of the next strip cannot discard them in the engine (GR-1). This costs the first pass 4.59 pixels a clock against 4.98 before (`pyr_perf`, target 4). `pyr_giveup_queued` passed before that fix as well, because its timing does not reach the loss, and `soak_pyr_abort_quota` no longer reaches the timing of the check it was written for. The pyramid unit tests `pyr_give_up_queued` and `pyr_stop_after_join` do.
 - Five faults planted in copies of the deadline compare's parts while it was split were caught by `sched_edf_parts` and missed by `sched_edf` and `sched_edf_wrap`, whose deadlines lie within a few thousand cycles of each other, so that the upper parts change together. Only one of them is in the mutant table (M50).
 - `make synth` meets its margin on this release's RTL (199 and 204 ps against 174), but the estimate moves by tens of picoseconds between runs of nearly the same RTL: the commit before the last scheduler change gave 171 and 157 ps. `asw_flow_top` keeps 25 ps above the margin, on the shared deficit's byte charge.
