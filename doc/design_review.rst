@@ -377,7 +377,7 @@ These faults were found by the unit and top-level tests of the change, by a unit
    * - GU-17
      - The boost of GU-16 needs a segment of another context running on the unit. A best-effort strip aborted in mid-run can be the last work on the warp unit, with its beats behind the finished strip of a context whose reads wait for tokens of a bucket at rate 0. Nothing starts on the unit after the stop, so the leftovers are never boosted, and the aborted context stays ``STOPPING`` for as long as the other context stays blocked. In ``soak_mix_s6`` context 5 still read ``STOPPING`` 19,455 cycles after its stop, behind context 7, and ``soak_mix_s27`` (context 4 behind context 6) failed the same way. In ``soak_mix_s29`` context 7's warp job stayed open behind context 4's held writes, with no draining bit of its own.
      - high
-     - A blocked best-effort context with work draining on a unit is also boosted while another context is stopped and still holds that unit, that is, while its draining bit is high, a job of it is open there or a start of it is offered. The boost is bounded by the leftovers as before. The change moved the timing of ``soak_mix_s1``, which then failed on the quota checker's bound after a commit that lowered a bucket, the same fault of the checker as in ``soak_mix_s12`` and ``s26``. Traced with a probe of the scheduler's unit state, the draining and busy bits and the AXI engine's idle flags, kept out of the repository.
+     - A blocked best-effort context with work draining on a unit is also boosted while another context is stopped and still holds that unit, that is, while its draining bit is high, a job of it is open there or a start of it is offered. The boost is bounded by the leftovers as before. The change moved the timing of ``soak_mix_s1``, which then failed on the quota checker after a commit that lowered a bucket. The checker held bytes moved under the old bucket to the new depth, and passes with the checker fixed (see the test plan). Traced with a probe of the scheduler's unit state, the draining and busy bits and the AXI engine's idle flags, kept out of the repository.
      - ``sched_drain_stop`` (scheduler unit, failed before the fix, mutant M54), ``soak_mix_s6``, ``soak_mix_s27`` and ``soak_mix_s29`` (``make long``)
    * - GU-18
      - The warp unit's discard gate holds a give-up until the earlier strips of the same context have left the warp path, because their reads must not be lost. When the context is blocked, those reads wait for its tokens, and no boost of GU-16 or GU-17 acts on them, because the given-up context itself still runs on the unit. The give-up, and every best-effort candidate of the warp unit behind it, waited until software unblocked the context. In ``soak_mix_s1`` on the RTL before GU-17, context 7 had strip 1 of a job given up about 50 cycles after its start while 512 beats of its strip 0, released ``SEG_DONE``, waited for tokens of a bucket at rate 0, and the longest warp give-up lasted 52,140 cycles (33,603 in ``soak_mix_s3``, 53,121 and 29,760 with GU-17, not traced). The scheduling chapter allowed the wait.
