@@ -206,7 +206,7 @@ A given-up segment is resumed like a suspended strip: with ``resume`` set, the s
 
 The unit releases a given-up segment once it holds nothing of it but writes already requested: no request of it presented, no read of it outstanding, no beat of it in its pipeline. A unit that sees ``give_up`` also drops the reads that it made ahead for its next segment, even if its segment ends in the same cycle, and the next segment then reads again what it needs. The scatter is the exception, because it cannot read a source row of a running job a second time. It keeps the read of its next row when its row ends as ``give_up`` rises, and its gate keeps the engine from discarding it. If the segment reaches its preemption point or its end in the cycle in which ``give_up`` rises, the release stands as it is and nothing is redone. The units differ in what they hold:
 
-* The warp pipeline drains in order, so it can still hold beats of the context's previous strip, released ``SEG_DONE``, whose tile and vector reads wait at the engine's ports behind the same tokens. Those reads must not be discarded. The warp unit therefore raises ``o_discard_ready[c]`` only once no beat, tile cache request or vector read of an earlier strip of ``c`` is left between its issue stage and the pixel port, and the core passes the warp unit's give-up to the engine only while it is high. Until then the give-up waits. A blocked best-effort context is boosted on the warp unit from 1 cycle after its give-up rises (see `Preemption and priority inheritance`_), so the reads and beats of its earlier strips drain at the global limits instead of waiting for its tokens. The give-up then lasts at most the drain of what the context left in the unit, which is the warp row's ``N`` of `Blocking term`_ (132 bursts), on top of what it lasts for a context that is not blocked. Without the boost the give-up, and every best-effort candidate of the warp unit behind it, waited until software unblocked the context. An earlier run of the given-up strip itself does not count as an earlier strip. When a strip suspended at a turn end is resumed before that run's beats have left, they belong to the given-up segment. Their reads are discarded with it, the strip writer drops them with the strip's other beats, and the redo does their row segments again, because the restart point lies at or before the first of them that the writer has not requested.
+* The warp pipeline drains in order, so it can still hold beats of the context's previous strip, released ``SEG_DONE``, whose tile and vector reads wait at the engine's ports behind the same tokens. Those reads must not be discarded. The warp unit therefore raises ``o_discard_ready[c]`` only once no beat, tile cache request or vector read of an earlier strip of ``c`` is left between its issue stage and the pixel port, and the core passes the warp unit's give-up to the engine only while it is high. Until then the give-up waits. A blocked best-effort context is boosted on the warp unit from 1 cycle after its give-up rises (see `Preemption and priority inheritance`_), so the reads and beats of its earlier strips drain at the global limits instead of waiting for its tokens. The give-up then lasts at most the drain of what the context left in the unit, which is the warp row's ``N`` of `Blocking term`_ (132 bursts), on top of what it lasts for a context that is not blocked. Without the boost the give-up, and every best-effort candidate of the warp unit behind it, would wait until software unblocks the context. An earlier run of the given-up strip itself does not count as an earlier strip. When a strip suspended at a turn end is resumed before that run's beats have left, they belong to the given-up segment. Their reads are discarded with it, the strip writer drops them with the strip's other beats, and the redo does their row segments again, because the restart point lies at or before the first of them that the writer has not requested.
 * The strip writer drops every beat of the given-up strip from the restart row segment on, and the closed row segments of that strip whose bursts it has not requested, until the strip is resumed. A burst of the strip that the engine discards is dropped as well, and the restart point moves back to the first such segment. The writer also raises ``o_discard_ready[c]`` only while no burst of an earlier strip of ``c`` is in the engine, and the core passes the give-up of the output port to the engine only while it is high, so the discard never meets a burst of a strip that was released ``SEG_DONE``. While ``c`` may write, the writer requests the closed row segments of its earlier strips during the give-up as at any other time, and holds ``o_discard_ready[c]`` low until none of them is left unrequested. The rest of the earlier strip can wait at the pixel port behind those segments, and the warp unit releases the given-up strip only once those beats have left. The restart point is reported once no burst of the given-up strip is outstanding.
 * A suspended best-effort warp strip can still have beats in the pipeline after its release. If its next beat has waited ``GIVE_UP_CYCLES`` at the head of the strip writer's input while its context may not write, the writer drops the strip's tail from its first unwritten row segment on, in the same way, and the strip is resumed from that row segment rather than from the resume point of its release, so its beats no longer stand in front of another context's.
 * On the warp unit a context whose strip was given up sits out the next best-effort choice while another candidate waits, and the choices after it while it stays blocked, so two contexts that cannot move do not take every turn between them. The pixel port is then free for the next context. Row segments of the context's earlier strips that are closed and not yet requested stay, within the writer's per-context limit, and are written as soon as the context may write again, also while its give-up lasts.
