@@ -383,7 +383,7 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - The warp unit's discard gate holds a give-up until the earlier strips of the same context have left the warp path, because their reads must not be lost. When the context is blocked, those reads wait for its tokens, and no boost of GU-16 or GU-17 acts on them, because the given-up context itself still runs on the unit. The give-up, and every best-effort candidate of the warp unit behind it, waited until software unblocked the context. In ``soak_mix_s1`` on the RTL before GU-17, context 7 had strip 1 of a job given up about 50 cycles after its start while 512 beats of its strip 0, released ``SEG_DONE``, waited for tokens of a bucket at rate 0, and the longest warp give-up lasted 52,140 cycles (33,603 in ``soak_mix_s3``, 53,121 and 29,760 with GU-17, not traced). The scheduling chapter allowed the wait.
      - medium
      - A blocked best-effort context with work draining on a unit is also boosted while the unit gives up its own segment. The term is taken from the give-up register, the running context and the blocked bit, and the boost is held until the draining bit falls or the context starts again, as for the other terms. The earlier strip's reads then drain at the global limits, bounded by what the context left in the unit (132 bursts on the warp unit), and the discard gate opens. The scheduling chapter states the bound in place of the sentence that allowed the wait. Deadline contexts stay out, as in GU-16.
-     - ``sched_drain_give_up`` (scheduler unit, failed before the fix, mutant M55), ``soak_mix_s1`` and ``soak_mix_s3`` (``make test``, longest warp give-up 907 and 1,119 cycles in both simulators)
+     - ``sched_drain_give_up`` (scheduler unit, failed before the fix, mutant M55), ``soak_mix_s1`` and ``soak_mix_s3`` (``make test``, longest warp give-up 907 and 1,119 cycles in both simulators), ``soak_mix_s4`` to ``s12`` (``make long`` in Verilator, longest warp give-up 621 to 872 cycles)
 
 Findings from reading the give-up RTL
 =====================================
