@@ -48,8 +48,16 @@ module asw_sched_running
   assign o_contested = !IS_SCAT && i_running && i_run_best_effort && i_others_wait;
 
   // Preemption and inheritance, held until the release. A scatter job whose
-  // turn ends keeps its lock, so only the give-up acts on it.
-  logic give_way;
+  // turn ends keeps its lock, so only the give-up acts on it. A best-effort
+  // stream strip cannot be given up, so once it has stalled as long as a
+  // give-up waits with its context blocked, it is boosted instead, and the
+  // candidates behind it wait at most for the rest of the strip.
+  logic                     give_way;
+  logic                     stream_stuck;
+  logic [STALL_COUNT_W-1:0] stall_count_r;
+
+  assign stream_stuck = i_run_stream && (stall_count_r == STALL_COUNT_W'(GIVE_UP_CYCLES))
+      && i_turn_ended && i_blocked[i_run_ctx];
 
   assign give_way = !IS_SCAT && !i_run_stream && i_turn_ended;
 
@@ -61,7 +69,7 @@ module asw_sched_running
       preempt_r <= 1'b0;
       boost_r   <= 1'b0;
     end else if (i_run_best_effort) begin
-      if (i_deadline_waits) begin
+      if (i_deadline_waits || stream_stuck) begin
         boost_r <= 1'b1;
       end
       if ((!i_run_stream && i_deadline_waits) || give_way) begin
@@ -75,7 +83,6 @@ module asw_sched_running
 
   // Stalled cycles of the running best-effort context. A redo is given up
   // again only while its context is blocked, so a slow context finishes it.
-  logic [STALL_COUNT_W-1:0] stall_count_r;
   logic                     give_up_r;
   logic                     stalled;
   logic                     give_up_due;
