@@ -24,6 +24,7 @@ module tb_asw_sched;
   localparam int TURN_CYCLES = 4096;
   localparam int TURN_SLACK = 40;
   localparam int GIVE_UP_CYCLES = 1024;
+  localparam int STUCK_SLACK = 4;
   localparam int SETTLE_AT = 10;
   localparam int BE_START_BOUND = 12 + 66 + 16;
   localparam longint RESET_BOUND = 64'd65536;
@@ -222,6 +223,7 @@ module tb_asw_sched;
   logic [UNITS-1:0] prev_give_up;
   longint give_up_rises[UNITS];
   longint given_up[UNITS];
+  int m_stuck_for[UNITS];
   longint choice_checks;
   longint choice_open;
 
@@ -759,6 +761,21 @@ module tb_asw_sched;
       end else if (m_stall[u] < GIVE_UP_CYCLES) begin
         m_stall[u]++;
         if (m_stall[u] == GIVE_UP_CYCLES) stall_full_at[u] = cycle;
+      end
+
+      // A best-effort stream strip that cannot be given up is boosted instead
+      // once it is stalled past the count with its context blocked and its
+      // turn over. The turn is taken as over only past its time limit, so
+      // this checks a subset of the cases that the scheduler boosts.
+      if (m_running[u] && m_run_be[u] && m_run_stream[u] && m_stall_prev[u] == GIVE_UP_CYCLES &&
+          was_blocked[run] && (hist_be[1][u] & ~(CTXS'(1) << run)) != '0 &&
+          run == m_turn[u] && m_turn_count[u] >= longint'(weight_of(run)) * TURN_CYCLES + 2) begin
+        m_stuck_for[u]++;
+      end else begin
+        m_stuck_for[u] = 0;
+      end
+      if (m_stuck_for[u] > STUCK_SLACK && !unit_boost[u][run]) begin
+        fail($sformatf("unit %0d: stuck best-effort stream strip of ctx %0d not boosted", u, run));
       end
     end
 
@@ -2215,6 +2232,82 @@ module tb_asw_sched;
     end
   endtask
 
+  // A best-effort stream strip whose context is blocked is boosted once its
+  // turn has ended and it has stalled for the give-up count, and keeps the
+  // boost until its release. One that is only slow is not boosted.
+  task automatic scenario_stream_stuck();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int warp;
+    longint stalled_at;
+    warp = int'(UNIT_WARP);
+
+    // Blocked: boosted a few cycles after the count is full, never given up
+    grant_count[1] = 1;
+    offer_job(warp, 5, now_time, 0, 1, 1, 1);
+    wait_start(warp, 5, 40, at);
+    offer_job(warp, 4, now_time, 0, 1, 0, 0);
+    wait_cycles(TURN_CYCLES + 200);
+    if (unit_boost[warp][5]) fail("stream strip boosted before it stalled");
+    ctx_stall[5]   <= 1'b1;
+    ctx_blocked[5] <= 1'b1;
+    stalled_at = cycle;
+    while (!unit_boost[warp][5]) begin
+      if (give_up[warp]) fail("stream strip given up");
+      if (release_valid[warp]) fail("stream strip released while stalled");
+      if (cycle - stalled_at > GIVE_UP_CYCLES + 40) begin
+        fail("blocked stream strip not boosted");
+        break;
+      end
+      @(posedge clk);
+    end
+    if (unit_boost[warp][5] && cycle - stall_full_at[warp] > STUCK_SLACK) begin
+      fail($sformatf("stream strip boosted %0d cycles after the count was full",
+                     cycle - stall_full_at[warp]));
+    end
+    repeat (500) begin
+      if (!unit_boost[warp][5]) fail("boost of the stuck stream strip dropped");
+      if (give_up[warp] || preempt[warp]) fail("stream strip given up or preempted");
+      @(posedge clk);
+    end
+
+    // Unblocked, it keeps the boost until the release and then drops it
+    ctx_stall[5]   <= 1'b0;
+    ctx_blocked[5] <= 1'b0;
+    while (!(release_valid[warp] && int'(release_info[warp].ctx) == 5)) begin
+      if (!unit_boost[warp][5]) fail("boost dropped before the stream strip was released");
+      if (cycle - stalled_at > 40_000) begin
+        fail("stream strip not released");
+        break;
+      end
+      @(posedge clk);
+    end
+    status = release_info[warp].status;
+    if (status != SEG_DONE) fail("stuck stream strip not finished");
+    wait_cycles(4);
+    if (unit_boost[warp][5] && !m_hold_on[warp][5]) fail("boost kept after the release");
+    wait_done(warp, 5, 1, 40_000);
+    wait_done(warp, 4, 1, 40_000);
+
+    // Only slow: stalled as long, never boosted
+    grant_count[1] = 1;
+    offer_job(warp, 5, now_time, 0, 1, 1, 1);
+    wait_start(warp, 5, 40, at);
+    offer_job(warp, 4, now_time, 0, 1, 0, 0);
+    wait_cycles(TURN_CYCLES + 200);
+    ctx_stall[5] <= 1'b1;
+    repeat (GIVE_UP_CYCLES + 800) begin
+      if (unit_boost[warp][5]) fail("boost of a slow stream strip that is not blocked");
+      if (give_up[warp]) fail("stream strip given up");
+      @(posedge clk);
+    end
+    ctx_stall[5] <= 1'b0;
+    wait_done(warp, 5, 2, 40_000);
+    wait_done(warp, 4, 2, 40_000);
+    if (given_up[warp] != 0) fail("stream strip given up");
+  endtask
+
   // A best-effort scatter job's turn ends when another one is offered, even
   // under the lock, and its give-up restarts it from row 0 after the other job
   task automatic scenario_scatter_giveup();
@@ -2465,7 +2558,7 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_WARP), 64, 64, 16, 1, 16, 0);
         setup_stub(int'(UNIT_PYR), 8, 8, 16, 1, 16, 0);
       end
-      "giveup", "scatter_giveup", "drain_give_up": begin
+      "giveup", "scatter_giveup", "drain_give_up", "stream_stuck": begin
         check_drr    = 1;
         run_cycles   = 0;
         max_cycles   = 300_000;
@@ -2595,6 +2688,7 @@ module tb_asw_sched;
       m_skip_ctx[u] = 0;
       m_stall[u] = 0;
       m_stall_prev[u] = 0;
+      m_stuck_for[u] = 0;
       free_wait[u] = 0;
       starts[u] = 0;
       worst_block[u] = 0;
@@ -2777,6 +2871,7 @@ module tb_asw_sched;
       "sched_drr_bounds": scenario_bounds();
       "sched_giveup": scenario_giveup();
       "sched_scatter_giveup": scenario_scatter_giveup();
+      "sched_stream_stuck": scenario_stream_stuck();
       "sched_reset": begin
         // Resets in mid-traffic, each followed by a job in its first free cycle
         generating = 1;
