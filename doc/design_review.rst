@@ -384,6 +384,11 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - medium
      - A blocked best-effort context with work draining on a unit is also boosted while the unit gives up its own segment. The term is taken from the give-up register, the running context and the blocked bit, and the boost is held until the draining bit falls or the context starts again, as for the other terms. The earlier strip's reads then drain at the global limits, bounded by what the context left in the unit (132 bursts on the warp unit), and the discard gate opens. The scheduling chapter states the bound in place of the sentence that allowed the wait. Deadline contexts stay out, as in GU-16.
      - ``sched_drain_give_up`` (scheduler unit, failed before the fix, mutant M55), ``soak_mix_s1`` and ``soak_mix_s3`` (``make test``, longest warp give-up 907 and 1,119 cycles in both simulators), ``soak_mix_s4`` to ``s12`` (``make long`` in Verilator, longest warp give-up 621 to 872 cycles)
+   * - GU-19
+     - In ASW_MV a best-effort stream strip runs on the warp unit and its context's bucket is committed to rate 0 in mid-strip, while another best-effort warp job waits. The stream strip stalls, but it is never suspended or given up, because the reorder buffer holds part of it, and no boost acts on it while only best-effort work waits. Every best-effort candidate of the warp unit then waited for as long as software left the context blocked. Found by reasoning, and the known issues listed the wait.
+     - medium
+     - A best-effort stream strip whose stall count has reached ``GIVE_UP_CYCLES`` while its turn has ended and its context is blocked is boosted, and the boost is held until its release. The strip then finishes at the global limits, so the candidates behind it wait at most for the rest of the strip, which the blocking term's stream-strip row bounds. A stream strip that is only slow is not boosted. The scheduling chapter states the term and the bound.
+     - ``sched_stream_stuck`` (scheduler unit, failed on the RTL before the fix in Poppy, mutant M56)
 
 Findings from reading the give-up RTL
 =====================================

@@ -156,7 +156,7 @@ pyramid, flow               the end of the segment (the unit can ignore ``o_pree
 scatter                     the end of the source block row; the job loses the unit (`Scatter jobs`_)
 ==========================  ==============================================================================
 
-A stream strip that has started is never suspended, because the reorder buffer holds part of it and an eye's stream strip would then wait for the buffer to empty while the suspended strip waits for the eye. Instead, a best-effort stream strip keeps its boost until it is released.
+A stream strip that has started is never suspended, because the reorder buffer holds part of it and an eye's stream strip would then wait for the buffer to empty while the suspended strip waits for the eye. Instead, a best-effort stream strip keeps its boost until it is released. It is not given up either, and when its context is blocked it is boosted in place of the give-up (`Giving up a stalled segment`_).
 
 A suspended strip is resumed later on the same unit with ``resume`` set, the same index and the resume point from its release. It stays a candidate of its class in the meantime, with the strip's own deadline, and its job takes no other strip until it is finished.
 
@@ -185,6 +185,10 @@ scatter
 A segment is given up at most once unless its context is blocked. The redo of a given-up segment is given up again only while ``i_ctx_blocked[c]`` from the AXI engine is high, which it is while the context's bucket is enabled with ``BUCKET_RATE`` 0 and its count below zero, or while its read or write quota is 0, or while the flow unit's ``o_ctx_held`` of the context is high. Otherwise the redo keeps the unit to its boundary like any segment. A warp redo that is suspended for a deadline segment is still the redo when it resumes, and only its end, a stop or a further give-up ends it. Without this rule a context that is slow but not blocked (a bucket rate of 0x30, about 0.19 bytes a clock, with a 4 KiB depth needs about 1,365 cycles of tokens a burst) would be given up at every turn and redo its first row forever. The cost is that a best-effort candidate can wait behind such a redo for as long as the redo takes at the context's rate, as before this rule existed.
 
 ``o_give_up`` is raised only for best-effort segments and never while a deadline candidate waits for the unit, because the boost then lets the context move. A deadline candidate that appears while ``o_give_up`` is high boosts the context as usual, and the give-up goes on. A stream strip is never given up, because the reorder buffer holds part of it.
+
+A best-effort stream strip is boosted instead once its stall count has reached ``GIVE_UP_CYCLES`` while its turn has ended and ``i_ctx_blocked[c]`` of its context is high. These are the conditions under which a warp strip to memory of a blocked context would be given up, and ``o_boost`` rises in the next cycle. The boost is held until the strip is released, even if the context is unblocked before then. A stream strip whose context is only slow is not boosted and keeps the unit to its end at its own rate, as a redo does. Without the boost, a best-effort stream strip of a context whose bucket is committed to rate 0 in mid-strip would hold the warp unit against every best-effort candidate for as long as software leaves it blocked.
+
+With the boost the strip finishes at the global limits. A best-effort candidate behind it therefore waits at most for the turn, ``GIVE_UP_CYCLES`` and the rest of the strip, and the rest of the strip is bounded by the stream-strip row of the table under `Blocking term`_ (18,464 cycles at 200 cycles of latency for 16 rows 2160 pixels wide). The blocked context moves at most the rest of one strip past its bucket and quotas in this way, and those bytes are charged to its deficit as they move.
 
 While ``o_give_up[u]`` is high for context ``c``, the AXI engine completes the requests of ``c`` that reach the heads of the unit's given-up ports without issuing them, as ``CPL_DISCARD``, so a request that waits at a port for tokens does not block the next context. These ports are every read port of the unit, the write ports of the pyramid and the scatter, and the strip writer's output port. The flow unit's writes are not discarded, because its lanes present a context's writes only while the engine would let them out, and they belong to rows that are not redone. The strip writer presents a context's writes only while the engine would let them out too, but a burst accepted just before the context's bucket or quota dropped still waits at the head of the output port and would hold every other context's writes behind it, so it is discarded and redone. A ``CPL_DISCARD`` completion of a context that is not stopped comes only from a give-up, and a unit never counts it as an error.
 

@@ -128,7 +128,7 @@ This release is not release 1.0. The fairness targets of `iso_chain_long` and `i
 - `iso_chain_long` misses the isolation target's 10% spread: 54.1% on this release, after the second attempt with the shared deficit (the choice by room and the owed turns of this round). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%).
 - `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on this release, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
 - A context whose turn ends by time owes every other context a turn, so a context that moves few bytes a turn gets the round-robin share of turns. When the others' turns end by credit after a few hundred cycles, that can still be most of a unit's time (80% in `sched_drr_slow`), which the scheduling chapter states. Debts outlast stops and class changes until they are paid or the block is reset, so a stale debt can hold a returning context back once.
-- A blocked best-effort context's leftovers on a unit are boosted while another context runs there (GU-16), is stopped and still holds the unit (GU-17) or gives up the blocked context's own segment there (GU-18), so after each suspension it can move up to what it left in the unit beyond its bucket and quotas (at most 132 bursts on the warp unit, by the queue depths, not measured). The bytes are charged to its deficit. A deadline context's leftovers are not boosted, so a deadline context that cannot write holds up the strip writer's pixel port until it can, as its next segment would.
+- A blocked best-effort context's leftovers on a unit are boosted while another context runs there (GU-16), is stopped and still holds the unit (GU-17) or gives up the blocked context's own segment there (GU-18), so after each suspension it can move up to what it left in the unit beyond its bucket and quotas (at most 132 bursts on the warp unit, by the queue depths, not measured). The bytes are charged to its deficit. A blocked best-effort stream strip is boosted while it still runs (GU-19), as the bullet on stream strips says. A deadline context's leftovers are not boosted, so a deadline context that cannot write holds up the strip writer's pixel port until it can, as its next segment would.
 - The memory model's own quota check sees no boosts, so in cases with more than one context it checks best-effort contexts against the global limits. The quota checker at the AXI port (`dv/tb/asw_quota_check.sv`) takes the scheduler's boost and checks every context's quotas and bucket bound exactly in every case.
 - A give-up on the warp unit waits until no beat, tile request, vector read or burst of the context's own earlier strips is left in the warp path. While the context may write, the strip writer lets the earlier strips' listed segments out during the give-up (GU-15). A given-up context's burst queued behind a deadline context's burst that may not write waits for that context.
 - In `soak_mix_s1` and `soak_mix_s3` (`make test`) the longest warp give-up lasted 53,121 and 29,760 cycles in both simulators before a blocked context was boosted during its own give-up (GU-18), and lasts 907 and 1,119 cycles with it. On the RTL before GU-17 the figures were 52,140 and 33,603, and a probe traced both to a context whose strip was given up while its earlier strip's reads waited for tokens of a bucket at rate 0, which held the warp unit's discard gate closed. The runs on this release were not traced, so the long give-ups before the change are taken to be the same case from the figures alone.
@@ -138,7 +138,7 @@ This release is not release 1.0. The fairness targets of `iso_chain_long` and `i
 - `make pnr`: the tile cache's routed block gets no equivalence verdict within the budget of an hour once the allowance for an unknown value of the RTL is gone (74 compare points undecided, 856 registers of the RTL without a partner, among them registers that synthesis merged). The last release proved it equal with the allowance and packed stage netlists. Every other block is proved equal. The pyramid builder keeps 0.4 ps and the gradient unit 4.5 ps of setup at the slow corner.
 - `make elab` warns that reads of the gradient unit's three-entry slot arrays (`asw_grad_iload.sv`) and of the behavioural RAM arrays, which become macros in layout, could pass their ends. The indices are bounded by design and asserted in simulation.
 - A redo of a given-up segment is given up again only while its context is blocked (bucket at rate 0, quota 0, or held flow writes), so a best-effort candidate can wait behind the redo of a slow context for as long as the redo takes at that context's rate. Without the rule a slow context would redo its first row forever.
-- A stream strip is never given up, because the reorder buffer holds part of it, so a best-effort stream strip whose context cannot move data holds the warp unit against other best-effort work until it can. Deadline work is not held up, because it boosts the running segment.
+- A stream strip is never given up, because the reorder buffer holds part of it. A best-effort stream strip whose context is blocked is boosted instead once it has stalled for the give-up count after its turn ended (GU-19), so it can move the rest of one strip past its bucket and quotas, and the best-effort work behind it waits for the rest of the strip at the global limits. A stream strip whose context is only slow still holds the warp unit until it ends at its own rate. Deadline work is not held up, because it boosts the running segment.
 - A scatter give-up waits while the context still has writes of another job or of a row released as the give-up rose waiting for tokens, because the engine sees the give-up only through the scatter's discard gate, and meanwhile the given-up job's read holds the scatter's read port. A given-up scatter job's dropped bursts keep its `ctx_pending` high until they reach the head of the burst queue. A pyramid give-up during a strip's set-up waits for the previous strip's write responses.
 - The strip writer keeps a buffer free for a second best-effort context, but its pixel port is in order, so three or more best-effort contexts share the one buffer kept back. Found by reasoning.
 - The reset of an idle context (`RESET` in `IDLE`) leaves its deficit as it is, which the scheduling chapter states. The deficit is bounded, so this only moves which context goes first for a while.
