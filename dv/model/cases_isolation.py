@@ -321,4 +321,75 @@ def scenario_blocking(case):
     case.max_cycles = 2 * budget + 100_000
 
 
-SCENARIOS = {"blocking": scenario_blocking}
+def commit_bucket(case, context, enable: int, rate: int, depth: int):
+    """Commits a bucket that no segment start takes, and waits for the register block to load it."""
+    program = case.program
+    program.comment(f"context {context.ctx} commits a bucket of rate {rate} and depth {depth}, enable {enable}")
+    program.write(ctx_reg(context.ctx, model.CTX_CLASS), int(context.deadline_class) | (enable << 1))
+    program.write(ctx_reg(context.ctx, model.CTX_BUCKET_RATE), rate)
+    program.write(ctx_reg(context.ctx, model.CTX_BUCKET_DEPTH), depth)
+    model.program_commit(program, context.ctx)
+    limit = model.COMMIT_WAIT_CYCLES + 4 * model.APB_CYCLES
+    program.poll(ctx_reg(context.ctx, model.CTX_STATUS), 0, model.STATUS_COMMIT_PENDING, limit)
+
+
+def scenario_stream_stuck(case):
+    """A best-effort stream job whose bucket is committed to rate 0 in mid-strip, and a second
+    best-effort warp job rung once the stream strip has stalled past the give-up count. The stream
+    strip is never given up, so the second job's first texel read is due within the holder's turn,
+    the give-up count, the rest of the stream strip at the global limits (the blocking term's
+    stream-strip row) and the descriptor fetch. The holder is unblocked only after that bound."""
+    params = case.params
+    program = case.program
+    spec = params["holder"]
+    waiter_spec = params["waiter"]
+    latency = case.worst_latency()
+    expect = cases_stream.StreamExpect()
+
+    holder = UnitContext(case, spec["ctx"], False, spec.get("quota", [16, 8]))
+    holder.homography = model.IDENTITY
+    surface = holder.surface(spec["width"], spec["height"], "rgba8", {"kind": "zero"})
+    holder.job(surface, spec["strip_rows"], spec["channel"])
+    expect.add(spec["channel"], "exact", holder.stream_pixels(surface), spec["strip_rows"])
+    holder.outputs.clear()
+
+    waiter = UnitContext(case, waiter_spec["ctx"], False, waiter_spec.get("quota", [16, 8]))
+    waiter.homography = model.IDENTITY
+    surface = waiter.surface(waiter_spec["width"], waiter_spec["height"], "rgba8", {"kind": "zero"})
+    waiter.job(surface, waiter_spec["strip_rows"])
+
+    bursts, cycles = BLOCKING_ROWS["stream"]
+    rest = cases_stream.blocking_term(case, [holder], bursts, cycles)
+    limit = latency + 100 + model.TURN_CYCLES + model.GIVE_UP_CYCLES + rest + START_MARGIN
+    contexts = [holder, waiter]
+    cases_stream.sink_config(case, expect, 2, 0xF, 0)
+    cases_stream.prologue(case, contexts)
+
+    # Holder stalled in mid-strip
+    program.comment("holder doorbell, and its bucket at rate 0 once its first strip reads")
+    program.lines.append("latency_start")
+    model.program_doorbell(program, holder.ctx, len(holder.jobs))
+    program.lines.append(f"latency_check holder_first_texel_read {holder.ctx} rd {READ_STREAM['stream']} "
+                         f"3000 6000")
+    program.wait(params.get("stall_after", 300))
+    commit_bucket(case, holder, 1, 0, 0)
+    program.wait(model.GIVE_UP_CYCLES + 100)
+
+    # Second best-effort job behind the stalled stream strip
+    program.comment(f"waiter doorbell; first texel read due within {limit} cycles")
+    program.lines.append("latency_start")
+    model.program_doorbell(program, waiter.ctx, len(waiter.jobs))
+    program.lines.append(f"latency_check waiter_first_texel_read {waiter.ctx} rd {READ_STREAM['warp']} "
+                         f"{limit} {2 * limit}")
+    model.program_wait_fence(program, waiter.ctx, len(waiter.jobs), 4 * limit)
+
+    # Holder unblocked
+    commit_bucket(case, holder, 0, 0, 0)
+    budget = cases_stream.job_cycles(contexts) + 4 * limit
+    fences = {context.ctx: len(context.jobs) for context in contexts}
+    cases_stream.finish(case, contexts, fences, budget)
+    cases_stream.add_memory(case, contexts, fences)
+    case.max_cycles = 2 * budget + 8 * limit + 100_000
+
+
+SCENARIOS = {"blocking": scenario_blocking, "stream_stuck": scenario_stream_stuck}
