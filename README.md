@@ -51,16 +51,16 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (bounded proofs in `dv/formal`), `make mutants`, `make flow-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run on a clean clone of this release's RTL with an empty `HOME` took about 40 minutes on an 8-core machine at three test jobs, beside layouts and long runs, and a second run on the documentation commit after it took about 21 minutes at eight: 266 model tests and 233 tests in each simulator passed (one known issue in each, `warp_giveup_two`), the six proofs passed, every mutant was killed or shown equivalent, both accuracy targets were met and both coverage targets were met. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (bounded proofs in `dv/formal`), `make mutants`, `make flow-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run on a clean clone of this release's RTL (74115d3) with an empty `HOME`, at three test jobs beside layouts and long runs, passed every step up to the coverage check and then stopped there after 54 minutes, because one line number of `dv/coverage/exclusions.txt` no longer matched the warp control after its header comment grew a line. With that line mended (3c59914, no RTL change) the coverage check of the same run's files passed, and a second full run on a clean clone of 3c59914 with an empty `HOME` took about 21 minutes at eight test jobs: 318 model tests and 260 tests in each simulator passed with no known issue among them, the six proofs passed, every mutant was killed or shown equivalent, both accuracy targets were met and both coverage targets were met. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are the requirements' figures. Every figure comes from the RTL of this release (commit f8c905d; the commits after it change documents and test lists only), except the full-eye run of `make flow-accuracy-full`, which was not run again and names the release it comes from. The layout's provenance is under Layout.
+Each figure names the make target that measured it. Targets are the requirements' figures. Every figure comes from the RTL of this release (commit 74115d3; the commits after it change documents and a coverage exclusion's line number only), except the full-eye run of `make flow-accuracy-full`, which was not run again and names the release it comes from. The layout's provenance is under Layout.
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
-| Warp output over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% memory backpressure (`full_eye_throughput`) | at least 3.4 pixels a clock | 3.756 pixels a clock (1,242,010 cycles) | `make throughput` |
-| Warp output to the stream over a full eye, the same with TREADY always high (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.681 pixels a clock (1,267,471 cycles) | `make throughput` |
+| Warp output over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% memory backpressure (`full_eye_throughput`) | at least 3.4 pixels a clock | 3.756 pixels a clock (1,242,012 cycles) | `make throughput` |
+| Warp output to the stream over a full eye, the same with TREADY always high (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.681 pixels a clock (1,267,472 cycles) | `make throughput` |
 | The same with 20% TREADY drops as well (`stream_full_eye_tready_drops`) | the port's ceiling of 3.2 pixels a clock (four pixels a beat) | 3.174 pixels a clock (1,469,890 cycles) | `make throughput` |
 | Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations (`flow_full_eye`, doorbell to fence) | one block iteration every 8 clocks (0.125) | 0.134 (290,715 block iterations in 2,172,534 cycles) | `make throughput` |
 | Vector scatter job over a full eye (270x270 blocks), 200-cycle latency (`scatter_full_eye`, doorbell to fence) | at most 200,000 cycles | 157,582 cycles | `make throughput` |
@@ -78,20 +78,22 @@ Each figure names the make target that measured it. Targets are the requirements
 | Bytes of each best-effort context against its weighted share over 1,000,000 cycles beside both eyes, two contexts at each of weights 1, 2 and 4 on mixed units (`iso_weights_long`) and all on the mixed chain (`iso_weights_mix_long`) | within 10% of the share | worst 168.3% (a warp flooder at weight 2 above its share, flow-only contexts far below theirs), missed after the second attempt (best 64.3%), and 9.7% | `make long` |
 | Spread of bytes among six best-effort contexts beside both eyes with one faulting (`dr5_fairness`), and among equal-weight AXI ports (`axi_fairness`) | within 10% | 0.24% (2,282,208 to 2,287,584 bytes); reads 0.08%, writes 0.08% | `make long` |
 | Spread of bytes among six equal-weight best-effort warp contexts (`sr6_warp_drr`, 134,000 cycles), and among five contexts that share the warp, pyramid and flow units in different combinations (`sched_drr_shared`, scheduler unit) | within 10% | 2.5% (413,440 to 424,192 bytes); `sched_drr_shared` passes its 10% check in both simulators | `make test` |
-| First access of a waiting best-effort context behind a best-effort segment stalled by a bucket of rate 0 or a write quota of 0, on each unit (`flow_giveup_bucket0`, `warp_giveup_bucket0`, `warp_giveup_wquota0`, `warp_giveup_two`, `pyr_giveup_bucket0`, `scatter_giveup_bucket0`), and of a deadline job that arrives at a give-up (`warp_giveup_deadline`) | the wait of the scheduling chapter (turn, 1,024 cycles, drain, choice) plus fetch and start | flow 4,350 (limit 8,500), warp 901, 876 and 2,800 (6,300 and 11,900) and 3,082 for the first write of `warp_giveup_two` (11,900), whose longest give-up lasts 591 cycles, pyramid 240 (6,300), scatter 381 (2,204), deadline warp 658 (3,124) | `make test` |
+| First access of a waiting best-effort context behind a best-effort segment stalled by a bucket of rate 0 or a write quota of 0, on each unit (`flow_giveup_bucket0`, `warp_giveup_bucket0`, `warp_giveup_wquota0`, `warp_giveup_two`, `pyr_giveup_bucket0`, `scatter_giveup_bucket0`), and of a deadline job that arrives at a give-up (`warp_giveup_deadline`) | the wait of the scheduling chapter (turn, 1,024 cycles, drain, choice) plus fetch and start | flow 4,350 (limit 8,500), warp 901, 876 and 2,960 (6,300 and 11,900) and 3,251 for the first write of `warp_giveup_two` (11,900), whose longest give-up lasts 779 cycles, pyramid 240 (6,300), scatter 533 (2,204), deadline warp 705 (3,124) | `make test` |
 | Wait of an eye behind best-effort work at quota 0 or 1 and token rate 1/256 byte, first eye read after the doorbell (`isolation_suspend`, `dr1_quota0`, `dr1_stream_quota1`, `blocking_pyramid`, `blocking_flow`, `blocking_scatter`) | the blocking term of the specification plus fetch and start | warp 598 to 813 cycles (limit 2,924), stream strip 8,901 and 9,295 (18,964), pyramid strip 5,897 and 7,264 (27,524), flow row 4,958 and 5,997 (10,324), scatter row 704 and 934 (1,324) | `make test` |
 | Bytes of a best-effort context on the warp unit while it is boosted for the pyramid unit (`boost_scope`) and while its flow leftovers drain (`boost_scope_drain`), above its bucket's rate | within the bucket bound of the specification | 256 bytes (limit 4,352) and 5,056 bytes (limit 8,192) | `make test` |
 | First flow read of a best-effort context after its doorbell while another best-effort context holds the flow unit with its write quota committed to 0 (`flow_leave_quota0`) or its bucket emptied (`flow_leave_bucket0`) | one flow row and the margin, 8,700 cycles | 1,047 cycles (first write 1,477) and 4,896 cycles | `make test` |
-| Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | `asw_flow_top` 199 ps (929,676 cells, 171,788 registers, 294,226 µm²), `asw_mv_top` 204 ps (738,653 cells, 126,710 registers, 276,082 µm²). The latest path of `asw_flow_top` is the scheduler's byte charge (a byte counter register to the charge register of the shared deficit), and that of `asw_mv_top` runs from `i_rst_n` to `o_awvalid`. The deadline compare, the latest path of the last release, works in 16-bit parts now. A run on the commit before the last scheduler change, which differs by one term of the drain boost, gave 171 and 157 ps, with the warp's vector tag multiply as the latest path of `asw_mv_top`, so the estimate moves by up to 47 ps between runs of nearly the same RTL | `make synth` |
-| Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of this release (56 s and 126 s) | `make gate` |
-| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 99.3% of lines (6,801 of 6,851) and 98.2% of branches (2,159 of 2,198), with 47 lines and 14 branches excluded | `make coverage` |
+| Random soak of give-ups on every unit, buckets and quotas to 0 and back, aborts, resets and commits beside both eyes (`soak_mix_s1` to `s3` in `make test`, `s4` to `s40` in `make long`), and aborts of a stalled context around its give-up on every unit (`abort_giveup_*`) | every check passes, every surface equal to the model | 40 of 40 seeds and 16 of 16 abort cases pass. The longest warp give-up of seeds 1 to 3 is 907, 750 and 1,119 cycles | `make test`, `make long` |
+| First read of a best-effort warp job behind a best-effort stream strip whose context is blocked in mid-strip (`boost_stream_stuck`, ASW_MV) | the turn, the give-up count and the stream-strip blocking term, 24,084 cycles | 1,155 cycles | `make test` |
+| Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | `asw_flow_top` 198 ps (927,725 cells, 171,788 registers, 294,152 µm²), met. `asw_mv_top` 156 ps (739,878 cells, 126,710 registers, 276,350 µm²), missed by 18 ps. The latest path of `asw_flow_top` is the tile cache's tile-address product, and that of `asw_mv_top` the scheduler's quantum-by-weight partial product (`base_r` to `product_low_r` in `asw_sched.sv`), which this release did not change. The next path of `asw_mv_top` is the warp reciprocal's multiply at 170 ps. The last release's RTL gave 199 and 204 ps and a commit before it 171 and 157 ps, so the estimate moves by up to 48 ps between runs of nearly the same RTL. The best figure of `asw_mv_top` is 204 ps, on the last release. Every block meets setup and hold at both corners after layout (see Layout) | `make synth` |
+| Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of this release (64 s and 148 s) | `make gate` |
+| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 99.3% of lines (6,815 of 6,863) and 98.4% of branches (2,164 of 2,200), with 47 lines and 14 branches excluded | `make coverage` |
 | Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 63 of 63 points hit | `make coverage` |
 | Bounded proofs of the AXI tracker's order, the quotas, caps and global limits, the command processor bounce's bound, and the warp unit's start bound with and without stops, and an inductive proof of the miss counter's saturation | every proof passes | all six pass | `make formal` |
-| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) | every mutant killed or shown equivalent | 48 mutants: 45 killed (M46 to M48 and M50 to M52 new, in the deficit order, the owed turns, the deadline compare's parts, the redo mark and the leftover boost), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`, run again on this release). M53, in the warp unit's discard gate, was added after that run and has been run alone (`dv/mutants/run_mutants.py --only M53` in the simulator), where `warp_give_up_resume` kills it | `make mutants` |
+| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) | every mutant killed or shown equivalent | 52 mutants: 49 killed (M53 to M56 new, in the warp unit's discard gate, the leftover boost for a stopped context, the boost of a blocked context during its own give-up and the boost of a stuck stream strip), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`, run again on this release) | `make mutants` |
 
 ### Layout
 
-`make pnr` lays out every unit whole, as a block of its own, from one `syn/config.mk` and one `syn/asw.sdc` and from the RTL of the checkout, and then fills the table below from the run's reports (`tools/README.rst` names the tools and the report files). The command processor block holds the register block. No unit is split, because the largest, the tile cache at about 520,000 cells, is synthesized and laid out in about 20 minutes and 8.8 GiB on an 8-core machine with 24 GiB (`make pnr` on this release), and its equivalence check then runs for its budget of an hour. Blocks run side by side, as many as the cores and memory allow, largest first, and each row gives the minutes of the block's synthesis, layout and equivalence check and the peak memory of its largest step. `doc/design/layout.rst` describes the recipe.
+`make pnr` lays out every unit whole, as a block of its own, from one `syn/config.mk` and one `syn/asw.sdc` and from the RTL of the checkout, and then fills the table below from the run's reports (`tools/README.rst` names the tools and the report files). The command processor block holds the register block. No unit is split, because the largest, the tile cache at about 520,000 cells, was synthesized and laid out in about 20 minutes and 8.8 GiB on an 8-core machine with 24 GiB on the last release, and in 47 minutes and 8.7 GiB on two cores beside other runs on this one (`make pnr`), and its equivalence check then takes about two minutes. Blocks run side by side, as many as the cores and memory allow, largest first, and each row gives the minutes of the block's synthesis, layout and equivalence check and the peak memory of its largest step. `doc/design/layout.rst` describes the recipe.
 
 A port of a block has 40% of the period on the far side, which assumes that the neighbouring unit spends no more than that between its registers and the port, and a path from an input straight to an output gets 20% of the period. `syn/asw.sdc` keeps only these exceptions, each with its reason from the specification:
 
@@ -106,40 +108,40 @@ Each routed block is proved equal to its RTL from reset, with the RAM macros com
 
 | Block | Cells | Setup / hold at WC (ps) | Setup / hold at BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes | Peak memory (GiB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `asw_tc` | 521,510 and 78 macros, 162,881 µm² | 45.8 / 50.8 | 515.3 / 12.5 | 0 | 0 | no verdict (exit 2) | 80 | 8.8 |
-| `asw_warp` | 311,033 and 26 macros, 43,177 µm² | 22.2 / 90.9 | 161.6 / 29.1 | 0 | 0 | equal | 22 | 3.8 |
-| `asw_cmd` | 203,934 and 6 macros, 23,240 µm² | 42.9 / 39.6 | 503.6 / 30.9 | 0 | 0 | equal | 5 | 2.4 |
-| `asw_grad` | 150,522 and 12 macros, 40,089 µm² | 4.5 / 84.9 | 163.9 / 4.8 | 0 | 0 | equal | 4 | 2.0 |
-| `asw_sched` | 120,363, 13,824 µm² | 40.1 / 107.4 | 538.3 / 30.5 | 0 | 0 | equal | 4 | 1.5 |
-| `asw_axi_engine` | 120,043, 13,089 µm² | 6.9 / 100.3 | 500.1 / 31.6 | 0 | 0 | equal | 4 | 1.6 |
-| `asw_flow` | 130,204 and 15 macros, 17,392 µm² | 28.0 / 66.3 | 168.2 / 28.9 | 0 | 0 | equal | 3 | 1.5 |
-| `asw_pyr` | 70,286 and 8 macros, 9,950 µm² | 0.4 / 109.5 | 511.8 / 25.8 | 0 | 0 | equal | 3 | 0.9 |
-| `asw_scat` | 83,392 and 89 macros, 31,387 µm² | 116.5 / 59.7 | 560.1 / 24.4 | 0 | 0 | equal | 5 | 1.5 |
-| `asw_out_strip` | 45,023 and 5 macros, 6,192 µm² | 11.6 / 102.6 | 189.8 / 30.9 | 0 | 0 | equal | 3 | 0.7 |
-| `asw_out_stream` | 76,589 and 136 macros, 42,879 µm² | 18.6 / 53.3 | 160.6 / 35.6 | 0 | 0 | equal | 4 | 2.1 |
+| `asw_tc` | 521,510 and 78 macros, 162,881 µm² | 45.8 / 50.8 | 515.3 / 12.5 | 0 | 0 | equal | 49 | 8.7 |
+| `asw_warp` | 314,457 and 26 macros, 43,356 µm² | 5.3 / 88.6 | 152.2 / 28.0 | 0 | 0 | equal | 31 | 3.9 |
+| `asw_cmd` | 203,934 and 6 macros, 23,240 µm² | 42.9 / 39.6 | 503.6 / 30.9 | 0 | 0 | equal | 12 | 2.4 |
+| `asw_grad` | 150,522 and 12 macros, 40,089 µm² | 4.5 / 84.9 | 163.9 / 4.8 | 0 | 0 | equal | 9 | 2.0 |
+| `asw_sched` | 118,336, 13,646 µm² | 26.6 / 92.2 | 518.0 / 31.7 | 0 | 0 | equal | 4 | 1.5 |
+| `asw_axi_engine` | 120,043, 13,089 µm² | 6.9 / 100.3 | 500.1 / 31.6 | 0 | 0 | equal | 6 | 1.6 |
+| `asw_flow` | 130,204 and 15 macros, 17,392 µm² | 28.0 / 66.3 | 168.2 / 28.9 | 0 | 0 | equal | 3 | 1.6 |
+| `asw_pyr` | 70,286 and 8 macros, 9,950 µm² | 0.4 / 109.5 | 511.8 / 25.8 | 0 | 0 | equal | 2 | 0.9 |
+| `asw_scat` | 83,392 and 89 macros, 31,387 µm² | 116.5 / 59.7 | 560.1 / 24.4 | 0 | 0 | equal | 3 | 1.5 |
+| `asw_out_strip` | 45,073 and 5 macros, 6,183 µm² | 21.0 / 104.5 | 201.1 / 36.0 | 0 | 0 | equal | 2 | 0.7 |
+| `asw_out_stream` | 76,589 and 136 macros, 42,879 µm² | 18.6 / 53.3 | 160.6 / 35.6 | 0 | 0 | equal | 5 | 2.1 |
 
-Every row comes from the RTL of commit f8c905d, the RTL of this release. The rows ran with `tools/pnr_block.sh`, the recipe of `make pnr`, from three checkouts whose files under the block's folders, `rtl/common`, `rtl/pkg`, `syn` and `tools` are identical to that commit: the scheduler from f8c905d itself, the tile cache from 15a3d70 and the other nine blocks from 53f122a, whose RTL differs from f8c905d only in `rtl/sched`. Several blocks ran side by side on a machine that was also running simulations, so the minutes are long. Every block routes with no DRC violation and no unrouted net and meets setup and hold at both corners, and ten are proved equal. The tile cache's equivalence check gave no verdict: with no allowance for an unknown value of the RTL it left 74 compare points undecided when its budget of an hour ran out, and 856 registers of the RTL had no partner in the netlist. The last release proved it equal only with that allowance. The pyramid builder meets setup at the slow corner with 0.4 ps to spare and the gradient unit with 4.5 ps.
+Every row comes from the RTL of this release, from one run of `make pnr PNR_JOBS=3 PNR_CORES=2` on a clean clone of commit 74115d3, beside the CI, long and throughput runs, so the minutes are long. Every block routes with no DRC violation and no unrouted net, meets setup and hold at both corners and is proved equal. The equivalence step now gives the check the macros' Liberty, so it reads the synthesis stages, which the earlier recipe left out for the tile cache because its stages are packed. Without them the check had left 74 compare points undecided after an hour on the last release. The warp unit meets setup at the slow corner with 5.3 ps to spare (22.2 ps on the last release, before its discard gate took the given-up strip's earlier run), the gradient unit with 4.5 ps and the pyramid builder with 0.4 ps.
 
 ## Known issues
 
-This release is not release 1.0. The fairness targets of `iso_chain_long` and `iso_weights_long` are missed after their second attempt. No data corruption is known: every case that completes, the random soak's included, ends with every surface equal to the model. Deadline work is boosted past every best-effort wait listed here.
+This is release 1.0, from the RTL of commit 74115d3. No data corruption, hang or unbounded wait is known: every case that completes, the 40 seeds of the random soak included, ends with every surface equal to the model, and every best-effort wait listed here ends, the longest at the rate of a slow context that holds a unit (a redo or a stream strip at its own rate). A deadline context that software blocks with a quota of 0 holds its unit until software frees it, because deadline segments are neither preempted nor given up. The scheduling chapter states this, and the stall belongs to that software setting, not to the design. Deadline work is boosted past every best-effort wait listed here. Three targets are missed and listed below with their best figures: the fairness targets of `iso_chain_long` and `iso_weights_long`, after their second attempt, and the synthesis margin of `asw_mv_top` by the estimate of `make synth`.
 
-- The random soak (`soak_mix_s1` to `s3` in `make test`, `s4` to `s40` in `make long`) passed 35 of its 40 seeds in Verilator on the last release's RTL. In `soak_mix_s6`, `s27` and `s29` an aborted best-effort context still read `STOPPING` 4,000 cycles after the poll started. A trace showed each one behind the leftovers of a blocked context on the warp unit with nothing running there, and the boost now covers that case (GU-17). `soak_mix_s12` and `s26` failed on the quota checker, which held bursts that a context had taken under a deep bucket to the depth of a later commit of rate 0. With the checker fixed they pass on the same RTL.
-- `iso_chain_long` misses the isolation target's 10% spread: 54.1% on this release, after the second attempt with the shared deficit (the choice by room and the owed turns of this round). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%).
-- `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on this release, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
+- `iso_chain_long` misses the isolation target's 10% spread: 54.1% on this release and the last, after the second attempt with the shared deficit (the choice by room and the owed turns). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%).
+- `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on this release and the last, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
 - A context whose turn ends by time owes every other context a turn, so a context that moves few bytes a turn gets the round-robin share of turns. When the others' turns end by credit after a few hundred cycles, that can still be most of a unit's time (80% in `sched_drr_slow`), which the scheduling chapter states. Debts outlast stops and class changes until they are paid or the block is reset, so a stale debt can hold a returning context back once.
 - A blocked best-effort context's leftovers on a unit are boosted while another context runs there (GU-16), is stopped and still holds the unit (GU-17) or gives up the blocked context's own segment there (GU-18), so after each suspension it can move up to what it left in the unit beyond its bucket and quotas (at most 132 bursts on the warp unit, by the queue depths, not measured). The bytes are charged to its deficit. A blocked best-effort stream strip is boosted while it still runs (GU-19), as the bullet on stream strips says. A deadline context's leftovers are not boosted, so a deadline context that cannot write holds up the strip writer's pixel port until it can, as its next segment would.
+- The specification gives no cycle bound from `ABORT` to `STOPPED`. The cases `abort_giveup_*` hold each abort to a limit taken from the unit's row of the blocking term (4,060 cycles on the warp unit, 27,036 on the pyramid, 9,836 on the flow unit and 6,036 on the scatter), and the random soak polls for 4,000 cycles. Their `during` timings rest on one measured cycle of this design, so a timing change can move the abort out of the give-up with the case still passing.
 - The memory model's own quota check sees no boosts, so in cases with more than one context it checks best-effort contexts against the global limits. The quota checker at the AXI port (`dv/tb/asw_quota_check.sv`) takes the scheduler's boost and checks every context's quotas and bucket bound exactly in every case.
 - A give-up on the warp unit waits until no beat, tile request, vector read or burst of the context's own earlier strips is left in the warp path. While the context may write, the strip writer lets the earlier strips' listed segments out during the give-up (GU-15). A given-up context's burst queued behind a deadline context's burst that may not write waits for that context.
-- In `soak_mix_s1` and `soak_mix_s3` (`make test`) the longest warp give-up lasted 53,121 and 29,760 cycles in both simulators before a blocked context was boosted during its own give-up (GU-18), and lasts 907 and 1,119 cycles with it. On the RTL before GU-17 the figures were 52,140 and 33,603, and a probe traced both to a context whose strip was given up while its earlier strip's reads waited for tokens of a bucket at rate 0, which held the warp unit's discard gate closed. The runs on this release were not traced, so the long give-ups before the change are taken to be the same case from the figures alone.
-- The pyramid releases a strip only once its writes are acknowledged, so that a give-up of the next strip cannot discard them in the engine (GR-1). This costs the first pass 4.59 pixels a clock against 4.98 before (`pyr_perf`, target 4). `pyr_giveup_queued` passed before that fix as well, because its timing does not reach the loss, and `soak_pyr_abort_quota` no longer reaches the timing of the check it was written for. The pyramid unit tests `pyr_give_up_queued` and `pyr_stop_after_join` do.
+- In `soak_mix_s1` and `soak_mix_s3` (`make test`) the longest warp give-up lasted 53,121 and 29,760 cycles before a blocked context was boosted during its own give-up (GU-18), and lasts 907 and 1,119 cycles on this release. A probe traced the long give-ups on the RTL before GU-17 to a context whose strip was given up while its earlier strip's reads waited for tokens of a bucket at rate 0, which held the warp unit's discard gate closed. The boost of GU-18 acts on every unit, but only the warp unit's give-ups were measured with it.
+- The pyramid releases a strip only once its writes are acknowledged, so that a give-up of the next strip cannot discard them in the engine (GR-1). This costs the first pass 4.59 pixels a clock against 4.98 before (`pyr_perf`, target 4). `pyr_giveup_queued` passed before that fix as well, because its timing does not reach the loss, and `soak_pyr_abort_quota` no longer reaches the timing of the check it was written for. The pyramid unit tests `pyr_give_up_queued` and `pyr_stop_after_join` do. The top-level sweep `pyr_giveup_queued_16` to `_64` moves the give-up across the end of a strip with every write held past the give-up count, but cannot show from the ports that it reached a strip's last write.
 - Five faults planted in copies of the deadline compare's parts while it was split were caught by `sched_edf_parts` and missed by `sched_edf` and `sched_edf_wrap`, whose deadlines lie within a few thousand cycles of each other, so that the upper parts change together. Only one of them is in the mutant table (M50).
-- `make synth` meets its margin on this release's RTL (199 and 204 ps against 174), but the estimate moves by tens of picoseconds between runs of nearly the same RTL: the commit before the last scheduler change gave 171 and 157 ps. `asw_flow_top` keeps 25 ps above the margin, on the shared deficit's byte charge.
-- `make pnr`: the tile cache's routed block gets no equivalence verdict within the budget of an hour once the allowance for an unknown value of the RTL is gone (74 compare points undecided, 856 registers of the RTL without a partner, among them registers that synthesis merged). The last release proved it equal with the allowance and packed stage netlists. Every other block is proved equal. The pyramid builder keeps 0.4 ps and the gradient unit 4.5 ps of setup at the slow corner.
+- `make synth` misses its margin on `asw_mv_top`: 156 ps against 174 on this release, on the scheduler's quantum-by-weight partial product, which this release did not change, with the warp reciprocal's multiply next at 170 ps. `asw_flow_top` keeps 198 ps. The estimate moves by up to 48 ps between runs of nearly the same RTL (204 ps on the last release, the best figure, and 157 ps on a commit before it), so this is a miss of the estimate, not of the layout: every block meets setup and hold at both corners in `make pnr`. Splitting that 16-by-8 partial product into two 8-by-8 products would take the path below the warp reciprocal's, and was left for the next change because the release runs were under way when the figure came in.
+- `make pnr`: every block is proved equal. The pyramid builder keeps 0.4 ps, the gradient unit 4.5 ps and the warp unit 5.3 ps of setup at the slow corner.
 - `make elab` warns that reads of the gradient unit's three-entry slot arrays (`asw_grad_iload.sv`) and of the behavioural RAM arrays, which become macros in layout, could pass their ends. The indices are bounded by design and asserted in simulation.
 - A redo of a given-up segment is given up again only while its context is blocked (bucket at rate 0, quota 0, or held flow writes), so a best-effort candidate can wait behind the redo of a slow context for as long as the redo takes at that context's rate. Without the rule a slow context would redo its first row forever.
 - A stream strip is never given up, because the reorder buffer holds part of it. A best-effort stream strip whose context is blocked is boosted instead once it has stalled for the give-up count after its turn ended (GU-19), so it can move the rest of one strip past its bucket and quotas, and the best-effort work behind it waits for the rest of the strip at the global limits. A stream strip whose context is only slow still holds the warp unit until it ends at its own rate. Deadline work is not held up, because it boosts the running segment.
-- A scatter give-up waits while the context still has writes of another job or of a row released as the give-up rose waiting for tokens, because the engine sees the give-up only through the scatter's discard gate, and meanwhile the given-up job's read holds the scatter's read port. A given-up scatter job's dropped bursts keep its `ctx_pending` high until they reach the head of the burst queue. A pyramid give-up during a strip's set-up waits for the previous strip's write responses.
+- A scatter give-up waits while the context still has writes of another job or of a row released as the give-up rose, because the engine sees the give-up only through the scatter's discard gate, and meanwhile the given-up job's read holds the scatter's read port. A blocked context is boosted during its own give-up (GU-18), so those writes drain at the global limits, but no scatter case measures it. A given-up scatter job's dropped bursts keep its `ctx_pending` high until they reach the head of the burst queue. A pyramid give-up during a strip's set-up waits for the previous strip's write responses.
 - The strip writer keeps a buffer free for a second best-effort context, but its pixel port is in order, so three or more best-effort contexts share the one buffer kept back. Found by reasoning.
 - The reset of an idle context (`RESET` in `IDLE`) leaves its deficit as it is, which the scheduling chapter states. The deficit is bounded, so this only moves which context goes first for a while.
 - A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port. The memory chapter states it, and the give-up discards such a request on a given-up unit. At the command processor's ports, which serve every context, the engine bounces such a head once it has waited 16 cycles with another request behind it, and the command processor requests it again (GU-9 in `doc/design_review.rst`). The strip writer's port and the flow unit's write lanes still hold such a request until its context may issue, so a deadline context's request behind it waits as long. Found by reasoning, not by a test.
