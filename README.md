@@ -120,7 +120,7 @@ Each routed block is proved equal to its RTL from reset, with the RAM macros com
 | `asw_out_strip` | 45,073 and 5 macros, 6,183 µm² | 21.0 / 104.5 | 201.1 / 36.0 | 0 | 0 | equal | 2 | 0.7 |
 | `asw_out_stream` | 76,589 and 136 macros, 42,879 µm² | 18.6 / 53.3 | 160.6 / 35.6 | 0 | 0 | equal | 5 | 2.1 |
 
-Every row comes from the RTL of this release, from one run of `make pnr PNR_JOBS=3 PNR_CORES=2` on a clean clone of commit 74115d3, beside the CI, long and throughput runs, so the minutes are long. Every block routes with no DRC violation and no unrouted net, meets setup and hold at both corners and is proved equal. The equivalence step now gives the check the macros' Liberty, so it reads the synthesis stages, which the earlier recipe left out for the tile cache because its stages are packed. Without them the check had left 74 compare points undecided after an hour on the last release. The warp unit meets setup at the slow corner with 5.3 ps to spare (22.2 ps on the last release, before its discard gate took the given-up strip's earlier run), the gradient unit with 4.5 ps and the pyramid builder with 0.4 ps.
+Every row comes from the RTL of this release, from one run of `make pnr PNR_JOBS=3 PNR_CORES=2` on a clean clone of commit 74115d3, beside the CI, long and throughput runs, so the minutes are long. Every block routes with no DRC violation and no unrouted net, meets setup and hold at both corners and is proved equal. The equivalence step now gives the check the macros' Liberty, so it reads the synthesis stages, which the earlier recipe left out for the tile cache because its stages are packed. Without them the check had left 74 compare points undecided after an hour on the last release. The warp unit meets setup at the slow corner with 5.3 ps to spare (22.2 ps on the last release), the gradient unit with 4.5 ps and the pyramid builder with 0.4 ps.
 
 ## Known issues
 
