@@ -388,7 +388,7 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - In ASW_MV a best-effort stream strip runs on the warp unit and its context's bucket is committed to rate 0 in mid-strip, while another best-effort warp job waits. The stream strip stalls, but it is never suspended or given up, because the reorder buffer holds part of it, and no boost acts on it while only best-effort work waits. Every best-effort candidate of the warp unit then waited for as long as software left the context blocked. Found by reasoning, and the known issues listed the wait.
      - medium
      - A best-effort stream strip whose stall count has reached ``GIVE_UP_CYCLES`` while its turn has ended and its context is blocked is boosted, and the boost is held until its release. The strip then finishes at the global limits, so the candidates behind it wait at most for the rest of the strip, which the blocking term's stream-strip row bounds. A stream strip that is only slow is not boosted. The scheduling chapter states the term and the bound.
-     - ``sched_stream_stuck`` (scheduler unit, failed on the RTL before the fix in Poppy, mutant M56), ``boost_stream_stuck`` (``make test``, first texel read of the waiting job 1,155 cycles after its doorbell against a limit of 24,084 in both simulators, no read within 48,168 cycles on the RTL before the fix in Poppy)
+     - ``sched_stream_stuck`` (scheduler unit, failed on the RTL before the fix in the team's simulator, mutant M56), ``boost_stream_stuck`` (``make test``, first texel read of the waiting job 1,155 cycles after its doorbell against a limit of 24,084 in both simulators, no read within 48,168 cycles on the RTL before the fix in the team's simulator)
 
 Findings from reading the give-up RTL
 =====================================

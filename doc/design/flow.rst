@@ -145,7 +145,7 @@ A row that was given up after its own restore, or at index 0, holds exactly what
 
 ``o_ctx_stalled`` tells the scheduler about work that we hold back before it reaches the engine, because the engine's own waiting flags cannot see it. It is high, one cycle late, while a lane holds a burst that it does not offer because the context is not eligible, and while a restore or coarse field read waits for the context's own writes.
 
-The unit tests ``flow_giveup_sweeps``, ``flow_giveup_open_burst``, ``flow_giveup_save``, ``flow_giveup_save_push``, ``flow_giveup_reads``, ``flow_giveup_other``, ``flow_giveup_abort``, ``flow_giveup_end``, ``flow_giveup_random`` and ``flow_held_level`` drive the give-up and the held writes in ``tb_asw_flow_path`` and compare the fields with the flow model's. Its memory completes every read of the given-up context that it accepts while give-up is high as a discard, which stands in for the engine's discard at the port heads. ``flow_giveup_random`` gives up half of the starts of three jobs at random times, with held writes in a quarter of them. It passed on seeds 1 to 30 in Poppy, and ``make test`` runs seed 1.
+The unit tests ``flow_giveup_sweeps``, ``flow_giveup_open_burst``, ``flow_giveup_save``, ``flow_giveup_save_push``, ``flow_giveup_reads``, ``flow_giveup_other``, ``flow_giveup_abort``, ``flow_giveup_end``, ``flow_giveup_random`` and ``flow_held_level`` drive the give-up and the held writes in ``tb_asw_flow_path`` and compare the fields with the flow model's. Its memory completes every read of the given-up context that it accepts while give-up is high as a discard, which stands in for the engine's discard at the port heads. ``flow_giveup_random`` gives up half of the starts of three jobs at random times, with held writes in a quarter of them. It passed on seeds 1 to 30 in the team's simulator, and ``make test`` runs seed 1.
 
 Measured
 ========

@@ -104,7 +104,7 @@ A port of a block has 40% of the period on the far side, which assumes that the 
 
 The layout also leaves the reset untimed from the floorplan until the clock tree is built, because it has no buffers until placement repairs it. That is a step of the flow, not a timing exception: every figure below times the reset like any input.
 
-Each routed block is proved equal to its RTL from reset, with the RAM macros compared at their pins and no allowance for an unknown value of the RTL: the RAM wrappers' spare row slots and the gradient unit's slot, step and window-row reads are padded so that every index value reads defined data. A block is `equal` in the table only when eqcheck exits 0 with its `EQUIVALENT` verdict line.
+Each routed block is proved equal to its RTL from reset, with the RAM macros compared at their pins and no allowance for an unknown value of the RTL: the RAM wrappers' spare row slots and the gradient unit's slot, step and window-row reads are padded so that every index value reads defined data. A block is `equal` in the table only when the equivalence check ends with exit status 0 and its verdict of equivalence (`tools/README.rst` names the tool and the line it reads).
 
 | Block | Cells | Setup / hold at WC (ps) | Setup / hold at BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes | Peak memory (GiB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
