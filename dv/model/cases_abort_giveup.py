@@ -8,7 +8,7 @@ import asw_model as model
 import cases_flow
 import cases_flow_order
 from asw_model import ctx_reg
-from cases_soak import at
+from cases_soak import at, check_contexts_done
 
 EYE, STALLED, WAITING = 0, 1, 2
 
@@ -300,14 +300,7 @@ def scenario_abort_giveup(case):
     for ctx, context in contexts.items():
         model.program_wait_fence(program, ctx, len(context.jobs), budget)
     model.program_wait_idle(program, budget)
-    for ctx, context in contexts.items():
-        program.read(ctx_reg(ctx, model.CTX_STATUS), 0, model.STATUS_JOBS | model.STATUS_COMMIT_PENDING)
-        program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
-        program.read(ctx_reg(ctx, model.CTX_MISS_COUNT), 0)
-        program.read(ctx_reg(ctx, model.CTX_EVENT), 0, model.EVENT_MISS | model.EVENT_FAULT)
-        context.add_memory(case.memory)
-        context.add_expected(case.expect, len(context.jobs))
-        case.config_extra += context.config(True)
+    check_contexts_done(case, contexts.values())
     case.max_cycles = timeline.frames[-1] + 3 * budget
 
 

@@ -378,6 +378,14 @@ def scenario_soak(case):
         model.program_wait_fence(program, context.ctx, len(context.jobs), budget)
     model.program_wait_idle(program, budget)
     program.perf_stop(case.name, 0)
+    check_contexts_done(case, contexts)
+    case.max_cycles = end + 2 * budget + 20 * latency
+
+
+def check_contexts_done(case, contexts):
+    """Every context ends with no job, commit, fault, miss or event left, and its surfaces are
+    checked against the model."""
+    program = case.program
     for context in contexts:
         ctx = context.ctx
         program.read(ctx_reg(ctx, model.CTX_STATUS), 0, model.STATUS_JOBS | model.STATUS_COMMIT_PENDING)
@@ -387,7 +395,6 @@ def scenario_soak(case):
         context.add_memory(case.memory)
         context.add_expected(case.expect, len(context.jobs))
         case.config_extra += context.config(True)
-    case.max_cycles = end + 2 * budget + 20 * latency
 
 
 def write_registers(program: model.Program, ctx: int, registers: Registers):
