@@ -51,11 +51,11 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (bounded proofs in `dv/formal`), `make mutants`, `make flow-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run on a clean clone of this release's RTL (74115d3) with an empty `HOME`, at three test jobs beside layouts and long runs, passed every step up to the coverage check and then stopped there after 54 minutes, because one line number of `dv/coverage/exclusions.txt` no longer matched the warp control after its header comment grew a line. With that line mended (3c59914, no RTL change) the coverage check of the same run's files passed, and a second full run on a clean clone of 3c59914 (the commits after it change documents only) with an empty `HOME` took about 21 minutes at eight test jobs: 318 model tests and 260 tests in each simulator passed with no known issue among them, the six proofs passed, every mutant was killed or shown equivalent, both accuracy targets were met and both coverage targets were met. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (bounded proofs in `dv/formal`), `make mutants`, `make flow-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run on a clean clone of this release's RTL (74115d3) with an empty `HOME`, at three test jobs beside layouts and long runs, passed every step up to the coverage check and then stopped there after 54 minutes, because one line number of `dv/coverage/exclusions.txt` no longer matched the warp control after its header comment grew a line. With that line mended (3c59914, no RTL change) the coverage check of the same run's files passed, and a second full run on a clean clone of 3c59914 (the commits after it change documents and move one end-of-case check of two case generators into a shared function, with the generated programs unchanged) with an empty `HOME` took about 21 minutes at eight test jobs: 318 model tests and 260 tests in each simulator passed with no known issue among them, the six proofs passed, every mutant was killed or shown equivalent, both accuracy targets were met and both coverage targets were met. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are the requirements' figures. Every figure comes from the RTL of this release (commit 74115d3; the commits after it change documents and a coverage exclusion's line number only), except the full-eye run of `make flow-accuracy-full`, which was not run again and names the release it comes from. The layout's provenance is under Layout.
+Each figure names the make target that measured it. Targets are the requirements' figures. Every figure comes from the RTL of this release (commit 74115d3; the commits after it change documents, a coverage exclusion's line number and the structure of two case generators, whose generated programs stay byte for byte the same), except the full-eye run of `make flow-accuracy-full`, which was not run again and names the release it comes from. The layout's provenance is under Layout.
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
