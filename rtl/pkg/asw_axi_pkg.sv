@@ -26,6 +26,11 @@ package asw_axi_pkg;
   localparam int RS_FLOW_I = 5;
   localparam int RS_FLOW_J = 6;
   localparam int RS_FLOW_FIELD = 7;
+  localparam int RS_DEPTH = RS_PYRAMID;
+
+  // Read ports: one per stream, and the depth unit's port on the pyramid's stream
+  localparam int NUM_RD_PORTS = 9;
+  localparam int RP_DEPTH = 8;
 
   // Write streams
   localparam int NUM_WR_STREAMS = 5;
@@ -34,6 +39,7 @@ package asw_axi_pkg;
   localparam int WS_SCATTER = 2;
   localparam int WS_PYRAMID = 3;
   localparam int WS_FLOW = 4;
+  localparam int WS_DEPTH = 5;
 
   typedef logic [AXI_ID_W-1:0] axi_id_t;
   typedef logic [AXI_DATA_W-1:0] beat_t;

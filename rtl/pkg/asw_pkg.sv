@@ -45,13 +45,26 @@ package asw_pkg;
     JOB_PYR  = 4'd1,
     JOB_FLOW = 4'd2,
     JOB_SCAT = 4'd3,
-    JOB_WARP = 4'd4
+    JOB_WARP = 4'd4,
+    JOB_DEP  = 4'd5
   } job_type_e;
 
   typedef enum logic {
     FMT_RGBA8   = 1'b0,
     FMT_RGB10A2 = 1'b1
   } texel_format_e;
+
+  typedef enum logic {
+    DEPTH_D16  = 1'b0,
+    DEPTH_D32F = 1'b1
+  } depth_format_e;
+
+  // Block depth code: unsigned float of millimetres, all ones for the far value
+  localparam int DEPTH_CODE_W = 16;
+  localparam int DEPTH_EXP_W = 5;
+  localparam int DEPTH_MANT_W = 11;
+  localparam logic [DEPTH_CODE_W-1:0] DEPTH_CODE_FAR = '1;
+  typedef logic [DEPTH_CODE_W-1:0] depth_code_t;
 
   // Context state as seen in CTX_STATUS
   typedef enum logic [1:0] {
@@ -159,6 +172,20 @@ package asw_pkg;
   typedef struct packed {
     coord_t        width;
     coord_t        height;
+    depth_format_e format;
+    logic          reversed;
+    addr_t         src_base;
+    logic [31:0]   src_pitch;
+    addr_t         dst_base;
+    logic [31:0]   dst_pitch;
+    logic [31:0]   proj_a;
+    logic [31:0]   proj_b;
+    logic          proj_negative;
+  } depth_job_t;
+
+  typedef struct packed {
+    coord_t        width;
+    coord_t        height;
     texel_format_e format;
     logic [1:0]    last_level;
     addr_t         src_base;
@@ -229,6 +256,8 @@ package asw_pkg;
   localparam logic [7:0] CTX_WINDOW = 8'h60;
   localparam logic [7:0] CTX_WINDOW_STRIDE = 8'h10;
   localparam logic [7:0] CTX_HOMOGRAPHY = 8'hA0;
+  localparam logic [7:0] CTX_PARALLAX_SATURATED = 8'hC4;
+  localparam logic [7:0] CTX_PARALLAX_NEAR = 8'hC8;
 
   // CTX_CONTROL bits
   localparam int CONTROL_ENABLE = 0;
