@@ -89,11 +89,13 @@ module asw_core
   localparam bit HAS_PYRAMID = 1'b1;
   localparam bit HAS_FLOW = 1'b1;
   localparam bit HAS_SCATTER = 1'b1;
+  localparam bit HAS_DEPTH = 1'b0;
   localparam logic [NUM_UNITS-1:0] UNITS_PRESENT =
       (NUM_UNITS'(1) << UNIT_WARP) |
       (NUM_UNITS'(HAS_PYRAMID && HAS_FLOW_PATH) << UNIT_PYR) |
       (NUM_UNITS'(HAS_FLOW && HAS_FLOW_PATH) << UNIT_FLOW) |
-      (NUM_UNITS'(HAS_SCATTER) << UNIT_SCAT);
+      (NUM_UNITS'(HAS_SCATTER) << UNIT_SCAT) |
+      (NUM_UNITS'(HAS_DEPTH) << UNIT_DEP);
   localparam bit HAS_STREAM = VARIANT == VARIANT_MV;
   localparam int STREAM_CHANNELS = 4;
 
@@ -323,6 +325,7 @@ module asw_core
   assign ctx_draining[UNIT_SCAT] = scat_ctx_pending | unit_pending[UNIT_SCAT];
   assign ctx_draining[UNIT_WARP] = warp_ctx_busy | out_ctx_pending | stream_ctx_busy |
       unit_pending[UNIT_WARP];
+  assign ctx_draining[UNIT_DEP] = unit_pending[UNIT_DEP];
 
   // Stalls of the give-up rule: the engine's waiting requests and the work that
   // the strip writer and the flow unit hold back before it reaches the engine
@@ -507,5 +510,16 @@ module asw_core
       .i_wr_cpl        (wr_cpl[WS_SCATTER]),
       .o_ctx_pending   (scat_ctx_pending)
   );
+
+  // Depth unit, not yet built: the scheduler is offered no depth jobs
+  assign start_ready[UNIT_DEP] = 1'b0;
+  assign release_valid[UNIT_DEP] = 1'b0;
+  assign release_info[UNIT_DEP] = '0;
+  assign complete_valid[UNIT_DEP] = 1'b0;
+  assign complete[UNIT_DEP] = '0;
+
+  logic unused_depth_port;
+  assign unused_depth_port = ^{start_valid[UNIT_DEP], start[UNIT_DEP], preempt[UNIT_DEP],
+                               sched_give_up[UNIT_DEP]};
 
 endmodule

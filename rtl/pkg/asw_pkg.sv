@@ -33,12 +33,14 @@ package asw_pkg;
   typedef logic [COORD_W-1:0] coord_t;
 
   // Units that run segments
-  localparam int NUM_UNITS = 4;
-  typedef enum logic [1:0] {
-    UNIT_PYR  = 2'd0,
-    UNIT_FLOW = 2'd1,
-    UNIT_SCAT = 2'd2,
-    UNIT_WARP = 2'd3
+  localparam int NUM_UNITS = 5;
+  localparam int UNIT_W = 3;
+  typedef enum logic [UNIT_W-1:0] {
+    UNIT_PYR  = 3'd0,
+    UNIT_FLOW = 3'd1,
+    UNIT_SCAT = 3'd2,
+    UNIT_WARP = 3'd3,
+    UNIT_DEP  = 3'd4
   } unit_e;
 
   typedef enum logic [3:0] {

@@ -48,8 +48,6 @@ module asw_sched
     input  logic          [          3:0]                   i_stream_grant
 );
 
-  localparam int UNIT_W = 2;
-
   // Class, weight and quanta per context. The flow quantum only sets the
   // least length of a flow turn, because a switch there costs hundreds of
   // cycles.
