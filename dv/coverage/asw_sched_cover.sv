@@ -102,6 +102,12 @@ module asw_sched_cover
   sched_warp_resume :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) resumed[UNIT_WARP]);
 
+  sched_dep_preempt :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) preempted[UNIT_DEP]);
+
+  sched_dep_resume :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) resumed[UNIT_DEP]);
+
   // Deadlines
   sched_equal_deadlines :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) equal_deadlines);

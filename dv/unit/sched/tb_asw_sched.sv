@@ -2232,6 +2232,69 @@ module tb_asw_sched;
     end
   endtask
 
+  // Depth rows: a stalled best-effort row is given up once its turn has ended and
+  // redone from its start, a redo is given up again only while its context is
+  // blocked, and a deadline depth job gets a boost rather than a give-up
+  task automatic scenario_dep_giveup();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int dep;
+    dep = int'(UNIT_DEP);
+
+    offer_job(dep, 4, now_time, 0, 2, 0, 0);
+    wait_start(dep, 4, 40, at);
+    offer_job(dep, 5, now_time, 0, 3, 0, 0);
+    while (!preempt[dep]) @(posedge clk);
+    ctx_stall[4] <= 1'b1;
+    expect_give_up(dep, GIVE_UP_CYCLES + 20);
+    @(posedge clk);
+    if (give_up_at[dep] != stall_full_at[dep] + 2) begin
+      fail($sformatf(
+           "depth give-up %0d cycles after the count was full", give_up_at[dep] - stall_full_at[dep]
+           ));
+    end
+    if (!give_up_ctx[dep][4] || give_up_ctx[dep] != 8'h10) fail("depth give-up context");
+    wait_release(dep, 4, 40, status, released);
+    if (status != SEG_SUSPENDED) fail("given-up depth row not suspended");
+    ctx_stall[4] <= 1'b0;
+    wait_start(dep, 5, 40, at);
+
+    wait_start(dep, 4, 40_000, at);
+    if (!start[dep].resume || start[dep].resume_point != 0) fail("depth redo not resumed at 0");
+    ctx_stall[4] <= 1'b1;
+    wait_cycles(TURN_CYCLES + GIVE_UP_CYCLES + 800);
+    if (give_up[dep]) fail("depth redo given up while its context is not blocked");
+    ctx_blocked[4] <= 1'b1;
+    expect_give_up(dep, 8);
+    wait_release(dep, 4, 40, status, released);
+    ctx_blocked[4] <= 1'b0;
+    ctx_stall[4]   <= 1'b0;
+    wait_done(dep, 5, 1, 60_000);
+    wait_done(dep, 4, 1, 60_000);
+
+    offer_job(dep, 4, now_time, 0, 1, 0, 0);
+    wait_start(dep, 4, 40, at);
+    offer_job(dep, 5, now_time, 0, 1, 0, 0);
+    ctx_stall[4] <= 1'b1;
+    wait_cycles(300);
+    offer_job(dep, 2, now_time + 100_000, 0, 1, 0, 0);
+    repeat (TURN_CYCLES + GIVE_UP_CYCLES + 800) begin
+      if (give_up[dep]) fail("depth give-up while a deadline candidate waits");
+      @(posedge clk);
+    end
+    if (!unit_boost[dep][4]) fail("stalled depth context not boosted for the deadline job");
+    for (int u = 0; u < UNITS; u++) begin
+      if (u != dep && unit_boost[u][4]) fail("depth boost raised on another unit");
+    end
+    ctx_stall[4] <= 1'b0;
+    wait_done(dep, 2, 1, 60_000);
+    wait_done(dep, 4, 2, 60_000);
+    wait_done(dep, 5, 2, 60_000);
+
+    if (given_up[dep] != 2) fail("depth give-ups not as many as expected");
+  endtask
+
   // A best-effort stream strip whose context is blocked is boosted once its
   // turn has ended and it has stalled for the give-up count, and keeps the
   // boost until its release. One that is only slow is not boosted.
@@ -2407,13 +2470,21 @@ module tb_asw_sched;
         g_stub[2].u_stub.byte_rate = byte_rate;
         g_stub[2].u_stub.error_per_mille = error_per_mille;
       end
-      default: begin
+      3: begin
         g_stub[3].u_stub.min_rows = min_rows;
         g_stub[3].u_stub.max_rows = max_rows;
         g_stub[3].u_stub.row_cycles = row_cycles;
         g_stub[3].u_stub.ready_delay = ready_delay;
         g_stub[3].u_stub.byte_rate = byte_rate;
         g_stub[3].u_stub.error_per_mille = error_per_mille;
+      end
+      default: begin
+        g_stub[4].u_stub.min_rows = min_rows;
+        g_stub[4].u_stub.max_rows = max_rows;
+        g_stub[4].u_stub.row_cycles = row_cycles;
+        g_stub[4].u_stub.ready_delay = ready_delay;
+        g_stub[4].u_stub.byte_rate = byte_rate;
+        g_stub[4].u_stub.error_per_mille = error_per_mille;
       end
     endcase
   endtask
@@ -2431,6 +2502,8 @@ module tb_asw_sched;
       g_stub[UNIT_SCAT].u_stub.drain_max = 300;
       g_stub[UNIT_WARP].u_stub.drain_min = 0;
       g_stub[UNIT_WARP].u_stub.drain_max = 300;
+      g_stub[UNIT_DEP].u_stub.drain_min = 0;
+      g_stub[UNIT_DEP].u_stub.drain_max = 300;
     end
     case (test_name)
       "edf", "edf_wrap": begin
@@ -2533,6 +2606,51 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_FLOW), 4, 40, 8, 2, 32, 0);
         gap_max = 3000;
       end
+      "dep_edf": begin
+        // Deadline depth jobs with ties, and best-effort depth jobs behind them,
+        // beside random pyramid work
+        tie_step = 4096;
+        slack_min = -8192;
+        slack_max = 65_536;
+        for (int c = 0; c < CTXS; c++) begin
+          job_enable[int'(UNIT_DEP)][c] = 1;
+          job_enable[int'(UNIT_PYR)][c] = c % 2;
+          ctx_cfg[c].deadline_class = c < 5;
+        end
+        g_stub[UNIT_DEP].u_stub.drain_max = 300;
+        setup_stub(int'(UNIT_DEP), 1, 6, 10, 3, 32, 0);
+        run_cycles = 60_000;
+      end
+      "dep_drr": begin
+        // Equal-weight best-effort contexts on the depth unit alone, on the depth
+        // unit and another unit, and on other units only
+        check_drr = 1;
+        drain_by_stop = 1;
+        run_cycles = 300_000;
+        max_cycles = 340_000;
+        drr_quantum = 24'd2048;
+        flow_quantum = 24'd8192;
+        dl_seg_max = 3;
+        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 3;
+        job_enable[int'(UNIT_DEP)][0] = 1;
+        job_enable[int'(UNIT_WARP)][1] = 1;
+        job_enable[int'(UNIT_DEP)][3] = 1;
+        job_enable[int'(UNIT_DEP)][4] = 1;
+        job_enable[int'(UNIT_WARP)][4] = 1;
+        job_enable[int'(UNIT_DEP)][5] = 1;
+        job_enable[int'(UNIT_PYR)][5] = 1;
+        job_enable[int'(UNIT_WARP)][6] = 1;
+        job_enable[int'(UNIT_PYR)][7] = 1;
+        job_enable[int'(UNIT_DEP)][7] = 1;
+        for (int u = 0; u < UNITS; u++) begin
+          seg_min[u] = 60_000;
+          seg_max[u] = 60_000;
+        end
+        setup_stub(int'(UNIT_WARP), 16, 64, 16, 2, 32, 0);
+        setup_stub(int'(UNIT_PYR), 4, 40, 8, 2, 32, 0);
+        setup_stub(int'(UNIT_DEP), 1, 1, 200, 2, 32, 0);
+        gap_max = 3000;
+      end
       "quantum_zero": begin
         // A DRR_QUANTUM of 0 acts as 256, with random best-effort work on every unit
         check_drr = 1;
@@ -2558,7 +2676,7 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_WARP), 64, 64, 16, 1, 16, 0);
         setup_stub(int'(UNIT_PYR), 8, 8, 16, 1, 16, 0);
       end
-      "giveup", "scatter_giveup", "drain_give_up", "stream_stuck": begin
+      "giveup", "scatter_giveup", "drain_give_up", "stream_stuck", "dep_giveup": begin
         check_drr    = 1;
         run_cycles   = 0;
         max_cycles   = 300_000;
@@ -2569,6 +2687,7 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_FLOW), 2, 2, 4000, 0, 2, 0);
         setup_stub(int'(UNIT_WARP), 30, 30, 300, 0, 2, 0);
         setup_stub(int'(UNIT_SCAT), 1, 1, 20, 0, 2, 0);
+        setup_stub(int'(UNIT_DEP), 1, 1, 8000, 0, 2, 0);
       end
       "drr_slow": begin
         // Strips of 30 rows of 300 cycles, and a 4 KiB quantum
@@ -2872,6 +2991,7 @@ module tb_asw_sched;
       "sched_giveup": scenario_giveup();
       "sched_scatter_giveup": scenario_scatter_giveup();
       "sched_stream_stuck": scenario_stream_stuck();
+      "sched_dep_giveup": scenario_dep_giveup();
       "sched_reset": begin
         // Resets in mid-traffic, each followed by a job in its first free cycle
         generating = 1;
@@ -2896,7 +3016,7 @@ module tb_asw_sched;
         wait_cycles(run_cycles);
         generating = 0;
         if (drain_by_stop) begin
-          if (test_name == "sched_drr_shared") check_totals();
+          if (test_name inside {"sched_drr_shared", "sched_dep_drr"}) check_totals();
           else check_shares();
           stop <= '1;
           for (int u = 0; u < UNITS; u++) begin
@@ -2916,16 +3036,16 @@ module tb_asw_sched;
              "ctx %0d: %0d misses reported, %0d expected", c, observed_miss[c], expected_miss[c]));
       end
     end
-    $display("%s: starts %0d %0d %0d %0d, jobs %0d, suspends %0d, displaced %0d, resets %0d",
-             test_name, starts[0], starts[1], starts[2], starts[3], jobs_done, suspends,
+    $display("%s: starts %0d %0d %0d %0d %0d, jobs %0d, suspends %0d, displaced %0d, resets %0d",
+             test_name, starts[0], starts[1], starts[2], starts[3], starts[4], jobs_done, suspends,
              displacements, resets);
-    $display("%s: worst deadline wait behind other work %0d %0d %0d %0d cycles", test_name,
-             worst_block[0], worst_block[1], worst_block[2], worst_block[3]);
+    $display("%s: worst deadline wait behind other work %0d %0d %0d %0d %0d cycles", test_name,
+             worst_block[0], worst_block[1], worst_block[2], worst_block[3], worst_block[4]);
     $display("%s: %0d cycles of boost held for a drain", test_name, hold_cycles);
     $display("%s: %0d refill rounds, %0d floor and %0d ceiling clamps, %0d choices checked",
              test_name, rounds, d_floor_hits, d_ceiling_hits, choice_checks);
-    $display("%s: give-ups %0d %0d %0d %0d", test_name, given_up[0], given_up[1], given_up[2],
-             given_up[3]);
+    $display("%s: give-ups %0d %0d %0d %0d %0d", test_name, given_up[0], given_up[1], given_up[2],
+             given_up[3], given_up[4]);
     for (int c = 0; c < CTXS; c++) begin
       if (expected_miss[c] != 0) $display("%s: ctx %0d misses %0d", test_name, c, expected_miss[c]);
     end
