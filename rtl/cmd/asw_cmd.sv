@@ -69,11 +69,18 @@ module asw_cmd
     output scatter_job_t [  NUM_CTX-1:0]              o_scatter_job,
     output pyramid_job_t [  NUM_CTX-1:0]              o_pyramid_job,
     output flow_job_t    [  NUM_CTX-1:0]              o_flow_job,
+    output depth_job_t   [  NUM_CTX-1:0]              o_depth_job,
     input  logic                                      i_job_done_valid,
     input  job_done_t                                 i_job_done,
     input  logic         [  NUM_CTX-1:0]              i_unit_busy,
     input  logic                                      i_miss_valid,
     input  ctx_t                                      i_miss_ctx,
+
+    // Parallax counts of a completed scatter job
+    input logic        i_count_valid,
+    input ctx_t        i_count_ctx,
+    input logic [31:0] i_count_saturated,
+    input logic [31:0] i_count_near,
 
     input logic i_stream_watchdog_event
 );
@@ -97,6 +104,8 @@ module asw_cmd
   fault_cause_e [   NUM_CTX-1:0]              fault_cause;
   addr_t        [   NUM_CTX-1:0]              fault_addr;
   logic         [   NUM_CTX-1:0][       31:0] miss_count;
+  logic         [   NUM_CTX-1:0][       31:0] parallax_saturated_r;
+  logic         [   NUM_CTX-1:0][       31:0] parallax_near_r;
   logic         [   NUM_CTX-1:0][EVENT_W-1:0] ctrl_event;
   logic         [   NUM_CTX-1:0][EVENT_W-1:0] event_set;
   logic         [   NUM_CTX-1:0]              busy;
@@ -187,6 +196,8 @@ module asw_cmd
       .i_fault_cause          (fault_cause),
       .i_fault_addr           (fault_addr),
       .i_miss_count           (miss_count),
+      .i_parallax_saturated   (parallax_saturated_r),
+      .i_parallax_near        (parallax_near_r),
       .i_event_set            (event_set),
       .i_cfg_load             (i_cfg_load),
       .o_ctx_cfg              (o_ctx_cfg)
@@ -291,7 +302,8 @@ module asw_cmd
       .o_warp_job      (o_warp_job),
       .o_scatter_job   (o_scatter_job),
       .o_pyramid_job   (o_pyramid_job),
-      .o_flow_job      (o_flow_job)
+      .o_flow_job      (o_flow_job),
+      .o_depth_job     (o_depth_job)
   );
 
   asw_cmd_fence u_fence (
@@ -320,6 +332,38 @@ module asw_cmd
       .o_work         (fence_work),
       .o_outstanding  (fence_outstanding)
   );
+
+  // Parallax counts, added in the cycle after the report. A report of a context that is
+  // stopping in either cycle is dropped.
+  logic        count_valid_r;
+  ctx_t        count_ctx_r;
+  logic [31:0] count_saturated_r;
+  logic [31:0] count_near_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_valid_r <= 1'b0;
+      parallax_saturated_r <= '0;
+      parallax_near_r <= '0;
+    end else begin
+      count_valid_r <= i_count_valid && !stop[i_count_ctx];
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_reset[c]) begin
+          parallax_saturated_r[c] <= '0;
+          parallax_near_r[c] <= '0;
+        end else if (count_valid_r && count_ctx_r == CTX_W'(c) && !stop[c]) begin
+          parallax_saturated_r[c] <= parallax_saturated_r[c] + count_saturated_r;
+          parallax_near_r[c] <= parallax_near_r[c] + count_near_r;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    count_ctx_r <= i_count_ctx;
+    count_saturated_r <= i_count_saturated;
+    count_near_r <= i_count_near;
+  end
 
   // Status and events
   always_comb begin

@@ -59,6 +59,8 @@ module asw_cmd_decode
   localparam logic [11:0] PYRAMID_MAX = 12'd2160;
   localparam logic [11:0] FLOW_MIN = 12'd8;
   localparam logic [11:0] FLOW_MAX = 12'd1080;
+  localparam logic [11:0] DEPTH_MIN = 12'd8;
+  localparam logic [11:0] DEPTH_MAX = 12'd2160;
   localparam logic signed [9:0] PHASE_MIN = -10'sd256;
   localparam logic signed [9:0] PHASE_MAX = 10'sd256;
   localparam logic [6:0] STRIP_ROWS_MAX = 7'd64;
@@ -97,10 +99,13 @@ module asw_cmd_decode
   logic                                       is_scatter;
   logic                                       is_pyramid;
   logic                                       is_flow;
+  logic                                       is_depth;
   logic          [DECODED_WORDS-1:DW_SURFACE] misaligned;
   logic                                       zero_field;
   logic                                       to_stream;
   logic                                       depth_enable;
+  logic                                       parallax_enable;
+  logic                                       source_used;
   logic                                       strip_rows_bad;
   logic                                       warp_align_bad;
   logic                                       warp_pitch_bad;
@@ -112,6 +117,8 @@ module asw_cmd_decode
   logic                                       pyramid_size_bad;
   logic                                       flow_align_bad;
   logic                                       flow_size_bad;
+  logic                                       depth_align_bad;
+  logic                                       depth_size_bad;
   logic                                       type_bad;
   logic                                       align_bad;
   logic                                       size_bad;
@@ -130,6 +137,8 @@ module asw_cmd_decode
   logic          [                      19:0] flow_row_bytes;
   logic          [                      19:0] scatter_row_bytes;
   logic          [                      19:0] depth_row_bytes;
+  logic          [                      19:0] depth_tile_row_bytes;
+  logic          [                      19:0] block_depth_row_bytes;
   logic          [            QUOTIENT_W-1:0] strip_blocks;
   seg_index_t                                 pyramid_segments;
   seg_index_t                                 flow_segments;
@@ -213,6 +222,7 @@ module asw_cmd_decode
   assign is_scatter = job_type == 4'(JOB_SCAT);
   assign is_pyramid = job_type == 4'(JOB_PYR);
   assign is_flow = job_type == 4'(JOB_FLOW);
+  assign is_depth = job_type == 4'(JOB_DEP);
   assign width = words_r[DW_SIZE][11:0];
   assign height = words_r[DW_SIZE][27:16];
   assign blocks_wide = words_r[DW_SIZE][8:0];
@@ -230,6 +240,8 @@ module asw_cmd_decode
   assign flow_row_bytes = {7'd0, width_quads, 2'd0};
   assign scatter_row_bytes = {9'd0, blocks_wide, 2'd0};
   assign depth_row_bytes = {10'd0, blocks_wide, 1'b0};
+  assign depth_tile_row_bytes = words_r[DW_MODE][0] ? tile_row_bytes : {3'd0, width_blocks, 7'd0};
+  assign block_depth_row_bytes = {9'd0, width_blocks, 1'b0};
 
   // Malformed-descriptor checks
   always_comb begin
@@ -243,6 +255,8 @@ module asw_cmd_decode
   assign zero_field = words_r[DW_MODE][1];
   assign to_stream = words_r[DW_MODE][2];
   assign depth_enable = words_r[DW_MODE][16];
+  assign parallax_enable = words_r[DW_MODE][17];
+  assign source_used = !parallax_enable || words_r[DW_MODE][18];
   assign strip_rows_bad = strip_rows == '0 || strip_rows[2:0] != '0
       || strip_rows > STRIP_ROWS_MAX || (to_stream && strip_rows != 7'd8 && strip_rows != 7'd16);
 
@@ -263,19 +277,19 @@ module asw_cmd_decode
       height, WARP_MIN, WARP_MAX
   ) || strip_rows_bad || warp_pitch_bad;
 
-  // Scatter
-  assign scatter_align_bad = misaligned[10] || misaligned[12] || misaligned[16]
+  // Scatter, whose source field is not read with parallax on and motion off
+  assign scatter_align_bad = (source_used && (misaligned[10] || misaligned[12])) || misaligned[16]
       || misaligned[18] || (depth_enable && (misaligned[13] || misaligned[15]));
-  assign scatter_pitch_bad = pitch_short(
+  assign scatter_pitch_bad = (source_used && pitch_short(
       words_r[12], scatter_row_bytes
-  ) || pitch_short(
+  )) || pitch_short(
       words_r[18], scatter_row_bytes
   ) || (depth_enable && pitch_short(
       words_r[15], depth_row_bytes
   ));
   assign scatter_size_bad = blocks_wide == '0 || blocks_wide > SCATTER_MAX
       || blocks_high == '0 || blocks_high > SCATTER_MAX || phase < PHASE_MIN
-      || phase > PHASE_MAX || scatter_pitch_bad;
+      || phase > PHASE_MAX || scatter_pitch_bad || (parallax_enable && !depth_enable);
 
   // Pyramid and flow
   assign pyramid_align_bad = misaligned[10] || misaligned[12] || misaligned[13];
@@ -294,6 +308,18 @@ module asw_cmd_decode
       height, FLOW_MIN, FLOW_MAX
   ) || pitch_short(
       words_r[18], flow_row_bytes
+  );
+
+  // Depth
+  assign depth_align_bad = misaligned[10] || misaligned[12] || misaligned[13] || misaligned[15];
+  assign depth_size_bad = outside(
+      width, DEPTH_MIN, DEPTH_MAX
+  ) || outside(
+      height, DEPTH_MIN, DEPTH_MAX
+  ) || pitch_short(
+      words_r[12], depth_tile_row_bytes
+  ) || pitch_short(
+      words_r[15], block_depth_row_bytes
   );
 
   always_comb begin
@@ -318,6 +344,10 @@ module asw_cmd_decode
       is_flow: begin
         align_bad = flow_align_bad;
         size_bad  = flow_size_bad;
+      end
+      is_depth: begin
+        align_bad = depth_align_bad;
+        size_bad  = depth_size_bad;
       end
       default: ;
     endcase
@@ -382,6 +412,7 @@ module asw_cmd_decode
             is_scatter: segments_r <= seg_index_t'(blocks_high);
             is_pyramid: segments_r <= pyramid_segments;
             is_flow: segments_r <= flow_segments;
+            is_depth: segments_r <= seg_index_t'(height_blocks);
             default: segments_r <= '0;
           endcase
           remainder_r <= '0;

@@ -44,7 +44,7 @@ package asw_cmd_pkg;
   } decoded_t;
 
   function automatic logic type_known(logic [3:0] job_type);
-    return job_type >= 4'(JOB_PYR) && job_type <= 4'(JOB_WARP);
+    return job_type >= 4'(JOB_PYR) && job_type <= 4'(JOB_DEP);
   endfunction
 
   function automatic unit_e type_unit(logic [3:0] job_type);
@@ -53,6 +53,7 @@ package asw_cmd_pkg;
       4'(JOB_PYR): unit = UNIT_PYR;
       4'(JOB_FLOW): unit = UNIT_FLOW;
       4'(JOB_SCAT): unit = UNIT_SCAT;
+      4'(JOB_DEP): unit = UNIT_DEP;
       default: unit = UNIT_WARP;
     endcase
     return unit;
@@ -124,6 +125,22 @@ package asw_cmd_pkg;
     job.scratch_base = word_address(words[14], words[15]);
     job.field_base = word_address(words[16], words[17]);
     job.field_pitch = words[18];
+    return job;
+  endfunction
+
+  function automatic depth_job_t depth_fields(desc_words_t words);
+    depth_job_t job;
+    job.width = words[8][11:0];
+    job.height = words[8][27:16];
+    job.format = depth_format_e'(words[9][0]);
+    job.reversed = words[9][1];
+    job.src_base = word_address(words[10], words[11]);
+    job.src_pitch = words[12];
+    job.dst_base = word_address(words[13], words[14]);
+    job.dst_pitch = words[15];
+    job.proj_a = words[16];
+    job.proj_b = words[17];
+    job.proj_negative = words[18][0];
     return job;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

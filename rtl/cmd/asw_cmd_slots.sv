@@ -35,7 +35,8 @@ module asw_cmd_slots
     output warp_job_t    [  NUM_CTX-1:0]              o_warp_job,
     output scatter_job_t [  NUM_CTX-1:0]              o_scatter_job,
     output pyramid_job_t [  NUM_CTX-1:0]              o_pyramid_job,
-    output flow_job_t    [  NUM_CTX-1:0]              o_flow_job
+    output flow_job_t    [  NUM_CTX-1:0]              o_flow_job,
+    output depth_job_t   [  NUM_CTX-1:0]              o_depth_job
 );
 
   logic         [NUM_UNITS-1:0][NUM_CTX-1:0]       occupied_r;
@@ -51,6 +52,7 @@ module asw_cmd_slots
   scatter_job_t [  NUM_CTX-1:0]                    scatter_r;
   pyramid_job_t [  NUM_CTX-1:0]                    pyramid_r;
   flow_job_t    [  NUM_CTX-1:0]                    flow_r;
+  depth_job_t   [  NUM_CTX-1:0]                    depth_r;
 
   logic         [NUM_UNITS-1:0][NUM_CTX-1:0]       fence_reached;
   logic         [NUM_UNITS-1:0][NUM_CTX-1:0]       commit_hit;
@@ -146,12 +148,14 @@ module asw_cmd_slots
       scatter_r <= '0;
       pyramid_r <= '0;
       flow_r <= '0;
+      depth_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (commit_hit[UNIT_WARP][c]) warp_r[c] <= warp_fields(i_decoded.words);
         if (commit_hit[UNIT_SCAT][c]) scatter_r[c] <= scatter_fields(i_decoded.words);
         if (commit_hit[UNIT_PYR][c]) pyramid_r[c] <= pyramid_fields(i_decoded.words);
         if (commit_hit[UNIT_FLOW][c]) flow_r[c] <= flow_fields(i_decoded.words);
+        if (commit_hit[UNIT_DEP][c]) depth_r[c] <= depth_fields(i_decoded.words);
       end
     end
   end
@@ -183,6 +187,7 @@ module asw_cmd_slots
   assign o_scatter_job = scatter_r;
   assign o_pyramid_job = pyramid_r;
   assign o_flow_job = flow_r;
+  assign o_depth_job = depth_r;
 
 `ifndef SYNTHESIS
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit_checks

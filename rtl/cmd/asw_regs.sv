@@ -52,6 +52,8 @@ module asw_regs
     input fault_cause_e [NUM_CTX-1:0]              i_fault_cause,
     input addr_t        [NUM_CTX-1:0]              i_fault_addr,
     input logic         [NUM_CTX-1:0][       31:0] i_miss_count,
+    input logic         [NUM_CTX-1:0][       31:0] i_parallax_saturated,
+    input logic         [NUM_CTX-1:0][       31:0] i_parallax_near,
     input logic         [NUM_CTX-1:0][EVENT_W-1:0] i_event_set,
 
     // Shadow and active copies
@@ -60,7 +62,8 @@ module asw_regs
 );
 
   localparam logic [7:0] GLOBAL_LAST = REG_FLOW_QUANTUM[7:0];
-  localparam logic [7:0] CTX_LAST = CTX_HOMOGRAPHY + 8'(4 * (H_COEFFS - 1));
+  localparam logic [7:0] CTX_SHADOW_LAST = CTX_HOMOGRAPHY + 8'(4 * (H_COEFFS - 1));
+  localparam logic [7:0] CTX_LAST = CTX_PARALLAX_NEAR;
   localparam logic [3:0] RING_SIZE_RESET = 4'(RING_LOG2_MIN);
 
   function automatic logic [31:0] byte_mask(logic [3:0] strobe);
@@ -198,7 +201,7 @@ module asw_regs
       endcase
     end else if (is_ctx && offset <= CTX_LAST) begin
       address_ok = 1'b1;
-      if (offset >= CTX_CLASS) begin
+      if (offset >= CTX_CLASS && offset <= CTX_SHADOW_LAST) begin
         read_value = shadow_value;
       end else begin
         case (offset)
@@ -253,6 +256,14 @@ module asw_regs
             read_value = i_miss_count[ctx];
             read_only  = 1'b1;
           end
+          CTX_PARALLAX_SATURATED: begin
+            read_value = i_parallax_saturated[ctx];
+            read_only  = 1'b1;
+          end
+          CTX_PARALLAX_NEAR: begin
+            read_value = i_parallax_near[ctx];
+            read_only  = 1'b1;
+          end
           default: ;
         endcase
       end
@@ -292,7 +303,7 @@ module asw_regs
   // Write strobes
   assign write_global = write && is_global;
   assign write_ctx = write && is_ctx;
-  assign write_shadow = write_ctx && offset >= CTX_CLASS;
+  assign write_shadow = write_ctx && offset >= CTX_CLASS && offset <= CTX_SHADOW_LAST;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin

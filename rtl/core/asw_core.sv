@@ -152,6 +152,7 @@ module asw_core
   scatter_job_t  [       NUM_CTX-1:0]                   scatter_job;
   pyramid_job_t  [       NUM_CTX-1:0]                   pyramid_job;
   flow_job_t     [       NUM_CTX-1:0]                   flow_job;
+  depth_job_t    [       NUM_CTX-1:0]                   depth_job;
   logic                                                 job_done_valid;
   job_done_t                                            job_done;
   logic                                                 miss_valid;
@@ -228,11 +229,16 @@ module asw_core
       .o_scatter_job          (scatter_job),
       .o_pyramid_job          (pyramid_job),
       .o_flow_job             (flow_job),
+      .o_depth_job            (depth_job),
       .i_job_done_valid       (job_done_valid),
       .i_job_done             (job_done),
       .i_unit_busy            (unit_busy | warp_ctx_busy | flow_ctx_busy | stream_ctx_busy),
       .i_miss_valid           (miss_valid),
       .i_miss_ctx             (miss_ctx),
+      .i_count_valid          (1'b0),
+      .i_count_ctx            ('0),
+      .i_count_saturated      ('0),
+      .i_count_near           ('0),
       .i_stream_watchdog_event(stream_watchdog_event)
   );
 
@@ -520,6 +526,6 @@ module asw_core
 
   logic unused_depth_port;
   assign unused_depth_port = ^{start_valid[UNIT_DEP], start[UNIT_DEP], preempt[UNIT_DEP],
-                               sched_give_up[UNIT_DEP]};
+                               sched_give_up[UNIT_DEP], depth_job};
 
 endmodule

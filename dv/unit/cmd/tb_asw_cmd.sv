@@ -92,11 +92,16 @@ module tb_asw_cmd
   scatter_job_t [NUM_CTX-1:0] scatter_job;
   pyramid_job_t [NUM_CTX-1:0] pyramid_job;
   flow_job_t [NUM_CTX-1:0] flow_job;
+  depth_job_t [NUM_CTX-1:0] depth_job;
   logic job_done_valid;
   job_done_t job_done;
   logic [NUM_CTX-1:0] unit_busy;
   logic miss_valid = 1'b0;
   ctx_t miss_ctx = '0;
+  logic count_valid = 1'b0;
+  ctx_t count_ctx = '0;
+  logic [31:0] count_saturated = '0;
+  logic [31:0] count_near = '0;
 
   assign fault_valid = engine_fault_valid || tb_fault_valid;
   assign fault = tb_fault_valid ? tb_fault : engine_fault;
@@ -151,11 +156,16 @@ module tb_asw_cmd
       .o_scatter_job          (scatter_job),
       .o_pyramid_job          (pyramid_job),
       .o_flow_job             (flow_job),
+      .o_depth_job            (depth_job),
       .i_job_done_valid       (job_done_valid),
       .i_job_done             (job_done),
       .i_unit_busy            (unit_busy),
       .i_miss_valid           (miss_valid),
       .i_miss_ctx             (miss_ctx),
+      .i_count_valid          (count_valid),
+      .i_count_ctx            (count_ctx),
+      .i_count_saturated      (count_saturated),
+      .i_count_near           (count_near),
       .i_stream_watchdog_event(watchdog_event)
   );
 
@@ -229,6 +239,7 @@ module tb_asw_cmd
       2: present = UNITS[UNIT_FLOW] && VARIANT == VARIANT_FLOW;
       3: present = UNITS[UNIT_SCAT];
       4: present = UNITS[UNIT_WARP];
+      5: present = UNITS[UNIT_DEP];
       default: present = 1'b0;
     endcase
     return present;
@@ -239,6 +250,7 @@ module tb_asw_cmd
       1: return int'(UNIT_PYR);
       2: return int'(UNIT_FLOW);
       3: return int'(UNIT_SCAT);
+      5: return int'(UNIT_DEP);
       default: return int'(UNIT_WARP);
     endcase
   endfunction
@@ -259,6 +271,7 @@ module tb_asw_cmd
     case (job_type)
       4: total = ceil_div(height, int'(words[9][14:8]));
       3: total = int'(words[8][24:16]);
+      5: total = ceil_div(height, 8);
       1: for (int l = 0; l <= levels; l++) total += ceil_div(height, 1 << (l + 4));
       default: for (int l = 0; l <= levels; l++) total += ceil_div(height, 1 << (l + 2));
     endcase
@@ -330,6 +343,16 @@ module tb_asw_cmd
         words[16] = random_base();
         words[18] = pitch_for(blocks * 4);
       end
+      5: begin
+        width = random_range(8, 2160);
+        height = random_range(8, 2160);
+        words[8] = {4'h0, 12'(height), 4'h0, 12'(width)};
+        words[9] = {30'($urandom), 2'($urandom)};
+        words[10] = random_base();
+        words[12] = pitch_for(ceil_div(width, 8) * (words[9][0] ? 256 : 128));
+        words[13] = random_base();
+        words[15] = pitch_for(ceil_div(width, 8) * 2);
+      end
       1: begin
         width = random_range(16, 2160);
         words[8] = {4'h0, 12'(random_range(16, 2160)), 4'h0, 12'(width)};
@@ -383,6 +406,22 @@ module tb_asw_cmd
     job.depth_pitch = words[15];
     job.dst_base = address_of(words[16], words[17]);
     job.dst_pitch = words[18];
+    return job;
+  endfunction
+
+  function automatic depth_job_t expected_depth(input words_t words);
+    depth_job_t job;
+    job.width = words[8][11:0];
+    job.height = words[8][27:16];
+    job.format = depth_format_e'(words[9][0]);
+    job.reversed = words[9][1];
+    job.src_base = address_of(words[10], words[11]);
+    job.src_pitch = words[12];
+    job.dst_base = address_of(words[13], words[14]);
+    job.dst_pitch = words[15];
+    job.proj_a = words[16];
+    job.proj_b = words[17];
+    job.proj_negative = words[18][0];
     return job;
   endfunction
 
@@ -494,6 +533,7 @@ module tb_asw_cmd
       int'(UNIT_SCAT):
       if (scatter_job[c] != expected_scatter(job.words)) fail("scatter job fields");
       int'(UNIT_PYR): if (pyramid_job[c] != expected_pyramid(job.words)) fail("pyramid job fields");
+      int'(UNIT_DEP): if (depth_job[c] != expected_depth(job.words)) fail("depth job fields");
       default: if (flow_job[c] != expected_flow(job.words)) fail("flow job fields");
     endcase
   endfunction
@@ -822,7 +862,7 @@ module tb_asw_cmd
 
   function automatic int random_type();
     int job_type;
-    do job_type = random_range(1, 4); while (!type_present(job_type));
+    do job_type = random_range(1, 5); while (!type_present(job_type));
     return job_type;
   endfunction
 
@@ -847,6 +887,7 @@ module tb_asw_cmd
     test_access_types();
     test_events_and_irq();
     test_shadow_commit();
+    test_parallax_counts();
     block_reset(4);
     test_jobs_and_fences();
     test_pause();

@@ -380,15 +380,15 @@ task automatic test_malformed();
   words = random_descriptor(4);
   words[0][3:0] = 4'd0;
   add_case(cases, "type 0", words, FAULT_DESC_TYPE);
-  words[0][3:0] = 4'd5;
-  add_case(cases, "type 5", words, FAULT_DESC_TYPE);
+  words[0][3:0] = 4'd6;
+  add_case(cases, "type 6", words, FAULT_DESC_TYPE);
   words[0][3:0] = 4'd15;
   add_case(cases, "type 15", words, FAULT_DESC_TYPE);
   words = random_descriptor(4);
   words[9][2] = 1'b1;
   words[9][14:8] = 7'd16;
   add_case(cases, "stream target without a stream path", words, FAULT_DESC_TYPE);
-  for (int t = 1; t <= 4; t++) begin
+  for (int t = 1; t <= 5; t++) begin
     if (!type_present(t))
       add_case(cases, $sformatf("type %0d not built", t), random_descriptor(t), FAULT_DESC_TYPE);
   end
@@ -462,6 +462,58 @@ task automatic test_malformed();
   words[9][16] = 1'b1;
   words[15] = 32'h0;
   add_case(cases, "scatter depth pitch short", words, type_cause(words, FAULT_DESC_SIZE));
+  words = random_descriptor(3);
+  words[9][16] = 1'b0;
+  words[9][17] = 1'b1;
+  add_case(cases, "scatter parallax without depth", words, type_cause(words, FAULT_DESC_SIZE));
+
+  // Depth
+  words = random_descriptor(5);
+  words[8][11:0] = 12'd7;
+  add_case(cases, "depth width 7", words, type_cause(words, FAULT_DESC_SIZE));
+  words = random_descriptor(5);
+  words[8][27:16] = 12'd2161;
+  add_case(cases, "depth height 2161", words, type_cause(words, FAULT_DESC_SIZE));
+  words = random_descriptor(5);
+  words[8] = {4'h0, 12'd2160, 4'h0, 12'd2160};
+  words[12] = 32'(270 * (words[9][0] ? 256 : 128));
+  words[15] = 32'd768;
+  add_case(cases, "depth at its largest", words, type_cause(words, FAULT_NONE));
+  words = random_descriptor(5);
+  words[8] = {4'h0, 12'd8, 4'h0, 12'd8};
+  words[12] = 32'd256;
+  words[15] = 32'd256;
+  add_case(cases, "depth at its smallest", words, type_cause(words, FAULT_NONE));
+  words = random_descriptor(5);
+  words[13][7:0] = 8'h10;
+  add_case(cases, "depth block base", words, type_cause(words, FAULT_DESC_ALIGN));
+  words = random_descriptor(5);
+  words[12] = words[12] + 32'h80;
+  add_case(cases, "depth source pitch alignment", words, type_cause(words, FAULT_DESC_ALIGN));
+  words = random_descriptor(5);
+  words[9][0] = 1'b1;
+  width = int'(words[8][11:0]);
+  words[12] = 32'((ceil_div(width, 8) * 256 - 1) / 256 * 256);
+  add_case(cases, "depth D32F source pitch short", words, type_cause(words, FAULT_DESC_SIZE));
+  words = random_descriptor(5);
+  words[9][0] = 1'b0;
+  words[8][11:0] = 12'd2160;
+  words[12] = 32'd34560;
+  words[15] = 32'd768;
+  add_case(cases, "depth D16 source pitch exact", words, type_cause(words, FAULT_NONE));
+  words[9][0] = 1'b1;
+  add_case(cases, "depth D32F with a D16 pitch", words, type_cause(words, FAULT_DESC_SIZE));
+  words = random_descriptor(5);
+  width = int'(words[8][11:0]);
+  words[15] = 32'((ceil_div(width, 8) * 2 - 1) / 256 * 256);
+  add_case(cases, "depth block pitch short", words, type_cause(words, FAULT_DESC_SIZE));
+  words = random_descriptor(5);
+  words[11] = 32'hFFFF_FF12;
+  words[14] = 32'hFFFF_FF34;
+  words[16] = 32'h0000_0001;
+  words[17] = 32'hFFFF_FFFF;
+  words[18] = 32'hFFFF_FFFF;
+  add_case(cases, "depth projection words unchecked", words, type_cause(words, FAULT_NONE));
 
   // Pyramid and flow
   words = random_descriptor(1);

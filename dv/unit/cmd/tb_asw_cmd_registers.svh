@@ -51,7 +51,7 @@ task automatic test_reset_values();
   apb_check(REG_STREAM_WATCHDOG, 32'd0, '1, "STREAM_WATCHDOG");
   apb_check(REG_FLOW_QUANTUM, 32'h0000_2000, '1, "FLOW_QUANTUM");
   for (int c = 0; c < NUM_CTX; c++) begin
-    for (int offset = 0; offset <= 'hC0; offset += 4) begin
+    for (int offset = 0; offset <= 'hC8; offset += 4) begin
       apb_check(ctx_reg(c, 8'(offset)), ctx_reset_value(8'(offset)), '1, $sformatf(
                 "ctx %0d reset value", c));
     end
@@ -103,7 +103,7 @@ task automatic test_access_types();
   check_read_only(REG_CONFIG);
   check_read_only(REG_STATUS);
 
-  unmapped = '{16'h0028, 16'h00FC, 16'h01C4, 16'h01FC, 16'h08C4, 16'h0900, 16'h0A00, 16'hFFFC};
+  unmapped = '{16'h0028, 16'h00FC, 16'h01CC, 16'h01FC, 16'h08CC, 16'h0900, 16'h0A00, 16'hFFFC};
   foreach (unmapped[i]) begin
     apb_read(unmapped[i], data, 1'b1);
     apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
@@ -137,6 +137,8 @@ task automatic test_access_types();
     check_read_only(ctx_reg(c, CTX_FAULT_ADDR_LO));
     check_read_only(ctx_reg(c, CTX_FAULT_ADDR_HI));
     check_read_only(ctx_reg(c, CTX_MISS_COUNT));
+    check_read_only(ctx_reg(c, CTX_PARALLAX_SATURATED));
+    check_read_only(ctx_reg(c, CTX_PARALLAX_NEAR));
   end
 
   // Ring size is clamped to 1 to 12, and the tail is taken modulo the ring size
@@ -194,6 +196,79 @@ task automatic test_access_types();
   apb_check(ctx_reg(1, CTX_FENCE_ADDR_LO), 32'h0000_5678, '1, "PSTRB on FENCE_ADDR_LO");
 
   block_reset(3);
+endtask
+
+// Parallax counts of completed scatter jobs
+task automatic pulse_counts(input int c, input logic [31:0] saturated, input logic [31:0] near);
+  @(negedge clk);
+  count_valid = 1'b1;
+  count_ctx = CTX_W'(c);
+  count_saturated = saturated;
+  count_near = near;
+  @(negedge clk);
+  count_valid = 1'b0;
+  count_saturated = $urandom;
+  count_near = $urandom;
+endtask
+
+task automatic check_counts(input logic [31:0] saturated[NUM_CTX], input logic [31:0] near[NUM_CTX],
+                            input string what);
+  for (int c = 0; c < NUM_CTX; c++) begin
+    apb_check(ctx_reg(c, CTX_PARALLAX_SATURATED), saturated[c], '1, {what, ": PARALLAX_SATURATED"});
+    apb_check(ctx_reg(c, CTX_PARALLAX_NEAR), near[c], '1, {what, ": PARALLAX_NEAR"});
+  end
+endtask
+
+task automatic test_parallax_counts();
+  logic [31:0] saturated[NUM_CTX];
+  logic [31:0] near[NUM_CTX];
+  for (int c = 0; c < NUM_CTX; c++) begin
+    saturated[c] = '0;
+    near[c] = '0;
+  end
+
+  // Back-to-back pulses of several contexts, then values that wrap
+  for (int n = 0; n < 40; n++) begin
+    int c;
+    logic [31:0] add_saturated;
+    logic [31:0] add_near;
+    c = random_range(0, NUM_CTX - 1);
+    add_saturated = 32'(random_range(0, 72900));
+    add_near = (n % 3 == 0) ? 32'd0 : 32'(random_range(0, 72900));
+    pulse_counts(c, add_saturated, add_near);
+    saturated[c] += add_saturated;
+    near[c] += add_near;
+  end
+  check_counts(saturated, near, "sums");
+  pulse_counts(5, 32'hFFFF_FFFF - saturated[5] + 32'd3, 32'hFFFF_FFFF - near[5] + 32'd1);
+  saturated[5] = 32'd2;
+  near[5] = 32'd0;
+  check_counts(saturated, near, "wrap");
+
+  // RESET clears only its own context
+  apb_write(ctx_reg(2, CTX_CONTROL), 32'h4);
+  saturated[2] = '0;
+  near[2] = '0;
+  check_counts(saturated, near, "RESET of context 2");
+
+  // Reports of a stopping or stopped context are dropped
+  apb_write(ctx_reg(6, CTX_CONTROL), 32'h2);
+  pulse_counts(6, 32'd5, 32'd6);
+  wait_stopped(6, 200, "abort of an idle context");
+  pulse_counts(6, 32'd7, 32'd8);
+  check_counts(saturated, near, "reports while stopping and stopped");
+  apb_write(ctx_reg(6, CTX_CONTROL), 32'h4);
+  pulse_counts(6, 32'd9, 32'd10);
+  saturated[6] = 32'd9;
+  near[6] = 32'd10;
+  check_counts(saturated, near, "RESET of a stopped context, then a report");
+
+  block_reset(3);
+  for (int c = 0; c < NUM_CTX; c++) begin
+    saturated[c] = '0;
+    near[c] = '0;
+  end
+  check_counts(saturated, near, "block reset");
 endtask
 
 // Events, W1C, interrupt summary and o_irq
