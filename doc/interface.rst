@@ -398,6 +398,11 @@ Scatter, pyramid and flow
 
 .. include:: interface/flow.rst
 
+Depth unit
+==========
+
+.. include:: interface/depth.rst
+
 Internal interfaces
 ===================
 

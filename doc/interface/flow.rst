@@ -3,15 +3,47 @@ Units 7 to 10 (scatter, gradient, flow solver and pyramid) follow the rules belo
 Vector scatter
 --------------
 
-The scatter reads the source field (and the depth, when enabled) in source block rows and splats each block's vector forward by the phase p (in 1/256, -256 to 256). For source block (bx, by) with vector (vx, vy) in 1/16 pixel:
+The scatter reads the source field (and the block depth, when enabled) in source block rows and splats each block forward by its displacement. For source block (bx, by) with vector (vx, vy) in 1/16 pixel and the phase p (in 1/256, -256 to 256):
 
-* the scaled vector is ``sx = min((vx · p + 128) >>> 8, 2047)``, likewise ``sy``. Only ``vx = -2048`` at ``p = -256`` reaches 2048, and it is held at 2047 so that it fits the vector format. The held value is used everywhere below;
-* the moved block centre in 1/16 pixel is ``cx = 128·bx + 64 + sx``, and the destination block is ``dx = cx >>> 7``, likewise ``dy``;
+* the scaled vector is ``sx = min((vx · p + 128) >>> 8, 2047)``, likewise ``sy``. Only ``vx = -2048`` at ``p = -256`` reaches 2048, and it is held at 2047 so that it fits the vector format;
+* the displacement ``(Dx, Dy)`` is the scaled vector, or with parallax enabled the sum of the scaled vector and the block's parallax (see `Parallax`_);
+* the moved block centre in 1/16 pixel is ``mx = 128·bx + 64 + Dx``, and the destination block is ``dx = mx >>> 7``, likewise ``my`` and ``dy``;
 * a splat whose destination lies outside the field is dropped.
 
-The destination entry stores the scaled vector, its depth and a valid bit. Every job starts from an empty grid, whatever a stopped or displaced job left behind. When a splat meets a valid entry, the entry is replaced only if the new splat is nearer (smaller depth) with depth enabled, or if both depths are equal or depth is disabled and the new splat moves more, measured as ``|sx| + |sy|``. On a full tie the entry already there is kept, so among equal splats the first in source raster order wins.
+The destination entry stores the displacement, the block's depth code and a valid bit. Every job starts from an empty grid, whatever a stopped or displaced job left behind. When a splat meets a valid entry, the entry is replaced only if the new splat is nearer (smaller depth code) with depth enabled, or if both depths are equal or depth is disabled and the new splat moves more, measured as ``|Dx| + |Dy|``. On a full tie the entry already there is kept, so among equal splats the first in source raster order wins.
 
-With at most 128 pixels of motion a splat lands within 16 block rows of its source row, so destination row ``r`` is final once source row ``r + 16`` (or the last source row) is done. A final row is hole-filled and written. A run of one to four empty entries takes the vector of its background neighbour: with depth, the neighbour with the larger depth and the left one on equal depths, otherwise the neighbour with the smaller ``|sx| + |sy|``, the left one on a tie. A run at the start or end of the row takes its only neighbour. Fills use the row as it was before filling. Longer runs, and rows with no valid entry, stay empty. The destination word holds the vector with flags 0 for a splat, bit 6 set for a filled entry, and a zero vector with bit 7 set for an empty one.
+A displacement stays within 128 pixels, so a splat lands within 16 block rows of its source row, and destination row ``r`` is final once source row ``r + 16`` (or the last source row) is done. A final row is filled along the row. A run of one to four empty entries takes the displacement and depth of its background neighbour: with depth, the neighbour with the larger depth code and the left one on equal codes, otherwise the neighbour with the smaller ``|Dx| + |Dy|``, the left one on a tie. A run at the start or end of the row takes its only neighbour. Fills use the row as it was before filling. Longer runs, and rows with no valid entry, stay empty after the row fill.
+
+A field that expands (a forward step of the head, or a zooming motion field) leaves whole destination rows empty, which no row fill can close. Each row is therefore written one source row later, once source row ``r + 17`` is done (or at the end of the job), and before it is written it gets a fill between rows. An entry of row ``r`` that is still empty after its row fill takes the entry directly above it (row ``r - 1``) or directly below it (row ``r + 1``). Both neighbours are taken as they stand after their own row fill and before their own fill between rows, so a fill between rows never feeds another. When both are valid, the entry takes the farther one with depth (the larger code, the upper one on equal codes) and the slower one without depth (the smaller ``|Dx| + |Dy|``, the upper one on a tie). When only one is valid it takes that one, and when neither is, the entry stays empty. Row 0 has only its lower neighbour and the last row only its upper one. This applies to every scatter job, with or without parallax, so a release-1.0 field with holes can give a different output now.
+
+For example, in a field of one column with depth disabled, rows 4 and 6 valid with displacements (16, 0) and (0, 8) and row 5 empty, row 5 takes (0, 8) from row 6, because it moves less.
+
+The destination word holds the displacement with flags 0 for a splat, bit 6 set for an entry filled along its row or between rows, and a zero vector with bit 7 set for an entry that stays empty.
+
+Parallax
+--------
+
+With parallax enabled, each block moves by the parallax of its depth in addition to its scaled motion. The scatter reads the block's depth code from the block depth surface at (bx, by), and the job gives the translation ``(tx, ty, tz)`` in 1/16 mm, the focal length ``f`` and the principal point ``(cx, cy)`` in 1/16 pixel (descriptor words 19 to 22). The block centre is ``u = 8·bx + 4`` and ``v = 8·by + 4`` pixels, in the coordinates in which pixel x covers x to x + 1. With Z the depth of the code in millimetres, the parallax is
+
+* ``du = (f·tx - (u - cx)·tz) / (Z + tz)`` and ``dv = (f·ty - (v - cy)·tz) / (Z + tz)`` pixels,
+
+which the scatter computes in 1/16 pixel as follows.
+
+#. The numerators, in 1/256 pixel·mm, are ``Nx = f·tx - (16·u - cx)·tz`` and ``Ny = f·ty - (16·v - cy)·tz``, exact, with ``|N| < 2^32``. ``f·tx`` and ``f·ty`` are formed once a job. ``(16·u - cx)·tz`` starts at ``(64 - cx)·tz`` at the start of each row and grows by ``128·tz`` from block to block, and ``(16·v - cy)·tz`` grows by ``128·tz`` from row to row, which gives the products exactly.
+#. A block with code 0xFFFF (far) has ``du = dv = 0`` and no near test. It is splatted with its scaled motion alone and keeps the code 0xFFFF as its depth.
+#. Any other code, with exponent e and mantissa m, is decoded to ``Zf``, its depth in 1/256 mm rounded down: ``(2048 + m) << (e - 8)`` for ``e >= 8``, ``(2048 + m) >> (8 - e)`` for e from 1 to 7, and ``m >> 7`` for ``e = 0``. Then ``S = Zf + 16·tz``, exact and signed, is ``Z + tz`` in 1/256 mm.
+#. A block with ``S < 25,600`` lies closer than 100 mm to the eye at the display pose, or behind it. It is not splatted, so its destination is left to the fills, it is counted once in ``PARALLAX_NEAR`` and nothing more is done for it.
+#. ``kS`` is the index of the leading one of ``S`` (14 to 35), ``MS`` its 24-bit mantissa (``S >> (kS - 23)`` for ``kS >= 23``, ``S << (23 - kS)`` otherwise, truncated), and ``R`` its reciprocal as under `Reciprocal`_. ``MR`` and ``kR`` are taken from ``R`` as in the depth conversion (``MR = 2^15`` and ``kR = 24`` for ``R = 2^24``, otherwise ``MR = R >> 8`` and ``kR = 23``). One reciprocal serves both components.
+#. For each component with ``N = 0``, ``du`` is 0. Otherwise ``kX`` is the index of the leading one of ``|N|`` (0 to 31), ``MX`` its 16-bit mantissa (``|N| >> (kX - 15)`` for ``kX >= 15``, ``|N| << (15 - kX)`` otherwise, truncated), ``P = MX · MR`` is a 16x16 product, and with ``h = kS + 50 - kX - kR`` (9 to 62) the magnitude is ``q = (P + 2^(h-1)) >> h``, rounded half up. ``du`` is ``q`` with the sign of ``N``, so the rounding is symmetric about zero.
+#. A magnitude above 4095 is held at 4095 (``du`` of -4095 or 4095), and the block is saturated.
+#. The displacement is ``Dx = clamp(sx + du, -2048, 2047)``, likewise ``Dy``, with ``sx = sy = 0`` when motion is disabled. A clamp that changes the sum saturates the block.
+#. A saturated block is splatted with the clamped displacement and counted once in ``PARALLAX_SATURATED``, whichever components saturated and whether or not its destination lies inside the field.
+
+For example, the code 0x87A0 (4,000 mm) with ``f = 1,000`` pixels (16,000), ``tx = 20`` mm (320), ``tz = -40`` mm (-640), ``cx = 1,080`` pixels (17,280) and ``bx = 200`` (``u = 1,604``) gives ``Nx = 10,485,760``, ``Zf = 1,024,000`` and ``S = 1,013,760``. Then ``kS = 19``, ``MS = 0xF7_8000``, ``R = 0x84_655D``, ``MR = 0x8465``, ``kR = 23``, ``kX = 23``, ``MX = 0xA000``, ``P = 0x52BF_2000`` and ``h = 23``, so ``du = 165``, which is 10.3125 pixels against 10.3434 from the formula.
+
+With motion disabled (word 9 bit 18 clear while parallax is enabled), the job reads no source field and ignores the phase, so every block starts from a zero vector. This is positional timewarp of a frame that the application delivered. With parallax disabled, bit 18 is ignored and the job runs as without parallax.
+
+The translation comes with the scatter job, while the warp takes the rotation from the context's homography when each strip starts. The rotation can therefore be fresher than the translation by the time from the scatter job to the warp strip.
 
 Pyramid
 -------
