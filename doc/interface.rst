@@ -9,9 +9,10 @@ The block comes in two variants built from one core (``asw_core``, parameter ``V
 ============  ==========================  ===========================================
 Variant       Top module                  Units
 ============  ==========================  ===========================================
-ASW_FLOW      ``asw_flow_top``            all ten, warp output to memory
-ASW_MV        ``asw_mv_top``              all but gradient, flow solver and pyramid;
-                                          warp output to memory or to the stream
+ASW_FLOW      ``asw_flow_top``            all eleven, warp output to memory
+ASW_MV        ``asw_mv_top``              all but gradient, flow solver and pyramid,
+                                          so the depth unit is in both; warp output
+                                          to memory or to the stream
 ============  ==========================  ===========================================
 
 Clock and reset
@@ -145,43 +146,49 @@ Offset   Name                 Access  Reset         Fields
 Context registers
 -----------------
 
-Offsets are within the context block. Registers from 0x40 up are shadowed: software writes the shadow copy, and the active copy that the hardware uses is loaded from it as described under `Shadow and commit`_. Reads of a shadowed register return the shadow copy.
+Offsets are within the context block. Registers from 0x40 to 0xC0 are shadowed: software writes the shadow copy, and the active copy that the hardware uses is loaded from it as described under `Shadow and commit`_. Reads of a shadowed register return the shadow copy.
 
-========  =====================  ======  ===========  ============================================================
-Offset    Name                   Access  Reset        Fields
-========  =====================  ======  ===========  ============================================================
-0x00      ``RING_BASE_LO``       RW      0            [31:8] ring base address bits 31:8 (256-byte aligned)
-0x04      ``RING_BASE_HI``       RW      0            [7:0] ring base address bits 39:32
-0x08      ``RING_SIZE``          RW      1            [3:0] log2 of the number of descriptors, 1 to 12 (other values read back clamped)
-0x0C      ``RING_HEAD``          RO      0            [11:0] index of the next descriptor to fetch
-0x10      ``RING_TAIL``          RW      0            [11:0] doorbell: index one past the last valid descriptor, taken modulo the ring size
-0x14      ``CONTROL``            mixed   0            [0] ``ENABLE`` (RW), [1] ``ABORT`` (W1S), [2] ``RESET`` (W1S), [3] ``COMMIT`` (W1S)
-0x18      ``STATUS``             RO      0            [1:0] state (0 ``IDLE``, 1 ``RUN``, 2 ``STOPPING``, 3 ``STOPPED``), [4] commit pending, [8] jobs queued or running
-0x1C      ``EVENT``              W1C     0            [0] ``FENCE``, [1] ``FAULT``, [2] ``STOPPED``, [3] ``MISS``
-0x20      ``EVENT_ENABLE``       RW      0            [3:0]
-0x24      ``FENCE``              RO      0            fence counter
-0x28      ``FENCE_ADDR_LO``      RW      0            [31:2] fence write-back address bits 31:2
-0x2C      ``FENCE_ADDR_HI``      RW      0            [7:0] fence write-back address bits 39:32
-0x30      ``FAULT_CAUSE``        RO      0            [3:0] cause of the first fault since the last context reset
-0x34      ``FAULT_ADDR_LO``      RO      0            faulting address bits 31:0
-0x38      ``FAULT_ADDR_HI``      RO      0            [7:0] faulting address bits 39:32
-0x3C      ``MISS_COUNT``         RO      0            segments completed after their deadline
-0x40      ``CLASS``              RW      0            [0] deadline class, [1] token bucket enable
-0x44      ``WEIGHT``             RW      1            [7:0] DRR weight (0 counts as 1)
-0x48      ``QUOTA``              RW      0x0008_0010  [5:0] read quota (0 to 32), [20:16] write quota (0 to 16)
-0x4C      ``BUCKET_RATE``        RW      0            [15:0] tokens added each cycle, in 1/256 byte
-0x50      ``BUCKET_DEPTH``       RW      0            [23:0] bucket size in bytes
-0x54      ``SAVE_BASE_LO``       RW      0            [31:8] save area address bits 31:8
-0x58      ``SAVE_BASE_HI``       RW      0            [7:0]
-0x5C      ``FLOW_THRESHOLD``     RW      0            [15:0] minimum eigenvalue below which a flow window is singular
-0x60+16w  ``WINDOW_BASE_LO``     RW      0            [31:8] base of window w (0 to 3) bits 31:8
-0x64+16w  ``WINDOW_BASE_HI``     RW      0            [7:0] base bits 39:32, [16] read enable, [17] write enable
-0x68+16w  ``WINDOW_LIMIT_LO``    RW      0x0000_00FF  [31:8] last 256-byte block of the window, bits 31:8 (bits 7:0 read as 0xFF)
-0x6C+16w  ``WINDOW_LIMIT_HI``    RW      0            [7:0] limit bits 39:32
-0xA0+4i   ``HOMOGRAPHY``         RW      see below    coefficient i (0 to 8) in the order h00 h01 h02 h10 h11 h12 h20 h21 h22
-========  =====================  ======  ===========  ============================================================
+========  =======================  ======  ===========  ============================================================
+Offset    Name                     Access  Reset        Fields
+========  =======================  ======  ===========  ============================================================
+0x00      ``RING_BASE_LO``         RW      0            [31:8] ring base address bits 31:8 (256-byte aligned)
+0x04      ``RING_BASE_HI``         RW      0            [7:0] ring base address bits 39:32
+0x08      ``RING_SIZE``            RW      1            [3:0] log2 of the number of descriptors, 1 to 12 (other values read back clamped)
+0x0C      ``RING_HEAD``            RO      0            [11:0] index of the next descriptor to fetch
+0x10      ``RING_TAIL``            RW      0            [11:0] doorbell: index one past the last valid descriptor, taken modulo the ring size
+0x14      ``CONTROL``              mixed   0            [0] ``ENABLE`` (RW), [1] ``ABORT`` (W1S), [2] ``RESET`` (W1S), [3] ``COMMIT`` (W1S)
+0x18      ``STATUS``               RO      0            [1:0] state (0 ``IDLE``, 1 ``RUN``, 2 ``STOPPING``, 3 ``STOPPED``), [4] commit pending, [8] jobs queued or running
+0x1C      ``EVENT``                W1C     0            [0] ``FENCE``, [1] ``FAULT``, [2] ``STOPPED``, [3] ``MISS``
+0x20      ``EVENT_ENABLE``         RW      0            [3:0]
+0x24      ``FENCE``                RO      0            fence counter
+0x28      ``FENCE_ADDR_LO``        RW      0            [31:2] fence write-back address bits 31:2
+0x2C      ``FENCE_ADDR_HI``        RW      0            [7:0] fence write-back address bits 39:32
+0x30      ``FAULT_CAUSE``          RO      0            [3:0] cause of the first fault since the last context reset
+0x34      ``FAULT_ADDR_LO``        RO      0            faulting address bits 31:0
+0x38      ``FAULT_ADDR_HI``        RO      0            [7:0] faulting address bits 39:32
+0x3C      ``MISS_COUNT``           RO      0            segments completed after their deadline
+0x40      ``CLASS``                RW      0            [0] deadline class, [1] token bucket enable
+0x44      ``WEIGHT``               RW      1            [7:0] DRR weight (0 counts as 1)
+0x48      ``QUOTA``                RW      0x0008_0010  [5:0] read quota (0 to 32), [20:16] write quota (0 to 16)
+0x4C      ``BUCKET_RATE``          RW      0            [15:0] tokens added each cycle, in 1/256 byte
+0x50      ``BUCKET_DEPTH``         RW      0            [23:0] bucket size in bytes
+0x54      ``SAVE_BASE_LO``         RW      0            [31:8] save area address bits 31:8
+0x58      ``SAVE_BASE_HI``         RW      0            [7:0]
+0x5C      ``FLOW_THRESHOLD``       RW      0            [15:0] minimum eigenvalue below which a flow window is singular
+0x60+16w  ``WINDOW_BASE_LO``       RW      0            [31:8] base of window w (0 to 3) bits 31:8
+0x64+16w  ``WINDOW_BASE_HI``       RW      0            [7:0] base bits 39:32, [16] read enable, [17] write enable
+0x68+16w  ``WINDOW_LIMIT_LO``      RW      0x0000_00FF  [31:8] last 256-byte block of the window, bits 31:8 (bits 7:0 read as 0xFF)
+0x6C+16w  ``WINDOW_LIMIT_HI``      RW      0            [7:0] limit bits 39:32
+0xA0+4i   ``HOMOGRAPHY``           RW      see below    coefficient i (0 to 8) in the order h00 h01 h02 h10 h11 h12 h20 h21 h22
+0xC4      ``PARALLAX_SATURATED``   RO      0            blocks whose displacement saturated (see `Parallax`_)
+0xC8      ``PARALLAX_NEAR``        RO      0            blocks not splatted because they lay nearer than 100 mm
+========  =======================  ======  ===========  ============================================================
 
-The homography resets to the identity (h00, h11 and h22 equal to 0x1000_0000, all others zero). The fault causes are 1 ``WINDOW_RD``, 2 ``WINDOW_WR``, 3 ``RESP_RD``, 4 ``RESP_WR``, 5 ``DESC_TYPE``, 6 ``DESC_ALIGN`` and 7 ``DESC_SIZE``.
+The homography resets to the identity (h00, h11 and h22 equal to 0x1000_0000, all others zero).
+
+``PARALLAX_SATURATED`` and ``PARALLAX_NEAR`` are not shadowed. They count the blocks of the context's scatter jobs with parallax enabled. Each job adds its counts in one step when its last segment completes with ``SEG_DONE``, and a job whose context is stopping or stopped by then adds nothing. A job that is displaced or given up and restarted counts each block once, because its counts start again with the job. Both counters wrap at 2^32 and are cleared by a context ``RESET`` and by block reset.
+
+The fault causes are 1 ``WINDOW_RD``, 2 ``WINDOW_WR``, 3 ``RESP_RD``, 4 ``RESP_WR``, 5 ``DESC_TYPE``, 6 ``DESC_ALIGN`` and 7 ``DESC_SIZE``.
 
 Shadow and commit
 -----------------
@@ -201,7 +208,7 @@ A context runs when its ``ENABLE`` bit and the global ``CONTROL.ENABLE`` are set
 
 The fence counter counts completed signalling jobs. A job with ``WAIT`` set starts only once ``FENCE - WAIT_VALUE``, taken as a signed 32-bit number, is zero or more. A job with ``SIGNAL`` set increments the counter when it completes, then the new value is written as one 32-bit word to the fence address, and ``EVENT.FENCE`` is set when that write is acknowledged if ``IRQ`` is also set in the descriptor. Signals retire in ring order: a signalling job that completes before an earlier signalling job of its context waits for it. A job completes only when all of its writes have been acknowledged.
 
-Setting ``ABORT`` stops the context: jobs not yet started are dropped, running segments are stopped at their next cycle, reads and writes not yet issued are completed at once without being issued, and transactions already issued complete on AXI and are discarded. State is ``STOPPING`` until the context has nothing outstanding on AXI and no unit holds it, then ``STOPPED``, and ``EVENT.STOPPED`` is set. A fault does the same, records ``FAULT_CAUSE`` and ``FAULT_ADDR`` (the first fault only) and sets ``EVENT.FAULT``. Writing ``RESET`` in ``IDLE`` or ``STOPPED`` clears ``RING_HEAD``, ``RING_TAIL``, ``FENCE``, ``FAULT_CAUSE``, ``FAULT_ADDR``, ``MISS_COUNT``, ``EVENT``, ``ENABLE`` and the commit flag, and the state becomes ``IDLE``. No other context is held up by an abort, a fault or a reset, except for sharing the memory bandwidth of the drained transactions.
+Setting ``ABORT`` stops the context: jobs not yet started are dropped, running segments are stopped at their next cycle, reads and writes not yet issued are completed at once without being issued, and transactions already issued complete on AXI and are discarded. State is ``STOPPING`` until the context has nothing outstanding on AXI and no unit holds it, then ``STOPPED``, and ``EVENT.STOPPED`` is set. A fault does the same, records ``FAULT_CAUSE`` and ``FAULT_ADDR`` (the first fault only) and sets ``EVENT.FAULT``. Writing ``RESET`` in ``IDLE`` or ``STOPPED`` clears ``RING_HEAD``, ``RING_TAIL``, ``FENCE``, ``FAULT_CAUSE``, ``FAULT_ADDR``, ``MISS_COUNT``, ``PARALLAX_SATURATED``, ``PARALLAX_NEAR``, ``EVENT``, ``ENABLE`` and the commit flag, and the state becomes ``IDLE``. No other context is held up by an abort, a fault or a reset, except for sharing the memory bandwidth of the drained transactions.
 
 .. include:: interface/commands.rst
 
@@ -213,7 +220,7 @@ A descriptor is 32 little-endian words. Words 0 to 7 are common to every job typ
 =====  ========================================================================================
 Word   Fields
 =====  ========================================================================================
-0      [3:0] type (1 pyramid, 2 flow, 3 scatter, 4 warp), [4] ``WAIT``, [5] ``SIGNAL``, [6] ``IRQ``
+0      [3:0] type (1 pyramid, 2 flow, 3 scatter, 4 warp, 5 depth), [4] ``WAIT``, [5] ``SIGNAL``, [6] ``IRQ``
 1      ``WAIT_VALUE``
 2, 3   deadline (64-bit time), low word first
 4      strip interval (time units between the deadlines of successive warp strips)
@@ -241,11 +248,35 @@ Scatter job (type 3):
 Word   Fields
 =====  ========================================================================================
 8      [8:0] field width in blocks, [24:16] field height in blocks (1 to 270 each)
-9      [9:0] phase, signed, in 1/256 (-256 to 256), [16] depth enable
+9      [9:0] phase, signed, in 1/256 (-256 to 256), [16] depth enable, [17] parallax enable,
+       [18] motion enable (used only with parallax enabled)
 10,11  source field base; 12 source field pitch
-13,14  depth base; 15 depth pitch
+13,14  block depth base; 15 block depth pitch
 16,17  destination field base; 18 destination field pitch
+19     [15:0] tx, [31:16] ty, signed, 1/16 mm (parallax only)
+20     [15:0] tz, signed, 1/16 mm (parallax only)
+21     [15:0] focal length f, unsigned, 1/16 pixel (parallax only)
+22     [15:0] cx, [31:16] cy, principal point, unsigned, 1/16 pixel (parallax only)
 =====  ========================================================================================
+
+The translation t is the displacement of scene points from the newest frame's eye pose to the display pose, in the newest frame's camera axes (x right, y down, z forward). A step of the head forward therefore has a negative tz, and a step to the right a negative tx. Words 19 to 22 are ignored while parallax is disabled.
+
+Depth job (type 5, both variants):
+
+=====  ========================================================================================
+Word   Fields
+=====  ========================================================================================
+8      [11:0] width, [27:16] height of the depth surface, in pixels (8 to 2160 each)
+9      [0] format (0 D16, 1 D32F), [1] reversed (1: the largest value is nearest, 0: the
+       smallest value is nearest)
+10,11  depth surface base (tiled); 12 depth surface pitch in bytes between tile rows
+13,14  block depth base; 15 block depth pitch in bytes between block rows
+16     ``A``, unsigned, 1/256 mm
+17     ``B``, unsigned, units of 2^-24 of full scale
+18     [0] ``s`` (0: ``Z = A / (B + d)``, 1: ``Z = A / (B - d)``)
+=====  ========================================================================================
+
+``A``, ``B`` and ``s`` match the application's projection, with ``d`` the nearest sample as a fraction of full scale (see `Depth arithmetic`_). For near plane n and far plane f in millimetres, reversed depth has ``A = 256 · f·n / (f - n)``, ``B = 2^24 · n / (f - n)`` and ``s = 0``, and forward depth has ``A = 256 · f·n / (f - n)``, ``B = 2^24 · f / (f - n)`` and ``s = 1``. An infinite far plane gives ``A = 256 · n`` with ``B = 0`` (reversed) or ``B = 2^24`` (forward). For example, a reversed buffer with a near plane of 10 mm and no far plane has ``A = 2,560``, ``B = 0`` and ``s = 0``.
 
 Pyramid job (type 1, ASW_FLOW):
 
@@ -275,12 +306,13 @@ All base addresses and pitches must be multiples of 256; a pitch must also cover
 ========================================================================  ==============
 Condition                                                                 Cause
 ========================================================================  ==============
-type outside 1 to 4, a flow or pyramid job in ASW_MV, a stream target     ``DESC_TYPE``
+type outside 1 to 5, a flow or pyramid job in ASW_MV, a stream target     ``DESC_TYPE``
 in ASW_FLOW
 a base or pitch with any of bits 7:0 set                                  ``DESC_ALIGN``
 a size outside its range, a pitch smaller than a row, strip rows not a    ``DESC_SIZE``
 multiple of 8 in 8 to 64, a stream strip other than 8 or 16 rows, a
-phase outside -256 to 256
+phase outside -256 to 256, a scatter job with parallax enabled and
+depth disabled
 ========================================================================  ==============
 
 Memory formats
@@ -292,7 +324,9 @@ Surface         Layout
 colour          8x8 tiles of 256 bytes; texel (x, y) at base + (y/8)·pitch + (x/8)·256 + ((y mod 8)·8 + x mod 8)·4
 luma level      8x8 tiles of 64 bytes of 8-bit luma; pixel (x, y) at base + (y/8)·pitch + (x/8)·64 + (y mod 8)·8 + x mod 8
 vector field    one word per 8x8 block at base + by·pitch + bx·4: [11:0] vx, [23:12] vy (signed, 1/16 pixel), [31:24] flags
-depth           one 16-bit word per 8x8 block at base + by·pitch + bx·2, smaller is nearer
+block depth     one 16-bit code per 8x8 block at base + by·pitch + bx·2, smaller is nearer
+D16 depth       8x8 tiles of 128 bytes; sample (x, y) at base + (y/8)·pitch + (x/8)·128 + ((y mod 8)·8 + x mod 8)·2
+D32F depth      8x8 tiles of 256 bytes; sample (x, y) at base + (y/8)·pitch + (x/8)·256 + ((y mod 8)·8 + x mod 8)·4
 warp output     linear, pixel (x, y) at base + y·pitch + x·4, in the source format
 descriptor      ring of 2^RING_SIZE descriptors of 128 bytes at the ring base
 ==============  ====================================================================================================
@@ -301,25 +335,32 @@ RGBA8 keeps R in bits 7:0, G in 15:8, B in 23:16 and A in 31:24. RGB10A2 keeps R
 
 Vectors are anchored to the newest frame: the vector stored for block b says that the content at b in the newest frame was at b minus the vector in the frame before it. Application-supplied fields follow the same rule. The flags byte carries the flow confidence in the flow output, and in the scatter output bit 7 marks a block that no splat reached and no fill covered (its vector is zero).
 
+A D16 sample is a 16-bit unsigned fraction of full scale and a D32F sample is an IEEE 754 single, both little-endian. One 256-byte block of a D16 surface holds two neighbouring tiles, 2i and 2i + 1 of a tile row, and one of a D32F surface holds one tile.
+
+The block depth code is an unsigned float of millimetres with the exponent e in bits 15:11 and the mantissa m in bits 10:0. For e from 1 to 31 it stands for ``(2048 + m) · 2^(e - 16)`` mm, and for e = 0 for ``m · 2^-15`` mm. 0xFFFF is the far value, a block at infinity that gets no parallax, and 0xFFFE is the largest finite code, 134,152,192 mm. Codes order like the depths they stand for, so a smaller code is always nearer. For example, 0x87A0 (e = 16, m = 1952) is 4,000 mm, 0x5A00 (e = 11, m = 512) is 80 mm and 0x0800 is 1/16 mm. Near the eye the steps are fine: between 128 mm and 256 mm (e = 12) they are 1/16 mm.
+
 A pyramid surface holds levels 0 to 3 back to back. Level l has width ``W_l = ceil(W_{l-1} / 2)`` (level 0 being half the full-resolution width, rounded up), the same for height, a pitch of ``ceil(ceil(W_l / 8) · 64 / 256) · 256`` bytes, and starts at the pyramid base plus the sizes of the levels below it, each size being its pitch times ``ceil(H_l / 8)``.
 
 Memory interface
 ================
 
-AXI IDs are {context, stream}: bits 5:3 hold the context and bits 2:0 the stream of the requesting unit. Read and write IDs are separate.
+AXI IDs are {context, stream}: bits 5:3 hold the context and bits 2:0 the stream. Read and write IDs are separate. Every unit's port has a stream of its own, except that the depth unit's read port issues on the pyramid's read stream 4, because the eight read stream numbers are all taken.
 
-=======  ======================  =======  ======================
-Read     Unit                    Write    Unit
-=======  ======================  =======  ======================
-0        command processor       0        command processor
-1        tile cache (texels)     1        strip writer
-2        warp vector cache       2        scatter
-3        scatter                 3        pyramid
-4        pyramid                 4        flow solver
-5        flow I rows
-6        flow J tiles
-7        flow fields and state
-=======  ======================  =======  ======================
+=========  =======  ======================  =======  ======================
+Read port  Stream   Unit                    Write    Unit
+=========  =======  ======================  =======  ======================
+0          0        command processor       0        command processor
+1          1        tile cache (texels)     1        strip writer
+2          2        warp vector cache       2        scatter
+3          3        scatter                 3        pyramid
+4          4        pyramid                 4        flow solver
+5          5        flow I rows             5        depth unit
+6          6        flow J tiles
+7          7        flow fields and state
+8          4        depth unit
+=========  =======  ======================  =======  ======================
+
+Write ports and write streams are the same numbers.
 
 Because AXI keeps the order of one ID only, a unit waits for every write response of a surface before it reads that surface back, and a job completes only after all its write responses have returned. The AXI engine gives no order between a write and a later read.
 
@@ -354,7 +395,7 @@ Reciprocal
 
 The relative error of ``R`` is at most 1.00001·2^-23 over the whole mantissa range (the largest mantissas come closest), and ``M = 2^23`` gives ``R = 2^24`` exactly.
 
-The same unit serves the flow solver, which feeds it a normalized 24-bit mantissa directly.
+The same unit serves the flow solver, the depth unit and the scatter's parallax, which feed it a normalized 24-bit mantissa directly.
 
 Source position
 ---------------

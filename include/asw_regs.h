@@ -139,6 +139,10 @@
 #define ASW_CTX_HOMOGRAPHY(i)           (0xA0u + 4u * (uint32_t)(i))
 #define ASW_HOMOGRAPHY_ONE              0x10000000u
 
+/* Parallax counters: read-only, wrapping, not shadowed */
+#define ASW_CTX_PARALLAX_SATURATED      0xC4u
+#define ASW_CTX_PARALLAX_NEAR           0xC8u
+
 /* Address registers hold bits 31:8 (or 31:2 for the fence) and bits 39:32 */
 #define ASW_ADDR_LO(addr)               ((uint32_t)(addr))
 #define ASW_ADDR_HI(addr)               ((uint32_t)((uint64_t)(addr) >> 32) & 0xFFu)
@@ -157,13 +161,14 @@
 #define ASW_JOB_FLOW                    2u
 #define ASW_JOB_SCATTER                 3u
 #define ASW_JOB_WARP                    4u
+#define ASW_JOB_DEPTH                   5u
 
 #define ASW_DESC_WAIT_VALUE             1u
 #define ASW_DESC_DEADLINE_LO            2u
 #define ASW_DESC_DEADLINE_HI            3u
 #define ASW_DESC_STRIP_INTERVAL         4u
 
-/* Word 8 of warp, pyramid and flow jobs */
+/* Word 8 of warp, pyramid, flow and depth jobs */
 #define ASW_DESC_SIZE                   8u
 #define ASW_DESC_WIDTH_SHIFT            0u
 #define ASW_DESC_WIDTH_MASK             0x00000FFFu
@@ -201,6 +206,8 @@
 #define ASW_DESC_SCAT_PHASE_SHIFT       0u
 #define ASW_DESC_SCAT_PHASE_MASK        0x000003FFu
 #define ASW_DESC_SCAT_DEPTH_ENABLE      0x00010000u
+#define ASW_DESC_SCAT_PARALLAX_ENABLE   0x00020000u
+#define ASW_DESC_SCAT_MOTION_ENABLE     0x00040000u
 #define ASW_DESC_SCAT_SRC_LO            10u
 #define ASW_DESC_SCAT_SRC_HI            11u
 #define ASW_DESC_SCAT_SRC_PITCH         12u
@@ -210,6 +217,24 @@
 #define ASW_DESC_SCAT_DST_LO            16u
 #define ASW_DESC_SCAT_DST_HI            17u
 #define ASW_DESC_SCAT_DST_PITCH         18u
+
+/* Scatter parallax words: translation in 1/16 mm, f and centre in 1/16 pixel */
+#define ASW_DESC_SCAT_TXY               19u
+#define ASW_DESC_SCAT_TX_SHIFT          0u
+#define ASW_DESC_SCAT_TX_MASK           0x0000FFFFu
+#define ASW_DESC_SCAT_TY_SHIFT          16u
+#define ASW_DESC_SCAT_TY_MASK           0xFFFF0000u
+#define ASW_DESC_SCAT_TZ                20u
+#define ASW_DESC_SCAT_TZ_SHIFT          0u
+#define ASW_DESC_SCAT_TZ_MASK           0x0000FFFFu
+#define ASW_DESC_SCAT_FOCAL             21u
+#define ASW_DESC_SCAT_FOCAL_SHIFT       0u
+#define ASW_DESC_SCAT_FOCAL_MASK        0x0000FFFFu
+#define ASW_DESC_SCAT_CENTRE            22u
+#define ASW_DESC_SCAT_CX_SHIFT          0u
+#define ASW_DESC_SCAT_CX_MASK           0x0000FFFFu
+#define ASW_DESC_SCAT_CY_SHIFT          16u
+#define ASW_DESC_SCAT_CY_MASK           0xFFFF0000u
 
 /* Pyramid job */
 #define ASW_DESC_PYR_SRC_LO             10u
@@ -228,6 +253,28 @@
 #define ASW_DESC_FLOW_FIELD_LO          16u
 #define ASW_DESC_FLOW_FIELD_HI          17u
 #define ASW_DESC_FLOW_FIELD_PITCH       18u
+
+/* Depth job */
+#define ASW_DESC_DEPTH_FORMAT_D32F      0x00000001u
+#define ASW_DESC_DEPTH_REVERSED         0x00000002u
+#define ASW_DESC_DEPTH_SRC_LO           10u
+#define ASW_DESC_DEPTH_SRC_HI           11u
+#define ASW_DESC_DEPTH_SRC_PITCH        12u
+#define ASW_DESC_DEPTH_DST_LO           13u
+#define ASW_DESC_DEPTH_DST_HI           14u
+#define ASW_DESC_DEPTH_DST_PITCH        15u
+#define ASW_DESC_DEPTH_A                16u
+#define ASW_DESC_DEPTH_B                17u
+#define ASW_DESC_DEPTH_PROJ             18u
+#define ASW_DESC_DEPTH_PROJ_MINUS       0x00000001u
+
+/* Block depth code: unsigned float of millimetres */
+#define ASW_DEPTH_CODE_EXP_SHIFT        11u
+#define ASW_DEPTH_CODE_EXP_MASK         0x0000F800u
+#define ASW_DEPTH_CODE_MANT_SHIFT       0u
+#define ASW_DEPTH_CODE_MANT_MASK        0x000007FFu
+#define ASW_DEPTH_CODE_MAX              0xFFFEu
+#define ASW_DEPTH_CODE_FAR              0xFFFFu
 
 /* Surface bases and pitches are multiples of 256 */
 #define ASW_SURFACE_ALIGN               256u

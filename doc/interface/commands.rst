@@ -1,4 +1,4 @@
-The command processor keeps at most one descriptor of each context between memory and the job slots. It reads the descriptor at ``RING_HEAD``, decodes and checks it, and moves it into the job slot of its unit. There is one job slot for each context and unit (pyramid, flow, scatter, warp), so a context can have four jobs decoded at once, one on each unit.
+The command processor keeps at most one descriptor of each context between memory and the job slots. It reads the descriptor at ``RING_HEAD``, decodes and checks it, and moves it into the job slot of its unit. There is one job slot for each context and unit (pyramid, flow, scatter, warp, depth), 40 in all, so a context can have five jobs decoded at once, one on each unit.
 
 Context states
 --------------
@@ -24,14 +24,14 @@ Fetch and decode
 
 A context requests a descriptor read when it is active, ``RING_HEAD`` differs from ``RING_TAIL`` and it has no descriptor in flight or waiting for decode. The read is one request of four beats (len 3) at ``RING_BASE + RING_HEAD · 128`` on read stream 0. Only contexts whose ``rd_eligible`` bit from the AXI engine was high in the cycle before are presented, because the command processor registers the bits before its arbiter. Among them the port is given round robin, and the priority moves past a context when its request is accepted. A request that has not been accepted is withdrawn, or replaced by another context's, in the cycle after its context's eligibility drops, or in the cycle in which the context stops, so an ineligible context does not hold the port. A request accepted just before its context's eligibility drops can still reach the head of the engine's port, and the engine then bounces it (see the memory chapter). A descriptor read that completes with ``CPL_DISCARD`` while its context is not stopping was bounced. ``RING_HEAD`` stays where it was, and the same read is requested again under the rules above. Fence writes on write stream 0 follow the same rules with ``wr_eligible``, and a bounced fence write stays at the head of its context's queue and is requested again.
 
-When all four beats of a descriptor have arrived, it waits for the job slot of its type's unit. Descriptors whose slot is free are decoded one at a time, round robin among contexts. A descriptor whose type is unknown or not built does not wait for a slot, but one that fails another check of `Malformed descriptors`_ (below) faults only once its slot is free. Decoding takes about twenty cycles. In the cycle in which the job is written into its slot, ``RING_HEAD`` advances by one modulo the ring size, and the next descriptor read of that context can then be requested. Words 19 to 31 are read but not used, and bits that the descriptor tables do not list are ignored.
+When all four beats of a descriptor have arrived, it waits for the job slot of its type's unit. Descriptors whose slot is free are decoded one at a time, round robin among contexts. A descriptor whose type is unknown or not built does not wait for a slot, but one that fails another check of `Malformed descriptors`_ (below) faults only once its slot is free. Decoding takes about twenty cycles. In the cycle in which the job is written into its slot, ``RING_HEAD`` advances by one modulo the ring size, and the next descriptor read of that context can then be requested. Words that the descriptor tables do not list for the job's type are read but not used, and so are bits that they do not list.
 
 ============================================================  ================================
 Item                                                          Value
 ============================================================  ================================
 Descriptor reads in flight, per context                       at most 1
 Descriptors fetched ahead of the job slots, per context       at most 1 (in flight or waiting)
-Jobs decoded and not finished, per context                    at most 4, one a unit
+Jobs decoded and not finished, per context                    at most 5, one a unit
 Descriptor reads in flight, all contexts                      at most 8
 Fence writes in flight, per context                           at most 1
 Retired signals waiting for their fence write, per context    at most 2
@@ -52,9 +52,10 @@ warp       ``ceil(height / strip rows)``                         height 136, str
 scatter    field height in blocks                                270 blocks: 270
 pyramid    sum over levels 0 to last of ``ceil(H / 2^(l+4))``    H 2160, last level 3: 135 + 68 + 34 + 17 = 254
 flow       sum over levels 0 to top of ``ceil(H / 2^(l+2))``     H 1080, top level 3: 270 + 135 + 68 + 34 = 507
+depth      ``ceil(height / 8)``                                  height 2160: 270
 =========  ====================================================  ==================================================
 
-Here H is the height in the descriptor (the full-resolution frame for a pyramid job, level 0 for a flow job). ``deadline`` and ``strip_interval`` are copied from words 2 to 4, and ``to_stream`` and ``channel`` from word 9 of a warp job (zero for other jobs).
+Here H is the height in the descriptor (the full-resolution frame for a pyramid job, level 0 for a flow job). ``deadline`` and ``strip_interval`` are copied from words 2 to 4, and ``to_stream`` and ``channel`` from word 9 of a warp job (zero for other jobs). A depth job is decoded into ``depth_job_t`` and offered on the depth unit's slot.
 
 Completion, signals and fence write-back
 ----------------------------------------
@@ -68,7 +69,7 @@ A job reported with ``error`` set frees its slot and its signal is dropped witho
 Malformed descriptors
 ---------------------
 
-The checks of the table under `Descriptors`_ are applied to the surfaces that the job uses. The vector field of a warp job with zero field set, its output surface when it targets the stream, and the depth surface of a scatter job without depth enable are not checked. When several checks fail, the cause is the first of ``DESC_TYPE``, ``DESC_ALIGN`` and ``DESC_SIZE``. A pyramid or flow job in ASW_MV and a stream target in ASW_FLOW also give ``DESC_TYPE``, because those variants do not carry the unit.
+The checks of the table under `Descriptors`_ are applied to the surfaces that the job uses. The vector field of a warp job with zero field set, its output surface when it targets the stream, the block depth surface of a scatter job without depth enable, and the source field of a scatter job with parallax enabled and motion disabled are not checked. A depth job is legal in both variants. When several checks fail, the cause is the first of ``DESC_TYPE``, ``DESC_ALIGN`` and ``DESC_SIZE``. A pyramid or flow job in ASW_MV and a stream target in ASW_FLOW also give ``DESC_TYPE``, because those variants do not carry the unit.
 
 The minimum pitches, with W the width and BW the width in blocks, are:
 
@@ -79,7 +80,10 @@ warp       source (12)                                 ``ceil(W / 8) · 256``
 warp       vector field (15)                           ``ceil(W / 8) · 4``
 warp       output (18)                                 ``W · 4``
 scatter    source (12), destination (18)               ``BW · 4``
-scatter    depth (15)                                  ``BW · 2``
+scatter    block depth (15)                            ``BW · 2``
+depth      depth surface (12), D16                     ``ceil(W / 8) · 128``
+depth      depth surface (12), D32F                    ``ceil(W / 8) · 256``
+depth      block depth (15)                            ``ceil(W / 8) · 2``
 pyramid    source (12)                                 ``ceil(W / 8) · 256``
 flow       output field (18)                           ``ceil(W / 4) · 4``
 =========  =========================================  ===========================
@@ -94,6 +98,8 @@ When a context enters ``STOPPING``, its jobs in slots are dropped (``valid`` fal
 The context becomes ``STOPPED``, and ``EVENT.STOPPED`` is set, in the first cycle at least four cycles after the stop in which all of these hold: the AXI engine reports the context idle (``ctx_idle``), the scheduler reports no unit busy for it (``unit_busy`` low), and the command processor has no descriptor read or fence write of the context outstanding. The scheduler must keep ``unit_busy`` high until it has sent every ``job_done`` of the context, because reports of a context that is stopping or stopped are ignored.
 
 The first fault since the last context reset or block reset, from the AXI engine or from decode, is recorded in ``FAULT_CAUSE`` and ``FAULT_ADDR``, and sets ``EVENT.FAULT``. Later faults are not recorded and set no event, but a fault that arrives while the context is stopping after an ``ABORT`` is recorded if it is the first. ``MISS_COUNT`` counts every ``miss`` report of the context and saturates at 0xFFFF_FFFF, and each report sets ``EVENT.MISS``.
+
+The scatter reports the parallax counts of each job once, on ``count_valid`` with the context and the job's two 32-bit counts, in the cycle in which it sends the completion of the job's last segment with ``SEG_DONE``. The command processor adds them to ``PARALLAX_SATURATED`` and ``PARALLAX_NEAR`` of that context in the next cycle, modulo 2^32, unless the context is ``STOPPING`` or ``STOPPED``.
 
 When things meet
 ----------------

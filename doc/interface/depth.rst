@@ -1,3 +1,59 @@
+The depth unit (``asw_dep``) turns the application's full-resolution depth buffer into the block depth surface that the scatter reads for positional timewarp. It reads the depth surface a tile row at a time, finds the nearest sample of every 8x8 tile, converts that one sample to linear depth and writes the row of block depth codes. No state crosses a block row. The unit is in both variants, and an ASW_MV application may still write the block depth surface itself instead of running a depth job.
+
+Operation
+---------
+
+A depth job of W x H pixels has ``BW = ceil(W / 8)`` blocks a row and ``ceil(H / 8)`` segments, one for each block row ``by``, which is tile row ``by`` of the depth surface. Segments are started in order from the top, and the deadline is the job's.
+
+For each row the unit reads the tile row at ``src_base + by · src_pitch``. A D16 row is read in 256-byte bursts that each carry two neighbouring tiles (2i and 2i + 1), ``ceil(BW / 2)`` bursts in all, and a D32F row in one 256-byte burst a tile, ``BW`` bursts. When BW is odd, the last D16 burst carries one tile of the row, and whether it has 4 or 8 beats is free, because it stays inside its 256-byte block either way. The order of the reads within a row is free. Every sample read is cleaned and converted to ``d`` (see `Depth arithmetic`_), and the samples of a tile that lie outside the frame (``x >= W`` or ``y >= H``) are ignored, so the right column and the bottom row of tiles may hold anything there. The unit takes one 32-byte beat a clock and converts one block a clock.
+
+The codes of the row are written to ``dst_base + by · dst_pitch + bx · 2`` for bx from 0 to BW - 1. The row's ``2 · BW`` bytes start at a 256-byte boundary, and they are written in one burst for each 256-byte block that they touch. Each burst starts at its block's first byte, covers every byte of the row in that block and stays inside it, and its strobes are set on exactly the row's bytes. The beat count of the last burst is free as long as it covers the row's last byte. Bytes of the block depth surface beyond ``2 · BW`` in a row are therefore never written. For example, a 2160-wide job writes 540 bytes a row, in bursts at offsets 0 and 256 with every strobe set and a burst at offset 512 whose first beat has strobe 0x0FFF_FFFF and whose later beats, if any, have strobe 0.
+
+The windows must allow reading the whole 256-byte blocks that the tile rows touch and writing those of the block depth rows. The depth surface and the block depth surface must not overlap, and software must not change either while the job runs.
+
+A row is released ``SEG_DONE`` once its last write response has returned and no read request of it is presented, and it is completed in the cycle after. Completions of one context are therefore in row order, and a job completes, and may signal its fence, only after the last write response of its last row. A scatter job that reads the block depth surface waits for the depth job on the context's fence.
+
+To cover the read latency between rows, the unit may read the tiles of the next row of the same job and context before that row starts, from the cycle in which the running row has requested its last read until its release, and never while ``preempt`` is high. These reads are checked against the windows of the context's active copy when they are requested. A start of that row uses them, and any other start waits until they have all completed and drops their data. A completion with ``CPL_ERROR`` or ``CPL_DISCARD`` for such a read counts as one of the running row, or, once the running row has been released, as one of the row that it was made for, which then ends as soon as it starts.
+
+Alone on the unit and on memory with 200 cycles of read latency, a full eye of 2160 x 2160 pixels must take at most 360,000 cycles in D16 and 720,000 in D32F, from the first start to the last completion.
+
+Preemption and give-up
+----------------------
+
+A depth row is a preemption point at its end, and the unit can ignore ``preempt`` within a row. A best-effort depth job that loses the unit at a row boundary goes on from its next row when it is chosen again, because rows are independent.
+
+A stalled best-effort row is given up as the scheduling chapter states. While ``give_up`` is high the unit requests nothing more for the row, a read request already presented stays until the AXI engine takes it, and the engine completes it, and any other request of the context on read port 8 or write port 5, as ``CPL_DISCARD`` without issuing it. Reads in flight and reads made ahead for the next row drain and their data is dropped. The beats of a write already requested are sent, and the unit waits for its response, whether issued or discarded. The row is then released ``SEG_SUSPENDED`` with resume point 0, and it is not completed. Its redo is a start with ``resume`` set and the same index, which reads the whole row again and writes every code of it again with the same value. A ``CPL_DISCARD`` of a context that is not stopped comes only from a give-up and is never an error. If the row reaches its release in the cycle in which ``give_up`` rises, the release stands as ``SEG_DONE`` and nothing is redone.
+
+Stop, faults and errors
+-----------------------
+
+When ``stop`` of the running row's context rises, at any point after the start, the unit requests nothing more for the row. A request already presented is kept until the AXI engine takes it, and the beats of a write already requested are sent. The unit waits until every read of the row, those made ahead included, and every write of it has completed, and then releases the row ``SEG_STOPPED``. A stopped row is never completed, and its job ends with an error. A start of a stopped context is taken and released ``SEG_STOPPED`` at once.
+
+A read that completes with ``CPL_ERROR`` has faulted the context in the AXI engine, which stops it. The row then drains in the same way and is released ``SEG_ERROR``, unless the stop was seen first. A write that completes with ``CPL_ERROR``, or with ``CPL_DISCARD`` while the context is stopped, gives the row's completion the status ``SEG_ERROR``. Either way the job ends with an error and its signal is dropped. The codes already written stay in memory.
+
+=======================================================  ==========================================================
+Case                                                     Outcome
+=======================================================  ==========================================================
+a tile partly outside the frame                          the samples outside are read and ignored
+a block whose samples are all the far value or NaN       code 0xFFFF
+``B + s·d`` of the nearest sample zero or negative       code 0xFFFF
+a depth beyond 134,152,192 mm                            code 0xFFFE
+``A = 0``                                                code 0x0000 for every block that is not far
+odd BW with D16                                          the last burst of a row carries one tile, 4 or 8 beats
+a row's writes wait for their responses                  the row is released only after the last response
+``preempt`` in the middle of a row                       the row goes on to its end
+``give_up`` in the middle of a row                       the row drains, its writes complete or are discarded, it
+                                                         is released ``SEG_SUSPENDED`` and redone from its start
+``give_up`` in the cycle of the release                  the release stands as ``SEG_DONE``
+a start other than the next row after reads ahead        it waits for the reads made ahead and drops their data
+``stop`` during a row                                    the row drains and is released ``SEG_STOPPED``, the job
+                                                         ends with an error
+a read error                                             the context faults, the row is released ``SEG_ERROR``
+a write error                                            the context faults, the row is completed ``SEG_ERROR``
+a pyramid read and a depth read of one context in        both are issued on read stream 4, and each beat goes to
+flight                                                   its own unit by the engine's tag queue
+=======================================================  ==========================================================
+
 Depth arithmetic
 ----------------
 

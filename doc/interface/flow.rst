@@ -43,8 +43,6 @@ For example, the code 0x87A0 (4,000 mm) with ``f = 1,000`` pixels (16,000), ``tx
 
 With motion disabled (word 9 bit 18 clear while parallax is enabled), the job reads no source field and ignores the phase, so every block starts from a zero vector. This is positional timewarp of a frame that the application delivered. With parallax disabled, bit 18 is ignored and the job runs as without parallax.
 
-The translation comes with the scatter job, while the warp takes the rotation from the context's homography when each strip starts. The rotation can therefore be fresher than the translation by the time from the scatter job to the warp strip.
-
 Pyramid
 -------
 

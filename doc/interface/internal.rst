@@ -3,7 +3,7 @@ The units talk through the packages ``asw_pkg``, ``asw_axi_pkg`` and ``asw_seg_p
 Memory request port
 -------------------
 
-Every requesting unit has one read port, one write port, or both, on the AXI engine, with one stream number each.
+Every requesting unit has one or more read ports, write ports, or both, on the AXI engine. Each port issues on one stream number, its own except for the depth unit's read port 8, which shares read stream 4 with the pyramid's port 4 (see the memory chapter).
 
 =======================  =====  ====================================================================
 Signal                   Dir    Meaning
@@ -20,7 +20,7 @@ Every accepted request gets exactly one completion. A read completes with len+1 
 Segments
 --------
 
-The scheduler starts one segment at a time on each of the four units (``unit_e``).
+The scheduler starts one segment at a time on each of the five units (``unit_e``).
 
 ======================  =====  ===================================================================
 Signal                  Dir    Meaning
@@ -34,12 +34,12 @@ Signal                  Dir    Meaning
 ``complete_valid``      u→s    ``seg_complete_t``: the segment's writes have all been acknowledged
 ======================  =====  ===================================================================
 
-A unit that sees ``give_up`` stops making requests for the segment, drops those it has not presented, drains its reads in flight and releases the segment ``SEG_SUSPENDED`` with the restart point that the scheduling chapter gives for it. Writes that it has already requested complete, and the redo writes the same words. A unit honours ``preempt`` only once the running segment has made progress (for the warp unit, one row segment), so every start moves its job forward, and the scheduler drops ``preempt`` in the cycle after it sees the release. For the warp unit the release comes from the warp pipeline and the completion from the strip writer. For the other units both come from the unit. Completions of one context on one unit arrive in the order in which its segments were finished, and completions of different contexts may pass each other. A suspended segment is completed only after it has been resumed and finished. A segment released ``SEG_STOPPED`` or ``SEG_ERROR`` is never completed. The warp pipeline delivers every beat of a strip that it released ``SEG_DONE``, also when its context is stopped. Every strip whose last beat reaches the strip writer is completed exactly once, in order per context, once every burst requested for it has completed: ``SEG_ERROR`` if a burst completed ``CPL_ERROR`` or ``CPL_DISCARD``, otherwise ``SEG_STOPPED`` if pixels were dropped because ``stop`` was high, otherwise ``SEG_DONE``. While ``stop`` of a context is high the writer drops its pixels and requests no new burst for them, and bursts already requested complete normally. The writer takes beats into a two-beat input buffer and applies ``stop`` as a beat leaves it, so a beat taken at the port before ``stop`` rose can still be dropped. No beat of a context reaches the strip writer after its ``stop`` has fallen. To make sure of that, the warp unit reports ``ctx_busy`` for every context that has a beat anywhere between its issue stage and its pixel port, tile cache requests included. The command processor counts a context as held by a unit while this is high, so the context reaches ``STOPPED`` only once its pixels have drained. The flow unit reports ``ctx_busy`` in the same way for every context of which it holds a segment, a read, a write or a gradient command, so a stopped context's flow writes are requested before it can restart. A row whose burst is still open counts as a write of its context. The strip writer drives ``ctx_pending`` (one bit a context), high while it holds a beat in its input buffer, a segment being filled, a closed segment not yet acknowledged or dropped, a burst whose last write beat has not left, or a strip whose last beat has arrived and whose completion has not been sent. It falls at most 3 cycles after the context's last write completion, write beat or strip completion, and an open strip with nothing else held does not keep it high. The writer collects row segments in eight buffers of 256 bytes. A buffer is held from the first beat of a segment until its last write beat has left or the segment is dropped. Every context holds at most six buffers, best-effort contexts (``i_deadline_class`` low) together hold at most five, and one best-effort context holds at most four. A beat that would open a segment beyond any of these limits waits at the head of the input buffer, which takes one more beat before the pixel port stalls. A throttled best-effort context therefore leaves three buffers to the deadline contexts and one to a second best-effort context, and an eye at its write quota leaves two to the other eye. With three or more best-effort contexts that one buffer is shared, so a best-effort context can find none while two others hold five. The context and class are taken when the segment opens. Note that the limits keep a buffer free, not the port, because beats arrive in order: once a throttled best-effort context presents a segment beyond its own four buffers, the beats behind it wait until one of its buffers has been written. The vector scatter drives ``ctx_pending`` (one bit a context), high while a segment record of the context is in use, which is from the cycle after the segment's start until the record retires, while a read request of the context is presented, and while a job of the context has source rows that are not fully requested, which is from the third cycle after its first segment's start until the last burst of its last row is taken or the job is dropped. The bit therefore stays high between the bursts and rows of a job's reads. Records retire in order, each once its segment has been released and every burst of it has been acknowledged or dropped. Every request that the scatter presents on its read or write port is covered by the bit of the request's context in the same cycle. The scheduler keeps a boost for a best-effort context past its release while its work drains from the unit it ran on, as "Preemption and priority inheritance" in the scheduling chapter states, because the leftovers of that context would otherwise wait for tokens ahead of the deadline work. The core forms the draining bits of each unit from these reports (``ctx_busy`` and ``ctx_pending`` of the warp path, ``ctx_busy`` of the flow unit, ``ctx_pending`` of the scatter) and from the AXI engine's ``unit_pending`` of that unit, which counts only the unit's own streams. The flow unit's ``ctx_held`` goes to the scheduler, which leaves a best-effort context with its bit high out of the flow unit's choice. The strip writer takes the engine's ``output_eligible``, which follows the warp unit's boost, the flow unit takes ``flow_eligible``, which follows the flow unit's boost, and the command processor takes ``rd_eligible`` and ``wr_eligible``. One cycle before each start the scheduler pulses ``cfg_load`` for the context, so that the register block can load its active copy, and the unit samples the active copy in the cycle of the start handshake.
+A unit that sees ``give_up`` stops making requests for the segment, drops those it has not presented, drains its reads in flight and releases the segment ``SEG_SUSPENDED`` with the restart point that the scheduling chapter gives for it. Writes that it has already requested complete, and the redo writes the same words. A unit honours ``preempt`` only once the running segment has made progress (for the warp unit, one row segment), so every start moves its job forward, and the scheduler drops ``preempt`` in the cycle after it sees the release. For the warp unit the release comes from the warp pipeline and the completion from the strip writer. For the other units both come from the unit. Completions of one context on one unit arrive in the order in which its segments were finished, and completions of different contexts may pass each other. A suspended segment is completed only after it has been resumed and finished. A segment released ``SEG_STOPPED`` or ``SEG_ERROR`` is never completed. The warp pipeline delivers every beat of a strip that it released ``SEG_DONE``, also when its context is stopped. Every strip whose last beat reaches the strip writer is completed exactly once, in order per context, once every burst requested for it has completed: ``SEG_ERROR`` if a burst completed ``CPL_ERROR`` or ``CPL_DISCARD``, otherwise ``SEG_STOPPED`` if pixels were dropped because ``stop`` was high, otherwise ``SEG_DONE``. While ``stop`` of a context is high the writer drops its pixels and requests no new burst for them, and bursts already requested complete normally. The writer takes beats into a two-beat input buffer and applies ``stop`` as a beat leaves it, so a beat taken at the port before ``stop`` rose can still be dropped. No beat of a context reaches the strip writer after its ``stop`` has fallen. To make sure of that, the warp unit reports ``ctx_busy`` for every context that has a beat anywhere between its issue stage and its pixel port, tile cache requests included. The command processor counts a context as held by a unit while this is high, so the context reaches ``STOPPED`` only once its pixels have drained. The flow unit reports ``ctx_busy`` in the same way for every context of which it holds a segment, a read, a write or a gradient command, so a stopped context's flow writes are requested before it can restart. A row whose burst is still open counts as a write of its context. The strip writer drives ``ctx_pending`` (one bit a context), high while it holds a beat in its input buffer, a segment being filled, a closed segment not yet acknowledged or dropped, a burst whose last write beat has not left, or a strip whose last beat has arrived and whose completion has not been sent. It falls at most 3 cycles after the context's last write completion, write beat or strip completion, and an open strip with nothing else held does not keep it high. The writer collects row segments in eight buffers of 256 bytes. A buffer is held from the first beat of a segment until its last write beat has left or the segment is dropped. Every context holds at most six buffers, best-effort contexts (``i_deadline_class`` low) together hold at most five, and one best-effort context holds at most four. A beat that would open a segment beyond any of these limits waits at the head of the input buffer, which takes one more beat before the pixel port stalls. A throttled best-effort context therefore leaves three buffers to the deadline contexts and one to a second best-effort context, and an eye at its write quota leaves two to the other eye. With three or more best-effort contexts that one buffer is shared, so a best-effort context can find none while two others hold five. The context and class are taken when the segment opens. Note that the limits keep a buffer free, not the port, because beats arrive in order: once a throttled best-effort context presents a segment beyond its own four buffers, the beats behind it wait until one of its buffers has been written. The vector scatter drives ``ctx_pending`` (one bit a context), high while a segment record of the context is in use, which is from the cycle after the segment's start until the record retires, while a read request of the context is presented, and while a job of the context has source rows that are not fully requested, which is from the third cycle after its first segment's start until the last burst of its last row is taken or the job is dropped. The bit therefore stays high between the bursts and rows of a job's reads. Records retire in order, each once its segment has been released and every burst of it has been acknowledged or dropped. Every request that the scatter presents on its read or write port is covered by the bit of the request's context in the same cycle. The scheduler keeps a boost for a best-effort context past its release while its work drains from the unit it ran on, as "Preemption and priority inheritance" in the scheduling chapter states, because the leftovers of that context would otherwise wait for tokens ahead of the deadline work. The depth unit drives ``ctx_pending`` (one bit a context), high while it holds anything of that context: a segment, a read or write request presented or in flight, reads made ahead for its next row, or a queued write beat. The core forms the draining bits of each unit from these reports (``ctx_busy`` and ``ctx_pending`` of the warp path, ``ctx_busy`` of the flow unit, ``ctx_pending`` of the scatter and of the depth unit) and from the AXI engine's ``unit_pending`` of that unit, which counts only the unit's own ports. The flow unit's ``ctx_held`` goes to the scheduler, which leaves a best-effort context with its bit high out of the flow unit's choice. The strip writer takes the engine's ``output_eligible``, which follows the warp unit's boost, the flow unit takes ``flow_eligible``, which follows the flow unit's boost, and the command processor takes ``rd_eligible`` and ``wr_eligible``. One cycle before each start the scheduler pulses ``cfg_load`` for the context, so that the register block can load its active copy, and the unit samples the active copy in the cycle of the start handshake.
 
 Jobs and contexts
 -----------------
 
-The command processor offers each context's next job for each unit as ``job_info_t`` (valid once the job is decoded, its fence wait is met and its context runs) and the decoded descriptor (``warp_job_t``, ``scatter_job_t``, ``pyramid_job_t``, ``flow_job_t``), which stays stable while the job runs. When the last segment of a job completes, or its context stops, the scheduler reports ``job_done_t``. ``stop`` (one bit a context) is high from an abort or fault until the context is reset. While it is high, units end segments of that context at once, the scheduler starts none, and the AXI engine completes the context's new requests without issuing them.
+The command processor offers each context's next job for each unit as ``job_info_t`` (valid once the job is decoded, its fence wait is met and its context runs) and the decoded descriptor (``warp_job_t``, ``scatter_job_t``, ``pyramid_job_t``, ``flow_job_t``, ``depth_job_t``), which stays stable while the job runs. When the last segment of a job completes, or its context stops, the scheduler reports ``job_done_t``. ``stop`` (one bit a context) is high from an abort or fault until the context is reset. While it is high, units end segments of that context at once, the scheduler starts none, and the AXI engine completes the context's new requests without issuing them.
 
 Tile cache port
 ---------------
@@ -70,9 +70,10 @@ Module              Ports beyond clock and reset
                     ``i_wr_eligible``, ``i_fault_valid``/``i_fault``, ``i_ctx_idle``, ``i_protocol_error``,
                     ``o_ctx_cfg``, ``o_stop``, ``o_be_read_cap``, ``o_be_write_cap``, ``o_drr_quantum``,
                     ``o_stream_watchdog``, ``o_flow_quantum``, ``i_cfg_load``, ``o_job_info``, ``o_warp_job``, ``o_scatter_job``,
-                    ``o_pyramid_job``, ``o_flow_job``, ``i_job_done_valid``/``i_job_done``, ``i_unit_busy``,
-                    ``i_miss_valid``/``i_miss_ctx``, ``i_stream_watchdog_event``
-``asw_axi_engine``  read ports ``[NUM_RD_STREAMS]``, write ports ``[NUM_WR_STREAMS]``, ``i_ctx_cfg``,
+                    ``o_pyramid_job``, ``o_flow_job``, ``o_depth_job``, ``i_job_done_valid``/``i_job_done``,
+                    ``i_unit_busy``, ``i_miss_valid``/``i_miss_ctx``, ``i_stream_watchdog_event``,
+                    ``i_count_valid``/``i_count_ctx``/``i_count_saturated``/``i_count_near``
+``asw_axi_engine``  read ports ``[NUM_RD_PORTS]``, write ports ``[NUM_WR_STREAMS]``, ``i_ctx_cfg``,
                     ``i_be_read_cap``, ``i_be_write_cap``, ``i_drr_quantum``, ``i_boost``, ``i_stop``,
                     ``o_rd_eligible``, ``o_wr_eligible``, ``o_output_eligible``, ``o_flow_eligible``,
                     ``o_ctx_idle``, ``o_unit_pending``, ``o_fault_valid``/``o_fault``, ``o_protocol_error``, ``o_ctx_bytes``,
@@ -103,12 +104,17 @@ Module              Ports beyond clock and reset
                     ``i_result_ready``/``o_result`` (``grad_result_t``), ``i_stop``, ``o_idle``, read port
                     (stream 5, prefix ``irow``), read port (stream 6, prefix ``jtile``)
 ``asw_pyr``         segment port with release and completion, ``i_pyramid_job``, ``i_stop``, read port
-                    (stream 4), write port (stream 3)
+                    (port 4, stream 4), write port (stream 3)
+``asw_dep``         segment port with release and completion, ``i_depth_job``, ``i_stop``, read port
+                    (port 8, stream 4), write port (stream 5), ``o_ctx_pending``
 ``asw_scat``        segment port with release and completion, ``i_scatter_job``, ``i_stop``, read port
-                    (stream 3), write port (stream 2), ``o_ctx_pending``, ``o_discard_ready``
+                    (stream 3), write port (stream 2), ``o_ctx_pending``, ``o_discard_ready``,
+                    ``o_count_valid``/``o_count_ctx``/``o_count_saturated``/``o_count_near``
 ==================  ===========================================================================================
 
 Arrays indexed by context, unit or stream are packed arrays on the ports, index 0 at the least significant end. Port names follow the signal names above with ``i_`` or ``o_`` and, on a unit with several ports, a prefix (``i_tc_rsp_valid``).
+
+``asw_dep`` has exactly the ports of ``asw_pyr``, with ``input depth_job_t [NUM_CTX-1:0] i_depth_job`` in place of ``i_pyramid_job`` and with ``output logic [NUM_CTX-1:0] o_ctx_pending`` added. The scatter's count port is ``o_count_valid`` (one cycle, once for each job with parallax enabled whose last segment completes ``SEG_DONE``, in the cycle of that completion), ``o_count_ctx`` (``ctx_t``), ``o_count_saturated[31:0]`` and ``o_count_near[31:0]``. The command processor adds the counts to the context's registers as the command chapter states.
 
 Common modules
 --------------

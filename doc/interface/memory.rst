@@ -1,20 +1,21 @@
-The AXI engine (``asw_axi_engine``) turns the requests of the units' memory ports into AXI bursts. Every request goes through the same three steps. Arbitration grants at most one read and one write a cycle, the window check tests the granted burst against its context's windows, and the issue step places it on AR or AW and records its tag in the tracker. Responses are matched to the oldest outstanding transaction of their ID and completed to the port of the ID's stream. Reads and writes are arbitrated separately, so a read and a write can be granted in the same cycle.
+The AXI engine (``asw_axi_engine``) turns the requests of the units' memory ports into AXI bursts. Every request goes through the same three steps. Arbitration grants at most one read and one write a cycle, the window check tests the granted burst against its context's windows, and the issue step places it on AR or AW and records its tag in the tracker. Responses are matched to the oldest outstanding transaction of their ID and completed to the port that made the request (see `Shared read stream`_). Reads and writes are arbitrated separately, so a read and a write can be granted in the same cycle.
 
 Each port buffers up to two requests and serves them in order, so a request that cannot be granted holds back the requests behind it on the same port. The ports become ready in the second cycle after reset is released.
 
-Every stream belongs to one scheduler unit, whose boost it follows. The command processor's streams belong to none and are never boosted.
+There are nine read ports and six write ports. Every port belongs to one scheduler unit, whose boost it follows, and the port rather than the stream number decides everything that concerns the unit: boost, give-up discard, pending and waiting flags, and the flow unit's byte counter. The command processor's ports belong to none and are never boosted.
 
-=========  ==========================================  ==========================
-Unit       Read streams                                Write streams
-=========  ==========================================  ==========================
-warp       1 (texels), 2 (vectors)                     1 (output)
-scatter    3                                           2
-pyramid    4                                           3
-flow       5 (I rows), 6 (J tiles), 7 (fields, state)  4
-none       0 (command processor)                       0 (command processor)
-=========  ==========================================  ==========================
+==========  ====================================================  ==========================
+Unit        Read ports (stream)                                   Write ports (stream)
+==========  ====================================================  ==========================
+warp        1 texels (1), 2 vectors (2)                           1 output (1)
+scatter     3 (3)                                                 2 (2)
+pyramid     4 (4)                                                 3 (3)
+flow        5 I rows (5), 6 J tiles (6), 7 fields and state (7)   4 (4)
+depth       8 (4)                                                 5 (5)
+none        0 command processor (0)                               0 command processor (0)
+==========  ====================================================  ==========================
 
-A request is boosted when ``i_boost[u][c]`` is high for its context ``c`` and the unit ``u`` of its stream. We speak of boosted and unboosted streams of a context in that sense. The boost of one unit never changes how the context's requests on other streams are served.
+A request is boosted when ``i_boost[u][c]`` is high for its context ``c`` and the unit ``u`` of its port. We speak of boosted and unboosted streams of a context in that sense, a stream here being the traffic of one port. The boost of one unit never changes how the context's requests on other streams are served.
 
 Bursts
 ------
@@ -82,10 +83,12 @@ Arbitration
 In each direction the engine grants one request a cycle, chosen in this order:
 
 #. A request of a stopped context. It checks no limit and is dropped (see `Stop and drain`_).
-#. A deadline-class request, which is a boosted request that passes the global limit, or an unboosted request of a context with ``CLASS[0]`` set that passes its quota, the global limit and its bucket. Ports take turns, starting after the port granted last in this class.
+#. A deadline-class request, which is a boosted request that passes the global limit, or an unboosted request of a context with ``CLASS[0]`` set that passes its quota, the global limit and its bucket. Such requests are served in two tiers. The warp path's ports (read ports 1 and 2, write port 1) come first, and every other port's deadline-class requests only when no warp path port holds one that passes. Within a tier ports take turns, starting after the port granted last in that tier.
 #. A best-effort request (unboosted, ``CLASS[0]`` clear) that passes its quota, the best-effort cap, the global limit and its bucket, chosen by deficit round robin among contexts. Among the ports that hold such a request of the chosen context, ports take turns.
 
 Requests that wait in the same cycle, from two ports of one context or from different contexts, are granted one after the other in this order, and the order among equals is free.
+
+The two tiers exist because the warp needs about 18 bytes a clock of reads to hold 3.4 pixels a clock. Served in one rotation with a deadline D32F depth job, which reads about 26 bytes a clock, it got about 16 and fell below 3.4. With the tiers the other deadline-class ports share what the warp path leaves, about 13 bytes a clock while the warp runs, and the bulk units' per-job deadlines are budgeted at that rate. Note that a deadline-class request of the second tier can wait as long as the warp path keeps a passing request at every grant, so its wait is bounded by the warp path's demand, which the tile cache's 32 fills in flight and the strip writer's buffers limit, and not by the rotation.
 
 The deficit round robin is charged in bytes across all ports of a context, so equal-weight contexts get equal bandwidth whichever units they use. Each direction keeps its own pointer ``P`` and its own deficit ``D`` for every context. The credit of context ``c`` is ``max(DRR_QUANTUM, 256) · max(WEIGHT, 1)`` bytes, so a ``DRR_QUANTUM`` below 256 acts as 256.
 
@@ -111,13 +114,22 @@ A request of another context that is accepted behind a held head therefore reach
 Responses and completions
 -------------------------
 
-A read beat is delivered to the port of its ID's stream three cycles after its ``R`` handshake, with the context and tag of the oldest outstanding read of that ID. The engine counts the beats itself and sets ``last`` on beat ``len``. A write completion is delivered three cycles after its ``B`` handshake in the same way. The status of a beat or write completion is chosen in this order:
+A read beat is delivered to the port that made its request (see `Shared read stream`_) three cycles after its ``R`` handshake, with the context and tag of the oldest outstanding read of that ID. The engine counts the beats itself and sets ``last`` on beat ``len``. A write completion is delivered three cycles after its ``B`` handshake in the same way. The status of a beat or write completion is chosen in this order:
 
 #. ``CPL_DISCARD`` if its context is stopped in the cycle the response is matched.
 #. ``CPL_ERROR`` if the response is SLVERR or DECERR. The first such response of a context that is not stopped faults it with cause ``RESP_RD`` or ``RESP_WR`` and the start address of the burst. The context then counts as stopped, so the rest of its beats and responses are discarded.
 #. ``CPL_OK`` otherwise, EXOKAY included.
 
 A request that is never issued completes without going to AXI. A read completes with a single beat, ``last`` set and data undefined. It is delivered when its port receives no ``R`` beat in that cycle, so the beats of issued reads are never delayed or lost. Units must therefore match beats by tag: beats of reads with different IDs can interleave on one port, and the single beat of a dropped read can arrive between the beats of another read. A write completes with one completion once all its ``len + 1`` beats have been taken. Its status is ``CPL_ERROR`` after a window miss and ``CPL_DISCARD`` for a stopped context.
+
+Shared read stream
+------------------
+
+Read port 4 (pyramid) and read port 8 (depth unit) both issue on read stream 4, so their bursts of one context carry the same ID. For each context the engine keeps a queue of one-bit unit tags for stream 4. A tag is pushed when a burst of the context from either port is issued on ``AR``, 0 for the pyramid and 1 for the depth unit, and it is popped when the burst's last beat is matched. Every beat of ID {c, 4} goes to the port named by the head of context c's queue. AXI returns the bursts of one ID in issue order and never interleaves them, so the head always names the burst whose beats arrive and the routing is exact. A queue holds at most 32 tags, one for each read in flight.
+
+A request that is never issued pushes no tag and completes to its own port as under `Responses and completions`_. A beat of ID {c, 4} while c's queue is empty is a protocol error like any beat without an outstanding transaction. Because the two ports share one ID, a context's depth reads return behind its earlier pyramid reads and the other way round. Both units accept every beat at once, so the shared order costs no more than the memory's own latency. Other contexts' reads on stream 4 have their own IDs and are not held up.
+
+For example, when context 2 issues a pyramid read A, then a depth read B, then a pyramid read C, its queue holds 0, 1, 0. The eight beats of A go to port 4, then those of B to port 8 and those of C to port 4, whatever other IDs' beats arrive between them.
 
 Write data
 ----------
@@ -133,19 +145,19 @@ A context is stopped while ``i_stop[c]`` is high. After a fault of its own, dete
 * A request accepted in or after the cycle in which ``i_stop[c]`` rises is never issued. One accepted earlier may have been issued already.
 * Transactions already issued complete on AXI, and their completions carry ``CPL_DISCARD`` from the cycle in which the stop is seen.
 * ``o_ctx_idle[c]`` is high when every request of ``c`` that the engine has accepted has completed and no fault of ``c`` waits to be reported. It is registered.
-* ``o_unit_pending[u][c]`` is high when a request of ``c`` accepted on a stream of unit ``u`` has not completed yet. It is registered, and the scheduler takes it as the engine's share of the unit's draining bit.
+* ``o_unit_pending[u][c]`` is high when a request of ``c`` accepted on a port of unit ``u`` has not completed yet. It is registered, and the scheduler takes it as the engine's share of the unit's draining bit.
 
 ``i_stop[c]`` must stay high until ``o_ctx_idle[c]`` is high, because a completion that is delivered after the context restarts would reach the new job. The order between a dropped request's completion and the completions of earlier requests of its context is free. A request that meets a stop in the same cycle at the issue step is dropped.
 
 Given-up segments
 -----------------
 
-The scheduler gives up a stalled best-effort segment (see the scheduling chapter) and tells the engine which context of which unit with ``i_give_up[u][c]``. While it is high, a request of ``c`` that is at the head of one of unit ``u``'s given-up ports, or reaches it, is completed with ``CPL_DISCARD`` without being issued, in the same way as a request of a stopped context, except that no other request of the context is affected and the context is not stopped. The given-up ports are every port of the unit: for the warp unit read streams 1 and 2 and write stream 1, for the scatter read stream 3 and write stream 2, for the pyramid read stream 4 and write stream 3, and for the flow unit read streams 5 to 7. The flow unit's write stream 4 is never discarded. For the warp unit the core raises ``i_give_up`` only once the warp pipeline holds nothing of the context's earlier strips, and for the scatter only once the scatter has dropped the given-up job and every write of the context's other rows has completed (see the scheduling chapter), so the discard never meets a request of a segment that was released ``SEG_DONE``. The engine still takes the beats of a discarded write. Transactions already issued complete normally with their own status.
+The scheduler gives up a stalled best-effort segment (see the scheduling chapter) and tells the engine which context of which unit with ``i_give_up[u][c]``. While it is high, a request of ``c`` that is at the head of one of unit ``u``'s given-up ports, or reaches it, is completed with ``CPL_DISCARD`` without being issued, in the same way as a request of a stopped context, except that no other request of the context is affected and the context is not stopped. The given-up ports are every port of the unit: for the warp unit read ports 1 and 2 and write port 1, for the scatter read port 3 and write port 2, for the pyramid read port 4 and write port 3, for the depth unit read port 8 and write port 5, and for the flow unit read ports 5 to 7. A give-up of the pyramid never discards a request of read port 8, nor a give-up of the depth unit one of read port 4, although both issue on read stream 4. The depth unit releases a row only after its last write response, as the pyramid does with a strip, so the discard of write port 5 meets only writes of the given-up row. The flow unit's write stream 4 is never discarded. For the warp unit the core raises ``i_give_up`` only once the warp pipeline holds nothing of the context's earlier strips, and for the scatter only once the scatter has dropped the given-up job and every write of the context's other rows has completed (see the scheduling chapter), so the discard never meets a request of a segment that was released ``SEG_DONE``. The engine still takes the beats of a discarded write. Transactions already issued complete normally with their own status.
 
 For the give-up rule the engine reports these flags. All are registered.
 
-* ``o_unit_waiting[u][c]`` is high when a request of ``c`` on one of unit ``u``'s streams is presented at its port or accepted and not yet through its ``AR`` or ``AW`` handshake.
-* ``o_unit_issued[u][c]`` is high for one cycle after each burst of ``c`` on one of unit ``u``'s streams completes its address handshake.
+* ``o_unit_waiting[u][c]`` is high when a request of ``c`` on one of unit ``u``'s ports is presented at its port or accepted and not yet through its ``AR`` or ``AW`` handshake.
+* ``o_unit_issued[u][c]`` is high for one cycle after each burst of ``c`` from one of unit ``u``'s ports completes its address handshake.
 * ``o_ctx_blocked[c]`` is high while ``c``'s bucket is enabled with ``BUCKET_RATE`` 0 and its count ``T`` is below zero, or while its read or write quota is 0. It ignores boosts.
 
 Faults and protocol errors

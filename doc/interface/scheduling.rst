@@ -1,4 +1,4 @@
-The scheduler (``asw_sched``) decides which context runs next on each of the four units. Work is cut into segments, and a unit runs one segment at a time. Whenever a unit releases a segment, the scheduler chooses the next one for it among the jobs that the command processor offers. Deadline work is chosen earliest deadline first, and best-effort work shares what is left by deficit round robin. A best-effort segment that holds a unit while deadline work waits is told to stop at its next preemption point, and its context is boosted in the AXI engine on that unit's streams until it lets go.
+The scheduler (``asw_sched``) decides which context runs next on each of the five units (warp, scatter, flow, pyramid and depth unit). Work is cut into segments, and a unit runs one segment at a time. Whenever a unit releases a segment, the scheduler chooses the next one for it among the jobs that the command processor offers. Deadline work is chosen earliest deadline first, and best-effort work shares what is left by deficit round robin. A best-effort segment that holds a unit while deadline work waits is told to stop at its next preemption point, and its context is boosted in the AXI engine on that unit's streams until it lets go.
 
 Segments
 --------
@@ -15,6 +15,8 @@ pyramid    one strip of 8 output rows of the level being built,       ``deadline
 flow       one block row of the level being solved, numbered over     ``deadline``
            all levels of the job
 scatter    one source block row                                       ``deadline``
+depth      one block row (8 pixel rows of the depth surface),         ``deadline``
+           numbered from the top
 =========  =========================================================  ====================================================
 
 The strip deadline is computed modulo 2^64 from the job's ``deadline`` and ``strip_interval`` (unsigned 32-bit). Other units ignore ``strip_interval``.
@@ -37,7 +39,7 @@ Deadline candidates always go first. Among them the earliest deadline wins, wher
 
 For example, with context 5 holding the warp unit and strips of contexts 2 and 5 both due at time 1000, context 5 keeps the unit. With deadlines 2^64 - 16 (context 2) and 16 (context 0), context 2 goes first, because 2^64 - 16 - 16 is negative as a signed number. Deadlines that lie more than 2^63 apart can order in a circle, and when no candidate goes before all the others, the lowest context number among them is taken.
 
-When no deadline candidate is waiting, best-effort candidates share the units by deficit round robin at the level of the context. Each best-effort context has one signed byte deficit ``D[c]``, shared by the choices of all four units and charged with the bytes of all of its traffic, so that equal-weight contexts move equal bytes whichever units they use and however their jobs wait on their own fences. A context has credit when ``D[c]`` is above zero. Each unit keeps its own turn pointer (context 7 after reset), and the context of the last best-effort segment started on a unit holds the turn there. The choice on a unit is made in this order:
+When no deadline candidate is waiting, best-effort candidates share the units by deficit round robin at the level of the context. Each best-effort context has one signed byte deficit ``D[c]``, shared by the choices of all five units and charged with the bytes of all of its traffic, so that equal-weight contexts move equal bytes whichever units they use and however their jobs wait on their own fences. A context has credit when ``D[c]`` is above zero. Each unit keeps its own turn pointer (context 7 after reset), and the context of the last best-effort segment started on a unit holds the turn there. The choice on a unit is made in this order:
 
 #. The context that holds the turn keeps the unit if it is a candidate, has credit and its turn has not ended by time (see `Turn length`_). On the flow unit it also keeps the unit, with or without credit, while it has moved fewer than ``FLOW_QUANTUM · WEIGHT`` bytes on the flow unit's streams since its turn there began and its turn has not ended by time.
 #. Otherwise the turn passes to the candidate with credit whose room is least, leaving out every candidate that still owes a turn to another candidate with credit (see `Owed turns`_). The room of context ``c`` is ``D_MAX[c] - D[c]`` (see `Refill rounds`_ for the bounds) shifted right arithmetically by ``floor(log2(WEIGHT[c]))``, which divides it by the largest power of two that is not above the weight and rounds down. Candidates with equal room are taken in round-robin order, upward from the context after the turn pointer and wrapping around, so the context that held the turn comes last among them.
@@ -45,14 +47,14 @@ When no deadline candidate is waiting, best-effort candidates share the units by
 
 Among contexts of equal weight the bounds and the shifts are equal, so step 2 takes the largest deficit. We order by the room in quanta rather than by the deficit itself because a byte deficit and its bounds grow with the weight. When rounds asked for by another unit keep every deficit near its bound, a weight-4 context would stay ahead of a weight-1 context and take every turn (``sched_drr`` of ``make test`` moved no byte of a weight-1 context on the warp unit in that order). By the room, all contexts held at their bounds are equal and take turns in round-robin order. The room in bytes, without the shift, put a weight-1 context first whenever it was as many quanta below its bound as a weight-4 context, and the weight-1 contexts of ``iso_weights_mix_long`` (``make long``, Verilator) then moved 37% more than their shares. The shift divides exactly by weights that are powers of two. A weight of 3 is ordered as a weight of 2, which keeps a divider out of the order.
 
-The order is registered and shared by the four units, and it lags the credit flags by two cycles. A choice made in cycle ``t``, which is the cycle before ``o_cfg_load`` is pulsed, reads credit from ``D[c]`` of cycle ``t - 1``, the order from ``D[c]``, ``D_MAX[c]`` and ``WEIGHT[c]`` of cycle ``t - 3``, the end of the holder's turn by time as counted up to cycle ``t - 1``, and the owed turns as the unit's best-effort starts chosen before cycle ``t`` left them. For example, with ``D_MAX`` at 32 KiB for contexts 3 to 7 at weight 1, the turn pointer at 4 and contexts 3, 5 and 6 waiting with deficits of 32 KiB, 2 KiB and 32 KiB, the turn passes to context 6. Contexts 3 and 6 both have no room left, and context 6 comes before context 3 in the rotation from context 5 on. Had context 5 weight 2, with ``D_MAX`` at 64 KiB and a deficit of 40 KiB, its room would be 12 KiB, still behind the other two.
+The order is registered and shared by the five units, and it lags the credit flags by two cycles. A choice made in cycle ``t``, which is the cycle before ``o_cfg_load`` is pulsed, reads credit from ``D[c]`` of cycle ``t - 1``, the order from ``D[c]``, ``D_MAX[c]`` and ``WEIGHT[c]`` of cycle ``t - 3``, the end of the holder's turn by time as counted up to cycle ``t - 1``, and the owed turns as the unit's best-effort starts chosen before cycle ``t`` left them. For example, with ``D_MAX`` at 32 KiB for contexts 3 to 7 at weight 1, the turn pointer at 4 and contexts 3, 5 and 6 waiting with deficits of 32 KiB, 2 KiB and 32 KiB, the turn passes to context 6. Contexts 3 and 6 both have no room left, and context 6 comes before context 3 in the rotation from context 5 on. Had context 5 weight 2, with ``D_MAX`` at 64 KiB and a deficit of 40 KiB, its room would be 12 KiB, still behind the other two.
 
 A weight of 0 counts as 1 everywhere. The quantum of context ``c`` is ``Q[c] = max(DRR_QUANTUM, 256) · WEIGHT[c]``, so a ``DRR_QUANTUM`` below 256 acts as 256.
 
 Refill rounds
 ~~~~~~~~~~~~~
 
-A refill round is due when a unit's best-effort choice finds no candidate of that unit with credit (step 3). Rounds are shared by the four units, so a round asked for by one unit serves every unit that waits for one. A round adds ``Q[c]`` to the deficit of every best-effort context that is not stopped, whether or not it has work. Stopped contexts and deadline contexts gain nothing. A round is applied 2 cycles after it is asked for, and the next round can follow 4 cycles after the first, once the first has reached every unit's choice. A candidate at ``D_MIN`` has credit after at most 17 rounds, so a choice that waits for rounds starts at most ``2 + 16 · 4 = 66`` cycles later than it would have. A round due while a deadline candidate waits delays nothing, because deadline candidates go first.
+A refill round is due when a unit's best-effort choice finds no candidate of that unit with credit (step 3). Rounds are shared by the five units, so a round asked for by one unit serves every unit that waits for one. A round adds ``Q[c]`` to the deficit of every best-effort context that is not stopped, whether or not it has work. Stopped contexts and deadline contexts gain nothing. A round is applied 2 cycles after it is asked for, and the next round can follow 4 cycles after the first, once the first has reached every unit's choice. A candidate at ``D_MIN`` has credit after at most 17 rounds, so a choice that waits for rounds starts at most ``2 + 16 · 4 = 66`` cycles later than it would have. A round due while a deadline candidate waits delays nothing, because deadline candidates go first.
 
 Each cycle the deficit of a best-effort context becomes
 
@@ -87,7 +89,7 @@ The turn of the holder of unit ``u`` has ended when it runs a best-effort segmen
 * it has no credit, and on the flow unit it has moved at least ``FLOW_QUANTUM · WEIGHT`` bytes on the flow unit's streams since its turn began. Whether the waiting candidates have credit does not matter, because the choice after the turn asks for refill rounds when none of them has. Were the turn to end only when another candidate has credit, a holder whose rivals had all spent their credit too would keep the warp unit to the end of its strip, 64 KiB of output for a 32-row strip at full width, and ``sr6_warp_drr`` spread by 10.5% that way;
 * on the scatter unit, another best-effort context offers a scatter job, whether or not the unit is locked to the running job.
 
-An ended turn raises ``o_preempt[u]`` (see `Preemption and priority inheritance`_). The warp unit then gives way at the next row segment, the pyramid makes no more reads ahead for its next strip, and the flow and scatter units go on to the end of their segment. On every unit an ended turn lets a stalled segment be given up (see `Giving up a stalled segment`_). On the scatter unit the turn ends only for the give-up, and the lock still keeps a job that is not given up until it ends.
+An ended turn raises ``o_preempt[u]`` (see `Preemption and priority inheritance`_). The warp unit then gives way at the next row segment, the pyramid and the depth unit make no more reads ahead for their next segment, and the flow and scatter units go on to the end of their segment. On every unit an ended turn lets a stalled segment be given up (see `Giving up a stalled segment`_). On the scatter unit the turn ends only for the give-up, and the lock still keeps a job that is not given up until it ends.
 
 A best-effort candidate that comes next in step 2 therefore waits at most ``WEIGHT · 4,096`` cycles of the holder's segments, plus the rest of the holder's segment in progress or its give-up, and the 24 cycles of the choice. Contexts with less room can go before it, and one whose turns end by credit can take several turns first, because a turn raises its room only by the bytes that it moved. A context whose turn ended by time takes no second turn before it while it has credit (see `Owed turns`_).
 
@@ -127,7 +129,7 @@ While a best-effort segment runs and a deadline candidate waits for the same uni
 
 A unit can still hold requests of a segment after its release, and they sit ahead of the deadline segment's own requests on the unit's ports or in its pipeline. We therefore keep the boost past the release for as long as that work drains. Each unit ``u`` reports its own bit ``i_ctx_draining[u][c]`` for every context ``c``, as listed below. A best-effort context is boosted for unit ``u`` when it has run on ``u`` since its bit last fell, its bit is high, and either a deadline candidate waits for ``u``, or the context is blocked (``i_ctx_blocked[c]`` or ``i_flow_held[c]``, as for the give-up) and another context either runs a segment on ``u`` or is stopped and still holds ``u``, or the context's own segment on ``u`` is being given up (``o_give_up[u]`` is high). A stopped context holds ``u`` while its own bit ``i_ctx_draining[u]`` is high, a job of it is open on ``u`` or a start of it is offered there. The boost is raised 2 cycles after the deadline candidate appears or after the start handshake of the other segment, 1 cycle after the stop when the other context is stopped, 1 cycle after ``o_give_up[u]`` rises for the context's own give-up, and it then stays until the bit falls or the context starts again on ``u``, even if the deadline candidate goes away or starts or the other segment is released. A deadline context is never boosted this way, and the boost is raised only in ``o_boost[u]``. For example, a best-effort scatter job displaced by a deadline job keeps its boost while its read of the next source row and its final-row bursts are still queued, so the deadline job's first read does not wait for the best-effort context's tokens.
 
-The second condition covers best-effort work behind the leftovers of a context that cannot move data. A context that is only slow is not boosted for another best-effort context, because its leftovers drain at its own rate, and its bucket and the best-effort cap hold for them as for the rest of its traffic. Boosting every context that leaves work behind would let each one pass its bucket at every change of turn. The warp pipeline and the strip writer's pixel port are in order, so a strip released ``SEG_DONE`` or ``SEG_SUSPENDED`` can still have reads, beats or row segments ahead of the next context's strip. If the context then cannot move data (a bucket at rate 0, a quota of 0), they would never drain, and no give-up acts on them, because their context no longer runs. Every later segment of the unit, and the drain of an aborted context, would then wait for as long as the context stays blocked. An aborted context counts like a running one, because its strip can be the last work on the unit, and no later segment then starts that would boost the leftovers ahead of it. In ``soak_mix_s6`` (``make long``) context 5 was aborted in mid-strip behind the finished strip of context 7, whose reads waited for tokens of a bucket at rate 0, and it still read ``STOPPING`` when the case's poll timed out 19,455 cycles after the stop. With the boost the leftovers drain at the global limits, without the context's bucket and quotas. The bytes that a context moves this way are bounded by what it left in the unit, which is at most the ``N`` of the unit's row in the table of `Blocking term`_: 132 bursts (33 KiB) on the warp unit, 211 on the flow unit and 88 on the scatter, and on the pyramid the 32 reads made ahead for its next strip. They are charged to the deficit like any other bytes (see `Charge`_). A context that has nothing left on the unit at its release is not boosted, so a context that is merely slow is still held to its bucket whenever it does not run.
+The second condition covers best-effort work behind the leftovers of a context that cannot move data. A context that is only slow is not boosted for another best-effort context, because its leftovers drain at its own rate, and its bucket and the best-effort cap hold for them as for the rest of its traffic. Boosting every context that leaves work behind would let each one pass its bucket at every change of turn. The warp pipeline and the strip writer's pixel port are in order, so a strip released ``SEG_DONE`` or ``SEG_SUSPENDED`` can still have reads, beats or row segments ahead of the next context's strip. If the context then cannot move data (a bucket at rate 0, a quota of 0), they would never drain, and no give-up acts on them, because their context no longer runs. Every later segment of the unit, and the drain of an aborted context, would then wait for as long as the context stays blocked. An aborted context counts like a running one, because its strip can be the last work on the unit, and no later segment then starts that would boost the leftovers ahead of it. In ``soak_mix_s6`` (``make long``) context 5 was aborted in mid-strip behind the finished strip of context 7, whose reads waited for tokens of a bucket at rate 0, and it still read ``STOPPING`` when the case's poll timed out 19,455 cycles after the stop. With the boost the leftovers drain at the global limits, without the context's bucket and quotas. The bytes that a context moves this way are bounded by what it left in the unit, which is at most the ``N`` of the unit's row in the table of `Blocking term`_: 132 bursts (33 KiB) on the warp unit, 211 on the flow unit, 93 on the scatter and 273 on the depth unit, and on the pyramid the 32 reads made ahead for its next strip. They are charged to the deficit like any other bytes (see `Charge`_). A context that has nothing left on the unit at its release is not boosted, so a context that is merely slow is still held to its bucket whenever it does not run.
 
 A deadline context's leftovers are not boosted. Deadline segments are neither preempted nor given up, so a deadline context that cannot move data (a quota of 0, for example) holds its unit with its next segment in the same way as with the tail of a finished strip, and only software can free it in either case. A boost would shorten only the second wait, and it would let a deadline context pass the quota and bucket that software set to keep it from the other deadline contexts.
 
@@ -140,8 +142,11 @@ scatter     a read request presented, a segment record with bursts queued or not
             or transactions on the scatter's streams in the AXI engine
 flow        a segment, a read, an unacknowledged write or a gradient command in the flow unit, or
             transactions on the flow unit's streams in the AXI engine
-pyramid     transactions on the pyramid's streams in the AXI engine (a strip is released only
+pyramid     transactions on the pyramid's ports in the AXI engine (a strip is released only
             after its last write response and with no read request presented)
+depth       anything in the depth unit (``o_ctx_pending``: a segment, a read or write request
+            presented or in flight, a queued write beat), or transactions on the depth unit's
+            ports in the AXI engine
 ==========  ========================================================================================
 
 The AXI engine's share is its ``o_unit_pending[u][c]``, which counts only the requests of the unit's own streams. Traffic of the same context on another unit therefore neither earns nor prolongs a boost on ``u``, and a best-effort context that keeps another unit busy gets no bucket bypass there. The boost never starts for a context that has not run on the unit.
@@ -152,7 +157,7 @@ Segment                     Preemption point
 warp strip to memory        the end of the row segment in progress; the strip is released ``SEG_SUSPENDED``
                             with the index of the next row segment as its resume point
 warp strip to the stream    the end of the strip (a stream strip is never suspended)
-pyramid, flow               the end of the segment (the unit can ignore ``o_preempt``)
+pyramid, flow, depth        the end of the segment (the unit can ignore ``o_preempt``)
 scatter                     the end of the source block row; the job loses the unit (`Scatter jobs`_)
 ==========================  ==============================================================================
 
@@ -177,7 +182,8 @@ strip writer     it holds a closed row segment of ``c`` whose burst it does not 
 flow             a lane holds a burst of ``c`` that it does not present because ``o_flow_eligible[c]``
                  is low, or a restore or coarse field read of ``c`` waits for ``c``'s own writes
 pyramid,         low, because their requests wait in the engine, where ``o_unit_waiting`` sees them
-scatter
+scatter,
+depth
 ===============  ======================================================================================
 
 ``i_unit_issued[u][c]`` is the engine's pulse for each burst of ``c`` on the unit's streams that completes its address handshake. The scheduler counts the cycles in which the running best-effort context of ``u`` is stalled on ``u``, and clears the count whenever a burst of it is issued there or it is not stalled. ``o_give_up[u]`` is raised once the count reaches ``GIVE_UP_CYCLES`` (1,024) while the turn of that context on ``u`` has ended, and stays high until the segment is released. The count runs whether or not the turn has ended, so a context that was already stalled when its turn ended is given up at once. A context that moves at least one burst every 1,024 cycles is never given up, however slowly it runs. A flow sweep that hits the J cache for thousands of cycles has nothing waiting and is not given up either.
@@ -190,7 +196,7 @@ A best-effort stream strip is boosted instead once its stall count has reached `
 
 With the boost the strip finishes at the global limits. A best-effort candidate behind it therefore waits at most for the turn, ``GIVE_UP_CYCLES`` and the rest of the strip, and the rest of the strip is bounded by the stream-strip row of the table under `Blocking term`_ (18,464 cycles at 200 cycles of latency for 16 rows 2160 pixels wide). The blocked context moves at most the rest of one strip past its bucket and quotas in this way, and those bytes are charged to its deficit as they move.
 
-While ``o_give_up[u]`` is high for context ``c``, the AXI engine completes the requests of ``c`` that reach the heads of the unit's given-up ports without issuing them, as ``CPL_DISCARD``, so a request that waits at a port for tokens does not block the next context. These ports are every read port of the unit, the write ports of the pyramid and the scatter, and the strip writer's output port. The flow unit's writes are not discarded, because its lanes present a context's writes only while the engine would let them out, and they belong to rows that are not redone. The strip writer presents a context's writes only while the engine would let them out too, but a burst accepted just before the context's bucket or quota dropped still waits at the head of the output port and would hold every other context's writes behind it, so it is discarded and redone. A ``CPL_DISCARD`` completion of a context that is not stopped comes only from a give-up, and a unit never counts it as an error.
+While ``o_give_up[u]`` is high for context ``c``, the AXI engine completes the requests of ``c`` that reach the heads of the unit's given-up ports without issuing them, as ``CPL_DISCARD``, so a request that waits at a port for tokens does not block the next context. These ports are every read port of the unit, the write ports of the pyramid, the scatter and the depth unit, and the strip writer's output port. The flow unit's writes are not discarded, because its lanes present a context's writes only while the engine would let them out, and they belong to rows that are not redone. The strip writer presents a context's writes only while the engine would let them out too, but a burst accepted just before the context's bucket or quota dropped still waits at the head of the output port and would hold every other context's writes behind it, so it is discarded and redone. A ``CPL_DISCARD`` completion of a context that is not stopped comes only from a give-up, and a unit never counts it as an error.
 
 Every request that the engine discards for a give-up must be redone. It is either a request of the given-up segment itself or one of work that the redo does again, and never a request of a segment that was released ``SEG_DONE`` or of a job that goes on. Where a unit can still hold such requests in the engine when ``o_give_up`` rises, the core passes the give-up to the engine only while the unit's discard gate ``o_discard_ready[c]`` is high. The warp unit, the strip writer and the scatter have such a gate, as described below. While a gate is low the give-up waits, and the segment is released only once the gate has opened and the unit has drained.
 
@@ -202,6 +208,7 @@ warp        the first row segment of the strip whose burst     ``SEG_SUSPENDED``
 flow        the block row from its start, with the state that  ``SEG_SUSPENDED``, resume point 0
             the row started from (saved as for a switch)
 pyramid     the strip from its first row                       ``SEG_SUSPENDED``, resume point 0
+depth       the block row from its first tile                  ``SEG_SUSPENDED``, resume point 0
 scatter     the job from its first source row, as a            ``SEG_SUSPENDED``, resume point 0
             displaced job
 ==========  =================================================  ================================================
@@ -215,6 +222,7 @@ The unit releases a given-up segment once it holds nothing of it but writes alre
 * A suspended best-effort warp strip can still have beats in the pipeline after its release. If its next beat has waited ``GIVE_UP_CYCLES`` at the head of the strip writer's input while its context may not write, the writer drops the strip's tail from its first unwritten row segment on, in the same way, and the strip is resumed from that row segment rather than from the resume point of its release, so its beats no longer stand in front of another context's.
 * On the warp unit a context whose strip was given up sits out the next best-effort choice while another candidate waits, and the choices after it while it stays blocked, so two contexts that cannot move do not take every turn between them. The pixel port is then free for the next context. Row segments of the context's earlier strips that are closed and not yet requested stay, within the writer's per-context limit, and are written as soon as the context may write again, also while its give-up lasts.
 * The flow unit closes a row's open output burst with one beat of strobe 0, as on a stop, and requests it as usual, so its lane drains once the context may write. Writes of the given-up row already in a lane go out as the lane allows. Before a level's first row reads the coarser field, and whenever a best-effort restore or coarse field read waits for its own context's writes, the unit releases the row ``SEG_SUSPENDED`` at once, without reading, as soon as the context's ``o_ctx_held`` is high, and the scheduler leaves the context out of the flow unit's choice until its writes drain.
+* The depth unit drops the row's unissued reads, drains its reads in flight and any reads made ahead for its next row, and waits for the responses of the row's writes already requested, which the engine may have discarded. It then releases the row ``SEG_SUSPENDED``. Because a row is released only after its last write response, no write of an earlier row of the context is left for the discard to meet, and the depth unit needs no discard gate. The redo reads and writes the whole row again.
 * The scatter unit loses a given-up job like a displaced one. The lock is released, the job restarts from row 0 when it is chosen again, its rows released so far are still completed, and it is left out of the next choice while another candidate waits. The restart writes every destination row again, so the engine may discard the writes of the job's rows released before the give-up. It must not discard the writes of a row that stands, which is a row of an earlier job of the context or a row whose end met the rise of ``give_up``. The scatter therefore raises ``o_discard_ready[c]`` only once it has dropped the given-up job and no segment record of ``c`` other than the given-up job's is open, that is, every write of an earlier row of ``c`` has been acknowledged. A give-up that the scatter does not take, because the row ends in the cycle in which ``give_up`` rises, never opens the gate. For example, when row 18 ends as ``give_up`` rises while the final-row burst of row 17 waits unissued in the engine's port buffer for tokens, row 18 is released ``SEG_DONE``, the gate stays low, and the burst is issued once the context has tokens again. A give-up of a job that starts while the last rows of the context's earlier job wait for tokens is held until those rows are written.
 
 A best-effort candidate behind a stalled segment therefore waits at most the turn (``WEIGHT · 4,096`` cycles of contested holding, or the turn's end by credit), ``GIVE_UP_CYCLES``, the drain of the given-up segment's reads in flight (at most 32 reads at the memory latency), and the 24 cycles of the choice, unless the segment is a redo whose context is not blocked or a discard gate of its unit waits for the context's earlier work. At weight 1 and 200 cycles of latency that is about 5,600 cycles after the turn began plus the drain, which for the flow unit includes the pipeline's sweep in progress (at most 2,200 cycles at level 0).
@@ -226,9 +234,9 @@ The wait of a deadline segment for a unit that best-effort work holds is at most
 
 ``B = 24 + C + ceil(N / q) · L``
 
-cycles, where ``q`` is the smaller of the read and write quotas of the boosted streams, ``L`` the worst memory latency in cycles, ``N`` the bursts that the context still has to move on the way to its next preemption point and out of the unit's queues, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. Because boosted streams are served with the global limits as their quotas, ``q`` is 16 whatever the context's ``QUOTA`` register holds, and a best-effort quota of 0 or 1 does not lengthen the wait. The boosted context shares the global limits with the deadline contexts' own traffic, so the term assumes that it gets its share of slots in the rotation among deadline-class ports.
+cycles, where ``q`` is the smaller of the read and write quotas of the boosted streams, ``L`` the worst memory latency in cycles, ``N`` the bursts that the context still has to move on the way to its next preemption point and out of the unit's queues, and ``C`` the cycles that its pipeline needs for that work. The 24 cycles are the choice after the release. Because boosted streams are served with the global limits as their quotas, ``q`` is 16 whatever the context's ``QUOTA`` register holds, and a best-effort quota of 0 or 1 does not lengthen the wait. The boosted context shares the global limits with the deadline contexts' own traffic, so the term assumes that it gets its share of slots among the deadline-class ports of its tier. Every unit but the warp is in the second tier (see the memory chapter) and gets what the warp path leaves, about 13 bytes a clock while the warp runs.
 
-The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``L = 200``. For the warp, N counts the fills of the row segment in progress and of about 37 row segments held in the pipeline's queues, and the strip writer's 8 bursts. For the scatter, N counts the reads of the next source row and the writes of the final rows, and C the splat and fill passes at one entry a clock. For the flow unit the held segment is a level-0 row of 270 blocks that has just been switched to. N counts its reads: 68 bursts for the two I tile rows, at most 136 J pair fills for two tile rows, 6 coarse field reads and the restore. C counts its three sweeps at one block iteration in 8 clocks (6,480 cycles), the upsampling walk of 135 coarse columns at three cycles each, the level geometry and the switch steps of both segments, about 6,920 cycles in all. The row's field writes and the save of the held context are not in N, because the flow unit switches to the next context without waiting for write responses. A deadline flow segment that restores its own job waits for that job's own writes as well, but never for another context's. These figures are estimates from the queue depths, not measurements, and B bounds the delay of the deadline strip's output as well as its start.
+The table gives ``N`` and ``C`` for the largest full-size work and ``B`` for ``L = 200``. For the warp, N counts the fills of the row segment in progress and of about 37 row segments held in the pipeline's queues, and the strip writer's 8 bursts. For the scatter, N counts the reads of the next source row and the writes of the final rows, and C the splat and fill passes at one entry a clock. For the flow unit the held segment is a level-0 row of 270 blocks that has just been switched to. N counts its reads: 68 bursts for the two I tile rows, at most 136 J pair fills for two tile rows, 6 coarse field reads and the restore. C counts its three sweeps at one block iteration in 8 clocks (6,480 cycles), the upsampling walk of 135 coarse columns at three cycles each, the level geometry and the switch steps of both segments, about 6,920 cycles in all. The row's field writes and the save of the held context are not in N, because the flow unit switches to the next context without waiting for write responses. A deadline flow segment that restores its own job waits for that job's own writes as well, but never for another context's. For the depth unit the held segment is a D32F block row 2160 pixels wide that has just started. N counts its 270 tile reads and the 3 bursts of its 540 bytes of codes, and C its 2,160 beats at one a clock with the conversion and the write of the codes. A D16 row has 135 reads and C of about 1,100 cycles, so its term is 2,924 cycles. These figures are estimates from the queue depths, not measurements, and B bounds the delay of the deadline strip's output as well as its start.
 
 ==========================  ========  ========  ==============
 Segment held                ``N``     ``C``     ``B`` (q=16)
@@ -239,18 +247,27 @@ rows, 2160 wide)
 pyramid strip               1,120     13,000    27,024
 flow block row              211       7,000     9,824
 scatter block row           13        600       824
-last scatter row of a job   88        4,800     6,024
-(16 final rows written)
+last scatter row of a job   93        5,100     6,324
+(17 final rows written)
+depth block row (D32F,      273       2,200     5,824
+2160 wide)
 ==========================  ========  ========  ==============
 
-The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles it is 76% of the 35,500-cycle interval of a 16-row eye strip at 120 Hz, and the stream strip at 18,464 cycles is 52% of it. The global limits were chosen as the boosted quotas because they are the largest that the engine can grant, so a boosted context is never held back by a quota while it finishes the work that a deadline segment waits for. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job. On the pyramid unit it also waits for the reads that a deadline strip of another context made ahead for its next strip, at most 32 reads. A best-effort strip makes no reads ahead once ``o_preempt`` is high, and a strip preempted after it began to read ahead has less work left, those reads included, than the whole strip that the pyramid row counts, so the row is unchanged. A scatter job starts its first row without clearing the rows that a displaced or stopped job left in the ring, so a displacement adds nothing to the term. The one exception is stated under `Scatter jobs`_.
+The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles it is 76% of the 35,500-cycle interval of a 16-row eye strip at 120 Hz, and the stream strip at 18,464 cycles is 52% of it. The global limits were chosen as the boosted quotas because they are the largest that the engine can grant, so a boosted context is never held back by a quota while it finishes the work that a deadline segment waits for. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job. On the pyramid and depth units it also waits for the reads that a deadline segment of another context made ahead for its next segment, at most 32 reads. A best-effort segment makes no reads ahead once ``o_preempt`` is high, and a segment preempted after it began to read ahead has less work left, those reads included, than the whole segment that its row counts, so the rows are unchanged. A scatter job starts its first row without clearing the rows that a displaced or stopped job left in the ring, so a displacement adds nothing to the term. The one exception is stated under `Scatter jobs`_.
 
 Scatter jobs
 ------------
 
 The scatter unit keeps a job's destination ring on chip from row to row, so it runs one job at a time. While a scatter job has rows left and is neither stopped nor ended, the unit is locked to it and only that job is a candidate. A deadline job may displace a best-effort job. The best-effort job then loses the unit at the end of its current row, its rows released so far are still completed, and it restarts from row 0 when it is chosen again. A deadline scatter job therefore waits for at most one whole scatter job, which is 200,000 cycles for a full eye, plus one best-effort row. Deficit round robin charges a best-effort scatter job row by row but only chooses between jobs.
 
-Rows that a stopped or displaced job left in the scatter ring are cleared while the unit has no job, at 68 cycles a ring row. A job waits for this before its first row only when the job started four jobs before it on the unit was stopped or displaced and its rows have not been cleared since, which adds at most 2,312 cycles (34 ring rows). After a block reset the whole ring is cleared in the same way before the first job's first row.
+Rows that a stopped or displaced job left in the scatter ring are cleared while the unit has no job, at 68 cycles a ring row. A job waits for this before its first row only when the job started four jobs before it on the unit was stopped or displaced and its rows have not been cleared since, which adds at most 2,380 cycles (35 ring rows). After a block reset the whole ring is cleared in the same way before the first job's first row.
+
+Depth and parallax jobs
+-----------------------
+
+A depth job usually runs beside the pyramid and flow jobs of the same frame, and the scatter job that uses its block depth waits for it and for the flow job on the context's fence. The depth unit is scheduled like the other units, earliest deadline first for deadline contexts and on the shared best-effort deficit otherwise, with turns, owed turns, give-up and boosts as stated above. Its segments are independent block rows, so a best-effort depth job that loses the unit at a row boundary goes on from its next row when it is chosen again, and a given-up row is redone from its start.
+
+The translation of positional timewarp comes with the scatter job's descriptor, while the warp takes the rotation from the context's homography when each strip starts. The rotation can therefore be fresher than the translation, by the time from the scatter job's start to the warp strip's start. Nothing in the block corrects the difference.
 
 Stream strips
 -------------
@@ -315,39 +332,39 @@ its earlier run still wait for tokens                segments are redone
 Ports
 -----
 
-``asw_sched`` has parameter ``VARIANT`` and the clock and reset. Arrays are packed, index 0 at the least significant end.
+``asw_sched`` has parameter ``VARIANT`` and the clock and reset. Arrays are packed, index 0 at the least significant end. Arrays of five are indexed by ``unit_e`` (``NUM_UNITS``), the depth unit being unit 4 (``UNIT_DEP``).
 
 =======================  =====  ===========================  ==========================================================
 Port                     Dir    Type                         Function
 =======================  =====  ===========================  ==========================================================
 ``i_time``               in     ``time_t``                   time base
-``i_job_info``           in     ``job_info_t [4][8]``        offered job per unit and context
+``i_job_info``           in     ``job_info_t [5][8]``        offered job per unit and context
 ``i_ctx_cfg``            in     ``ctx_cfg_t [8]``            active copies (class and weight are used)
 ``i_drr_quantum``        in     24 bits                      ``DRR_QUANTUM``
 ``i_flow_quantum``       in     24 bits                      ``FLOW_QUANTUM``
 ``i_stop``               in     8 bits                       context stopped
 ``i_ctx_bytes``          in     ``[8][32 bits]``             bytes moved per context, from the AXI engine
 ``i_stream_grant``       in     4 bits                       per channel, a grant is available
-``i_ctx_draining``       in     ``[4][8 bits]``              per unit and context, work left after a release
-``i_unit_waiting``       in     ``[4][8 bits]``              per unit and context, a request waits to be issued or is
+``i_ctx_draining``       in     ``[5][8 bits]``              per unit and context, work left after a release
+``i_unit_waiting``       in     ``[5][8 bits]``              per unit and context, a request waits to be issued or is
                                                              held back by the unit
-``i_unit_issued``        in     ``[4][8 bits]``              per unit and context, a burst was issued (pulse)
+``i_unit_issued``        in     ``[5][8 bits]``              per unit and context, a burst was issued (pulse)
 ``i_ctx_blocked``        in     8 bits                       per context, bucket at rate 0 and empty or a quota of 0
 ``i_flow_bytes``         in     ``[8][32 bits]``             bytes moved per context on the flow unit's streams
 ``i_flow_held``          in     8 bits                       per context, flow writes held (from the flow unit)
 ``o_cfg_load``           out    8 bits                       load the active copy, one cycle before a start
-``o_start_valid``        out    4 bits                       per unit
-``i_start_ready``        in     4 bits
-``o_start``              out    ``seg_start_t [4]``
-``o_preempt``            out    4 bits                       stop at the next preemption point (level)
-``o_give_up``            out    4 bits                       give the running segment up now (level)
-``o_give_up_ctx``        out    ``[4][8 bits]``              per unit, the context of a raised ``o_give_up``, to the
+``o_start_valid``        out    5 bits                       per unit
+``i_start_ready``        in     5 bits
+``o_start``              out    ``seg_start_t [5]``
+``o_preempt``            out    5 bits                       stop at the next preemption point (level)
+``o_give_up``            out    5 bits                       give the running segment up now (level)
+``o_give_up_ctx``        out    ``[5][8 bits]``              per unit, the context of a raised ``o_give_up``, to the
                                                              AXI engine
-``i_release_valid``      in     4 bits
-``i_release``            in     ``seg_release_t [4]``
-``i_complete_valid``     in     4 bits
-``i_complete``           in     ``seg_complete_t [4]``
-``o_boost``              out    ``[4][8 bits]``              per unit and context, inherited deadline class of the
+``i_release_valid``      in     5 bits
+``i_release``            in     ``seg_release_t [5]``
+``i_complete_valid``     in     5 bits
+``i_complete``           in     ``seg_complete_t [5]``
+``o_boost``              out    ``[5][8 bits]``              per unit and context, inherited deadline class of the
                                                              unit's streams, to the AXI engine
 ``o_job_done_valid``     out    1
 ``o_job_done``           out    ``job_done_t``
