@@ -425,3 +425,43 @@ The give-up and redo RTL of the flow, warp, pyramid and scatter units and the sc
      - The mark now stays across a release ``SEG_SUSPENDED`` that is not a give-up, and ends at any other release (on the scatter at the end of the job, as before). The scheduling chapter says that a redo suspended for a deadline segment is still the redo when it resumes.
      - the scheduler unit test ``sched_giveup`` (a warp redo suspended for a deadline strip, resumed and stalled beside a waiting best-effort context, is not given up again; it failed before the fix)
 
+
+Positional timewarp
+===================
+
+Positional timewarp adds the depth unit and the scatter's parallax. Before any RTL was written for it, the plan's section on it and the lines it touches were reviewed against the requirements by a reviewer who had no part in it, working ordinary operation, limits and errors, and the budgets. Each finding was worked as a concrete case and the plan and the specification were changed. The last column names the tests that cover each finding. Whether each of them has run, and what it gave, is kept in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PT-1
+     - A wall at Z = 1,000 mm with tz = -40 mm expands the field by 1.0417, so one destination row in 25 gets no splat (rows 22, 47 and on to 247). Each such row is one empty run of 270 blocks, past the row fill's reach of four, and the warp pulls a band 36 to 56 pixels wrong. A zooming motion field does the same.
+     - high
+     - Rows are written one source row later, from a ring of 35 block rows, and an entry that the row fill left empty takes the farther (without depth, the slower) of its upper and lower neighbours as they stood after their own row fill. Expansions up to 1.25 leave single empty rows, which this closes. The rule applies to every scatter job.
+     - ``scatter_wall_forward`` and ``scatter_expand_125`` (top level, both variants, against the model, with no flagged hole left)
+   * - PT-2
+     - f = 1,200 pixels, tx = 50 mm and Z = 250 mm give 240 pixels of parallax, and with tz = -50 mm at the frame edge 569, against a vector range of 128 pixels, so the accuracy envelope asked for displacements that the ring cannot hold.
+     - high
+     - The accuracy bound is stated per block, from a float64 evaluation with the block's nearest sample, over the blocks that do not saturate. A displacement is held at the vector range, and saturated blocks are counted in ``PARALLAX_SATURATED``.
+     - ``make parallax-accuracy`` over the envelope, and the case ``parallax_corners``, which checks the saturation count at the envelope's corners
+   * - PT-3
+     - At Z = 250.5 mm, tz = -50 mm, f = 600 and tx = 40 mm, rounding the block depth to 250 or 251 mm moves the block 0.30 pixel, over the bound of 1/4 pixel, and a sky block saturated to 65,535 mm still moved about 0.9 pixel.
+     - medium
+     - The block depth is a 16-bit unsigned float of millimetres (5-bit exponent, 11-bit mantissa) that orders like its bit pattern, with 0xFFFF for infinity and no parallax. The conversion and the parallax are defined bit for bit in the specification.
+     - ``make parallax-accuracy`` near 250 mm, and the case ``parallax_sky_block`` (B = 0 and d = 0, the block does not move)
+   * - PT-4
+     - As deadline-class work of the eye's context, a D32F depth job at 26 bytes a clock and the warp at 18 need 44 bytes a clock of a 32-byte channel. Served in one rotation each gets about 16, and the warp falls to 2.96 pixels a clock, or 2.0 with the pyramid beside it.
+     - medium
+     - Inside the deadline class the warp path's ports are served ahead of the other units' ports, and the depth budget is restated at the 13 bytes a clock that the warp leaves, so two D32F eyes take 30% of a 60 Hz frame.
+     - ``full_eye_throughput_depth`` (``make throughput``): the full-eye warp with a deadline D32F depth job and another eye's pyramid job beside it holds 3.4 pixels a clock, and the depth job's time is reported
+   * - PT-5
+     - An integer maximum over D32F samples takes -0.0 (0x8000_0000) as the nearest sample of a reversed block that also holds 0.05, so the block loses its parallax. A signed compare instead lets a NaN beat 1.0.
+     - low
+     - Before the reduction a sample with its sign bit set is +0.0, a NaN or infinity of either sign is the far value of the job's direction, and a value above 1.0 is 1.0, as the table of the specification gives for both directions.
+     - ``depth_d32f_specials`` (depth tiles with every special value, both directions, against the model)
