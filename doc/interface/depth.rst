@@ -29,7 +29,7 @@ Stop, faults and errors
 
 When ``stop`` of the running row's context rises, at any point after the start, the unit requests nothing more for the row. A request already presented is kept until the AXI engine takes it, and the beats of a write already requested are sent. The unit waits until every read of the row, those made ahead included, and every write of it has completed, and then releases the row ``SEG_STOPPED``. A stopped row is never completed, and its job ends with an error. A start of a stopped context is taken and released ``SEG_STOPPED`` at once.
 
-A read that completes with ``CPL_ERROR`` has faulted the context in the AXI engine, which stops it. The row then drains in the same way and is released ``SEG_ERROR``, unless the stop was seen first. A write that completes with ``CPL_ERROR``, or with ``CPL_DISCARD`` while the context is stopped, gives the row's completion the status ``SEG_ERROR``. Either way the job ends with an error and its signal is dropped. The codes already written stay in memory.
+A read that completes with ``CPL_ERROR`` has faulted the context in the AXI engine, which stops it. The row then drains in the same way and is released ``SEG_ERROR``, unless the stop was seen first. A write that completes with ``CPL_ERROR`` has faulted the context as well. The row is then released ``SEG_DONE`` and completed ``SEG_ERROR``, or released ``SEG_STOPPED`` if the stop is seen before the release. Either way the job ends with an error and its signal is dropped. The codes already written stay in memory.
 
 =======================================================  ==========================================================
 Case                                                     Outcome
@@ -49,7 +49,8 @@ a start other than the next row after reads ahead        it waits for the reads 
 ``stop`` during a row                                    the row drains and is released ``SEG_STOPPED``, the job
                                                          ends with an error
 a read error                                             the context faults, the row is released ``SEG_ERROR``
-a write error                                            the context faults, the row is completed ``SEG_ERROR``
+a write error                                            the context faults, the row is completed ``SEG_ERROR`` or
+                                                         released ``SEG_STOPPED``
 a pyramid read and a depth read of one context in        both are issued on read stream 4, and each beat goes to
 flight                                                   its own unit by the engine's tag queue
 =======================================================  ==========================================================
