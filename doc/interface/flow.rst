@@ -41,7 +41,7 @@ which the scatter computes in 1/16 pixel as follows.
 
 For example, the code 0x87A0 (4,000 mm) with ``f = 1,000`` pixels (16,000), ``tx = 20`` mm (320), ``tz = -40`` mm (-640), ``cx = 1,080`` pixels (17,280) and ``bx = 200`` (``u = 1,604``) gives ``Nx = 10,485,760``, ``Zf = 1,024,000`` and ``S = 1,013,760``. Then ``kS = 19``, ``MS = 0xF7_8000``, ``R = 0x84_655D``, ``MR = 0x8465``, ``kR = 23``, ``kX = 23``, ``MX = 0xA000``, ``P = 0x52BF_2000`` and ``h = 23``, so ``du = 165``, which is 10.3125 pixels against 10.3434 from the formula.
 
-The parallax must meet an accuracy target against a float64 evaluation of the formulas above for each block, with Z computed in float64 as ``A / (B + s·d)`` from the block's nearest sample after cleaning (``d = x / 65535`` for D16 and the sample's value for D32F) and the descriptor's ``A``, ``B``, ``s``, t, f, cx and cy. Over the blocks that are neither far, near nor saturated, the error of ``(Dx - sx) / 16`` and ``(Dy - sy) / 16`` must be at most 1/16 pixel on average and at most 1/4 pixel for every component, for depths from 250 mm to 50 m, translations up to 50 mm on each axis and focal lengths from 600 to 1,200 pixels.
+The parallax must meet an accuracy target against a float64 evaluation of the formulas above for each block, with Z computed in float64 as ``A / (B + s·d)`` millimetres from the block's nearest sample after cleaning (``A`` as word 16 divided by 256, ``B`` as word 17 divided by 2^24, and ``d = x / 65535`` for D16 or the sample's value for D32F) and the descriptor's ``A``, ``B``, ``s``, t, f, cx and cy. Over the blocks that are neither far, near nor saturated, the error of ``(Dx - sx) / 16`` and ``(Dy - sy) / 16`` must be at most 1/16 pixel on average and at most 1/4 pixel for every component, for depths from 250 mm to 50 m, translations up to 50 mm on each axis and focal lengths from 600 to 1,200 pixels.
 
 With motion disabled (word 9 bit 18 clear while parallax is enabled), the job reads no source field and ignores the phase, so every block starts from a zero vector. This is positional timewarp of a frame that the application delivered. With parallax disabled, bit 18 is ignored and the job runs as without parallax.
 
