@@ -62,8 +62,8 @@ module asw_sched
   logic     [ QUANTA-1:0][       23:0]       quantum_base;
   logic     [ QUANTA-1:0][       23:0]       base_r;
   weight_t  [NUM_CTX-1:0]                    weight_r;
-  logic     [ QUANTA-1:0][NUM_CTX-1:0][23:0] product_low_r;
-  logic     [ QUANTA-1:0][NUM_CTX-1:0][15:0] product_high_r;
+  logic     [ QUANTA-1:0][NUM_CTX-1:0][31:0] product_outer_r;
+  logic     [ QUANTA-1:0][NUM_CTX-1:0][15:0] product_middle_r;
   quantum_t [ QUANTA-1:0][NUM_CTX-1:0]       quantum_r;
 
   assign quantum_base[QUANTUM_DRR] = (i_drr_quantum < 24'(QUANTUM_FLOOR)) ? 24'(QUANTUM_FLOOR) :
@@ -78,16 +78,19 @@ module asw_sched
   end
 
   // Quantum times weight: the floored operands are registered, because the
-  // floor's compare and the multiply do not both fit behind the input port,
-  // then two partial products and a sum stage
+  // floor's compare and the multiply do not both fit behind the input port.
+  // The base goes in as three bytes, so the product stage holds only 8x8
+  // multiplies. The outer two do not overlap and are simply placed side by
+  // side, which leaves the sum stage one add.
   always_ff @(posedge i_clk) begin
     base_r   <= quantum_base;
     weight_r <= weight;
     for (int q = 0; q < QUANTA; q++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        product_low_r[q][c] <= base_r[q][15:0] * weight_r[c];
-        product_high_r[q][c] <= base_r[q][23:16] * weight_r[c];
-        quantum_r[q][c] <= QUANTUM_W'(product_low_r[q][c]) + {product_high_r[q][c], 16'd0};
+        product_outer_r[q][c][15:0] <= 16'(base_r[q][7:0]) * 16'(weight_r[c]);
+        product_outer_r[q][c][31:16] <= 16'(base_r[q][23:16]) * 16'(weight_r[c]);
+        product_middle_r[q][c] <= 16'(base_r[q][15:8]) * 16'(weight_r[c]);
+        quantum_r[q][c] <= product_outer_r[q][c] + {8'd0, product_middle_r[q][c], 8'd0};
       end
     end
   end
