@@ -236,9 +236,10 @@ module asw_cmd_decode
     for (int w = DW_SURFACE; w < DECODED_WORDS; w++) misaligned[w] = low_byte_set(words_r[w][7:0]);
   end
 
-  // Words 11 and 17 hold the upper bits of an address, which need no alignment
+  // Words 11 and 17 hold the upper bits of an address, and words 19 to 22 the scatter's
+  // camera fields, so none of them needs alignment
   logic unused_high_words;
-  assign unused_high_words = misaligned[11] ^ misaligned[17];
+  assign unused_high_words = ^{misaligned[11], misaligned[17], misaligned[DECODED_WORDS-1:19]};
 
   assign zero_field = words_r[DW_MODE][1];
   assign to_stream = words_r[DW_MODE][2];

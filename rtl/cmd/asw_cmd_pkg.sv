@@ -4,8 +4,8 @@ package asw_cmd_pkg;
   import asw_pkg::*;
   import asw_seg_pkg::*;
 
-  // Descriptor words 0 to 18 carry every field that is decoded
-  localparam int DECODED_WORDS = 19;
+  // Descriptor words 0 to 22 carry every field that is decoded
+  localparam int DECODED_WORDS = 23;
   localparam int DESC_BEATS = 4;
   localparam int CAPTURED_BEATS = 3;
   localparam int BEAT_INDEX_W = 2;
@@ -93,12 +93,20 @@ package asw_cmd_pkg;
     job.blocks_high = words[8][24:16];
     job.phase = words[9][9:0];
     job.depth_enable = words[9][16];
+    job.parallax_enable = words[9][17];
+    job.motion_enable = words[9][18];
     job.src_base = word_address(words[10], words[11]);
     job.src_pitch = words[12];
     job.depth_base = word_address(words[13], words[14]);
     job.depth_pitch = words[15];
     job.dst_base = word_address(words[16], words[17]);
     job.dst_pitch = words[18];
+    job.tx = words[19][15:0];
+    job.ty = words[19][31:16];
+    job.tz = words[20][15:0];
+    job.focal = words[21][15:0];
+    job.cx = words[22][15:0];
+    job.cy = words[22][31:16];
     return job;
   endfunction
 

@@ -142,7 +142,10 @@ module asw_scat_ctrl
   logic                                              final_is_limit;
   logic                                              room;
   logic         [  VEC_BEAT_W-1:0]                   row_beats;
+  // The parallax and camera fields wait for the parallax stage
+  /* verilator lint_off UNUSEDSIGNAL */
   scatter_job_t                                      start_job;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign o_start_ready = i_rst_n && active_r && state_r == ST_IDLE && i_record_free;
   assign start = i_start_valid && o_start_ready;

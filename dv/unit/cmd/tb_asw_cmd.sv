@@ -377,12 +377,20 @@ module tb_asw_cmd
     job.blocks_high = words[8][24:16];
     job.phase = words[9][9:0];
     job.depth_enable = words[9][16];
+    job.parallax_enable = words[9][17];
+    job.motion_enable = words[9][18];
     job.src_base = address_of(words[10], words[11]);
     job.src_pitch = words[12];
     job.depth_base = address_of(words[13], words[14]);
     job.depth_pitch = words[15];
     job.dst_base = address_of(words[16], words[17]);
     job.dst_pitch = words[18];
+    job.tx = words[19][15:0];
+    job.ty = words[19][31:16];
+    job.tz = words[20][15:0];
+    job.focal = words[21][15:0];
+    job.cx = words[22][15:0];
+    job.cy = words[22][31:16];
     return job;
   endfunction
 
