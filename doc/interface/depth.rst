@@ -15,7 +15,7 @@ A row is released ``SEG_DONE`` once its last write response has returned and no 
 
 To cover the read latency between rows, the unit may read the tiles of the next row of the same job and context before that row starts, from the cycle in which the running row has requested its last read until its release, and never while ``preempt`` is high. These reads are checked against the windows of the context's active copy when they are requested. A start of that row uses them, and any other start waits until they have all completed and drops their data. A completion with ``CPL_ERROR`` or ``CPL_DISCARD`` for such a read counts as one of the running row, or, once the running row has been released, as one of the row that it was made for, which then ends as soon as it starts.
 
-Alone on the unit and on memory with 200 cycles of read latency, a full eye of 2160 x 2160 pixels must take at most 360,000 cycles in D16 and 720,000 in D32F, from the first start to the last completion.
+Alone on the unit, with a read quota of 32 and memory at 200 cycles of read latency, a full eye of 2160 x 2160 pixels must take at most 360,000 cycles in D16 and 720,000 in D32F, from the first start to the last completion.
 
 Preemption and give-up
 ----------------------

@@ -33,7 +33,7 @@ which the scatter computes in 1/16 pixel as follows.
 #. A block with code 0xFFFF (far) has ``du = dv = 0`` and no near test. It is splatted with its scaled motion alone and keeps the code 0xFFFF as its depth.
 #. Any other code, with exponent e and mantissa m, is decoded to ``Zf``, its depth in 1/256 mm rounded down: ``(2048 + m) << (e - 8)`` for ``e >= 8``, ``(2048 + m) >> (8 - e)`` for e from 1 to 7, and ``m >> 7`` for ``e = 0``. Then ``S = Zf + 16·tz``, exact and signed, is ``Z + tz`` in 1/256 mm.
 #. A block with ``S < 25,600`` lies closer than 100 mm to the eye at the display pose, or behind it. It is not splatted, so its destination is left to the fills, it is counted once in ``PARALLAX_NEAR`` and nothing more is done for it.
-#. ``kS`` is the index of the leading one of ``S`` (14 to 35), ``MS`` its 24-bit mantissa (``S >> (kS - 23)`` for ``kS >= 23``, ``S << (23 - kS)`` otherwise, truncated), and ``R`` its reciprocal as under `Reciprocal`_. ``MR`` and ``kR`` are taken from ``R`` as in the depth conversion (``MR = 2^15`` and ``kR = 24`` for ``R = 2^24``, otherwise ``MR = R >> 8`` and ``kR = 23``). One reciprocal serves both components.
+#. ``kS`` is the index of the leading one of ``S`` (14 to 34), ``MS`` its 24-bit mantissa (``S >> (kS - 23)`` for ``kS >= 23``, ``S << (23 - kS)`` otherwise, truncated), and ``R`` its reciprocal as under `Reciprocal`_. ``MR`` and ``kR`` are taken from ``R`` as in the depth conversion (``MR = 2^15`` and ``kR = 24`` for ``R = 2^24``, otherwise ``MR = R >> 8`` and ``kR = 23``). One reciprocal serves both components.
 #. For each component with ``N = 0``, ``du`` is 0. Otherwise ``kX`` is the index of the leading one of ``|N|`` (0 to 31), ``MX`` its 16-bit mantissa (``|N| >> (kX - 15)`` for ``kX >= 15``, ``|N| << (15 - kX)`` otherwise, truncated), ``P = MX · MR`` is a 16x16 product, and with ``h = kS + 50 - kX - kR`` (9 to 62) the magnitude is ``q = (P + 2^(h-1)) >> h``, rounded half up. ``du`` is ``q`` with the sign of ``N``, so the rounding is symmetric about zero.
 #. A magnitude above 4095 is held at 4095 (``du`` of -4095 or 4095), and the block is saturated.
 #. The displacement is ``Dx = clamp(sx + du, -2048, 2047)``, likewise ``Dy``, with ``sx = sy = 0`` when motion is disabled. A clamp that changes the sum saturates the block.
