@@ -2578,8 +2578,10 @@ module tb_asw_sched;
         g_stub[0].u_stub.complete_min = 17;
         g_stub[0].u_stub.complete_max = 17;
       end
-      "drr_shared": begin
-        // Contexts of equal weight spread over different units share bytes
+      "drr_shared", "dep_drr": begin
+        // Contexts of equal weight spread over different units share bytes. In
+        // dep_drr one runs on the depth unit alone, three on the depth unit and
+        // another unit, and one on the warp unit only.
         check_drr = 1;
         drain_by_stop = 1;
         run_cycles = 300_000;
@@ -2588,15 +2590,28 @@ module tb_asw_sched;
         flow_quantum = 24'd8192;
         dl_seg_max = 3;
         for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 3;
-        job_enable[int'(UNIT_WARP)][0] = 1;
-        job_enable[int'(UNIT_WARP)][3] = 1;
-        job_enable[int'(UNIT_PYR)][3]  = 1;
-        job_enable[int'(UNIT_WARP)][4] = 1;
-        job_enable[int'(UNIT_PYR)][5]  = 1;
-        job_enable[int'(UNIT_FLOW)][5] = 1;
-        job_enable[int'(UNIT_FLOW)][6] = 1;
-        job_enable[int'(UNIT_WARP)][7] = 1;
-        job_enable[int'(UNIT_FLOW)][7] = 1;
+        if (test_name == "drr_shared") begin
+          job_enable[int'(UNIT_WARP)][0] = 1;
+          job_enable[int'(UNIT_WARP)][3] = 1;
+          job_enable[int'(UNIT_PYR)][3]  = 1;
+          job_enable[int'(UNIT_WARP)][4] = 1;
+          job_enable[int'(UNIT_PYR)][5]  = 1;
+          job_enable[int'(UNIT_FLOW)][5] = 1;
+          job_enable[int'(UNIT_FLOW)][6] = 1;
+          job_enable[int'(UNIT_WARP)][7] = 1;
+          job_enable[int'(UNIT_FLOW)][7] = 1;
+        end else begin
+          job_enable[int'(UNIT_DEP)][0] = 1;
+          job_enable[int'(UNIT_WARP)][1] = 1;
+          job_enable[int'(UNIT_DEP)][3] = 1;
+          job_enable[int'(UNIT_DEP)][4] = 1;
+          job_enable[int'(UNIT_WARP)][4] = 1;
+          job_enable[int'(UNIT_DEP)][5] = 1;
+          job_enable[int'(UNIT_PYR)][5] = 1;
+          job_enable[int'(UNIT_WARP)][6] = 1;
+          job_enable[int'(UNIT_PYR)][7] = 1;
+          job_enable[int'(UNIT_DEP)][7] = 1;
+        end
         for (int u = 0; u < UNITS; u++) begin
           seg_min[u] = 60_000;
           seg_max[u] = 60_000;
@@ -2604,6 +2619,7 @@ module tb_asw_sched;
         setup_stub(int'(UNIT_WARP), 16, 64, 16, 2, 32, 0);
         setup_stub(int'(UNIT_PYR), 4, 40, 8, 2, 32, 0);
         setup_stub(int'(UNIT_FLOW), 4, 40, 8, 2, 32, 0);
+        setup_stub(int'(UNIT_DEP), 1, 1, 200, 2, 32, 0);
         gap_max = 3000;
       end
       "dep_edf": begin
@@ -2620,36 +2636,6 @@ module tb_asw_sched;
         g_stub[UNIT_DEP].u_stub.drain_max = 300;
         setup_stub(int'(UNIT_DEP), 1, 6, 10, 3, 32, 0);
         run_cycles = 60_000;
-      end
-      "dep_drr": begin
-        // Equal-weight best-effort contexts on the depth unit alone, on the depth
-        // unit and another unit, and on other units only
-        check_drr = 1;
-        drain_by_stop = 1;
-        run_cycles = 300_000;
-        max_cycles = 340_000;
-        drr_quantum = 24'd2048;
-        flow_quantum = 24'd8192;
-        dl_seg_max = 3;
-        for (int c = 0; c < CTXS; c++) ctx_cfg[c].deadline_class = c < 3;
-        job_enable[int'(UNIT_DEP)][0] = 1;
-        job_enable[int'(UNIT_WARP)][1] = 1;
-        job_enable[int'(UNIT_DEP)][3] = 1;
-        job_enable[int'(UNIT_DEP)][4] = 1;
-        job_enable[int'(UNIT_WARP)][4] = 1;
-        job_enable[int'(UNIT_DEP)][5] = 1;
-        job_enable[int'(UNIT_PYR)][5] = 1;
-        job_enable[int'(UNIT_WARP)][6] = 1;
-        job_enable[int'(UNIT_PYR)][7] = 1;
-        job_enable[int'(UNIT_DEP)][7] = 1;
-        for (int u = 0; u < UNITS; u++) begin
-          seg_min[u] = 60_000;
-          seg_max[u] = 60_000;
-        end
-        setup_stub(int'(UNIT_WARP), 16, 64, 16, 2, 32, 0);
-        setup_stub(int'(UNIT_PYR), 4, 40, 8, 2, 32, 0);
-        setup_stub(int'(UNIT_DEP), 1, 1, 200, 2, 32, 0);
-        gap_max = 3000;
       end
       "quantum_zero": begin
         // A DRR_QUANTUM of 0 acts as 256, with random best-effort work on every unit
