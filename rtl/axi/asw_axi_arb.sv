@@ -1,9 +1,8 @@
 // Request arbiter for one direction of the AXI engine.
 //
 // Each cycle it grants at most one port head: requests of stopped contexts and of contexts
-// given up on the port's unit first, then
-// deadline-class requests by rotation over the ports, then best-effort requests by deficit
-// round robin over contexts. Deficit updates are applied one cycle after the decision, so
+// given up on the port's unit first, then deadline-class requests by rotation over the ports,
+// then best-effort requests by deficit round robin over contexts. Deficit updates are applied one cycle after the decision, so
 // the adders stay out of the grant path. The command processor's port serves every context,
 // so a head there that its own context's limits hold for BOUNCE_WAIT cycles is drained too,
 // once another request waits behind it.
@@ -38,9 +37,9 @@ module asw_axi_arb
   localparam int BOUNCE_WAIT = 16;
   localparam int BOUNCE_WAIT_W = $clog2(BOUNCE_WAIT + 1);
 
-  // Heads padded to eight ports, so that a port index never reads past the array
-  mem_req_t [7:0] head_padded;
-  logic     [7:0] boost_padded;
+  // Heads padded to the port number range, so that a port index never reads past the array
+  mem_req_t [MAX_PORTS-1:0] head_padded;
+  logic     [MAX_PORTS-1:0] boost_padded;
 
   always_comb begin
     head_padded  = '0;
@@ -81,11 +80,11 @@ module asw_axi_arb
 
   // Requests by class. A boosted head is served as deadline class with the boosted limits,
   // while other heads of the same context keep its own class and limits.
-  logic [7:0] drain_request;
-  logic [7:0] deadline_request;
-  logic [7:0] best_effort_port;
-  logic [7:0] best_effort_ready;
-  logic [7:0] pointer_port;
+  logic [MAX_PORTS-1:0] drain_request;
+  logic [MAX_PORTS-1:0] deadline_request;
+  logic [MAX_PORTS-1:0] best_effort_port;
+  logic [        7:0] best_effort_ready;
+  logic [MAX_PORTS-1:0] pointer_port;
 
   always_comb begin
     drain_request     = '0;
@@ -106,9 +105,9 @@ module asw_axi_arb
   end
 
   // Rotation pointers
-  logic     [        2:0] drain_start_r;
-  logic     [        2:0] deadline_start_r;
-  logic     [        2:0] port_start_r;
+  port_t                  drain_start_r;
+  port_t                  deadline_start_r;
+  port_t                  port_start_r;
 
   // Deficit round robin state
   ctx_t                   pointer_r;
@@ -147,28 +146,28 @@ module asw_axi_arb
   end
 
   // Grant choice
-  logic        [3:0] drain_pick;
-  logic        [3:0] deadline_pick;
-  logic        [3:0] best_effort_pick;
-  logic              grant_any;
-  port_t             grant_port;
-  grant_kind_e       grant_kind;
+  logic        [PORT_W:0] drain_pick;
+  logic        [PORT_W:0] deadline_pick;
+  logic        [PORT_W:0] best_effort_pick;
+  logic                   grant_any;
+  port_t                  grant_port;
+  grant_kind_e            grant_kind;
 
-  assign drain_pick = rotate_pick(drain_request, drain_start_r);
-  assign deadline_pick = rotate_pick(deadline_request, deadline_start_r);
-  assign best_effort_pick = rotate_pick(pointer_port, port_start_r);
+  assign drain_pick = port_pick(drain_request, drain_start_r);
+  assign deadline_pick = port_pick(deadline_request, deadline_start_r);
+  assign best_effort_pick = port_pick(pointer_port, port_start_r);
 
   always_comb begin
     grant_any  = 1'b1;
     grant_port = '0;
     grant_kind = GRANT_DRAIN;
-    if (drain_pick[3]) begin
-      grant_port = drain_pick[2:0];
-    end else if (deadline_pick[3]) begin
-      grant_port = deadline_pick[2:0];
+    if (drain_pick[PORT_W]) begin
+      grant_port = drain_pick[PORT_W-1:0];
+    end else if (deadline_pick[PORT_W]) begin
+      grant_port = deadline_pick[PORT_W-1:0];
       grant_kind = GRANT_DEADLINE;
-    end else if (stay && best_effort_pick[3]) begin
-      grant_port = best_effort_pick[2:0];
+    end else if (stay && best_effort_pick[PORT_W]) begin
+      grant_port = best_effort_pick[PORT_W-1:0];
       grant_kind = GRANT_BEST_EFFORT;
     end else begin
       grant_any = 1'b0;
@@ -251,11 +250,15 @@ module asw_axi_arb
 
   a_grant_has_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_grant_valid |-> i_head_valid[o_grant.port]);
+      o_grant_valid |-> (o_grant_pop & i_head_valid) != '0);
 
   a_drain_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant_valid && |drain_request |-> o_grant.kind == GRANT_DRAIN);
+
+  a_deadline_before_best_effort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid && !(|drain_request) && |deadline_request |-> o_grant.kind == GRANT_DEADLINE);
 
   // A drained head that is neither stopped nor given up is a command processor bounce
   a_bounce_held :

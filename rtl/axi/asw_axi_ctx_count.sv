@@ -2,7 +2,7 @@
 //
 // Every accepted request stays open until its completion reaches the port, and a context is
 // idle when none is open and no fault of it waits to be reported. The same requests are also
-// counted per scheduler unit, from the unit of each port's stream, and a second count per unit
+// counted per scheduler unit, from the unit of each port, and a second count per unit
 // holds those not yet through their address handshake or dropped. Byte counts are taken from
 // the issue events one cycle later, to keep the adders off the issue path.
 module asw_axi_ctx_count
@@ -13,15 +13,15 @@ module asw_axi_ctx_count
     input  logic                                           i_clk,
     input  logic                                           i_rst_n,
     // Requests presented and accepted at the ports
-    input  logic    [NUM_RD_STREAMS-1:0]                   i_rd_present,
-    input  logic    [NUM_RD_STREAMS-1:0]                   i_rd_accept,
-    input  ctx_t    [NUM_RD_STREAMS-1:0]                   i_rd_accept_ctx,
+    input  logic    [NUM_RD_PORTS-1:0]                   i_rd_present,
+    input  logic    [NUM_RD_PORTS-1:0]                   i_rd_accept,
+    input  ctx_t    [NUM_RD_PORTS-1:0]                   i_rd_accept_ctx,
     input  logic    [NUM_WR_STREAMS-1:0]                   i_wr_present,
     input  logic    [NUM_WR_STREAMS-1:0]                   i_wr_accept,
     input  ctx_t    [NUM_WR_STREAMS-1:0]                   i_wr_accept_ctx,
     // Completions delivered to the ports
-    input  logic    [NUM_RD_STREAMS-1:0]                   i_rd_done,
-    input  ctx_t    [NUM_RD_STREAMS-1:0]                   i_rd_done_ctx,
+    input  logic    [NUM_RD_PORTS-1:0]                   i_rd_done,
+    input  ctx_t    [NUM_RD_PORTS-1:0]                   i_rd_done_ctx,
     input  logic    [NUM_WR_STREAMS-1:0]                   i_wr_done,
     input  ctx_t    [NUM_WR_STREAMS-1:0]                   i_wr_done_ctx,
     input  logic    [       NUM_CTX-1:0]                   i_fault_pending_nxt,
@@ -39,6 +39,7 @@ module asw_axi_ctx_count
     // Address handshakes
     input  logic                                           i_ar_done,
     input  axi_id_t                                        i_ar_id,
+    input  port_t                                          i_ar_port,
     input  logic                                           i_aw_done,
     input  axi_id_t                                        i_aw_id,
     output logic    [       NUM_CTX-1:0]                   o_ctx_idle,
@@ -65,12 +66,12 @@ module asw_axi_ctx_count
   port_count_t [NUM_CTX-1:0] wr_out;
 
   always_comb begin
-    logic [NUM_RD_STREAMS-1:0] rd_in_mask;
-    logic [NUM_RD_STREAMS-1:0] rd_out_mask;
+    logic [NUM_RD_PORTS-1:0] rd_in_mask;
+    logic [NUM_RD_PORTS-1:0] rd_out_mask;
     logic [NUM_WR_STREAMS-1:0] wr_in_mask;
     logic [NUM_WR_STREAMS-1:0] wr_out_mask;
     for (int c = 0; c < NUM_CTX; c++) begin
-      for (int p = 0; p < NUM_RD_STREAMS; p++) begin
+      for (int p = 0; p < NUM_RD_PORTS; p++) begin
         rd_in_mask[p]  = i_rd_accept[p] && i_rd_accept_ctx[p] == ctx_t'(c);
         rd_out_mask[p] = i_rd_done[p] && i_rd_done_ctx[p] == ctx_t'(c);
       end
@@ -108,22 +109,22 @@ module asw_axi_ctx_count
   unit_open_t [NUM_UNITS-1:0][NUM_CTX-1:0] unit_open_nxt;
 
   always_comb begin
-    logic [NUM_RD_STREAMS-1:0] rd_in_mask;
-    logic [NUM_RD_STREAMS-1:0] rd_out_mask;
+    logic [NUM_RD_PORTS-1:0] rd_in_mask;
+    logic [NUM_RD_PORTS-1:0] rd_out_mask;
     logic [NUM_WR_STREAMS-1:0] wr_in_mask;
     logic [NUM_WR_STREAMS-1:0] wr_out_mask;
-    logic [     NUM_UNITS-1:0] stream_units;
+    logic [     NUM_UNITS-1:0] port_units;
     for (int u = 0; u < NUM_UNITS; u++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        for (int p = 0; p < NUM_RD_STREAMS; p++) begin
-          stream_units   = read_stream_unit(p);
-          rd_in_mask[p]  = stream_units[u] && i_rd_accept[p] && i_rd_accept_ctx[p] == ctx_t'(c);
-          rd_out_mask[p] = stream_units[u] && i_rd_done[p] && i_rd_done_ctx[p] == ctx_t'(c);
+        for (int p = 0; p < NUM_RD_PORTS; p++) begin
+          port_units   = read_port_unit(p);
+          rd_in_mask[p]  = port_units[u] && i_rd_accept[p] && i_rd_accept_ctx[p] == ctx_t'(c);
+          rd_out_mask[p] = port_units[u] && i_rd_done[p] && i_rd_done_ctx[p] == ctx_t'(c);
         end
         for (int p = 0; p < NUM_WR_STREAMS; p++) begin
-          stream_units   = write_stream_unit(p);
-          wr_in_mask[p]  = stream_units[u] && i_wr_accept[p] && i_wr_accept_ctx[p] == ctx_t'(c);
-          wr_out_mask[p] = stream_units[u] && i_wr_done[p] && i_wr_done_ctx[p] == ctx_t'(c);
+          port_units   = write_port_unit(p);
+          wr_in_mask[p]  = port_units[u] && i_wr_accept[p] && i_wr_accept_ctx[p] == ctx_t'(c);
+          wr_out_mask[p] = port_units[u] && i_wr_done[p] && i_wr_done_ctx[p] == ctx_t'(c);
         end
         unit_open_nxt[u][c] =
             unit_open_r[u][c] + unit_open_t'($countones(rd_in_mask) + $countones(wr_in_mask)) -
@@ -147,7 +148,9 @@ module asw_axi_ctx_count
   end
 
   // Requests per unit not yet through their address handshake. A request leaves the count at
-  // its AR or AW handshake, found from the ID, or when the issue step drops it.
+  // its AR or AW handshake, found from the port that the AR queue carries beside the ID (the
+  // ID alone does not tell the pyramid from the depth unit) and from the AW ID, or when the
+  // issue step drops it.
   typedef logic [UNIT_WAIT_W-1:0] unit_wait_t;
 
   unit_wait_t [NUM_UNITS-1:0][NUM_CTX-1:0]      unit_wait_r;
@@ -166,30 +169,30 @@ module asw_axi_ctx_count
 
   assign ar_ctx = ctx_t'(i_ar_id >> STREAM_W);
   assign aw_ctx = ctx_t'(i_aw_id >> STREAM_W);
-  assign ar_units = read_stream_unit(int'(port_t'(i_ar_id)));
-  assign aw_units = write_stream_unit(int'(port_t'(i_aw_id)));
-  assign rd_step_units = read_stream_unit(int'(i_rd_issue_port));
-  assign wr_step_units = write_stream_unit(int'(i_wr_issue_port));
+  assign ar_units = read_port_unit(int'(i_ar_port));
+  assign aw_units = write_port_unit(int'(i_aw_id[STREAM_W-1:0]));
+  assign rd_step_units = read_port_unit(int'(i_rd_issue_port));
+  assign wr_step_units = write_port_unit(int'(i_wr_issue_port));
 
   always_comb begin
-    logic [NUM_RD_STREAMS-1:0] rd_in_mask;
+    logic [NUM_RD_PORTS-1:0] rd_in_mask;
     logic [NUM_WR_STREAMS-1:0] wr_in_mask;
     logic [               3:0] leave_mask;
-    logic [     NUM_UNITS-1:0] stream_units;
+    logic [     NUM_UNITS-1:0] port_units;
     for (int u = 0; u < NUM_UNITS; u++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
         unit_presented[u][c] = 1'b0;
-        for (int p = 0; p < NUM_RD_STREAMS; p++) begin
-          stream_units  = read_stream_unit(p);
-          rd_in_mask[p] = stream_units[u] && i_rd_accept[p] && i_rd_accept_ctx[p] == ctx_t'(c);
-          if (stream_units[u] && i_rd_present[p] && i_rd_accept_ctx[p] == ctx_t'(c)) begin
+        for (int p = 0; p < NUM_RD_PORTS; p++) begin
+          port_units  = read_port_unit(p);
+          rd_in_mask[p] = port_units[u] && i_rd_accept[p] && i_rd_accept_ctx[p] == ctx_t'(c);
+          if (port_units[u] && i_rd_present[p] && i_rd_accept_ctx[p] == ctx_t'(c)) begin
             unit_presented[u][c] = 1'b1;
           end
         end
         for (int p = 0; p < NUM_WR_STREAMS; p++) begin
-          stream_units  = write_stream_unit(p);
-          wr_in_mask[p] = stream_units[u] && i_wr_accept[p] && i_wr_accept_ctx[p] == ctx_t'(c);
-          if (stream_units[u] && i_wr_present[p] && i_wr_accept_ctx[p] == ctx_t'(c)) begin
+          port_units  = write_port_unit(p);
+          wr_in_mask[p] = port_units[u] && i_wr_accept[p] && i_wr_accept_ctx[p] == ctx_t'(c);
+          if (port_units[u] && i_wr_present[p] && i_wr_accept_ctx[p] == ctx_t'(c)) begin
             unit_presented[u][c] = 1'b1;
           end
         end

@@ -3,7 +3,9 @@
 // Requests wait in a two-entry buffer per port. An arbiter per direction grants one a cycle
 // against the quotas, caps, buckets and deficits, and the issue step checks the whole burst
 // against the context's windows before it goes to AR or AW. Trackers keep each ID's tags in
-// issue order, so responses are completed by a direct lookup of the ID.
+// issue order, so responses are completed by a direct lookup of the ID. The depth unit's read
+// port shares the pyramid's stream, and a queue of unit tags per context routes that stream's
+// responses.
 module asw_axi_engine
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -12,11 +14,11 @@ module asw_axi_engine
     input  logic                                            i_clk,
     input  logic                                            i_rst_n,
     // Read ports
-    input  logic     [NUM_RD_STREAMS-1:0]                   i_rd_req_valid,
-    output logic     [NUM_RD_STREAMS-1:0]                   o_rd_req_ready,
-    input  mem_req_t [NUM_RD_STREAMS-1:0]                   i_rd_req,
-    output logic     [NUM_RD_STREAMS-1:0]                   o_rd_cpl_valid,
-    output rd_cpl_t  [NUM_RD_STREAMS-1:0]                   o_rd_cpl,
+    input  logic     [  NUM_RD_PORTS-1:0]                   i_rd_req_valid,
+    output logic     [  NUM_RD_PORTS-1:0]                   o_rd_req_ready,
+    input  mem_req_t [  NUM_RD_PORTS-1:0]                   i_rd_req,
+    output logic     [  NUM_RD_PORTS-1:0]                   o_rd_cpl_valid,
+    output rd_cpl_t  [  NUM_RD_PORTS-1:0]                   o_rd_cpl,
     // Write ports
     input  logic     [NUM_WR_STREAMS-1:0]                   i_wr_req_valid,
     output logic     [NUM_WR_STREAMS-1:0]                   o_wr_req_ready,
@@ -90,14 +92,14 @@ module asw_axi_engine
   assign stopped = i_stop | fault_stop;
 
   // Port buffers
-  logic     [NUM_RD_STREAMS-1:0] rd_head_valid;
-  mem_req_t [NUM_RD_STREAMS-1:0] rd_head;
-  logic     [NUM_RD_STREAMS-1:0] rd_pop;
+  logic     [  NUM_RD_PORTS-1:0] rd_head_valid;
+  mem_req_t [  NUM_RD_PORTS-1:0] rd_head;
+  logic     [  NUM_RD_PORTS-1:0] rd_pop;
   logic     [NUM_WR_STREAMS-1:0] wr_head_valid;
   mem_req_t [NUM_WR_STREAMS-1:0] wr_head;
   logic     [NUM_WR_STREAMS-1:0] wr_pop;
 
-  for (genvar p = 0; p < NUM_RD_STREAMS; p++) begin : g_rd_port
+  for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_rd_port
     // Queue occupancy is not needed here
     /* verilator lint_off PINCONNECTEMPTY */
     asw_fifo #(
@@ -139,29 +141,29 @@ module asw_axi_engine
     /* verilator lint_on PINCONNECTEMPTY */
   end
 
-  // Boost of each port head, from the boost of the stream's unit
-  logic [NUM_RD_STREAMS-1:0] rd_head_boost;
+  // Boost of each port head, from the boost of the port's unit
+  logic [  NUM_RD_PORTS-1:0] rd_head_boost;
   logic [NUM_WR_STREAMS-1:0] wr_head_boost;
 
   always_comb begin
-    for (int p = 0; p < NUM_RD_STREAMS; p++) begin
-      rd_head_boost[p] = stream_boosted(read_stream_unit(p), i_boost, rd_head[p].ctx);
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
+      rd_head_boost[p] = port_boosted(read_port_unit(p), i_boost, rd_head[p].ctx);
     end
     for (int p = 0; p < NUM_WR_STREAMS; p++) begin
-      wr_head_boost[p] = stream_boosted(write_stream_unit(p), i_boost, wr_head[p].ctx);
+      wr_head_boost[p] = port_boosted(write_port_unit(p), i_boost, wr_head[p].ctx);
     end
   end
 
-  // Contexts given up per port, from the units of the port's stream
-  logic [NUM_RD_STREAMS-1:0][NUM_CTX-1:0] rd_port_give_up;
+  // Contexts given up per port, from the port's unit
+  logic [  NUM_RD_PORTS-1:0][NUM_CTX-1:0] rd_port_give_up;
   logic [NUM_WR_STREAMS-1:0][NUM_CTX-1:0] wr_port_give_up;
 
   always_comb begin
-    for (int p = 0; p < NUM_RD_STREAMS; p++) begin
-      rd_port_give_up[p] = stream_give_up(read_stream_unit(p), i_give_up);
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
+      rd_port_give_up[p] = port_give_up(read_port_unit(p), i_give_up);
     end
     for (int p = 0; p < NUM_WR_STREAMS; p++) begin
-      wr_port_give_up[p] = stream_give_up(give_up_write_unit(p), i_give_up);
+      wr_port_give_up[p] = port_give_up(give_up_write_unit(p), i_give_up);
     end
   end
 
@@ -237,7 +239,7 @@ module asw_axi_engine
   logic wr_enable;
 
   asw_axi_arb #(
-      .NUM_PORTS(NUM_RD_STREAMS)
+      .NUM_PORTS(NUM_RD_PORTS)
   ) u_rd_arb (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -345,6 +347,7 @@ module asw_axi_engine
   ctx_t  rd_fault_ctx;
   addr_t rd_fault_addr;
   logic  rd_protocol_error;
+  port_t ar_port;
 
   asw_axi_rd_path u_rd_path (
       .i_clk                (i_clk),
@@ -364,6 +367,7 @@ module asw_axi_engine
       .o_fault_ctx          (rd_fault_ctx),
       .o_fault_addr         (rd_fault_addr),
       .o_protocol_error     (rd_protocol_error),
+      .o_ar_port            (ar_port),
       .o_arvalid            (o_arvalid),
       .i_arready            (i_arready),
       .o_arid               (o_arid),
@@ -467,16 +471,16 @@ module asw_axi_engine
   assign ar_done = o_arvalid && i_arready;
   assign aw_done = o_awvalid && i_awready;
 
-  logic [NUM_RD_STREAMS-1:0] rd_accept;
-  ctx_t [NUM_RD_STREAMS-1:0] rd_accept_ctx;
-  logic [NUM_RD_STREAMS-1:0] rd_done;
-  ctx_t [NUM_RD_STREAMS-1:0] rd_done_ctx;
+  logic [  NUM_RD_PORTS-1:0] rd_accept;
+  ctx_t [  NUM_RD_PORTS-1:0] rd_accept_ctx;
+  logic [  NUM_RD_PORTS-1:0] rd_done;
+  ctx_t [  NUM_RD_PORTS-1:0] rd_done_ctx;
   logic [NUM_WR_STREAMS-1:0] wr_accept;
   ctx_t [NUM_WR_STREAMS-1:0] wr_accept_ctx;
   ctx_t [NUM_WR_STREAMS-1:0] wr_done_ctx;
 
   always_comb begin
-    for (int p = 0; p < NUM_RD_STREAMS; p++) begin
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
       rd_accept[p]     = i_rd_req_valid[p] && o_rd_req_ready[p];
       rd_accept_ctx[p] = i_rd_req[p].ctx;
       rd_done[p]       = o_rd_cpl_valid[p] && o_rd_cpl[p].last;
@@ -515,6 +519,7 @@ module asw_axi_engine
       .i_wr_issue_len     (wr_request.len),
       .i_ar_done          (ar_done),
       .i_ar_id            (o_arid),
+      .i_ar_port          (ar_port),
       .i_aw_done          (aw_done),
       .i_aw_id            (o_awid),
       .o_ctx_idle         (o_ctx_idle),
@@ -564,7 +569,7 @@ module asw_axi_engine
       o_wr_beat_ready == '0 && o_rd_cpl_valid == '0 && o_wr_cpl_valid == '0);
 
   // Exactly one completion per accepted request
-  logic [NUM_RD_STREAMS-1:0][OPEN_W-1:0] rd_port_open_r;
+  logic [  NUM_RD_PORTS-1:0][OPEN_W-1:0] rd_port_open_r;
   logic [NUM_WR_STREAMS-1:0][OPEN_W-1:0] wr_port_open_r;
 
   always_ff @(posedge i_clk) begin
@@ -572,7 +577,7 @@ module asw_axi_engine
       rd_port_open_r <= '0;
       wr_port_open_r <= '0;
     end else begin
-      for (int p = 0; p < NUM_RD_STREAMS; p++) begin
+      for (int p = 0; p < NUM_RD_PORTS; p++) begin
         rd_port_open_r[p] <= rd_port_open_r[p] + OPEN_W'(i_rd_req_valid[p] && o_rd_req_ready[p])
             - OPEN_W'(o_rd_cpl_valid[p] && o_rd_cpl[p].last);
       end
@@ -583,7 +588,7 @@ module asw_axi_engine
     end
   end
 
-  for (genvar p = 0; p < NUM_RD_STREAMS; p++) begin : g_rd_port_checks
+  for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_rd_port_checks
     a_read_completion_owed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_rd_cpl_valid[p] && o_rd_cpl[p].last |-> rd_port_open_r[p] != '0);

@@ -4,7 +4,8 @@ package asw_axi_engine_pkg;
   import asw_pkg::*;
   import asw_axi_pkg::*;
 
-  localparam int PORT_W = STREAM_W;
+  localparam int PORT_W = 4;
+  localparam int MAX_PORTS = 2 ** PORT_W;
   localparam int NUM_IDS = 2 ** AXI_ID_W;
   localparam int RD_SLOTS = MAX_READS;
   localparam int WR_SLOTS = MAX_WRITES;
@@ -92,56 +93,77 @@ package asw_axi_engine_pkg;
     logic [LEN_W-1:0] len;
   } address_t;
 
-  // Scheduler unit of each stream. The command processor's streams belong to no unit, so
-  // they are never boosted.
-  function automatic logic [NUM_UNITS-1:0] read_stream_unit(int stream);
-    case (stream)
+  // Stream that a read port issues on. The depth unit shares the pyramid's stream, and the
+  // tag queue of that stream sends each response back to the port that asked for it.
+  function automatic logic [STREAM_W-1:0] read_port_stream(port_t port);
+    return (port == port_t'(RP_DEPTH)) ? STREAM_W'(RS_DEPTH) : port[STREAM_W-1:0];
+  endfunction
+
+  // Scheduler unit of each port. The command processor's ports belong to no unit, so they
+  // are never boosted.
+  function automatic logic [NUM_UNITS-1:0] read_port_unit(int port);
+    case (port)
       RS_TEXEL, RS_VECTOR: return NUM_UNITS'(1) << UNIT_WARP;
       RS_SCATTER: return NUM_UNITS'(1) << UNIT_SCAT;
       RS_PYRAMID: return NUM_UNITS'(1) << UNIT_PYR;
       RS_FLOW_I, RS_FLOW_J, RS_FLOW_FIELD: return NUM_UNITS'(1) << UNIT_FLOW;
+      RP_DEPTH: return NUM_UNITS'(1) << UNIT_DEP;
       default: return '0;
     endcase
   endfunction
 
-  function automatic logic [NUM_UNITS-1:0] write_stream_unit(int stream);
-    case (stream)
+  function automatic logic [NUM_UNITS-1:0] write_port_unit(int port);
+    case (port)
       WS_OUTPUT: return NUM_UNITS'(1) << UNIT_WARP;
       WS_SCATTER: return NUM_UNITS'(1) << UNIT_SCAT;
       WS_PYRAMID: return NUM_UNITS'(1) << UNIT_PYR;
       WS_FLOW: return NUM_UNITS'(1) << UNIT_FLOW;
+      WS_DEPTH: return NUM_UNITS'(1) << UNIT_DEP;
       default: return '0;
     endcase
   endfunction
 
-  // A given-up unit discards its context's requests on every read stream, but on the write
-  // side only on the scatter's, the pyramid's and the strip writer's. The flow unit presents a
-  // context's writes only while the engine would let them out, and those writes are not redone.
-  // The strip writer does the same, but a bucket or quota committed just after it presented a
-  // burst leaves that burst at the head of the port, so its given-up strip's bursts are dropped
-  // here and the strip is redone from the first of them.
-  function automatic logic [NUM_UNITS-1:0] give_up_write_unit(int stream);
-    case (stream)
-      WS_OUTPUT, WS_SCATTER, WS_PYRAMID: return write_stream_unit(stream);
-      default: return '0;
-    endcase
-  endfunction
-
-  // Contexts given up on any of the stream's units
-  function automatic logic [NUM_CTX-1:0] stream_give_up(logic [NUM_UNITS-1:0] stream_units,
-                                                        logic [NUM_UNITS-1:0][NUM_CTX-1:0] give_up);
-    logic [NUM_CTX-1:0] result;
-    result = '0;
-    for (int u = 0; u < NUM_UNITS; u++) result |= stream_units[u] ? give_up[u] : '0;
+  // Ports of the warp path, served ahead of the other deadline-class ports
+  function automatic logic [NUM_RD_PORTS-1:0] read_warp_ports();
+    logic [NUM_RD_PORTS-1:0] result;
+    for (int p = 0; p < NUM_RD_PORTS; p++) result[p] = read_port_unit(p)[UNIT_WARP];
     return result;
   endfunction
 
-  // Boost of a request, from the boost bits of its stream's unit
-  function automatic logic stream_boosted(logic [NUM_UNITS-1:0] stream_units,
-                                          logic [NUM_UNITS-1:0][NUM_CTX-1:0] boost, ctx_t ctx);
+  function automatic logic [NUM_WR_STREAMS-1:0] write_warp_ports();
+    logic [NUM_WR_STREAMS-1:0] result;
+    for (int p = 0; p < NUM_WR_STREAMS; p++) result[p] = write_port_unit(p)[UNIT_WARP];
+    return result;
+  endfunction
+
+  // A given-up unit discards its context's requests on every read port, but on the write
+  // side only on the scatter's, the pyramid's, the depth unit's and the strip writer's. The
+  // flow unit presents a context's writes only while the engine would let them out, and those
+  // writes are not redone. The strip writer does the same, but a bucket or quota committed just
+  // after it presented a burst leaves that burst at the head of the port, so its given-up
+  // strip's bursts are dropped here and the strip is redone from the first of them.
+  function automatic logic [NUM_UNITS-1:0] give_up_write_unit(int port);
+    case (port)
+      WS_OUTPUT, WS_SCATTER, WS_PYRAMID, WS_DEPTH: return write_port_unit(port);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Contexts given up on any of the port's units
+  function automatic logic [NUM_CTX-1:0] port_give_up(logic [NUM_UNITS-1:0] port_units,
+                                                      logic [NUM_UNITS-1:0][NUM_CTX-1:0] give_up);
+    logic [NUM_CTX-1:0] result;
+    result = '0;
+    for (int u = 0; u < NUM_UNITS; u++) result |= port_units[u] ? give_up[u] : '0;
+    return result;
+  endfunction
+
+  // Boost of a request, from the boost bits of its port's unit
+  function automatic logic port_boosted(logic [NUM_UNITS-1:0] port_units,
+                                        logic [NUM_UNITS-1:0][NUM_CTX-1:0] boost, ctx_t ctx);
     logic result;
     result = 1'b0;
-    for (int u = 0; u < NUM_UNITS; u++) result |= stream_units[u] && boost[u][ctx];
+    for (int u = 0; u < NUM_UNITS; u++) result |= port_units[u] && boost[u][ctx];
     return result;
   endfunction
 
@@ -161,6 +183,22 @@ package asw_axi_engine_pkg;
       if (doubled[i]) result = {1'b1, 3'(32'(start) + i)};
     end
     return result;
+  endfunction
+
+  // First port at or after start, wrapping around. The ports at or after start are searched
+  // beside all of them, so no barrel shift sits in the grant path.
+  function automatic logic [PORT_W:0] port_pick(logic [MAX_PORTS-1:0] request, port_t start);
+    logic [MAX_PORTS-1:0] upper;
+    logic [PORT_W:0] upper_pick;
+    logic [PORT_W:0] any_pick;
+    upper = request & ({MAX_PORTS{1'b1}} << start);
+    upper_pick = '0;
+    any_pick = '0;
+    for (int p = MAX_PORTS - 1; p >= 0; p--) begin
+      if (upper[p]) upper_pick = {1'b1, port_t'(p)};
+      if (request[p]) any_pick = {1'b1, port_t'(p)};
+    end
+    return upper_pick[PORT_W] ? upper_pick : any_pick;
   endfunction
 
   // Token and deficit arithmetic is split into halves, with the upper half computed for both

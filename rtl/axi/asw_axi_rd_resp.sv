@@ -2,7 +2,8 @@
 //
 // R beats are registered, matched to the oldest read of their ID in the tracker over two
 // cycles and passed to the port of the ID's stream, so a beat reaches its port three cycles
-// after its handshake. Completions of dropped reads wait in one holding register per port
+// after its handshake. On the stream that the pyramid and the depth unit share, the unit tag
+// looked up beside the tracker picks the port. Completions of dropped reads wait in one holding register per port
 // and go out in a cycle in which their port gets no beat.
 module asw_axi_rd_resp
   import asw_pkg::*;
@@ -28,14 +29,18 @@ module asw_axi_rd_resp
     input  line_t                          i_lookup_line,
     input  logic                           i_lookup_last,
     output logic                           o_advance,
+    // Unit tag of the beat in the match cycle, and the pop of its read
+    input  logic                           i_route_depth,
+    output logic                           o_route_pop,
+    output ctx_t                           o_route_pop_ctx,
     input  logic      [       NUM_CTX-1:0] i_ctx_stopped,
     // Dropped reads
     input  logic                           i_drop_valid,
     output logic                           o_drop_ready,
     input  drop_cpl_t                      i_drop,
     // Ports
-    output logic      [NUM_RD_STREAMS-1:0] o_cpl_valid,
-    output rd_cpl_t   [NUM_RD_STREAMS-1:0] o_cpl,
+    output logic      [  NUM_RD_PORTS-1:0] o_cpl_valid,
+    output rd_cpl_t   [  NUM_RD_PORTS-1:0] o_cpl,
     // Last beat matched
     output logic                           o_release_valid,
     output ctx_t                           o_release_ctx,
@@ -105,15 +110,21 @@ module asw_axi_rd_resp
   end
 
   // Match
-  ctx_t        beat_ctx;
-  port_t       beat_port;
-  logic        beat_hit;
-  cpl_status_e beat_status;
+  ctx_t                  beat_ctx;
+  logic   [STREAM_W-1:0] beat_stream;
+  logic                  beat_shared;
+  port_t                 beat_port;
+  logic                  beat_hit;
+  cpl_status_e           beat_status;
 
-  assign beat_ctx  = match_id_r[AXI_ID_W-1:STREAM_W];
-  assign beat_port = match_id_r[STREAM_W-1:0];
-  assign beat_hit  = match_valid_r && i_lookup_valid;
+  assign beat_ctx = match_id_r[AXI_ID_W-1:STREAM_W];
+  assign beat_stream = match_id_r[STREAM_W-1:0];
+  assign beat_shared = beat_stream == STREAM_W'(RS_DEPTH);
+  assign beat_port = (beat_shared && i_route_depth) ? port_t'(RP_DEPTH) : port_t'(beat_stream);
+  assign beat_hit = match_valid_r && i_lookup_valid;
   assign o_advance = beat_hit;
+  assign o_route_pop = beat_hit && beat_shared && i_lookup_last;
+  assign o_route_pop_ctx = beat_ctx;
 
   always_comb begin
     if (i_ctx_stopped[beat_ctx]) begin
@@ -133,14 +144,14 @@ module asw_axi_rd_resp
   assign o_fault_addr = {i_lookup_line, 5'b00000};
 
   // Holding registers for dropped reads
-  logic      [NUM_RD_STREAMS-1:0] hold_valid_r;
-  cpl_head_t [NUM_RD_STREAMS-1:0] hold_r;
-  logic      [NUM_RD_STREAMS-1:0] port_busy;
-  logic      [NUM_RD_STREAMS-1:0] hold_emit;
+  logic      [NUM_RD_PORTS-1:0] hold_valid_r;
+  cpl_head_t [NUM_RD_PORTS-1:0] hold_r;
+  logic      [NUM_RD_PORTS-1:0] port_busy;
+  logic      [NUM_RD_PORTS-1:0] hold_emit;
   logic                           drop_take;
 
   always_comb begin
-    for (int p = 0; p < NUM_RD_STREAMS; p++) begin
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
       port_busy[p] = match_valid_r && beat_port == port_t'(p);
       hold_emit[p] = hold_valid_r[p] && !port_busy[p];
     end
@@ -153,7 +164,7 @@ module asw_axi_rd_resp
     if (!i_rst_n) begin
       hold_valid_r <= '0;
     end else begin
-      for (int p = 0; p < NUM_RD_STREAMS; p++) begin
+      for (int p = 0; p < NUM_RD_PORTS; p++) begin
         if (drop_take && i_drop.port == port_t'(p)) begin
           hold_valid_r[p] <= 1'b1;
         end else if (hold_emit[p]) begin
@@ -173,15 +184,15 @@ module asw_axi_rd_resp
   end
 
   // Completion registers, with one data register shared by all ports
-  logic      [NUM_RD_STREAMS-1:0] cpl_valid_r;
-  cpl_head_t [NUM_RD_STREAMS-1:0] cpl_head_r;
+  logic      [NUM_RD_PORTS-1:0] cpl_valid_r;
+  cpl_head_t [NUM_RD_PORTS-1:0] cpl_head_r;
   beat_t                          cpl_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cpl_valid_r <= '0;
     end else begin
-      for (int p = 0; p < NUM_RD_STREAMS; p++) begin
+      for (int p = 0; p < NUM_RD_PORTS; p++) begin
         cpl_valid_r[p] <= (beat_hit && beat_port == port_t'(p)) || hold_emit[p];
       end
     end
@@ -189,7 +200,7 @@ module asw_axi_rd_resp
 
   always_ff @(posedge i_clk) begin
     if (beat_hit) cpl_data_r <= match_data_r;
-    for (int p = 0; p < NUM_RD_STREAMS; p++) begin
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
       if (beat_hit && beat_port == port_t'(p)) begin
         cpl_head_r[p].ctx    <= beat_ctx;
         cpl_head_r[p].tag    <= i_lookup_tag;
@@ -202,7 +213,7 @@ module asw_axi_rd_resp
   end
 
   always_comb begin
-    for (int p = 0; p < NUM_RD_STREAMS; p++) begin
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
       o_cpl_valid[p]  = cpl_valid_r[p] && i_rst_n;
       o_cpl[p].ctx    = cpl_head_r[p].ctx;
       o_cpl[p].tag    = cpl_head_r[p].tag;

@@ -63,10 +63,11 @@ module asw_axi_wr_data
   logic                 beat_take;
   wr_beat_t             beat;
 
-  // Port signals padded to eight, so that a port index never reads past the arrays
-  wr_beat_t [      7:0] beat_padded;
-  logic     [      7:0] beat_valid_padded;
-  logic     [      7:0] port_busy_padded;
+  // Port signals padded to the port number range, so that a port index never reads past the
+  // arrays
+  wr_beat_t [MAX_PORTS-1:0] beat_padded;
+  logic     [MAX_PORTS-1:0] beat_valid_padded;
+  logic     [MAX_PORTS-1:0] port_busy_padded;
   logic                 head_ready;
 
   always_comb begin

@@ -63,7 +63,7 @@ module asw_axi_wr_path
   assign issue_fire    = i_issue_valid && o_issue_ready;
 
   // Address queue
-  assign aw_entry.id   = make_id(i_request.ctx, i_request.port);
+  assign aw_entry.id   = make_id(i_request.ctx, i_request.port[STREAM_W-1:0]);
   assign aw_entry.addr = {i_request.line, 5'b00000};
   assign aw_entry.len  = i_request.len;
 

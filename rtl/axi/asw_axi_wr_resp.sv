@@ -93,7 +93,7 @@ module asw_axi_wr_resp
   cpl_status_e response_status;
 
   assign response_ctx = match_id_r[AXI_ID_W-1:STREAM_W];
-  assign response_port = match_id_r[STREAM_W-1:0];
+  assign response_port = port_t'(match_id_r[STREAM_W-1:0]);
   assign response_hit = match_valid_r && i_lookup_valid;
   assign o_advance = response_hit;
 

@@ -3,6 +3,7 @@ rtl/axi/asw_axi_arb.sv
 rtl/axi/asw_axi_limits.sv
 rtl/axi/asw_axi_issue.sv
 rtl/axi/asw_axi_tracker.sv
+rtl/axi/asw_axi_tag_queue.sv
 rtl/axi/asw_axi_rd_resp.sv
 rtl/axi/asw_axi_wr_data.sv
 rtl/axi/asw_axi_wr_resp.sv

@@ -32,8 +32,8 @@ package asw_axi_pkg;
   localparam int NUM_RD_PORTS = 9;
   localparam int RP_DEPTH = 8;
 
-  // Write streams
-  localparam int NUM_WR_STREAMS = 5;
+  // Write streams, one per requesting unit, and the same numbers for the write ports
+  localparam int NUM_WR_STREAMS = 6;
   localparam int WS_CMD = 0;
   localparam int WS_OUTPUT = 1;
   localparam int WS_SCATTER = 2;
