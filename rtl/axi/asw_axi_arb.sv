@@ -1,8 +1,9 @@
 // Request arbiter for one direction of the AXI engine.
 //
 // Each cycle it grants at most one port head: requests of stopped contexts and of contexts
-// given up on the port's unit first, then deadline-class requests by rotation over the ports,
-// then best-effort requests by deficit round robin over contexts. Deficit updates are applied one cycle after the decision, so
+// given up on the port's unit first, then deadline-class requests of the warp path's ports,
+// then the other deadline-class requests, each tier by rotation over its ports, then
+// best-effort requests by deficit round robin over contexts. Deficit updates are applied one cycle after the decision, so
 // the adders stay out of the grant path. The command processor's port serves every context,
 // so a head there that its own context's limits hold for BOUNCE_WAIT cycles is drained too,
 // once another request waits behind it.
@@ -11,7 +12,8 @@ module asw_axi_arb
   import asw_axi_pkg::*;
   import asw_axi_engine_pkg::*;
 #(
-    parameter int NUM_PORTS = 8
+    parameter int                   NUM_PORTS  = 8,
+    parameter logic [NUM_PORTS-1:0] WARP_PORTS = '0
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
@@ -40,13 +42,16 @@ module asw_axi_arb
   // Heads padded to the port number range, so that a port index never reads past the array
   mem_req_t [MAX_PORTS-1:0] head_padded;
   logic     [MAX_PORTS-1:0] boost_padded;
+  logic     [MAX_PORTS-1:0] warp_padded;
 
   always_comb begin
     head_padded  = '0;
     boost_padded = '0;
+    warp_padded  = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       head_padded[p]  = i_head[p];
       boost_padded[p] = i_head_boost[p];
+      warp_padded[p]  = WARP_PORTS[p];
     end
   end
 
@@ -106,6 +111,7 @@ module asw_axi_arb
 
   // Rotation pointers
   port_t                  drain_start_r;
+  port_t                  warp_start_r;
   port_t                  deadline_start_r;
   port_t                  port_start_r;
 
@@ -145,24 +151,33 @@ module asw_axi_arb
     end
   end
 
-  // Grant choice
+  // Grant choice. The warp path's deadline requests form their own tier, because its strip
+  // deadlines are the tightest and the bulk readers would otherwise take its bandwidth.
   logic        [PORT_W:0] drain_pick;
+  logic        [PORT_W:0] warp_pick;
   logic        [PORT_W:0] deadline_pick;
   logic        [PORT_W:0] best_effort_pick;
   logic                   grant_any;
+  logic                   grant_warp;
   port_t                  grant_port;
   grant_kind_e            grant_kind;
 
   assign drain_pick = port_pick(drain_request, drain_start_r);
-  assign deadline_pick = port_pick(deadline_request, deadline_start_r);
+  assign warp_pick = port_pick(deadline_request & warp_padded, warp_start_r);
+  assign deadline_pick = port_pick(deadline_request & ~warp_padded, deadline_start_r);
   assign best_effort_pick = port_pick(pointer_port, port_start_r);
 
   always_comb begin
     grant_any  = 1'b1;
+    grant_warp = 1'b0;
     grant_port = '0;
     grant_kind = GRANT_DRAIN;
     if (drain_pick[PORT_W]) begin
       grant_port = drain_pick[PORT_W-1:0];
+    end else if (warp_pick[PORT_W]) begin
+      grant_port = warp_pick[PORT_W-1:0];
+      grant_kind = GRANT_DEADLINE;
+      grant_warp = 1'b1;
     end else if (deadline_pick[PORT_W]) begin
       grant_port = deadline_pick[PORT_W-1:0];
       grant_kind = GRANT_DEADLINE;
@@ -188,13 +203,17 @@ module asw_axi_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_start_r    <= '0;
+      warp_start_r     <= '0;
       deadline_start_r <= '0;
       port_start_r     <= '0;
     end else if (o_grant_valid) begin
       case (grant_kind)
-        GRANT_DRAIN:    drain_start_r <= grant_port + 1'b1;
-        GRANT_DEADLINE: deadline_start_r <= grant_port + 1'b1;
-        default:        port_start_r <= grant_port + 1'b1;
+        GRANT_DRAIN: drain_start_r <= grant_port + 1'b1;
+        GRANT_DEADLINE: begin
+          if (grant_warp) warp_start_r <= grant_port + 1'b1;
+          else deadline_start_r <= grant_port + 1'b1;
+        end
+        default: port_start_r <= grant_port + 1'b1;
       endcase
     end
   end
@@ -255,6 +274,11 @@ module asw_axi_arb
   a_drain_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant_valid && |drain_request |-> o_grant.kind == GRANT_DRAIN);
+
+  a_warp_tier_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid && !(|drain_request) && |(deadline_request & warp_padded) |->
+      o_grant.kind == GRANT_DEADLINE && warp_padded[o_grant.port]);
 
   a_deadline_before_best_effort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

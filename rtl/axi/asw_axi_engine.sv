@@ -239,7 +239,8 @@ module asw_axi_engine
   logic wr_enable;
 
   asw_axi_arb #(
-      .NUM_PORTS(NUM_RD_PORTS)
+      .NUM_PORTS (NUM_RD_PORTS),
+      .WARP_PORTS(read_warp_ports())
   ) u_rd_arb (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -260,7 +261,8 @@ module asw_axi_engine
   );
 
   asw_axi_arb #(
-      .NUM_PORTS(NUM_WR_STREAMS)
+      .NUM_PORTS (NUM_WR_STREAMS),
+      .WARP_PORTS(write_warp_ports())
   ) u_wr_arb (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
