@@ -88,7 +88,7 @@ module asw_axi_arb
   logic [MAX_PORTS-1:0] drain_request;
   logic [MAX_PORTS-1:0] deadline_request;
   logic [MAX_PORTS-1:0] best_effort_port;
-  logic [        7:0] best_effort_ready;
+  logic [          7:0] best_effort_ready;
   logic [MAX_PORTS-1:0] pointer_port;
 
   always_comb begin

@@ -13,15 +13,15 @@ module asw_axi_ctx_count
     input  logic                                           i_clk,
     input  logic                                           i_rst_n,
     // Requests presented and accepted at the ports
-    input  logic    [NUM_RD_PORTS-1:0]                   i_rd_present,
-    input  logic    [NUM_RD_PORTS-1:0]                   i_rd_accept,
-    input  ctx_t    [NUM_RD_PORTS-1:0]                   i_rd_accept_ctx,
+    input  logic    [  NUM_RD_PORTS-1:0]                   i_rd_present,
+    input  logic    [  NUM_RD_PORTS-1:0]                   i_rd_accept,
+    input  ctx_t    [  NUM_RD_PORTS-1:0]                   i_rd_accept_ctx,
     input  logic    [NUM_WR_STREAMS-1:0]                   i_wr_present,
     input  logic    [NUM_WR_STREAMS-1:0]                   i_wr_accept,
     input  ctx_t    [NUM_WR_STREAMS-1:0]                   i_wr_accept_ctx,
     // Completions delivered to the ports
-    input  logic    [NUM_RD_PORTS-1:0]                   i_rd_done,
-    input  ctx_t    [NUM_RD_PORTS-1:0]                   i_rd_done_ctx,
+    input  logic    [  NUM_RD_PORTS-1:0]                   i_rd_done,
+    input  ctx_t    [  NUM_RD_PORTS-1:0]                   i_rd_done_ctx,
     input  logic    [NUM_WR_STREAMS-1:0]                   i_wr_done,
     input  ctx_t    [NUM_WR_STREAMS-1:0]                   i_wr_done_ctx,
     input  logic    [       NUM_CTX-1:0]                   i_fault_pending_nxt,
@@ -66,8 +66,8 @@ module asw_axi_ctx_count
   port_count_t [NUM_CTX-1:0] wr_out;
 
   always_comb begin
-    logic [NUM_RD_PORTS-1:0] rd_in_mask;
-    logic [NUM_RD_PORTS-1:0] rd_out_mask;
+    logic [  NUM_RD_PORTS-1:0] rd_in_mask;
+    logic [  NUM_RD_PORTS-1:0] rd_out_mask;
     logic [NUM_WR_STREAMS-1:0] wr_in_mask;
     logic [NUM_WR_STREAMS-1:0] wr_out_mask;
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -109,21 +109,21 @@ module asw_axi_ctx_count
   unit_open_t [NUM_UNITS-1:0][NUM_CTX-1:0] unit_open_nxt;
 
   always_comb begin
-    logic [NUM_RD_PORTS-1:0] rd_in_mask;
-    logic [NUM_RD_PORTS-1:0] rd_out_mask;
+    logic [  NUM_RD_PORTS-1:0] rd_in_mask;
+    logic [  NUM_RD_PORTS-1:0] rd_out_mask;
     logic [NUM_WR_STREAMS-1:0] wr_in_mask;
     logic [NUM_WR_STREAMS-1:0] wr_out_mask;
     logic [     NUM_UNITS-1:0] port_units;
     for (int u = 0; u < NUM_UNITS; u++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
         for (int p = 0; p < NUM_RD_PORTS; p++) begin
-          port_units   = read_port_unit(p);
-          rd_in_mask[p]  = port_units[u] && i_rd_accept[p] && i_rd_accept_ctx[p] == ctx_t'(c);
+          port_units = read_port_unit(p);
+          rd_in_mask[p] = port_units[u] && i_rd_accept[p] && i_rd_accept_ctx[p] == ctx_t'(c);
           rd_out_mask[p] = port_units[u] && i_rd_done[p] && i_rd_done_ctx[p] == ctx_t'(c);
         end
         for (int p = 0; p < NUM_WR_STREAMS; p++) begin
-          port_units   = write_port_unit(p);
-          wr_in_mask[p]  = port_units[u] && i_wr_accept[p] && i_wr_accept_ctx[p] == ctx_t'(c);
+          port_units = write_port_unit(p);
+          wr_in_mask[p] = port_units[u] && i_wr_accept[p] && i_wr_accept_ctx[p] == ctx_t'(c);
           wr_out_mask[p] = port_units[u] && i_wr_done[p] && i_wr_done_ctx[p] == ctx_t'(c);
         end
         unit_open_nxt[u][c] =
@@ -175,7 +175,7 @@ module asw_axi_ctx_count
   assign wr_step_units = write_port_unit(int'(i_wr_issue_port));
 
   always_comb begin
-    logic [NUM_RD_PORTS-1:0] rd_in_mask;
+    logic [  NUM_RD_PORTS-1:0] rd_in_mask;
     logic [NUM_WR_STREAMS-1:0] wr_in_mask;
     logic [               3:0] leave_mask;
     logic [     NUM_UNITS-1:0] port_units;
@@ -183,14 +183,14 @@ module asw_axi_ctx_count
       for (int c = 0; c < NUM_CTX; c++) begin
         unit_presented[u][c] = 1'b0;
         for (int p = 0; p < NUM_RD_PORTS; p++) begin
-          port_units  = read_port_unit(p);
+          port_units = read_port_unit(p);
           rd_in_mask[p] = port_units[u] && i_rd_accept[p] && i_rd_accept_ctx[p] == ctx_t'(c);
           if (port_units[u] && i_rd_present[p] && i_rd_accept_ctx[p] == ctx_t'(c)) begin
             unit_presented[u][c] = 1'b1;
           end
         end
         for (int p = 0; p < NUM_WR_STREAMS; p++) begin
-          port_units  = write_port_unit(p);
+          port_units = write_port_unit(p);
           wr_in_mask[p] = port_units[u] && i_wr_accept[p] && i_wr_accept_ctx[p] == ctx_t'(c);
           if (port_units[u] && i_wr_present[p] && i_wr_accept_ctx[p] == ctx_t'(c)) begin
             unit_presented[u][c] = 1'b1;

@@ -126,13 +126,13 @@ package asw_axi_engine_pkg;
   // Ports of the warp path, served ahead of the other deadline-class ports
   function automatic logic [NUM_RD_PORTS-1:0] read_warp_ports();
     logic [NUM_RD_PORTS-1:0] result;
-    for (int p = 0; p < NUM_RD_PORTS; p++) result[p] = read_port_unit(p)[UNIT_WARP];
+    for (int p = 0; p < NUM_RD_PORTS; p++) result[p] = read_port_unit(p) [UNIT_WARP];
     return result;
   endfunction
 
   function automatic logic [NUM_WR_STREAMS-1:0] write_warp_ports();
     logic [NUM_WR_STREAMS-1:0] result;
-    for (int p = 0; p < NUM_WR_STREAMS; p++) result[p] = write_port_unit(p)[UNIT_WARP];
+    for (int p = 0; p < NUM_WR_STREAMS; p++) result[p] = write_port_unit(p) [UNIT_WARP];
     return result;
   endfunction
 

@@ -196,14 +196,14 @@ module asw_axi_rd_path
 
   typedef logic [COUNT_W-1:0] open_t;
 
-  logic                       shared_push;
-  logic                       shared_route;
-  ctx_t                       match_ctx_r;
-  logic    [  STREAM_W-1:0]   match_stream_r;
-  open_t   [           1:0][NUM_CTX-1:0] unit_open_r;
-  open_t                      tag_open_r   [2][NUM_CTX][2**TAG_W];
+  logic                              shared_push;
+  logic                              shared_route;
+  ctx_t                              match_ctx_r;
+  logic  [STREAM_W-1:0]              match_stream_r;
+  open_t [         1:0][NUM_CTX-1:0] unit_open_r;
+  open_t                             tag_open_r     [2][NUM_CTX][2**TAG_W];
 
-  assign shared_push = issue_fire && read_port_stream(i_request.port) == STREAM_W'(RS_DEPTH);
+  assign shared_push  = issue_fire && read_port_stream(i_request.port) == STREAM_W'(RS_DEPTH);
   assign shared_route = rd_advance && match_stream_r == STREAM_W'(RS_DEPTH);
 
   always_ff @(posedge i_clk) begin

@@ -10,46 +10,46 @@ module asw_axi_rd_resp
   import asw_axi_pkg::*;
   import asw_axi_engine_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     // AXI R
-    input  logic                           i_rvalid,
-    input  axi_id_t                        i_rid,
-    input  beat_t                          i_rdata,
+    input  logic                         i_rvalid,
+    input  axi_id_t                      i_rid,
+    input  beat_t                        i_rdata,
     // OKAY and EXOKAY both count as success, so only bit 1 is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [               1:0] i_rresp,
+    input  logic      [             1:0] i_rresp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           i_rlast,
+    input  logic                         i_rlast,
     // Tracker
-    output axi_id_t                        o_lookup_id,
-    input  logic                           i_lookup_valid,
-    input  tag_t                           i_lookup_tag,
-    input  logic                           i_lookup_best_effort,
-    input  line_t                          i_lookup_line,
-    input  logic                           i_lookup_last,
-    output logic                           o_advance,
+    output axi_id_t                      o_lookup_id,
+    input  logic                         i_lookup_valid,
+    input  tag_t                         i_lookup_tag,
+    input  logic                         i_lookup_best_effort,
+    input  line_t                        i_lookup_line,
+    input  logic                         i_lookup_last,
+    output logic                         o_advance,
     // Unit tag of the beat in the match cycle, and the pop of its read
-    input  logic                           i_route_depth,
-    output logic                           o_route_pop,
-    output ctx_t                           o_route_pop_ctx,
-    input  logic      [       NUM_CTX-1:0] i_ctx_stopped,
+    input  logic                         i_route_depth,
+    output logic                         o_route_pop,
+    output ctx_t                         o_route_pop_ctx,
+    input  logic      [     NUM_CTX-1:0] i_ctx_stopped,
     // Dropped reads
-    input  logic                           i_drop_valid,
-    output logic                           o_drop_ready,
-    input  drop_cpl_t                      i_drop,
+    input  logic                         i_drop_valid,
+    output logic                         o_drop_ready,
+    input  drop_cpl_t                    i_drop,
     // Ports
-    output logic      [  NUM_RD_PORTS-1:0] o_cpl_valid,
-    output rd_cpl_t   [  NUM_RD_PORTS-1:0] o_cpl,
+    output logic      [NUM_RD_PORTS-1:0] o_cpl_valid,
+    output rd_cpl_t   [NUM_RD_PORTS-1:0] o_cpl,
     // Last beat matched
-    output logic                           o_release_valid,
-    output ctx_t                           o_release_ctx,
-    output logic                           o_release_best_effort,
+    output logic                         o_release_valid,
+    output ctx_t                         o_release_ctx,
+    output logic                         o_release_best_effort,
     // Error response
-    output logic                           o_fault_valid,
-    output ctx_t                           o_fault_ctx,
-    output addr_t                          o_fault_addr,
-    output logic                           o_protocol_error
+    output logic                         o_fault_valid,
+    output ctx_t                         o_fault_ctx,
+    output addr_t                        o_fault_addr,
+    output logic                         o_protocol_error
 );
 
   typedef struct packed {
@@ -110,12 +110,12 @@ module asw_axi_rd_resp
   end
 
   // Match
-  ctx_t                  beat_ctx;
-  logic   [STREAM_W-1:0] beat_stream;
-  logic                  beat_shared;
-  port_t                 beat_port;
-  logic                  beat_hit;
-  cpl_status_e           beat_status;
+  ctx_t                       beat_ctx;
+  logic        [STREAM_W-1:0] beat_stream;
+  logic                       beat_shared;
+  port_t                      beat_port;
+  logic                       beat_hit;
+  cpl_status_e                beat_status;
 
   assign beat_ctx = match_id_r[AXI_ID_W-1:STREAM_W];
   assign beat_stream = match_id_r[STREAM_W-1:0];
@@ -148,7 +148,7 @@ module asw_axi_rd_resp
   cpl_head_t [NUM_RD_PORTS-1:0] hold_r;
   logic      [NUM_RD_PORTS-1:0] port_busy;
   logic      [NUM_RD_PORTS-1:0] hold_emit;
-  logic                           drop_take;
+  logic                         drop_take;
 
   always_comb begin
     for (int p = 0; p < NUM_RD_PORTS; p++) begin
@@ -186,7 +186,7 @@ module asw_axi_rd_resp
   // Completion registers, with one data register shared by all ports
   logic      [NUM_RD_PORTS-1:0] cpl_valid_r;
   cpl_head_t [NUM_RD_PORTS-1:0] cpl_head_r;
-  beat_t                          cpl_data_r;
+  beat_t                        cpl_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -12,18 +12,18 @@ module asw_axi_tag_queue #(
     localparam int PTR_W    = $clog2(DEPTH),
     localparam int COUNT_W  = $clog2(DEPTH + 1)
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
     // Issue of a read on the shared stream
-    input  logic                              i_push_valid,
-    input  logic [   CTX_W-1:0]               i_push_ctx,
-    input  logic                              i_push_tag,
+    input  logic                             i_push_valid,
+    input  logic [   CTX_W-1:0]              i_push_ctx,
+    input  logic                             i_push_tag,
     // Beat in the lookup cycle, answered in the next cycle
-    input  logic [   CTX_W-1:0]               i_lookup_ctx,
-    output logic                              o_lookup_tag,
+    input  logic [   CTX_W-1:0]              i_lookup_ctx,
+    output logic                             o_lookup_tag,
     // Last beat of a read, in the cycle it is routed
-    input  logic                              i_pop_valid,
-    input  logic [   CTX_W-1:0]               i_pop_ctx,
+    input  logic                             i_pop_valid,
+    input  logic [   CTX_W-1:0]              i_pop_ctx,
     output logic [CONTEXTS-1:0][COUNT_W-1:0] o_count
 );
 

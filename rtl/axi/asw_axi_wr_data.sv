@@ -57,18 +57,18 @@ module asw_axi_wr_data
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Beat selection
-  logic     [LEN_W-1:0] beat_r;
-  logic                 head_last;
-  logic                 w_ready;
-  logic                 beat_take;
-  wr_beat_t             beat;
+  logic     [    LEN_W-1:0] beat_r;
+  logic                     head_last;
+  logic                     w_ready;
+  logic                     beat_take;
+  wr_beat_t                 beat;
 
   // Port signals padded to the port number range, so that a port index never reads past the
   // arrays
   wr_beat_t [MAX_PORTS-1:0] beat_padded;
   logic     [MAX_PORTS-1:0] beat_valid_padded;
   logic     [MAX_PORTS-1:0] port_busy_padded;
-  logic                 head_ready;
+  logic                     head_ready;
 
   always_comb begin
     beat_padded = '0;
