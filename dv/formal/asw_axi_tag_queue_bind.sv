@@ -5,15 +5,15 @@ module asw_axi_tag_queue_checks #(
     localparam int CTX_W    = $clog2(CONTEXTS),
     localparam int COUNT_W  = $clog2(DEPTH + 1)
 ) (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input logic                              i_push_valid,
-    input logic [   CTX_W-1:0]               i_push_ctx,
-    input logic                              i_push_tag,
-    input logic [   CTX_W-1:0]               i_lookup_ctx,
-    input logic                              i_lookup_tag,
-    input logic                              i_pop_valid,
-    input logic [   CTX_W-1:0]               i_pop_ctx,
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic                             i_push_valid,
+    input logic [   CTX_W-1:0]              i_push_ctx,
+    input logic                             i_push_tag,
+    input logic [   CTX_W-1:0]              i_lookup_ctx,
+    input logic                             i_lookup_tag,
+    input logic                             i_pop_valid,
+    input logic [   CTX_W-1:0]              i_pop_ctx,
     input logic [CONTEXTS-1:0][COUNT_W-1:0] i_count
 );
 

@@ -6,16 +6,16 @@ module asw_axi_tag_queue_check #(
     localparam int PTR_W    = $clog2(DEPTH),
     localparam int COUNT_W  = $clog2(DEPTH + 1)
 ) (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input logic [   CTX_W-1:0]               i_watch_ctx,
-    input logic                              i_push_valid,
-    input logic [   CTX_W-1:0]               i_push_ctx,
-    input logic                              i_push_tag,
-    input logic [   CTX_W-1:0]               i_lookup_ctx,
-    input logic                              i_lookup_tag,
-    input logic                              i_pop_valid,
-    input logic [   CTX_W-1:0]               i_pop_ctx,
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic [   CTX_W-1:0]              i_watch_ctx,
+    input logic                             i_push_valid,
+    input logic [   CTX_W-1:0]              i_push_ctx,
+    input logic                             i_push_tag,
+    input logic [   CTX_W-1:0]              i_lookup_ctx,
+    input logic                             i_lookup_tag,
+    input logic                             i_pop_valid,
+    input logic [   CTX_W-1:0]              i_pop_ctx,
     input logic [CONTEXTS-1:0][COUNT_W-1:0] i_count
 );
 
@@ -76,8 +76,8 @@ module asw_axi_tag_queue_check #(
 
   assign route_ok = !expect_valid_r || i_lookup_tag == expect_tag_r;
   assign count_ok = i_count[i_watch_ctx] == count_r;
-  assign pop_ok = !pop || count_r != '0;
-  assign push_ok = !push || count_after_pop != count_t'(DEPTH);
+  assign pop_ok   = !pop || count_r != '0;
+  assign push_ok  = !push || count_after_pop != count_t'(DEPTH);
 
 `ifdef FORMAL
   always @(posedge i_clk) begin

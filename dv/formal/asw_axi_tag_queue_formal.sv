@@ -18,7 +18,7 @@ module asw_axi_tag_queue_formal #(
   // The contexts are alike and meet only in the shared lookup, so context 1 is watched
   localparam logic [CTX_W-1:0] WATCH_CTX = CTX_W'(1);
 
-  logic                              lookup_tag;
+  logic                             lookup_tag;
   logic [CONTEXTS-1:0][COUNT_W-1:0] count;
 
   asw_axi_tag_queue #(
@@ -57,7 +57,7 @@ module asw_axi_tag_queue_formal #(
   // A read is issued only while its context has room, as its quota guarantees in the engine,
   // and a last beat only retires an open read, as the tracker guarantees
   logic [CONTEXTS-1:0][COUNT_W-1:0] open_r;
-  logic                              init_r = 1'b1;
+  logic                             init_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
