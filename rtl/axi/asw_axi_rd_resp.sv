@@ -148,16 +148,20 @@ module asw_axi_rd_resp
   cpl_head_t [NUM_RD_PORTS-1:0] hold_r;
   logic      [NUM_RD_PORTS-1:0] port_busy;
   logic      [NUM_RD_PORTS-1:0] hold_emit;
+  logic      [NUM_RD_PORTS-1:0] drop_port;
   logic                         drop_take;
 
+  // The drop's port is decoded rather than used as an index, because nine ports leave port
+  // numbers past the end of the arrays
   always_comb begin
     for (int p = 0; p < NUM_RD_PORTS; p++) begin
       port_busy[p] = match_valid_r && beat_port == port_t'(p);
       hold_emit[p] = hold_valid_r[p] && !port_busy[p];
+      drop_port[p] = i_drop.port == port_t'(p);
     end
   end
 
-  assign o_drop_ready = !hold_valid_r[i_drop.port] || hold_emit[i_drop.port];
+  assign o_drop_ready = (drop_port & hold_valid_r & ~hold_emit) == '0;
   assign drop_take = i_drop_valid && o_drop_ready;
 
   always_ff @(posedge i_clk) begin
@@ -165,7 +169,7 @@ module asw_axi_rd_resp
       hold_valid_r <= '0;
     end else begin
       for (int p = 0; p < NUM_RD_PORTS; p++) begin
-        if (drop_take && i_drop.port == port_t'(p)) begin
+        if (drop_take && drop_port[p]) begin
           hold_valid_r[p] <= 1'b1;
         end else if (hold_emit[p]) begin
           hold_valid_r[p] <= 1'b0;
@@ -175,11 +179,13 @@ module asw_axi_rd_resp
   end
 
   always_ff @(posedge i_clk) begin
-    if (drop_take) begin
-      hold_r[i_drop.port].ctx    <= i_drop.ctx;
-      hold_r[i_drop.port].tag    <= i_drop.tag;
-      hold_r[i_drop.port].last   <= 1'b1;
-      hold_r[i_drop.port].status <= i_drop.status;
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
+      if (drop_take && drop_port[p]) begin
+        hold_r[p].ctx    <= i_drop.ctx;
+        hold_r[p].tag    <= i_drop.tag;
+        hold_r[p].last   <= 1'b1;
+        hold_r[p].status <= i_drop.status;
+      end
     end
   end
 
