@@ -11,7 +11,7 @@ module tb_asw_axi_engine #(
   // Helpers take whole records and wide integers and read only the fields they need
   /* verilator lint_off UNUSEDSIGNAL */
 
-  localparam int NUM_RD = NUM_RD_STREAMS;
+  localparam int NUM_RD = NUM_RD_PORTS;
   localparam int NUM_WR = NUM_WR_STREAMS;
   localparam int TAGS = 256;
   localparam longint unsigned RD_REGION = 64'h1_0000_0000;
@@ -197,7 +197,8 @@ module tb_asw_axi_engine #(
   );
 
   asw_axi_mem #(
-      .NAME("axi_mem")
+      .NAME             ("axi_mem"),
+      .NUM_WRITE_STREAMS(NUM_WR_STREAMS)
   ) u_mem (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
@@ -357,6 +358,7 @@ module tb_asw_axi_engine #(
   int faults_total = 0;
   int ok_beats = 0;
   int ok_writes = 0;
+  int port_ok_beats[NUM_RD];
 
   // Test controls
   bit auto_cmd = 1'b1;
@@ -387,6 +389,7 @@ module tb_asw_axi_engine #(
         WS_SCATTER: return int'(UNIT_SCAT);
         WS_PYRAMID: return int'(UNIT_PYR);
         WS_FLOW: return int'(UNIT_FLOW);
+        WS_DEPTH: return int'(UNIT_DEP);
         default: return -1;
       endcase
     end
@@ -395,14 +398,31 @@ module tb_asw_axi_engine #(
       RS_SCATTER: return int'(UNIT_SCAT);
       RS_PYRAMID: return int'(UNIT_PYR);
       RS_FLOW_I, RS_FLOW_J, RS_FLOW_FIELD: return int'(UNIT_FLOW);
+      RP_DEPTH: return int'(UNIT_DEP);
       default: return -1;
     endcase
   endfunction
 
+  // AXI stream of a port
+  function automatic int port_stream(bit write, int port);
+    return (!write && port == RP_DEPTH) ? RS_DEPTH : port;
+  endfunction
+
+  // Ports that issue on a stream
+  function automatic void stream_ports(bit write, int stream, output int first, output int second);
+    first  = stream;
+    second = (!write && stream == RS_DEPTH) ? RP_DEPTH : -1;
+  endfunction
+
   // Unit whose give-up discards the port's requests, or -1
   function automatic int give_up_unit(bit write, int port);
-    if (write && port != WS_SCATTER && port != WS_PYRAMID) return -1;
+    if (write && port != WS_SCATTER && port != WS_PYRAMID && port != WS_DEPTH) return -1;
     return stream_unit(write, port);
+  endfunction
+
+  // Ports of the warp path, which go ahead of the other deadline-class ports
+  function automatic bit warp_port(bit write, int port);
+    return stream_unit(write, port) == int'(UNIT_WARP);
   endfunction
 
   function automatic bit port_boosted(bit write, int port, int ctx);
@@ -562,11 +582,16 @@ module tb_asw_axi_engine #(
     uid = plan.uid;
   endtask
 
-  // Random burst inside the context's own region, or a miss now and then
-  task automatic random_burst(int ctx, bit write, output longint unsigned addr, output int len);
+  // Random burst inside the context's own region, or a miss now and then. The pyramid's reads
+  // take even blocks and the depth unit's odd ones, so an AR of their shared stream names its
+  // port.
+  task automatic random_burst(int ctx, bit write, int port, output longint unsigned addr,
+                              output int len);
     int start;
     int block;
     block = int'(rand_below(32'(REGION_BLOCKS)));
+    if (!write && port == RS_PYRAMID) block = block & ~1;
+    if (!write && port == RP_DEPTH) block = block | 1;
     if (full_bursts) begin
       start = 0;
       len   = 7;
@@ -766,6 +791,7 @@ module tb_asw_axi_engine #(
     check_status(1'b0, port, r, rd_cpl[port].status, r.beats == 0);
     if (rd_cpl[port].status == CPL_OK) begin
       ok_beats++;
+      port_ok_beats[port]++;
       if (rd_cpl[port].data != pattern_beat(longint'(r.addr) + longint'(r.beats) * 32)) begin
         fail($sformatf(
              "read port %0d ctx %0d addr %h beat %0d: data mismatch", port, r.ctx, r.addr, r.beats
@@ -827,30 +853,46 @@ module tb_asw_axi_engine #(
     finish_request(1'b1, port, tag, int'(wr_cpl[port].status));
   endtask
 
+  // Oldest unissued request that an address handshake can belong to, on every port of the ID's
+  // stream. Tests keep the depth port's addresses apart from the pyramid's, so the port is
+  // never ambiguous.
+  function automatic void find_request(bit write, logic [AXI_ID_W-1:0] id, logic [ADDR_W-1:0] addr,
+                                       logic [AXI_LEN_W-1:0] len, output int port,
+                                       output int found);
+    int ports[2];
+    longint unsigned best;
+    rec_t r;
+    stream_ports(write, int'(id[2:0]), ports[0], ports[1]);
+    port  = ports[0];
+    found = -1;
+    best  = '1;
+    for (int i = 0; i < 2; i++) begin
+      if (ports[i] < 0 || ports[i] >= (write ? NUM_WR : NUM_RD)) continue;
+      for (int t = 0; t < tag_count; t++) begin
+        r = write ? wr_rec[ports[i]][t] : rd_rec[ports[i]][t];
+        if (r.live && !r.issued && r.ctx == id[5:3] && r.addr == addr && 8'(r.len) == len &&
+            r.order < best) begin
+          best  = r.order;
+          found = t;
+          port  = ports[i];
+        end
+      end
+    end
+  endfunction
+
   // Address handshake: find the oldest matching request of that ID
   task automatic match_address(bit write, logic [AXI_ID_W-1:0] id, logic [ADDR_W-1:0] addr,
                                logic [AXI_LEN_W-1:0] len);
-    int ctx;
-    int port;
-    int found;
-    longint unsigned best;
+    int   ctx;
+    int   port;
+    int   found;
     rec_t r;
-    ctx   = int'(id[5:3]);
-    port  = int'(id[2:0]);
-    found = -1;
-    best  = '1;
-    if (len > 7 || (write && port >= NUM_WR)) begin
+    ctx = int'(id[5:3]);
+    if (len > 7 || (write && int'(id[2:0]) >= NUM_WR)) begin
       fail($sformatf("%s id %h: bad length or stream", write ? "AW" : "AR", id));
       return;
     end
-    for (int t = 0; t < tag_count; t++) begin
-      r = write ? wr_rec[port][t] : rd_rec[port][t];
-      if (r.live && !r.issued && int'(r.ctx) == ctx && r.addr == addr && 8'(r.len) == len &&
-          r.order < best) begin
-        best  = r.order;
-        found = t;
-      end
-    end
+    find_request(write, id, addr, len, port, found);
     if (found < 0) begin
       fail($sformatf(
            "%s id %h addr %h len %0d: no such request waits", write ? "AW" : "AR", id, addr, len));
@@ -1057,8 +1099,13 @@ module tb_asw_axi_engine #(
       unit = stream_unit(1'b1, p);
       if (wr_req_valid[p] && unit >= 0) presented[unit][wr_req[p].ctx] = 1'b1;
     end
-    unit = stream_unit(1'b0, int'(arid[2:0]));
-    if (arvalid && arready && unit >= 0) address[unit][arid[5:3]] = 1'b1;
+    if (arvalid && arready) begin
+      int port;
+      int found;
+      find_request(1'b0, arid, araddr, arlen, port, found);
+      unit = stream_unit(1'b0, port);
+      if (unit >= 0) address[unit][arid[5:3]] = 1'b1;
+    end
     unit = stream_unit(1'b1, int'(awid[2:0]));
     if (awvalid && awready && unit >= 0) address[unit][awid[5:3]] = 1'b1;
     unit_presented_prev = presented;
@@ -1257,7 +1304,7 @@ module tb_asw_axi_engine #(
           choices.push_back(c);
         if (choices.size() > 0) begin
           ctx = choices[rand_below(choices.size())];
-          random_burst(ctx, 1'b0, addr, len);
+          random_burst(ctx, 1'b0, p, addr, len);
           plan_read(p, ctx, addr, len, uid);
         end
       end
@@ -1270,7 +1317,7 @@ module tb_asw_axi_engine #(
           choices.push_back(c);
         if (choices.size() > 0) begin
           ctx = choices[rand_below(choices.size())];
-          random_burst(ctx, 1'b1, addr, len);
+          random_burst(ctx, 1'b1, p, addr, len);
           plan_write(p, ctx, addr, len, uid);
         end
       end
@@ -1630,11 +1677,13 @@ module tb_asw_axi_engine #(
     rd_port_mask[5] = 8'b0100_0010;
     rd_port_mask[6] = 8'b0011_0000;
     rd_port_mask[7] = 8'b0100_1001;
+    rd_port_mask[RP_DEPTH] = 8'b0010_1100;
     wr_port_mask[0] = 8'b0111_1111;
     wr_port_mask[1] = 8'b0000_0011;
     wr_port_mask[2] = 8'b0001_1100;
     wr_port_mask[3] = 8'b0110_0000;
     wr_port_mask[4] = 8'b0100_1010;
+    wr_port_mask[WS_DEPTH] = 8'b0001_0100;
     for (int p = 0; p < rd_ports; p++) rd_rate[p] = 30;
     for (int p = 0; p < wr_ports; p++) wr_rate[p] = 20;
     traffic_on = 1'b1;
@@ -2159,6 +2208,17 @@ module tb_asw_axi_engine #(
     if (result_status.exists(uid)) fail({what, ": completed, expected it to wait"});
   endfunction
 
+  // Quotas of 0 for a context, which is boosted on one unit only
+  task automatic boost_at_zero_quota(int ctx, unit_e unit);
+    cfg[ctx].read_quota = 6'd0;
+    cfg[ctx].write_quota = 5'd0;
+    boost_quota[ctx] = 1'b1;
+    windows_dirty = 1'b1;
+    boost_units = NUM_UNITS'(1) << unit;
+    boost[ctx] = 1'b1;
+    wait_cycles(4);
+  endtask
+
   // A give-up discards a context's requests at the heads of its unit's given-up ports only.
   // The context's requests on other units and other contexts' requests behind it go on.
   task automatic test_give_up();
@@ -2179,13 +2239,7 @@ module tb_asw_axi_engine #(
     drr_quantum = 24'd0;
 
     // Context 2 has quotas of 0 and is boosted on the warp unit only
-    cfg[2].read_quota = 6'd0;
-    cfg[2].write_quota = 5'd0;
-    boost_quota[2] = 1'b1;
-    windows_dirty = 1'b1;
-    boost_units = NUM_UNITS'(1) << UNIT_WARP;
-    boost[2] = 1'b1;
-    wait_cycles(4);
+    boost_at_zero_quota(2, UNIT_WARP);
     if (!ctx_blocked[2] || ctx_blocked[3]) fail("give_up: blocked flags wrong with quotas of 0");
 
     plan_read(RS_PYRAMID, 2, read_base(2), 3, pyr_read);
@@ -2428,6 +2482,350 @@ module tb_asw_axi_engine #(
     drain("protocol", 2000);
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Positional timewarp: the depth unit's ports and the two deadline tiers
+
+  // Share of each read and write port in the bytes issued over an interval
+  longint unsigned rd_port_mark[NUM_RD];
+  longint unsigned wr_port_mark[NUM_WR];
+
+  task automatic mark_port_bytes();
+    for (int p = 0; p < rd_ports; p++) rd_port_mark[p] = rd_port_bytes[p];
+    for (int p = 0; p < wr_ports; p++) wr_port_mark[p] = wr_port_bytes[p];
+  endtask
+
+  function automatic longint unsigned rd_port_delta(int port);
+    return rd_port_bytes[port] - rd_port_mark[port];
+  endfunction
+
+  function automatic longint unsigned wr_port_delta(int port);
+    return wr_port_bytes[port] - wr_port_mark[port];
+  endfunction
+
+  // Two values within a fraction of the larger one
+  function automatic bit near(longint unsigned a, longint unsigned b, real fraction);
+    longint unsigned high;
+    longint unsigned low;
+    high = (a > b) ? a : b;
+    low  = (a > b) ? b : a;
+    return high != 0 && real'(high - low) <= fraction * real'(high);
+  endfunction
+
+  // The pyramid's and the depth unit's reads share stream 4. Their beats must reach the port
+  // that asked for them, with the memory reordering across IDs and interleaving beats, on one
+  // context and across contexts, with other streams of the same contexts beside them.
+  task automatic test_shared();
+    int pyramid_before;
+    int depth_before;
+    start_phase("shared");
+    cfg[1].deadline_class = 1'b1;
+    for (int c = 0; c < 4; c++) cfg[c].read_quota = 6'd32;
+    windows_dirty = 1'b1;
+    u_mem.set_latency(1, 150);
+    u_mem.set_backpressure(20);
+
+    // One context alone on both ports
+    rd_port_mask[RS_PYRAMID] = 8'b0000_0001;
+    rd_port_mask[RP_DEPTH] = 8'b0000_0001;
+    rd_port_mask[RS_TEXEL] = 8'b0000_0001;
+    rd_rate[RS_PYRAMID] = 100;
+    rd_rate[RP_DEPTH] = 100;
+    rd_rate[RS_TEXEL] = 30;
+    plan_depth = 8;
+    traffic_on = 1'b1;
+    wait_cycles(4000);
+    drain("shared one context", 20000);
+    if (port_ok_beats[RS_PYRAMID] < 200 || port_ok_beats[RP_DEPTH] < 200) begin
+      fail($sformatf(
+           "shared: one context moved %0d pyramid and %0d depth beats",
+           port_ok_beats[RS_PYRAMID],
+           port_ok_beats[RP_DEPTH]
+           ));
+    end
+
+    // Four contexts on both ports, and on the other streams
+    pyramid_before = port_ok_beats[RS_PYRAMID];
+    depth_before = port_ok_beats[RP_DEPTH];
+    rd_port_mask[RS_PYRAMID] = 8'b0000_1111;
+    rd_port_mask[RP_DEPTH] = 8'b0000_1111;
+    rd_port_mask[RS_TEXEL] = 8'b0000_0011;
+    rd_port_mask[RS_FLOW_I] = 8'b0000_1100;
+    rd_port_mask[RS_SCATTER] = 8'b0000_0101;
+    wr_port_mask[WS_DEPTH] = 8'b0000_1111;
+    wr_port_mask[WS_PYRAMID] = 8'b0000_0011;
+    rd_rate[RS_FLOW_I] = 30;
+    rd_rate[RS_SCATTER] = 30;
+    wr_rate[WS_DEPTH] = 30;
+    wr_rate[WS_PYRAMID] = 30;
+    traffic_on = 1'b1;
+    wait_cycles(8000);
+    drain("shared four contexts", 20000);
+    if (port_ok_beats[RS_PYRAMID] - pyramid_before < 400 ||
+        port_ok_beats[RP_DEPTH] - depth_before < 400) begin
+      fail($sformatf(
+           "shared: four contexts moved %0d pyramid and %0d depth beats",
+           port_ok_beats[RS_PYRAMID] - pyramid_before,
+           port_ok_beats[RP_DEPTH] - depth_before
+           ));
+    end
+    $display("shared: %0d pyramid and %0d depth beats OK", port_ok_beats[RS_PYRAMID],
+             port_ok_beats[RP_DEPTH]);
+  endtask
+
+  // An issued read ends with all its beats, whatever its status, and one that met an error
+  // response does not end OK
+  task automatic expect_beats(string what, longint unsigned uid, int beats, bit failed);
+    int seen_status;
+    int seen_beats;
+    wait_result(uid, 100, seen_status, seen_beats);
+    if (seen_beats != beats || (failed && seen_status == int'(CPL_OK))) begin
+      fail($sformatf(
+           "%s: status %0d with %0d beats, expected %0d beats", what, seen_status, seen_beats, beats
+           ));
+    end
+  endtask
+
+  // Error responses and a stop on stream 4 reach the port of the read they belong to
+  task automatic test_shared_error();
+    longint unsigned pyramid_error;
+    longint unsigned depth_error;
+    longint unsigned pyramid_uid[8];
+    longint unsigned depth_uid[8];
+    longint unsigned other_uid;
+    int epochs[NUM_CTX];
+    start_phase("shared_error");
+    epochs = epochs_done;
+    u_mem.set_fixed_latency(150);
+    cfg[0].deadline_class = 1'b1;
+    cfg[0].read_quota = 6'd32;
+    cfg[1].read_quota = 6'd32;
+    windows_dirty = 1'b1;
+    plan_depth = 16;
+
+    // Context 1: an error on a depth read among pyramid and depth reads in flight
+    add_error_region(read_base(1) + 64'h0300, read_base(1) + 64'h03ff, 1'b1, 1'b0);
+    for (int i = 0; i < 4; i++) begin
+      plan_read(RS_PYRAMID, 1, read_base(1) + 64'h1000 + longint'(i * 512), 7, pyramid_uid[i]);
+      plan_read(RP_DEPTH, 1, read_base(1) + 64'h1100 + longint'(i * 512), 7, depth_uid[i]);
+    end
+    plan_read(RP_DEPTH, 1, read_base(1) + 64'h0300, 3, depth_error);
+    for (int i = 4; i < 8; i++) begin
+      plan_read(RS_PYRAMID, 1, read_base(1) + 64'h1000 + longint'(i * 512), 7, pyramid_uid[i]);
+      plan_read(RP_DEPTH, 1, read_base(1) + 64'h1100 + longint'(i * 512), 7, depth_uid[i]);
+    end
+    plan_read(RS_PYRAMID, 2, read_base(2), 7, other_uid);
+    wait_epoch(1, epochs[1] + 1, 5000);
+    expect_beats("shared_error: depth read with an error response", depth_error, 4, 1'b1);
+    for (int i = 0; i < 8; i++) begin
+      expect_beats("shared_error: pyramid read in flight", pyramid_uid[i], 8, 1'b0);
+      expect_beats("shared_error: depth read in flight", depth_uid[i], 8, 1'b0);
+    end
+    expect_result("shared_error: other context on the pyramid port", other_uid, CPL_OK, 8);
+
+    // Context 1 again: an error on a pyramid read
+    add_error_region(read_base(1) + 64'h0400, read_base(1) + 64'h04ff, 1'b1, 1'b0);
+    plan_read(RP_DEPTH, 1, read_base(1) + 64'h2100, 7, depth_uid[0]);
+    plan_read(RS_PYRAMID, 1, read_base(1) + 64'h0400, 1, pyramid_error);
+    plan_read(RP_DEPTH, 1, read_base(1) + 64'h2300, 7, depth_uid[1]);
+    wait_epoch(1, epochs[1] + 2, 5000);
+    expect_beats("shared_error: pyramid read with an error response", pyramid_error, 2, 1'b1);
+    expect_beats("shared_error: depth read beside the error", depth_uid[0], 8, 1'b0);
+    expect_beats("shared_error: depth read beside the error", depth_uid[1], 8, 1'b0);
+
+    // Context 0 stops with 32 reads in flight on both ports
+    for (int i = 0; i < 16; i++) begin
+      plan_read(RS_PYRAMID, 0, read_base(0) + longint'(i * 512), 7, pyramid_uid[i%8]);
+      plan_read(RP_DEPTH, 0, read_base(0) + 256 + longint'(i * 512), 7, depth_uid[i%8]);
+    end
+    while (reads_out[0] < 32 && cycle < 600000) @(negedge clk);
+    abort_request[0] = 1'b1;
+    plan_read(RP_DEPTH, 0, read_base(0) + 64'h9100, 0, depth_uid[0]);
+    plan_read(RS_PYRAMID, 0, read_base(0) + 64'h9000, 0, pyramid_uid[0]);
+    plan_read(RS_PYRAMID, 3, read_base(3), 7, other_uid);
+    wait_epoch(0, epochs[0] + 1, 5000);
+    expect_result("shared_error: pyramid read behind the stop", pyramid_uid[0], CPL_DISCARD, 1);
+    expect_result("shared_error: depth read behind the stop", depth_uid[0], CPL_DISCARD, 1);
+    expect_result("shared_error: other context beside the stop", other_uid, CPL_OK, 8);
+    drain("shared_error", 10000);
+  endtask
+
+  // The warp path's ports go ahead of every other deadline-class or boosted port, and take
+  // turns among themselves. The other deadline-class ports take turns as before.
+  task automatic test_tiers();
+    longint unsigned warp_bytes;
+    longint unsigned bulk_bytes;
+    start_phase("tiers");
+    full_bursts = 1'b1;
+    plan_depth  = 8;
+    u_mem.set_fixed_latency(100);
+    cfg[0].deadline_class = 1'b1;
+    cfg[0].read_quota = 6'd8;
+    cfg[0].write_quota = 5'd4;
+    windows_dirty = 1'b1;
+
+    // One deadline context on every tier
+    rd_port_mask[RS_TEXEL] = 8'b0000_0001;
+    rd_port_mask[RS_VECTOR] = 8'b0000_0001;
+    rd_port_mask[RS_PYRAMID] = 8'b0000_0001;
+    rd_port_mask[RP_DEPTH] = 8'b0000_0001;
+    rd_port_mask[RS_FLOW_J] = 8'b0000_0001;
+    wr_port_mask[WS_OUTPUT] = 8'b0000_0001;
+    wr_port_mask[WS_PYRAMID] = 8'b0000_0001;
+    wr_port_mask[WS_DEPTH] = 8'b0000_0001;
+    for (int p = 0; p < rd_ports; p++) rd_rate[p] = 100;
+    for (int p = 0; p < wr_ports; p++) wr_rate[p] = 100;
+    traffic_on = 1'b1;
+    wait_cycles(1000);
+    mark_port_bytes();
+    wait_cycles(5000);
+    warp_bytes = rd_port_delta(RS_TEXEL) + rd_port_delta(RS_VECTOR);
+    bulk_bytes = rd_port_delta(RS_PYRAMID) + rd_port_delta(RP_DEPTH) + rd_port_delta(RS_FLOW_J);
+    $display("PERF tiers deadline reads warp=%0d (texel %0d vector %0d) bulk=%0d", warp_bytes,
+             rd_port_delta(RS_TEXEL), rd_port_delta(RS_VECTOR), bulk_bytes);
+    $display("PERF tiers deadline writes output=%0d bulk=%0d", wr_port_delta(WS_OUTPUT),
+             wr_port_delta(WS_PYRAMID) + wr_port_delta(WS_DEPTH));
+    if (warp_bytes == 0 || bulk_bytes * 50 > warp_bytes) begin
+      fail($sformatf("tiers: warp reads %0d bytes, bulk reads %0d", warp_bytes, bulk_bytes));
+    end
+    if (!near(rd_port_delta(RS_TEXEL), rd_port_delta(RS_VECTOR), 0.10)) begin
+      fail("tiers: the two warp read ports did not take turns");
+    end
+    if (wr_port_delta(
+            WS_OUTPUT
+        ) == 0 || (wr_port_delta(
+            WS_PYRAMID
+        ) + wr_port_delta(
+            WS_DEPTH
+        )) * 50 > wr_port_delta(
+            WS_OUTPUT
+        )) begin
+      fail("tiers: bulk writes went beside the strip writer");
+    end
+
+    // Without the warp path the other deadline-class ports take turns
+    rd_port_mask[RS_TEXEL]  = '0;
+    rd_port_mask[RS_VECTOR] = '0;
+    wr_port_mask[WS_OUTPUT] = '0;
+    wait_cycles(1000);
+    mark_port_bytes();
+    wait_cycles(5000);
+    $display("PERF tiers bulk reads pyramid=%0d depth=%0d flow=%0d", rd_port_delta(RS_PYRAMID),
+             rd_port_delta(RP_DEPTH), rd_port_delta(RS_FLOW_J));
+    if (!near(
+            rd_port_delta(RS_PYRAMID), rd_port_delta(RP_DEPTH), 0.10
+        ) || !near(
+            rd_port_delta(RS_PYRAMID), rd_port_delta(RS_FLOW_J), 0.10
+        ) || !near(
+            wr_port_delta(WS_PYRAMID), wr_port_delta(WS_DEPTH), 0.10
+        )) begin
+      fail("tiers: the bulk ports did not take turns");
+    end
+    drain("tiers deadline", 20000);
+
+    // A best-effort context boosted on the warp unit goes ahead of a deadline context's bulk
+    // reads, which its boost lets it take the global slots from
+    cfg[0].read_quota = 6'd32;
+    cfg[0].write_quota = 5'd16;
+    boost_quota[2] = 1'b1;
+    windows_dirty = 1'b1;
+    boost_units = NUM_UNITS'(1) << UNIT_WARP;
+    boost[2] = 1'b1;
+    rd_port_mask[RS_TEXEL] = 8'b0000_0100;
+    rd_port_mask[RS_VECTOR] = 8'b0000_0100;
+    wr_port_mask[WS_OUTPUT] = 8'b0000_0100;
+    traffic_on = 1'b1;
+    wait_cycles(1000);
+    mark_port_bytes();
+    wait_cycles(5000);
+    warp_bytes = rd_port_delta(RS_TEXEL) + rd_port_delta(RS_VECTOR);
+    bulk_bytes = rd_port_delta(RS_PYRAMID) + rd_port_delta(RP_DEPTH) + rd_port_delta(RS_FLOW_J);
+    $display("PERF tiers boosted warp=%0d deadline bulk=%0d", warp_bytes, bulk_bytes);
+    if (warp_bytes == 0 || bulk_bytes * 50 > warp_bytes) begin
+      fail($sformatf(
+           "tiers: boosted warp reads %0d bytes, deadline bulk reads %0d", warp_bytes, bulk_bytes));
+    end
+    drain("tiers boosted", 20000);
+    boost = '0;
+  endtask
+
+  // Boost, give-up, pending and waiting flags and byte counts follow the port: the depth
+  // unit's ports count as unit 4 although its reads share the pyramid's stream
+  task automatic test_depth_port();
+    longint unsigned depth_read;
+    longint unsigned depth_write;
+    longint unsigned pyramid_read;
+    longint unsigned depth_held;
+    longint unsigned depth_write_held;
+    longint unsigned pyramid_held;
+    longint unsigned flow_mark;
+    start_phase("depth_port");
+    drr_quantum = 24'd0;
+    boost_at_zero_quota(2, UNIT_DEP);
+    flow_mark = flow_bytes[2];
+
+    // Boosted on the depth unit: its ports move, the pyramid's waits at quota 0
+    plan_read(RP_DEPTH, 2, read_base(2) + 64'h0100, 7, depth_read);
+    plan_write(WS_DEPTH, 2, write_base(2), 1, depth_write);
+    plan_read(RS_PYRAMID, 2, read_base(2), 3, pyramid_read);
+    wait_cycles(400);
+    expect_result("depth_port: boosted depth read", depth_read, CPL_OK, 8);
+    expect_result("depth_port: boosted depth write", depth_write, CPL_OK, 0);
+    expect_open("depth_port: pyramid read at quota 0", pyramid_read);
+    if (!unit_waiting[UNIT_PYR][2] || unit_waiting[UNIT_DEP][2]) begin
+      fail("depth_port: waiting flags do not follow the port");
+    end
+    if (!unit_pending[UNIT_PYR][2] || unit_pending[UNIT_DEP][2]) begin
+      fail("depth_port: pending flags do not follow the port");
+    end
+    // The read's and the write's address handshakes can fall in one cycle, which pulses once
+    if (issued_pulses[UNIT_DEP][2] == 0 || issued_pulses[UNIT_DEP][2] > 2 ||
+        issued_pulses[UNIT_PYR][2] != 0) begin
+      fail($sformatf(
+           "depth_port: issued pulses %0d for the depth unit, %0d for the pyramid",
+           issued_pulses[UNIT_DEP][2],
+           issued_pulses[UNIT_PYR][2]
+           ));
+    end
+    if (flow_bytes[2] != flow_mark) fail("depth_port: depth bytes counted as flow bytes");
+
+    // A give-up of the pyramid leaves the depth unit's port alone
+    give_up[UNIT_PYR][2] = 1'b1;
+    expect_result("depth_port: given-up pyramid read", pyramid_read, CPL_DISCARD, 1);
+    plan_read(RP_DEPTH, 2, read_base(2) + 64'h0300, 7, depth_read);
+    expect_result("depth_port: depth read beside a pyramid give-up", depth_read, CPL_OK, 8);
+    give_up  = '0;
+
+    // Without the boost both units wait, and a give-up of the depth unit discards its ports only
+    boost[2] = 1'b0;
+    plan_read(RP_DEPTH, 2, read_base(2) + 64'h0500, 0, depth_held);
+    plan_write(WS_DEPTH, 2, write_base(2) + 64'h0100, 0, depth_write_held);
+    plan_read(RS_PYRAMID, 2, read_base(2) + 64'h0400, 0, pyramid_held);
+    wait_cycles(100);
+    expect_open("depth_port: depth read at quota 0", depth_held);
+    expect_open("depth_port: depth write at quota 0", depth_write_held);
+    if (!unit_waiting[UNIT_DEP][2] || !unit_pending[UNIT_DEP][2]) begin
+      fail("depth_port: held depth requests not reported");
+    end
+    give_up[UNIT_DEP][2] = 1'b1;
+    expect_result("depth_port: given-up depth read", depth_held, CPL_DISCARD, 1);
+    expect_result("depth_port: given-up depth write", depth_write_held, CPL_DISCARD, 0);
+    wait_cycles(50);
+    expect_open("depth_port: pyramid read beside a depth give-up", pyramid_held);
+    if (unit_waiting[UNIT_DEP][2] || unit_pending[UNIT_DEP][2]) begin
+      fail("depth_port: depth unit still reported after its discards");
+    end
+
+    // Quotas back: the pyramid's read goes on
+    give_up = '0;
+    cfg[2].read_quota = 6'd16;
+    cfg[2].write_quota = 5'd8;
+    boost_quota[2] = 1'b0;
+    boost_units = '1;
+    windows_dirty = 1'b1;
+    expect_result("depth_port: pyramid read with its quota back", pyramid_held, CPL_OK, 1);
+    drain("depth_port", 10000);
+  endtask
+
   // Equal-weight best-effort contexts through different ports
   task automatic test_fairness(int cycles);
     longint unsigned read_start [NUM_CTX];
@@ -2541,6 +2939,10 @@ module tb_asw_axi_engine #(
             test_protocol();
             test_give_up();
             test_bounce();
+            test_shared();
+            test_shared_error();
+            test_tiers();
+            test_depth_port();
           end
           "random": test_random();
           "limits": test_limits();
@@ -2553,6 +2955,10 @@ module tb_asw_axi_engine #(
           "protocol": test_protocol();
           "give_up": test_give_up();
           "bounce": test_bounce();
+          "shared": test_shared();
+          "shared_error": test_shared_error();
+          "tiers": test_tiers();
+          "depth_port": test_depth_port();
           "fairness": test_fairness(1000000);
           default: fail({"unknown test ", name});
         endcase
