@@ -25,7 +25,11 @@ module asw_axi_cover
     input logic     [AXI_ID_W-1:0]     i_bid,
     input logic     [         1:0]     i_bresp,
     input logic                        i_cmd_rd_cpl_valid,
-    input rd_cpl_t                     i_cmd_rd_cpl
+    input rd_cpl_t                     i_cmd_rd_cpl,
+    input logic                        i_pyramid_cpl_valid,
+    input rd_cpl_t                     i_pyramid_cpl,
+    input logic                        i_depth_cpl_valid,
+    input rd_cpl_t                     i_depth_cpl
 );
 
   localparam int BLOCK_W = ADDR_W - 8;
@@ -163,6 +167,35 @@ module asw_axi_cover
   axi_cmd_read_bounce :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_rd_cpl_valid && i_cmd_rd_cpl.status == CPL_DISCARD && !i_stop[i_cmd_rd_cpl.ctx]);
+
+  // Reads of the pyramid and the depth unit that share stream 4, open between their first and
+  // last beat per context
+  logic [NUM_CTX-1:0] pyramid_open_r;
+  logic [NUM_CTX-1:0] depth_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pyramid_open_r <= '0;
+      depth_open_r   <= '0;
+    end else begin
+      if (i_pyramid_cpl_valid) pyramid_open_r[i_pyramid_cpl.ctx] <= !i_pyramid_cpl.last;
+      if (i_depth_cpl_valid) depth_open_r[i_depth_cpl.ctx] <= !i_depth_cpl.last;
+    end
+  end
+
+  axi_shared_interleave :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_pyramid_cpl_valid && depth_open_r[i_pyramid_cpl.ctx]) ||
+      (i_depth_cpl_valid && pyramid_open_r[i_depth_cpl.ctx]));
+
+  axi_depth_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_depth_cpl_valid && i_depth_cpl.status == CPL_ERROR && !i_depth_cpl.last);
+
+  axi_depth_stop_discard :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_depth_cpl_valid && i_depth_cpl.status == CPL_DISCARD && !i_depth_cpl.last &&
+      i_stop[i_depth_cpl.ctx]);
 
   // Error responses
   axi_read_error :

@@ -1,2 +1,3 @@
 dv/coverage/asw_axi_cover.sv
+dv/coverage/asw_axi_cover_tier.sv
 dv/coverage/asw_axi_cover_bind.sv
