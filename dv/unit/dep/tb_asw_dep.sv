@@ -817,6 +817,19 @@ module tb_asw_dep;
     owed.delete();
     fresh();
     run_job(4, "stop rerun");
+
+    // A stop between rows discards the reads made ahead, and the next row must read again
+    fresh();
+    run_segments(4, 0, 0, "stop between rows");
+    if (u_mem.outstanding_reads() == 0) fail("stop between rows: no reads ahead in flight");
+    stop[4] = 1'b1;
+    wait_quiet("stop between rows");
+    wait_completions("stop between rows");
+    stop[4] = 1'b0;
+    run_segments(4, 1, model[4].rows - 1, "stop between rows");
+    wait_completions("stop between rows");
+    wait_quiet("stop between rows");
+    check_job(4, "stop between rows", 1'b1);
   endtask
 
   // A give-up in mid-row drops unissued reads, drains and is redone from the row's start
