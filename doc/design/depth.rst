@@ -92,7 +92,7 @@ Reading ahead
 
 Once the planner has requested the last burst of the running row, the control sets up the next row of the job from the running one: its two addresses move by one pitch and it takes the other slot. The planner goes on with that row's reads, and their beats follow the running row's beats through the tracker and the reduction, so the codes of the two rows land in their own slots.
 
-A start of that row (the same context, the index one higher) takes it up, and its writes begin. Any other start first drops it: the unit holds ``o_abort`` until every read made ahead has completed and the pipelines are empty, and then sets the new row up from its index. Reads ahead are also dropped after a give-up or a stop of the context, even one that comes after the release, because the AXI engine discards their data.
+A start of that row (the same context, the index one higher) takes it up, and its writes begin. Any other start first drops it: the unit holds its datapath in abort until every read made ahead has completed and the pipelines are empty, and then sets the new row up from its index. Reads ahead are also dropped after a give-up or a stop of the context, or a read completion with ``CPL_DISCARD``, even one that comes after the release, because the AXI engine has thrown their data away. For example, a give-up that rises in the cycle of a release leaves the release ``SEG_DONE``, and the next row is read again.
 
 Planning stops when the running row has written its last burst and has all its responses, and the row is released only when no read request is presented, so between the release and the next start the unit holds no request of the context outside the AXI engine. While ``preempt`` is high the unit starts no read ahead and requests nothing more for the next row, because the next start will be another context's.
 
@@ -103,9 +103,9 @@ A row is released ``SEG_DONE`` once its last write has been acknowledged, and it
 
 A stop of the running context ends the row at once. The planner requests nothing more, a request already presented stays until it is taken, a write already requested sends its beats, and no new write request is made for a stopped context. The unit waits until every read and write has completed and the pipelines are empty, and then releases the row ``SEG_STOPPED``. A give-up drains in the same way and releases the row ``SEG_SUSPENDED``. The redo sets the row up from its index, reads it again and writes the same codes. A stop during the drain of a given-up row turns the release into ``SEG_STOPPED``.
 
-A read completion with ``CPL_ERROR``, or a write completion with ``CPL_ERROR`` (or ``CPL_DISCARD`` while the context is stopped), ends the row with ``SEG_ERROR`` after the same drain, and the job ends with it. A ``CPL_DISCARD`` of a read is never an error. An error on a read made ahead still ends the running row, or the next row as soon as it starts, because the context has faulted either way. Neither a stopped nor a failed row is completed.
+A read completion with ``CPL_ERROR`` ends the row with ``SEG_ERROR`` after the same drain, unless the stop was seen first. An error on a read made ahead still ends the running row, or the next row as soon as it starts, because the context has faulted either way. A write completion with ``CPL_ERROR`` (or ``CPL_DISCARD`` while the context is stopped) does not end the row. It is counted in the row's slot, the row goes on to its release ``SEG_DONE``, and its completion carries ``SEG_ERROR``. The fault stops the context meanwhile, and if the stop is seen before the release, the row drains and is released ``SEG_STOPPED`` instead. A ``CPL_DISCARD`` of a read is never an error. Neither a stopped nor a failed row is completed.
 
-``o_ctx_pending`` is high for the running row's context from its start to its release, and for the context of the unit's traffic while a read is presented or in flight, a beat or block is in the pipelines, or a write is presented, being sent or waiting for its response. A block reset clears all control state, and every valid and ready output is low while it is asserted.
+``o_ctx_pending`` is high for the running row's context from its start to its release, while the unit holds reads made ahead for the context's next row, and for the context of the unit's traffic while a read is presented or in flight, a beat or block is in the pipelines, or a write is presented, being sent or waiting for its response. A block reset clears all control state, and every valid and ready output is low while it is asserted.
 
 Throughput
 ==========
@@ -141,8 +141,13 @@ Test                     What it runs
 ``dep_preempt``          a row with preempt high, which makes no reads ahead, then another context
 ``dep_stop``             a stop in mid-row, then the whole job again, and a stop between rows with reads
                          ahead in flight, after which the next row reads again
-``dep_give_up``          three give-ups of one row at different points, each drained and redone
-``dep_error``            an error response on a read and on a write, each ``SEG_ERROR``, then the whole job
+``dep_give_up``          three give-ups of one row at different points, each drained and redone, with the
+                         beats of the context discarded while the give-up is high, and a give-up in the
+                         cycle of a release, after which the next row reads again
+``dep_error``            an error response on a read (released ``SEG_ERROR``), on a write (released
+                         ``SEG_DONE`` and completed ``SEG_ERROR``), and on a write followed by the stop of
+                         the fault before the row's last response (released ``SEG_STOPPED``), each followed
+                         by the whole job
 ``dep_reset``            block reset with reads in flight, a start in the first cycle after it
 ``dep_unit_full_eye``    2160x2160 D16 and D32F at a fixed latency of 200 cycles, prints PERF lines and
                          fails above the budgets (``make throughput``, outside CI)

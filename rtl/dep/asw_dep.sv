@@ -61,6 +61,8 @@ module asw_dep
   logic             read_busy;
   logic             convert_busy;
   logic             read_error;
+  logic             read_discard;
+  logic             ahead_held;
   logic             row_written;
   logic             write_flushed;
   logic       [1:0] slot_free;
@@ -106,12 +108,14 @@ module asw_dep
       .i_reads_idle    (reads_idle),
       .i_busy          (read_busy || convert_busy),
       .i_read_error    (read_error),
+      .i_read_discard  (read_discard),
       .i_row_written   (row_written),
       .i_flushed       (write_flushed),
       .i_slot_idle     (slot_idle),
       .i_slot_error    (slot_error),
       .o_traffic_ctx   (traffic_ctx),
-      .o_segment_held  (segment_held)
+      .o_segment_held  (segment_held),
+      .o_ahead_held    (ahead_held)
   );
 
   // Reads and reduction
@@ -136,7 +140,8 @@ module asw_dep
       .o_sample_tag  (sample_tag),
       .o_reads_idle  (reads_idle),
       .o_busy        (read_busy),
-      .o_error       (read_error)
+      .o_error       (read_error),
+      .o_discard     (read_discard)
   );
 
   // Conversion to the block depth code
@@ -183,8 +188,8 @@ module asw_dep
       .o_slot_error   (slot_error)
   );
 
-  // Pending: the segment's context while a segment is held, and the context of the reads
-  // and writes while any of them is presented, in flight or queued
+  // Pending: the segment's context while a segment or the next row's reads ahead are held, and
+  // the context of the reads and writes while any of them is presented, in flight or queued
   logic traffic;
 
   assign traffic = !reads_idle || read_busy || convert_busy || !write_flushed ||
@@ -192,7 +197,7 @@ module asw_dep
 
   always_comb begin
     o_ctx_pending = '0;
-    if (segment_held) o_ctx_pending[row.ctx] = 1'b1;
+    if (segment_held || ahead_held) o_ctx_pending[row.ctx] = 1'b1;
     if (traffic) o_ctx_pending[traffic_ctx] = 1'b1;
   end
 

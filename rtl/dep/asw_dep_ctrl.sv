@@ -47,13 +47,15 @@ module asw_dep_ctrl
     input logic       i_reads_idle,
     input logic       i_busy,
     input logic       i_read_error,
+    input logic       i_read_discard,
     input logic       i_row_written,
     input logic       i_flushed,
     input logic [1:0] i_slot_idle,
     input logic [1:0] i_slot_error,
 
     output ctx_t o_traffic_ctx,
-    output logic o_segment_held
+    output logic o_segment_held,
+    output logic o_ahead_held
 );
 
   localparam int SETUP_STEPS = BLOCKS_W + 2;
@@ -133,7 +135,7 @@ module asw_dep_ctrl
 
   assign start = i_start_valid && o_start_ready;
   assign stopped = state_r != CTRL_IDLE && i_stop[ctx_r];
-  assign error = i_read_error || i_slot_error[row_r.slot];
+  assign error = i_read_error;
   assign drained = i_reads_idle && !i_busy && i_flushed && i_slot_idle == 2'b11 &&
       !i_read_presented;
   assign tail_done = i_row_written && i_slot_idle[row_r.slot];
@@ -187,9 +189,10 @@ module asw_dep_ctrl
         ahead_row_r.dst_addr <= row_r.dst_addr + ADDR_W'(job_r.dst_pitch);
       end
 
-      // Reads ahead are dropped on a give-up or a stop, also one that comes after the release
+      // Reads ahead are dropped on a give-up, a stop or a discarded read, also one that comes
+      // after the release, because the AXI engine has thrown their data away
       if (start) ahead_dropped_r <= 1'b0;
-      else if (i_give_up || i_stop[ctx_r]) ahead_dropped_r <= 1'b1;
+      else if (i_give_up || i_stop[ctx_r] || i_read_discard) ahead_dropped_r <= 1'b1;
 
       case (state_r)
         CTRL_IDLE: begin
@@ -252,7 +255,8 @@ module asw_dep_ctrl
 
         // A row is released only once its writes are acknowledged. Writes still queued in the
         // AXI engine would be discarded by a give-up of the context's next row, and a row
-        // released SEG_DONE is never redone.
+        // released SEG_DONE is never redone. A write error does not end the row, whose
+        // completion carries it, unless the stop of the fault comes first.
         CTRL_RUN: begin
           if (stopped) begin
             status_r <= SEG_STOPPED;
@@ -269,7 +273,7 @@ module asw_dep_ctrl
             o_release.resume_point <= '0;
             o_complete.ctx         <= ctx_r;
             o_complete.index       <= index_r;
-            o_complete.status      <= SEG_DONE;
+            o_complete.status      <= i_slot_error[row_r.slot] ? SEG_ERROR : SEG_DONE;
             state_r                <= CTRL_IDLE;
           end else if (i_give_up) begin
             status_r <= SEG_SUSPENDED;
@@ -318,6 +322,7 @@ module asw_dep_ctrl
   assign o_row = row_r;
   assign o_traffic_ctx = traffic_ctx_r;
   assign o_segment_held = state_r != CTRL_IDLE;
+  assign o_ahead_held = ahead_r && !ahead_dropped_r;
 
 `ifndef SYNTHESIS
   // Checks

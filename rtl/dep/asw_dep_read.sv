@@ -49,7 +49,8 @@ module asw_dep_read
 
     output logic o_reads_idle,
     output logic o_busy,
-    output logic o_error
+    output logic o_error,
+    output logic o_discard
 );
 
   localparam int STAGES = 5;
@@ -312,6 +313,7 @@ module asw_dep_read
   end
 
   assign o_error = error_r;
+  assign o_discard = i_rd_cpl_valid && i_rd_cpl.status == CPL_DISCARD;
 
 `ifndef SYNTHESIS
   // Checks

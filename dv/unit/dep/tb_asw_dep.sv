@@ -527,6 +527,12 @@ module tb_asw_dep;
     virtual function cpl_status_e read_status(int port, mem_req_t req, int beat,
                                               cpl_status_e status);
       if (status == CPL_ERROR) faulted[req.ctx] = 1'b1;
+      // The engine discards the beats of a given-up context that it has not issued yet, which
+      // the model stands in for by discarding every beat while the give-up is high
+      if (status == CPL_OK && give_up && int'(req.ctx) == give_up_ctx) begin
+        discarded_reads++;
+        return CPL_DISCARD;
+      end
       return (status == CPL_OK && faulted[req.ctx]) ? CPL_DISCARD : status;
     endfunction
   endclass
@@ -586,10 +592,20 @@ module tb_asw_dep;
   seg_release_t releases[$];
   seg_complete_t owed[$];
   int running_index;
+  // Row whose write error the completion must carry
+  int error_row;
+  // The AXI engine's fault stops the context a few cycles after the error response
+  bit stop_on_write_error;
   longint release_cycle;
   longint complete_cycle;
   int start_gap;
   int released_reading;
+
+  always @(posedge clk) begin
+    if (rst_n && stop_on_write_error && wr_cpl_valid && wr_cpl.status == CPL_ERROR) begin
+      stop[wr_cpl.ctx] <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -606,9 +622,15 @@ module tb_asw_dep;
             fail($sformatf(
                  "completion of segment %0d, segment %0d was owed first", complete.index, due.index
                  ));
-          if (complete.status != SEG_DONE)
+          if (int'(complete.index) == error_row) begin
+            if (complete.status != SEG_ERROR)
+              fail($sformatf("segment %0d with a write error completed with status %0d",
+                             complete.index, complete.status));
+            error_row = -1;
+          end else if (complete.status != SEG_DONE) begin
             fail($sformatf("segment %0d completed with status %0d", complete.index, complete.status
                  ));
+          end
         end
       end
       if (release_valid) begin
@@ -852,11 +874,23 @@ module tb_asw_dep;
         fail($sformatf("give up: released with status %0d", result.status));
       if (u_mem.outstanding_reads() != 0) fail("give up: reads in flight at the release");
     end
-    run_segments(6, 2, model[6].rows - 1, "give up redo");
+    run_segments(6, 2, 2, "give up redo");
+
+    // A give-up that rises in the cycle of the release: the release stands, and the next row
+    // reads again instead of taking up the reads made ahead
+    offer(6, 3);
+    while (!release_valid) @(negedge clk);
+    give_up = 1'b1;
+    wait_release("give up at release", result);
+    wait_cycles(3);
+    give_up = 1'b0;
+    if (result.status != SEG_DONE)
+      fail($sformatf("give up at release: released with status %0d", result.status));
+    run_segments(6, 4, model[6].rows - 1, "give up rest");
     wait_completions("give up");
     wait_quiet("give up");
     check_job(6, "give up", 1'b0);
-    $display("give up: %0d reads discarded", discarded_reads);
+    $display("give up: %0d read beats and bursts discarded", discarded_reads);
   endtask
 
   // Error completions of a read and of a write end the row with an error
@@ -884,14 +918,33 @@ module tb_asw_dep;
       fail($sformatf("write error: first row released with status %0d", result.status));
     end
     wait_completions("write error");
+    error_row = 1;
     offer(0, 1);
     wait_release("write error", result);
-    if (result.status != SEG_ERROR)
+    if (result.status != SEG_DONE)
       fail($sformatf("write error: released with status %0d", result.status));
+    wait_completions("write error");
+    if (error_row != -1) fail("write error: the row was not completed with its error");
+    clear_fault(0);
+    fresh();
+    run_job(0, "error rerun");
+
+    // The stop of the fault comes before the row's last write response
+    fresh();
+    make_job(0, 2160, 16, 0, 1'b1, 802, 64'd40_000, 64'd0, 1'b0);
+    write_latency = 150;
+    write_error_after = 0;
+    stop_on_write_error = 1'b1;
+    offer(0, 0);
+    wait_release("write error and stop", result);
+    if (result.status != SEG_STOPPED)
+      fail($sformatf("write error and stop: released with status %0d", result.status));
+    stop_on_write_error = 1'b0;
+    write_latency = -1;
     clear_fault(0);
     owed.delete();
     fresh();
-    run_job(0, "error rerun");
+    run_job(0, "error rerun after stop");
   endtask
 
   // Block reset with reads in flight, and a start in the first cycle after it
@@ -984,6 +1037,8 @@ module tb_asw_dep;
     released_reading = 0;
     reads_accepted = 0;
     writes_after_stop = 0;
+    error_row = -1;
+    stop_on_write_error = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "all";
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
