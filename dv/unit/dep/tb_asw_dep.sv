@@ -776,6 +776,36 @@ module tb_asw_dep;
     end
   endtask
 
+  // The largest width and height, and random sizes, formats, directions and projections
+  task automatic test_extremes();
+    latency_low  = 1;
+    latency_high = 100;
+    backpressure = 15;
+    fresh();
+    make_job(0, 2152, 24, 0, 1'b0, 1100, 64'd90_000, 64'h0100_0000, 1'b1);
+    run_job(0, "extremes 2152x24");
+    fresh();
+    make_job(1, 2160, 16, 1, 1'b1, 1101, 64'd25_600, 64'd0, 1'b0);
+    run_job(1, "extremes 2160x16");
+    fresh();
+    make_job(2, 20, 2160, 0, 1'b1, 1102, 64'd25_600, 64'd0, 1'b0);
+    run_job(2, "extremes 20x2160");
+    for (int n = 0; n < 10; n++) begin
+      int width;
+      int height;
+      longint unsigned a;
+      longint unsigned b;
+      void'($urandom(1200 + n));
+      width = $urandom_range(8, 400);
+      height = $urandom_range(8, 120);
+      a = 64'($urandom) >> $urandom_range(31);
+      b = (n % 3 == 0) ? 64'd0 : 64'($urandom) >> $urandom_range(31);
+      fresh();
+      make_job(n % NUM_CTX, width, height, n % 2, (n / 2) % 2 == 0, 1200 + n, a, b, n % 3 == 2);
+      run_job(n % NUM_CTX, $sformatf("extremes random %0d", n));
+    end
+  endtask
+
   // Jobs of two contexts row by row, so that every start drops the reads made ahead
   task automatic test_contexts();
     latency_low  = 20;
@@ -1052,6 +1082,7 @@ module tb_asw_dep;
     if (test == "all" || test == "give_up") test_give_up();
     if (test == "all" || test == "error") test_error();
     if (test == "all" || test == "reset") test_reset();
+    if (test == "all" || test == "extremes") test_extremes();
     // Outside the list of all tests, because it runs for minutes
     if (test == "full_eye") test_full_eye();
 
