@@ -139,16 +139,18 @@ Test                     What it runs
 ``dep_contexts``         two contexts with different jobs taking turns row by row, so every start drops the
                          reads made ahead
 ``dep_preempt``          a row with preempt high, which makes no reads ahead, then another context
-``dep_stop``             a stop in mid-row, then the whole job again, and a stop between rows with reads
-                         ahead in flight, after which the next row reads again
-``dep_give_up``          three give-ups of one row at different points, each drained and redone, with the
-                         beats of the context discarded while the give-up is high, and a give-up in the
-                         cycle of a release, after which the next row reads again
+``dep_stop``             a stop in mid-row, then the whole job again, a stop during a row's set-up, and a
+                         stop between rows with reads ahead in flight, after which the next row reads again
+``dep_give_up``          three give-ups of one row at different points and one during its set-up, each
+                         drained and redone, with the beats of the context discarded while the give-up is
+                         high, and a give-up in the cycle of a release, after which the next row reads again
 ``dep_error``            an error response on a read (released ``SEG_ERROR``), on a write (released
                          ``SEG_DONE`` and completed ``SEG_ERROR``), and on a write followed by the stop of
                          the fault before the row's last response (released ``SEG_STOPPED``), each followed
                          by the whole job
 ``dep_reset``            block reset with reads in flight, a start in the first cycle after it
+``dep_extremes``         2152x24 D16 (an odd block count at the largest width), 2160x16 D32F, 20x2160 D16,
+                         and ten random sizes, formats, directions and projections
 ``dep_unit_full_eye``    2160x2160 D16 and D32F at a fixed latency of 200 cycles, prints PERF lines and
                          fails above the budgets (``make throughput``, outside CI)
 =======================  ===================================================================================

@@ -870,6 +870,17 @@ module tb_asw_dep;
     fresh();
     run_job(4, "stop rerun");
 
+    // A stop during the set-up of a row
+    fresh();
+    offer(4, 1);
+    wait_cycles(3);
+    stop[4] = 1'b1;
+    wait_release("stop in set-up", result);
+    if (result.status != SEG_STOPPED)
+      fail($sformatf("stop in set-up: released with status %0d", result.status));
+    wait_quiet("stop in set-up");
+    stop[4] = 1'b0;
+
     // A stop between rows discards the reads made ahead, and the next row must read again
     fresh();
     run_segments(4, 0, 0, "stop between rows");
@@ -904,6 +915,14 @@ module tb_asw_dep;
         fail($sformatf("give up: released with status %0d", result.status));
       if (u_mem.outstanding_reads() != 0) fail("give up: reads in flight at the release");
     end
+    // A give-up during the set-up of the redo
+    offer(6, 2);
+    wait_cycles(2);
+    give_up = 1'b1;
+    wait_release("give up in set-up", result);
+    give_up = 1'b0;
+    if (result.status != SEG_SUSPENDED)
+      fail($sformatf("give up in set-up: released with status %0d", result.status));
     run_segments(6, 2, 2, "give up redo");
 
     // A give-up that rises in the cycle of the release: the release stands, and the next row
