@@ -715,11 +715,22 @@ module tb_asw_dep;
     end
   endtask
 
-  task automatic run_job(int ctx, string name);
-    run_segments(ctx, 0, model[ctx].rows - 1, name);
+  // Every owed completion, then nothing left in the unit or the memory model
+  task automatic settle(string name);
     wait_completions(name);
     wait_quiet(name);
+  endtask
+
+  task automatic run_job(int ctx, string name);
+    run_segments(ctx, 0, model[ctx].rows - 1, name);
+    settle(name);
     check_job(ctx, name, 1'b1);
+  endtask
+
+  task automatic memory(int low, int high, int pressure);
+    latency_low  = low;
+    latency_high = high;
+    backpressure = pressure;
   endtask
 
   task automatic fresh();
@@ -745,9 +756,7 @@ module tb_asw_dep;
   // Both formats, both directions, on frames that are not multiples of 8 or 16
   task automatic test_formats();
     int sizes[6][2] = '{'{37, 29}, '{130, 72}, '{8, 8}, '{200, 17}, '{72, 40}, '{9, 130}};
-    latency_low  = 1;
-    latency_high = 80;
-    backpressure = 20;
+    memory(1, 80, 20);
     for (int n = 0; n < 8; n++) begin
       int fmt;
       bit reversed;
@@ -765,9 +774,7 @@ module tb_asw_dep;
     longint unsigned a_values[7] = '{0, 1, 64'hFFFF_FFFF, 64_000, 2_560, 64'h7000_0000, 300};
     longint unsigned b_values[7] = '{0, 64'hFFFF_FFFF, 1, 64'h0080_0000, 0, 3, 64'h00FF_FFFF};
     bit negative_values[7] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1};
-    latency_low  = 5;
-    latency_high = 40;
-    backpressure = 10;
+    memory(5, 40, 10);
     for (int n = 0; n < 14; n++) begin
       fresh();
       make_job(n % NUM_CTX, 40 + 3 * n, 24 + n, n % 2, (n / 7) == 0, 300 + n, a_values[n%7],
@@ -778,9 +785,7 @@ module tb_asw_dep;
 
   // The largest width and height, and random sizes, formats, directions and projections
   task automatic test_extremes();
-    latency_low  = 1;
-    latency_high = 100;
-    backpressure = 15;
+    memory(1, 100, 15);
     fresh();
     make_job(0, 2152, 24, 0, 1'b0, 1100, 64'd90_000, 64'h0100_0000, 1'b1);
     run_job(0, "extremes 2152x24");
@@ -808,9 +813,7 @@ module tb_asw_dep;
 
   // Jobs of two contexts row by row, so that every start drops the reads made ahead
   task automatic test_contexts();
-    latency_low  = 20;
-    latency_high = 120;
-    backpressure = 10;
+    memory(20, 120, 10);
     fresh();
     make_job(2, 300, 47, 1, 1'b1, 400, 64'd51_200, 64'd0, 1'b0);
     make_job(5, 90, 48, 0, 1'b0, 401, 64'd900_000, 64'h0200_0000, 1'b1);
@@ -818,8 +821,7 @@ module tb_asw_dep;
       run_segments(2, row, row, "contexts 2");
       run_segments(5, row, row, "contexts 5");
     end
-    wait_completions("contexts");
-    wait_quiet("contexts");
+    settle("contexts");
     check_job(2, "contexts 2", 1'b1);
     check_job(5, "contexts 5", 1'b1);
   endtask
@@ -827,9 +829,7 @@ module tb_asw_dep;
   // Preempt holds the reads ahead, and a start of another context follows
   task automatic test_preempt();
     seg_release_t result;
-    latency_low  = 100;
-    latency_high = 100;
-    backpressure = 0;
+    memory(100, 100, 0);
     fresh();
     make_job(1, 512, 32, 0, 1'b1, 500, 64'd40_000, 64'd0, 1'b0);
     make_job(3, 64, 16, 1, 1'b1, 501, 64'd40_000, 64'd0, 1'b0);
@@ -840,8 +840,7 @@ module tb_asw_dep;
     if (u_mem.outstanding_reads() != 0) fail("preempt: reads ahead in flight after the release");
     run_segments(3, 0, 1, "preempt other");
     run_segments(1, 1, 3, "preempt rest");
-    wait_completions("preempt");
-    wait_quiet("preempt");
+    settle("preempt");
     check_job(1, "preempt 1", 1'b1);
     check_job(3, "preempt 3", 1'b1);
   endtask
@@ -850,9 +849,7 @@ module tb_asw_dep;
   // context is written after the stop
   task automatic test_stop();
     seg_release_t result;
-    latency_low  = 60;
-    latency_high = 120;
-    backpressure = 0;
+    memory(60, 120, 0);
     fresh();
     make_job(4, 1000, 24, 1, 1'b0, 600, 64'd123_456, 64'h0180_0000, 1'b1);
     run_segments(4, 0, 0, "stop first row");
@@ -890,17 +887,14 @@ module tb_asw_dep;
     wait_completions("stop between rows");
     stop[4] = 1'b0;
     run_segments(4, 1, model[4].rows - 1, "stop between rows");
-    wait_completions("stop between rows");
-    wait_quiet("stop between rows");
+    settle("stop between rows");
     check_job(4, "stop between rows", 1'b1);
   endtask
 
   // A give-up in mid-row drops unissued reads, drains and is redone from the row's start
   task automatic test_give_up();
     seg_release_t result;
-    latency_low  = 40;
-    latency_high = 160;
-    backpressure = 15;
+    memory(40, 160, 15);
     fresh();
     make_job(6, 600, 40, 0, 1'b1, 700, 64'd77_777, 64'd1000, 1'b0);
     give_up_ctx = 6;
@@ -936,8 +930,7 @@ module tb_asw_dep;
     if (result.status != SEG_DONE)
       fail($sformatf("give up at release: released with status %0d", result.status));
     run_segments(6, 4, model[6].rows - 1, "give up rest");
-    wait_completions("give up");
-    wait_quiet("give up");
+    settle("give up");
     check_job(6, "give up", 1'b0);
     $display("give up: %0d read beats and bursts discarded", discarded_reads);
   endtask
@@ -945,9 +938,7 @@ module tb_asw_dep;
   // Error completions of a read and of a write end the row with an error
   task automatic test_error();
     seg_release_t result;
-    latency_low  = 20;
-    latency_high = 60;
-    backpressure = 0;
+    memory(20, 60, 0);
     fresh();
     make_job(0, 256, 32, 1, 1'b1, 800, 64'd40_000, 64'd0, 1'b0);
     error_after = 30;
@@ -998,9 +989,7 @@ module tb_asw_dep;
 
   // Block reset with reads in flight, and a start in the first cycle after it
   task automatic test_reset();
-    latency_low  = 50;
-    latency_high = 150;
-    backpressure = 0;
+    memory(50, 150, 0);
     fresh();
     make_job(7, 400, 48, 1, 1'b1, 900, 64'd30_000, 64'd0, 1'b0);
     run_segments(7, 0, 0, "reset first row");
@@ -1021,8 +1010,7 @@ module tb_asw_dep;
       wait_release("reset", result);
     end
     run_segments(7, 1, model[7].rows - 1, "reset rerun");
-    wait_completions("reset");
-    wait_quiet("reset");
+    settle("reset");
     check_job(7, "reset rerun", 1'b1);
   endtask
 
