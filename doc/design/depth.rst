@@ -139,8 +139,9 @@ Test                     What it runs
 ``dep_contexts``         two contexts with different jobs taking turns row by row, so every start drops the
                          reads made ahead
 ``dep_preempt``          a row with preempt high, which makes no reads ahead, then another context
-``dep_stop``             a stop in mid-row, then the whole job again, a stop during a row's set-up, and a
-                         stop between rows with reads ahead in flight, after which the next row reads again
+``dep_stop``             a stop in mid-row, then the whole job again, a stop during a row's set-up, a start
+                         while the context is stopped, and a stop between rows with reads ahead in flight,
+                         after which the next row reads again
 ``dep_give_up``          three give-ups of one row at different points and one during its set-up, each
                          drained and redone, with the beats of the context discarded while the give-up is
                          high, and a give-up in the cycle of a release, after which the next row reads again

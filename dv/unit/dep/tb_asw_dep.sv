@@ -876,6 +876,18 @@ module tb_asw_dep;
     if (result.status != SEG_STOPPED)
       fail($sformatf("stop in set-up: released with status %0d", result.status));
     wait_quiet("stop in set-up");
+
+    // A start of a stopped context is taken and released at once
+    begin
+      longint offered;
+      offered = cycle;
+      offer(4, 2);
+      wait_release("start while stopped", result);
+      if (result.status != SEG_STOPPED)
+        fail($sformatf("start while stopped: released with status %0d", result.status));
+      if (cycle - offered > 10)
+        fail($sformatf("start while stopped: released after %0d cycles", cycle - offered));
+    end
     stop[4] = 1'b0;
 
     // A stop between rows discards the reads made ahead, and the next row must read again
