@@ -180,11 +180,13 @@ module asw_sched
   logic done_pick;
   logic [UNIT_W-1:0] done_unit;
   ctx_t done_ctx;
+  logic done_pick_error;
 
   always_comb begin
     done_pick = 1'b0;
     done_unit = '0;
     done_ctx  = '0;
+    done_pick_error = 1'b0;
     done_ack  = '0;
     for (int u = NUM_UNITS - 1; u >= 0; u--) begin
       for (int c = NUM_CTX - 1; c >= 0; c--) begin
@@ -192,6 +194,7 @@ module asw_sched
           done_pick = 1'b1;
           done_unit = UNIT_W'(u);
           done_ctx  = CTX_W'(c);
+          done_pick_error = done_error[u][c];
         end
       end
     end
@@ -216,7 +219,7 @@ module asw_sched
     if (done_pick) begin
       o_job_done.ctx   <= done_ctx;
       o_job_done.unit  <= unit_e'(done_unit);
-      o_job_done.error <= done_error[done_unit][done_ctx];
+      o_job_done.error <= done_pick_error;
     end
   end
 
