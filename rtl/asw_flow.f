@@ -10,6 +10,7 @@
 -f rtl/grad/grad.f
 -f rtl/flow/flow.f
 -f rtl/scat/scat.f
+-f rtl/dep/dep.f
 rtl/core/asw_core_flow_path.sv
 rtl/core/asw_core_warp_path.sv
 rtl/core/asw_core.sv

@@ -7,6 +7,7 @@
 -f rtl/warp/warp.f
 -f rtl/out/out.f
 -f rtl/scat/scat.f
+-f rtl/dep/dep.f
 rtl/core/asw_core_flow_path.sv
 rtl/core/asw_core_warp_path.sv
 rtl/core/asw_core.sv

@@ -275,7 +275,8 @@ module asw_tb;
   );
 
   asw_axi_mem #(
-      .NAME("axi_mem")
+      .NUM_WRITE_STREAMS(asw_axi_pkg::NUM_WR_STREAMS),
+      .NAME             ("axi_mem")
   ) mem (
       .i_clk    (clk),
       .i_rst_n  (rst_n),

@@ -89,7 +89,7 @@ module asw_core
   localparam bit HAS_PYRAMID = 1'b1;
   localparam bit HAS_FLOW = 1'b1;
   localparam bit HAS_SCATTER = 1'b1;
-  localparam bit HAS_DEPTH = 1'b0;
+  localparam bit HAS_DEPTH = 1'b1;
   localparam logic [NUM_UNITS-1:0] UNITS_PRESENT =
       (NUM_UNITS'(1) << UNIT_WARP) |
       (NUM_UNITS'(HAS_PYRAMID && HAS_FLOW_PATH) << UNIT_PYR) |
@@ -100,11 +100,11 @@ module asw_core
   localparam int STREAM_CHANNELS = 4;
 
   // Memory ports
-  logic          [NUM_RD_STREAMS-1:0]                   rd_req_valid;
-  logic          [NUM_RD_STREAMS-1:0]                   rd_req_ready;
-  mem_req_t      [NUM_RD_STREAMS-1:0]                   rd_req;
-  logic          [NUM_RD_STREAMS-1:0]                   rd_cpl_valid;
-  rd_cpl_t       [NUM_RD_STREAMS-1:0]                   rd_cpl;
+  logic          [  NUM_RD_PORTS-1:0]                   rd_req_valid;
+  logic          [  NUM_RD_PORTS-1:0]                   rd_req_ready;
+  mem_req_t      [  NUM_RD_PORTS-1:0]                   rd_req;
+  logic          [  NUM_RD_PORTS-1:0]                   rd_cpl_valid;
+  rd_cpl_t       [  NUM_RD_PORTS-1:0]                   rd_cpl;
   logic          [NUM_WR_STREAMS-1:0]                   wr_req_valid;
   logic          [NUM_WR_STREAMS-1:0]                   wr_req_ready;
   mem_req_t      [NUM_WR_STREAMS-1:0]                   wr_req;
@@ -135,6 +135,7 @@ module asw_core
   logic          [       NUM_CTX-1:0]                   flow_ctx_held;
   logic          [       NUM_CTX-1:0]                   flow_ctx_stalled;
   logic          [       NUM_CTX-1:0]                   scat_ctx_pending;
+  logic          [       NUM_CTX-1:0]                   dep_ctx_pending;
   logic          [     NUM_UNITS-1:0][     NUM_CTX-1:0] ctx_draining;
   logic          [       NUM_CTX-1:0][BYTE_COUNT_W-1:0] ctx_bytes;
   logic                                                 fault_valid;
@@ -331,7 +332,7 @@ module asw_core
   assign ctx_draining[UNIT_SCAT] = scat_ctx_pending | unit_pending[UNIT_SCAT];
   assign ctx_draining[UNIT_WARP] = warp_ctx_busy | out_ctx_pending | stream_ctx_busy |
       unit_pending[UNIT_WARP];
-  assign ctx_draining[UNIT_DEP] = unit_pending[UNIT_DEP];
+  assign ctx_draining[UNIT_DEP] = dep_ctx_pending | unit_pending[UNIT_DEP];
 
   // Stalls of the give-up rule: the engine's waiting requests and the work that
   // the strip writer and the flow unit hold back before it reaches the engine
@@ -517,15 +518,35 @@ module asw_core
       .o_ctx_pending   (scat_ctx_pending)
   );
 
-  // Depth unit, not yet built: the scheduler is offered no depth jobs
-  assign start_ready[UNIT_DEP] = 1'b0;
-  assign release_valid[UNIT_DEP] = 1'b0;
-  assign release_info[UNIT_DEP] = '0;
-  assign complete_valid[UNIT_DEP] = 1'b0;
-  assign complete[UNIT_DEP] = '0;
-
-  logic unused_depth_port;
-  assign unused_depth_port = ^{start_valid[UNIT_DEP], start[UNIT_DEP], preempt[UNIT_DEP],
-                               sched_give_up[UNIT_DEP], depth_job};
+  // Depth unit
+  asw_dep u_dep (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start_valid   (start_valid[UNIT_DEP]),
+      .o_start_ready   (start_ready[UNIT_DEP]),
+      .i_start         (start[UNIT_DEP]),
+      .i_preempt       (preempt[UNIT_DEP]),
+      .i_give_up       (sched_give_up[UNIT_DEP]),
+      .o_release_valid (release_valid[UNIT_DEP]),
+      .o_release       (release_info[UNIT_DEP]),
+      .o_complete_valid(complete_valid[UNIT_DEP]),
+      .o_complete      (complete[UNIT_DEP]),
+      .i_depth_job     (depth_job),
+      .i_stop          (ctx_stop),
+      .o_ctx_pending   (dep_ctx_pending),
+      .o_rd_req_valid  (rd_req_valid[RP_DEPTH]),
+      .i_rd_req_ready  (rd_req_ready[RP_DEPTH]),
+      .o_rd_req        (rd_req[RP_DEPTH]),
+      .i_rd_cpl_valid  (rd_cpl_valid[RP_DEPTH]),
+      .i_rd_cpl        (rd_cpl[RP_DEPTH]),
+      .o_wr_req_valid  (wr_req_valid[WS_DEPTH]),
+      .i_wr_req_ready  (wr_req_ready[WS_DEPTH]),
+      .o_wr_req        (wr_req[WS_DEPTH]),
+      .o_wr_beat_valid (wr_beat_valid[WS_DEPTH]),
+      .i_wr_beat_ready (wr_beat_ready[WS_DEPTH]),
+      .o_wr_beat       (wr_beat[WS_DEPTH]),
+      .i_wr_cpl_valid  (wr_cpl_valid[WS_DEPTH]),
+      .i_wr_cpl        (wr_cpl[WS_DEPTH])
+  );
 
 endmodule
