@@ -145,7 +145,7 @@ module asw_cmd_decode
 
   function automatic logic type_allowed(logic [3:0] value);
     logic allowed;
-    allowed = type_known(value) && UNITS_PRESENT[type_unit(value)];
+    allowed = type_known(value) && unit_bit(UNITS_PRESENT, type_unit(value));
     if (VARIANT == VARIANT_MV && (value == 4'(JOB_PYR) || value == 4'(JOB_FLOW))) allowed = 1'b0;
     return allowed;
   endfunction
@@ -178,10 +178,13 @@ module asw_cmd_decode
   endfunction
 
   // Selection of the next descriptor
+  logic [NUM_CTX-1:0][NUM_UNITS-1:0] slot_free_by_ctx;
+
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
+      for (int u = 0; u < NUM_UNITS; u++) slot_free_by_ctx[c][u] = i_slot_free[u][c];
       candidate[c] = i_full[c] && !i_stop[c] &&
-          (!type_allowed(i_type[c]) || i_slot_free[type_unit(i_type[c])][c]);
+          (!type_allowed(i_type[c]) || unit_bit(slot_free_by_ctx[c], type_unit(i_type[c])));
     end
   end
 

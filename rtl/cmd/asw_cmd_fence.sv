@@ -67,7 +67,10 @@ module asw_cmd_fence
   logic         [NUM_CTX-1:0]                      push;
   logic         [NUM_CTX-1:0]                      retire;
   logic         [NUM_CTX-1:0]                      retire_failed;
+  logic         [NUM_CTX-1:0]                      head_finished;
   unit_e        [NUM_CTX-1:0]                      head_unit;
+  logic         [NUM_CTX-1:0][      NUM_UNITS-1:0] failed_by_unit;
+  logic         [NUM_CTX-1:0][      NUM_UNITS-1:0] finished_by_unit;
   logic         [NUM_CTX-1:0]                      request;
   logic         [NUM_CTX-1:0]                      grant;
   ctx_t                                            grant_index;
@@ -80,8 +83,13 @@ module asw_cmd_fence
     for (int c = 0; c < NUM_CTX; c++) begin
       push[c] = i_commit && i_decoded.signal_enable && i_decoded.ctx == CTX_W'(c);
       head_unit[c] = order_r[c][0].unit;
-      retire_failed[c] = i_slot_failed[head_unit[c]][c];
-      retire[c] = order_count_r[c] != '0 && !i_stop[c] && i_slot_finished[head_unit[c]][c]
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        failed_by_unit[c][u]   = i_slot_failed[u][c];
+        finished_by_unit[c][u] = i_slot_finished[u][c];
+      end
+      retire_failed[c] = unit_bit(failed_by_unit[c], head_unit[c]);
+      head_finished[c] = unit_bit(finished_by_unit[c], head_unit[c]);
+      retire[c] = order_count_r[c] != '0 && !i_stop[c] && head_finished[c]
           && (retire_failed[c] || writeback_count_r[c] != WB_COUNT_W'(WRITEBACK_DEPTH));
       cpl_hit[c] = i_wr_cpl_valid && i_wr_cpl.ctx == CTX_W'(c);
     end

@@ -59,6 +59,14 @@ package asw_cmd_pkg;
     return unit;
   endfunction
 
+  // Bit of a unit in a per-unit vector, without reading past the last unit
+  function automatic logic unit_bit(logic [NUM_UNITS-1:0] bits, unit_e unit);
+    logic value;
+    value = 1'b0;
+    for (int u = 0; u < NUM_UNITS; u++) if (unit == unit_e'(u)) value = bits[u];
+    return value;
+  endfunction
+
   // Field extraction, one function a job type. Each type reads only some bits of the words, and
   // the upper bits of an address's high word are reserved.
   /* verilator lint_off UNUSEDSIGNAL */

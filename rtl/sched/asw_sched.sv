@@ -185,15 +185,15 @@ module asw_sched
   always_comb begin
     done_pick = 1'b0;
     done_unit = '0;
-    done_ctx  = '0;
+    done_ctx = '0;
     done_pick_error = 1'b0;
-    done_ack  = '0;
+    done_ack = '0;
     for (int u = NUM_UNITS - 1; u >= 0; u--) begin
       for (int c = NUM_CTX - 1; c >= 0; c--) begin
         if (done_request[u][c]) begin
           done_pick = 1'b1;
           done_unit = UNIT_W'(u);
-          done_ctx  = CTX_W'(c);
+          done_ctx = CTX_W'(c);
           done_pick_error = done_error[u][c];
         end
       end

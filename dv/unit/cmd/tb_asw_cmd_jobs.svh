@@ -466,6 +466,15 @@ task automatic test_malformed();
   words[9][16] = 1'b0;
   words[9][17] = 1'b1;
   add_case(cases, "scatter parallax without depth", words, type_cause(words, FAULT_DESC_SIZE));
+  words = random_descriptor(3);
+  words[9][18:16] = 3'b011;
+  words[10][7:0] = 8'h40;
+  words[12] = 32'h0;
+  add_case(cases, "scatter source unchecked with parallax and no motion", words, type_cause(
+           words, FAULT_NONE));
+  words[9][18] = 1'b1;
+  add_case(cases, "scatter source checked with parallax and motion", words, type_cause(
+           words, FAULT_DESC_ALIGN));
 
   // Depth
   words = random_descriptor(5);
