@@ -76,8 +76,8 @@ def splat(field: np.ndarray, phase: int, depth: np.ndarray | None = None) -> Gri
     return grid
 
 
-def fill(grid: Grid, depth_enabled: bool):
-    """Hole fill of every row; returns sx, sy and flags per entry."""
+def row_fill(grid: Grid, depth_enabled: bool):
+    """Hole fill along every row; returns sx, sy, depth and flags per entry."""
     rows, columns = grid.valid.shape
     column = np.broadcast_to(np.arange(columns), (rows, columns))
 
@@ -100,10 +100,45 @@ def fill(grid: Grid, depth_enabled: bool):
     take_right = np.where(has_left & has_right, take_right, has_right)
     source = tuple(np.where(take_right, r, l) for r, l in zip(right_at, left_at))
 
+    # A filled entry carries its neighbour's depth, which the fill between rows compares
     sx = np.where(grid.valid, grid.sx, np.where(hole, grid.sx[source], 0))
     sy = np.where(grid.valid, grid.sy, np.where(hole, grid.sy[source], 0))
+    depth = np.where(grid.valid, grid.depth, np.where(hole, grid.depth[source], 0))
     flags = np.where(grid.valid, 0, np.where(hole, FLAG_FILLED, FLAG_EMPTY))
-    return sx, sy, flags
+    return sx, sy, depth, flags
+
+
+def fill(grid: Grid, depth_enabled: bool):
+    """Row fill, then the fill between rows; returns sx, sy and flags per entry."""
+    sx, sy, depth, flags = row_fill(grid, depth_enabled)
+    rows, columns = flags.shape
+    if rows < 2:
+        return sx, sy, flags
+
+    # Neighbours as they stand after their own row fill
+    def shifted(values, down: bool, pad):
+        out = np.full_like(values, pad)
+        if down:
+            out[1:] = values[:-1]
+        else:
+            out[:-1] = values[1:]
+        return out
+
+    filled = flags != FLAG_EMPTY
+    has_upper = shifted(filled, True, False)
+    has_lower = shifted(filled, False, False)
+    if depth_enabled:
+        take_lower = shifted(depth, False, 0) > shifted(depth, True, 0)
+    else:
+        motion = np.abs(sx) + np.abs(sy)
+        take_lower = shifted(motion, False, 0) < shifted(motion, True, 0)
+    take_lower = np.where(has_upper & has_lower, take_lower, has_lower)
+    closed = (flags == FLAG_EMPTY) & (has_upper | has_lower)
+
+    fill_sx = np.where(take_lower, shifted(sx, False, 0), shifted(sx, True, 0))
+    fill_sy = np.where(take_lower, shifted(sy, False, 0), shifted(sy, True, 0))
+    return (np.where(closed, fill_sx, sx), np.where(closed, fill_sy, sy),
+            np.where(closed, FLAG_FILLED, flags))
 
 
 def pack(sx, sy, flags) -> np.ndarray:

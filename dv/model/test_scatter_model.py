@@ -15,7 +15,7 @@ def signed12(value: int) -> int:
 
 
 def scalar_scatter(words, phase, depth=None):
-    """One splat at a time in source raster order, then one row at a time, on Python integers."""
+    """One splat at a time in source raster order, then the row fill and the fill between rows, on Python integers."""
     rows, columns = words.shape
     grid = [[None] * columns for _ in range(rows)]
     for by in range(rows):
@@ -39,15 +39,15 @@ def scalar_scatter(words, phase, depth=None):
             elif (depth is None or near == old[2]) and motion > old_motion:
                 grid[dy][dx] = (sx, sy, near)
 
-    out = np.zeros((rows, columns), dtype=np.uint32)
+    # Row fill, keeping the depth of the entry a hole takes
+    filled = []
     for dy in range(rows):
         before = list(grid[dy])
         entries = []
         index = 0
         while index < columns:
             if before[index] is not None:
-                sx, sy, _ = before[index]
-                entries.append((sx, sy, 0))
+                entries.append(before[index] + (0,))
                 index += 1
                 continue
             end = index
@@ -64,9 +64,26 @@ def scalar_scatter(words, phase, depth=None):
                 else:
                     pick = right if abs(right[0]) + abs(right[1]) < abs(left[0]) + abs(left[1]) else left
             for _ in range(index, end):
-                entries.append((pick[0], pick[1], 0x40) if pick else (0, 0, 0x80))
+                entries.append(pick + (0x40,) if pick else None)
             index = end
-        for dx, (sx, sy, flags) in enumerate(entries):
+        filled.append(entries)
+
+    # Fill between rows from the row-filled neighbours above and below
+    out = np.zeros((rows, columns), dtype=np.uint32)
+    for dy in range(rows):
+        for dx in range(columns):
+            entry = filled[dy][dx]
+            if entry is None:
+                upper = filled[dy - 1][dx] if dy > 0 else None
+                lower = filled[dy + 1][dx] if dy + 1 < rows else None
+                pick = upper or lower
+                if upper and lower:
+                    if depth is not None:
+                        pick = lower if lower[2] > upper[2] else upper
+                    else:
+                        pick = lower if abs(lower[0]) + abs(lower[1]) < abs(upper[0]) + abs(upper[1]) else upper
+                entry = (pick[0], pick[1], pick[2], 0x40) if pick else (0, 0, 0, 0x80)
+            sx, sy, _, flags = entry
             out[dy, dx] = (sx & 0xFFF) | ((sy & 0xFFF) << 12) | (flags << 24)
     return out
 
@@ -280,12 +297,98 @@ def test_fills_use_the_row_before_filling():
     assert flags[0].tolist() == [0, 0x40, 0, 0x40, 0x40, 0]
 
 
-def test_row_without_valid_entry_stays_empty():
-    # Every block of a 3x3 field moves down by one block row, so row 0 is empty
+def test_row_without_valid_entry_is_left_to_the_fill_between_rows():
+    # Every block of a 3x3 field moves down by one block row, so row 0 is empty after its row fill
     words = field([[[0, 128]] * 3] * 3, 0x11)
+    grid = scatter.splat(words, 256)
+    assert scatter.row_fill(grid, False)[3][0].tolist() == [0x80] * 3
     out = scatter.scatter(words, 256)
-    assert out[0].tolist() == [EMPTY] * 3
+    assert out[0].tolist() == [word(0, 128, 0x40)] * 3
     assert out[1:].tolist() == [[word(0, 128)] * 3] * 2
+
+
+# Fill between rows
+
+
+def grid_of(rows, columns, entries, depth=None):
+    """Grid with the given entries (row, column) -> (sx, sy) valid and every other entry empty."""
+    grid = scatter.splat(field(np.zeros((rows, columns, 2), dtype=np.int64)), 256,
+                         None if depth is None else np.asarray(depth))
+    grid.valid[:] = False
+    for (row, column), (sx, sy) in entries.items():
+        grid.valid[row, column] = True
+        grid.sx[row, column], grid.sy[row, column] = sx, sy
+    return grid
+
+
+def test_single_empty_row_of_an_expanding_field_is_closed():
+    # A field expanding by 1.25 about its centre row leaves single empty destination rows
+    rows, columns = 24, 6
+    vectors = np.zeros((rows, columns, 2), dtype=np.int64)
+    vectors[..., 1] = (np.arange(rows)[:, None] * 128 + 64 - rows * 64) // 4
+    words = field(vectors)
+    grid = scatter.splat(words, 256)
+    empty_rows = [row for row in range(rows) if not grid.valid[row].any()]
+    assert empty_rows, "the expansion leaves empty rows"
+    assert all(row + 1 not in empty_rows for row in empty_rows), "the empty rows are single"
+    out = scatter.scatter(words, 256)
+    assert not np.any(out >> 24 == 0x80)
+    for row in empty_rows:
+        assert np.all(out[row] >> 24 == 0x40)
+    np.testing.assert_array_equal(out, scalar_scatter(words, 256))
+
+
+def test_first_and_last_rows_have_one_neighbour():
+    grid = grid_of(4, 2, {(1, 0): (3, 1), (1, 1): (3, 1), (2, 0): (5, 2), (2, 1): (5, 2)})
+    sx, sy, flags = scatter.fill(grid, False)
+    assert sx[0].tolist() == [3, 3] and sy[0].tolist() == [1, 1] and flags[0].tolist() == [0x40, 0x40]
+    assert sx[3].tolist() == [5, 5] and sy[3].tolist() == [2, 2] and flags[3].tolist() == [0x40, 0x40]
+
+
+def test_between_rows_without_depth_takes_the_slower_and_the_upper_on_a_tie():
+    grid = grid_of(3, 1, {(0, 0): (9, 0), (2, 0): (0, 4)})
+    sx, sy, flags = scatter.fill(grid, False)
+    assert (sx[1, 0], sy[1, 0], flags[1, 0]) == (0, 4, 0x40)
+    grid = grid_of(3, 1, {(0, 0): (-3, 2), (2, 0): (5, 0)})
+    sx, sy, _ = scatter.fill(grid, False)
+    assert (sx[1, 0], sy[1, 0]) == (-3, 2), "equal motion takes the upper entry"
+
+
+def test_between_rows_with_depth_takes_the_larger_code_and_the_upper_on_equal_codes():
+    grid = grid_of(3, 1, {(0, 0): (1, 0), (2, 0): (30, 0)}, depth=[[100], [0], [200]])
+    grid.depth[:] = [[100], [0], [200]]
+    assert scatter.fill(grid, True)[0][1, 0] == 30, "the farther entry wins although it moves more"
+    grid.depth[2, 0] = 50
+    assert scatter.fill(grid, True)[0][1, 0] == 1
+    grid.depth[2, 0] = 100
+    assert scatter.fill(grid, True)[0][1, 0] == 1, "equal codes take the upper entry, whatever the motion"
+
+
+def test_between_rows_uses_neighbours_after_their_row_fill_only():
+    # Row 1 is closed by its row fill from its one splat; its filled entries carry that splat's depth
+    grid = grid_of(3, 3, {(0, 0): (4, 0), (0, 1): (4, 0), (0, 2): (4, 0), (1, 0): (7, 0)},
+                  depth=np.zeros((3, 3), dtype=np.int64))
+    grid.depth[0] = 10
+    grid.depth[1, 0] = 60
+    sx, _, flags = scatter.fill(grid, True)
+    assert flags[1].tolist() == [0, 0x40, 0x40]
+    assert sx[2].tolist() == [7, 7, 7], "row 2 takes row 1 as row-filled, depth 60"
+    assert flags[2].tolist() == [0x40] * 3
+
+    # Rows 1 and 2 both empty: row 1 takes row 0, and row 2 has no filled neighbour of its own
+    grid = grid_of(4, 2, {(0, 0): (2, 0), (0, 1): (2, 0)})
+    sx, _, flags = scatter.fill(grid, False)
+    assert flags[1].tolist() == [0x40, 0x40] and sx[1].tolist() == [2, 2]
+    assert flags[2].tolist() == [0x80, 0x80], "a row filled between rows is no neighbour"
+    assert flags[3].tolist() == [0x80, 0x80]
+
+
+def test_entry_still_empty_keeps_bit_7_and_a_zero_vector():
+    grid = grid_of(5, 8, {(0, 0): (3, 3), (4, 7): (5, 5)})
+    out = scatter.pack(*scatter.fill(grid, False))
+    assert out[2].tolist() == [EMPTY] * 8
+    assert out[1, 0] == word(3, 3, 0x40) and out[1, 1] == EMPTY
+    assert out[3, 7] == word(5, 5, 0x40)
 
 
 def test_empty_word_and_flags():
