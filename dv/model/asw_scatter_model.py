@@ -6,6 +6,7 @@ import dataclasses
 
 import numpy as np
 
+import asw_depth_model as depth_model
 import asw_model as model
 
 PHASE_MIN = -256
@@ -16,6 +17,9 @@ SCALED_MAX = 2047
 FLAG_FILLED = 0x40
 FLAG_EMPTY = 0x80
 EMPTY_WORD = FLAG_EMPTY << 24
+# Z + tz below 100 mm, in 1/256 mm
+NEAR_LIMIT = 25_600
+PARALLAX_HOLD = 4095
 
 @dataclasses.dataclass
 class Grid:
@@ -44,15 +48,22 @@ def destination(scaled, block_index):
 def splat(field: np.ndarray, phase: int, depth: np.ndarray | None = None) -> Grid:
     """Forward splat of a source field of words; depth None means depth disabled."""
     assert PHASE_MIN <= phase <= PHASE_MAX
-    rows, columns = field.shape
     vx, vy = model.unpack_field(field)
-    sx = scale(vx, phase)
-    sy = scale(vy, phase)
+    return place(scale(vx, phase), scale(vy, phase), depth)
+
+
+def place(sx, sy, depth: np.ndarray | None = None, keep: np.ndarray | None = None) -> Grid:
+    """Splat of every kept block by its displacement (sx, sy), with the collision rule."""
+    sx = np.asarray(sx, dtype=np.int64)
+    sy = np.asarray(sy, dtype=np.int64)
+    rows, columns = sx.shape
     by, bx = np.meshgrid(np.arange(rows), np.arange(columns), indexing="ij")
     dx = destination(sx, bx)
     dy = destination(sy, by)
     inside = (dx >= 0) & (dx < columns) & (dy >= 0) & (dy < rows)
-    weight = np.zeros((rows, columns), dtype=np.int64) if depth is None else depth.astype(np.int64)
+    if keep is not None:
+        inside &= keep
+    weight = np.zeros((rows, columns), dtype=np.int64) if depth is None else np.asarray(depth, dtype=np.int64)
 
     # Winner per entry: nearest, then fastest, then first in source raster order
     order = np.arange(rows * columns)[inside.reshape(-1)]
@@ -179,6 +190,117 @@ def left_ties(field: np.ndarray, phase: int, depth: np.ndarray | None) -> int:
     return count
 
 
+# Parallax
+
+
+@dataclasses.dataclass
+class Parallax:
+    """Translation (1/16 mm), focal length and principal point (1/16 pixel) of a scatter job."""
+    tx: int = 0
+    ty: int = 0
+    tz: int = 0
+    focal: int = 0
+    cx: int = 0
+    cy: int = 0
+    motion: bool = True
+
+
+@dataclasses.dataclass
+class ParallaxResult:
+    sx: np.ndarray
+    sy: np.ndarray
+    du: np.ndarray
+    dv: np.ndarray
+    near: np.ndarray
+    saturated: np.ndarray
+
+    @property
+    def near_count(self) -> int:
+        return int(np.count_nonzero(self.near))
+
+    @property
+    def saturated_count(self) -> int:
+        return int(np.count_nonzero(self.saturated))
+
+
+def decode_depth(codes) -> np.ndarray:
+    """Depth of codes other than the far code, in 1/256 mm rounded down."""
+    codes = np.asarray(codes, dtype=np.int64)
+    exponent = codes >> depth_model.MANT_BITS
+    mantissa = codes & 2047
+    wide = 2048 + mantissa
+    return np.where(exponent >= 8, wide << np.maximum(exponent - 8, 0),
+                    np.where(exponent >= 1, wide >> np.clip(8 - exponent, 0, 7), mantissa >> 7))
+
+
+def numerators(rows: int, columns: int, job: Parallax):
+    """Nx and Ny of every block in 1/256 pixel mm."""
+    by, bx = np.meshgrid(np.arange(rows, dtype=np.int64), np.arange(columns, dtype=np.int64), indexing="ij")
+    nx = job.focal * job.tx - (128 * bx + 64 - job.cx) * job.tz
+    ny = job.focal * job.ty - (128 * by + 64 - job.cy) * job.tz
+    return nx, ny
+
+
+def parallax_component(n, k_s, m_r, k_r):
+    """du in 1/16 pixel before the hold, rounded half up in magnitude."""
+    n = np.asarray(n, dtype=np.int64)
+    k_x, m_x = depth_model.normalize(np.maximum(np.abs(n), 1), 16)
+    h = k_s + 50 - k_x - k_r
+    q = depth_model.round_shift(m_x * m_r, h)
+    return np.where(n == 0, 0, np.where(n < 0, -q, q))
+
+
+def parallax(codes: np.ndarray, job: Parallax, sx=None, sy=None) -> ParallaxResult:
+    """Displacements of every block from its depth code and its scaled motion (zero when None)."""
+    codes = np.asarray(codes, dtype=np.int64)
+    rows, columns = codes.shape
+    sx = np.zeros((rows, columns), dtype=np.int64) if sx is None else np.asarray(sx, dtype=np.int64)
+    sy = np.zeros((rows, columns), dtype=np.int64) if sy is None else np.asarray(sy, dtype=np.int64)
+    far = codes == depth_model.CODE_FAR
+    s = decode_depth(np.where(far, 0, codes)) + 16 * job.tz
+    near = ~far & (s < NEAR_LIMIT)
+
+    k_s, m_r, k_r = depth_model.reciprocal_mantissa(np.where(far | near, 1 << 23, s))
+    nx, ny = numerators(rows, columns, job)
+    components = []
+    held = np.zeros((rows, columns), dtype=bool)
+    for n, scaled in ((nx, sx), (ny, sy)):
+        raw = np.where(far | near, 0, parallax_component(n, k_s, m_r, k_r))
+        held |= np.abs(raw) > PARALLAX_HOLD
+        du = np.clip(raw, -PARALLAX_HOLD, PARALLAX_HOLD)
+        total = scaled + du
+        held |= (total < -2048) | (total > SCALED_MAX)
+        components.append((np.clip(total, -2048, SCALED_MAX), du))
+    (dx, du), (dy, dv) = components
+    return ParallaxResult(sx=dx, sy=dy, du=du, dv=dv, near=near, saturated=held & ~near)
+
+
+def scatter_parallax(field: np.ndarray | None, phase: int, codes: np.ndarray, job: Parallax):
+    """Destination words and the parallax result of a scatter job with parallax; field None or
+    motion disabled means no source field."""
+    if job.motion:
+        vx, vy = model.unpack_field(field)
+        result = parallax(codes, job, scale(vx, phase), scale(vy, phase))
+    else:
+        result = parallax(codes, job)
+    grid = place(result.sx, result.sy, codes, ~result.near)
+    return pack(*fill(grid, True)), result
+
+
+def float_parallax(depth_mm, rows: int, columns: int, job: Parallax):
+    """du and dv in pixels of float64 depths; infinite depths give zero."""
+    by, bx = np.meshgrid(np.arange(rows, dtype=np.float64), np.arange(columns, dtype=np.float64), indexing="ij")
+    u = 8 * bx + 4
+    v = 8 * by + 4
+    f, tx, ty, tz = job.focal / 16, job.tx / 16, job.ty / 16, job.tz / 16
+    z = np.asarray(depth_mm, dtype=np.float64)
+    finite = np.isfinite(z)
+    denominator = np.where(finite, z + tz, 1.0)
+    du = np.where(finite, (f * tx - (u - job.cx / 16) * tz) / denominator, 0.0)
+    dv = np.where(finite, (f * ty - (v - job.cy / 16) * tz) / denominator, 0.0)
+    return du, dv
+
+
 # Memory images
 
 
@@ -218,6 +340,7 @@ class ScatterJob:
     depth_base: int = 0
     depth_pitch: int = 0
     depth_enable: bool = False
+    parallax: Parallax | None = None
     wait: bool = False
     wait_value: int = 0
     signal: bool = True
@@ -239,4 +362,11 @@ class ScatterJob:
         words[15] = self.depth_pitch
         words[16], words[17] = self.dst_base & 0xFFFF_FFFF, self.dst_base >> 32
         words[18] = self.dst_pitch
+        if self.parallax is not None:
+            job = self.parallax
+            words[9] |= (1 << 17) | (job.motion << 18)
+            words[19] = (job.tx & 0xFFFF) | ((job.ty & 0xFFFF) << 16)
+            words[20] = job.tz & 0xFFFF
+            words[21] = job.focal & 0xFFFF
+            words[22] = (job.cx & 0xFFFF) | ((job.cy & 0xFFFF) << 16)
         return words

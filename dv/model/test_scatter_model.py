@@ -338,6 +338,13 @@ def test_single_empty_row_of_an_expanding_field_is_closed():
     np.testing.assert_array_equal(out, scalar_scatter(words, 256))
 
 
+def test_between_rows_example_of_the_specification():
+    # One column without depth: row 5 takes (0, 8) from row 6 because it moves less than (16, 0)
+    grid = grid_of(8, 1, {(4, 0): (16, 0), (6, 0): (0, 8)})
+    sx, sy, flags = scatter.fill(grid, False)
+    assert (sx[5, 0], sy[5, 0], flags[5, 0]) == (0, 8, 0x40)
+
+
 def test_first_and_last_rows_have_one_neighbour():
     grid = grid_of(4, 2, {(1, 0): (3, 1), (1, 1): (3, 1), (2, 0): (5, 2), (2, 1): (5, 2)})
     sx, sy, flags = scatter.fill(grid, False)
