@@ -3,11 +3,11 @@ TOPS := asw_flow_top asw_mv_top
 
 include tools/tools.mk
 
-.PHONY: all ci coverage lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full elab formal mutants mutant-proofs throughput long synth gate pnr clean
+.PHONY: all ci coverage lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full parallax-accuracy elab formal mutants mutant-proofs throughput long synth gate pnr clean
 
 all: lint test elab
 
-ci: lint test elab formal mutants flow-accuracy coverage
+ci: lint test elab formal mutants flow-accuracy parallax-accuracy coverage
 
 lint: lint-verilator lint-slang
 
@@ -36,6 +36,10 @@ flow-accuracy:
 # The same targets on full-eye frames (outside CI)
 flow-accuracy-full:
 	python3 dv/model/flow_accuracy.py --size 2160 --textures 4
+
+# Parallax error target over the depth, translation and focal-length envelope, 512x512 frames
+parallax-accuracy:
+	python3 dv/model/parallax_accuracy.py
 
 elab: elab-run
 
