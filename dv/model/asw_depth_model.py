@@ -182,6 +182,52 @@ def float_depth(nearest, fmt: int, reversed_z: bool, a: int, b: int, negative: b
     return np.where(far, np.inf, z)
 
 
+# Projections and samples
+
+
+@dataclasses.dataclass
+class Projection:
+    """Descriptor words A, B and s of one way of storing depth, and its float64 inverse."""
+    name: str
+    reversed_z: bool
+    a: int
+    b: int
+    negative: bool
+
+    def fraction_of(self, z: np.ndarray) -> np.ndarray:
+        """Float64 sample value that stores the depth z (mm)."""
+        value = (self.a / 256.0) / z - self.b / FULL_SCALE
+        return -value if self.negative else value
+
+    def depth_of(self, value: np.ndarray) -> np.ndarray:
+        """Float64 depth (mm) of true sample values."""
+        n = self.b / FULL_SCALE + (-value if self.negative else value)
+        with np.errstate(divide="ignore"):
+            return np.where(n > 0, (self.a / 256.0) / np.where(n > 0, n, 1.0), np.inf)
+
+
+def projections(near: float = 100.0, far: float = 60_000.0) -> list[Projection]:
+    """Reversed and forward depth, each with an infinite far plane and with a far plane at far mm."""
+    ratio = far / (far - near)
+    return [
+        Projection("reversed, infinite far", True, round(256 * near), 0, False),
+        Projection("reversed, far plane", True, round(256 * near * ratio), round(FULL_SCALE * near / (far - near)),
+                   False),
+        Projection("forward, far plane", False, round(256 * near * ratio), round(FULL_SCALE * ratio), True),
+        Projection("forward, infinite far", False, round(256 * near), FULL_SCALE, True),
+    ]
+
+
+def store(value: np.ndarray, fmt: int):
+    """Samples of float64 values, and the true values they hold."""
+    value = np.clip(value, 0.0, 1.0)
+    if fmt == D16:
+        samples = np.round(value * 65535).astype(np.int64)
+        return samples, samples / 65535.0
+    stored = value.astype(np.float32)
+    return stored.view(np.uint32).astype(np.int64), stored.astype(np.float64)
+
+
 # Memory images
 
 

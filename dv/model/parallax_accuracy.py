@@ -19,61 +19,16 @@ TARGET_WORST = 1 / 4
 DEPTH_RANGE = (250.0, 50_000.0)
 MAX_TRANSLATION = 50.0
 FOCAL_RANGE = (600.0, 1200.0)
-NEAR_PLANE = 100.0
-FAR_PLANE = 60_000.0
 # Samples of a block lie up to this fraction behind its nearest one
 SPREAD = 0.2
 EYE_CENTRE = 1080.0
 
 
 @dataclasses.dataclass
-class Projection:
-    """Descriptor words A, B and s of one way of storing depth, and its float64 inverse."""
-    name: str
-    reversed_z: bool
-    a: int
-    b: int
-    negative: bool
-
-    def fraction_of(self, z: np.ndarray) -> np.ndarray:
-        """Float64 sample value that stores the depth z (mm)."""
-        value = (self.a / 256.0) / z - self.b / depth.FULL_SCALE
-        return -value if self.negative else value
-
-    def depth_of(self, value: np.ndarray) -> np.ndarray:
-        """Float64 depth (mm) of true sample values."""
-        n = self.b / depth.FULL_SCALE + (-value if self.negative else value)
-        with np.errstate(divide="ignore"):
-            return np.where(n > 0, (self.a / 256.0) / np.where(n > 0, n, 1.0), np.inf)
-
-
-def projections() -> list[Projection]:
-    near, far = NEAR_PLANE, FAR_PLANE
-    ratio = far / (far - near)
-    return [
-        Projection("reversed, infinite far", True, round(256 * near), 0, False),
-        Projection("reversed, far plane", True, round(256 * near * ratio), round(depth.FULL_SCALE * near / (far - near)),
-                   False),
-        Projection("forward, far plane", False, round(256 * near * ratio), round(depth.FULL_SCALE * ratio), True),
-        Projection("forward, infinite far", False, round(256 * near), depth.FULL_SCALE, True),
-    ]
-
-
-def store(value: np.ndarray, fmt: int):
-    """Samples of float64 values, and the true values they hold."""
-    value = np.clip(value, 0.0, 1.0)
-    if fmt == depth.D16:
-        samples = np.round(value * 65535).astype(np.int64)
-        return samples, samples / 65535.0
-    stored = value.astype(np.float32)
-    return stored.view(np.uint32).astype(np.int64), stored.astype(np.float64)
-
-
-@dataclasses.dataclass
 class Setting:
     label: str
     fmt: int
-    projection: Projection
+    projection: depth.Projection
     focal: float
     translation: tuple[float, float, float]
     depth: str
@@ -98,7 +53,7 @@ def run(setting: Setting, rng: np.random.Generator, width: int, height: int) -> 
     nearest = block_depths(rng, setting.depth, rows, columns)
     behind = 1 + SPREAD * rng.random((rows * 8, columns * 8))
     pixels = np.minimum(np.repeat(np.repeat(nearest, 8, 0), 8, 1) * behind, DEPTH_RANGE[1])
-    samples, values = store(projection.fraction_of(pixels), setting.fmt)
+    samples, values = depth.store(projection.fraction_of(pixels), setting.fmt)
 
     job = depth.DepthJob(width=width, height=height, fmt=setting.fmt, reversed_z=projection.reversed_z,
                          src_base=0, src_pitch=0, dst_base=0, dst_pitch=0, proj_a=projection.a,
@@ -129,7 +84,7 @@ def run(setting: Setting, rng: np.random.Generator, width: int, height: int) -> 
 def settings(rng: np.random.Generator, random_count: int) -> list[Setting]:
     out = []
     formats = {"d16": depth.D16, "d32f": depth.D32F}
-    every = list(itertools.product(formats.items(), projections()))
+    every = list(itertools.product(formats.items(), depth.projections()))
 
     # Corners of the envelope, with the translation signs that add and that cancel
     signs = [(1, 1, 1), (-1, -1, -1), (1, -1, -1), (-1, 1, 1)]
