@@ -174,7 +174,16 @@ class DepthContext(cases_flow.FlowContext):
             words = model.tiled_words(frame, pitch, self.rng)
             base = self.layout.take(len(words) * 4)
             self.initial.append((base, words))
-            return {"fmt": fmt, "frame": frame, "src_base": base, "src_pitch": pitch}
+            inputs = {"fmt": fmt, "frame": frame, "src_base": base, "src_pitch": pitch}
+            if "vectors" in spec:
+                # A vector field of the case's own instead of a scattered one
+                field = motion_field(spec["vectors"], self.rng, width, height)
+                field_pitch = model.field_pitch(width)
+                field_words = model.field_words(field, field_pitch)
+                field_base = self.layout.take(len(field_words) * 4)
+                self.initial.append((field_base, field_words))
+                inputs.update(field=field, field_base=field_base, field_pitch=field_pitch)
+            return inputs
         if kind in ("splat", "depth"):
             return {}
         return super().place_inputs(spec)
@@ -198,8 +207,28 @@ class DepthContext(cases_flow.FlowContext):
             return self.place_depth(spec, inputs, common)
         if kind == "splat":
             return self.place_splat(spec, inputs, common)
+        if "vectors" in spec:
+            return self.place_vector_warp(spec, inputs, common)
         spec = dict(spec, colour_of=len(self.jobs))
         return self.place_warp(spec, common)
+
+    def place_vector_warp(self, spec: dict, inputs: dict, common: dict) -> model.WarpJob:
+        import gen_case
+
+        height, width = inputs["frame"].shape
+        self.homography = gen_case.make_pose(self.params["pose"], self.rng, width, height)
+        strip_rows = spec.get("strip_rows", 16)
+        pitch = model.linear_pitch(width)
+        span = model.linear_span(width, height, pitch)
+        base = self.layout.take(span)
+        self.initial.append((base, self.canary(span)))
+        pixels = model.warp_frame(inputs["frame"], inputs["fmt"], inputs["field"], self.homography, strip_rows)
+        self.expect_rows(base, pitch, pixels)
+        self.strip_check = f"strip_check {self.ctx} {base:x} {pitch:x} {width:x} {height:x} {strip_rows:x}"
+        return model.WarpJob(width=width, height=height, fmt=inputs["fmt"], strip_rows=strip_rows,
+                             src_base=inputs["src_base"], src_pitch=inputs["src_pitch"],
+                             field_base=inputs["field_base"], field_pitch=inputs["field_pitch"], out_base=base,
+                             out_pitch=pitch, strip_interval=cases_flow.FAR_INTERVAL, **common)
 
     def canary(self, span: int) -> np.ndarray:
         return (cases_flow.OUTPUT_CANARY | (self.ctx << 20) | np.arange(span // 4, dtype=np.uint32)).astype(np.uint32)
@@ -346,5 +375,18 @@ def scenario_depth_steps(case):
         program.read(ctx_reg(context.ctx, CTX_PARALLAX_SATURATED), saturated)
         program.read(ctx_reg(context.ctx, CTX_PARALLAX_NEAR), near)
 
+
+def step_perf_fence(case, contexts, signalled, ctx, value, limit, label, pixels):
+    """The context's fence must reach value within limit cycles of the last perf_start; the PERF
+    line then gives the time."""
+    program = case.program
+    program.comment(f"the fence of context {ctx} must reach {value} within {limit} cycles")
+    model.program_wait_fence(program, ctx, value, limit)
+    # A run past the limit has failed above and is waited for here, so the PERF line gives its length
+    model.program_wait_fence(program, ctx, value, 3 * limit)
+    program.perf_stop(label, pixels)
+
+
+cases_flow.STEPS["perf_fence"] = step_perf_fence
 
 SCENARIOS = {"depth_steps": scenario_depth_steps}
