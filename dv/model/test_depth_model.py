@@ -394,3 +394,50 @@ def test_float_depth_matches_the_exact_quotient():
     z = depth.float_depth(d, depth.D16, True, 64_000, 7, False)
     for value, x in zip(z, d):
         assert value == float(Fraction(64_000 * 65536, 7 + int(x)))
+
+
+# Top-level cases
+
+
+def depth_cases():
+    import json
+
+    import gen_case
+
+    for name in gen_case.case_names(ci_only=True):
+        params = json.loads((gen_case.CASE_DIR / f"{name}.json").read_text())
+        if params.get("scenario") == "depth_steps":
+            yield name, params
+
+
+def scalar_nearest(samples, fmt, reversed_z, width, height, by, bx):
+    best = None
+    for y in range(8 * by, min(8 * by + 8, height)):
+        for x in range(8 * bx, min(8 * bx + 8, width)):
+            value = int(samples[y, x])
+            if fmt == depth.D16:
+                d = (value << 8) + (value >> 8)
+            else:
+                d = int(depth.d32f_fraction(depth.d32f_clean([value], reversed_z))[0])
+            if best is None or (d > best if reversed_z else d < best):
+                best = d
+    return best
+
+
+@pytest.mark.parametrize("name,params", list(depth_cases()), ids=lambda value: value if isinstance(value, str) else "")
+def test_depth_case_builds(name, params):
+    import gen_case
+
+    case = gen_case.Case(name, params)
+    case.build()
+    rng = np.random.default_rng(0)
+    for context in case.flow_contexts:
+        for index, (codes, _, _) in context.codes.items():
+            job = context.jobs[index]
+            samples = context.inputs[index]["samples"]
+            rows, columns = codes.shape
+            for _ in range(12):
+                by, bx = int(rng.integers(0, rows)), int(rng.integers(0, columns))
+                nearest = scalar_nearest(samples, job.fmt, job.reversed_z, job.width, job.height, by, bx)
+                expected = scalar_convert(nearest, job.fmt, job.reversed_z, job.proj_a, job.proj_b, job.proj_negative)
+                assert codes[by, bx] == expected, (index, by, bx)
