@@ -8,7 +8,6 @@ import numpy as np
 
 import asw_model as model
 
-JOB_DEPTH = 5
 D16 = 0
 D32F = 1
 FORMAT_NAMES = {"d16": D16, "d32f": D32F}
@@ -164,9 +163,10 @@ def convert(nearest, fmt: int, reversed_z: bool, a: int, b: int, negative: bool)
     return np.where(far, CODE_FAR, code).astype(np.int64)
 
 
-def depth_codes(samples: np.ndarray, job: "DepthJob") -> np.ndarray:
-    nearest = nearest_fraction(samples, job.fmt, job.reversed_z, job.width, job.height)
-    return convert(nearest, job.fmt, job.reversed_z, job.proj_a, job.proj_b, job.proj_negative)
+def depth_codes(samples: np.ndarray, width: int, height: int, fmt: int, projection: "Projection") -> np.ndarray:
+    """Block depth codes of a depth surface's samples."""
+    nearest = nearest_fraction(samples, fmt, projection.reversed_z, width, height)
+    return convert(nearest, fmt, projection.reversed_z, projection.a, projection.b, projection.negative)
 
 
 # Float64 reference
@@ -270,47 +270,3 @@ def code_words(codes: np.ndarray, pitch: int, canary: np.ndarray):
 
 def code_span(width: int, height: int, pitch: int) -> int:
     return (-(-height // 8) - 1) * pitch + model.round_up(2 * -(-width // 8), model.ALIGN)
-
-
-# Descriptor
-
-
-@dataclasses.dataclass
-class DepthJob:
-    width: int
-    height: int
-    fmt: int
-    reversed_z: bool
-    src_base: int
-    src_pitch: int
-    dst_base: int
-    dst_pitch: int
-    proj_a: int
-    proj_b: int
-    proj_negative: bool
-    wait: bool = False
-    wait_value: int = 0
-    signal: bool = True
-    irq: bool = False
-    deadline: int = 1 << 40
-    job_type: int = JOB_DEPTH
-
-    def words(self) -> list[int]:
-        words = [0] * model.DESC_WORDS
-        words[0] = self.job_type | (self.wait << 4) | (self.signal << 5) | (self.irq << 6)
-        words[1] = self.wait_value & 0xFFFF_FFFF
-        words[2] = self.deadline & 0xFFFF_FFFF
-        words[3] = (self.deadline >> 32) & 0xFFFF_FFFF
-        words[8] = self.width | (self.height << 16)
-        words[9] = self.fmt | (self.reversed_z << 1)
-        words[10], words[11] = self.src_base & 0xFFFF_FFFF, self.src_base >> 32
-        words[12] = self.src_pitch
-        words[13], words[14] = self.dst_base & 0xFFFF_FFFF, self.dst_base >> 32
-        words[15] = self.dst_pitch
-        words[16] = self.proj_a & 0xFFFF_FFFF
-        words[17] = self.proj_b & 0xFFFF_FFFF
-        words[18] = int(self.proj_negative)
-        return words
-
-    def segments(self) -> int:
-        return -(-self.height // 8)

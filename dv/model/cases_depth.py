@@ -2,6 +2,8 @@
 
 from __future__ import annotations
 
+import dataclasses
+
 import numpy as np
 
 import asw_depth_model as depth
@@ -11,6 +13,7 @@ import asw_scatter_model as scatter
 import cases_flow
 from asw_model import ctx_reg
 
+JOB_DEPTH = 5
 CTX_PARALLAX_SATURATED = 0xC4
 CTX_PARALLAX_NEAR = 0xC8
 PROJECTIONS = ("reversed_infinite", "reversed_far", "forward_far", "forward_infinite")
@@ -24,6 +27,40 @@ SPECIALS = {
     "above 1.0": 0x3F80_0001, "largest float": 0x7F7F_FFFF, "2.0": 0x4000_0000,
     "1.0": 0x3F80_0000, "smallest normal": 0x0080_0000, "2^-25": 0x3300_0000,
 }
+
+
+# Descriptor
+
+
+@dataclasses.dataclass
+class DepthJob(cases_flow.Common):
+    width: int = 0
+    height: int = 0
+    fmt: int = depth.D16
+    reversed_z: bool = False
+    src_base: int = 0
+    src_pitch: int = 0
+    dst_base: int = 0
+    dst_pitch: int = 0
+    proj_a: int = 0
+    proj_b: int = 0
+    proj_negative: bool = False
+
+    def words(self) -> list[int]:
+        words = self.header(JOB_DEPTH)
+        words[8] = self.width | (self.height << 16)
+        words[9] = self.fmt | (self.reversed_z << 1)
+        words[10], words[11] = self.src_base & 0xFFFF_FFFF, self.src_base >> 32
+        words[12] = self.src_pitch
+        words[13], words[14] = self.dst_base & 0xFFFF_FFFF, self.dst_base >> 32
+        words[15] = self.dst_pitch
+        words[16] = self.proj_a & 0xFFFF_FFFF
+        words[17] = self.proj_b & 0xFFFF_FFFF
+        words[18] = int(self.proj_negative)
+        return words
+
+    def segments(self) -> int:
+        return -(-self.height // 8)
 
 
 # Depth scenes
@@ -233,7 +270,7 @@ class DepthContext(cases_flow.FlowContext):
     def canary(self, span: int) -> np.ndarray:
         return (cases_flow.OUTPUT_CANARY | (self.ctx << 20) | np.arange(span // 4, dtype=np.uint32)).astype(np.uint32)
 
-    def place_depth(self, spec: dict, inputs: dict, common: dict) -> depth.DepthJob:
+    def place_depth(self, spec: dict, inputs: dict, common: dict) -> DepthJob:
         width, height = spec["frame"]
         projection = inputs["projection"]
         pitch = depth.code_pitch(width, 256 * spec.get("out_pad", 0))
@@ -241,10 +278,10 @@ class DepthContext(cases_flow.FlowContext):
         base = self.layout.take(span)
         canary = self.canary(span)
         self.initial.append((base, canary))
-        job = depth.DepthJob(width=width, height=height, fmt=inputs["fmt"], reversed_z=projection.reversed_z,
-                             src_base=inputs["src_base"], src_pitch=inputs["src_pitch"], dst_base=base, dst_pitch=pitch,
-                             proj_a=projection.a, proj_b=projection.b, proj_negative=projection.negative, **common)
-        codes = depth.depth_codes(inputs["samples"], job)
+        job = DepthJob(width=width, height=height, fmt=inputs["fmt"], reversed_z=projection.reversed_z,
+                       src_base=inputs["src_base"], src_pitch=inputs["src_pitch"], dst_base=base, dst_pitch=pitch,
+                       proj_a=projection.a, proj_b=projection.b, proj_negative=projection.negative, **common)
+        codes = depth.depth_codes(inputs["samples"], width, height, inputs["fmt"], projection)
         self.check_codes(spec, codes)
         self.expected.append((base, depth.code_words(codes, pitch, canary), None))
         self.codes[len(self.jobs)] = (codes, base, pitch)
@@ -336,7 +373,7 @@ class DepthContext(cases_flow.FlowContext):
         total = 0
         others = []
         for job in self.jobs:
-            if isinstance(job, depth.DepthJob):
+            if isinstance(job, DepthJob):
                 total += depth_cycles(job)
             elif isinstance(job, scatter.ScatterJob) and job.parallax is not None:
                 total += scatter.scatter_cycles(job.columns, job.rows)
@@ -349,7 +386,7 @@ class DepthContext(cases_flow.FlowContext):
         return total
 
 
-def depth_cycles(job: depth.DepthJob, latency: int = 200) -> int:
+def depth_cycles(job: DepthJob, latency: int = 200) -> int:
     """Generous cycles of one depth job: its bytes at 4 a clock and a few latencies a block row."""
     rows = -(-job.height // 8)
     tiles = -(-job.width // 8)

@@ -55,10 +55,7 @@ def run(setting: Setting, rng: np.random.Generator, width: int, height: int) -> 
     pixels = np.minimum(np.repeat(np.repeat(nearest, 8, 0), 8, 1) * behind, DEPTH_RANGE[1])
     samples, values = depth.store(projection.fraction_of(pixels), setting.fmt)
 
-    job = depth.DepthJob(width=width, height=height, fmt=setting.fmt, reversed_z=projection.reversed_z,
-                         src_base=0, src_pitch=0, dst_base=0, dst_pitch=0, proj_a=projection.a,
-                         proj_b=projection.b, proj_negative=projection.negative)
-    codes = depth.depth_codes(samples, job)
+    codes = depth.depth_codes(samples, width, height, setting.fmt, projection)
 
     # The float64 reference takes the true value of the same nearest sample
     grid = depth.block_grid(depth.fraction(samples, setting.fmt, projection.reversed_z), width, height)

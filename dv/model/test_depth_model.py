@@ -355,9 +355,11 @@ def test_parallax_descriptor_words():
 
 
 def test_depth_descriptor_words():
-    job = depth.DepthJob(width=2160, height=9, fmt=depth.D32F, reversed_z=True, src_base=0x1_0000_0200,
-                         src_pitch=0x11000, dst_base=0x3000, dst_pitch=0x300, proj_a=64_000, proj_b=5,
-                         proj_negative=True, deadline=7)
+    import cases_depth
+
+    job = cases_depth.DepthJob(width=2160, height=9, fmt=depth.D32F, reversed_z=True, src_base=0x1_0000_0200,
+                               src_pitch=0x11000, dst_base=0x3000, dst_pitch=0x300, proj_a=64_000, proj_b=5,
+                               proj_negative=True, deadline=7)
     words = job.words()
     assert words[0] == 5 | 0x20 and words[2] == 7
     assert words[8] == 2160 | (9 << 16) and words[9] == 3
