@@ -411,6 +411,15 @@ def scenario_depth_steps(case):
         program.comment(f"context {context.ctx}: {saturated} saturated and {near} near blocks")
         program.read(ctx_reg(context.ctx, CTX_PARALLAX_SATURATED), saturated)
         program.read(ctx_reg(context.ctx, CTX_PARALLAX_NEAR), near)
+        if context.params.get("reset_counts"):
+            program.comment("an abort keeps the counts and a context reset clears them")
+            program.write(ctx_reg(context.ctx, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
+            program.poll(ctx_reg(context.ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, 5_000)
+            program.read(ctx_reg(context.ctx, CTX_PARALLAX_SATURATED), saturated)
+            program.write(ctx_reg(context.ctx, model.CTX_CONTROL), model.CONTROL_RESET)
+            program.read(ctx_reg(context.ctx, model.CTX_STATUS), model.STATE_IDLE, 0x13)
+            program.read(ctx_reg(context.ctx, CTX_PARALLAX_SATURATED), 0)
+            program.read(ctx_reg(context.ctx, CTX_PARALLAX_NEAR), 0)
 
 
 def step_perf_fence(case, contexts, signalled, ctx, value, limit, label, pixels):

@@ -45,6 +45,8 @@ HANG_STOP_CYCLES = 2000
 QUOTA_AT_FETCH_SPACING = 40
 QUOTA_AT_FETCH_LEAD = 1030
 QUOTA_AT_FETCH_FIRST = -14
+# First unmapped offset of a context block, after the parallax counters
+CTX_MAPPED_END = 0xCC
 
 
 class Allocator:
@@ -674,9 +676,9 @@ class Case(ScatterScenarios):
 
         program.comment("context reset values")
         resets = {model.CTX_RING_SIZE: 1, model.CTX_WEIGHT: 1, model.CTX_QUOTA: 0x0008_0010}
-        for offset in range(0, 0xC4, 4):
+        for offset in range(0, CTX_MAPPED_END, 4):
             value = resets.get(offset, 0)
-            if model.CTX_HOMOGRAPHY <= offset:
+            if model.CTX_HOMOGRAPHY <= offset < model.CTX_HOMOGRAPHY + 4 * len(model.IDENTITY):
                 value = model.IDENTITY[(offset - model.CTX_HOMOGRAPHY) // 4]
             if model.CTX_WINDOW <= offset < model.CTX_HOMOGRAPHY and offset % 16 == 8:
                 value = 0xFF
@@ -685,10 +687,11 @@ class Case(ScatterScenarios):
         program.comment("read-only and unmapped addresses")
         for address in (model.REG_ID, model.REG_CONFIG, model.REG_STATUS, base + model.CTX_RING_HEAD,
                         base + model.CTX_STATUS, base + model.CTX_FENCE, base + model.CTX_FAULT_CAUSE,
-                        base + model.CTX_MISS_COUNT):
+                        base + model.CTX_MISS_COUNT, base + cases_depth.CTX_PARALLAX_SATURATED,
+                        base + cases_depth.CTX_PARALLAX_NEAR):
             program.write_err(address, 0xFFFF_FFFF)
         program.read(model.REG_ID, model.ID_VALUE)
-        for address in (0x028, 0x0FC, base + 0xC4, base + 0xFC, 0x900, 0xFFFC):
+        for address in (0x028, 0x0FC, base + CTX_MAPPED_END, base + 0xFC, 0x900, 0xFFFC):
             program.read_err(address)
             program.write_err(address, 0)
 
