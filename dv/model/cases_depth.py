@@ -117,7 +117,7 @@ def scene_samples(scene: dict, rng: np.random.Generator, width: int, height: int
             block = index * 3 % (rows * columns)
             by, bx = divmod(block, columns)
             samples[8 * by:8 * by + 8, 8 * bx:8 * bx + 8] = value
-        # One block mixes each special with one ordinary sample, which must be the nearest
+        # The last block mixes every special value with ordinary samples
         if rows * columns > len(specials):
             by, bx = divmod(rows * columns - 1, columns)
             tile = samples[8 * by:8 * by + 8, 8 * bx:8 * bx + 8].reshape(-1)
