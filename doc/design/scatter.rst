@@ -2,7 +2,7 @@
 Vector scatter
 ==============
 
-The vector scatter (``asw_scat``) turns a source vector field into the destination field that the warp resamples. Each segment of a scatter job is one source block row. The unit reads that row, scales every vector by the job's phase, splats it into an on-chip ring of destination rows, and then writes out every destination row that no later source row can reach. The arithmetic, the collision rule and the hole fill are the ones in "Vector scatter" of the interface specification, and nothing here changes them.
+The vector scatter (``asw_scat``) turns a source vector field into the destination field that the warp resamples. Each segment of a scatter job is one source block row. The unit reads that row, scales every vector by the job's phase, splats it into an on-chip ring of destination rows, and then hole-fills every destination row that no later source row can reach. A row is written out one pass later, once the row below it has been filled along its length, because the fill between rows needs it. The arithmetic, the collision rule and the hole fill are the ones in "Vector scatter" of the interface specification, and nothing here changes them.
 
 The unit runs one job at a time. The ring carries state from one segment to the next, which is why the scheduler locks the unit to a job.
 
@@ -13,7 +13,8 @@ Module                 Job
                        discard gate
 ``asw_scat_fetch``     source row reads, two row buffers, block feed
 ``asw_scat_splat``     scale, place and merge pipeline with forwarding
-``asw_scat_fill``      final-row pass: read, clear, hole fill, packing into bursts
+``asw_scat_fill``      final-row pass: read, clear, row fill, fill between rows of the row
+                       before, packing into bursts
 ``asw_scat_write``     burst queue, write sender, one completion record a segment
 =====================  ================================================================
 
@@ -34,10 +35,10 @@ A segment goes through these steps:
 #. Wait until the row buffer holding source row k is complete. For the first row of a job, also wait until no ring row can hold entries of the job's tag (see `Stale rows and the scrub`_).
 #. Splat row k, one block a clock, and wait for the pipeline to drain.
 #. Hand the row buffer back to the fetch, which starts on row k + 2.
-#. Pass each final row through the fill. After row k that is row k - 16, and after the last source row it is every row not written yet.
+#. Pass each final row through the fill, which writes out the row before it. After row k the final row is k - 16, and after the last source row it is every row not passed yet, followed by one pass without a final row that writes the last row.
 #. Release the segment ``SEG_DONE`` and close its completion record.
 
-For example, in a job of 20 rows the segments of rows 0 to 15 write nothing, segments 16 to 18 write destination rows 0 to 2, and segment 19 writes rows 3 to 19.
+For example, in a job of 20 rows the segments of rows 0 to 16 write nothing (segment 16 passes row 0), segments 17 and 18 write destination rows 0 and 1, and segment 19 passes rows 3 to 19, writes rows 2 to 18, and then writes row 19.
 
 The fetch reads ahead by one row. While row k is splatted and filled, the bursts of row k + 1 are in flight, so a 200-cycle read latency is hidden as long as a row takes longer than the latency plus its beats. At full width a row takes about 580 cycles. The full-eye run uses a 200-cycle read and write latency, phase 128 and depth, and the figure below is from Verilator with seed 1.
 
@@ -80,6 +81,10 @@ Final rows
 ==========
 
 The fill reads a final ring row in order, one word for every four entries, keeps the word for its last three entries, and writes a zero word one cycle behind each read, so the row is clean for reuse when the pass ends. Entries go through a window of five, the entry being emitted and four ahead, which is as far as a fillable hole can reach. The fill keeps the last valid entry to the left and the number of empty entries since it. For an empty entry it finds the nearest valid entry in the window, or the row end, and works out the length of the hole from these. The right neighbour is taken only if it is strictly deeper (with depth) or moves strictly less (without), so equal depths and equal motion take the left one. Four pad cycles after the last read push the end of the row through the window.
+
+The row fill gives each entry of the final row f as a row entry: a splat, a filled entry with the vector of its neighbour, or empty. A row entry keeps a key for the fill between rows, the depth with depth enabled and ``|sx| + |sy|`` without, of the splat it holds or copies. The row buffer (``asw_ram_1r1w``, 270 words of two row entries) holds rows f - 1 and f - 2 at each column. As an entry of row f leaves the row fill, we read its column, emit row f - 1 from it, and write rows f and f - 1 back one cycle later. An entry of row f - 1 that is still empty takes the row entry above (row f - 2) or below (row f), each as it stood after its own row fill. With depth the larger key wins, without depth the smaller, and the upper one wins a tie. It is flagged as filled. Row 0 has no row above, and the pass without a final row at the end of the job gives the last row no row below. The first pass of a job emits nothing.
+
+We chose this buffer over a 35th ring row. The ring still clears each row as the fill reads it, so its 34 rows and the scrub are as before, and the fill between rows reads rows that no splat can change any more.
 
 Words are packed eight to a beat with a strobe per word, and beats eight to a burst at the row address plus 256 bytes a burst. The sequencer starts a final row only when the beat queue (64 beats in ``asw_fifo_ram``) and the burst queue (16 entries) have room for a whole row, so the fill never stalls.
 

@@ -79,6 +79,9 @@ module asw_scat
   ring_word_t                     splat_write_data;
   ring_row_t                      splat_write_row;
   logic                           fill_start;
+  logic                           fill_flush;
+  logic                           fill_emit;
+  logic                           fill_above;
   ring_row_t                      fill_ring_row;
   addr_t                          fill_addr;
   logic                           fill_read;
@@ -151,6 +154,9 @@ module asw_scat
       .i_splat_write       (splat_write),
       .i_splat_write_row   (splat_write_row),
       .o_fill_start        (fill_start),
+      .o_fill_flush        (fill_flush),
+      .o_fill_emit         (fill_emit),
+      .o_fill_above        (fill_above),
       .o_fill_ring_row     (fill_ring_row),
       .o_fill_addr         (fill_addr),
       .o_record            (record),
@@ -223,6 +229,9 @@ module asw_scat
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_row_start         (fill_start),
+      .i_flush             (fill_flush),
+      .i_emit              (fill_emit),
+      .i_above             (fill_above),
       .i_ring_row          (fill_ring_row),
       .i_row_addr          (fill_addr),
       .i_blocks_wide       (job.blocks_wide),

@@ -1,8 +1,10 @@
 // Segment sequencer of the vector scatter.
 //
-// A segment splats one source row and then finishes every destination row
-// that no later source row can reach, which is the row REACH behind it, or all
-// remaining rows after the last source row. Each job gets the next of four
+// A segment splats one source row and then passes every destination row that
+// no later source row can reach through the row fill, which is the row REACH
+// behind it, or all remaining rows after the last source row. Each pass writes
+// out the row before the one it fills, and one more pass after the last row
+// writes the last. Each job gets the next of four
 // tags, and ring entries of other tags read as empty, so a job starts at once
 // even when a stopped or displaced job left rows behind. We track per ring row
 // which tags it may still hold and scrub such rows while the unit is idle. A
@@ -54,6 +56,9 @@ module asw_scat_ctrl
     input  logic                             i_splat_write,
     input  ring_row_t                        i_splat_write_row,
     output logic                             o_fill_start,
+    output logic                             o_fill_flush,
+    output logic                             o_fill_emit,
+    output logic                             o_fill_above,
     output ring_row_t                        o_fill_ring_row,
     output addr_t                            o_fill_addr,
     output record_t                          o_record,
@@ -140,6 +145,9 @@ module asw_scat_ctrl
   row_number_t                                       final_limit;
   logic                                              fill_needed;
   logic                                              final_is_limit;
+  logic                                              final_flush;
+  logic                                              final_emit;
+  logic                                              address_step;
   logic                                              room;
   logic         [  VEC_BEAT_W-1:0]                   row_beats;
   // The parallax and camera fields wait for the parallax stage
@@ -163,7 +171,8 @@ module asw_scat_ctrl
   assign give_up_drained = i_reads_idle && !i_request_abandoned;
   assign slot = row_r[0];
   assign last_row = row_r == ROW_W'(job_r.blocks_high) - 1'b1;
-  assign final_limit   = last_row ? row_number_t'(row_r) : row_number_t'(row_r) - row_number_t'(REACH);
+  assign final_limit   = last_row ? row_number_t'(row_r) + 1'b1 :
+      row_number_t'(row_r) - row_number_t'(REACH);
   assign fill_needed = row_number_t'(final_next_r) <= final_limit;
   assign segment_done  =
       (state_r == ST_SPLAT && !feed_start_r && i_feed_idle && i_splat_idle && !fill_needed) ||
@@ -174,12 +183,15 @@ module asw_scat_ctrl
       32'(BURST_DEPTH) - 32'(i_burst_count) >= 32'(ROW_BURSTS);
 
   assign final_low = 17'(final_addr_r[23:8]) + 17'(job_r.dst_pitch[23:8]);
+  assign final_flush = final_next_r == ROW_W'(job_r.blocks_high);
+  assign final_emit = final_next_r != '0;
+  assign address_step = state_r == ST_FILL && i_fill_done && final_emit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upper_pending_r <= 1'b0;
     end else begin
-      upper_pending_r <= state_r == ST_FILL && i_fill_done;
+      upper_pending_r <= address_step;
     end
   end
 
@@ -388,8 +400,11 @@ module asw_scat_ctrl
     end
 
     if (state_r == ST_FILL && i_fill_done) begin
-      final_next_r       <= final_next_r + 1'b1;
-      final_ring_r       <= final_ring_r == ring_row_t'(RING_ROWS - 1) ? '0 : final_ring_r + 1'b1;
+      final_next_r <= final_next_r + 1'b1;
+      final_ring_r <= final_ring_r == ring_row_t'(RING_ROWS - 1) ? '0 : final_ring_r + 1'b1;
+    end
+
+    if (address_step) begin
       final_addr_r[23:8] <= final_low[15:0];
       final_carry_r      <= final_low[16];
     end
@@ -455,7 +470,7 @@ module asw_scat_ctrl
       if (state_r == ST_SPLAT) scrub_busy_r <= 1'b0;
 
       if (i_splat_write) stale_r[i_splat_write_row][tag_r] <= 1'b1;
-      if (state_r == ST_FILL && i_fill_done) stale_r[final_ring_r][tag_r] <= 1'b0;
+      if (state_r == ST_FILL && i_fill_done && !final_flush) stale_r[final_ring_r][tag_r] <= 1'b0;
     end
   end
 
@@ -482,6 +497,9 @@ module asw_scat_ctrl
   assign o_row                = block_t'(row_r);
   assign o_ring_row           = ring_row_r;
   assign o_fill_start         = fill_start_r;
+  assign o_fill_flush         = final_flush;
+  assign o_fill_emit          = final_emit;
+  assign o_fill_above         = final_next_r > ROW_W'(1);
   assign o_fill_ring_row      = final_ring_r;
   assign o_fill_addr          = final_addr_r;
   assign o_record             = record_r;
@@ -532,7 +550,7 @@ module asw_scat_ctrl
 
   a_final_rows_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fill_start |-> final_next_r < ROW_W'(job_r.blocks_high));
+      o_fill_start |-> final_next_r <= ROW_W'(job_r.blocks_high));
 `endif
 
 endmodule

@@ -2,9 +2,10 @@
 //
 // We read a final ring row in order, clear each entry behind the read, and
 // look four entries ahead of the one being emitted, which is as far as a
-// fillable hole reaches. Each emitted entry is a splat, a fill from the
-// background neighbour of a hole of one to four entries, or empty. Words are
-// packed into beats and bursts for the write path.
+// fillable hole reaches. The row-filled entries go into a row buffer that
+// keeps the two rows before, and the row before this one is emitted with its
+// remaining holes filled from the rows above and below. Words are packed into
+// beats and bursts for the write path.
 module asw_scat_fill
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -13,6 +14,11 @@ module asw_scat_fill
     input  logic       i_clk,
     input  logic       i_rst_n,
     input  logic       i_row_start,
+    // Pass without a final row, which emits the last row of the job
+    input  logic       i_flush,
+    // The pass emits the row before, which has a row above it
+    input  logic       i_emit,
+    input  logic       i_above,
     input  ring_row_t  i_ring_row,
     input  addr_t      i_row_addr,
     input  block_t     i_blocks_wide,
@@ -58,9 +64,20 @@ module asw_scat_fill
   logic             row_active_r;
   logic       [2:0] pad_count_r;
   logic             read_last;
+  logic             flush_r;
+  logic             emit_row_r;
+  logic             above_r;
 
   assign read_last = read_col_r == i_blocks_wide - 1'b1;
-  assign word_read = reading_r && read_col_r[RING_LANE_W-1:0] == '0;
+  assign word_read = reading_r && !flush_r && read_col_r[RING_LANE_W-1:0] == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (i_row_start) begin
+      flush_r    <= i_flush;
+      emit_row_r <= i_emit;
+      above_r    <= i_above;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -105,7 +122,7 @@ module asw_scat_fill
   // Entries left by an earlier job read as empty
   always_comb begin
     read_entry = data_lane_r == '0 ? i_ring_read_data[0] : held_r[data_lane_r];
-    read_entry.valid = read_entry.valid && read_entry.tag == i_tag;
+    read_entry.valid = read_entry.valid && read_entry.tag == i_tag && !flush_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -147,7 +164,9 @@ module asw_scat_fill
   logic                 fill;
   logic   [  VEC_W-1:0] source_x;
   logic   [  VEC_W-1:0] source_y;
-  logic   [       31:0] word;
+  logic   [DEPTH_W-1:0] right_key;
+  logic   [DEPTH_W-1:0] left_key;
+  row_entry_t           row_entry;
 
   assign current = window_r[0];
   assign emit    = fresh_r && current.exists;
@@ -161,6 +180,7 @@ module asw_scat_fill
     found = 1'b0;
     right_x = '0;
     right_y = '0;
+    right_key = '0;
     right_wins = 1'b0;
     ahead = '0;
     reach = '0;
@@ -169,6 +189,7 @@ module asw_scat_fill
         found = 1'b1;
         right_x = window_r[k].entry.sx[VEC_W-1:0];
         right_y = window_r[k].entry.sy[VEC_W-1:0];
+        right_key = entry_key(window_r[k].entry.depth, window_r[k].entry.metric, i_depth_enable);
         right_wins = !left_valid_r || background[k];
         ahead = RUN_W'(k);
       end
@@ -185,15 +206,22 @@ module asw_scat_fill
       run  = empties_r + reach + 1'b1;
       fill = left_valid_r && run <= RUN_W'(MAX_FILL);
     end
+    left_key = entry_key(left_r.depth, left_r.metric, i_depth_enable);
     source_x = (found && right_wins) ? right_x : left_r.sx[VEC_W-1:0];
     source_y = (found && right_wins) ? right_y : left_r.sy[VEC_W-1:0];
 
+    row_entry = '0;
     if (current.entry.valid) begin
-      word = {FLAG_SPLAT, current.entry.sy[VEC_W-1:0], current.entry.sx[VEC_W-1:0]};
+      row_entry.present = 1'b1;
+      row_entry.key = entry_key(current.entry.depth, current.entry.metric, i_depth_enable);
+      row_entry.sy = current.entry.sy[VEC_W-1:0];
+      row_entry.sx = current.entry.sx[VEC_W-1:0];
     end else if (fill) begin
-      word = {FLAG_FILLED, source_y, source_x};
-    end else begin
-      word = {FLAG_EMPTY, 24'h0};
+      row_entry.present = 1'b1;
+      row_entry.filled = 1'b1;
+      row_entry.key = (found && right_wins) ? right_key : left_key;
+      row_entry.sy = source_y;
+      row_entry.sx = source_x;
     end
   end
 
@@ -209,6 +237,85 @@ module asw_scat_fill
       end else if (empties_r <= RUN_W'(MAX_FILL)) begin
         empties_r <= empties_r + 1'b1;
       end
+    end
+  end
+
+  // Row buffer, read for the column as it leaves the row fill and written
+  // back a cycle later, so a read never meets the write of its own column
+  logic       entry_valid_r;
+  row_entry_t entry_r;
+  logic       entry_last_r;
+  block_t     entry_col_r;
+  logic       below_valid_r;
+  row_entry_t below_r;
+  logic       below_last_r;
+  block_t     below_col_r;
+  row_pair_t  pair_read;
+  row_pair_t  pair_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_valid_r <= 1'b0;
+      below_valid_r <= 1'b0;
+    end else begin
+      entry_valid_r <= emit;
+      below_valid_r <= entry_valid_r;
+    end
+    entry_r      <= row_entry;
+    entry_last_r <= row_end;
+    if (i_row_start) begin
+      entry_col_r <= '0;
+    end else if (entry_valid_r) begin
+      entry_col_r <= entry_col_r + 1'b1;
+    end
+    below_r      <= entry_r;
+    below_last_r <= entry_last_r;
+    below_col_r  <= entry_col_r;
+  end
+
+  assign pair_write.emitted = below_r;
+  assign pair_write.above   = pair_read.emitted;
+
+  asw_ram_1r1w #(
+      .WORDS(RING_COLS),
+      .WIDTH($bits(row_pair_t))
+  ) u_rows (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_read_enable  (entry_valid_r),
+      .i_read_address (entry_col_r),
+      .o_read_data    (pair_read),
+      .i_write_enable (below_valid_r && !flush_r),
+      .i_write_address(below_col_r),
+      .i_write_data   (pair_write)
+  );
+
+  // Fill between rows of the emitted row. An entry that its row fill left
+  // empty takes the farther or slower of its neighbours above and below,
+  // the upper one on a tie.
+  row_entry_t           middle;
+  row_entry_t           upper;
+  row_entry_t           lower;
+  logic                 lower_wins;
+  logic       [   31:0] word;
+
+  always_comb begin
+    middle = pair_read.emitted;
+    upper = pair_read.above;
+    upper.present = upper.present && above_r;
+    lower = below_r;
+    lower.present = lower.present && !flush_r;
+    lower_wins = !upper.present ||
+        (i_depth_enable ? lower.key > upper.key : lower.key < upper.key);
+
+    if (middle.present) begin
+      word = {middle.filled ? FLAG_FILLED : FLAG_SPLAT, middle.sy, middle.sx};
+    end else if (lower.present && lower_wins) begin
+      word = {FLAG_FILLED, lower.sy, lower.sx};
+    end else if (upper.present) begin
+      word = {FLAG_FILLED, upper.sy, upper.sx};
+    end else begin
+      word = {FLAG_EMPTY, 24'h0};
     end
   end
 
@@ -234,10 +341,10 @@ module asw_scat_fill
     if (!i_rst_n) begin
       word_valid_r <= 1'b0;
     end else begin
-      word_valid_r <= emit;
+      word_valid_r <= below_valid_r;
     end
     word_r      <= word;
-    word_last_r <= row_end;
+    word_last_r <= below_last_r;
     if (i_row_start) begin
       word_col_r <= '0;
     end else if (word_valid_r) begin
@@ -260,8 +367,9 @@ module asw_scat_fill
       burst_push_r <= 1'b0;
       done_r       <= 1'b0;
     end else begin
-      beat_push_r <= word_valid_r && beat_full;
-      burst_push_r <= word_valid_r && beat_full && (burst_beats_r == LEN_W'(MAX_BEATS - 1) || word_last_r);
+      beat_push_r <= emit_row_r && word_valid_r && beat_full;
+      burst_push_r <= emit_row_r && word_valid_r && beat_full &&
+          (burst_beats_r == LEN_W'(MAX_BEATS - 1) || word_last_r);
       done_r <= word_valid_r && word_last_r;
     end
 
@@ -297,7 +405,7 @@ module asw_scat_fill
   end
 
   logic unused_fill;
-  assign unused_fill = ^{left_r.valid, left_r.tag};
+  assign unused_fill = ^{left_r.valid, left_r.tag, middle.key, upper.filled, lower.filled};
 
   // Outputs
   assign o_ring_read = word_read;
@@ -309,8 +417,8 @@ module asw_scat_fill
   assign o_burst_push = burst_push_r;
   assign o_burst = burst_r;
   assign o_row_done = done_r;
-  assign o_idle = !(row_active_r || reading_r || data_valid_r || clear_r || word_valid_r ||
-      beat_push_r || done_r || i_row_start);
+  assign o_idle = !(row_active_r || reading_r || data_valid_r || clear_r || entry_valid_r ||
+      below_valid_r || word_valid_r || beat_push_r || done_r || i_row_start);
 
 `ifndef SYNTHESIS
   // Checks

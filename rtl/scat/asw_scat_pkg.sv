@@ -68,6 +68,22 @@ package asw_scat_pkg;
 
   typedef entry_t [RING_LANES-1:0] ring_word_t;
 
+  // Entry of a destination row after its row fill. The key is the depth, or
+  // the motion without depth, of the splat that the entry holds or copies.
+  typedef struct packed {
+    logic                present;
+    logic                filled;
+    logic [DEPTH_W-1:0]  key;
+    logic [VEC_W-1:0]    sy;
+    logic [VEC_W-1:0]    sx;
+  } row_entry_t;
+
+  // Row buffer word: the row before the one emitted, then the emitted row
+  typedef struct packed {
+    row_entry_t emitted;
+    row_entry_t above;
+  } row_pair_t;
+
   // Source block as read from the row buffer
   typedef struct packed {
     logic signed [VEC_W-1:0] vx;
@@ -108,6 +124,12 @@ package asw_scat_pkg;
 
   function automatic ring_addr_t ring_base(ring_row_t row);
     return ring_addr_t'(row) * ring_addr_t'(RING_ROW_WORDS);
+  endfunction
+
+  // Key of the fill compares: the depth, or the motion without depth
+  function automatic logic [DEPTH_W-1:0] entry_key(logic [DEPTH_W-1:0] depth,
+                                                    logic [METRIC_W-1:0] metric, logic depth_enable);
+    return depth_enable ? depth : DEPTH_W'(metric);
   endfunction
 
   // Replacement rule of a splat against the entry it lands on

@@ -469,6 +469,8 @@ module tb_asw_scat;
     longint metric[];
     longint sx_of [];
     longint sy_of [];
+    longint key   [];
+    logic   [31:0] row_filled[];
     int     count;
     count = job.width * job.height;
     valid = new[count];
@@ -476,6 +478,7 @@ module tb_asw_scat;
     metric = new[count];
     sx_of = new[count];
     sy_of = new[count];
+    key = new[count];
     expected = new[count];
     for (int i = 0; i < count; i++) valid[i] = 0;
 
@@ -522,6 +525,7 @@ module tb_asw_scat;
         i = y * job.width + x;
         if (valid[i]) begin
           expected[i] = {8'h00, 12'(sy_of[i]), 12'(sx_of[i])};
+          key[i] = job.depth_enable ? depth[i] : metric[i];
           continue;
         end
         left = x - 1;
@@ -544,8 +548,42 @@ module tb_asw_scat;
             pick = y * job.width + right;
           end
         end
-        if (pick >= 0) expected[i] = {8'h40, 12'(sy_of[pick]), 12'(sx_of[pick])};
-        else expected[i] = {8'h80, 24'h0};
+        if (pick >= 0) begin
+          expected[i] = {8'h40, 12'(sy_of[pick]), 12'(sx_of[pick])};
+          key[i] = job.depth_enable ? depth[pick] : metric[pick];
+        end else begin
+          expected[i] = {8'h80, 24'h0};
+        end
+      end
+    end
+
+    // Fill between rows from the row-filled rows above and below, the upper one on a tie
+    row_filled = expected;
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) begin
+        int  i;
+        int  up;
+        int  down;
+        bit  have_up;
+        bit  have_down;
+        int  pick;
+        i = y * job.width + x;
+        if (row_filled[i][31:24] != 8'h80) continue;
+        up = i - job.width;
+        down = i + job.width;
+        have_up = y > 0 && row_filled[up][31:24] != 8'h80;
+        have_down = y + 1 < job.height && row_filled[down][31:24] != 8'h80;
+        if (have_up && have_down) begin
+          if (job.depth_enable) pick = key[down] > key[up] ? down : up;
+          else pick = key[down] < key[up] ? down : up;
+        end else if (have_up) begin
+          pick = up;
+        end else if (have_down) begin
+          pick = down;
+        end else begin
+          continue;
+        end
+        expected[i] = {8'h40, row_filled[pick][23:0]};
       end
     end
   endfunction
@@ -759,6 +797,50 @@ module tb_asw_scat;
     set_block(job, 3, 1, -4, 0, 50);
     run_loaded(job);
     expect_word(job, 2, 1, 32'h4000_0004, "fill on equal motion");
+
+    // An expansion by 1.25 down the field leaves rows 2 and 7 empty. Their entries take the
+    // farther of the rows above and below, or without depth the slower, the upper on a tie.
+    job = make_job(3, 10, 12, 256, 1'b1, 40'hF4_0000);
+    load_job(job);
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) set_block(job, x, y, 0, 32 * y, 100 + y);
+    end
+    run_loaded(job);
+    expect_word(job, 4, 2, 32'h4004_0000, "row fill from the farther row below");
+    expect_word(job, 4, 7, 32'h400C_0000, "row fill from the farther row below");
+    job.depth_enable = 1'b0;
+    run_loaded(job);
+    expect_word(job, 4, 2, 32'h4002_0000, "row fill from the slower row above");
+    job.depth_enable = 1'b1;
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) set_block(job, x, y, 0, 32 * y, 100);
+    end
+    run_loaded(job);
+    expect_word(job, 4, 2, 32'h4002_0000, "row fill on equal depths");
+
+    // The first and last rows have one neighbour each, and a field that every splat leaves
+    // stays empty
+    job = make_job(3, 7, 5, 256, 1'b0, 40'hF4_0000);
+    load_job(job);
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) set_block(job, x, y, 0, 128, 0);
+    end
+    run_loaded(job);
+    expect_word(job, 3, 0, 32'h4008_0000, "first row from below");
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) set_block(job, x, y, 0, -128, 0);
+    end
+    run_loaded(job);
+    expect_word(job, 3, 4, 32'h40F8_0000, "last row from above");
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) set_block(job, x, y, 2047, 0, 0);
+    end
+    run_loaded(job);
+    expect_word(job, 3, 2, 32'h8000_0000, "empty field");
+    job = make_job(3, 6, 1, 256, 1'b1, 40'hF4_0000);
+    load_job(job);
+    fill_source(job, 0, 40);
+    run_loaded(job);
   endtask
 
   task automatic phase_full_eye();
@@ -902,7 +984,7 @@ module tb_asw_scat;
     error_high = 0;
     @(posedge clk);
 
-    // A write error on destination row 0 marks the completion of segment 16
+    // A write error on destination row 0 marks the completion of segment 17, which writes it
     job = make_job(7, 30, 20, -256, 1'b0, 40'hA8_0000);
     load_job(job);
     fill_source(job, 0, 100);
@@ -919,7 +1001,7 @@ module tb_asw_scat;
     foreach (completions[k]) begin
       if (completions[k].index != seg_index_t'(k)) fail("completion order with a write error");
       if (completions[k].status == SEG_ERROR) errors_seen++;
-      if ((completions[k].status == SEG_ERROR) != (k == 16)) begin
+      if ((completions[k].status == SEG_ERROR) != (k == 17)) begin
         fail($sformatf("segment %0d completed with status %0d", k, completions[k].status));
       end
     end
