@@ -52,9 +52,9 @@ Stage      Work
 5          det, the discriminant (Gxx - Gyy)² + 4·Gxy², signed update terms
 6          Nx, Ny, leading one k of det
 7          mantissa M of det, N shifted by k - 4
-8 to 18    A clamped, and the reciprocal R of M in the unit's own ``asw_recip``
-19 to 21   A·R for both axes
-22 to 25   signed product, rounding, negation, d + Δ, clamp
+8 to 22    A clamped, and the reciprocal R of M in the unit's own ``asw_recip``
+23 to 25   A·R for both axes
+26 to 29   signed product, rounding, negation, d + Δ, clamp
 6 to 30    isqrt of the discriminant, one bit a stage
 31 to 33   λ, the threshold test and confidence, the output vector
 =========  ==========================================================================

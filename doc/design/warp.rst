@@ -10,13 +10,13 @@ The pipeline is cut into three sections that stall independently. Each section a
 Section     Stages                                          Stalls on
 ==========  ==============================================  ==================================
 front       walk, dot products, normalize, reciprocal,      beat FIFO in front of the vector
-            Px and Py, block coordinates (23 stages)        tag stage (8 entries)
+            Px and Py, block coordinates (27 stages)        tag stage (8 entries)
 middle      vector data stage, interpolation, sample and    tile cache request FIFO (4 entries)
             edge clamp (7 stages)
 back        texel filter (5 stages)                         pixel FIFO (4 entries)
 ==========  ==============================================  ==================================
 
-The vector tag stage sits between the front and middle sections, with a pass FIFO of 256 entries behind it, and the tile cache sits between the middle and back sections. With nothing stalling, the first beat of a strip is issued 39 cycles after the start handshake, reaches the tile cache 34 cycles later and leaves the pixel port about 7 cycles after its tile cache response.
+The vector tag stage sits between the front and middle sections, with a pass FIFO of 256 entries behind it, and the tile cache sits between the middle and back sections. With nothing stalling, the first beat of a strip is issued 39 cycles after the start handshake, reaches the tile cache 38 cycles later and leaves the pixel port about 7 cycles after its tile cache response.
 
 Walk and homography
 ===================

@@ -8,7 +8,7 @@ package asw_recip_pkg;
   localparam int SEED_ENTRIES = 1 << SEED_INDEX_W;
 
   // Advancing cycles from i_valid to o_valid
-  localparam int LATENCY = 11;
+  localparam int LATENCY = 15;
 
   typedef logic [SEED_ENTRIES-1:0][SEED_W-1:0] seed_table_t;
 
