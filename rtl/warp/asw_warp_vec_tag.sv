@@ -365,6 +365,7 @@ module asw_warp_vec_tag
   // Segment address base + row * pitch + seg * 256, with the product split at bit 16
   logic                              req_m0_valid_r;
   fill_req_t                         req_m0_r;
+  logic      [       31-PITCH_LOW:0] pitch_m0_r;
   logic                              req_m1_valid_r;
   fill_req_t                         req_m1_r;
   logic      [PITCH_MID+BLOCK_W-1:0] pitch_low_m1_r;
@@ -392,21 +393,21 @@ module asw_warp_vec_tag
     end
   end
 
+  // The pitch is taken from the slot with the row, so that the product stage
+  // starts at registers. Pitches are multiples of 256 bytes.
   always_ff @(posedge i_clk) begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Pitches are multiples of 256 bytes
-    logic [31:0] pitch;
-    /* verilator lint_on UNUSEDSIGNAL */
-    req_m0_r.slot  <= pass_beat_r.meta.slot;
+    req_m0_r.slot <= pass_beat_r.meta.slot;
     req_m0_r.group <= alloc_group;
-    req_m0_r.line  <= victim[alloc_group];
-    req_m0_r.row   <= lookup[alloc_group][alloc_high].row;
-    req_m0_r.seg   <= lookup[alloc_group][alloc_high].seg;
+    req_m0_r.line <= victim[alloc_group];
+    req_m0_r.row <= lookup[alloc_group][alloc_high].row;
+    req_m0_r.seg <= lookup[alloc_group][alloc_high].seg;
+    pitch_m0_r <= i_slot_info[pass_beat_r.meta.slot].field_pitch[31:PITCH_LOW];
 
-    pitch = i_slot_info[req_m0_r.slot].field_pitch;
     req_m1_r <= req_m0_r;
-    pitch_low_m1_r  <= (PITCH_MID + BLOCK_W)'(req_m0_r.row) * (PITCH_MID + BLOCK_W)'(pitch[PITCH_MID+PITCH_LOW-1:PITCH_LOW]);
-    pitch_high_m1_r <= (PITCH_LOW + BLOCK_W)'(req_m0_r.row) * (PITCH_LOW + BLOCK_W)'(pitch[31:PITCH_MID+PITCH_LOW]);
+    pitch_low_m1_r <= (PITCH_MID + BLOCK_W)'(req_m0_r.row)
+        * (PITCH_MID + BLOCK_W)'(pitch_m0_r[PITCH_MID-1:0]);
+    pitch_high_m1_r <= (PITCH_LOW + BLOCK_W)'(req_m0_r.row)
+        * (PITCH_LOW + BLOCK_W)'(pitch_m0_r[31-PITCH_LOW:PITCH_MID]);
 
     req_m2_r <= req_m1_r;
     offset_m2_r <= OFFSET_W'(pitch_low_m1_r) + (OFFSET_W'(pitch_high_m1_r) << PITCH_MID)
