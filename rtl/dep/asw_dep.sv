@@ -124,6 +124,7 @@ module asw_dep
       .i_rst_n       (i_rst_n),
       .i_job         (job),
       .i_abort       (abort),
+      .i_stop        (i_stop[traffic_ctx]),
       .i_plan_start  (plan_start),
       .i_plan_row    (plan_row),
       .i_plan_active (plan_active),

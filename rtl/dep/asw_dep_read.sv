@@ -18,6 +18,7 @@ module asw_dep_read
     input dep_job_t i_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     i_abort,
+    input logic     i_stop,
 
     // Planner
     input  logic     i_plan_start,
@@ -83,6 +84,8 @@ module asw_dep_read
   ctx_t                               plan_ctx_r;
   logic                               plan_done_r;
   logic                               req_valid_r;
+  logic                               req_shown_r;
+  logic                               req_drop;
   mem_req_t                           req_r;
   reads_t                             reserved_r;
   tag_t                               tag_r;
@@ -92,6 +95,8 @@ module asw_dep_read
   logic                               cpl_last;
 
   assign req_accept = o_rd_req_valid && i_rd_req_ready;
+  // A request planned in the cycle before its context stops is dropped unseen
+  assign req_drop = req_valid_r && !req_shown_r && i_stop;
   assign cpl_last = i_rd_cpl_valid && i_rd_cpl.last;
   assign plan_last = plan_burst_r == i_job.bursts - 1'b1;
   assign plan = i_plan_active && !i_plan_start && !i_plan_hold && !i_abort && !plan_done_r &&
@@ -104,11 +109,12 @@ module asw_dep_read
       plan_ctx_r   <= '0;
       plan_done_r  <= 1'b1;
       req_valid_r  <= 1'b0;
+      req_shown_r  <= 1'b0;
       req_r        <= '0;
       reserved_r   <= '0;
       tag_r        <= '0;
     end else begin
-      reserved_r <= reserved_r + reads_t'(plan) - reads_t'(cpl_last);
+      reserved_r <= reserved_r + reads_t'(plan) - reads_t'(cpl_last) - reads_t'(req_drop);
 
       if (i_plan_start) begin
         plan_burst_r <= '0;
@@ -123,7 +129,8 @@ module asw_dep_read
         if (plan_last) plan_done_r <= 1'b1;
       end
 
-      // A request once presented stays until it is taken, also after an abort
+      // A request once presented stays until it is taken, also after an abort or a stop
+      req_shown_r <= o_rd_req_valid && !req_accept;
       if (plan) begin
         req_valid_r <= 1'b1;
         req_r.ctx   <= plan_ctx_r;
@@ -131,13 +138,13 @@ module asw_dep_read
         req_r.len   <= (plan_last && i_job.last_burst_short) ? LEN_W'(3) : LEN_W'(MAX_BEATS - 1);
         req_r.tag   <= tag_r;
         tag_r       <= tag_r + 1'b1;
-      end else if (req_accept) begin
+      end else if (req_accept || req_drop) begin
         req_valid_r <= 1'b0;
       end
     end
   end
 
-  assign o_rd_req_valid = req_valid_r && i_rst_n;
+  assign o_rd_req_valid = req_valid_r && !req_drop && i_rst_n;
   assign o_rd_req = req_r;
   assign o_plan_done = plan_done_r;
   assign o_reads_idle = reserved_r == '0;
@@ -322,6 +329,9 @@ module asw_dep_read
       o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
       o_rd_req
   ));
+
+  a_no_read_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req_valid && i_stop |-> req_shown_r);
 
   a_reads_within_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(reserved_r) <= READS_MAX);

@@ -811,6 +811,60 @@ module tb_asw_dep;
     end
   endtask
 
+  // Random give-ups and stops at random points of random jobs. A given-up row is redone, and a
+  // stopped job is run again from its first row once the context has drained.
+  task automatic test_soak();
+    int events = 0;
+    give_up_ctx = 3;
+    for (int n = 0; n < 10; n++) begin
+      int row;
+      void'($urandom(1300 + n));
+      memory($urandom_range(1, 60), $urandom_range(60, 250), $urandom_range(0, 30));
+      fresh();
+      make_job(3, $urandom_range(8, 700), $urandom_range(8, 64), n % 2, (n / 2) % 2 == 0,
+               1300 + n, 64'($urandom) >> $urandom_range(20), 64'($urandom) >> $urandom_range(8, 31),
+               n % 3 == 1);
+      row = 0;
+      while (row < model[3].rows) begin
+        seg_release_t result;
+        int delay;
+        int kind;
+        delay = $urandom_range(0, 400);
+        kind = $urandom_range(0, 2);
+        offer(3, row);
+        while (releases.size() == 0 && delay > 0) begin
+          @(negedge clk);
+          delay--;
+        end
+        if (releases.size() == 0 && kind == 0) begin
+          give_up = 1'b1;
+          events++;
+        end else if (releases.size() == 0 && kind == 1) begin
+          stop[3] = 1'b1;
+          events++;
+        end
+        wait_release("soak", result);
+        give_up = 1'b0;
+        if (stop[3]) begin
+          if (!(result.status inside {SEG_DONE, SEG_STOPPED}))
+            fail($sformatf("soak: stopped row released with status %0d", result.status));
+          settle("soak stop");
+          stop[3] = 1'b0;
+          fresh();
+          row = 0;
+        end else if (result.status == SEG_DONE) begin
+          row++;
+        end else if (result.status != SEG_SUSPENDED) begin
+          fail($sformatf("soak: row %0d released with status %0d", row, result.status));
+          row++;
+        end
+      end
+      settle("soak");
+      check_job(3, $sformatf("soak %0d", n), 1'b0);
+    end
+    $display("soak: %0d give-ups and stops", events);
+  endtask
+
   // Jobs of two contexts row by row, so that every start drops the reads made ahead
   task automatic test_contexts();
     memory(20, 120, 10);
@@ -1102,6 +1156,7 @@ module tb_asw_dep;
     if (test == "all" || test == "error") test_error();
     if (test == "all" || test == "reset") test_reset();
     if (test == "all" || test == "extremes") test_extremes();
+    if (test == "all" || test == "soak") test_soak();
     // Outside the list of all tests, because it runs for minutes
     if (test == "full_eye") test_full_eye();
 
