@@ -1,82 +1,81 @@
-// Depth unit. Each segment reduces one block row of a full-resolution depth
-// buffer to one block depth code per 8x8 tile: the tiles are read in 256-byte
-// bursts, each tile's nearest sample inside the frame is found at one beat a
-// clock and converted to linear depth at one block a clock, and the row's codes
-// are written in 256-byte bursts. No state crosses a block row, so a row end is
-// the unit's preemption point, and the next row's reads start before its start.
+// Depth unit. Each segment reads one block row of a full-resolution depth
+// buffer, finds the nearest sample of every 8x8 tile inside the frame at one
+// beat a clock, converts it to a block depth code at one block a clock and
+// writes the row's codes. No state crosses a block row, so a row end is the
+// preemption point, and the next row's reads start before its start.
 module asw_dep
   import asw_pkg::*;
   import asw_axi_pkg::*;
   import asw_seg_pkg::*;
   import asw_dep_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // Segment port
-    input  logic                      i_start_valid,
-    output logic                      o_start_ready,
-    input  seg_start_t                i_start,
+    input  logic                        i_start_valid,
+    output logic                        o_start_ready,
+    input  seg_start_t                  i_start,
     // Preempt only holds back the reads of the next row
-    input  logic                      i_preempt,
+    input  logic                        i_preempt,
     // Give the running row up, until its release
-    input  logic                      i_give_up,
-    output logic                      o_release_valid,
-    output seg_release_t              o_release,
-    output logic                      o_complete_valid,
-    output seg_complete_t             o_complete,
+    input  logic                        i_give_up,
+    output logic                        o_release_valid,
+    output seg_release_t                o_release,
+    output logic                        o_complete_valid,
+    output seg_complete_t               o_complete,
     // Jobs and contexts
-    input  depth_job_t  [NUM_CTX-1:0] i_depth_job,
-    input  logic        [NUM_CTX-1:0] i_stop,
-    output logic        [NUM_CTX-1:0] o_ctx_pending,
+    input  depth_job_t    [NUM_CTX-1:0] i_depth_job,
+    input  logic          [NUM_CTX-1:0] i_stop,
+    output logic          [NUM_CTX-1:0] o_ctx_pending,
     // Depth surface reads, read port RP_DEPTH
-    output logic                      o_rd_req_valid,
-    input  logic                      i_rd_req_ready,
-    output mem_req_t                  o_rd_req,
-    input  logic                      i_rd_cpl_valid,
-    input  rd_cpl_t                   i_rd_cpl,
+    output logic                        o_rd_req_valid,
+    input  logic                        i_rd_req_ready,
+    output mem_req_t                    o_rd_req,
+    input  logic                        i_rd_cpl_valid,
+    input  rd_cpl_t                     i_rd_cpl,
     // Block depth writes, stream WS_DEPTH
-    output logic                      o_wr_req_valid,
-    input  logic                      i_wr_req_ready,
-    output mem_req_t                  o_wr_req,
-    output logic                      o_wr_beat_valid,
-    input  logic                      i_wr_beat_ready,
-    output wr_beat_t                  o_wr_beat,
-    input  logic                      i_wr_cpl_valid,
-    input  wr_cpl_t                   i_wr_cpl
+    output logic                        o_wr_req_valid,
+    input  logic                        i_wr_req_ready,
+    output mem_req_t                    o_wr_req,
+    output logic                        o_wr_beat_valid,
+    input  logic                        i_wr_beat_ready,
+    output wr_beat_t                    o_wr_beat,
+    input  logic                        i_wr_cpl_valid,
+    input  wr_cpl_t                     i_wr_cpl
 );
 
-  dep_job_t         job;
-  logic             abort;
-  logic             plan_start;
-  dep_row_t         plan_row;
-  logic             plan_active;
-  logic             plan_hold;
-  logic             plan_done;
-  logic             track_load;
-  logic             slot_claim;
-  logic             claim_slot;
-  logic             row_start;
-  dep_row_t         row;
-  logic             reads_idle;
-  logic             read_busy;
-  logic             convert_busy;
-  logic             read_error;
-  logic             read_discard;
-  logic             ahead_held;
-  logic             row_written;
-  logic             write_flushed;
-  logic       [1:0] slot_free;
-  logic       [1:0] slot_idle;
-  logic       [1:0] slot_error;
-  ctx_t             traffic_ctx;
-  logic             segment_held;
+  dep_job_t          job;
+  logic              abort;
+  logic              plan_start;
+  dep_row_t          plan_row;
+  logic              plan_active;
+  logic              plan_hold;
+  logic              plan_done;
+  logic              track_load;
+  logic              slot_claim;
+  logic              claim_slot;
+  logic              row_start;
+  dep_row_t          row;
+  logic              reads_idle;
+  logic              read_busy;
+  logic              convert_busy;
+  logic              read_error;
+  logic              read_discard;
+  logic              ahead_held;
+  logic              row_written;
+  logic              write_flushed;
+  logic        [1:0] slot_free;
+  logic        [1:0] slot_idle;
+  logic        [1:0] slot_error;
+  ctx_t              traffic_ctx;
+  logic              segment_held;
 
-  logic             sample_valid;
-  key_t             sample;
-  block_tag_t       sample_tag;
-  logic             code_valid;
-  depth_code_t      code;
-  block_tag_t       code_tag;
+  logic              sample_valid;
+  key_t              sample;
+  block_tag_t        sample_tag;
+  logic              code_valid;
+  depth_code_t       code;
+  block_tag_t        code_tag;
 
   asw_dep_ctrl u_ctrl (
       .i_clk           (i_clk),
@@ -193,8 +192,7 @@ module asw_dep
   // the context of the reads and writes while any of them is presented, in flight or queued
   logic traffic;
 
-  assign traffic = !reads_idle || read_busy || convert_busy || !write_flushed ||
-      slot_idle != 2'b11;
+  assign traffic = !reads_idle || read_busy || convert_busy || !write_flushed || slot_idle != 2'b11;
 
   always_comb begin
     o_ctx_pending = '0;
@@ -229,8 +227,11 @@ module asw_dep
       !o_wr_req_valid && !o_wr_beat_valid && reads_idle);
 
   a_request_planned_in_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_req_valid && !$past(o_rd_req_valid) |-> $past(plan_active));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req_valid && !$past(
+      o_rd_req_valid
+  ) |-> $past(
+      plan_active
+  ));
 `endif
 
 endmodule

@@ -1,8 +1,8 @@
 // Conversion of a block's nearest sample to the block depth code, one block a
-// clock. The sample becomes a fraction d of full scale, B + s*d is normalized
-// to a 24-bit mantissa for the shared reciprocal, and the 16-bit mantissas of
-// A and of the reciprocal are multiplied in a stage of their own. The product
-// is rounded to the code's 11-bit mantissa. The pipeline never stalls.
+// clock and without a stall. The sample becomes a fraction d of full scale,
+// and B + s*d is normalized to a 24-bit mantissa for the shared reciprocal.
+// The 16-bit mantissas of A and of the reciprocal are multiplied in a stage of
+// their own, and the product is rounded to the code.
 module asw_dep_convert
   import asw_pkg::*;
   import asw_recip_pkg::*;
@@ -76,12 +76,12 @@ module asw_dep_convert
   endfunction
 
   // Fraction (stage 1)
-  logic [HEAD_STAGES-1:0] valid_r;
-  block_tag_t             tag_s1_r;
-  block_tag_t             tag_s2_r;
-  block_tag_t             tag_s3_r;
-  block_tag_t             tag_s4_r;
-  fraction_t              fraction_s1_r;
+  logic       [HEAD_STAGES-1:0] valid_r;
+  block_tag_t                   tag_s1_r;
+  block_tag_t                   tag_s2_r;
+  block_tag_t                   tag_s3_r;
+  block_tag_t                   tag_s4_r;
+  fraction_t                    fraction_s1_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,10 +137,10 @@ module asw_dep_convert
   end
 
   // Reciprocal
-  logic                   recip_valid;
-  logic [    RECIP_W-1:0] reciprocal;
-  logic [     USER_W-1:0] recip_user;
-  logic [    LATENCY-1:0] recip_busy_r;
+  logic               recip_valid;
+  logic [RECIP_W-1:0] reciprocal;
+  logic [ USER_W-1:0] recip_user;
+  logic [LATENCY-1:0] recip_busy_r;
 
   asw_recip #(
       .USER_W(USER_W)
@@ -258,9 +258,9 @@ module asw_dep_convert
   end
 
   assign o_valid = tail_valid_r[TAIL_STAGES-1];
-  assign o_code = code_t4_r;
-  assign o_tag = tag_t4_r;
-  assign o_busy = |valid_r || |recip_busy_r || |tail_valid_r;
+  assign o_code  = code_t4_r;
+  assign o_tag   = tag_t4_r;
+  assign o_busy  = |valid_r || |recip_busy_r || |tail_valid_r;
 
 `ifndef SYNTHESIS
   // Checks
@@ -269,8 +269,7 @@ module asw_dep_convert
       valid_r[HEAD_STAGES-1] && !far_s4_r |-> mantissa_s4_r[MANTISSA_W-1]);
 
   a_one_block_a_clock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      recip_valid |-> recip_busy_r[LATENCY-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_valid |-> recip_busy_r[LATENCY-1]);
 `endif
 
 endmodule

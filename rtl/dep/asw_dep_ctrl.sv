@@ -1,9 +1,9 @@
-// Segment control of the depth unit. A start names a block row. We work out
-// the job's constants and the row's two addresses, then run the row. Once its
-// last read is requested we set up the next row of the job and let the planner
-// read ahead for it into the other row slot, so that a start of that row joins
-// reads already in flight, and any other start drops them. A row is released
-// once its writes are acknowledged, and a given-up or stopped row drains first.
+// Segment control of the depth unit. A start names a block row, and we work
+// out the job's constants and the row's two addresses before running it. Once
+// the row's last read is requested we set up the next row in the other row
+// slot and read ahead for it, so that a start of that row joins reads in
+// flight and any other start drops them. A row is released once its writes
+// are acknowledged.
 module asw_dep_ctrl
   import asw_pkg::*;
   import asw_seg_pkg::*;
@@ -103,35 +103,35 @@ module asw_dep_ctrl
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ctrl_state_e                 state_r;
-  ctx_t                        ctx_r;
-  ctx_t                        traffic_ctx_r;
-  seg_index_t                  index_r;
-  depth_job_t                  job_r;
-  dep_job_t                    constants_r;
-  seg_status_e                 status_r;
-  logic         [  STEP_W-1:0] step_r;
-  blocks_t                     multiplier_r;
-  logic         [  ADDR_W-1:0] src_product_r;
-  logic         [  ADDR_W-1:0] dst_product_r;
-  dep_row_t                    row_r;
-  dep_row_t                    ahead_row_r;
-  logic                        ahead_r;
-  logic                        ahead_dropped_r;
-  logic                        row_start_r;
-  logic                        fresh_start_r;
-  logic                        ahead_start_r;
-  logic                        release_valid_r;
-  logic                        complete_valid_r;
+  ctrl_state_e              state_r;
+  ctx_t                     ctx_r;
+  ctx_t                     traffic_ctx_r;
+  seg_index_t               index_r;
+  depth_job_t               job_r;
+  dep_job_t                 constants_r;
+  seg_status_e              status_r;
+  logic        [STEP_W-1:0] step_r;
+  blocks_t                  multiplier_r;
+  logic        [ADDR_W-1:0] src_product_r;
+  logic        [ADDR_W-1:0] dst_product_r;
+  dep_row_t                 row_r;
+  dep_row_t                 ahead_row_r;
+  logic                     ahead_r;
+  logic                     ahead_dropped_r;
+  logic                     row_start_r;
+  logic                     fresh_start_r;
+  logic                     ahead_start_r;
+  logic                     release_valid_r;
+  logic                     complete_valid_r;
 
-  logic                        start;
-  logic                        joins;
-  logic                        stopped;
-  logic                        error;
-  logic                        drained;
-  logic                        tail_done;
-  logic                        ahead_go;
-  logic                        setting_up;
+  logic                     start;
+  logic                     joins;
+  logic                     stopped;
+  logic                     error;
+  logic                     drained;
+  logic                     tail_done;
+  logic                     ahead_go;
+  logic                     setting_up;
 
   assign start = i_start_valid && o_start_ready;
   assign stopped = state_r != CTRL_IDLE && i_stop[ctx_r];
@@ -333,8 +333,7 @@ module asw_dep_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid);
 
   a_complete_after_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_complete_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_complete_valid |-> $past(
       o_release_valid && o_release.status == SEG_DONE
   ));
 

@@ -1,10 +1,9 @@
-// Read side of the depth unit. The planner requests the bursts of one block
-// row in order, and of the next row once the control sets it up ahead. Beats
-// return in request order, so a tracker works out from its own count which
-// tile and tile rows each beat holds, and the nearest sample of every tile is
-// found by a max tree over keys that put the nearest sample on top. Nothing
-// here stalls, so the only room a burst needs is its blocks' slot in the row
-// code buffer, and the control hands that out a whole row at a time.
+// Read side of the depth unit. The planner requests a row's bursts in order,
+// and beats return in request order, so a tracker works out from its own count
+// which tile rows each beat holds. The nearest sample of every tile is found
+// by a max tree over keys that put the nearest sample on top. Nothing here
+// stalls, so the only room a burst needs is its blocks' slot in the row code
+// buffer.
 module asw_dep_read
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -79,20 +78,20 @@ module asw_dep_read
   endfunction
 
   // Planner
-  logic     [           BLOCKS_W-1:0] plan_burst_r;
-  addr_t                              plan_addr_r;
-  ctx_t                               plan_ctx_r;
-  logic                               plan_done_r;
-  logic                               req_valid_r;
-  logic                               req_shown_r;
-  logic                               req_drop;
-  mem_req_t                           req_r;
-  reads_t                             reserved_r;
-  tag_t                               tag_r;
-  logic                               plan;
-  logic                               plan_last;
-  logic                               req_accept;
-  logic                               cpl_last;
+  logic     [BLOCKS_W-1:0] plan_burst_r;
+  addr_t                   plan_addr_r;
+  ctx_t                    plan_ctx_r;
+  logic                    plan_done_r;
+  logic                    req_valid_r;
+  logic                    req_shown_r;
+  logic                    req_drop;
+  mem_req_t                req_r;
+  reads_t                  reserved_r;
+  tag_t                    tag_r;
+  logic                    plan;
+  logic                    plan_last;
+  logic                    req_accept;
+  logic                    cpl_last;
 
   assign req_accept = o_rd_req_valid && i_rd_req_ready;
   // A request planned in the cycle before its context stops is dropped unseen
@@ -150,21 +149,21 @@ module asw_dep_read
   assign o_reads_idle = reserved_r == '0;
 
   // Tracker
-  blocks_t              track_row_r;
-  logic                 track_slot_r;
-  blocks_t              track_burst_r;
-  logic       [    2:0] track_beat_r;
-  logic                 data_beat;
-  logic                 d16;
-  logic       [    2:0] burst_len;
-  logic                 burst_end;
-  logic                 row_end;
-  blocks_t              tile;
-  logic       [    2:0] max_row;
-  logic       [    2:0] max_column;
-  lane_mask_t           lane_mask;
-  logic                 tile_first;
-  logic                 tile_last;
+  blocks_t          track_row_r;
+  logic             track_slot_r;
+  blocks_t          track_burst_r;
+  logic       [2:0] track_beat_r;
+  logic             data_beat;
+  logic             d16;
+  logic       [2:0] burst_len;
+  logic             burst_end;
+  logic             row_end;
+  blocks_t          tile;
+  logic       [2:0] max_row;
+  logic       [2:0] max_column;
+  lane_mask_t       lane_mask;
+  logic             tile_first;
+  logic             tile_last;
 
   assign d16 = i_job.format == DEPTH_D16;
   assign data_beat = i_rd_cpl_valid && i_rd_cpl.status == CPL_OK && !i_abort;
@@ -221,8 +220,8 @@ module asw_dep_read
   logic       [STAGES-1:0] valid_r;
   beat_t                   beat_s1_r;
   lane_mask_t              mask_s1_r;
-  logic       [       1:0] tile_marks_r [2:STAGES];
-  block_tag_t              tag_r_s      [1:STAGES];
+  logic       [       1:0] tile_marks_r[2:STAGES];
+  block_tag_t              tag_r_s     [1:STAGES];
   logic                    first_s1_r;
   logic                    last_s1_r;
 
@@ -258,7 +257,7 @@ module asw_dep_read
         key_t even;
         key_t odd;
         even = mask_s1_r[2*pair] ? d16_key(beat_s1_r[32*pair+:16], i_job.reversed) : '0;
-        odd = mask_s1_r[2*pair+1] ? d16_key(beat_s1_r[32*pair+16+:16], i_job.reversed) : '0;
+        odd  = mask_s1_r[2*pair+1] ? d16_key(beat_s1_r[32*pair+16+:16], i_job.reversed) : '0;
         keys_s2_r[pair] <= larger(even, odd);
       end else begin
         keys_s2_r[pair] <= mask_s1_r[pair] ?
@@ -297,8 +296,7 @@ module asw_dep_read
 
   always_ff @(posedge i_clk) begin
     if (valid_r[4]) tile_key_r <= tile_key;
-    sample_r <= d16 ? d16_key(tile_key[15:0], i_job.reversed) :
-        tile_key ^ {KEY_W{!i_job.reversed}};
+    sample_r <= d16 ? d16_key(tile_key[15:0], i_job.reversed) : tile_key ^ {KEY_W{!i_job.reversed}};
     sample_tag_r <= tag_r_s[5];
   end
 
@@ -319,7 +317,7 @@ module asw_dep_read
     end
   end
 
-  assign o_error = error_r;
+  assign o_error   = error_r;
   assign o_discard = i_rd_cpl_valid && i_rd_cpl.status == CPL_DISCARD;
 
 `ifndef SYNTHESIS

@@ -1,8 +1,8 @@
-// Write side of the depth unit. Codes arrive in block order and are packed
-// sixteen to a 256-bit word into the row code buffer, which holds two row
-// slots. Once a row is started, its words are written in 256-byte bursts as
-// soon as each burst is in the buffer, with strobes only on the row's blocks.
-// Write responses are counted per slot, the tag naming the slot.
+// Write side of the depth unit. Codes are packed sixteen to a 256-bit word
+// into the row code buffer, which holds two row slots. Once a row is started,
+// its words are written in 256-byte bursts as soon as each burst is in the
+// buffer, with strobes only on the row's blocks, and the write tag names the
+// row's slot.
 module asw_dep_write
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -13,10 +13,10 @@ module asw_dep_write
 
     // Only the row geometry is used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input dep_job_t           i_job,
+    input dep_job_t               i_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [NUM_CTX-1:0] i_stop,
-    input logic               i_abort,
+    input logic     [NUM_CTX-1:0] i_stop,
+    input logic                   i_abort,
 
     // A row slot handed to a new row, and the row that is written
     input logic     i_slot_claim,
@@ -64,13 +64,13 @@ module asw_dep_write
   } write_state_e;
 
   // Collector
-  code_word_t                   word_r;
-  code_word_t                   word_next;
-  logic        [           3:0] code_index_r;
-  word_index_t                  word_index_r;
-  word_count_t [           1:0] words_r;
-  logic        [           1:0] row_done_r;
-  logic                         word_write;
+  code_word_t        word_r;
+  code_word_t        word_next;
+  logic        [3:0] code_index_r;
+  word_index_t       word_index_r;
+  word_count_t [1:0] words_r;
+  logic        [1:0] row_done_r;
+  logic              word_write;
 
   always_comb begin
     word_next = word_r;
@@ -105,9 +105,9 @@ module asw_dep_write
   end
 
   // Row code buffer
-  logic                   ram_read;
-  logic [SLOT_ADDR_W-1:0] ram_read_address;
-  beat_t                  ram_read_data;
+  logic                    ram_read;
+  logic  [SLOT_ADDR_W-1:0] ram_read_address;
+  beat_t                   ram_read_data;
 
   asw_ram_1r1w #(
       .WORDS(CODE_RAM_WORDS),
@@ -124,31 +124,31 @@ module asw_dep_write
   );
 
   // Burst writer for the started row
-  write_state_e                                        state_r;
-  logic                                                row_active_r;
-  logic                                                row_sent_r;
+  write_state_e                                       state_r;
+  logic                                               row_active_r;
+  logic                                               row_sent_r;
   // The row's number and source are not used here
   /* verilator lint_off UNUSEDSIGNAL */
-  dep_row_t                                            row_r;
+  dep_row_t                                           row_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [ ROW_BURSTS_W-1:0]                    burst_r;
-  word_index_t                                         burst_first;
-  word_index_t                                         burst_words;
-  word_index_t                                         words_left;
-  word_index_t                                         read_word_r;
-  word_index_t                                         reads_left_r;
-  word_index_t                                         beats_left_r;
-  logic                                                read_pending_r;
-  word_index_t                                         read_index_r;
-  logic                                                burst_ready;
-  logic                                                req_shown_r;
-  logic                                                req_drop;
-  logic                                                req_accept;
-  logic                                                beat_accept;
-  logic         [              1:0][OUTSTANDING_W-1:0] outstanding_r;
-  logic         [              1:0]                    error_r;
-  logic                                                write_failed;
-  mem_req_t                                            req_r;
+  logic         [ROW_BURSTS_W-1:0]                    burst_r;
+  word_index_t                                        burst_first;
+  word_index_t                                        burst_words;
+  word_index_t                                        words_left;
+  word_index_t                                        read_word_r;
+  word_index_t                                        reads_left_r;
+  word_index_t                                        beats_left_r;
+  logic                                               read_pending_r;
+  word_index_t                                        read_index_r;
+  logic                                               burst_ready;
+  logic                                               req_shown_r;
+  logic                                               req_drop;
+  logic                                               req_accept;
+  logic                                               beat_accept;
+  logic         [             1:0][OUTSTANDING_W-1:0] outstanding_r;
+  logic         [             1:0]                    error_r;
+  logic                                               write_failed;
+  mem_req_t                                           req_r;
 
   assign burst_first = word_index_t'(burst_r) << 3;
   assign words_left = i_job.words - burst_first;
@@ -178,11 +178,11 @@ module asw_dep_write
 
   // Words of the burst are read ahead into the beat FIFO, so that the beats follow the request
   // without gaps
-  logic                    fifo_in_ready;
-  logic                    fifo_valid;
-  wr_beat_t                fifo_beat;
-  wr_beat_t                fifo_in;
-  logic [BEAT_COUNT_W-1:0] fifo_count;
+  logic                        fifo_in_ready;
+  logic                        fifo_valid;
+  wr_beat_t                    fifo_beat;
+  wr_beat_t                    fifo_in;
+  logic     [BEAT_COUNT_W-1:0] fifo_count;
 
   assign ram_read = (state_r == WRITE_REQUEST || state_r == WRITE_DATA) && !req_drop &&
       reads_left_r != '0 &&
@@ -334,8 +334,7 @@ module asw_dep_write
       o_wr_beat_valid |-> o_wr_beat.last == (beats_left_r == word_index_t'(1)));
 
   a_beats_without_gaps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == WRITE_DATA && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == WRITE_DATA && $past(
       state_r == WRITE_DATA
   ) && beats_left_r != '0 |-> fifo_valid);
 

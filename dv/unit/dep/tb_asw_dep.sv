@@ -165,7 +165,8 @@ module tb_asw_dep;
     random = hash3(job.seed, x, y);
     // Outside the frame anything goes, and it would often win a reduction
     if (x >= job.width || y >= job.height) begin
-      if (random % 3 == 0) return job.fmt == 0 ? (job.reversed ? 32'hFFFF : 32'h0) :
+      if (random % 3 == 0)
+        return job.fmt == 0 ? (job.reversed ? 32'hFFFF : 32'h0) :
           (job.reversed ? FLOAT_ONE : 32'h3000_0000);
       return job.fmt == 0 ? (random & 32'hFFFF) : random;
     end
@@ -198,7 +199,7 @@ module tb_asw_dep;
     int tile_x;
     int tile_y;
     int index;
-    tile_bytes = job.fmt == 0 ? 128 : 256;
+    tile_bytes   = job.fmt == 0 ? 128 : 256;
     sample_bytes = job.fmt == 0 ? 2 : 4;
     if (addr < job.src_base) return mix(32'(addr));
     offset = addr - job.src_base;
@@ -262,7 +263,7 @@ module tb_asw_dep;
     ma = (ka >= 15) ? a >> (ka - 15) : a << (15 - ka);
     kn = leading_one(longint'(n));
     mn = (kn >= 23) ? longint'(n) >> (kn - 23) : longint'(n) << (23 - kn);
-    r = 64'(asw_recip_model_pkg::reciprocal(128'(mn)));
+    r  = 64'(asw_recip_model_pkg::reciprocal(128'(mn)));
     if (r == (64'd1 << 24)) begin
       mr = 64'd1 << 15;
       kr = 24;
@@ -293,7 +294,7 @@ module tb_asw_dep;
     longint nearest;
     bit found;
     longint full;
-    found = 1'b0;
+    found   = 1'b0;
     nearest = 0;
     for (int y = by * 8; y < by * 8 + 8; y++) begin
       for (int x = bx * 8; x < bx * 8 + 8; x++) begin
@@ -338,12 +339,12 @@ module tb_asw_dep;
     job.negative = negative;
     job.blocks = ceil_div(width, 8);
     job.rows = ceil_div(height, 8);
-    job.src_base = SOURCE_REGION + longint'(ctx) * CTX_STRIDE + 64'h100 * longint'($urandom_range(
-        15));
-    job.src_pitch = 64'(ceil_div(job.blocks * (fmt == 0 ? 128 : 256), 256) * 256 +
-                        256 * $urandom_range(2));
-    job.dst_base = BLOCK_REGION + longint'(ctx) * CTX_STRIDE + 64'h100 * longint'($urandom_range(
-        15));
+    job.src_base = SOURCE_REGION + longint'(ctx) * CTX_STRIDE +
+        64'h100 * longint'($urandom_range(15));
+    job.src_pitch =
+        64'(ceil_div(job.blocks * (fmt == 0 ? 128 : 256), 256) * 256 + 256 * $urandom_range(2));
+    job.dst_base = BLOCK_REGION + longint'(ctx) * CTX_STRIDE +
+        64'h100 * longint'($urandom_range(15));
     job.dst_pitch = 64'(ceil_div(job.blocks * 2, 256) * 256 + 256 * $urandom_range(1));
     model[ctx] = job;
 
@@ -388,9 +389,10 @@ module tb_asw_dep;
         if (seen != expected) begin
           mismatches++;
           if (mismatches <= 10)
-            fail($sformatf(
-                 "%s: ctx %0d block (%0d, %0d) is %h, expected %h", name, ctx, bx, by, seen, expected
-                 ));
+            fail(
+                $sformatf(
+                "%s: ctx %0d block (%0d, %0d) is %h, expected %h", name, ctx, bx, by, seen, expected
+                ));
         end
         if (once && (!writes_seen.exists(addr) || writes_seen[addr] != 1))
           fail($sformatf(
@@ -489,8 +491,11 @@ module tb_asw_dep;
       reads_accepted++;
       if (int'(req.ctx) != running_ctx)
         fail($sformatf("read of context %0d while %0d runs", req.ctx, running_ctx));
-      else if (!in_source(running_ctx, addr) ||
-               !in_source(running_ctx, addr + 32 * longint'(req.len) + 31))
+      else if (!in_source(
+              running_ctx, addr
+          ) || !in_source(
+              running_ctx, addr + 32 * longint'(req.len) + 31
+          ))
         fail($sformatf("read %h len %0d outside the depth surface", addr, req.len));
       if (model[req.ctx].fmt == 0 && req.len != 3'd7 && !(req.len == 3'd3 &&
           model[req.ctx].blocks % 2 == 1))
@@ -624,8 +629,11 @@ module tb_asw_dep;
                  ));
           if (int'(complete.index) == error_row) begin
             if (complete.status != SEG_ERROR)
-              fail($sformatf("segment %0d with a write error completed with status %0d",
-                             complete.index, complete.status));
+              fail($sformatf(
+                   "segment %0d with a write error completed with status %0d",
+                   complete.index,
+                   complete.status
+                   ));
             error_row = -1;
           end else if (complete.status != SEG_DONE) begin
             fail($sformatf("segment %0d completed with status %0d", complete.index, complete.status
@@ -763,8 +771,8 @@ module tb_asw_dep;
       fmt = n % 2;
       reversed = (n / 2) % 2 == 0;
       fresh();
-      make_job(n, sizes[n%6][0], sizes[n%6][1], fmt, reversed, 100 + n,
-               64'(25_600 + 1000 * n), reversed ? 64'(0) : 64'h0100_0000 + 64'(n), !reversed);
+      make_job(n, sizes[n%6][0], sizes[n%6][1], fmt, reversed, 100 + n, 64'(25_600 + 1000 * n),
+               reversed ? 64'(0) : 64'h0100_0000 + 64'(n), !reversed);
       run_job(n, $sformatf("formats %0d", n));
     end
   endtask
@@ -821,8 +829,8 @@ module tb_asw_dep;
       void'($urandom(1300 + n));
       memory($urandom_range(1, 60), $urandom_range(60, 250), $urandom_range(0, 30));
       fresh();
-      make_job(3, $urandom_range(8, 700), $urandom_range(8, 64), n % 2, (n / 2) % 2 == 0,
-               1300 + n, 64'($urandom) >> $urandom_range(20), 64'($urandom) >> $urandom_range(8, 31),
+      make_job(3, $urandom_range(8, 700), $urandom_range(8, 64), n % 2, (n / 2) % 2 == 0, 1300 + n,
+               64'($urandom) >> $urandom_range(20), 64'($urandom) >> $urandom_range(8, 31),
                n % 3 == 1);
       row = 0;
       while (row < model[3].rows) begin
@@ -830,7 +838,7 @@ module tb_asw_dep;
         int delay;
         int kind;
         delay = $urandom_range(0, 400);
-        kind = $urandom_range(0, 2);
+        kind  = $urandom_range(0, 2);
         offer(3, row);
         while (releases.size() == 0 && delay > 0) begin
           @(negedge clk);
@@ -912,9 +920,11 @@ module tb_asw_dep;
     writes_after_stop = 0;
     stop[4] = 1'b1;
     wait_release("stop", result);
-    if (result.status != SEG_STOPPED) fail($sformatf("stop: released with status %0d", result.status));
+    if (result.status != SEG_STOPPED)
+      fail($sformatf("stop: released with status %0d", result.status));
     wait_quiet("stop");
-    if (writes_after_stop != 0) fail($sformatf("stop: %0d writes after the stop", writes_after_stop));
+    if (writes_after_stop != 0)
+      fail($sformatf("stop: %0d writes after the stop", writes_after_stop));
     wait_cycles(20);
     stop[4] = 1'b0;
     owed.delete();
@@ -1102,7 +1112,8 @@ module tb_asw_dep;
              released_reading, model[0].rows);
     $display("PERF dep_unit_full_eye_%s cycles=%0d budget=%0d bytes_per_clock=%.2f", label, total,
              budget, real'(2160 * 2160 * (fmt == 0 ? 2 : 4)) / real'(total));
-    if (total > budget) fail($sformatf("%s: %0d cycles, over the budget of %0d", label, total, budget));
+    if (total > budget)
+      fail($sformatf("%s: %0d cycles, over the budget of %0d", label, total, budget));
   endtask
 
   task automatic test_full_eye();
