@@ -34,7 +34,7 @@ The reduction runs on keys that put the nearest sample on top, so it is always a
 Stage    Work
 =======  ========================================================================================
 1        beat, lane mask from the tile's column and row against the frame, tile marks
-2        keys; D16 takes the larger of each pair of lanes, D32F cleans its eight lanes
+2        keys, the larger of each pair of D16 lanes or the eight cleaned D32F lanes
 3 to 5   max tree, 8 to 4 to 2 to 1, one 32-bit compare a stage
 6        running maximum over the tile's beats, one sample out at the tile's last beat
 =======  ========================================================================================
@@ -44,7 +44,7 @@ A D16 tile gives a sample every four beats and a D32F tile every eight, so the c
 Conversion
 ==========
 
-``asw_dep_convert`` follows the numbered steps of the specification. The shared reciprocal (``asw_recip``) runs with its advance tied high, and the pipeline has no stall. A far block or one with ``N <= 0`` passes through the reciprocal with a dummy mantissa and its flag, so blocks keep their order.
+``asw_dep_convert`` follows the numbered steps of the specification. Its own instance of the common reciprocal (``asw_recip``) runs with its advance tied high, and the pipeline has no stall. A far block or one with ``N <= 0`` passes through the reciprocal with a dummy mantissa and its flag, so blocks keep their order.
 
 =========  ===========================================================================================
 Stage      Work
@@ -110,7 +110,7 @@ A read completion with ``CPL_ERROR`` ends the row with ``SEG_ERROR`` after the s
 Throughput
 ==========
 
-A D16 row of a full eye is 135 bursts and a D32F row 270. With reads ahead the rows follow each other with no gap in the reads, and the unit runs at about one read beat a clock, the most that the port can carry.
+A D16 row of a full eye is 135 bursts and a D32F row 270. With reads ahead the rows follow each other with almost no gap in the reads, and the unit runs at about one read beat a clock, the most that the port can carry. A D16 full eye is 291,600 read beats, and the run below takes 457 cycles more than that.
 
 =======================================================  =====================  ====================================
 Figure                                                   Value                  Measured by

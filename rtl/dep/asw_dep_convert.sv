@@ -1,6 +1,6 @@
 // Conversion of a block's nearest sample to the block depth code, one block a
 // clock and without a stall. The sample becomes a fraction d of full scale,
-// and B + s*d is normalized to a 24-bit mantissa for the shared reciprocal.
+// and B + s*d is normalized to a 24-bit mantissa for the common reciprocal.
 // The 16-bit mantissas of A and of the reciprocal are multiplied in a stage of
 // their own, and the product is rounded to the code.
 module asw_dep_convert
