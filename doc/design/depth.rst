@@ -138,7 +138,9 @@ Test                     What it runs
                          largest ``B``, the largest ``A`` with ``B = 1``, ``N <= 0``, and both directions
 ``dep_contexts``         two contexts with different jobs taking turns row by row, so every start drops the
                          reads made ahead
-``dep_preempt``          a row with preempt high, which makes no reads ahead, then another context
+``dep_preempt``          a row with preempt high, which makes no reads ahead, then another context, and
+                         preempt rising while the next row is read ahead, which holds those reads until a
+                         start of that row takes them up
 ``dep_stop``             a stop in mid-row, then the whole job again, a stop during a row's set-up, a start
                          while the context is stopped, and a stop between rows with reads ahead in flight,
                          after which the next row reads again

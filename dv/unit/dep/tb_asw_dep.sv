@@ -901,7 +901,24 @@ module tb_asw_dep;
     preempt = 1'b0;
     if (u_mem.outstanding_reads() != 0) fail("preempt: reads ahead in flight after the release");
     run_segments(3, 0, 1, "preempt other");
-    run_segments(1, 1, 3, "preempt rest");
+    run_segments(1, 1, 1, "preempt rest");
+
+    // Preempt rising while the next row is read ahead holds those reads, and a start of that
+    // row still takes them up
+    offer(1, 2);
+    wait_cycles(160);
+    preempt = 1'b1;
+    begin
+      longint reads_before;
+      reads_before = reads_accepted;
+      wait_release("preempt ahead", result);
+      if (reads_accepted - reads_before > 1)
+        fail($sformatf(
+             "preempt ahead: %0d reads accepted after the preempt", reads_accepted - reads_before));
+    end
+    preempt = 1'b0;
+    if (u_mem.outstanding_reads() == 0) fail("preempt ahead: no reads ahead in flight");
+    run_segments(1, 3, 3, "preempt rest");
     settle("preempt");
     check_job(1, "preempt 1", 1'b1);
     check_job(3, "preempt 3", 1'b1);
