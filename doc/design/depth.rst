@@ -142,11 +142,13 @@ Test                     What it runs
                          preempt rising while the next row is read ahead, which holds those reads until a
                          start of that row takes them up
 ``dep_stop``             a stop in mid-row, then the whole job again, a stop during a row's set-up, a start
-                         while the context is stopped, and a stop between rows with reads ahead in flight,
-                         after which the next row reads again
+                         while the context is stopped, a stop at every cycle around a row's first write
+                         request, and a stop between rows with reads ahead in flight, after which the next
+                         row reads again
 ``dep_give_up``          three give-ups of one row at different points and one during its set-up, each
                          drained and redone, with the beats of the context discarded while the give-up is
-                         high, and a give-up in the cycle of a release, after which the next row reads again
+                         high, a stop during the drain of a given-up row (released ``SEG_STOPPED``), and a
+                         give-up in the cycle of a release, after which the next row reads again
 ``dep_error``            an error response on a read (released ``SEG_ERROR``), on a write (released
                          ``SEG_DONE`` and completed ``SEG_ERROR``), and on a write followed by the stop of
                          the fault before the row's last response (released ``SEG_STOPPED``), each followed

@@ -971,6 +971,38 @@ module tb_asw_dep;
     end
     stop[4] = 1'b0;
 
+    // A stop at every cycle around a row's first write request, so that one meets the request
+    // in the cycle in which it would first be presented
+    begin
+      longint started;
+      int first_write;
+      memory(30, 30, 0);
+      write_latency = 30;
+      preempt = 1'b1;
+      fresh();
+      make_job(5, 64, 16, 0, 1'b1, 610, 64'd40_000, 64'd0, 1'b0);
+      started = cycle;
+      offer(5, 0);
+      while (!wr_req_valid) @(negedge clk);
+      first_write = int'(cycle - started);
+      wait_release("stop sweep", result);
+      settle("stop sweep");
+      for (int delay = first_write - 4; delay <= first_write + 1; delay++) begin
+        started = cycle;
+        offer(5, 0);
+        while (cycle < started + longint'(delay)) @(negedge clk);
+        stop[5] = 1'b1;
+        wait_release("stop sweep", result);
+        if (!(result.status inside {SEG_DONE, SEG_STOPPED}))
+          fail($sformatf("stop sweep: released with status %0d", result.status));
+        settle("stop sweep");
+        stop[5] = 1'b0;
+      end
+      preempt = 1'b0;
+      write_latency = -1;
+      memory(60, 120, 0);
+    end
+
     // A stop between rows discards the reads made ahead, and the next row must read again
     fresh();
     run_segments(4, 0, 0, "stop between rows");
@@ -1002,6 +1034,20 @@ module tb_asw_dep;
         fail($sformatf("give up: released with status %0d", result.status));
       if (u_mem.outstanding_reads() != 0) fail("give up: reads in flight at the release");
     end
+    // A stop during the drain of a given-up row turns the release into SEG_STOPPED
+    offer(6, 2);
+    wait_cycles(120);
+    give_up = 1'b1;
+    wait_cycles(4);
+    if (releases.size() != 0) fail("give up then stop: released before the stop");
+    stop[6] = 1'b1;
+    wait_release("give up then stop", result);
+    give_up = 1'b0;
+    if (result.status != SEG_STOPPED)
+      fail($sformatf("give up then stop: released with status %0d", result.status));
+    settle("give up then stop");
+    stop[6] = 1'b0;
+
     // A give-up during the set-up of the redo
     offer(6, 2);
     wait_cycles(2);
