@@ -142,9 +142,9 @@ Test                     What it runs
                          preempt rising while the next row is read ahead, which holds those reads until a
                          start of that row takes them up
 ``dep_stop``             a stop in mid-row, then the whole job again, a stop during a row's set-up, a start
-                         while the context is stopped, a stop at every cycle around a row's first write
-                         request, and a stop between rows with reads ahead in flight, after which the next
-                         row reads again
+                         while the context is stopped, a stop at every cycle from a row's start to its
+                         first write request, and a stop between rows with reads ahead in flight, after
+                         which the next row reads again
 ``dep_give_up``          three give-ups of one row at different points and one during its set-up, each
                          drained and redone, with the beats of the context discarded while the give-up is
                          high, a stop during the drain of a given-up row (released ``SEG_STOPPED``), and a

@@ -971,8 +971,8 @@ module tb_asw_dep;
     end
     stop[4] = 1'b0;
 
-    // A stop at every cycle around a row's first write request, so that one meets the request
-    // in the cycle in which it would first be presented
+    // A stop at every cycle from a row's start to its first write request, so that stops meet
+    // read and write requests in the cycle in which they would first be presented
     begin
       longint started;
       int first_write;
@@ -987,7 +987,7 @@ module tb_asw_dep;
       first_write = int'(cycle - started);
       wait_release("stop sweep", result);
       settle("stop sweep");
-      for (int delay = first_write - 4; delay <= first_write + 1; delay++) begin
+      for (int delay = 1; delay <= first_write + 1; delay++) begin
         started = cycle;
         offer(5, 0);
         while (cycle < started + longint'(delay)) @(negedge clk);
