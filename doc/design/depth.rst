@@ -44,7 +44,7 @@ A D16 tile gives a sample every four beats and a D32F tile every eight, so the c
 Conversion
 ==========
 
-``asw_dep_convert`` follows the numbered steps of the specification. Its own instance of the common reciprocal (``asw_recip``) runs with its advance tied high, and the pipeline has no stall. A far block or one with ``N <= 0`` passes through the reciprocal with a dummy mantissa and its flag, so blocks keep their order.
+``asw_dep_convert`` follows the numbered steps of the specification. Its own instance of the common reciprocal (``asw_recip``) runs with its advance tied high, and the pipeline has no stall. A far block or one with ``N <= 0`` passes through the reciprocal with a dummy mantissa and its flag, so blocks keep their order. The product ``MA · MR`` is formed as two 16x8 products and their sum in the next stage, as in the reciprocal, because a whole 16x16 product in one stage comes too close to the period at the slow corner.
 
 =========  ===========================================================================================
 Stage      Work
@@ -55,13 +55,14 @@ Stage      Work
 4          24-bit mantissa ``MN``, truncated
 5 to 19    reciprocal ``R``
 20         ``MR`` and ``kR``, and ``kA + kR - kN - 33``
-21         ``P = MA · MR``, the stage's only work
-22         ``j`` and the 13 bits of ``P`` from its leading one down
-23         rounding, carry into the exponent, the exponent-0 codes, the hold at 0xFFFE, 0xFFFF for
+21         ``MA`` times the low and the high byte of ``MR``, the stage's only work
+22         ``P``, the sum of the two partial products
+23         ``j`` and the 13 bits of ``P`` from its leading one down
+24         rounding, carry into the exponent, the exponent-0 codes, the hold at 0xFFFE, 0xFFFF for
            far blocks and 0x0000 for ``A = 0``
 =========  ===========================================================================================
 
-For example, the specification's first example (a reversed job with ``A = 64,000``, ``B = 0`` and ``d = 2^20``) leaves stage 4 with ``kN = 20`` and ``MN = 0x80_0000``, the reciprocal is exactly ``2^24``, and stage 23 gives 0x87A0. Including the six stages of the reduction, a code is ready about 29 cycles after the last beat of its tile. The conversion takes its stage count from ``asw_recip_pkg::LATENCY``, so it follows any change of the reciprocal's depth.
+For example, the specification's first example (a reversed job with ``A = 64,000``, ``B = 0`` and ``d = 2^20``) leaves stage 4 with ``kN = 20`` and ``MN = 0x80_0000``, the reciprocal is exactly ``2^24``, and stage 24 gives 0x87A0. Including the six stages of the reduction, a code is ready about 30 cycles after the last beat of its tile. The conversion takes its stage count from ``asw_recip_pkg::LATENCY``, so it follows any change of the reciprocal's depth.
 
 Codes and writes
 ================
@@ -83,7 +84,7 @@ Storage             Size                           Use
 row code buffer     64 x 256 bits                  two row slots of codes, behind ``asw_ram_1r1w``
 beat FIFO           4 x 289 bits, flops            words of the burst being written
 reduction           about 820 bits, flops          one beat, its keys and the running maximum of a tile
-conversion          one block a stage, flops       23 stages, the reciprocal's included
+conversion          one block a stage, flops       24 stages, the reciprocal's included
 row records         2 x 93 bits, flops             the running row and the row read ahead
 ==================  =============================  =======================================================
 
@@ -110,15 +111,15 @@ A read completion with ``CPL_ERROR`` ends the row with ``SEG_ERROR`` after the s
 Throughput
 ==========
 
-A D16 row of a full eye is 135 bursts and a D32F row 270. With reads ahead the rows follow each other with almost no gap in the reads, and the unit runs at about one read beat a clock, the most that the port can carry. A D16 full eye is 291,600 read beats, and the run below takes 461 cycles more than that.
+A D16 row of a full eye is 135 bursts and a D32F row 270. With reads ahead the rows follow each other with almost no gap in the reads, and the unit runs at about one read beat a clock, the most that the port can carry. A D16 full eye is 291,600 read beats, and the run below takes 462 cycles more than that.
 
 =======================================================  =====================  ====================================
 Figure                                                   Value                  Measured by
 =======================================================  =====================  ====================================
-full eye, 2160x2160 D16, latency 200 for reads and       292,061 cycles,        ``make throughput`` (``dep_unit_full_eye``)
+full eye, 2160x2160 D16, latency 200 for reads and       292,062 cycles,        ``make throughput`` (``dep_unit_full_eye``)
 writes, each start 12 cycles after the release before    31.95 bytes a clock
 it
-the same for D32F                                        583,664 cycles,        ``make throughput`` (``dep_unit_full_eye``)
+the same for D32F                                        583,665 cycles,        ``make throughput`` (``dep_unit_full_eye``)
                                                          31.97 bytes a clock
 =======================================================  =====================  ====================================
 

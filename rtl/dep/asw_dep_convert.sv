@@ -1,7 +1,7 @@
 // Conversion of a block's nearest sample to the block depth code, one block a
 // clock and without a stall. The sample becomes a fraction d of full scale,
 // and B + s*d is normalized to a 24-bit mantissa for the common reciprocal.
-// The 16-bit mantissas of A and of the reciprocal are multiplied in a stage of
+// The 16-bit mantissas of A and of the reciprocal are multiplied in stages of
 // their own, and the product is rounded to the code.
 module asw_dep_convert
   import asw_pkg::*;
@@ -30,10 +30,11 @@ module asw_dep_convert
   localparam int DENOM_W = 34;
   localparam int SHIFT_W = 6;
   localparam int PRODUCT_W = 32;
+  localparam int PARTIAL_W = 24;
   localparam int EXPONENT_W = 8;
   localparam int USER_W = $bits(block_tag_t) + 1 + SHIFT_W;
   localparam int HEAD_STAGES = 4;
-  localparam int TAIL_STAGES = 4;
+  localparam int TAIL_STAGES = 5;
   localparam depth_code_t CODE_MAX = 16'hFFFE;
 
   typedef logic signed [DENOM_W-1:0] denom_t;
@@ -162,7 +163,7 @@ module asw_dep_convert
     else recip_busy_r <= {recip_busy_r[LATENCY-2:0], valid_r[HEAD_STAGES-1] && !i_abort};
   end
 
-  // 16-bit mantissa of the reciprocal (stage 5 after it)
+  // 16-bit mantissa of the reciprocal
   logic       [TAIL_STAGES-1:0] tail_valid_r;
   logic       [           15:0] recip_mantissa_t1_r;
   exponent_t                    exponent_t1_r;
@@ -171,6 +172,7 @@ module asw_dep_convert
   block_tag_t                   tag_t2_r;
   block_tag_t                   tag_t3_r;
   block_tag_t                   tag_t4_r;
+  block_tag_t                   tag_t5_r;
   shift_t                       recip_position;
   logic                         recip_far;
   block_tag_t                   recip_tag;
@@ -196,37 +198,51 @@ module asw_dep_convert
     tag_t1_r <= recip_tag;
   end
 
-  // Am * Rm (stage 6 after it)
-  logic      [PRODUCT_W-1:0] product_t2_r;
+  // Am * Rm as two 16x8 products, because a whole 16x16 product is too close to the period,
+  // and their sum in the next stage
+  logic      [PARTIAL_W-1:0] partial_low_t2_r;
+  logic      [PARTIAL_W-1:0] partial_high_t2_r;
   exponent_t                 exponent_t2_r;
   logic                      far_t2_r;
 
   always_ff @(posedge i_clk) begin
-    product_t2_r <= PRODUCT_W'(i_job.a_mantissa) * PRODUCT_W'(recip_mantissa_t1_r);
+    partial_low_t2_r <= PARTIAL_W'(i_job.a_mantissa) * PARTIAL_W'(recip_mantissa_t1_r[7:0]);
+    partial_high_t2_r <= PARTIAL_W'(i_job.a_mantissa) * PARTIAL_W'(recip_mantissa_t1_r[15:8]);
     exponent_t2_r <= exponent_t1_r;
     far_t2_r <= far_t1_r;
     tag_t2_r <= tag_t1_r;
   end
 
-  // Normalized product: the code exponent is E + 5, with Z = 1.m * 2^E (stage 7 after it)
-  logic      [12:0] rounding_t3_r;
-  exponent_t        code_exponent_t3_r;
-  logic             far_t3_r;
+  logic      [PRODUCT_W-1:0] product_t3_r;
+  exponent_t                 exponent_t3_r;
+  logic                      far_t3_r;
 
   always_ff @(posedge i_clk) begin
-    if (product_t2_r[PRODUCT_W-1]) begin
-      rounding_t3_r <= product_t2_r[PRODUCT_W-1-:13];
-      code_exponent_t3_r <= exponent_t2_r + exponent_t'(31 + 5);
-    end else begin
-      rounding_t3_r <= product_t2_r[PRODUCT_W-2-:13];
-      code_exponent_t3_r <= exponent_t2_r + exponent_t'(30 + 5);
-    end
+    product_t3_r <= (PRODUCT_W'(partial_high_t2_r) << 8) + PRODUCT_W'(partial_low_t2_r);
+    exponent_t3_r <= exponent_t2_r;
     far_t3_r <= far_t2_r;
     tag_t3_r <= tag_t2_r;
   end
 
-  // Code, rounded half up, small values with exponent 0, large ones held at 0xFFFE (stage 8 after it)
-  depth_code_t code_t4_r;
+  // Normalized product: the code exponent is E + 5, with Z = 1.m * 2^E
+  logic      [12:0] rounding_t4_r;
+  exponent_t        code_exponent_t4_r;
+  logic             far_t4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (product_t3_r[PRODUCT_W-1]) begin
+      rounding_t4_r <= product_t3_r[PRODUCT_W-1-:13];
+      code_exponent_t4_r <= exponent_t3_r + exponent_t'(31 + 5);
+    end else begin
+      rounding_t4_r <= product_t3_r[PRODUCT_W-2-:13];
+      code_exponent_t4_r <= exponent_t3_r + exponent_t'(30 + 5);
+    end
+    far_t4_r <= far_t3_r;
+    tag_t4_r <= tag_t3_r;
+  end
+
+  // Code, rounded half up, small values with exponent 0, large ones held at 0xFFFE
+  depth_code_t code_t5_r;
 
   always_ff @(posedge i_clk) begin
     // Bit 11 is the leading one, which the code leaves out
@@ -235,31 +251,31 @@ module asw_dep_convert
     /* verilator lint_on UNUSEDSIGNAL */
     exponent_t        exponent;
     logic      [12:0] subnormal;
-    rounded  = 13'((14'(rounding_t3_r) + 14'd1) >> 1);
-    exponent = code_exponent_t3_r + exponent_t'(rounded[12]);
-    if (far_t3_r) begin
-      code_t4_r <= DEPTH_CODE_FAR;
+    rounded  = 13'((14'(rounding_t4_r) + 14'd1) >> 1);
+    exponent = code_exponent_t4_r + exponent_t'(rounded[12]);
+    if (far_t4_r) begin
+      code_t5_r <= DEPTH_CODE_FAR;
     end else if (i_job.a_zero) begin
-      code_t4_r <= '0;
-    end else if (code_exponent_t3_r >= exponent_t'(1)) begin
+      code_t5_r <= '0;
+    end else if (code_exponent_t4_r >= exponent_t'(1)) begin
       // A carry of the rounding leaves mantissa bits of zero and moves the exponent up
       if (exponent > exponent_t'(31) || (exponent == exponent_t'(31) && rounded[10:0] == '1)) begin
-        code_t4_r <= CODE_MAX;
+        code_t5_r <= CODE_MAX;
       end else begin
-        code_t4_r <= {exponent[DEPTH_EXP_W-1:0], rounded[DEPTH_MANT_W-1:0]};
+        code_t5_r <= {exponent[DEPTH_EXP_W-1:0], rounded[DEPTH_MANT_W-1:0]};
       end
-    end else if (code_exponent_t3_r > -exponent_t'(12)) begin
-      subnormal = rounding_t3_r >> (exponent_t'(1) - code_exponent_t3_r);
-      code_t4_r <= depth_code_t'(13'((subnormal + 13'd1) >> 1));
+    end else if (code_exponent_t4_r > -exponent_t'(12)) begin
+      subnormal = rounding_t4_r >> (exponent_t'(1) - code_exponent_t4_r);
+      code_t5_r <= depth_code_t'(13'((subnormal + 13'd1) >> 1));
     end else begin
-      code_t4_r <= '0;
+      code_t5_r <= '0;
     end
-    tag_t4_r <= tag_t3_r;
+    tag_t5_r <= tag_t4_r;
   end
 
   assign o_valid = tail_valid_r[TAIL_STAGES-1];
-  assign o_code  = code_t4_r;
-  assign o_tag   = tag_t4_r;
+  assign o_code  = code_t5_r;
+  assign o_tag   = tag_t5_r;
   assign o_busy  = |valid_r || |recip_busy_r || |tail_valid_r;
 
 `ifndef SYNTHESIS
