@@ -102,7 +102,7 @@ Segments, stop, give-up and errors
 
 A row is released ``SEG_DONE`` once its last write has been acknowledged, and it is completed in the cycle after. Writes still queued in the AXI engine would be discarded by a give-up of the context's next row, and a row released ``SEG_DONE`` is never redone, so we wait for them as the pyramid builder does. The reads of the next row go on meanwhile.
 
-A stop of the running context ends the row at once. The planner requests nothing more, a request already presented stays until it is taken, and a write already requested sends its beats. A read or write request that was chosen in the cycle before the stop rose and has not been seen yet is dropped in the cycle of the stop, together with the code words read ahead for it, so no request of a stopped context is ever presented after the stop. This gates the two request valids with ``i_stop`` directly, which is the only path from an input other than the reset to an output of the unit. The unit waits until every read and write has completed and the pipelines are empty, and then releases the row ``SEG_STOPPED``. A give-up drains in the same way and releases the row ``SEG_SUSPENDED``. The redo sets the row up from its index, reads it again and writes the same codes. A stop during the drain of a given-up row turns the release into ``SEG_STOPPED``.
+A stop of the running context ends the row at once. The planner requests nothing more, a request already presented stays until it is taken, and a write already requested sends its beats. Nothing is chosen in a cycle in which the context's stop is high, but a read or write request chosen in the cycle before the stop rose is still presented in the stop's first cycle, and the AXI engine completes it without issuing it. Dropping such a request unseen would gate both request valids with ``i_stop`` directly, a path from an input straight to an output, which a synthesis of the unit alone with the settings of ``make synth`` found short of the margin that ``make synth`` asks for, so the valids stay registered. The checks of ``asw_dep`` therefore allow a new request to rise only when its context was not stopped in the cycle before, which ``dep_stop`` tries at every cycle from a row's start to its first write request. The unit waits until every read and write has completed and the pipelines are empty, and then releases the row ``SEG_STOPPED``. A give-up drains in the same way and releases the row ``SEG_SUSPENDED``. The redo sets the row up from its index, reads it again and writes the same codes. A stop during the drain of a given-up row turns the release into ``SEG_STOPPED``.
 
 A read completion with ``CPL_ERROR`` ends the row with ``SEG_ERROR`` after the same drain, unless the stop was seen first. An error on a read made ahead still ends the running row, or the next row as soon as it starts, because the context has faulted either way. A write completion with ``CPL_ERROR`` (or ``CPL_DISCARD`` while the context is stopped) does not end the row. It is counted in the row's slot, the row goes on to its release ``SEG_DONE``, and its completion carries ``SEG_ERROR``. The fault stops the context meanwhile, and if the stop is seen before the release, the row drains and is released ``SEG_STOPPED`` instead. A ``CPL_DISCARD`` of a read is never an error. Neither a stopped nor a failed row is completed.
 

@@ -84,7 +84,6 @@ module asw_dep_read
   logic                    plan_done_r;
   logic                    req_valid_r;
   logic                    req_shown_r;
-  logic                    req_drop;
   mem_req_t                req_r;
   reads_t                  reserved_r;
   tag_t                    tag_r;
@@ -94,12 +93,12 @@ module asw_dep_read
   logic                    cpl_last;
 
   assign req_accept = o_rd_req_valid && i_rd_req_ready;
-  // A request planned in the cycle before its context stops is dropped unseen
-  assign req_drop = req_valid_r && !req_shown_r && i_stop;
   assign cpl_last = i_rd_cpl_valid && i_rd_cpl.last;
   assign plan_last = plan_burst_r == i_job.bursts - 1'b1;
-  assign plan = i_plan_active && !i_plan_start && !i_plan_hold && !i_abort && !plan_done_r &&
-      (!req_valid_r || req_accept) && 32'(reserved_r) < READS_MAX;
+  // Nothing is planned in a cycle in which the context is stopped, so a request that rises
+  // while the stop is high was chosen before it
+  assign plan = i_plan_active && !i_plan_start && !i_plan_hold && !i_abort && !i_stop &&
+      !plan_done_r && (!req_valid_r || req_accept) && 32'(reserved_r) < READS_MAX;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,7 +112,7 @@ module asw_dep_read
       reserved_r   <= '0;
       tag_r        <= '0;
     end else begin
-      reserved_r <= reserved_r + reads_t'(plan) - reads_t'(cpl_last) - reads_t'(req_drop);
+      reserved_r <= reserved_r + reads_t'(plan) - reads_t'(cpl_last);
 
       if (i_plan_start) begin
         plan_burst_r <= '0;
@@ -137,13 +136,13 @@ module asw_dep_read
         req_r.len   <= (plan_last && i_job.last_burst_short) ? LEN_W'(3) : LEN_W'(MAX_BEATS - 1);
         req_r.tag   <= tag_r;
         tag_r       <= tag_r + 1'b1;
-      end else if (req_accept || req_drop) begin
+      end else if (req_accept) begin
         req_valid_r <= 1'b0;
       end
     end
   end
 
-  assign o_rd_req_valid = req_valid_r && !req_drop && i_rst_n;
+  assign o_rd_req_valid = req_valid_r && i_rst_n;
   assign o_rd_req = req_r;
   assign o_plan_done = plan_done_r;
   assign o_reads_idle = reserved_r == '0;
@@ -329,7 +328,10 @@ module asw_dep_read
   ));
 
   a_no_read_after_stop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req_valid && i_stop |-> req_shown_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_req_valid && !req_shown_r |-> !$past(
+      i_stop
+  ));
 
   a_reads_within_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(reserved_r) <= READS_MAX);

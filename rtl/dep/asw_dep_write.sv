@@ -142,7 +142,6 @@ module asw_dep_write
   word_index_t                                        read_index_r;
   logic                                               burst_ready;
   logic                                               req_shown_r;
-  logic                                               req_drop;
   logic                                               req_accept;
   logic                                               beat_accept;
   logic         [             1:0][OUTSTANDING_W-1:0] outstanding_r;
@@ -157,9 +156,6 @@ module asw_dep_write
   assign burst_ready = row_active_r && !row_sent_r &&
       words_r[row_r.slot] >= word_count_t'(burst_first) + word_count_t'(burst_words);
   assign req_accept = o_wr_req_valid && i_wr_req_ready;
-  // A burst chosen in the cycle before its context stops is dropped unseen, with the words read
-  // ahead for it, so that no write of a stopped context is presented
-  assign req_drop = state_r == WRITE_REQUEST && !req_shown_r && i_stop[row_r.ctx];
   assign beat_accept = o_wr_beat_valid && i_wr_beat_ready;
   // A discard of a running context comes from a give-up, whose row is redone
   assign write_failed = i_wr_cpl.status == CPL_ERROR ||
@@ -184,8 +180,7 @@ module asw_dep_write
   wr_beat_t                    fifo_in;
   logic     [BEAT_COUNT_W-1:0] fifo_count;
 
-  assign ram_read = (state_r == WRITE_REQUEST || state_r == WRITE_DATA) && !req_drop &&
-      reads_left_r != '0 &&
+  assign ram_read = (state_r == WRITE_REQUEST || state_r == WRITE_DATA) && reads_left_r != '0 &&
       32'(fifo_count) + 32'(read_pending_r) < BEAT_FIFO_DEPTH;
   assign ram_read_address = {row_r.slot, read_word_r};
   assign fifo_in.data = ram_read_data;
@@ -198,7 +193,7 @@ module asw_dep_write
   ) u_beats (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_flush    (req_drop),
+      .i_flush    (1'b0),
       .i_in_valid (read_pending_r),
       .o_in_ready (fifo_in_ready),
       .i_in_data  (fifo_in),
@@ -257,10 +252,11 @@ module asw_dep_write
           end
         end
 
-        // A presented request is kept until taken, even after an abort or a stop
+        // A presented request is kept until taken, even after an abort or a stop. A request
+        // chosen in the cycle before the stop rose is still presented, and the AXI engine
+        // completes it without issuing it.
         WRITE_REQUEST: begin
           if (req_accept) state_r <= WRITE_DATA;
-          else if (req_drop) state_r <= WRITE_IDLE;
         end
 
         default: begin
@@ -288,7 +284,7 @@ module asw_dep_write
     end
   end
 
-  assign o_wr_req_valid = state_r == WRITE_REQUEST && !req_drop && i_rst_n;
+  assign o_wr_req_valid = state_r == WRITE_REQUEST && i_rst_n;
   assign o_wr_req = req_r;
   assign o_wr_beat_valid = state_r == WRITE_DATA && fifo_valid && i_rst_n;
   assign o_wr_beat = fifo_beat;
@@ -308,8 +304,7 @@ module asw_dep_write
 `ifndef SYNTHESIS
   // Checks
   a_fifo_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_pending_r && !req_drop |-> fifo_in_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pending_r |-> fifo_in_ready);
 
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -321,9 +316,14 @@ module asw_dep_write
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_cpl_valid |-> outstanding_r[i_wr_cpl.tag[0]] != '0);
 
+  // Stops of the cycle before, for the check below
+  logic [NUM_CTX-1:0] stop_before_r;
+
+  always_ff @(posedge i_clk) stop_before_r <= i_stop;
+
   a_no_write_after_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_req_valid && i_stop[o_wr_req.ctx] |-> req_shown_r);
+      o_wr_req_valid && !req_shown_r |-> !stop_before_r[o_wr_req.ctx]);
 
   a_burst_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
