@@ -104,7 +104,7 @@ A row is released ``SEG_DONE`` once its last write has been acknowledged, and it
 
 A stop of the running context ends the row at once. The planner requests nothing more, a request already presented stays until it is taken, and a write already requested sends its beats. Nothing is chosen in a cycle in which the context's stop is high, but a read or write request chosen in the cycle before the stop rose is still presented in the stop's first cycle, and the AXI engine completes it without issuing it. Dropping such a request unseen would gate both request valids with ``i_stop`` directly, a path from an input straight to an output, which a synthesis of the unit alone with the settings of ``make synth`` found short of the margin that ``make synth`` asks for, so the valids stay registered. The checks of ``asw_dep`` therefore allow a new request to rise only when its context was not stopped in the cycle before, which ``dep_stop`` tries at every cycle from a row's start to its first write request. The unit waits until every read and write has completed and the pipelines are empty, and then releases the row ``SEG_STOPPED``. A give-up drains in the same way and releases the row ``SEG_SUSPENDED``. The redo sets the row up from its index, reads it again and writes the same codes. A stop during the drain of a given-up row turns the release into ``SEG_STOPPED``.
 
-A read completion with ``CPL_ERROR`` ends the row with ``SEG_ERROR`` after the same drain, unless the stop was seen first. An error on a read made ahead still ends the running row, or the next row as soon as it starts, because the context has faulted either way. A write completion with ``CPL_ERROR`` (or ``CPL_DISCARD`` while the context is stopped) does not end the row. It is counted in the row's slot, the row goes on to its release ``SEG_DONE``, and its completion carries ``SEG_ERROR``. The fault stops the context meanwhile, and if the stop is seen before the release, the row drains and is released ``SEG_STOPPED`` instead. A ``CPL_DISCARD`` of a read is never an error. Neither a stopped nor a failed row is completed.
+A read completion with ``CPL_ERROR`` ends the row with ``SEG_ERROR`` after the same drain, unless the stop was seen first. An error on a read made ahead still ends the running row, or the next row as soon as it starts, because the context has faulted either way. A write completion with ``CPL_ERROR`` (or ``CPL_DISCARD`` while the context is stopped) does not end the row. It is counted in the row's slot, the row goes on to its release ``SEG_DONE``, and its completion carries ``SEG_ERROR``. The fault stops the context meanwhile, and if the stop is seen before the release, the row drains and is released ``SEG_STOPPED`` instead. A ``CPL_DISCARD`` of a read is never an error. A row released ``SEG_STOPPED`` or ``SEG_ERROR`` is never completed.
 
 ``o_ctx_pending`` is high for the running row's context from its start to its release, while the unit holds reads made ahead for the context's next row, and for the context of the unit's traffic while a read is presented or in flight, a beat or block is in the pipelines, or a write is presented, being sent or waiting for its response. A block reset clears all control state, and every valid and ready output is low while it is asserted.
 
