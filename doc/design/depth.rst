@@ -34,7 +34,7 @@ The reduction runs on keys that put the nearest sample on top, so it is always a
 Stage    Work
 =======  ========================================================================================
 1        beat, lane mask from the tile's column and row against the frame, tile marks
-2        keys; D16 takes the larger of each pair of lanes, D32F cleans its eight lanes
+2        keys, the larger of each pair of D16 lanes or the eight cleaned D32F lanes
 3 to 5   max tree, 8 to 4 to 2 to 1, one 32-bit compare a stage
 6        running maximum over the tile's beats, one sample out at the tile's last beat
 =======  ========================================================================================
@@ -44,7 +44,7 @@ A D16 tile gives a sample every four beats and a D32F tile every eight, so the c
 Conversion
 ==========
 
-``asw_dep_convert`` follows the numbered steps of the specification. The shared reciprocal (``asw_recip``) runs with its advance tied high, and the pipeline has no stall. A far block or one with ``N <= 0`` passes through the reciprocal with a dummy mantissa and its flag, so blocks keep their order.
+``asw_dep_convert`` follows the numbered steps of the specification. Its own instance of the common reciprocal (``asw_recip``) runs with its advance tied high, and the pipeline has no stall. A far block or one with ``N <= 0`` passes through the reciprocal with a dummy mantissa and its flag, so blocks keep their order. The product ``MA · MR`` is formed as two 16x8 products and their sum in the next stage, as in the reciprocal, because a whole 16x16 product in one stage comes too close to the period at the slow corner.
 
 =========  ===========================================================================================
 Stage      Work
@@ -53,15 +53,16 @@ Stage      Work
 2          ``N = B ± d`` as a signed 34-bit sum, and the far test on ``d``
 3          leading one ``kN``, and ``N <= 0``
 4          24-bit mantissa ``MN``, truncated
-5 to 15    reciprocal ``R``
-16         ``MR`` and ``kR``, and ``kA + kR - kN - 33``
-17         ``P = MA · MR``, the stage's only work
-18         ``j`` and the 13 bits of ``P`` from its leading one down
-19         rounding, carry into the exponent, the exponent-0 codes, the hold at 0xFFFE, 0xFFFF for
+5 to 19    reciprocal ``R``
+20         ``MR`` and ``kR``, and ``kA + kR - kN - 33``
+21         ``MA`` times the low and the high byte of ``MR``, the stage's only work
+22         ``P``, the sum of the two partial products
+23         ``j`` and the 13 bits of ``P`` from its leading one down
+24         rounding, carry into the exponent, the exponent-0 codes, the hold at 0xFFFE, 0xFFFF for
            far blocks and 0x0000 for ``A = 0``
 =========  ===========================================================================================
 
-For example, the specification's first example (a reversed job with ``A = 64,000``, ``B = 0`` and ``d = 2^20``) leaves stage 4 with ``kN = 20`` and ``MN = 0x80_0000``, the reciprocal is exactly ``2^24``, and stage 19 gives 0x87A0. Including the six stages of the reduction, a code is ready about 25 cycles after the last beat of its tile.
+For example, the specification's first example (a reversed job with ``A = 64,000``, ``B = 0`` and ``d = 2^20``) leaves stage 4 with ``kN = 20`` and ``MN = 0x80_0000``, the reciprocal is exactly ``2^24``, and stage 24 gives 0x87A0. Including the six stages of the reduction, a code is ready about 30 cycles after the last beat of its tile. The conversion takes its stage count from ``asw_recip_pkg::LATENCY``, so it follows any change of the reciprocal's depth.
 
 Codes and writes
 ================
@@ -83,7 +84,7 @@ Storage             Size                           Use
 row code buffer     64 x 256 bits                  two row slots of codes, behind ``asw_ram_1r1w``
 beat FIFO           4 x 289 bits, flops            words of the burst being written
 reduction           about 820 bits, flops          one beat, its keys and the running maximum of a tile
-conversion          one block a stage, flops       19 stages, the reciprocal's included
+conversion          one block a stage, flops       24 stages, the reciprocal's included
 row records         2 x 93 bits, flops             the running row and the row read ahead
 ==================  =============================  =======================================================
 
@@ -101,24 +102,24 @@ Segments, stop, give-up and errors
 
 A row is released ``SEG_DONE`` once its last write has been acknowledged, and it is completed in the cycle after. Writes still queued in the AXI engine would be discarded by a give-up of the context's next row, and a row released ``SEG_DONE`` is never redone, so we wait for them as the pyramid builder does. The reads of the next row go on meanwhile.
 
-A stop of the running context ends the row at once. The planner requests nothing more, a request already presented stays until it is taken, a write already requested sends its beats, and no new write request is made for a stopped context. The unit waits until every read and write has completed and the pipelines are empty, and then releases the row ``SEG_STOPPED``. A give-up drains in the same way and releases the row ``SEG_SUSPENDED``. The redo sets the row up from its index, reads it again and writes the same codes. A stop during the drain of a given-up row turns the release into ``SEG_STOPPED``.
+A stop of the running context ends the row at once. The planner requests nothing more, a request already presented stays until it is taken, and a write already requested sends its beats. Nothing is chosen in a cycle in which the context's stop is high, but a read or write request chosen in the cycle before the stop rose is still presented in the stop's first cycle, and the AXI engine completes it without issuing it. Dropping such a request unseen would gate both request valids with ``i_stop`` directly, a path from an input straight to an output, which a synthesis of the unit alone with the settings of ``make synth`` found short of the margin that ``make synth`` asks for, so the valids stay registered. The checks of ``asw_dep`` therefore allow a new request to rise only when its context was not stopped in the cycle before, which ``dep_stop`` tries at every cycle from a row's start to its first write request. The unit waits until every read and write has completed and the pipelines are empty, and then releases the row ``SEG_STOPPED``. A give-up drains in the same way and releases the row ``SEG_SUSPENDED``. The redo sets the row up from its index, reads it again and writes the same codes. A stop during the drain of a given-up row turns the release into ``SEG_STOPPED``.
 
-A read completion with ``CPL_ERROR`` ends the row with ``SEG_ERROR`` after the same drain, unless the stop was seen first. An error on a read made ahead still ends the running row, or the next row as soon as it starts, because the context has faulted either way. A write completion with ``CPL_ERROR`` (or ``CPL_DISCARD`` while the context is stopped) does not end the row. It is counted in the row's slot, the row goes on to its release ``SEG_DONE``, and its completion carries ``SEG_ERROR``. The fault stops the context meanwhile, and if the stop is seen before the release, the row drains and is released ``SEG_STOPPED`` instead. A ``CPL_DISCARD`` of a read is never an error. Neither a stopped nor a failed row is completed.
+A read completion with ``CPL_ERROR`` ends the row with ``SEG_ERROR`` after the same drain, unless the stop was seen first. An error on a read made ahead still ends the running row, or the next row as soon as it starts, because the context has faulted either way. A write completion with ``CPL_ERROR`` (or ``CPL_DISCARD`` while the context is stopped) does not end the row. It is counted in the row's slot, the row goes on to its release ``SEG_DONE``, and its completion carries ``SEG_ERROR``. The fault stops the context meanwhile, and if the stop is seen before the release, the row drains and is released ``SEG_STOPPED`` instead. A ``CPL_DISCARD`` of a read is never an error. A row released ``SEG_STOPPED`` or ``SEG_ERROR`` is never completed.
 
 ``o_ctx_pending`` is high for the running row's context from its start to its release, while the unit holds reads made ahead for the context's next row, and for the context of the unit's traffic while a read is presented or in flight, a beat or block is in the pipelines, or a write is presented, being sent or waiting for its response. A block reset clears all control state, and every valid and ready output is low while it is asserted.
 
 Throughput
 ==========
 
-A D16 row of a full eye is 135 bursts and a D32F row 270. With reads ahead the rows follow each other with no gap in the reads, and the unit runs at about one read beat a clock, the most that the port can carry.
+A D16 row of a full eye is 135 bursts and a D32F row 270. With reads ahead the rows follow each other with almost no gap in the reads, and the unit runs at about one read beat a clock, the most that the port can carry. A D16 full eye is 291,600 read beats, and the run below takes 462 cycles more than that.
 
 =======================================================  =====================  ====================================
 Figure                                                   Value                  Measured by
 =======================================================  =====================  ====================================
-full eye, 2160x2160 D16, latency 200 for reads and       292,057 cycles,        ``make throughput`` (``dep_unit_full_eye``)
+full eye, 2160x2160 D16, latency 200 for reads and       292,062 cycles,        ``make throughput`` (``dep_unit_full_eye``)
 writes, each start 12 cycles after the release before    31.95 bytes a clock
 it
-the same for D32F                                        583,660 cycles,        ``make throughput`` (``dep_unit_full_eye``)
+the same for D32F                                        583,665 cycles,        ``make throughput`` (``dep_unit_full_eye``)
                                                          31.97 bytes a clock
 =======================================================  =====================  ====================================
 
@@ -138,13 +139,17 @@ Test                     What it runs
                          largest ``B``, the largest ``A`` with ``B = 1``, ``N <= 0``, and both directions
 ``dep_contexts``         two contexts with different jobs taking turns row by row, so every start drops the
                          reads made ahead
-``dep_preempt``          a row with preempt high, which makes no reads ahead, then another context
+``dep_preempt``          a row with preempt high, which makes no reads ahead, then another context, and
+                         preempt rising while the next row is read ahead, which holds those reads until a
+                         start of that row takes them up
 ``dep_stop``             a stop in mid-row, then the whole job again, a stop during a row's set-up, a start
-                         while the context is stopped, and a stop between rows with reads ahead in flight,
-                         after which the next row reads again
+                         while the context is stopped, a stop at every cycle from a row's start to its
+                         first write request, and a stop between rows with reads ahead in flight, after
+                         which the next row reads again
 ``dep_give_up``          three give-ups of one row at different points and one during its set-up, each
                          drained and redone, with the beats of the context discarded while the give-up is
-                         high, and a give-up in the cycle of a release, after which the next row reads again
+                         high, a stop during the drain of a given-up row (released ``SEG_STOPPED``), and a
+                         give-up in the cycle of a release, after which the next row reads again
 ``dep_error``            an error response on a read (released ``SEG_ERROR``), on a write (released
                          ``SEG_DONE`` and completed ``SEG_ERROR``), and on a write followed by the stop of
                          the fault before the row's last response (released ``SEG_STOPPED``), each followed
@@ -152,6 +157,8 @@ Test                     What it runs
 ``dep_reset``            block reset with reads in flight, a start in the first cycle after it
 ``dep_extremes``         2152x24 D16 (an odd block count at the largest width), 2160x16 D32F, 20x2160 D16,
                          and ten random sizes, formats, directions and projections
+``dep_soak``             ten random jobs with give-ups and stops at random points of random rows, each
+                         given-up row redone and each stopped job run again from its first row
 ``dep_unit_full_eye``    2160x2160 D16 and D32F at a fixed latency of 200 cycles, prints PERF lines and
                          fails above the budgets (``make throughput``, outside CI)
 =======================  ===================================================================================

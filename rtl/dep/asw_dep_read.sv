@@ -1,10 +1,9 @@
-// Read side of the depth unit. The planner requests the bursts of one block
-// row in order, and of the next row once the control sets it up ahead. Beats
-// return in request order, so a tracker works out from its own count which
-// tile and tile rows each beat holds, and the nearest sample of every tile is
-// found by a max tree over keys that put the nearest sample on top. Nothing
-// here stalls, so the only room a burst needs is its blocks' slot in the row
-// code buffer, and the control hands that out a whole row at a time.
+// Read side of the depth unit. The planner requests a row's bursts in order,
+// and beats return in request order, so a tracker works out from its own count
+// which tile rows each beat holds. The nearest sample of every tile is found
+// by a max tree over keys that put the nearest sample on top. Nothing here
+// stalls, so the only room a burst needs is its blocks' slot in the row code
+// buffer.
 module asw_dep_read
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -18,6 +17,7 @@ module asw_dep_read
     input dep_job_t i_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     i_abort,
+    input logic     i_stop,
 
     // Planner
     input  logic     i_plan_start,
@@ -78,24 +78,27 @@ module asw_dep_read
   endfunction
 
   // Planner
-  logic     [           BLOCKS_W-1:0] plan_burst_r;
-  addr_t                              plan_addr_r;
-  ctx_t                               plan_ctx_r;
-  logic                               plan_done_r;
-  logic                               req_valid_r;
-  mem_req_t                           req_r;
-  reads_t                             reserved_r;
-  tag_t                               tag_r;
-  logic                               plan;
-  logic                               plan_last;
-  logic                               req_accept;
-  logic                               cpl_last;
+  logic     [BLOCKS_W-1:0] plan_burst_r;
+  addr_t                   plan_addr_r;
+  ctx_t                    plan_ctx_r;
+  logic                    plan_done_r;
+  logic                    req_valid_r;
+  logic                    req_shown_r;
+  mem_req_t                req_r;
+  reads_t                  reserved_r;
+  tag_t                    tag_r;
+  logic                    plan;
+  logic                    plan_last;
+  logic                    req_accept;
+  logic                    cpl_last;
 
   assign req_accept = o_rd_req_valid && i_rd_req_ready;
   assign cpl_last = i_rd_cpl_valid && i_rd_cpl.last;
   assign plan_last = plan_burst_r == i_job.bursts - 1'b1;
-  assign plan = i_plan_active && !i_plan_start && !i_plan_hold && !i_abort && !plan_done_r &&
-      (!req_valid_r || req_accept) && 32'(reserved_r) < READS_MAX;
+  // Nothing is planned in a cycle in which the context is stopped, so a request that rises
+  // while the stop is high was chosen before it
+  assign plan = i_plan_active && !i_plan_start && !i_plan_hold && !i_abort && !i_stop &&
+      !plan_done_r && (!req_valid_r || req_accept) && 32'(reserved_r) < READS_MAX;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -104,6 +107,7 @@ module asw_dep_read
       plan_ctx_r   <= '0;
       plan_done_r  <= 1'b1;
       req_valid_r  <= 1'b0;
+      req_shown_r  <= 1'b0;
       req_r        <= '0;
       reserved_r   <= '0;
       tag_r        <= '0;
@@ -123,7 +127,8 @@ module asw_dep_read
         if (plan_last) plan_done_r <= 1'b1;
       end
 
-      // A request once presented stays until it is taken, also after an abort
+      // A request once presented stays until it is taken, also after an abort or a stop
+      req_shown_r <= o_rd_req_valid && !req_accept;
       if (plan) begin
         req_valid_r <= 1'b1;
         req_r.ctx   <= plan_ctx_r;
@@ -143,21 +148,21 @@ module asw_dep_read
   assign o_reads_idle = reserved_r == '0;
 
   // Tracker
-  blocks_t              track_row_r;
-  logic                 track_slot_r;
-  blocks_t              track_burst_r;
-  logic       [    2:0] track_beat_r;
-  logic                 data_beat;
-  logic                 d16;
-  logic       [    2:0] burst_len;
-  logic                 burst_end;
-  logic                 row_end;
-  blocks_t              tile;
-  logic       [    2:0] max_row;
-  logic       [    2:0] max_column;
-  lane_mask_t           lane_mask;
-  logic                 tile_first;
-  logic                 tile_last;
+  blocks_t          track_row_r;
+  logic             track_slot_r;
+  blocks_t          track_burst_r;
+  logic       [2:0] track_beat_r;
+  logic             data_beat;
+  logic             d16;
+  logic       [2:0] burst_len;
+  logic             burst_end;
+  logic             row_end;
+  blocks_t          tile;
+  logic       [2:0] max_row;
+  logic       [2:0] max_column;
+  lane_mask_t       lane_mask;
+  logic             tile_first;
+  logic             tile_last;
 
   assign d16 = i_job.format == DEPTH_D16;
   assign data_beat = i_rd_cpl_valid && i_rd_cpl.status == CPL_OK && !i_abort;
@@ -214,8 +219,8 @@ module asw_dep_read
   logic       [STAGES-1:0] valid_r;
   beat_t                   beat_s1_r;
   lane_mask_t              mask_s1_r;
-  logic       [       1:0] tile_marks_r [2:STAGES];
-  block_tag_t              tag_r_s      [1:STAGES];
+  logic       [       1:0] tile_marks_r[2:STAGES];
+  block_tag_t              tag_r_s     [1:STAGES];
   logic                    first_s1_r;
   logic                    last_s1_r;
 
@@ -251,7 +256,7 @@ module asw_dep_read
         key_t even;
         key_t odd;
         even = mask_s1_r[2*pair] ? d16_key(beat_s1_r[32*pair+:16], i_job.reversed) : '0;
-        odd = mask_s1_r[2*pair+1] ? d16_key(beat_s1_r[32*pair+16+:16], i_job.reversed) : '0;
+        odd  = mask_s1_r[2*pair+1] ? d16_key(beat_s1_r[32*pair+16+:16], i_job.reversed) : '0;
         keys_s2_r[pair] <= larger(even, odd);
       end else begin
         keys_s2_r[pair] <= mask_s1_r[pair] ?
@@ -290,8 +295,7 @@ module asw_dep_read
 
   always_ff @(posedge i_clk) begin
     if (valid_r[4]) tile_key_r <= tile_key;
-    sample_r <= d16 ? d16_key(tile_key[15:0], i_job.reversed) :
-        tile_key ^ {KEY_W{!i_job.reversed}};
+    sample_r <= d16 ? d16_key(tile_key[15:0], i_job.reversed) : tile_key ^ {KEY_W{!i_job.reversed}};
     sample_tag_r <= tag_r_s[5];
   end
 
@@ -312,7 +316,7 @@ module asw_dep_read
     end
   end
 
-  assign o_error = error_r;
+  assign o_error   = error_r;
   assign o_discard = i_rd_cpl_valid && i_rd_cpl.status == CPL_DISCARD;
 
 `ifndef SYNTHESIS
@@ -321,6 +325,12 @@ module asw_dep_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
       o_rd_req
+  ));
+
+  a_no_read_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_req_valid && !req_shown_r |-> !$past(
+      i_stop
   ));
 
   a_reads_within_limit :
