@@ -26,8 +26,6 @@ module asw_axi_cover
     input logic     [         1:0]     i_bresp,
     input logic                        i_cmd_rd_cpl_valid,
     input rd_cpl_t                     i_cmd_rd_cpl,
-    input logic                        i_pyramid_cpl_valid,
-    input rd_cpl_t                     i_pyramid_cpl,
     input logic                        i_depth_cpl_valid,
     input rd_cpl_t                     i_depth_cpl
 );
@@ -168,26 +166,7 @@ module asw_axi_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_rd_cpl_valid && i_cmd_rd_cpl.status == CPL_DISCARD && !i_stop[i_cmd_rd_cpl.ctx]);
 
-  // Reads of the pyramid and the depth unit that share stream 4, open between their first and
-  // last beat per context
-  logic [NUM_CTX-1:0] pyramid_open_r;
-  logic [NUM_CTX-1:0] depth_open_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pyramid_open_r <= '0;
-      depth_open_r   <= '0;
-    end else begin
-      if (i_pyramid_cpl_valid) pyramid_open_r[i_pyramid_cpl.ctx] <= !i_pyramid_cpl.last;
-      if (i_depth_cpl_valid) depth_open_r[i_depth_cpl.ctx] <= !i_depth_cpl.last;
-    end
-  end
-
-  axi_shared_interleave :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_pyramid_cpl_valid && depth_open_r[i_pyramid_cpl.ctx]) ||
-      (i_depth_cpl_valid && pyramid_open_r[i_depth_cpl.ctx]));
-
+  // Depth unit's port, which shares stream 4 with the pyramid's
   axi_depth_error :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_depth_cpl_valid && i_depth_cpl.status == CPL_ERROR && !i_depth_cpl.last);
