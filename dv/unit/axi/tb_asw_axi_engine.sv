@@ -2413,6 +2413,7 @@ module tb_asw_axi_engine #(
   task automatic test_reset();
     longint unsigned rd_uid;
     longint unsigned wr_uid;
+    longint unsigned depth_uid;
     start_phase("reset");
     for (int p = 0; p < rd_ports; p++) rd_port_mask[p] = 8'b0000_1111;
     for (int p = 0; p < wr_ports; p++) wr_port_mask[p] = 8'b0000_1111;
@@ -2427,12 +2428,16 @@ module tb_asw_axi_engine #(
     wait_cycles(2);
     plan_read(3, 2, read_base(2) + 64'h500, 7, rd_uid);
     plan_write(1, 3, write_base(3) + 64'h700, 3, wr_uid);
+    plan_read(RP_DEPTH, 2, read_base(2) + 64'h900, 3, depth_uid);
     wait_cycles(2);
     rst_n = 1'b1;
     @(posedge clk);
-    if (!rd_req_valid[3] || !wr_req_valid[1]) fail("reset: requests not presented after reset");
+    if (!rd_req_valid[3] || !wr_req_valid[1] || !rd_req_valid[RP_DEPTH]) begin
+      fail("reset: requests not presented after reset");
+    end
     expect_result("reset first read", rd_uid, CPL_OK, 8);
     expect_result("reset first write", wr_uid, CPL_OK, 0);
+    expect_result("reset first depth read", depth_uid, CPL_OK, 4);
     traffic_on = 1'b1;
     wait_cycles(3000);
     drain("reset", 10000);
