@@ -12,7 +12,9 @@ Module                 Job
 ``asw_scat_ctrl``      segment sequencer, job fields, job tag, stale flags, idle scrub and
                        discard gate
 ``asw_scat_fetch``     source row reads, two row buffers, block feed
-``asw_scat_splat``     scale, place and merge pipeline with forwarding
+``asw_scat_parallax``  parallax of each block from its depth code and the job's camera
+``asw_scat_splat``     scale, displacement, place and merge pipeline with forwarding,
+                       saturated and near counts
 ``asw_scat_fill``      final-row pass: read, clear, row fill, fill between rows of the row
                        before, packing into bursts
 ``asw_scat_write``     burst queue, write sender, one completion record a segment
@@ -40,22 +42,46 @@ A segment goes through these steps:
 
 For example, in a job of 20 rows the segments of rows 0 to 16 write nothing (segment 16 passes row 0), segments 17 and 18 write destination rows 0 and 1, and segment 19 passes rows 3 to 19, writes rows 2 to 18, and then writes row 19.
 
-The fetch reads ahead by one row. While row k is splatted and filled, the bursts of row k + 1 are in flight, so a 200-cycle read latency is hidden as long as a row takes longer than the latency plus its beats. At full width a row takes about 580 cycles. The full-eye run uses a 200-cycle read and write latency, phase 128 and depth, and the figure below is from Verilator with seed 1.
+The fetch reads ahead by one row. While row k is splatted and filled, the bursts of row k + 1 are in flight, so a 200-cycle read latency is hidden as long as a row takes longer than the latency plus its beats. At full width a row takes about 600 cycles. The full-eye run uses a 200-cycle read and write latency, phase 128 and depth, first without parallax and then with parallax and motion (translations up to 50 mm an axis, f from 600 to 1,200 pixels). The figures below are from Verilator with seed 1.
 
-================================================  ==============  ==============  =============
-Figure                                            Target          Measured        Make target
-================================================  ==============  ==============  =============
-full eye of 270 x 270 blocks (``scat_full_eye``)  200,000 cycles  157,643 cycles  ``make test``
-================================================  ==============  ==============  =============
+===========================================  ==============  ==============  =============
+Figure                                       Target          Measured        Make target
+===========================================  ==============  ==============  =============
+full eye of 270 x 270 blocks                 200,000 cycles  164,136 cycles  ``make test``
+(``scat_full_eye``)
+the same with parallax and motion            200,000 cycles  164,281 cycles  ``make test``
+===========================================  ==============  ==============  =============
 
-The test runner's other simulator draws a different random field from the same seed, and there the case took 157,691 cycles.
+The test runner's other simulator draws different random fields from the same seed, and there the two runs took 164,184 and 164,137 cycles. Before the fill between rows and the parallax stage the first run took 157,643 cycles.
 
 Reads
 =====
 
-Source rows are read on read stream 3, the vector row first and then the depth row when depth is enabled. A full-width row is 5 vector bursts and 3 depth bursts of up to 8 beats. Each burst has its own tag (row buffer, kind and burst index), and beats are written into the buffer RAMs (128 x 256 bits for vectors, 64 x 256 bits for depth) at the tag's place and a beat count kept per tag. A tag is reused only after its last beat has arrived. When a job is dropped, every busy tag is marked so that its beats are thrown away, which keeps the late beats of a stopped or displaced job out of the next job's rows.
+Source rows are read on read stream 3, the vector row first and then the depth row when depth is enabled. A job with parallax and without motion reads the depth row alone, and the feed gives it zero vectors. A full-width row is 5 vector bursts and 3 depth bursts of up to 8 beats. Each burst has its own tag (row buffer, kind and burst index), and beats are written into the buffer RAMs (128 x 256 bits for vectors, 64 x 256 bits for depth) at the tag's place and a beat count kept per tag. A tag is reused only after its last beat has arrived. When a job is dropped, every busy tag is marked so that its beats are thrown away, which keeps the late beats of a stopped or displaced job out of the next job's rows.
 
 Read completions are registered before they are decoded, and row addresses step by the pitch in two 16-bit halves on two cycles, so no stage of the fetch holds a 32-bit add. The feed reads a vector beat every 8 blocks and a depth beat every 16. The buffer RAMs hold their output between reads, so each beat is read once, in the cycle before its first block.
+
+Parallax
+========
+
+Every block passes the parallax stage on its way from the feed to the splat, whether the job has parallax or not, so the pipeline has one shape. The stage takes one block a clock and adds 21 cycles to the end of each row. It computes exactly the steps of "Parallax" in the interface specification. The four products that depend only on the job (``f·tx``, ``f·ty``, ``(64 - cx)·tz`` and ``(64 - cy)·tz``) are registered from the job fields on every cycle, each multiply in a register stage of its own. They settle two cycles after a job starts, long before its first block arrives. The row term adds ``128·tz`` each time the row number steps, and the column term restarts at the first block of a row and adds ``128·tz`` per block.
+
+================  ==================================================================================
+Stage             Work
+================  ==================================================================================
+1                 column term, code decoded to ``Zf`` in 1/256 mm by one shift, far flag
+2                 ``Nx = f·tx - column term``, ``S = Zf + 16·tz``
+3                 near test ``S < 25,600``, leading one of S, ``|Nx|`` and ``|Ny|``
+4                 mantissa of S, leading ones of the numerators
+5                 numerator mantissas, ``kS + 50 - kX`` per component
+6 to 16           ``asw_recip`` of the mantissa of S, with the rest carried alongside
+17                ``MR`` and ``kR``, the shifts h
+18                ``MX · MR`` and ``MY · MR``
+19                shift by ``h - 1``, leaving the rounding bit at the bottom
+20                round half up, hold at 4095, sign
+================  ==================================================================================
+
+The rounding is split so that no stage holds both a 32-bit shift and an add. Shifting by ``h - 1`` and then adding one and halving gives ``(P + 2^(h-1)) >> h`` exactly. A shift of 32 or more gives zero. A far block, a near block and a job without parallax leave the stage with zero parallax, and a near block is flagged so that the splat drops it.
 
 Splat pipeline
 ==============
@@ -65,7 +91,8 @@ Stage             Work
 ================  ==================================================================================
 multiply          ``vx · p`` and ``vy · p``, each as two partial products split at bit 5 of the phase
 round             sum of the partial products, scaled vector ``(product + 128) >>> 8``, 2048 held at 2047
-offset            block offsets ``(s + 64) >>> 7``, motion ``|sx| + |sy|``
+sum               displacement ``D = clamp(s + du, -2048, 2047)``, near blocks dropped, job counts
+offset            block offsets ``(D + 64) >>> 7``, motion ``|Dx| + |Dy|``
 place             destination column and row, field check, ring row (one add and one correction by 34)
 read              word address ``ring row · 68 + column / 4``, RAM read
 load              RAM data registered
@@ -73,7 +100,7 @@ compare           collision rule against the newest value of the entry, entry me
 write             merged word written back
 ================  ==================================================================================
 
-Only ``v = -2048`` at phase -256 scales to +2048, which does not fit the 12-bit vector of the destination word. The multiply stage flags exactly that pair of inputs, and the round stage then puts 2047 in place of the sum, so the clamp costs a mux and no compare after the adder. The held value is the one that the offset, the metric and the stored entry use. For example, a splat of (-2048, 0) at phase -256 moves 2047/16 pixels, lands 16 blocks to the right and has metric 2047, so it ties with a splat of (1024, 1023) that got there first and loses to it.
+Only ``v = -2048`` at phase -256 scales to +2048, which does not fit the 12-bit vector of the destination word. The multiply stage flags exactly that pair of inputs, and the round stage then puts 2047 in place of the sum, so the clamp costs a mux and no compare after the adder. The held value is the one that the sum uses. For example, a splat of (-2048, 0) at phase -256 moves 2047/16 pixels, lands 16 blocks to the right and has metric 2047, so it ties with a splat of (1024, 1023) that got there first and loses to it.
 
 We register the RAM output before the compare to keep the macro's output mux out of the compare path. A splat therefore reads its word three cycles before the write of the splat just ahead of it, and up to three earlier results can be missing from the value it reads. At the read we compare the splat's word address with the three splats ahead (in load, compare and write) and carry the three match flags along. At the compare the newest matching word is taken instead of the RAM data, from the write register or from two history registers behind it. Matching whole words matters, because a splat to a neighbouring entry of the same word writes the word back with this entry in it. A read of the word being written in the same cycle is not allowed by the RAM wrapper, and it is suppressed, because that value always comes from the forward. This holds one splat a clock for any pattern. In ``scat_collide`` every splat of a 16 x 16 field lands on the centre entry.
 
@@ -92,6 +119,21 @@ Writes and completion
 =====================
 
 The sender takes a burst off the queue only once all its beats are queued, requests it on write stream 2 with the segment's record as the tag, and sends its beats. Each segment owns one of four records, opened at the start and closed at the release. A record counts the segment's bursts from queueing until their write completion, or until they are dropped. The oldest record completes its segment once it is closed and its count is zero, with ``SEG_ERROR`` if a write completed with an error or discard, ``SEG_STOPPED`` if bursts were dropped for a stop, and ``SEG_DONE`` otherwise. A start is taken only when a record is free.
+
+Parallax counts
+===============
+
+The sum stage of the splat counts the job's saturated and near blocks in two 32-bit counters, which restart when a job starts, so a job that is given up and restarted counts its blocks once. When the last segment of a job with parallax is released ``SEG_DONE``, the counters are copied to its record. They leave on the count port in the cycle in which that record completes ``SEG_DONE``, and a record that completes with any other status, or is opened again, drops them.
+
+=======================  ===========  ======================================================
+Port                     Width        Meaning
+=======================  ===========  ======================================================
+``o_count_valid``        1            one cycle, with ``o_complete_valid`` of the job's last
+                                      segment
+``o_count_ctx``          ``ctx_t``    the context of that completion
+``o_count_saturated``    32           blocks whose parallax was held or whose sum was clamped
+``o_count_near``         32           blocks not splatted because ``S < 25,600``
+=======================  ===========  ======================================================
 
 Stops, errors and reset
 =======================
@@ -127,14 +169,15 @@ Rows with any flag set are scrubbed while the unit has no job, and while a new j
 Verification
 ============
 
-The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the hole fill, and compares every word of the field. Its memory model checks that every write lies inside the destination rows, and for the give-up it discards the given-up context's requests as the AXI engine does, while the scheduler's level is high and the unit's discard gate of that context is open. ``scat_random``, ``scat_stop``, ``scat_give_up`` and ``scat_give_up_queued`` also pass under Verilator with seeds 1 to 8, and these with ``scat_collide``, ``scat_reset`` and ``scat_corners`` with seed 1 from a random register state in the unit (the test runner's ``--random-state asw_scat`` option). ``scat_collide``, ``scat_reset`` and ``scat_corners`` passed seeds 1 to 8 before the discard gate and were not run on other seeds since.
+The unit testbench (``dv/unit/scat``) computes the expected destination field with its own implementation of the specification's rules, scanning whole rows for the row fill and then taking the rows above and below for the fill between rows, and compares every word of the field. Its parallax is worked per block in 64-bit integers with the testbench's own reciprocal model, and it checks the count port against its own counts after every job. Its memory model checks that every write lies inside the destination rows, and for the give-up it discards the given-up context's requests as the AXI engine does, while the scheduler's level is high and the unit's discard gate of that context is open. ``scat_random``, ``scat_stop``, ``scat_give_up`` and ``scat_give_up_queued`` also pass under Verilator with seeds 1 to 8, and these with ``scat_collide``, ``scat_reset`` and ``scat_corners`` with seed 1 from a random register state in the unit (the test runner's ``--random-state asw_scat`` option). ``scat_collide``, ``scat_reset`` and ``scat_corners`` passed seeds 1 to 8 before the discard gate and were not run on other seeds since.
 
 ==========================  ==============================================================================
 Test                        Content
 ==========================  ==============================================================================
 ``scat_random``             phases 0, 128, 256, -256 and -77 on a 24 x 20 field, a 1 x 1 field, a 5 x 37
                             field, then 12 random jobs (sizes to 70 x 40, random phases, depth on or off,
-                            vectors past the edges) with random memory latency and backpressure
+                            vectors past the edges) and 6 random parallax jobs, a quarter of them without
+                            motion, with random memory latency and backpressure
 ``scat_collide``            every splat onto one entry, with and without depth, and a field of full ties
 ``scat_stop``               stops at random points, in a final row and between two segments, with slow
                             ports, a start taken while stopped, early restart of the context, a best-
@@ -146,15 +189,20 @@ Test                        Content
                             job
 ``scat_full_eye``           the figure above
 ``scat_corners``            a scaled component of 2048 held at 2047 in a collision, alone and in both
-                            components, with and without depth, and the hole fill with neighbours of equal
-                            depth, without depth, and of equal motion
+                            components, with and without depth, the hole fill with neighbours of equal
+                            depth, without depth, and of equal motion, the fill between rows of an
+                            expansion by 1.25 (both rules and the tie), the first and last rows, an empty
+                            field, and for parallax the specification's example (``du = 165``),
+                            saturated and near blocks at 250 mm, jobs without motion whose source field
+                            is a read error, and a wall at 1 m after a 40 mm step forward
 ``scat_give_up``            a stalled best-effort job given up while it waits for a source row, with a read
                             and a final-row burst at the port heads, another job that runs past its
                             leftovers, a restart given up again in a final row, a third job and a full run,
                             then a job given up behind the queued last rows of an earlier job of its
                             context (no discard and no release until they are written), a give-up that
                             rises as a row ends (no discard), and a stop during the drain of a given-up
-                            row, with every completion checked in order
+                            row, with every completion checked in order. The job given up twice has
+                            parallax, and its counts must come once, from its full run
 ``scat_give_up_queued``     a row that ends as ``give_up`` rises while the final-row burst of the row before
                             it waits unissued in the engine's port buffer, which the testbench discards
                             if the gate opens, so the gate must stay shut and every word be written
@@ -174,8 +222,10 @@ Open points
 * The discard gate is shown at the unit level only, with the AXI engine modelled by the testbench. No top-level case times a row end to the cycle in which the scheduler raises ``o_give_up``, so the closed gate is not reached there. ``scatter_giveup_bucket0`` shows the gate opening through the core.
 * A give-up of a job whose context still has writes of an earlier job waiting for tokens waits for them, and meanwhile the given-up job's read holds the scatter's read port. The same happens to the writes of a job's rows from before a displacement when its restart is given up.
 * The release of a given-up job does not wait for its abandoned bursts to leave the burst queue, which can take until a burst of another context ahead of them is written. They are never requested.
-* The ring RAM has 2,312 words, not a power of two. ``make elab`` warns that a read could pass its end in the behavioural model. The address is bounded by the ring geometry, and ``asw_ram_1r1w`` asserts the range in simulation.
+* The ring RAM has 2,312 words and the row buffer 270, neither a power of two. ``make elab`` warns for each that a read could pass its end in the behavioural model. The addresses are bounded by the ring geometry and the field width, and ``asw_ram_1r1w`` asserts the range in simulation.
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.
 * The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests. ``o_ctx_pending`` reports that work, so the scheduler keeps the best-effort context boosted until it has left the unit. The scheduler ends the boost as soon as the bit falls, so the fetch holds the bit for the whole time the job has reads left, not only while a request is presented. A one-cycle gap between two bursts once let a displaced job's next read wait for its tokens (12,900 cycles in ``blocking_scatter``). ``scat_displace_starved`` stands the AXI engine's held port in with a context that has no tokens unless boosted, and measured 133 cycles from the deadline job's start to the release of its first row against a bound of 5,000 (``make test``). Before the ring entries carried job tags the same case took 8,530 cycles, nearly all of it the scrub of the rows that the displaced job left behind.
 * The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
-* ``make synth`` with the scatter in the design gave an estimate of the layout that misses 575 MHz by 10 ps on a warp filter path. No scatter path is among its failing or nearest paths. The unit has no synthesis run of its own in the make targets.
+* ``make synth`` with the scatter in the design gave an estimate of the layout that misses 575 MHz by 10 ps on a warp filter path. No scatter path is among its failing or nearest paths. The unit has no synthesis run of its own in the make targets. That run was before the parallax stage and the row buffer, which have not been synthesized.
+* The count port is not yet connected in the core, so no top-level case has seen a parallax job or the counters. The parallax cases of the test plan were not run against this unit.
+* The parallax arithmetic is checked only against the testbench's own implementation of the specification and against the specification's one worked example.

@@ -4,7 +4,10 @@ module asw_scat_fill_cover (
     input logic       i_rst_n,
     input logic       i_hole,
     input logic       i_fill,
-    input logic [3:0] i_width
+    input logic [3:0] i_width,
+    input logic       i_from_above,
+    input logic       i_from_below,
+    input logic       i_between_empty
 );
 
   // Holes between two splats, by width
@@ -22,5 +25,15 @@ module asw_scat_fill_cover (
 
   scat_hole_wide :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_hole && !i_fill);
+
+  // Fill between rows from each side, and an entry that neither side fills
+  scat_between_above :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_from_above);
+
+  scat_between_below :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_from_below);
+
+  scat_between_empty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_between_empty);
 
 endmodule

@@ -10,7 +10,10 @@ module asw_scat_splat_cover (
     input logic i_past_left,
     input logic i_past_right,
     input logic i_past_top,
-    input logic i_past_bottom
+    input logic i_past_bottom,
+    input logic i_held,
+    input logic i_clamped,
+    input logic i_near
 );
 
   // Collisions
@@ -48,5 +51,15 @@ module asw_scat_splat_cover (
 
   scat_past_bottom :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_past_bottom);
+
+  // Parallax held, sum clamped, block too near
+  scat_parallax_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_held);
+
+  scat_parallax_clamped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_clamped);
+
+  scat_parallax_near :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_near);
 
 endmodule

@@ -157,24 +157,24 @@ package asw_pkg;
   } warp_job_t;
 
   typedef struct packed {
-    logic [8:0]        blocks_wide;
-    logic [8:0]        blocks_high;
-    logic signed [9:0] phase;
-    logic              depth_enable;
-    logic              parallax_enable;
-    logic              motion_enable;
-    addr_t             src_base;
-    logic [31:0]       src_pitch;
-    addr_t             depth_base;
-    logic [31:0]       depth_pitch;
-    addr_t             dst_base;
-    logic [31:0]       dst_pitch;
+    logic [8:0]         blocks_wide;
+    logic [8:0]         blocks_high;
+    logic signed [9:0]  phase;
+    logic               depth_enable;
+    logic               parallax_enable;
+    logic               motion_enable;
+    addr_t              src_base;
+    logic [31:0]        src_pitch;
+    addr_t              depth_base;
+    logic [31:0]        depth_pitch;
+    addr_t              dst_base;
+    logic [31:0]        dst_pitch;
     logic signed [15:0] tx;
     logic signed [15:0] ty;
     logic signed [15:0] tz;
-    logic [15:0]       focal;
-    logic [15:0]       cx;
-    logic [15:0]       cy;
+    logic [15:0]        focal;
+    logic [15:0]        cx;
+    logic [15:0]        cy;
   } scatter_job_t;
 
   typedef struct packed {

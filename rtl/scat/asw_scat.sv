@@ -1,8 +1,9 @@
 // Vector scatter (unit 7).
 //
 // One job at a time: each segment reads a source row of vectors and depth,
-// scales every vector by the phase and splats it into an on-chip ring of
-// destination rows, then writes out the rows that are final, hole-filled. The
+// scales every vector by the phase, adds the block's parallax and splats it
+// into an on-chip ring of destination rows, then writes out the rows that are
+// final, filled along and between rows. The
 // ring RAM is shared in time by the splat pipeline, the final-row pass and the
 // idle scrub, which the sequencer never runs together. A given-up job is
 // dropped in mid-row and restarts from row 0 under a new job tag, and the AXI
@@ -30,6 +31,11 @@ module asw_scat
     output seg_release_t                o_release,
     output logic                        o_complete_valid,
     output seg_complete_t               o_complete,
+    // Saturated and near blocks of a parallax job, once its last segment completes
+    output logic                        o_count_valid,
+    output ctx_t                        o_count_ctx,
+    output logic          [       31:0] o_count_saturated,
+    output logic          [       31:0] o_count_near,
     input  scatter_job_t  [NUM_CTX-1:0] i_scatter_job,
     input  logic          [NUM_CTX-1:0] i_stop,
     output logic                        o_rd_req_valid,
@@ -66,6 +72,18 @@ module asw_scat
   logic                           feed_idle;
   logic                           block_valid;
   block_in_t                      block;
+  logic                           moved_valid;
+  block_in_t                      moved_block;
+  parallax_t                      du;
+  parallax_t                      dv;
+  logic                           held;
+  logic                           near_block;
+  logic                           parallax_idle;
+  logic                           splat_pipe_idle;
+  logic                           job_done;
+  logic       [             31:0] count_saturated;
+  logic       [             31:0] count_near;
+  record_t                        complete_record;
   block_t                         row;
   ring_row_t                      ring_row;
   job_tag_t                       tag;
@@ -140,6 +158,7 @@ module asw_scat
       .i_stop              (i_stop),
       .o_job               (job),
       .o_job_start         (job_start),
+      .o_job_done          (job_done),
       .o_kill              (kill),
       .o_slot_release      (slot_release),
       .o_slot_release_index(slot_release_index),
@@ -203,6 +222,28 @@ module asw_scat
       .o_reads_idle        (reads_idle)
   );
 
+  asw_scat_parallax u_parallax (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_enable     (job.parallax_enable && job.depth_enable),
+      .i_tx         (job.tx),
+      .i_ty         (job.ty),
+      .i_tz         (job.tz),
+      .i_focal      (job.focal),
+      .i_cx         (job.cx),
+      .i_cy         (job.cy),
+      .i_row        (row),
+      .i_block_valid(block_valid),
+      .i_block      (block),
+      .o_block_valid(moved_valid),
+      .o_block      (moved_block),
+      .o_du         (du),
+      .o_dv         (dv),
+      .o_held       (held),
+      .o_near       (near_block),
+      .o_idle       (parallax_idle)
+  );
+
   asw_scat_splat u_splat (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -213,8 +254,15 @@ module asw_scat
       .i_blocks_high       (job.blocks_high),
       .i_row               (row),
       .i_ring_row          (ring_row),
-      .i_block_valid       (block_valid),
-      .i_block             (block),
+      .i_job_start         (job_start),
+      .i_block_valid       (moved_valid),
+      .i_block             (moved_block),
+      .i_du                (du),
+      .i_dv                (dv),
+      .i_held              (held),
+      .i_near              (near_block),
+      .o_count_saturated   (count_saturated),
+      .o_count_near        (count_near),
       .o_ring_read         (splat_read),
       .o_ring_read_address (splat_read_address),
       .i_ring_read_data    (ring_read_data),
@@ -222,8 +270,10 @@ module asw_scat
       .o_ring_write_address(splat_write_address),
       .o_ring_write_data   (splat_write_data),
       .o_write_row         (splat_write_row),
-      .o_idle              (splat_idle)
+      .o_idle              (splat_pipe_idle)
   );
+
+  assign splat_idle = splat_pipe_idle && parallax_idle;
 
   asw_scat_fill u_fill (
       .i_clk               (i_clk),
@@ -289,8 +339,35 @@ module asw_scat
       .i_wr_cpl           (i_wr_cpl),
       .o_complete_valid   (o_complete_valid),
       .o_complete         (o_complete),
+      .o_complete_record  (complete_record),
       .o_ctx_pending      (write_pending)
   );
+
+  // Counts of a parallax job, kept with the record of its last segment until that
+  // segment completes
+  logic [NUM_RECORDS-1:0]       count_armed_r;
+  logic [NUM_RECORDS-1:0][31:0] saturated_r;
+  logic [NUM_RECORDS-1:0][31:0] near_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_armed_r <= '0;
+    end else begin
+      if (o_complete_valid) count_armed_r[complete_record] <= 1'b0;
+      if (record_open) count_armed_r[record_next] <= 1'b0;
+      if (job_done) count_armed_r[record] <= job.parallax_enable && job.depth_enable;
+    end
+    if (job_done) begin
+      saturated_r[record]  <= count_saturated;
+      near_count_r[record] <= count_near;
+    end
+  end
+
+  assign o_count_valid = o_complete_valid && o_complete.status == SEG_DONE &&
+      count_armed_r[complete_record];
+  assign o_count_ctx = o_complete.ctx;
+  assign o_count_saturated = saturated_r[complete_record];
+  assign o_count_near = near_count_r[complete_record];
 
   // Pending work per context
   assign o_ctx_pending = (write_pending | read_pending) & {NUM_CTX{i_rst_n}};
@@ -340,6 +417,9 @@ module asw_scat
   a_write_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_req_valid |-> o_ctx_pending[o_wr_req.ctx]);
+
+  a_count_armed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_done |-> !count_armed_r[record]);
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk)

@@ -42,6 +42,8 @@ module asw_scat_ctrl
     input  logic         [      NUM_CTX-1:0] i_stop,
     output scat_job_t                        o_job,
     output logic                             o_job_start,
+    // The last segment of the job is released SEG_DONE
+    output logic                             o_job_done,
     output logic                             o_kill,
     output logic                             o_slot_release,
     output logic                             o_slot_release_index,
@@ -150,10 +152,7 @@ module asw_scat_ctrl
   logic                                              address_step;
   logic                                              room;
   logic         [  VEC_BEAT_W-1:0]                   row_beats;
-  // The parallax and camera fields wait for the parallax stage
-  /* verilator lint_off UNUSEDSIGNAL */
   scatter_job_t                                      start_job;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign o_start_ready = i_rst_n && active_r && state_r == ST_IDLE && i_record_free;
   assign start = i_start_valid && o_start_ready;
@@ -362,21 +361,29 @@ module asw_scat_ctrl
     release_r.resume_point <= '0;
 
     if (start && new_job && !stop_start) begin
-      job_r.ctx          <= i_start.ctx;
-      job_r.blocks_wide  <= start_job.blocks_wide;
-      job_r.blocks_high  <= start_job.blocks_high;
-      job_r.phase        <= start_job.phase;
-      job_r.depth_enable <= start_job.depth_enable;
-      job_r.src_base     <= start_job.src_base;
-      job_r.src_pitch    <= start_job.src_pitch;
-      job_r.depth_base   <= start_job.depth_base;
-      job_r.depth_pitch  <= start_job.depth_pitch;
-      job_r.dst_base     <= start_job.dst_base;
-      job_r.dst_pitch    <= start_job.dst_pitch;
-      row_r              <= '0;
-      ring_row_r         <= '0;
-      final_next_r       <= '0;
-      final_ring_r       <= '0;
+      job_r.ctx             <= i_start.ctx;
+      job_r.blocks_wide     <= start_job.blocks_wide;
+      job_r.blocks_high     <= start_job.blocks_high;
+      job_r.phase           <= start_job.phase;
+      job_r.depth_enable    <= start_job.depth_enable;
+      job_r.parallax_enable <= start_job.parallax_enable;
+      job_r.motion_enable   <= start_job.motion_enable;
+      job_r.src_base        <= start_job.src_base;
+      job_r.src_pitch       <= start_job.src_pitch;
+      job_r.depth_base      <= start_job.depth_base;
+      job_r.depth_pitch     <= start_job.depth_pitch;
+      job_r.dst_base        <= start_job.dst_base;
+      job_r.dst_pitch       <= start_job.dst_pitch;
+      job_r.tx              <= start_job.tx;
+      job_r.ty              <= start_job.ty;
+      job_r.tz              <= start_job.tz;
+      job_r.focal           <= start_job.focal;
+      job_r.cx              <= start_job.cx;
+      job_r.cy              <= start_job.cy;
+      row_r                 <= '0;
+      ring_row_r            <= '0;
+      final_next_r          <= '0;
+      final_ring_r          <= '0;
     end
 
     // The row address steps by the pitch in two halves on two cycles, and the
@@ -489,6 +496,7 @@ module asw_scat_ctrl
   assign o_release            = release_r;
   assign o_job                = job_r;
   assign o_job_start          = job_start_r;
+  assign o_job_done           = segment_done && last_row && !stop_segment;
   assign o_kill               = kill_r;
   assign o_slot_release       = slot_release_r;
   assign o_slot_release_index = slot_release_index_r;

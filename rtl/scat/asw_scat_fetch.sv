@@ -2,7 +2,7 @@
 //
 // We read the job's source rows in order, vectors and then depth, into two
 // row slots, so that the next row is in flight while the current one is
-// splatted. Each burst has its own tag, and a tag is reused only after its
+// splatted. A parallax job without motion reads the depth alone. Each burst has its own tag, and a tag is reused only after its
 // last beat, so beats of a dropped job can never land in a later job's slot.
 // The feed then reads a complete slot back one block a clock.
 module asw_scat_fetch
@@ -56,7 +56,9 @@ module asw_scat_fetch
 
   logic         [  VEC_BEAT_W-1:0] vec_beats;
   logic         [DEPTH_BEAT_W-1:0] depth_beats;
+  logic                            vectors;
 
+  assign vectors     = !(i_job.parallax_enable && i_job.depth_enable) || i_job.motion_enable;
   assign vec_beats   = VEC_BEAT_W'((10'(i_job.blocks_wide) + 10'd7) >> 3);
   assign depth_beats = DEPTH_BEAT_W'((10'(i_job.blocks_wide) + 10'd15) >> 4);
 
@@ -70,7 +72,7 @@ module asw_scat_fetch
       vec_last_len_r <= LEN_W'(vec_beats - 1'b1);
       depth_last_burst_r <= BURST_W'((depth_beats - 1'b1) >> 3);
       depth_last_len_r <= LEN_W'(depth_beats - 1'b1);
-      row_bursts_r       <= BURST_COUNT_W'((vec_beats - 1'b1) >> 3) + 1'b1 +
+      row_bursts_r       <= (vectors ? BURST_COUNT_W'((vec_beats - 1'b1) >> 3) + 1'b1 : '0) +
           (i_job.depth_enable ? BURST_COUNT_W'((depth_beats - 1'b1) >> 3) + 1'b1 : '0);
     end
   end
@@ -143,7 +145,7 @@ module asw_scat_fetch
         if (req_valid_r && !accept) req_stale_r <= 1'b1;
       end else if (begin_row) begin
         filling_r <= 1'b1;
-        kind_r    <= 1'b0;
+        kind_r    <= !vectors;
         burst_r   <= '0;
       end else if (load) begin
         req_valid_r <= 1'b1;
@@ -206,7 +208,7 @@ module asw_scat_fetch
   // Address of the next burst
   always_ff @(posedge i_clk) begin
     if (begin_row) begin
-      burst_addr_r <= src_addr_r;
+      burst_addr_r <= vectors ? src_addr_r : depth_addr_r;
     end else if (load && !last_burst) begin
       burst_addr_r <= next_burst(burst_addr_r);
     end else if (load && !kind_r) begin
@@ -347,12 +349,12 @@ module asw_scat_fetch
     vec_read_address   = {feed_slot_r, VEC_BEAT_W'(bx_r >> 3) + 1'b1};
     depth_read_address = {feed_slot_r, DEPTH_BEAT_W'(bx_r >> 4) + 1'b1};
     if (i_feed_start) begin
-      vec_read           = 1'b1;
+      vec_read           = vectors;
       depth_read         = i_job.depth_enable;
       vec_read_address   = {i_feed_slot, VEC_BEAT_W'(0)};
       depth_read_address = {i_feed_slot, DEPTH_BEAT_W'(0)};
     end else if (feeding_r && !i_kill && !feed_last) begin
-      vec_read   = bx_r[2:0] == 3'd7;
+      vec_read   = vectors && bx_r[2:0] == 3'd7;
       depth_read = i_job.depth_enable && bx_r[3:0] == 4'd15;
     end
   end
@@ -386,8 +388,8 @@ module asw_scat_fetch
     end
 
     if (feeding_r) begin
-      block_r.vx    <= vec_word[VEC_W-1:0];
-      block_r.vy    <= vec_word[2*VEC_W-1:VEC_W];
+      block_r.vx    <= vectors ? vec_word[VEC_W-1:0] : '0;
+      block_r.vy    <= vectors ? vec_word[2*VEC_W-1:VEC_W] : '0;
       block_r.depth <= i_job.depth_enable ? depth_word : '0;
       block_r.bx    <= bx_r;
     end

@@ -148,25 +148,25 @@ module asw_scat_fill
   end
 
   // Hole fill of the bottom entry
-  entry_t               left_r;
-  logic                 left_valid_r;
-  logic   [  RUN_W-1:0] empties_r;
-  slot_t                current;
-  logic                 emit;
-  logic                 found;
-  logic   [  VEC_W-1:0] right_x;
-  logic   [  VEC_W-1:0] right_y;
-  logic                 right_wins;
-  logic   [  RUN_W-1:0] ahead;
-  logic   [  RUN_W-1:0] reach;
-  logic   [  RUN_W-1:0] run;
-  logic   [LOOKAHEAD:1] background;
-  logic                 fill;
-  logic   [  VEC_W-1:0] source_x;
-  logic   [  VEC_W-1:0] source_y;
-  logic   [DEPTH_W-1:0] right_key;
-  logic   [DEPTH_W-1:0] left_key;
-  row_entry_t           row_entry;
+  entry_t                   left_r;
+  logic                     left_valid_r;
+  logic       [  RUN_W-1:0] empties_r;
+  slot_t                    current;
+  logic                     emit;
+  logic                     found;
+  logic       [  VEC_W-1:0] right_x;
+  logic       [  VEC_W-1:0] right_y;
+  logic                     right_wins;
+  logic       [  RUN_W-1:0] ahead;
+  logic       [  RUN_W-1:0] reach;
+  logic       [  RUN_W-1:0] run;
+  logic       [LOOKAHEAD:1] background;
+  logic                     fill;
+  logic       [  VEC_W-1:0] source_x;
+  logic       [  VEC_W-1:0] source_y;
+  logic       [DEPTH_W-1:0] right_key;
+  logic       [DEPTH_W-1:0] left_key;
+  row_entry_t               row_entry;
 
   assign current = window_r[0];
   assign emit    = fresh_r && current.exists;
@@ -206,9 +206,9 @@ module asw_scat_fill
       run  = empties_r + reach + 1'b1;
       fill = left_valid_r && run <= RUN_W'(MAX_FILL);
     end
-    left_key = entry_key(left_r.depth, left_r.metric, i_depth_enable);
-    source_x = (found && right_wins) ? right_x : left_r.sx[VEC_W-1:0];
-    source_y = (found && right_wins) ? right_y : left_r.sy[VEC_W-1:0];
+    left_key  = entry_key(left_r.depth, left_r.metric, i_depth_enable);
+    source_x  = (found && right_wins) ? right_x : left_r.sx[VEC_W-1:0];
+    source_y  = (found && right_wins) ? right_y : left_r.sy[VEC_W-1:0];
 
     row_entry = '0;
     if (current.entry.valid) begin
@@ -293,11 +293,11 @@ module asw_scat_fill
   // Fill between rows of the emitted row. An entry that its row fill left
   // empty takes the farther or slower of its neighbours above and below,
   // the upper one on a tie.
-  row_entry_t           middle;
-  row_entry_t           upper;
-  row_entry_t           lower;
-  logic                 lower_wins;
-  logic       [   31:0] word;
+  row_entry_t        middle;
+  row_entry_t        upper;
+  row_entry_t        lower;
+  logic              lower_wins;
+  logic       [31:0] word;
 
   always_comb begin
     middle = pair_read.emitted;
@@ -305,8 +305,7 @@ module asw_scat_fill
     upper.present = upper.present && above_r;
     lower = below_r;
     lower.present = lower.present && !flush_r;
-    lower_wins = !upper.present ||
-        (i_depth_enable ? lower.key > upper.key : lower.key < upper.key);
+    lower_wins = !upper.present || (i_depth_enable ? lower.key > upper.key : lower.key < upper.key);
 
     if (middle.present) begin
       word = {middle.filled ? FLAG_FILLED : FLAG_SPLAT, middle.sy, middle.sx};
@@ -428,6 +427,10 @@ module asw_scat_fill
   a_row_fits_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       reading_r |-> 32'(read_col_r) < RING_COLS);
+
+  a_column_in_row_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      entry_valid_r |-> 32'(entry_col_r) < RING_COLS);
 
   a_burst_with_last_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

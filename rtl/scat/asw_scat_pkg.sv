@@ -33,6 +33,10 @@ package asw_scat_pkg;
   localparam int OFFSET_W = 6;
   localparam int DEPTH_W = 16;
 
+  // Parallax in 1/16 pixel, held at 4095 before the sum with the motion
+  localparam int PARALLAX_W = 13;
+  localparam logic signed [PARALLAX_W-1:0] PARALLAX_MAX = PARALLAX_W'(4095);
+
   // Source buffer: two slots of one source row each
   localparam int NUM_SLOTS = 2;
   localparam int VEC_BEAT_W = 6;
@@ -55,6 +59,7 @@ package asw_scat_pkg;
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [RECORD_W-1:0] record_t;
   typedef logic [JOB_TAG_W-1:0] job_tag_t;
+  typedef logic signed [PARALLAX_W-1:0] parallax_t;
 
   // One ring entry; the metric is kept so that no compare needs an adder
   typedef struct packed {
@@ -71,11 +76,11 @@ package asw_scat_pkg;
   // Entry of a destination row after its row fill. The key is the depth, or
   // the motion without depth, of the splat that the entry holds or copies.
   typedef struct packed {
-    logic                present;
-    logic                filled;
-    logic [DEPTH_W-1:0]  key;
-    logic [VEC_W-1:0]    sy;
-    logic [VEC_W-1:0]    sx;
+    logic               present;
+    logic               filled;
+    logic [DEPTH_W-1:0] key;
+    logic [VEC_W-1:0]   sy;
+    logic [VEC_W-1:0]   sx;
   } row_entry_t;
 
   // Row buffer word: the row before the one emitted, then the emitted row
@@ -99,12 +104,20 @@ package asw_scat_pkg;
     block_t                    blocks_high;
     logic signed [PHASE_W-1:0] phase;
     logic                      depth_enable;
+    logic                      parallax_enable;
+    logic                      motion_enable;
     addr_t                     src_base;
     logic [31:0]               src_pitch;
     addr_t                     depth_base;
     logic [31:0]               depth_pitch;
     addr_t                     dst_base;
     logic [31:0]               dst_pitch;
+    logic signed [15:0]        tx;
+    logic signed [15:0]        ty;
+    logic signed [15:0]        tz;
+    logic [15:0]               focal;
+    logic [15:0]               cx;
+    logic [15:0]               cy;
   } scat_job_t;
 
   // Write burst queued for the sender
@@ -126,9 +139,27 @@ package asw_scat_pkg;
     return ring_addr_t'(row) * ring_addr_t'(RING_ROW_WORDS);
   endfunction
 
+  // Index of the leading one, 0 for a zero value
+  function automatic logic [5:0] leading_one(logic [35:0] value);
+    logic [5:0] index;
+    index = '0;
+    for (int b = 0; b < 36; b++) begin
+      if (value[b]) index = 6'(b);
+    end
+    return index;
+  endfunction
+
+  // Product shifted right by shift - 1, so that bit 0 is the rounding bit
+  function automatic logic [25:0] round_shift(logic [31:0] product, logic [6:0] shift);
+    logic [6:0] amount;
+    amount = shift - 1'b1;
+    if (amount >= 7'd32) return '0;
+    return 26'(product >> amount);
+  endfunction
+
   // Key of the fill compares: the depth, or the motion without depth
   function automatic logic [DEPTH_W-1:0] entry_key(logic [DEPTH_W-1:0] depth,
-                                                    logic [METRIC_W-1:0] metric, logic depth_enable);
+                                                   logic [METRIC_W-1:0] metric, logic depth_enable);
     return depth_enable ? depth : DEPTH_W'(metric);
   endfunction
 

@@ -1,7 +1,8 @@
 // Splat pipeline of the vector scatter.
 //
-// Each source block is scaled by the phase, moved to its destination entry and
-// merged into the ring by a read-modify-write of the RAM word that holds it.
+// Each source block is scaled by the phase, moved by its parallax to its
+// destination entry and merged into the ring by a read-modify-write of the RAM
+// word that holds it.
 // The ring read is registered before the compare, so three earlier results
 // can still be on their way to the RAM when a splat compares. We match word
 // addresses at the read and take the newest of those words instead of the RAM
@@ -19,8 +20,15 @@ module asw_scat_splat
     input  block_t                    i_blocks_high,
     input  block_t                    i_row,
     input  ring_row_t                 i_ring_row,
+    input  logic                      i_job_start,
     input  logic                      i_block_valid,
     input  block_in_t                 i_block,
+    input  parallax_t                 i_du,
+    input  parallax_t                 i_dv,
+    input  logic                      i_held,
+    input  logic                      i_near,
+    output logic        [       31:0] o_count_saturated,
+    output logic        [       31:0] o_count_near,
     output logic                      o_ring_read,
     output ring_addr_t                o_ring_read_address,
     input  ring_word_t                i_ring_read_data,
@@ -58,6 +66,10 @@ module asw_scat_splat
   logic                                  hold_y_r;
   logic        [            DEPTH_W-1:0] product_depth_r;
   block_t                                product_bx_r;
+  parallax_t                             product_du_r;
+  parallax_t                             product_dv_r;
+  logic                                  product_held_r;
+  logic                                  product_near_r;
   logic signed [          PHASE_SPLIT:0] phase_low;
   logic signed [PHASE_W-PHASE_SPLIT-1:0] phase_high;
 
@@ -78,16 +90,24 @@ module asw_scat_splat
     hold_y_r        <= i_phase == PHASE_MIN && i_block.vy == VEC_MIN;
     product_depth_r <= i_block.depth;
     product_bx_r    <= i_block.bx;
+    product_du_r    <= i_du;
+    product_dv_r    <= i_dv;
+    product_held_r  <= i_held;
+    product_near_r  <= i_near;
   end
 
   // Sum and round to the scaled vector
-  logic                   scaled_valid_r;
-  scaled_t                sx_r;
-  scaled_t                sy_r;
-  logic     [DEPTH_W-1:0] scaled_depth_r;
-  block_t                 scaled_bx_r;
-  product_t               product_x;
-  product_t               product_y;
+  logic                    scaled_valid_r;
+  scaled_t                 sx_r;
+  scaled_t                 sy_r;
+  logic      [DEPTH_W-1:0] scaled_depth_r;
+  block_t                  scaled_bx_r;
+  parallax_t               scaled_du_r;
+  parallax_t               scaled_dv_r;
+  logic                    scaled_held_r;
+  logic                    scaled_near_r;
+  product_t                product_x;
+  product_t                product_y;
 
   assign product_x = (product_t'(high_x_r) <<< PHASE_SPLIT) + product_t'(low_x_r);
   assign product_y = (product_t'(high_y_r) <<< PHASE_SPLIT) + product_t'(low_y_r);
@@ -102,6 +122,62 @@ module asw_scat_splat
     sy_r <= hold_y_r ? SCALED_MAX : scaled_t'((product_y + product_t'(ROUND_SCALE)) >>> 8);
     scaled_depth_r <= product_depth_r;
     scaled_bx_r <= product_bx_r;
+    scaled_du_r <= product_du_r;
+    scaled_dv_r <= product_dv_r;
+    scaled_held_r <= product_held_r;
+    scaled_near_r <= product_near_r;
+  end
+
+  // Displacement, the scaled vector plus the parallax, clamped to the vector range. A near
+  // block goes no further.
+  typedef logic signed [SCALED_W+1:0] sum_t;
+
+  localparam sum_t DISPLACEMENT_MIN = -sum_t'(2048);
+  localparam sum_t DISPLACEMENT_MAX = sum_t'(2047);
+
+  logic                  moved_valid_r;
+  scaled_t               dx_r;
+  scaled_t               dy_r;
+  logic    [DEPTH_W-1:0] moved_depth_r;
+  block_t                moved_bx_r;
+  logic    [       31:0] saturated_r;
+  logic    [       31:0] near_r;
+  sum_t                  sum_x;
+  sum_t                  sum_y;
+  logic                  clamp_x;
+  logic                  clamp_y;
+
+  assign sum_x   = sum_t'(sx_r) + sum_t'(scaled_du_r);
+  assign sum_y   = sum_t'(sy_r) + sum_t'(scaled_dv_r);
+  assign clamp_x = sum_x < DISPLACEMENT_MIN || sum_x > DISPLACEMENT_MAX;
+  assign clamp_y = sum_y < DISPLACEMENT_MIN || sum_y > DISPLACEMENT_MAX;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_valid_r <= 1'b0;
+    end else begin
+      moved_valid_r <= scaled_valid_r && !scaled_near_r;
+    end
+    dx_r <= sum_x < DISPLACEMENT_MIN ? -scaled_t'(2048) : sum_x > DISPLACEMENT_MAX ?
+        scaled_t'(2047) : scaled_t'(sum_x);
+    dy_r <= sum_y < DISPLACEMENT_MIN ? -scaled_t'(2048) : sum_y > DISPLACEMENT_MAX ?
+        scaled_t'(2047) : scaled_t'(sum_y);
+    moved_depth_r <= scaled_depth_r;
+    moved_bx_r <= scaled_bx_r;
+  end
+
+  // Saturated and near blocks of the job
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_job_start) begin
+      saturated_r <= '0;
+      near_r      <= '0;
+    end else if (scaled_valid_r) begin
+      if (scaled_near_r) begin
+        near_r <= near_r + 1'b1;
+      end else if (scaled_held_r || clamp_x || clamp_y) begin
+        saturated_r <= saturated_r + 1'b1;
+      end
+    end
   end
 
   // Block offsets and motion metric
@@ -113,24 +189,24 @@ module asw_scat_splat
   logic    [METRIC_W-1:0] abs_x;
   logic    [METRIC_W-1:0] abs_y;
 
-  assign abs_x = sx_r[SCALED_W-1] ? METRIC_W'(-sx_r) : METRIC_W'(sx_r);
-  assign abs_y = sy_r[SCALED_W-1] ? METRIC_W'(-sy_r) : METRIC_W'(sy_r);
+  assign abs_x = dx_r[SCALED_W-1] ? METRIC_W'(-dx_r) : METRIC_W'(dx_r);
+  assign abs_y = dy_r[SCALED_W-1] ? METRIC_W'(-dy_r) : METRIC_W'(dy_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offset_valid_r <= 1'b0;
     end else begin
-      offset_valid_r <= scaled_valid_r;
+      offset_valid_r <= moved_valid_r;
     end
-    offset_x_r            <= offset_t'((scaled_t'(sx_r) + scaled_t'(ROUND_BLOCK)) >>> 7);
-    offset_y_r            <= offset_t'((scaled_t'(sy_r) + scaled_t'(ROUND_BLOCK)) >>> 7);
+    offset_x_r            <= offset_t'((scaled_t'(dx_r) + scaled_t'(ROUND_BLOCK)) >>> 7);
+    offset_y_r            <= offset_t'((scaled_t'(dy_r) + scaled_t'(ROUND_BLOCK)) >>> 7);
     offset_entry_r.valid  <= 1'b1;
     offset_entry_r.tag    <= i_tag;
-    offset_entry_r.depth  <= scaled_depth_r;
+    offset_entry_r.depth  <= moved_depth_r;
     offset_entry_r.metric <= abs_x + abs_y;
-    offset_entry_r.sx     <= sx_r;
-    offset_entry_r.sy     <= sy_r;
-    offset_bx_r           <= scaled_bx_r;
+    offset_entry_r.sx     <= dx_r;
+    offset_entry_r.sy     <= dy_r;
+    offset_bx_r           <= moved_bx_r;
   end
 
   // Destination entry, dropped outside the field
@@ -293,7 +369,10 @@ module asw_scat_splat
   assign o_ring_write_address = write_addr_r;
   assign o_ring_write_data = write_word_r;
   assign o_write_row = write_row_r;
-  assign o_idle = !(product_valid_r || scaled_valid_r || offset_valid_r || place_valid_r ||
+  assign o_count_saturated = saturated_r;
+  assign o_count_near = near_r;
+  assign o_idle = !(product_valid_r || scaled_valid_r || moved_valid_r || offset_valid_r ||
+      place_valid_r ||
       read_valid_r || load_valid_r || compare_valid_r || write_valid_r || i_block_valid);
 
 `ifndef SYNTHESIS

@@ -54,6 +54,7 @@ module asw_scat_write
     input  wr_cpl_t                           i_wr_cpl,
     output logic                              o_complete_valid,
     output seg_complete_t                     o_complete,
+    output record_t                           o_complete_record,
     output logic          [      NUM_CTX-1:0] o_ctx_pending
 );
 
@@ -184,6 +185,7 @@ module asw_scat_write
   logic                                         retire;
   logic                                         complete_valid_r;
   seg_complete_t                                complete_r;
+  record_t                                      complete_record_r;
   record_t                                      cpl_record;
 
   assign cpl_record = record_t'(i_wr_cpl.tag);
@@ -256,6 +258,7 @@ module asw_scat_write
       complete_r.ctx <= ctx_r[head_r];
       complete_r.index <= index_r[head_r];
       complete_r.status <= error_r[head_r] ? SEG_ERROR : dropped_r[head_r] ? SEG_STOPPED : SEG_DONE;
+      complete_record_r <= head_r;
     end
   end
 
@@ -268,6 +271,7 @@ module asw_scat_write
   assign o_wr_beat           = beat_head;
   assign o_complete_valid    = i_rst_n && complete_valid_r;
   assign o_complete          = complete_r;
+  assign o_complete_record   = complete_record_r;
   assign o_request_abandoned = state_r == SEND_REQ && req_abandoned;
 
   // A record holds its bursts from queueing to completion

@@ -71,6 +71,10 @@ module tb_asw_scat;
   logic                        wr_cpl_valid;
   wr_cpl_t                     wr_cpl;
   logic          [NUM_CTX-1:0] ctx_pending;
+  logic                        count_valid;
+  ctx_t                        count_ctx;
+  logic          [       31:0] count_saturated;
+  logic          [       31:0] count_near;
   logic                        give_up;
   logic          [NUM_CTX-1:0] discard_ready;
 
@@ -87,6 +91,10 @@ module tb_asw_scat;
       .o_release       (release_info),
       .o_complete_valid(complete_valid),
       .o_complete      (complete),
+      .o_count_valid   (count_valid),
+      .o_count_ctx     (count_ctx),
+      .o_count_saturated(count_saturated),
+      .o_count_near    (count_near),
       .i_scatter_job   (scatter_job),
       .i_stop          (stop),
       .o_rd_req_valid  (rd_req_valid),
@@ -345,9 +353,22 @@ module tb_asw_scat;
   seg_release_t releases[$];
   seg_complete_t completions[$];
 
+  typedef struct {
+    int ctx;
+    longint saturated;
+    longint near_blocks;
+  } counts_t;
+  counts_t counts[$];
+
   always @(posedge clk) begin
     if (rst_n && release_valid) releases.push_back(release_info);
     if (rst_n && complete_valid) completions.push_back(complete);
+    if (rst_n && count_valid) begin
+      counts.push_back('{int'(count_ctx), longint'(count_saturated), longint'(count_near)});
+      if (!complete_valid || complete.status != SEG_DONE || complete.ctx != count_ctx) begin
+        fail("count pulse outside the completion of a segment done");
+      end
+    end
   end
 
   // Job description as the testbench sees it
@@ -363,6 +384,14 @@ module tb_asw_scat;
     longint depth_pitch;
     longint dst;
     longint dst_pitch;
+    bit     parallax;
+    bit     motion;
+    int     tx;
+    int     ty;
+    int     tz;
+    int     focal;
+    int     cx;
+    int     cy;
   } job_t;
 
   function automatic longint pitch_for(int bytes);
@@ -383,6 +412,14 @@ module tb_asw_scat;
     job.src = region;
     job.depth = job.src + job.src_pitch * height + 256;
     job.dst = job.depth + job.depth_pitch * height + 256;
+    job.parallax = 1'b0;
+    job.motion = 1'b1;
+    job.tx = 0;
+    job.ty = 0;
+    job.tz = 0;
+    job.focal = 0;
+    job.cx = 0;
+    job.cy = 0;
     return job;
   endfunction
 
@@ -399,6 +436,14 @@ module tb_asw_scat;
     fields.depth_pitch = 32'(job.depth_pitch);
     fields.dst_base = addr_t'(job.dst);
     fields.dst_pitch = 32'(job.dst_pitch);
+    fields.parallax_enable = job.parallax;
+    fields.motion_enable = job.motion;
+    fields.tx = 16'(job.tx);
+    fields.ty = 16'(job.ty);
+    fields.tz = 16'(job.tz);
+    fields.focal = 16'(job.focal);
+    fields.cx = 16'(job.cx);
+    fields.cy = 16'(job.cy);
     scatter_job[job.ctx] = fields;
     if (dst_low[0][job.ctx] != job.dst) begin
       dst_low[1][job.ctx]      = dst_low[0][job.ctx];
@@ -416,6 +461,17 @@ module tb_asw_scat;
     for (int y = 0; y < job.height; y++) begin
       for (int x = 0; x < job.width; x++) memory[(job.dst+y*job.dst_pitch+4*x)>>2] = UNWRITTEN;
     end
+  endfunction
+
+  // Depth code of one block
+  function automatic void set_code(job_t job, int x, int y, logic [15:0] code);
+    longint address;
+    logic [31:0] old;
+    address = job.depth + y * job.depth_pitch + 2 * x;
+    old = read_word(address);
+    if (address[1]) old[31:16] = code;
+    else old[15:0] = code;
+    memory[address>>2] = old;
   endfunction
 
   // Source fields. Kinds: 0 random, 1 small motion, 2 all onto one entry, 3 equal splats
@@ -449,18 +505,98 @@ module tb_asw_scat;
         word = {8'($urandom), 12'(vy), 12'(vx)};
         memory[(job.src+y*job.src_pitch+4*x)>>2] = word;
         depth = 16'($urandom_range(depth_range));
-        begin
-          longint address;
-          logic [31:0] old;
-          address = job.depth + y * job.depth_pitch + 2 * x;
-          old = read_word(address);
-          if (address[1]) old[31:16] = depth;
-          else old[15:0] = depth;
-          memory[address>>2] = old;
-        end
+        set_code(job, x, y, depth);
       end
     end
   endfunction
+
+  // Parallax of one block in 1/16 pixel, from the depth code and the job's camera
+  function automatic int leading(longint value);
+    for (int b = 62; b >= 0; b--) if (value[b]) return b;
+    return -1;
+  endfunction
+
+  function automatic longint parallax_part(longint numerator, int lead_s, longint mantissa_r,
+                                           int lead_r, output bit held);
+    longint magnitude;
+    longint mantissa;
+    longint q;
+    int lead_n;
+    int h;
+    held = 1'b0;
+    if (numerator == 0) return 0;
+    magnitude = numerator < 0 ? -numerator : numerator;
+    lead_n = leading(magnitude);
+    mantissa = lead_n >= 15 ? magnitude >> (lead_n - 15) : magnitude << (15 - lead_n);
+    h = lead_s + 50 - lead_n - lead_r;
+    q = (mantissa * mantissa_r + (longint'(1) << (h - 1))) >> h;
+    if (q > 4095) begin
+      q = 4095;
+      held = 1'b1;
+    end
+    return numerator < 0 ? -q : q;
+  endfunction
+
+  function automatic void parallax_of(job_t job, int bx, int by, logic [15:0] code,
+                                      output longint du, output longint dv, output bit near_block,
+                                      output bit held);
+    longint depth_fixed;
+    longint sum;
+    longint mantissa_s;
+    longint recip;
+    longint mantissa_r;
+    longint numerator_x;
+    longint numerator_y;
+    int exponent;
+    int lead_s;
+    int lead_r;
+    bit held_x;
+    bit held_y;
+    du = 0;
+    dv = 0;
+    near_block = 1'b0;
+    held = 1'b0;
+    if (code == 16'hFFFF) return;
+    exponent = int'(code[15:11]);
+    if (exponent >= 8) depth_fixed = longint'(2048 + code[10:0]) << (exponent - 8);
+    else if (exponent >= 1) depth_fixed = longint'(2048 + code[10:0]) >> (8 - exponent);
+    else depth_fixed = longint'(code[10:0]) >> 7;
+    sum = depth_fixed + 16 * longint'(job.tz);
+    if (sum < 25600) begin
+      near_block = 1'b1;
+      return;
+    end
+    lead_s = leading(sum);
+    mantissa_s = lead_s >= 23 ? sum >> (lead_s - 23) : sum << (23 - lead_s);
+    recip = longint'(asw_recip_model_pkg::reciprocal(asw_recip_model_pkg::wide_t'(mantissa_s)));
+    if (recip == (longint'(1) << 24)) begin
+      mantissa_r = 32768;
+      lead_r = 24;
+    end else begin
+      mantissa_r = recip >> 8;
+      lead_r = 23;
+    end
+    numerator_x = longint'(job.focal) * job.tx - (128 * bx + 64 - longint'(job.cx)) * job.tz;
+    numerator_y = longint'(job.focal) * job.ty - (128 * by + 64 - longint'(job.cy)) * job.tz;
+    du = parallax_part(numerator_x, lead_s, mantissa_r, lead_r, held_x);
+    dv = parallax_part(numerator_y, lead_s, mantissa_r, lead_r, held_y);
+    held = held_x || held_y;
+  endfunction
+
+  function automatic longint clamp_vector(longint value, ref bit clamped);
+    if (value < -2048) begin
+      clamped = 1'b1;
+      return -2048;
+    end
+    if (value > 2047) begin
+      clamped = 1'b1;
+      return 2047;
+    end
+    return value;
+  endfunction
+
+  longint expected_saturated;
+  longint expected_near;
 
   // Reference of the scatter rules, computed row by row over the whole field
   function automatic void reference(job_t job, ref logic [31:0] expected[]);
@@ -480,6 +616,8 @@ module tb_asw_scat;
     sy_of = new[count];
     key = new[count];
     expected = new[count];
+    expected_saturated = 0;
+    expected_near = 0;
     for (int i = 0; i < count; i++) valid[i] = 0;
 
     for (int by = 0; by < job.height; by++) begin
@@ -491,12 +629,30 @@ module tb_asw_scat;
         word = read_word(job.src + by * job.src_pitch + 4 * bx);
         vx = longint'(signed'(word[11:0]));
         vy = longint'(signed'(word[23:12]));
+        if (job.parallax && !job.motion) begin
+          vx = 0;
+          vy = 0;
+        end
         d = job.depth_enable ? longint'(read_half(job.depth + by * job.depth_pitch + 2 * bx)) : 0;
         sx = (vx * job.phase + 128) >>> 8;
         sy = (vy * job.phase + 128) >>> 8;
         // A scaled component of 2048 is held at 2047
         if (sx > 2047) sx = 2047;
         if (sy > 2047) sy = 2047;
+        if (job.parallax) begin
+          longint du;
+          longint dv;
+          bit near_block;
+          bit saturated;
+          parallax_of(job, bx, by, 16'(d), du, dv, near_block, saturated);
+          if (near_block) begin
+            expected_near++;
+            continue;
+          end
+          sx = clamp_vector(sx + du, saturated);
+          sy = clamp_vector(sy + dv, saturated);
+          if (saturated) expected_saturated++;
+        end
         dx = (128 * bx + 64 + sx) >>> 7;
         dy = (128 * by + 64 + sy) >>> 7;
         m  = (sx < 0 ? -sx : sx) + (sy < 0 ? -sy : sy);
@@ -616,6 +772,20 @@ module tb_asw_scat;
       end
     end
     if (mismatches > 8) fail($sformatf("%0d mismatching words in all", mismatches));
+    if (job.parallax) begin
+      $display("  parallax: %0d saturated, %0d near blocks", expected_saturated, expected_near);
+      if (counts.size() != 1) begin
+        fail($sformatf("%0d count pulses for one parallax job", counts.size()));
+      end else if (counts[0].ctx != job.ctx || counts[0].saturated != expected_saturated ||
+                   counts[0].near_blocks != expected_near) begin
+        fail($sformatf("counts ctx %0d saturated %0d near %0d, expected ctx %0d, %0d and %0d",
+                       counts[0].ctx, counts[0].saturated, counts[0].near_blocks, job.ctx,
+                       expected_saturated, expected_near));
+      end
+    end else if (counts.size() != 0) begin
+      fail("count pulse for a job without parallax");
+    end
+    counts.delete();
   endtask
 
   // Scheduler stand-in: one segment, then a choice delay as the scheduler has
@@ -672,6 +842,7 @@ module tb_asw_scat;
     load_job(job);
     clear_destination(job);
     completions.delete();
+    counts.delete();
     for (int k = 0; k < job.height; k++) begin
       run_segment(job.ctx, k, status);
       if (status != SEG_DONE) fail($sformatf("segment %0d released with status %0d", k, status));
@@ -689,15 +860,53 @@ module tb_asw_scat;
 
   // One source block, vector and depth
   function automatic void set_block(job_t job, int x, int y, int vx, int vy, int depth);
-    longint address;
-    logic [31:0] old;
     memory[(job.src+y*job.src_pitch+4*x)>>2] = {8'h00, 12'(vy), 12'(vx)};
-    address = job.depth + y * job.depth_pitch + 2 * x;
-    old = read_word(address);
-    if (address[1]) old[31:16] = 16'(depth);
-    else old[15:0] = 16'(depth);
-    memory[address>>2] = old;
+    set_code(job, x, y, 16'(depth));
   endfunction
+
+  // Codes between the exponents given, with some far and some near blocks
+  function automatic void fill_codes(job_t job, int low, int high, int far_percent,
+                                     int near_percent);
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) begin
+        logic [15:0] code;
+        int draw;
+        draw = $urandom_range(99);
+        if (draw < far_percent) code = 16'hFFFF;
+        else if (draw < far_percent + near_percent) code = {5'($urandom_range(11, 0)), 11'($urandom)};
+        else code = {5'($urandom_range(high, low)), 11'($urandom)};
+        set_code(job, x, y, code);
+      end
+    end
+  endfunction
+
+  // Camera of a parallax job, about the field centre
+  function automatic job_t with_parallax(job_t job, bit motion, int translation, int focal_low,
+                                         int focal_high);
+    job.depth_enable = 1'b1;
+    job.parallax = 1'b1;
+    job.motion = motion;
+    job.tx = $urandom_range(2 * translation) - translation;
+    job.ty = $urandom_range(2 * translation) - translation;
+    job.tz = $urandom_range(2 * translation) - translation;
+    job.focal = $urandom_range(focal_high, focal_low);
+    job.cx = 64 * job.width + $urandom_range(2048) - 1024;
+    job.cy = 64 * job.height + $urandom_range(2048) - 1024;
+    if (job.cx < 0) job.cx = 0;
+    if (job.cy < 0) job.cy = 0;
+    return job;
+  endfunction
+
+  // A job without motion must not read its source field, which is made a read error
+  task automatic run_parallax(job_t job);
+    if (job.parallax && !job.motion) begin
+      error_low  = job.src;
+      error_high = job.src + job.src_pitch * job.height;
+    end
+    run_loaded(job);
+    error_low  = 0;
+    error_high = 0;
+  endtask
 
   // A word that the rules fix, checked on its own as well as by the reference
   function automatic void expect_word(job_t job, int x, int y, logic [31:0] expected, string what);
@@ -740,6 +949,20 @@ module tb_asw_scat;
       rd_latency_max = rd_latency_min + $urandom_range(250);
       wr_latency = $urandom_range(250, 5);
       run_job(job, $urandom_range(1), $urandom_range(1) ? 4 : 60000);
+    end
+    for (int j = 0; j < 6; j++) begin
+      job_t job;
+      job = make_job($urandom_range(7), $urandom_range(70, 1), $urandom_range(40, 1),
+                     random_phase(), 1'b1, 40'h200_0000 + 40'h10_0000 * j);
+      job = with_parallax(job, 1'($urandom_range(3) != 0), 800, 9600, 19200);
+      ready_percent = $urandom_range(100, 50);
+      rd_latency_min = $urandom_range(40, 5);
+      rd_latency_max = rd_latency_min + $urandom_range(250);
+      wr_latency = $urandom_range(250, 5);
+      load_job(job);
+      fill_source(job, $urandom_range(1), 0);
+      fill_codes(job, 12, 26, 5, 3);
+      run_parallax(job);
     end
     ready_percent  = 100;
     rd_latency_min = 20;
@@ -841,21 +1064,75 @@ module tb_asw_scat;
     load_job(job);
     fill_source(job, 0, 40);
     run_loaded(job);
+    phase_parallax_corners();
   endtask
 
-  task automatic phase_full_eye();
+  task automatic phase_parallax_corners();
     job_t job;
+
+    // The specification's example: code 0x87A0 at bx = 200 moves by du = 165. Its far
+    // neighbours stay where they are and lose the collision.
+    job = make_job(4, 210, 2, 0, 1'b1, 40'hE0_0000);
+    job = with_parallax(job, 1'b1, 0, 0, 0);
+    job.focal = 16000;
+    job.tx = 320;
+    job.ty = 0;
+    job.tz = -640;
+    job.cx = 17280;
+    job.cy = 64;
+    load_job(job);
+    fill_source(job, 3, 0);
+    for (int x = 0; x < job.width; x++) set_code(job, x, 0, 16'hFFFF);
+    for (int x = 0; x < job.width; x++) set_code(job, x, 1, 16'hFFFF);
+    set_code(job, 200, 0, 16'h87A0);
+    run_parallax(job);
+    expect_word(job, 201, 0, 32'h0000_00A5, "parallax of the example");
+
+    // Saturation near 250 mm at f = 1200 and 50 mm, and near blocks after a 50 mm step
+    job = make_job(5, 40, 24, 256, 1'b1, 40'hE8_0000);
+    job = with_parallax(job, 1'b1, 800, 19200, 19200);
+    job.tx = 800;
+    job.tz = -800;
+    load_job(job);
+    fill_source(job, 1, 0);
+    fill_codes(job, 11, 13, 10, 20);
+    run_parallax(job);
+    if (expected_saturated == 0 || expected_near == 0) fail("no saturated or no near block");
+
+    // Without motion, from a source field that must not be read, at both signs of tz
+    for (int k = 0; k < 4; k++) begin
+      job = make_job(6, 33, 29, 200, 1'b1, 40'hF0_0000);
+      job = with_parallax(job, 1'b0, 800, 9600, 19200);
+      job.tz = k[0] ? -800 : 800;
+      load_job(job);
+      fill_source(job, 0, 0);
+      fill_codes(job, 12, 26, 10, 5);
+      run_parallax(job);
+    end
+
+    // A wall at 1 m with a forward step of 40 mm expands the field, and the fill between rows
+    // closes the empty rows
+    job = make_job(7, 40, 40, 0, 1'b1, 40'hF8_0000);
+    job = with_parallax(job, 1'b0, 0, 0, 0);
+    job.focal = 16000;
+    job.tz = -640;
+    job.cx = 64 * job.width;
+    job.cy = 64 * job.height;
+    load_job(job);
+    fill_source(job, 0, 0);
+    for (int y = 0; y < job.height; y++) begin
+      for (int x = 0; x < job.width; x++) set_code(job, x, y, 16'h77A0);
+    end
+    run_parallax(job);
+  endtask
+
+  task automatic full_eye_run(job_t job, string what);
     longint begin_cycle;
     longint cycles;
     seg_status_e status;
-    rd_latency_min = 200;
-    rd_latency_max = 200;
-    wr_latency = 200;
-    job = make_job(0, 270, 270, 128, 1'b1, 40'h1000_0000);
-    load_job(job);
-    fill_source(job, 0, 60000);
     clear_destination(job);
     completions.delete();
+    counts.delete();
     begin_cycle = cycle;
     for (int k = 0; k < job.height; k++) begin
       run_segment(job.ctx, k, status);
@@ -863,12 +1140,30 @@ module tb_asw_scat;
     end
     wait_completions(job.height);
     cycles = cycle - begin_cycle;
-    $display(
-        "PERF scatter full eye 270x270 blocks, 200-cycle latency: %0d cycles (target at most %0d)",
-        cycles, FULL_EYE_BUDGET);
+    $display("PERF scatter full eye 270x270 blocks%s, 200-cycle latency: %0d cycles (target at most %0d)",
+             what, cycles, FULL_EYE_BUDGET);
     if (cycles > FULL_EYE_BUDGET) fail("full-eye scatter over its cycle budget");
     check_completions(job.ctx, 0, job.height);
     check_destination(job);
+  endtask
+
+  task automatic phase_full_eye();
+    job_t job;
+    rd_latency_min = 200;
+    rd_latency_max = 200;
+    wr_latency = 200;
+    job = make_job(0, 270, 270, 128, 1'b1, 40'h1000_0000);
+    load_job(job);
+    fill_source(job, 0, 60000);
+    full_eye_run(job, "");
+
+    // Parallax with motion, as from a head that steps while it turns
+    job = make_job(1, 270, 270, 128, 1'b1, 40'h2000_0000);
+    job = with_parallax(job, 1'b1, 800, 9600, 19200);
+    load_job(job);
+    fill_source(job, 1, 0);
+    fill_codes(job, 12, 26, 5, 1);
+    full_eye_run(job, " with parallax and motion");
     rd_latency_min = 20;
     rd_latency_max = 20;
     wr_latency = 30;
@@ -1192,12 +1487,16 @@ module tb_asw_scat;
     seg_complete_t due[$];
     discarded_reads = 0;
     discarded_writes = 0;
+    // The job given up twice has parallax, so its counts must come once, from the full run
     low = make_job(1, 50, 30, 256, 1'b1, 40'hE0_0000);
+    low = with_parallax(low, 1'b1, 800, 9600, 19200);
     other = make_job(2, 37, 25, -128, 1'b0, 40'hE8_0000);
     third = make_job(3, 20, 18, 77, 1'b1, 40'hEC_0000);
     jobs = '{low, other, third};
     foreach (jobs[j]) prepare_job(jobs[j]);
+    fill_codes(low, 12, 26, 5, 3);
     completions.delete();
+    counts.delete();
 
     // The context stalls while row 18 splats, before the read of row 20 begins. Rows 18 and 19
     // still run from the rows read ahead, their final rows wait at the write port, and row 20
@@ -1228,9 +1527,9 @@ module tb_asw_scat;
     run_rows(low, 0, low.height - 1, due);
 
     check_due(due, "give-up");
+    check_destination(low);
     check_destination(other);
     check_destination(third);
-    check_destination(low);
     $display("give-up: %0d reads and %0d writes discarded, %0d queued bursts dropped",
              discarded_reads, discarded_writes, abandoned_bursts);
     if (discarded_reads == 0 || discarded_writes == 0)
