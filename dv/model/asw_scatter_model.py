@@ -6,6 +6,7 @@ import dataclasses
 
 import numpy as np
 
+import asw_depth_model as depth_model
 import asw_model as model
 
 PHASE_MIN = -256
@@ -16,6 +17,9 @@ SCALED_MAX = 2047
 FLAG_FILLED = 0x40
 FLAG_EMPTY = 0x80
 EMPTY_WORD = FLAG_EMPTY << 24
+# Z + tz below 100 mm, in 1/256 mm
+NEAR_LIMIT = 25_600
+PARALLAX_HOLD = 4095
 
 @dataclasses.dataclass
 class Grid:
@@ -44,15 +48,22 @@ def destination(scaled, block_index):
 def splat(field: np.ndarray, phase: int, depth: np.ndarray | None = None) -> Grid:
     """Forward splat of a source field of words; depth None means depth disabled."""
     assert PHASE_MIN <= phase <= PHASE_MAX
-    rows, columns = field.shape
     vx, vy = model.unpack_field(field)
-    sx = scale(vx, phase)
-    sy = scale(vy, phase)
+    return place(scale(vx, phase), scale(vy, phase), depth)
+
+
+def place(sx, sy, depth: np.ndarray | None = None, keep: np.ndarray | None = None) -> Grid:
+    """Splat of every kept block by its displacement (sx, sy), with the collision rule."""
+    sx = np.asarray(sx, dtype=np.int64)
+    sy = np.asarray(sy, dtype=np.int64)
+    rows, columns = sx.shape
     by, bx = np.meshgrid(np.arange(rows), np.arange(columns), indexing="ij")
     dx = destination(sx, bx)
     dy = destination(sy, by)
     inside = (dx >= 0) & (dx < columns) & (dy >= 0) & (dy < rows)
-    weight = np.zeros((rows, columns), dtype=np.int64) if depth is None else depth.astype(np.int64)
+    if keep is not None:
+        inside &= keep
+    weight = np.zeros((rows, columns), dtype=np.int64) if depth is None else np.asarray(depth, dtype=np.int64)
 
     # Winner per entry: nearest, then fastest, then first in source raster order
     order = np.arange(rows * columns)[inside.reshape(-1)]
@@ -76,8 +87,8 @@ def splat(field: np.ndarray, phase: int, depth: np.ndarray | None = None) -> Gri
     return grid
 
 
-def fill(grid: Grid, depth_enabled: bool):
-    """Hole fill of every row; returns sx, sy and flags per entry."""
+def row_fill(grid: Grid, depth_enabled: bool):
+    """Hole fill along every row; returns sx, sy, depth and flags per entry."""
     rows, columns = grid.valid.shape
     column = np.broadcast_to(np.arange(columns), (rows, columns))
 
@@ -100,10 +111,45 @@ def fill(grid: Grid, depth_enabled: bool):
     take_right = np.where(has_left & has_right, take_right, has_right)
     source = tuple(np.where(take_right, r, l) for r, l in zip(right_at, left_at))
 
+    # A filled entry carries its neighbour's depth, which the fill between rows compares
     sx = np.where(grid.valid, grid.sx, np.where(hole, grid.sx[source], 0))
     sy = np.where(grid.valid, grid.sy, np.where(hole, grid.sy[source], 0))
+    depth = np.where(grid.valid, grid.depth, np.where(hole, grid.depth[source], 0))
     flags = np.where(grid.valid, 0, np.where(hole, FLAG_FILLED, FLAG_EMPTY))
-    return sx, sy, flags
+    return sx, sy, depth, flags
+
+
+def fill(grid: Grid, depth_enabled: bool):
+    """Row fill, then the fill between rows; returns sx, sy and flags per entry."""
+    sx, sy, depth, flags = row_fill(grid, depth_enabled)
+    rows, columns = flags.shape
+    if rows < 2:
+        return sx, sy, flags
+
+    # Neighbours as they stand after their own row fill
+    def shifted(values, down: bool, pad):
+        out = np.full_like(values, pad)
+        if down:
+            out[1:] = values[:-1]
+        else:
+            out[:-1] = values[1:]
+        return out
+
+    filled = flags != FLAG_EMPTY
+    has_upper = shifted(filled, True, False)
+    has_lower = shifted(filled, False, False)
+    if depth_enabled:
+        take_lower = shifted(depth, False, 0) > shifted(depth, True, 0)
+    else:
+        motion = np.abs(sx) + np.abs(sy)
+        take_lower = shifted(motion, False, 0) < shifted(motion, True, 0)
+    take_lower = np.where(has_upper & has_lower, take_lower, has_lower)
+    closed = (flags == FLAG_EMPTY) & (has_upper | has_lower)
+
+    fill_sx = np.where(take_lower, shifted(sx, False, 0), shifted(sx, True, 0))
+    fill_sy = np.where(take_lower, shifted(sy, False, 0), shifted(sy, True, 0))
+    return (np.where(closed, fill_sx, sx), np.where(closed, fill_sy, sy),
+            np.where(closed, FLAG_FILLED, flags))
 
 
 def pack(sx, sy, flags) -> np.ndarray:
@@ -142,6 +188,117 @@ def left_ties(field: np.ndarray, phase: int, depth: np.ndarray | None) -> int:
                     (grid.sx[row, left], grid.sy[row, left]) != (grid.sx[row, right], grid.sy[row, right]):
                 count += run
     return count
+
+
+# Parallax
+
+
+@dataclasses.dataclass
+class Parallax:
+    """Translation (1/16 mm), focal length and principal point (1/16 pixel) of a scatter job."""
+    tx: int = 0
+    ty: int = 0
+    tz: int = 0
+    focal: int = 0
+    cx: int = 0
+    cy: int = 0
+    motion: bool = True
+
+
+@dataclasses.dataclass
+class ParallaxResult:
+    sx: np.ndarray
+    sy: np.ndarray
+    du: np.ndarray
+    dv: np.ndarray
+    near: np.ndarray
+    saturated: np.ndarray
+
+    @property
+    def near_count(self) -> int:
+        return int(np.count_nonzero(self.near))
+
+    @property
+    def saturated_count(self) -> int:
+        return int(np.count_nonzero(self.saturated))
+
+
+def decode_depth(codes) -> np.ndarray:
+    """Depth of codes other than the far code, in 1/256 mm rounded down."""
+    codes = np.asarray(codes, dtype=np.int64)
+    exponent = codes >> depth_model.MANT_BITS
+    mantissa = codes & 2047
+    wide = 2048 + mantissa
+    return np.where(exponent >= 8, wide << np.maximum(exponent - 8, 0),
+                    np.where(exponent >= 1, wide >> np.clip(8 - exponent, 0, 7), mantissa >> 7))
+
+
+def numerators(rows: int, columns: int, job: Parallax):
+    """Nx and Ny of every block in 1/256 pixel mm."""
+    by, bx = np.meshgrid(np.arange(rows, dtype=np.int64), np.arange(columns, dtype=np.int64), indexing="ij")
+    nx = job.focal * job.tx - (128 * bx + 64 - job.cx) * job.tz
+    ny = job.focal * job.ty - (128 * by + 64 - job.cy) * job.tz
+    return nx, ny
+
+
+def parallax_component(n, k_s, m_r, k_r):
+    """du in 1/16 pixel before the hold, rounded half up in magnitude."""
+    n = np.asarray(n, dtype=np.int64)
+    k_x, m_x = depth_model.normalize(np.maximum(np.abs(n), 1), 16)
+    h = k_s + 50 - k_x - k_r
+    q = depth_model.round_shift(m_x * m_r, h)
+    return np.where(n == 0, 0, np.where(n < 0, -q, q))
+
+
+def parallax(codes: np.ndarray, job: Parallax, sx=None, sy=None) -> ParallaxResult:
+    """Displacements of every block from its depth code and its scaled motion (zero when None)."""
+    codes = np.asarray(codes, dtype=np.int64)
+    rows, columns = codes.shape
+    sx = np.zeros((rows, columns), dtype=np.int64) if sx is None else np.asarray(sx, dtype=np.int64)
+    sy = np.zeros((rows, columns), dtype=np.int64) if sy is None else np.asarray(sy, dtype=np.int64)
+    far = codes == depth_model.CODE_FAR
+    s = decode_depth(np.where(far, 0, codes)) + 16 * job.tz
+    near = ~far & (s < NEAR_LIMIT)
+
+    k_s, m_r, k_r = depth_model.reciprocal_mantissa(np.where(far | near, 1 << 23, s))
+    nx, ny = numerators(rows, columns, job)
+    components = []
+    held = np.zeros((rows, columns), dtype=bool)
+    for n, scaled in ((nx, sx), (ny, sy)):
+        raw = np.where(far | near, 0, parallax_component(n, k_s, m_r, k_r))
+        held |= np.abs(raw) > PARALLAX_HOLD
+        du = np.clip(raw, -PARALLAX_HOLD, PARALLAX_HOLD)
+        total = scaled + du
+        held |= (total < -2048) | (total > SCALED_MAX)
+        components.append((np.clip(total, -2048, SCALED_MAX), du))
+    (dx, du), (dy, dv) = components
+    return ParallaxResult(sx=dx, sy=dy, du=du, dv=dv, near=near, saturated=held & ~near)
+
+
+def scatter_parallax(field: np.ndarray | None, phase: int, codes: np.ndarray, job: Parallax):
+    """Destination words and the parallax result of a scatter job with parallax; field None or
+    motion disabled means no source field."""
+    if job.motion:
+        vx, vy = model.unpack_field(field)
+        result = parallax(codes, job, scale(vx, phase), scale(vy, phase))
+    else:
+        result = parallax(codes, job)
+    grid = place(result.sx, result.sy, codes, ~result.near)
+    return pack(*fill(grid, True)), result
+
+
+def float_parallax(depth_mm, rows: int, columns: int, job: Parallax):
+    """du and dv in pixels of float64 depths; infinite depths give zero."""
+    by, bx = np.meshgrid(np.arange(rows, dtype=np.float64), np.arange(columns, dtype=np.float64), indexing="ij")
+    u = 8 * bx + 4
+    v = 8 * by + 4
+    f, tx, ty, tz = job.focal / 16, job.tx / 16, job.ty / 16, job.tz / 16
+    z = np.asarray(depth_mm, dtype=np.float64)
+    finite = np.isfinite(z)
+    denominator = np.where(finite, z + tz, 1.0)
+    du = np.where(finite, (f * tx - (u - job.cx / 16) * tz) / denominator, 0.0)
+    dv = np.where(finite, (f * ty - (v - job.cy / 16) * tz) / denominator, 0.0)
+    return du, dv
 
 
 # Memory images
@@ -183,6 +340,7 @@ class ScatterJob:
     depth_base: int = 0
     depth_pitch: int = 0
     depth_enable: bool = False
+    parallax: Parallax | None = None
     wait: bool = False
     wait_value: int = 0
     signal: bool = True
@@ -204,4 +362,11 @@ class ScatterJob:
         words[15] = self.depth_pitch
         words[16], words[17] = self.dst_base & 0xFFFF_FFFF, self.dst_base >> 32
         words[18] = self.dst_pitch
+        if self.parallax is not None:
+            job = self.parallax
+            words[9] |= (1 << 17) | (job.motion << 18)
+            words[19] = (job.tx & 0xFFFF) | ((job.ty & 0xFFFF) << 16)
+            words[20] = job.tz & 0xFFFF
+            words[21] = job.focal & 0xFFFF
+            words[22] = (job.cx & 0xFFFF) | ((job.cy & 0xFFFF) << 16)
         return words
