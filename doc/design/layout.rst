@@ -67,3 +67,49 @@ An unknown value of the RTL gets no allowance: wherever the RTL gives x, the net
 Before these changes the scatter unit and the stream output gave no verdict within 1,800 s, and the gradient unit none in runs of 1,530 s, 2,838 s and an hour. Afterwards ``make pnr`` with ``PNR_CORES=2`` proved the routed netlists of the scatter unit in 21 s, the stream output in 8 s and the gradient unit in 70 s, and those of the command processor, scheduler, AXI engine, flow solver, pyramid builder and strip writer in 13 to 110 s each.
 
 The inner stages name the RAM macros without defining them. The check reads a stage only where every macro is defined, so its job lists the macros' Liberty along with that of the cells. The stages carry the record of the registers that synthesis merged or removed. Without them the tile cache left 74 compare points undecided after an hour, with 856 registers of the RTL unpaired. Its stages are large enough to be packed, so the macro definitions could not be appended to them as text, as they had been for the smaller blocks. With the Liberty the check proves the routed tile cache equal in about four minutes, and the pyramid builder, whose stages are not packed, as before.
+
+Synthesis of the tops
+=====================
+
+``make synth`` synthesizes ``asw_flow_top`` and ``asw_mv_top`` whole at the slow corner and gives, for each, the slack that the estimate of the layout leaves against the 1,740 ps period. Each top must keep at least 174 ps, which is the tenth of the period that placement and the clock tree take. Synthesis relaxes every path that has time left until it reaches 88% of the period, so most paths end just inside that aim. The estimate moves by tens of picoseconds between nearly identical versions of the RTL, so a change anywhere can push a path that sits near the aim below the margin. A top counts by the worse of two runs.
+
+Multiplies
+----------
+
+Every multiply whose wider operand has 16 bits or more takes its operands from registers and writes its product to registers, and nothing else sits in that stage. Such a stage can still end near the margin. The scheduler's quantum product (then a 16x8 and an 8x8 partial product) was the latest path of ``asw_mv_top`` at 156 ps, and a 16x16 product of the reciprocal came next at 170 ps. The scheduler therefore multiplies the base by bytes, and the reciprocal takes each of its 16x16 products as two 8x16 products that an added stage puts together, which raised ``asw_recip_pkg::LATENCY`` from 11 to 15. The vector cache's row-times-pitch product picked its pitch out of the parameter slots in the product stage, so the pitch is now registered beside the row a stage earlier. The multiplies of this kind are:
+
+=========================  ===================================  ===========================  ===================================
+Module                     Product                              Operand bits                 Product registers
+=========================  ===================================  ===========================  ===================================
+``asw_recip``              mantissa times seed                  8x16, two 8x16               ``ms_hi_s2_r``, ``ms_lo_s2_r``
+``asw_recip``              seed times first error               16x8, two 16x8               ``se_hi_s5_r``, ``se_lo_s5_r``
+``asw_recip``              mantissa times first estimate        two 8x16, 16x9, 8x16, 8x9    ``mr_*_s8_r``
+``asw_recip``              first estimate times second error    two 8x16, 16x9, 9x16, 9x9    ``re_*_s12_r``
+``asw_warp_project``       A·R and B·R, each lane               two 8x16, two 8x9, 8x17,     ``low_low_r1_r``, ``low_high_r1_r``,
+                                                                8x10 (signed)                ``hl_r1_r``, ``hh_r1_r``
+``asw_warp_filter``        vertical texel weights               18x4, 18x5                   ``product_f3_r``
+``asw_warp_vec_tag``       vector field row times pitch         9x16, 9x8                    ``pitch_low_m1_r``, ``pitch_high_m1_r``
+``asw_out_strip_address``  output row times pitch               two 12x16                    ``addr2_low_r``, ``addr2_high_r``
+``asw_sched``              quantum base times weight (24x8)     three 8x8                    ``product_outer_r``, ``product_middle_r``
+``asw_sched_late``         strip index times strip interval     two 16x16                    ``product_low_r``, ``product_high_r``
+``asw_flow_mul``           up to 32x32 as four partial          16x16 each                   ``low_low_r``, ``low_high_r``,
+                           products                                                          ``high_low_r``, ``high_high_r``
+=========================  ===================================  ===========================  ===================================
+
+``asw_flow_mul`` is used nine times by the flow solver (det at 21x21 bits, the squares of Gxy and Gxx - Gyy at 22x22, the four update terms at 22x24 and A·R at 24x25 for each axis) and once by the flow geometry (field row offset, 32x9). Its operands are registers of the caller, and its cross terms and final sum take the two stages after the products.
+
+The other multiplies have operands below 16 bits (the tile cache's tile row times pitch is 9x12, the vector interpolation 12x10, the scatter's phase products 12x6), take a constant factor, or are bit-serial (the homography's start values and the pyramid's first row base), so the rule does not bind them.
+
+Results
+-------
+
+The figures below were measured with ``make synth`` on commit 335277c, once with each top's own target and once with the whole target. Both runs of a top gave the same cell count and slack, so a run of unchanged RTL repeats exactly, and the spread between runs comes from changes of the RTL.
+
+==============  ===========  ===========  =======  =========  ==========  ==============================================
+Top             First run    Second run   Cells    Registers  Area (µm²)  Latest path
+==============  ===========  ===========  =======  =========  ==========  ==============================================
+asw_flow_top    226 ps       226 ps       942,267  175,146    296,094     tile cache front, tile row times pitch (9x12)
+asw_mv_top      224 ps       224 ps       744,014  129,522    277,143     scheduler deficit update
+==============  ===========  ===========  =======  =========  ==========  ==============================================
+
+Both tops keep the 174 ps. On the commit before these changes (c75145a) ``asw_mv_top`` kept 156 ps, and with the scheduler's byte products alone (1268590) it kept 173 ps, with the tile cache's tile-address product as its latest path.
