@@ -1,8 +1,10 @@
 // Segment sequencer of the vector scatter.
 //
-// A segment splats one source row and then finishes every destination row
-// that no later source row can reach, which is the row REACH behind it, or all
-// remaining rows after the last source row. Each job gets the next of four
+// A segment splats one source row and then passes every destination row that
+// no later source row can reach through the row fill, which is the row REACH
+// behind it, or all remaining rows after the last source row. Each pass writes
+// out the row before the one it fills, and one more pass after the last row
+// writes the last. Each job gets the next of four
 // tags, and ring entries of other tags read as empty, so a job starts at once
 // even when a stopped or displaced job left rows behind. We track per ring row
 // which tags it may still hold and scrub such rows while the unit is idle. A
@@ -40,6 +42,8 @@ module asw_scat_ctrl
     input  logic         [      NUM_CTX-1:0] i_stop,
     output scat_job_t                        o_job,
     output logic                             o_job_start,
+    // The last segment of the job is released SEG_DONE
+    output logic                             o_job_done,
     output logic                             o_kill,
     output logic                             o_slot_release,
     output logic                             o_slot_release_index,
@@ -54,6 +58,9 @@ module asw_scat_ctrl
     input  logic                             i_splat_write,
     input  ring_row_t                        i_splat_write_row,
     output logic                             o_fill_start,
+    output logic                             o_fill_flush,
+    output logic                             o_fill_emit,
+    output logic                             o_fill_above,
     output ring_row_t                        o_fill_ring_row,
     output addr_t                            o_fill_addr,
     output record_t                          o_record,
@@ -140,12 +147,12 @@ module asw_scat_ctrl
   row_number_t                                       final_limit;
   logic                                              fill_needed;
   logic                                              final_is_limit;
+  logic                                              final_flush;
+  logic                                              final_emit;
+  logic                                              address_step;
   logic                                              room;
   logic         [  VEC_BEAT_W-1:0]                   row_beats;
-  // The parallax and camera fields wait for the parallax stage
-  /* verilator lint_off UNUSEDSIGNAL */
   scatter_job_t                                      start_job;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign o_start_ready = i_rst_n && active_r && state_r == ST_IDLE && i_record_free;
   assign start = i_start_valid && o_start_ready;
@@ -163,7 +170,8 @@ module asw_scat_ctrl
   assign give_up_drained = i_reads_idle && !i_request_abandoned;
   assign slot = row_r[0];
   assign last_row = row_r == ROW_W'(job_r.blocks_high) - 1'b1;
-  assign final_limit   = last_row ? row_number_t'(row_r) : row_number_t'(row_r) - row_number_t'(REACH);
+  assign final_limit   = last_row ? row_number_t'(row_r) + 1'b1 :
+      row_number_t'(row_r) - row_number_t'(REACH);
   assign fill_needed = row_number_t'(final_next_r) <= final_limit;
   assign segment_done  =
       (state_r == ST_SPLAT && !feed_start_r && i_feed_idle && i_splat_idle && !fill_needed) ||
@@ -174,12 +182,15 @@ module asw_scat_ctrl
       32'(BURST_DEPTH) - 32'(i_burst_count) >= 32'(ROW_BURSTS);
 
   assign final_low = 17'(final_addr_r[23:8]) + 17'(job_r.dst_pitch[23:8]);
+  assign final_flush = final_next_r == ROW_W'(job_r.blocks_high);
+  assign final_emit = final_next_r != '0;
+  assign address_step = state_r == ST_FILL && i_fill_done && final_emit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upper_pending_r <= 1'b0;
     end else begin
-      upper_pending_r <= state_r == ST_FILL && i_fill_done;
+      upper_pending_r <= address_step;
     end
   end
 
@@ -350,21 +361,29 @@ module asw_scat_ctrl
     release_r.resume_point <= '0;
 
     if (start && new_job && !stop_start) begin
-      job_r.ctx          <= i_start.ctx;
-      job_r.blocks_wide  <= start_job.blocks_wide;
-      job_r.blocks_high  <= start_job.blocks_high;
-      job_r.phase        <= start_job.phase;
-      job_r.depth_enable <= start_job.depth_enable;
-      job_r.src_base     <= start_job.src_base;
-      job_r.src_pitch    <= start_job.src_pitch;
-      job_r.depth_base   <= start_job.depth_base;
-      job_r.depth_pitch  <= start_job.depth_pitch;
-      job_r.dst_base     <= start_job.dst_base;
-      job_r.dst_pitch    <= start_job.dst_pitch;
-      row_r              <= '0;
-      ring_row_r         <= '0;
-      final_next_r       <= '0;
-      final_ring_r       <= '0;
+      job_r.ctx             <= i_start.ctx;
+      job_r.blocks_wide     <= start_job.blocks_wide;
+      job_r.blocks_high     <= start_job.blocks_high;
+      job_r.phase           <= start_job.phase;
+      job_r.depth_enable    <= start_job.depth_enable;
+      job_r.parallax_enable <= start_job.parallax_enable;
+      job_r.motion_enable   <= start_job.motion_enable;
+      job_r.src_base        <= start_job.src_base;
+      job_r.src_pitch       <= start_job.src_pitch;
+      job_r.depth_base      <= start_job.depth_base;
+      job_r.depth_pitch     <= start_job.depth_pitch;
+      job_r.dst_base        <= start_job.dst_base;
+      job_r.dst_pitch       <= start_job.dst_pitch;
+      job_r.tx              <= start_job.tx;
+      job_r.ty              <= start_job.ty;
+      job_r.tz              <= start_job.tz;
+      job_r.focal           <= start_job.focal;
+      job_r.cx              <= start_job.cx;
+      job_r.cy              <= start_job.cy;
+      row_r                 <= '0;
+      ring_row_r            <= '0;
+      final_next_r          <= '0;
+      final_ring_r          <= '0;
     end
 
     // The row address steps by the pitch in two halves on two cycles, and the
@@ -388,8 +407,11 @@ module asw_scat_ctrl
     end
 
     if (state_r == ST_FILL && i_fill_done) begin
-      final_next_r       <= final_next_r + 1'b1;
-      final_ring_r       <= final_ring_r == ring_row_t'(RING_ROWS - 1) ? '0 : final_ring_r + 1'b1;
+      final_next_r <= final_next_r + 1'b1;
+      final_ring_r <= final_ring_r == ring_row_t'(RING_ROWS - 1) ? '0 : final_ring_r + 1'b1;
+    end
+
+    if (address_step) begin
       final_addr_r[23:8] <= final_low[15:0];
       final_carry_r      <= final_low[16];
     end
@@ -455,7 +477,7 @@ module asw_scat_ctrl
       if (state_r == ST_SPLAT) scrub_busy_r <= 1'b0;
 
       if (i_splat_write) stale_r[i_splat_write_row][tag_r] <= 1'b1;
-      if (state_r == ST_FILL && i_fill_done) stale_r[final_ring_r][tag_r] <= 1'b0;
+      if (state_r == ST_FILL && i_fill_done && !final_flush) stale_r[final_ring_r][tag_r] <= 1'b0;
     end
   end
 
@@ -474,6 +496,7 @@ module asw_scat_ctrl
   assign o_release            = release_r;
   assign o_job                = job_r;
   assign o_job_start          = job_start_r;
+  assign o_job_done           = segment_done && last_row && !stop_segment;
   assign o_kill               = kill_r;
   assign o_slot_release       = slot_release_r;
   assign o_slot_release_index = slot_release_index_r;
@@ -482,6 +505,9 @@ module asw_scat_ctrl
   assign o_row                = block_t'(row_r);
   assign o_ring_row           = ring_row_r;
   assign o_fill_start         = fill_start_r;
+  assign o_fill_flush         = final_flush;
+  assign o_fill_emit          = final_emit;
+  assign o_fill_above         = final_next_r > ROW_W'(1);
   assign o_fill_ring_row      = final_ring_r;
   assign o_fill_addr          = final_addr_r;
   assign o_record             = record_r;
@@ -532,7 +558,7 @@ module asw_scat_ctrl
 
   a_final_rows_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fill_start |-> final_next_r < ROW_W'(job_r.blocks_high));
+      o_fill_start |-> final_next_r <= ROW_W'(job_r.blocks_high));
 `endif
 
 endmodule

@@ -165,7 +165,8 @@ module tb_asw_dep;
     random = hash3(job.seed, x, y);
     // Outside the frame anything goes, and it would often win a reduction
     if (x >= job.width || y >= job.height) begin
-      if (random % 3 == 0) return job.fmt == 0 ? (job.reversed ? 32'hFFFF : 32'h0) :
+      if (random % 3 == 0)
+        return job.fmt == 0 ? (job.reversed ? 32'hFFFF : 32'h0) :
           (job.reversed ? FLOAT_ONE : 32'h3000_0000);
       return job.fmt == 0 ? (random & 32'hFFFF) : random;
     end
@@ -198,7 +199,7 @@ module tb_asw_dep;
     int tile_x;
     int tile_y;
     int index;
-    tile_bytes = job.fmt == 0 ? 128 : 256;
+    tile_bytes   = job.fmt == 0 ? 128 : 256;
     sample_bytes = job.fmt == 0 ? 2 : 4;
     if (addr < job.src_base) return mix(32'(addr));
     offset = addr - job.src_base;
@@ -262,7 +263,7 @@ module tb_asw_dep;
     ma = (ka >= 15) ? a >> (ka - 15) : a << (15 - ka);
     kn = leading_one(longint'(n));
     mn = (kn >= 23) ? longint'(n) >> (kn - 23) : longint'(n) << (23 - kn);
-    r = 64'(asw_recip_model_pkg::reciprocal(128'(mn)));
+    r  = 64'(asw_recip_model_pkg::reciprocal(128'(mn)));
     if (r == (64'd1 << 24)) begin
       mr = 64'd1 << 15;
       kr = 24;
@@ -293,7 +294,7 @@ module tb_asw_dep;
     longint nearest;
     bit found;
     longint full;
-    found = 1'b0;
+    found   = 1'b0;
     nearest = 0;
     for (int y = by * 8; y < by * 8 + 8; y++) begin
       for (int x = bx * 8; x < bx * 8 + 8; x++) begin
@@ -338,12 +339,12 @@ module tb_asw_dep;
     job.negative = negative;
     job.blocks = ceil_div(width, 8);
     job.rows = ceil_div(height, 8);
-    job.src_base = SOURCE_REGION + longint'(ctx) * CTX_STRIDE + 64'h100 * longint'($urandom_range(
-        15));
-    job.src_pitch = 64'(ceil_div(job.blocks * (fmt == 0 ? 128 : 256), 256) * 256 +
-                        256 * $urandom_range(2));
-    job.dst_base = BLOCK_REGION + longint'(ctx) * CTX_STRIDE + 64'h100 * longint'($urandom_range(
-        15));
+    job.src_base = SOURCE_REGION + longint'(ctx) * CTX_STRIDE +
+        64'h100 * longint'($urandom_range(15));
+    job.src_pitch =
+        64'(ceil_div(job.blocks * (fmt == 0 ? 128 : 256), 256) * 256 + 256 * $urandom_range(2));
+    job.dst_base = BLOCK_REGION + longint'(ctx) * CTX_STRIDE +
+        64'h100 * longint'($urandom_range(15));
     job.dst_pitch = 64'(ceil_div(job.blocks * 2, 256) * 256 + 256 * $urandom_range(1));
     model[ctx] = job;
 
@@ -388,9 +389,10 @@ module tb_asw_dep;
         if (seen != expected) begin
           mismatches++;
           if (mismatches <= 10)
-            fail($sformatf(
-                 "%s: ctx %0d block (%0d, %0d) is %h, expected %h", name, ctx, bx, by, seen, expected
-                 ));
+            fail(
+                $sformatf(
+                "%s: ctx %0d block (%0d, %0d) is %h, expected %h", name, ctx, bx, by, seen, expected
+                ));
         end
         if (once && (!writes_seen.exists(addr) || writes_seen[addr] != 1))
           fail($sformatf(
@@ -489,8 +491,11 @@ module tb_asw_dep;
       reads_accepted++;
       if (int'(req.ctx) != running_ctx)
         fail($sformatf("read of context %0d while %0d runs", req.ctx, running_ctx));
-      else if (!in_source(running_ctx, addr) ||
-               !in_source(running_ctx, addr + 32 * longint'(req.len) + 31))
+      else if (!in_source(
+              running_ctx, addr
+          ) || !in_source(
+              running_ctx, addr + 32 * longint'(req.len) + 31
+          ))
         fail($sformatf("read %h len %0d outside the depth surface", addr, req.len));
       if (model[req.ctx].fmt == 0 && req.len != 3'd7 && !(req.len == 3'd3 &&
           model[req.ctx].blocks % 2 == 1))
@@ -624,8 +629,11 @@ module tb_asw_dep;
                  ));
           if (int'(complete.index) == error_row) begin
             if (complete.status != SEG_ERROR)
-              fail($sformatf("segment %0d with a write error completed with status %0d",
-                             complete.index, complete.status));
+              fail($sformatf(
+                   "segment %0d with a write error completed with status %0d",
+                   complete.index,
+                   complete.status
+                   ));
             error_row = -1;
           end else if (complete.status != SEG_DONE) begin
             fail($sformatf("segment %0d completed with status %0d", complete.index, complete.status
@@ -763,8 +771,8 @@ module tb_asw_dep;
       fmt = n % 2;
       reversed = (n / 2) % 2 == 0;
       fresh();
-      make_job(n, sizes[n%6][0], sizes[n%6][1], fmt, reversed, 100 + n,
-               64'(25_600 + 1000 * n), reversed ? 64'(0) : 64'h0100_0000 + 64'(n), !reversed);
+      make_job(n, sizes[n%6][0], sizes[n%6][1], fmt, reversed, 100 + n, 64'(25_600 + 1000 * n),
+               reversed ? 64'(0) : 64'h0100_0000 + 64'(n), !reversed);
       run_job(n, $sformatf("formats %0d", n));
     end
   endtask
@@ -811,6 +819,60 @@ module tb_asw_dep;
     end
   endtask
 
+  // Random give-ups and stops at random points of random jobs. A given-up row is redone, and a
+  // stopped job is run again from its first row once the context has drained.
+  task automatic test_soak();
+    int events = 0;
+    give_up_ctx = 3;
+    for (int n = 0; n < 10; n++) begin
+      int row;
+      void'($urandom(1300 + n));
+      memory($urandom_range(1, 60), $urandom_range(60, 250), $urandom_range(0, 30));
+      fresh();
+      make_job(3, $urandom_range(8, 700), $urandom_range(8, 64), n % 2, (n / 2) % 2 == 0, 1300 + n,
+               64'($urandom) >> $urandom_range(20), 64'($urandom) >> $urandom_range(8, 31),
+               n % 3 == 1);
+      row = 0;
+      while (row < model[3].rows) begin
+        seg_release_t result;
+        int delay;
+        int kind;
+        delay = $urandom_range(0, 400);
+        kind  = $urandom_range(0, 2);
+        offer(3, row);
+        while (releases.size() == 0 && delay > 0) begin
+          @(negedge clk);
+          delay--;
+        end
+        if (releases.size() == 0 && kind == 0) begin
+          give_up = 1'b1;
+          events++;
+        end else if (releases.size() == 0 && kind == 1) begin
+          stop[3] = 1'b1;
+          events++;
+        end
+        wait_release("soak", result);
+        give_up = 1'b0;
+        if (stop[3]) begin
+          if (!(result.status inside {SEG_DONE, SEG_STOPPED}))
+            fail($sformatf("soak: stopped row released with status %0d", result.status));
+          settle("soak stop");
+          stop[3] = 1'b0;
+          fresh();
+          row = 0;
+        end else if (result.status == SEG_DONE) begin
+          row++;
+        end else if (result.status != SEG_SUSPENDED) begin
+          fail($sformatf("soak: row %0d released with status %0d", row, result.status));
+          row++;
+        end
+      end
+      settle("soak");
+      check_job(3, $sformatf("soak %0d", n), 1'b0);
+    end
+    $display("soak: %0d give-ups and stops", events);
+  endtask
+
   // Jobs of two contexts row by row, so that every start drops the reads made ahead
   task automatic test_contexts();
     memory(20, 120, 10);
@@ -839,7 +901,24 @@ module tb_asw_dep;
     preempt = 1'b0;
     if (u_mem.outstanding_reads() != 0) fail("preempt: reads ahead in flight after the release");
     run_segments(3, 0, 1, "preempt other");
-    run_segments(1, 1, 3, "preempt rest");
+    run_segments(1, 1, 1, "preempt rest");
+
+    // Preempt rising while the next row is read ahead holds those reads, and a start of that
+    // row still takes them up
+    offer(1, 2);
+    wait_cycles(160);
+    preempt = 1'b1;
+    begin
+      longint reads_before;
+      reads_before = reads_accepted;
+      wait_release("preempt ahead", result);
+      if (reads_accepted - reads_before > 1)
+        fail($sformatf(
+             "preempt ahead: %0d reads accepted after the preempt", reads_accepted - reads_before));
+    end
+    preempt = 1'b0;
+    if (u_mem.outstanding_reads() == 0) fail("preempt ahead: no reads ahead in flight");
+    run_segments(1, 3, 3, "preempt rest");
     settle("preempt");
     check_job(1, "preempt 1", 1'b1);
     check_job(3, "preempt 3", 1'b1);
@@ -858,9 +937,11 @@ module tb_asw_dep;
     writes_after_stop = 0;
     stop[4] = 1'b1;
     wait_release("stop", result);
-    if (result.status != SEG_STOPPED) fail($sformatf("stop: released with status %0d", result.status));
+    if (result.status != SEG_STOPPED)
+      fail($sformatf("stop: released with status %0d", result.status));
     wait_quiet("stop");
-    if (writes_after_stop != 0) fail($sformatf("stop: %0d writes after the stop", writes_after_stop));
+    if (writes_after_stop != 0)
+      fail($sformatf("stop: %0d writes after the stop", writes_after_stop));
     wait_cycles(20);
     stop[4] = 1'b0;
     owed.delete();
@@ -889,6 +970,38 @@ module tb_asw_dep;
         fail($sformatf("start while stopped: released after %0d cycles", cycle - offered));
     end
     stop[4] = 1'b0;
+
+    // A stop at every cycle from a row's start to its first write request, so that stops meet
+    // read and write requests in the cycle in which they would first be presented
+    begin
+      longint started;
+      int first_write;
+      memory(30, 30, 0);
+      write_latency = 30;
+      preempt = 1'b1;
+      fresh();
+      make_job(5, 64, 16, 0, 1'b1, 610, 64'd40_000, 64'd0, 1'b0);
+      started = cycle;
+      offer(5, 0);
+      while (!wr_req_valid) @(negedge clk);
+      first_write = int'(cycle - started);
+      wait_release("stop sweep", result);
+      settle("stop sweep");
+      for (int delay = 1; delay <= first_write + 1; delay++) begin
+        started = cycle;
+        offer(5, 0);
+        while (cycle < started + longint'(delay)) @(negedge clk);
+        stop[5] = 1'b1;
+        wait_release("stop sweep", result);
+        if (!(result.status inside {SEG_DONE, SEG_STOPPED}))
+          fail($sformatf("stop sweep: released with status %0d", result.status));
+        settle("stop sweep");
+        stop[5] = 1'b0;
+      end
+      preempt = 1'b0;
+      write_latency = -1;
+      memory(60, 120, 0);
+    end
 
     // A stop between rows discards the reads made ahead, and the next row must read again
     fresh();
@@ -921,6 +1034,20 @@ module tb_asw_dep;
         fail($sformatf("give up: released with status %0d", result.status));
       if (u_mem.outstanding_reads() != 0) fail("give up: reads in flight at the release");
     end
+    // A stop during the drain of a given-up row turns the release into SEG_STOPPED
+    offer(6, 2);
+    wait_cycles(120);
+    give_up = 1'b1;
+    wait_cycles(4);
+    if (releases.size() != 0) fail("give up then stop: released before the stop");
+    stop[6] = 1'b1;
+    wait_release("give up then stop", result);
+    give_up = 1'b0;
+    if (result.status != SEG_STOPPED)
+      fail($sformatf("give up then stop: released with status %0d", result.status));
+    settle("give up then stop");
+    stop[6] = 1'b0;
+
     // A give-up during the set-up of the redo
     offer(6, 2);
     wait_cycles(2);
@@ -1048,7 +1175,8 @@ module tb_asw_dep;
              released_reading, model[0].rows);
     $display("PERF dep_unit_full_eye_%s cycles=%0d budget=%0d bytes_per_clock=%.2f", label, total,
              budget, real'(2160 * 2160 * (fmt == 0 ? 2 : 4)) / real'(total));
-    if (total > budget) fail($sformatf("%s: %0d cycles, over the budget of %0d", label, total, budget));
+    if (total > budget)
+      fail($sformatf("%s: %0d cycles, over the budget of %0d", label, total, budget));
   endtask
 
   task automatic test_full_eye();
@@ -1102,6 +1230,7 @@ module tb_asw_dep;
     if (test == "all" || test == "error") test_error();
     if (test == "all" || test == "reset") test_reset();
     if (test == "all" || test == "extremes") test_extremes();
+    if (test == "all" || test == "soak") test_soak();
     // Outside the list of all tests, because it runs for minutes
     if (test == "full_eye") test_full_eye();
 
