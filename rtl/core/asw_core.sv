@@ -147,7 +147,7 @@ module asw_core
   logic          [              23:0]                   flow_quantum;
   logic          [              31:0]                   stream_watchdog;
 
-  // Jobs
+  // Jobs and the scatter's parallax counts
   job_info_t     [     NUM_UNITS-1:0][     NUM_CTX-1:0] job_info;
   warp_job_t     [       NUM_CTX-1:0]                   warp_job;
   scatter_job_t  [       NUM_CTX-1:0]                   scatter_job;
@@ -158,6 +158,10 @@ module asw_core
   job_done_t                                            job_done;
   logic                                                 miss_valid;
   ctx_t                                                 miss_ctx;
+  logic                                                 count_valid;
+  ctx_t                                                 count_ctx;
+  logic          [              31:0]                   count_saturated;
+  logic          [              31:0]                   count_near;
 
   // Segment ports
   logic          [     NUM_UNITS-1:0]                   start_valid;
@@ -236,10 +240,10 @@ module asw_core
       .i_unit_busy            (unit_busy | warp_ctx_busy | flow_ctx_busy | stream_ctx_busy),
       .i_miss_valid           (miss_valid),
       .i_miss_ctx             (miss_ctx),
-      .i_count_valid          (1'b0),
-      .i_count_ctx            ('0),
-      .i_count_saturated      ('0),
-      .i_count_near           ('0),
+      .i_count_valid          (count_valid),
+      .i_count_ctx            (count_ctx),
+      .i_count_saturated      (count_saturated),
+      .i_count_near           (count_near),
       .i_stream_watchdog_event(stream_watchdog_event)
   );
 
@@ -488,34 +492,38 @@ module asw_core
   assign scat_give_up = sched_give_up[UNIT_SCAT];
 
   asw_scat u_scat (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_start_valid   (start_valid[UNIT_SCAT]),
-      .o_start_ready   (start_ready[UNIT_SCAT]),
-      .i_start         (start[UNIT_SCAT]),
-      .i_preempt       (preempt[UNIT_SCAT]),
-      .i_give_up       (scat_give_up),
-      .o_discard_ready (scat_discard_ready),
-      .o_release_valid (release_valid[UNIT_SCAT]),
-      .o_release       (release_info[UNIT_SCAT]),
-      .o_complete_valid(complete_valid[UNIT_SCAT]),
-      .o_complete      (complete[UNIT_SCAT]),
-      .i_scatter_job   (scatter_job),
-      .i_stop          (ctx_stop),
-      .o_rd_req_valid  (rd_req_valid[RS_SCATTER]),
-      .i_rd_req_ready  (rd_req_ready[RS_SCATTER]),
-      .o_rd_req        (rd_req[RS_SCATTER]),
-      .i_rd_cpl_valid  (rd_cpl_valid[RS_SCATTER]),
-      .i_rd_cpl        (rd_cpl[RS_SCATTER]),
-      .o_wr_req_valid  (wr_req_valid[WS_SCATTER]),
-      .i_wr_req_ready  (wr_req_ready[WS_SCATTER]),
-      .o_wr_req        (wr_req[WS_SCATTER]),
-      .o_wr_beat_valid (wr_beat_valid[WS_SCATTER]),
-      .i_wr_beat_ready (wr_beat_ready[WS_SCATTER]),
-      .o_wr_beat       (wr_beat[WS_SCATTER]),
-      .i_wr_cpl_valid  (wr_cpl_valid[WS_SCATTER]),
-      .i_wr_cpl        (wr_cpl[WS_SCATTER]),
-      .o_ctx_pending   (scat_ctx_pending)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start_valid    (start_valid[UNIT_SCAT]),
+      .o_start_ready    (start_ready[UNIT_SCAT]),
+      .i_start          (start[UNIT_SCAT]),
+      .i_preempt        (preempt[UNIT_SCAT]),
+      .i_give_up        (scat_give_up),
+      .o_discard_ready  (scat_discard_ready),
+      .o_release_valid  (release_valid[UNIT_SCAT]),
+      .o_release        (release_info[UNIT_SCAT]),
+      .o_complete_valid (complete_valid[UNIT_SCAT]),
+      .o_complete       (complete[UNIT_SCAT]),
+      .o_count_valid    (count_valid),
+      .o_count_ctx      (count_ctx),
+      .o_count_saturated(count_saturated),
+      .o_count_near     (count_near),
+      .i_scatter_job    (scatter_job),
+      .i_stop           (ctx_stop),
+      .o_rd_req_valid   (rd_req_valid[RS_SCATTER]),
+      .i_rd_req_ready   (rd_req_ready[RS_SCATTER]),
+      .o_rd_req         (rd_req[RS_SCATTER]),
+      .i_rd_cpl_valid   (rd_cpl_valid[RS_SCATTER]),
+      .i_rd_cpl         (rd_cpl[RS_SCATTER]),
+      .o_wr_req_valid   (wr_req_valid[WS_SCATTER]),
+      .i_wr_req_ready   (wr_req_ready[WS_SCATTER]),
+      .o_wr_req         (wr_req[WS_SCATTER]),
+      .o_wr_beat_valid  (wr_beat_valid[WS_SCATTER]),
+      .i_wr_beat_ready  (wr_beat_ready[WS_SCATTER]),
+      .o_wr_beat        (wr_beat[WS_SCATTER]),
+      .i_wr_cpl_valid   (wr_cpl_valid[WS_SCATTER]),
+      .i_wr_cpl         (wr_cpl[WS_SCATTER]),
+      .o_ctx_pending    (scat_ctx_pending)
   );
 
   // Depth unit
