@@ -20,6 +20,7 @@ module asw_sched_running
     input  logic [NUM_CTX-1:0] i_blocked,
     input  logic [NUM_CTX-1:0] i_stopped_busy,
     input  logic               i_accept,
+    input  logic               i_offer_waits,
     input  ctx_t               i_start_ctx,
     input  logic               i_release_valid,
     input  logic               i_running,
@@ -127,10 +128,13 @@ module asw_sched_running
   //
   // A blocked context whose own segment is being given up is boosted as well.
   // The warp unit's discard gate waits for the context's earlier strips, and
-  // their reads would otherwise wait for its tokens with the unit held.
+  // their reads would otherwise wait for its tokens with the unit held. So is
+  // a blocked context while a start waits to be taken, its own next strip
+  // included, because the unit may take it only once the leftovers drain.
   logic [NUM_CTX-1:0] other_runs;
   logic [NUM_CTX-1:0] other_stops;
   logic [NUM_CTX-1:0] own_give_up;
+  logic [NUM_CTX-1:0] start_waits;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -147,6 +151,7 @@ module asw_sched_running
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       own_give_up[c] = give_up_r && (i_run_ctx == CTX_W'(c)) && i_blocked[c];
+      start_waits[c] = i_offer_waits && i_blocked[c];
     end
   end
 
@@ -160,7 +165,7 @@ module asw_sched_running
             (i_running && (i_run_ctx == CTX_W'(c))) || (leftover_r[c] && i_ctx_draining[c]);
         drain_boost_r[c] <= leftover_r[c] && i_ctx_draining[c] && !i_deadline_class[c] &&
             (i_deadline_waits || other_runs[c] || other_stops[c] || own_give_up[c] ||
-             drain_boost_r[c]) &&
+             start_waits[c] || drain_boost_r[c]) &&
             !(i_accept && (i_start_ctx == CTX_W'(c)));
       end
     end

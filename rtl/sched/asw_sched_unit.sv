@@ -368,6 +368,7 @@ module asw_sched_unit
       .i_blocked        (i_blocked),
       .i_stopped_busy   (i_stop & (i_ctx_draining | o_busy)),
       .i_accept         (accept),
+      .i_offer_waits    (offer_r && !i_start_ready),
       .i_start_ctx      (start_ctx),
       .i_release_valid  (i_release_valid),
       .i_running        (running_r),

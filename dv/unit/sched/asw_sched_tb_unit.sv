@@ -41,6 +41,8 @@ module asw_sched_tb_unit
   int drain_min = 0;
   int drain_max = 0;
   int give_up_delay = 3;
+  // Start ready held low, as by a unit that waits for earlier work to drain
+  bit hold_ready = 0;
   // Byte rate of one context, or -1 for the unit's own
   int ctx_rate[NUM_CTX] = '{default: -1};
 
@@ -146,7 +148,9 @@ module asw_sched_tb_unit
           offer_seen  = 1;
           ready_count = $urandom_range(ready_delay, 0);
         end
-        if (ready_count == 0) begin
+        if (hold_ready) begin
+          start_ready <= 1'b0;
+        end else if (ready_count == 0) begin
           start_ready <= 1'b1;
         end else begin
           ready_count--;

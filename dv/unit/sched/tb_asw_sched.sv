@@ -678,11 +678,13 @@ module tb_asw_sched;
     bit was_blocked[CTXS];
     logic [CTXS-1:0] was_stop_drain[UNITS];
     bit was_give_up[UNITS];
+    bit was_offer_waits[UNITS];
 
     for (int u = 0; u < UNITS; u++) begin
       was_running[u] = m_running[u];
       was_ctx[u] = m_run_ctx[u];
       was_give_up[u] = give_up[u];
+      was_offer_waits[u] = start_valid[u] && !start_ready[u];
       for (int c = 0; c < CTXS; c++) begin
         was_stop_drain[u][c] = stop[c] &&
             (ctx_draining[u][c] || m_open[u][c] || m_expect_done[u][c] || on_unit(u, c));
@@ -978,8 +980,8 @@ module tb_asw_sched;
 
     // Boost on a unit belongs to a best-effort segment running there, or to a
     // best-effort context that left work on that unit while deadline work waits,
-    // another context runs or stops there or its own segment is given up while
-    // it is blocked, or did so since the work was left
+    // another context runs or stops there, its own segment is given up or a start
+    // waits there while it is blocked, or did so since the work was left
     for (int c = 0; c < CTXS; c++) begin
       bit held;
       held = 0;
@@ -1006,6 +1008,7 @@ module tb_asw_sched;
              (was_running[u] && was_ctx[u] != ctx_t'(c) && was_blocked[c]) ||
              ((was_stop_drain[u] & ~(CTXS'(1) << c)) != '0 && was_blocked[c]) ||
              (was_give_up[u] && was_ctx[u] == ctx_t'(c) && was_blocked[c]) ||
+             (was_offer_waits[u] && was_blocked[c]) ||
              m_hold_on[u][c]) && !restart;
         m_left[u][c] = restart || (was_running[u] && was_ctx[u] == ctx_t'(c)) ||
             (m_left[u][c] && ctx_draining[u][c]);
@@ -1440,6 +1443,56 @@ module tb_asw_sched;
     ctx_blocked[4] <= 1'b0;
     wait_done(warp, 4, int'(done_before[4]) + 2, 2000);
     if (hold_cycles == 0) fail("no boost held for a drain");
+  endtask
+
+  // A blocked context's leftovers are boosted while a start waits for the unit,
+  // its own next strip included, which the unit takes only once they drain
+  task automatic scenario_drain_own_start();
+    longint at;
+    longint released;
+    seg_status_e status;
+    int warp;
+    warp = int'(UNIT_WARP);
+    setup_stub(warp, 2, 2, 60, 0, 16, 0);
+
+    offer_job(warp, 4, now_time, 0, 2, 0, 0);
+    wait_start(warp, 4, 40, at);
+    wait_cycles(20);
+    drain_force[4] = 1'b1;
+    g_stub[3].u_stub.hold_ready = 1;
+    ctx_blocked[4] <= 1'b1;
+    wait_release(warp, 4, 400, status, released);
+    if (status != SEG_DONE) fail("first strip not finished");
+    while (!start_valid[warp]) @(posedge clk);
+    if (start[warp].ctx != 3'd4) fail("next start not of context 4");
+    expect_boost(4, warp, 4);
+    wait_cycles(500);
+    if (!unit_boost[warp][4]) fail("boost dropped while the own start waits for the drain");
+    drain_force[4] = 1'b0;
+    g_stub[3].u_stub.hold_ready = 0;
+    wait_start(warp, 4, 40, at);
+    wait_cycles(2);
+    if (unit_boost[warp][4]) fail("boost kept after the context started again");
+    ctx_blocked[4] <= 1'b0;
+    wait_done(warp, 4, 1, 4000);
+
+    // The same for a start of another context
+    offer_job(warp, 5, now_time, 0, 1, 0, 0);
+    wait_start(warp, 5, 40, at);
+    wait_cycles(20);
+    drain_force[5] = 1'b1;
+    ctx_blocked[5] <= 1'b1;
+    g_stub[3].u_stub.hold_ready = 1;
+    wait_release(warp, 5, 400, status, released);
+    offer_job(warp, 6, now_time, 0, 1, 0, 0);
+    while (!start_valid[warp]) @(posedge clk);
+    expect_boost(5, warp, 4);
+    if (unit_boost[warp][6]) fail("boost of the waiting start's context");
+    drain_force[5] = 1'b0;
+    g_stub[3].u_stub.hold_ready = 0;
+    ctx_blocked[5] <= 1'b0;
+    wait_start(warp, 6, 40, at);
+    wait_done(warp, 6, 1, 4000);
   endtask
 
   // Boost of a blocked context's leftovers while an aborted context drains behind
@@ -2566,7 +2619,8 @@ module tb_asw_sched;
         setup_stub(other, 4, 40, 8, 2, 32, 0);
         gap_max = 3000;
       end
-      "inherit", "scatter", "late", "drain", "drain_scatter", "drain_other", "drain_stop": begin
+      "inherit", "scatter", "late", "drain", "drain_scatter", "drain_other", "drain_stop",
+          "drain_own_start": begin
         // Small quantum, so that only the lock keeps a best-effort scatter job
         run_cycles  = 0;
         max_cycles  = 60_000;
@@ -2966,6 +3020,7 @@ module tb_asw_sched;
       "sched_drain_scatter": scenario_drain_scatter();
       "sched_drain_other": scenario_drain_other();
       "sched_drain_stop": scenario_drain_stop();
+      "sched_drain_own_start": scenario_drain_own_start();
       "sched_drain_give_up": scenario_drain_give_up();
       "sched_scatter": scenario_scatter();
       "sched_late": scenario_late();
