@@ -47,9 +47,9 @@ The fetch reads ahead by one row. While row k is splatted and filled, the bursts
 ===========================================  ==============  ==============  =============
 Figure                                       Target          Measured        Make target
 ===========================================  ==============  ==============  =============
-full eye of 270 x 270 blocks                 200,000 cycles  164,136 cycles  ``make test``
+full eye of 270 x 270 blocks                 200,000 cycles  165,216 cycles  ``make test``
 (``scat_full_eye``)
-the same with parallax and motion            200,000 cycles  164,281 cycles  ``make test``
+the same with parallax and motion            200,000 cycles  165,361 cycles  ``make test``
 ===========================================  ==============  ==============  =============
 
 The test runner's other simulator draws different random fields from the same seed, and there the two runs took 164,184 and 164,137 cycles. Before the fill between rows and the parallax stage the first run took 157,643 cycles.
@@ -64,7 +64,7 @@ Read completions are registered before they are decoded, and row addresses step 
 Parallax
 ========
 
-Every block passes the parallax stage on its way from the feed to the splat, whether the job has parallax or not, so the pipeline has one shape. The stage takes one block a clock and adds 21 cycles to the end of each row. It computes exactly the steps of "Parallax" in the interface specification. The four products that depend only on the job (``f·tx``, ``f·ty``, ``(64 - cx)·tz`` and ``(64 - cy)·tz``) are registered from the job fields on every cycle, each multiply in a register stage of its own. They settle two cycles after a job starts, long before its first block arrives. The row term adds ``128·tz`` each time the row number steps, and the column term restarts at the first block of a row and adds ``128·tz`` per block.
+Every block passes the parallax stage on its way from the feed to the splat, whether the job has parallax or not, so the pipeline has one shape. The stage takes one block a clock and, with the sum stage of the splat, adds 25 cycles to the end of each row. It computes exactly the steps of "Parallax" in the interface specification. The four products that depend only on the job (``f·tx``, ``f·ty``, ``(64 - cx)·tz`` and ``(64 - cy)·tz``) are registered from the job fields on every cycle, each multiply in a register stage of its own. They settle two cycles after a job starts, long before its first block arrives. The row term adds ``128·tz`` each time the row number steps, and the column term restarts at the first block of a row and adds ``128·tz`` per block.
 
 ================  ==================================================================================
 Stage             Work
@@ -74,11 +74,11 @@ Stage             Work
 3                 near test ``S < 25,600``, leading one of S, ``|Nx|`` and ``|Ny|``
 4                 mantissa of S, leading ones of the numerators
 5                 numerator mantissas, ``kS + 50 - kX`` per component
-6 to 16           ``asw_recip`` of the mantissa of S, with the rest carried alongside
-17                ``MR`` and ``kR``, the shifts h
-18                ``MX · MR`` and ``MY · MR``
-19                shift by ``h - 1``, leaving the rounding bit at the bottom
-20                round half up, hold at 4095, sign
+6 to 20           ``asw_recip`` of the mantissa of S (its 15 stages), with the rest carried alongside
+21                ``MR`` and ``kR``, the shifts h
+22                ``MX · MR`` and ``MY · MR``
+23                shift by ``h - 1``, leaving the rounding bit at the bottom
+24                round half up, hold at 4095, sign
 ================  ==================================================================================
 
 The rounding is split so that no stage holds both a 32-bit shift and an add. Shifting by ``h - 1`` and then adding one and halving gives ``(P + 2^(h-1)) >> h`` exactly. A shift of 32 or more gives zero. A far block, a near block and a job without parallax leave the stage with zero parallax, and a near block is flagged so that the splat drops it.

@@ -225,13 +225,13 @@ module asw_scat
   asw_scat_parallax u_parallax (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_enable     (job.parallax_enable && job.depth_enable),
-      .i_tx         (job.tx),
-      .i_ty         (job.ty),
-      .i_tz         (job.tz),
-      .i_focal      (job.focal),
-      .i_cx         (job.cx),
-      .i_cy         (job.cy),
+      .i_enable     (job.desc.parallax_enable && job.desc.depth_enable),
+      .i_tx         (job.desc.tx),
+      .i_ty         (job.desc.ty),
+      .i_tz         (job.desc.tz),
+      .i_focal      (job.desc.focal),
+      .i_cx         (job.desc.cx),
+      .i_cy         (job.desc.cy),
       .i_row        (row),
       .i_block_valid(block_valid),
       .i_block      (block),
@@ -247,11 +247,11 @@ module asw_scat
   asw_scat_splat u_splat (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_phase             (job.phase),
-      .i_depth_enable      (job.depth_enable),
+      .i_phase             (job.desc.phase),
+      .i_depth_enable      (job.desc.depth_enable),
       .i_tag               (tag),
-      .i_blocks_wide       (job.blocks_wide),
-      .i_blocks_high       (job.blocks_high),
+      .i_blocks_wide       (job.desc.blocks_wide),
+      .i_blocks_high       (job.desc.blocks_high),
       .i_row               (row),
       .i_ring_row          (ring_row),
       .i_job_start         (job_start),
@@ -284,8 +284,8 @@ module asw_scat
       .i_above             (fill_above),
       .i_ring_row          (fill_ring_row),
       .i_row_addr          (fill_addr),
-      .i_blocks_wide       (job.blocks_wide),
-      .i_depth_enable      (job.depth_enable),
+      .i_blocks_wide       (job.desc.blocks_wide),
+      .i_depth_enable      (job.desc.depth_enable),
       .i_tag               (tag),
       .i_ctx               (job.ctx),
       .i_record            (record),
@@ -355,7 +355,7 @@ module asw_scat
     end else begin
       if (o_complete_valid) count_armed_r[complete_record] <= 1'b0;
       if (record_open) count_armed_r[record_next] <= 1'b0;
-      if (job_done) count_armed_r[record] <= job.parallax_enable && job.depth_enable;
+      if (job_done) count_armed_r[record] <= job.desc.parallax_enable && job.desc.depth_enable;
     end
     if (job_done) begin
       saturated_r[record]  <= count_saturated;

@@ -169,7 +169,7 @@ module asw_scat_ctrl
       state_r inside {ST_SETUP, ST_WAIT, ST_SPLAT, ST_FILL_WAIT, ST_FILL};
   assign give_up_drained = i_reads_idle && !i_request_abandoned;
   assign slot = row_r[0];
-  assign last_row = row_r == ROW_W'(job_r.blocks_high) - 1'b1;
+  assign last_row = row_r == ROW_W'(job_r.desc.blocks_high) - 1'b1;
   assign final_limit   = last_row ? row_number_t'(row_r) + 1'b1 :
       row_number_t'(row_r) - row_number_t'(REACH);
   assign fill_needed = row_number_t'(final_next_r) <= final_limit;
@@ -177,12 +177,12 @@ module asw_scat_ctrl
       (state_r == ST_SPLAT && !feed_start_r && i_feed_idle && i_splat_idle && !fill_needed) ||
       (state_r == ST_FILL && i_fill_done && final_is_limit);
   assign final_is_limit = row_number_t'(final_next_r) == final_limit;
-  assign row_beats = VEC_BEAT_W'((10'(job_r.blocks_wide) + 10'd7) >> 3);
+  assign row_beats = VEC_BEAT_W'((10'(job_r.desc.blocks_wide) + 10'd7) >> 3);
   assign room = 32'(BEAT_DEPTH) - 32'(i_beat_count) >= 32'(row_beats) &&
       32'(BURST_DEPTH) - 32'(i_burst_count) >= 32'(ROW_BURSTS);
 
-  assign final_low = 17'(final_addr_r[23:8]) + 17'(job_r.dst_pitch[23:8]);
-  assign final_flush = final_next_r == ROW_W'(job_r.blocks_high);
+  assign final_low = 17'(final_addr_r[23:8]) + 17'(job_r.desc.dst_pitch[23:8]);
+  assign final_flush = final_next_r == ROW_W'(job_r.desc.blocks_high);
   assign final_emit = final_next_r != '0;
   assign address_step = state_r == ST_FILL && i_fill_done && final_emit;
 
@@ -361,40 +361,23 @@ module asw_scat_ctrl
     release_r.resume_point <= '0;
 
     if (start && new_job && !stop_start) begin
-      job_r.ctx             <= i_start.ctx;
-      job_r.blocks_wide     <= start_job.blocks_wide;
-      job_r.blocks_high     <= start_job.blocks_high;
-      job_r.phase           <= start_job.phase;
-      job_r.depth_enable    <= start_job.depth_enable;
-      job_r.parallax_enable <= start_job.parallax_enable;
-      job_r.motion_enable   <= start_job.motion_enable;
-      job_r.src_base        <= start_job.src_base;
-      job_r.src_pitch       <= start_job.src_pitch;
-      job_r.depth_base      <= start_job.depth_base;
-      job_r.depth_pitch     <= start_job.depth_pitch;
-      job_r.dst_base        <= start_job.dst_base;
-      job_r.dst_pitch       <= start_job.dst_pitch;
-      job_r.tx              <= start_job.tx;
-      job_r.ty              <= start_job.ty;
-      job_r.tz              <= start_job.tz;
-      job_r.focal           <= start_job.focal;
-      job_r.cx              <= start_job.cx;
-      job_r.cy              <= start_job.cy;
-      row_r                 <= '0;
-      ring_row_r            <= '0;
-      final_next_r          <= '0;
-      final_ring_r          <= '0;
+      job_r.ctx    <= i_start.ctx;
+      job_r.desc   <= start_job;
+      row_r        <= '0;
+      ring_row_r   <= '0;
+      final_next_r <= '0;
+      final_ring_r <= '0;
     end
 
     // The row address steps by the pitch in two halves on two cycles, and the
     // next final row waits for the upper half
     if (upper_pending_r) begin
       final_addr_r[ADDR_W-1:24] <= final_addr_r[ADDR_W-1:24] +
-          (ADDR_W - 24)'(job_r.dst_pitch[31:24]) + (ADDR_W - 24)'(final_carry_r);
+          (ADDR_W - 24)'(job_r.desc.dst_pitch[31:24]) + (ADDR_W - 24)'(final_carry_r);
     end
 
     if (state_r == ST_SETUP) begin
-      final_addr_r <= job_r.dst_base;
+      final_addr_r <= job_r.desc.dst_base;
     end
 
     if (state_r == ST_SPLAT && !feed_start_r && i_feed_idle && i_splat_idle) begin
@@ -558,7 +541,7 @@ module asw_scat_ctrl
 
   a_final_rows_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fill_start |-> final_next_r <= ROW_W'(job_r.blocks_high));
+      o_fill_start |-> final_next_r <= ROW_W'(job_r.desc.blocks_high));
 `endif
 
 endmodule

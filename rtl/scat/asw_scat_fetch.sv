@@ -58,22 +58,22 @@ module asw_scat_fetch
   logic         [DEPTH_BEAT_W-1:0] depth_beats;
   logic                            vectors;
 
-  assign vectors     = !(i_job.parallax_enable && i_job.depth_enable) || i_job.motion_enable;
-  assign vec_beats   = VEC_BEAT_W'((10'(i_job.blocks_wide) + 10'd7) >> 3);
-  assign depth_beats = DEPTH_BEAT_W'((10'(i_job.blocks_wide) + 10'd15) >> 4);
+  assign vectors     = !(i_job.desc.parallax_enable && i_job.desc.depth_enable) || i_job.desc.motion_enable;
+  assign vec_beats = VEC_BEAT_W'((10'(i_job.desc.blocks_wide) + 10'd7) >> 3);
+  assign depth_beats = DEPTH_BEAT_W'((10'(i_job.desc.blocks_wide) + 10'd15) >> 4);
 
   // The sequencer takes the next job's fields two cycles before the start
   // reaches us, so the context and height are kept for the job being read
   always_ff @(posedge i_clk) begin
     if (i_job_start) begin
       ctx_r <= i_job.ctx;
-      rows_r <= i_job.blocks_high;
+      rows_r <= i_job.desc.blocks_high;
       vec_last_burst_r <= BURST_W'((vec_beats - 1'b1) >> 3);
       vec_last_len_r <= LEN_W'(vec_beats - 1'b1);
       depth_last_burst_r <= BURST_W'((depth_beats - 1'b1) >> 3);
       depth_last_len_r <= LEN_W'(depth_beats - 1'b1);
       row_bursts_r       <= (vectors ? BURST_COUNT_W'((vec_beats - 1'b1) >> 3) + 1'b1 : '0) +
-          (i_job.depth_enable ? BURST_COUNT_W'((depth_beats - 1'b1) >> 3) + 1'b1 : '0);
+          (i_job.desc.depth_enable ? BURST_COUNT_W'((depth_beats - 1'b1) >> 3) + 1'b1 : '0);
     end
   end
 
@@ -151,7 +151,7 @@ module asw_scat_fetch
         req_valid_r <= 1'b1;
         if (!last_burst) begin
           burst_r <= burst_r + 1'b1;
-        end else if (!kind_r && i_job.depth_enable) begin
+        end else if (!kind_r && i_job.desc.depth_enable) begin
           kind_r  <= 1'b1;
           burst_r <= '0;
         end else begin
@@ -168,9 +168,9 @@ module asw_scat_fetch
   logic [16:0] src_low;
   logic [16:0] depth_low;
 
-  assign row_advance = load && last_burst && (kind_r || !i_job.depth_enable);
-  assign src_low     = 17'(src_addr_r[23:8]) + 17'(i_job.src_pitch[23:8]);
-  assign depth_low   = 17'(depth_addr_r[23:8]) + 17'(i_job.depth_pitch[23:8]);
+  assign row_advance = load && last_burst && (kind_r || !i_job.desc.depth_enable);
+  assign src_low     = 17'(src_addr_r[23:8]) + 17'(i_job.desc.src_pitch[23:8]);
+  assign depth_low   = 17'(depth_addr_r[23:8]) + 17'(i_job.desc.depth_pitch[23:8]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -180,18 +180,18 @@ module asw_scat_fetch
     end
 
     if (i_job_start) begin
-      src_addr_r   <= i_job.src_base;
-      depth_addr_r <= i_job.depth_base;
+      src_addr_r   <= i_job.desc.src_base;
+      depth_addr_r <= i_job.desc.depth_base;
     end else if (row_advance) begin
       src_addr_r[23:8]   <= src_low[15:0];
       depth_addr_r[23:8] <= depth_low[15:0];
       src_carry_r        <= src_low[16];
       depth_carry_r      <= depth_low[16];
     end else if (upper_pending_r) begin
-      src_addr_r[ADDR_W-1:24] <= src_addr_r[ADDR_W-1:24] + (ADDR_W - 24)'(i_job.src_pitch[31:24]) +
+      src_addr_r[ADDR_W-1:24] <= src_addr_r[ADDR_W-1:24] + (ADDR_W - 24)'(i_job.desc.src_pitch[31:24]) +
           (ADDR_W - 24)'(src_carry_r);
       depth_addr_r[ADDR_W-1:24] <= depth_addr_r[ADDR_W-1:24] +
-          (ADDR_W - 24)'(i_job.depth_pitch[31:24]) + (ADDR_W - 24)'(depth_carry_r);
+          (ADDR_W - 24)'(i_job.desc.depth_pitch[31:24]) + (ADDR_W - 24)'(depth_carry_r);
     end
   end
 
@@ -341,7 +341,7 @@ module asw_scat_fetch
   block_in_t block_r;
   logic      feed_last;
 
-  assign feed_last = bx_r == i_job.blocks_wide - 1'b1;
+  assign feed_last = bx_r == i_job.desc.blocks_wide - 1'b1;
 
   always_comb begin
     vec_read           = 1'b0;
@@ -350,12 +350,12 @@ module asw_scat_fetch
     depth_read_address = {feed_slot_r, DEPTH_BEAT_W'(bx_r >> 4) + 1'b1};
     if (i_feed_start) begin
       vec_read           = vectors;
-      depth_read         = i_job.depth_enable;
+      depth_read         = i_job.desc.depth_enable;
       vec_read_address   = {i_feed_slot, VEC_BEAT_W'(0)};
       depth_read_address = {i_feed_slot, DEPTH_BEAT_W'(0)};
     end else if (feeding_r && !i_kill && !feed_last) begin
       vec_read   = vectors && bx_r[2:0] == 3'd7;
-      depth_read = i_job.depth_enable && bx_r[3:0] == 4'd15;
+      depth_read = i_job.desc.depth_enable && bx_r[3:0] == 4'd15;
     end
   end
 
@@ -390,7 +390,7 @@ module asw_scat_fetch
     if (feeding_r) begin
       block_r.vx    <= vectors ? vec_word[VEC_W-1:0] : '0;
       block_r.vy    <= vectors ? vec_word[2*VEC_W-1:VEC_W] : '0;
-      block_r.depth <= i_job.depth_enable ? depth_word : '0;
+      block_r.depth <= i_job.desc.depth_enable ? depth_word : '0;
       block_r.bx    <= bx_r;
     end
   end

@@ -97,27 +97,10 @@ package asw_scat_pkg;
     block_t                  bx;
   } block_in_t;
 
-  // Job fields held for the whole job
+  // Job fields held for the whole job, with the context of its first segment
   typedef struct packed {
-    ctx_t                      ctx;
-    block_t                    blocks_wide;
-    block_t                    blocks_high;
-    logic signed [PHASE_W-1:0] phase;
-    logic                      depth_enable;
-    logic                      parallax_enable;
-    logic                      motion_enable;
-    addr_t                     src_base;
-    logic [31:0]               src_pitch;
-    addr_t                     depth_base;
-    logic [31:0]               depth_pitch;
-    addr_t                     dst_base;
-    logic [31:0]               dst_pitch;
-    logic signed [15:0]        tx;
-    logic signed [15:0]        ty;
-    logic signed [15:0]        tz;
-    logic [15:0]               focal;
-    logic [15:0]               cx;
-    logic [15:0]               cy;
+    ctx_t         ctx;
+    scatter_job_t desc;
   } scat_job_t;
 
   // Write burst queued for the sender
