@@ -366,8 +366,17 @@ module asw_tb;
     end
   endfunction
 
+  // A missed bandwidth figure is counted and printed without $error, because Verilator ends the
+  // run at the first $error and the checks after the window would then never run.
+  int measure_misses;
+
+  function automatic void measure_miss(input string message);
+    measure_misses++;
+    $display("asw_tb: cycle %0d: MEASUREMENT MISSED: %s", cycle, message);
+  endfunction
+
   function automatic int total_errors();
-    int count = errors + assertion_errors + mem.error_count + apb.error_count + quota.error_count;
+    int count = errors + measure_misses + assertion_errors + mem.error_count + apb.error_count + quota.error_count;
 `ifdef ASW_TB_MV
     count += sink.error_count;
 `endif
@@ -384,6 +393,9 @@ module asw_tb;
       $display("TEST PASSED: %s", case_name);
       $finish;
     end else begin
+      if (measure_misses != 0)
+        $display("asw_tb: %0d measurements missed, %0d other errors", measure_misses,
+                 count - measure_misses);
       $display("TEST FAILED: %s (%0d errors)", case_name, count);
       $fatal(1, "case %s failed", case_name);
     end
@@ -1385,7 +1397,7 @@ module asw_tb;
     if (high == 0) begin
       fail($sformatf("program.txt:%0d: no bytes moved by the listed contexts", line_number));
     end else if ((high - low) * 100 > longint'(percent) * high) begin
-      fail($sformatf(
+      measure_miss($sformatf(
            "program.txt:%0d: bytes differ by more than %0d%%:%s", line_number, percent, report));
     end
   endfunction
@@ -1426,7 +1438,7 @@ module asw_tb;
     end
     $display("BYTES%s worst=%0.1f%%", report, worst);
     if (worst > real'(percent)) begin
-      fail($sformatf("program.txt:%0d: a context is %0.1f%% off its weighted share, above %0d%%:%s",
+      measure_miss($sformatf("program.txt:%0d: a context is %0.1f%% off its weighted share, above %0d%%:%s",
                      line_number, worst, percent, report));
     end
   endfunction
@@ -1476,6 +1488,7 @@ module asw_tb;
   initial begin
     int load_errors;
     errors = 0;
+    measure_misses = 0;
     assertion_errors = 0;
     max_cycles = 0;
     time_start = '0;
