@@ -314,6 +314,28 @@ module asw_tb;
       .o_rlast  (rlast)
   );
 
+  asw_stop_check #(
+      .NAME("stop_check")
+  ) stop (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_psel   (psel),
+      .i_penable(penable),
+      .i_pwrite (pwrite),
+      .i_paddr  (paddr),
+      .i_pwdata (pwdata),
+      .i_pstrb  (pstrb),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr),
+      .i_arvalid(arvalid),
+      .i_arready(arready),
+      .i_arid   (arid),
+      .i_awvalid(awvalid),
+      .i_awready(awready),
+      .i_awid   (awid)
+  );
+
   asw_quota_check #(
       .NAME("quota_check")
   ) quota (
@@ -376,7 +398,8 @@ module asw_tb;
   endfunction
 
   function automatic int total_errors();
-    int count = errors + measure_misses + assertion_errors + mem.error_count + apb.error_count + quota.error_count;
+    int count = errors + measure_misses + assertion_errors + mem.error_count + apb.error_count +
+        quota.error_count + stop.error_count;
 `ifdef ASW_TB_MV
     count += sink.error_count;
 `endif
@@ -1212,6 +1235,21 @@ module asw_tb;
           check_share(line_number, count, after_first_field(after_first_field(line)));
         end
       end
+      "stop_limit": begin
+        if (fields != 3 || $sscanf(line, "%s %d %d", command, addr, count) != 3 || addr >= NUM_CTX ||
+            count <= 0) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          stop.set_limit(int'(addr), longint'(count));
+        end
+      end
+      "bytes_maxmin": begin
+        if (fields < 5 || (fields - 2) % 3 != 0 || $sscanf(line, "%s %d", command, count) != 2) begin
+          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        end else begin
+          check_maxmin(line_number, count, after_first_field(after_first_field(line)));
+        end
+      end
       "bytes_within": begin
         if (fields < 3 || $sscanf(line, "%s %d", command, count) != 2) begin
           fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
@@ -1443,6 +1481,82 @@ module asw_tb;
     end
   endfunction
 
+  // Each listed context's bytes within percent of its weighted max-min share. A context whose
+  // unit limit (nonzero) lies below its weighted share is held to that limit, and what the limited
+  // contexts leave of the total is shared by weight among the others, until no share passes its limit.
+  function automatic void check_maxmin(input int line_number, input int percent,
+                                       input string list);
+    string text = list;
+    string report = "";
+    int ctx[NUM_CTX];
+    int weight[NUM_CTX];
+    longint unsigned limit[NUM_CTX];
+    bit held[NUM_CTX];
+    real share[NUM_CTX];
+    int count = 0;
+    longint unsigned total = 0;
+    real left;
+    real weights;
+    real spread;
+    real worst = 0.0;
+    bit changed = 1'b1;
+    while (count_fields(text) >= 3) begin
+      if (count == NUM_CTX ||
+          $sscanf(text, "%d %d %d", ctx[count], weight[count], limit[count]) != 3 ||
+          ctx[count] < 0 || ctx[count] >= NUM_CTX || weight[count] <= 0) begin
+        fail($sformatf("program.txt:%0d: unparsed context, weight and limit list: %s", line_number,
+                       list));
+        return;
+      end
+      total += ctx_bytes[ctx[count]];
+      held[count] = 1'b0;
+      text = after_first_field(after_first_field(after_first_field(text)));
+      count++;
+    end
+    if (total == 0) begin
+      fail($sformatf("program.txt:%0d: no bytes moved by the listed contexts", line_number));
+      return;
+    end
+
+    // Water filling over the limits
+    while (changed) begin
+      changed = 1'b0;
+      left = real'(total);
+      weights = 0.0;
+      for (int i = 0; i < count; i++) begin
+        if (held[i]) left -= real'(limit[i]);
+        else weights += real'(weight[i]);
+      end
+      for (int i = 0; i < count; i++) begin
+        if (held[i]) share[i] = real'(limit[i]);
+        else share[i] = weights > 0.0 ? left * real'(weight[i]) / weights : 0.0;
+      end
+      for (int i = 0; i < count; i++) begin
+        if (!held[i] && limit[i] != 0 && real'(limit[i]) < share[i]) begin
+          held[i] = 1'b1;
+          changed = 1'b1;
+        end
+      end
+    end
+
+    for (int i = 0; i < count; i++) begin
+      if (share[i] <= 0.0) begin
+        fail($sformatf("program.txt:%0d: context %0d has no share left", line_number, ctx[i]));
+        return;
+      end
+      spread = (real'(ctx_bytes[ctx[i]]) - share[i]) / share[i] * 100.0;
+      if (spread < 0.0) spread = -spread;
+      if (spread > worst) worst = spread;
+      report = {report, $sformatf(" ctx%0d=%0d share=%0.0f%s", ctx[i], ctx_bytes[ctx[i]], share[i],
+                                  held[i] ? "(unit)" : "")};
+    end
+    $display("BYTES maxmin%s worst=%0.1f%%", report, worst);
+    if (worst > real'(percent)) begin
+      measure_miss($sformatf("program.txt:%0d: a context is %0.1f%% off its max-min share, above %0d%%:%s",
+                             line_number, worst, percent, report));
+    end
+  endfunction
+
   task automatic run_program(input string path);
     int fd;
     int line_number = 0;
@@ -1480,6 +1594,7 @@ module asw_tb;
 `endif
     mem.final_check();
     quota.summary();
+    stop.summary();
     mem.compare_expect({case_dir, "/expect.txt"}, mismatches);
     if (mismatches != 0) $display("asw_tb: expect.txt: %0d words differ", mismatches);
   endtask
