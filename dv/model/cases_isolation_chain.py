@@ -287,9 +287,15 @@ def scenario_isolation_chain(case):
             program.bytes_start()
         elif action == "bytes_within":
             program.comment(f"bytes over {measure['window']} cycles, with work still queued in every measured ring")
-            if measure.get("weighted"):
-                weights = {c.ctx: max(c.params.get("weight", 1), 1) for c in others if c.ctx in measured}
+            weights = {c.ctx: max(c.params.get("weight", 1), 1) for c in others if c.ctx in measured}
+            if measure.get("report_only"):
+                program.bytes_report(case.name, sorted(measured))
+            elif measure.get("weighted"):
                 program.bytes_share(measure.get("percent", 10), dict(sorted(weights.items())))
+                if "unit_limits" in measure:
+                    limits = {int(ctx): value for ctx, value in measure["unit_limits"].items()}
+                    program.lines.append(f"bytes_maxmin {measure.get('percent', 10)} " + " ".join(
+                        f"{ctx} {weight} {limits.get(ctx, 0)}" for ctx, weight in sorted(weights.items())))
             else:
                 program.bytes_within(measure.get("percent", 10), measure["contexts"])
             for ctx in sorted(measured):
