@@ -45,8 +45,10 @@ TIMINGS = ("before", "during", "after", "redo")
 BEFORE_DELAY = 60
 # The stalled context's redo holds the unit alone once the waiting job's fence is seen
 REDO_DELAY = 600
-# The stop follows four cycles after the drain, and the poll reads every two cycles
-STOP_SLACK = 4 + 4 * model.APB_CYCLES
+# STOPPED follows four cycles after the drain, and the poll reads every two accesses
+STOP_RULE_CYCLES = 4
+POLL_SLACK = 4 * model.APB_CYCLES
+BEATS_PER_BURST = 8
 EYE_FRAME = (128, 64)
 EYE_STRIP_ROWS = 16
 # Slack of each return to known time with at, for the APB accesses after the bounded wait
@@ -75,19 +77,24 @@ def eye_plan(latency: int) -> dict:
     return {"allowance": allowance, "lead": lead, "last": last, "check": last + latency + 400}
 
 
-def abort_limit(case, unit: str) -> int:
-    """Cycles from ABORT to STOPPED that the case allows. The specification states no figure. A
-    stopped context issues nothing more, so it drains a part of what the unit's row of the
-    blocking term counts for a boosted holder: the bursts in flight at the worst latency and the
-    pipeline's cycles. On the warp unit an eye strip can stand ahead of its beats as well."""
+def stop_bound(unit: str, latency: int, quota: tuple[int, int] = (model.MAX_READS, model.MAX_WRITES)) -> int:
+    """Cycles from the ABORT write to STOPPED on a unit, as the scheduling chapter states them:
+    the STOPPED rule, the unit's row of the blocking term, the same again for the work of another
+    context ahead in the warp unit's in-order queues, and the transactions in flight at the
+    context's quotas, each within the worst latency and behind its own context's beats."""
     import cases_isolation
 
-    latency = cases_flow_order.worst_latency(case)
     bursts, cycles = SCATTER_LAST_ROW if unit == "scatter" else cases_isolation.BLOCKING_ROWS[unit]
-    limit = model.blocking_term(16, 16, latency, bursts, cycles) + STOP_SLACK
-    if unit == "warp":
-        limit += eye_plan(latency)["allowance"]
-    return limit
+    row = model.blocking_term(16, 16, latency, bursts, cycles)
+    ahead = row if unit in ("warp", "stream") else 0
+    in_flight = latency + BEATS_PER_BURST * (quota[0] + quota[1])
+    return STOP_RULE_CYCLES + row + ahead + in_flight
+
+
+def abort_limit(case, unit: str) -> int:
+    """The stop bound of the unit at the case's worst latency and the global limits, because
+    the stalled context can be boosted when it is aborted, and the poll's own reads."""
+    return stop_bound(unit, cases_flow_order.worst_latency(case)) + POLL_SLACK
 
 
 def waiting_limit(case) -> int:
@@ -181,6 +188,7 @@ def abort_and_reset(case, unit: str, contexts: dict, timeline: Timeline, latest:
     cases_flow_order.step_bucket_shadow(case, contexts, None, STALLED, 0, 0, 0)
     limit = abort_limit(case, unit)
     program.comment(f"context {STALLED} aborted; STOPPED within {limit} cycles")
+    program.lines.append(f"stop_limit {STALLED} {limit}")
     program.write(ctx_reg(STALLED, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
     timeline.eye_frame(latest + 4 * model.APB_CYCLES if program.cycle is None else None)
     program.poll(ctx_reg(STALLED, model.CTX_STATUS), model.STATE_STOPPED, 3, limit)

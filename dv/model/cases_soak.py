@@ -242,6 +242,14 @@ class Planner:
         return time
 
 
+def stop_limit(context, latency: int) -> int:
+    """ABORT to STOPPED, the largest bound of the units that the context's jobs use."""
+    from cases_abort_giveup import stop_bound
+
+    units = ["warp"] if context.role == "warp" else ["warp", "pyramid", "flow", "scatter"]
+    return max(stop_bound(unit, latency) for unit in units)
+
+
 def scenario_soak(case):
     """Eyes run the chain every frame with deadlines on every segment while six best-effort
     contexts run chains under random commits of buckets, quotas, weights and classes, random
@@ -288,6 +296,9 @@ def scenario_soak(case):
     gen_case.prologue(program, case.variant)
     for context in contexts:
         context.setup(program)
+    program.comment("stop bound of each best-effort context over the units it uses")
+    for context in others:
+        program.lines.append(f"stop_limit {context.ctx} {stop_limit(context, latency)}")
     program.comment("best-effort doorbells")
     for context in others:
         model.program_doorbell(program, context.ctx, len(context.jobs))

@@ -78,14 +78,24 @@ def test_abort_in_the_redo_follows_the_waiting_fence(unit):
     assert lines[fence + 2] == f"wait {cases.REDO_DELAY}"
 
 
-def test_abort_limits_are_the_blocking_rows():
+def test_abort_limits_follow_the_stop_bound():
     case = built("abort_giveup_pyramid_after")
-    # 24 + 13,000 + ceil(1,120 / 16) * 200
-    assert cases.abort_limit(case, "pyramid") == 27_024 + cases.STOP_SLACK
-    assert cases.abort_limit(case, "flow") == 9_824 + cases.STOP_SLACK
-    assert cases.abort_limit(case, "scatter") == 6_024 + cases.STOP_SLACK
-    assert cases.abort_limit(case, "warp") == 2_424 + 1_624 + cases.STOP_SLACK
+    # 4 + the blocking row + 200 + 8 * (32 + 16), and the warp row twice
+    slack = cases.POLL_SLACK
+    assert cases.abort_limit(case, "pyramid") == 4 + 27_024 + 584 + slack
+    assert cases.abort_limit(case, "flow") == 4 + 9_824 + 584 + slack
+    assert cases.abort_limit(case, "scatter") == 4 + 6_024 + 584 + slack
+    assert cases.abort_limit(case, "warp") == 4 + 2 * 2_424 + 584 + slack
     assert cases.waiting_limit(case) == 6_300
+
+
+@pytest.mark.parametrize("name", NAMES)
+def test_stop_checker_gets_the_limit_before_the_abort(name):
+    case = built(name)
+    lines = case.program.lines
+    abort = next(index for index, line in enumerate(lines) if line == "write 214 3")
+    limit = next(line for line in lines[:abort] if line.startswith("stop_limit"))
+    assert limit == f"stop_limit 1 {cases.abort_limit(case, case.params['unit'])}"
 
 
 @pytest.mark.parametrize("name", SWEEP)
