@@ -243,6 +243,7 @@ module asw_quota_check #(
       write_count[i] = 0;
     end
     for (int i = 0; i < HISTORY; i++) boost_history[i] = '0;
+    boost_last = '0;
   endfunction
 
   function automatic logic [NUM_UNITS-1:0][NUM_CTX-1:0] boost_now();
@@ -282,6 +283,53 @@ module asw_quota_check #(
     return most;
   endfunction
 
+  // Boosted bytes of one context on one unit from each rise of its boost until the next rise.
+  // A boost lets a context finish the work it holds on the unit, which the scheduling chapter
+  // bounds by the bursts of the unit's row of the blocking term.
+`ifdef ASW_TB_MV
+  localparam int WARP_BOOST_BURSTS = 3120;
+`else
+  localparam int WARP_BOOST_BURSTS = 132;
+`endif
+  localparam int BURST_BYTES = 256;
+  logic [NUM_UNITS-1:0][NUM_CTX-1:0] boost_last;
+  longint boost_episode[NUM_UNITS][NUM_CTX];
+  longint boost_most[NUM_UNITS][NUM_CTX];
+  int boost_episodes[NUM_UNITS][NUM_CTX];
+  bit boost_failed[NUM_UNITS][NUM_CTX];
+
+  function automatic longint boost_limit(input int unit);
+    case (unit)
+      0: return longint'(1120) * BURST_BYTES;
+      1: return longint'(211) * BURST_BYTES;
+      2: return longint'(88) * BURST_BYTES;
+      default: return longint'(WARP_BOOST_BURSTS) * BURST_BYTES;
+    endcase
+  endfunction
+
+  function automatic void boost_edges(input logic [NUM_UNITS-1:0][NUM_CTX-1:0] now);
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (now[u][c] && !boost_last[u][c]) begin
+          boost_episode[u][c] = 0;
+          boost_episodes[u][c]++;
+        end
+      end
+    end
+    boost_last = now;
+  endfunction
+
+  function automatic void boost_bytes(input int unit, input int ctx, input logic [7:0] len);
+    boost_episode[unit][ctx] += longint'(len) * 32 + 32;
+    if (boost_episode[unit][ctx] > boost_most[unit][ctx])
+      boost_most[unit][ctx] = boost_episode[unit][ctx];
+    if (boost_episode[unit][ctx] > boost_limit(unit) && !boost_failed[unit][ctx]) begin
+      boost_failed[unit][ctx] = 1'b1;
+      report($sformatf("context %0d moved %0d boosted bytes on unit %0d since its boost rose, limit %0d",
+                       ctx, boost_episode[unit][ctx], unit, boost_limit(unit)));
+    end
+  endfunction
+
   function automatic void check_burst(input bit is_write, input logic [5:0] id,
                                       input logic [7:0] len, input longint unsigned run_start);
     int ctx = int'(id[5:3]);
@@ -307,6 +355,7 @@ module asw_quota_check #(
     end
 
     if (boosted == 0) bucket_bytes[ctx] += longint'(len) * 32 + 32;
+    else if (asw_tb_probe_pkg::boost_visible) boost_bytes(unit, ctx, len);
   endfunction
 
   function automatic void bucket_step(input int ctx, input longint moved);
@@ -344,6 +393,13 @@ module asw_quota_check #(
       if (!bucket_seen[c]) continue;
       $display("BYTES %s ctx%0d bucket_burst=%0d above_depth=%0d limit=%0d", NAME, c,
                (bucket_worst[c] + 255) / 256, (bucket_excess[c] + 255) / 256, BUCKET_SLACK);
+    end
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (boost_episodes[u][c] == 0) continue;
+        $display("BYTES %s unit%0d ctx%0d boosts=%0d most_boosted_bytes=%0d limit=%0d", NAME, u, c,
+                 boost_episodes[u][c], boost_most[u][c], boost_limit(u));
+      end
     end
     $display("%s: %0d bursts boosted, %0d at a boost edge, %0d grant ranges cut to %0d cycles%s",
              NAME, boosted_bursts, mixed_bursts, window_clamps, HISTORY,
@@ -405,6 +461,7 @@ module asw_quota_check #(
     for (int c = 0; c < NUM_CTX; c++) bucket_step(c, bucket_bytes[c]);
 
     boost_history[cycle%HISTORY] = boost_now();
+    boost_edges(boost_history[cycle%HISTORY]);
   endfunction
 
   initial begin
@@ -414,6 +471,12 @@ module asw_quota_check #(
       bucket_failed[c] = 1'b0;
       bucket_seen[c]   = 1'b0;
       bucket_bytes[c]  = 0;
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        boost_episode[u][c] = 0;
+        boost_most[u][c] = 0;
+        boost_episodes[u][c] = 0;
+        boost_failed[u][c] = 1'b0;
+      end
     end
     clear_state();
     forever begin
