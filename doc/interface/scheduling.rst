@@ -111,6 +111,17 @@ We need this because a flow row of a context whose writes cannot be granted (a w
 
 The rule acts only at boundaries. If a context's writes stop being granted less than 512 cycles before the end of the last row of a level, its next segment can already be the first row of the next level. The flow unit closes that gap itself, because it checks ``o_ctx_held`` before that row reads the coarser field and gives the row up (see `Giving up a stalled segment`_).
 
+Weighted share across units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The deficit divides bytes by weight among contexts that keep candidates waiting, but a context can never move more than its units give it. A context whose work sits only on the flow unit, for example, moves far fewer bytes a cycle than one on the warp unit, so at any weight it may fall short of a plain weighted share of all best-effort bytes, and what it leaves goes to the others. We therefore state the share of such a mix as the weighted max-min share, found by water filling:
+
+#. Each context starts with a share of the best-effort bytes in proportion to its weight.
+#. A context whose work sits only on units that cannot give it that share is held to what they give it. That limit is what the context moves over the same window when only the contexts of those units run beside the eyes.
+#. What the held contexts leave of the total is shared among the others by weight, and steps 2 and 3 are repeated until no share lies above its context's limit.
+
+Every context is then to move its max-min share within the isolation target's 10%. A context that is held moves its limit, and the others share the rest as deficit round robin would share it among themselves. For example, take six contexts that move 9.0 MB in a window, contexts 3 (weight 1) and 7 (weight 4) with only flow jobs queued and contexts 2, 4, 5 and 6 at weights 1, 2, 2 and 4 on all units. The plain shares of contexts 3 and 7 are 9.0 · 1/14 = 0.64 MB and 9.0 · 4/14 = 2.57 MB. If the flow unit gives them 0.30 MB and 1.20 MB when they run alone beside the eyes, both are held there, and the other 7.5 MB is shared at 1:2:2:4, so context 2 is owed 0.83 MB and context 6 3.33 MB. Had the flow unit given context 3 0.80 MB, context 3 would not be held, and only context 7 would be.
+
 Timing of a choice
 ------------------
 
@@ -244,6 +255,47 @@ last scatter row of a job   88        4,800     6,024
 ==========================  ========  ========  ==============
 
 The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles it is 76% of the 35,500-cycle interval of a 16-row eye strip at 120 Hz, and the stream strip at 18,464 cycles is 52% of it. The global limits were chosen as the boosted quotas because they are the largest that the engine can grant, so a boosted context is never held back by a quota while it finishes the work that a deadline segment waits for. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job. On the pyramid unit it also waits for the reads that a deadline strip of another context made ahead for its next strip, at most 32 reads. A best-effort strip makes no reads ahead once ``o_preempt`` is high, and a strip preempted after it began to read ahead has less work left, those reads included, than the whole strip that the pyramid row counts, so the row is unchanged. A scatter job starts its first row without clearing the rows that a displaced or stopped job left in the ring, so a displacement adds nothing to the term. The one exception is stated under `Scatter jobs`_.
+
+Time from ABORT to STOPPED
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stopped context issues nothing more. Its requests that wait in the engine complete at once without being issued, each unit ends its segment of the context, and the transactions that it issued before the stop complete on AXI and are thrown away (see the command and memory chapters). The context therefore reaches ``STOPPED`` within a bound of the units that hold its work. For a context on unit ``u`` the time from the access phase of the ``ABORT`` write to the first cycle of ``STOPPED`` is at most
+
+``T(u) = 4 + B(u) + A(u) + L + 8 · (Q_R + Q_W)``
+
+cycles. The 4 cycles are the wait of the command chapter before ``STOPPED``. ``B(u)`` is the unit's row of `Blocking term`_, because a unit lets go of a stopped segment no later than of a boosted segment at its preemption point, and the requests that a boosted holder would still move are dropped instead. ``A(u)`` is work of another context that stands ahead of the stopped context's in the unit's in-order queues. It is zero except on the warp unit, whose pipeline and strip writer's pixel port are in order, so another context's beats there drain first, at the global limits as deadline or boosted work, within another ``B(warp)``. The last term is the drain of the transactions in flight. At most ``Q_R`` reads and ``Q_W`` writes of the context are outstanding at the stop, which are its read and write quotas, or the global limits of 32 and 16 where a boost on any unit had lifted them. Each completes within the worst memory latency ``L``, and their beats, at most eight a burst, pass one a cycle behind it. A context with work on several units drains them at the same time and takes the largest of their ``T(u)``.
+
+At ``L = 200`` and the global limits, which the checks take because they cannot tell whether a boost was up:
+
+==========================  ==========  ==========  ===========
+Work held                   ``B(u)``    ``A(u)``    ``T(u)``
+==========================  ==========  ==========  ===========
+warp strip to memory        2,424       2,424       5,436
+pyramid strip               27,024      0           27,612
+flow block row              9,824       0           10,412
+last scatter row of a job   6,024       0           6,612
+==========================  ==========  ==========  ===========
+
+Like the blocking term these are estimates from the queue depths. A stopped stream strip is not covered. It is closed with constant colour and offered to the display controller, so its end also waits for a grant of its channel, which the display controller paces.
+
+Bytes past the bucket under a boost
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A boosted context is served without its bucket and at the global limits, so every rise of a boost lets it move some bytes past its bucket and quotas. They are bounded by the work that it holds on the unit when the boost rises, which for a boost of any cause is at most the ``N`` of the unit's row of `Blocking term`_, in bursts of at most 256 bytes. For the boost of a blocked context's leftovers (while another context runs or a stopped context holds the unit, or during its own give-up) the pyramid bound is smaller, because a pyramid strip is released only after its last write response and only its reads made ahead can be left. For a stream strip the bound grows with the strip's rows, because the strip runs to its end.
+
+===========================  ==================  ====================  ========================
+Unit                         Any boost (bytes)   Leftovers of a        Bursts of the bound
+                                                 blocked context
+===========================  ==================  ====================  ========================
+warp, strips to memory       33,792              33,792                132
+warp, stream strip           798,720             798,720               780 for 16 rows, scaled
+(64 rows, 2160 wide)                                                   by the strip's rows
+pyramid                      286,720             8,192                 1,120, and 32 reads
+flow                         54,016              54,016                211
+scatter                      22,528              22,528                88
+===========================  ==================  ====================  ========================
+
+The bound holds for each rise of the boost. A context that is suspended and blocked again can pass its bucket again by as much after each suspension, and every such byte is charged to its deficit (see `Charge`_), so the excess moves turns away from it and not bandwidth. The testbench's quota checker counts the boosted bytes of each context and unit from every rise of the boost and fails a count above the "any boost" column, because the ports do not show why a boost rose.
 
 Scatter jobs
 ------------
