@@ -281,15 +281,15 @@ Like the blocking term these are estimates from the queue depths. A stopped stre
 Bytes past the bucket under a boost
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A boosted context is served without its bucket and at the global limits, so every rise of a boost lets it move some bytes past its bucket and quotas. They are bounded by the work that it holds on the unit when the boost rises, which for a boost of any cause is at most the ``N`` of the unit's row of `Blocking term`_, in bursts of at most 256 bytes. For the boost of a blocked context's leftovers (while another context runs or a stopped context holds the unit, or during its own give-up) the pyramid bound is smaller, because a pyramid strip is released only after its last write response and only its reads made ahead can be left. For a stream strip the bound grows with the strip's rows, because the strip runs to its end.
+A boosted context is served without its bucket and at the global limits, so every rise of a boost lets it move some bytes past its bucket and quotas. They are bounded by the work that it holds on the unit when the boost rises, which for a boost of any cause is at most the ``N`` of the unit's row of `Blocking term`_, in bursts of at most 256 bytes. For the boost of a blocked context's leftovers (while another context runs or a stopped context holds the unit, or during its own give-up) the pyramid bound is smaller, because a pyramid strip is released only after its last write response and only its reads made ahead can be left. For a stream strip it is the rest of the strip, because a stream strip runs to its end.
 
 ===========================  ==================  ====================  ========================
 Unit                         Any boost (bytes)   Leftovers of a        Bursts of the bound
                                                  blocked context
 ===========================  ==================  ====================  ========================
 warp, strips to memory       33,792              33,792                132
-warp, stream strip           798,720             798,720               780 for 16 rows, scaled
-(64 rows, 2160 wide)                                                   by the strip's rows
+warp, stream strip           199,680             199,680               780
+(16 rows, 2160 wide)
 pyramid                      286,720             8,192                 1,120, and 32 reads
 flow                         54,016              54,016                211
 scatter                      22,528              22,528                88

@@ -287,7 +287,7 @@ module asw_quota_check #(
   // A boost lets a context finish the work it holds on the unit, which the scheduling chapter
   // bounds by the bursts of the unit's row of the blocking term.
 `ifdef ASW_TB_MV
-  localparam int WARP_BOOST_BURSTS = 3120;
+  localparam int WARP_BOOST_BURSTS = 780;
 `else
   localparam int WARP_BOOST_BURSTS = 132;
 `endif
