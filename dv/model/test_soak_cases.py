@@ -2,6 +2,7 @@
 
 import pytest
 
+import asw_model as model
 import cases_soak
 import gen_case
 
@@ -55,3 +56,16 @@ def test_every_throttle_released(seed):
     planner = built(seed).soak_planner
     assert all(state.mode in ("normal", "deadline") for state in planner.states.values())
     assert any(kind == "abort" for _, kind, *_ in planner.events)
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+def test_every_best_effort_context_gets_its_stop_limit_before_its_doorbell(seed):
+    case = built(seed)
+    lines = case.program.lines
+    latency = case.worst_latency()
+    for context in case.flow_contexts:
+        if context.role == "eye":
+            continue
+        limit = lines.index(f"stop_limit {context.ctx} {cases_soak.stop_limit(context, latency)}")
+        assert limit < next(index for index, line in enumerate(lines) if line.startswith("write") and
+                            line.split()[1] == f"{model.ctx_reg(context.ctx, model.CTX_RING_TAIL):x}")
