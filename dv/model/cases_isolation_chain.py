@@ -150,6 +150,21 @@ class ChainContext(cases_flow.FlowContext):
         }
 
 
+def maxmin_shares(total: float, weights: dict[int, int], limits: dict[int, float]) -> dict[int, float]:
+    """Weighted max-min shares of total, as the scheduling chapter states them and the testbench's
+    bytes_maxmin computes them: a context whose limit lies below its share is held to its limit,
+    and the rest is shared by weight among the others until no share passes its limit."""
+    held: set[int] = set()
+    while True:
+        left = total - sum(limits[ctx] for ctx in held)
+        free = sum(weight for ctx, weight in weights.items() if ctx not in held)
+        shares = {ctx: limits[ctx] if ctx in held else left * weight / free for ctx, weight in weights.items()}
+        over = {ctx for ctx in weights if ctx not in held and limits.get(ctx) and limits[ctx] < shares[ctx]}
+        if not over:
+            return shares
+        held |= over
+
+
 def eye_schedule(case, eyes: list[ChainContext], others: list[ChainContext], extra: int = 0) -> dict:
     """Offsets from an eye frame's doorbell to each job's deadline.
 

@@ -103,3 +103,14 @@ def test_flow_contexts_queue_independent_flows(name):
         # Every flow waits for the two pyramids only, and rewrites the same output
         assert all(job.wait and job.wait_value == 2 for job in context.jobs[2:])
         assert len({tuple(job.words()) for job in context.jobs[2:]}) == 1
+
+
+def test_maxmin_shares_of_the_chapter_example():
+    weights = {2: 1, 3: 1, 4: 2, 5: 2, 6: 4, 7: 4}
+    shares = cases_isolation_chain.maxmin_shares(9.0, weights, {3: 0.30, 7: 1.20})
+    assert shares[3] == 0.30 and shares[7] == 1.20
+    assert abs(shares[2] - 7.5 / 9) < 1e-9 and abs(shares[6] - 4 * 7.5 / 9) < 1e-9
+    # A limit above the share that the others leave does not hold its context
+    shares = cases_isolation_chain.maxmin_shares(9.0, weights, {3: 0.80, 7: 1.20})
+    assert shares[7] == 1.20 and abs(shares[3] - 0.78) < 1e-9
+
