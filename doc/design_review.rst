@@ -425,3 +425,28 @@ The give-up and redo RTL of the flow, warp, pyramid and scatter units and the sc
      - The mark now stays across a release ``SEG_SUSPENDED`` that is not a give-up, and ends at any other release (on the scatter at the end of the job, as before). The scheduling chapter says that a redo suspended for a deadline segment is still the redo when it resumes.
      - the scheduler unit test ``sched_giveup`` (a warp redo suspended for a deadline strip, resumed and stalled beside a waiting best-effort context, is not given up again; it failed before the fix)
 
+
+Findings on the long fairness cases and the stop and boost bounds
+=================================================================
+
+These findings came from reading the long fairness cases, the testbench and the scheduling chapter against the requirements after release 1.0, without the RTL. Each row names the run that now covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-4
+     - The specification gave no cycle bound from ``ABORT`` to ``STOPPED``. The abort cases took their limits from the unit's row of the blocking term without the transactions in flight or the other context's work ahead in the warp unit's in-order queues, and the random soak only polled 4,000 cycles after a reset placed 8,000 to 16,000 cycles after the abort, so a slow stop was never measured against a stated figure.
+     - medium
+     - The scheduling chapter states ``T(u) = 4 + B(u) + A(u) + L + 8 · (Q_R + Q_W)`` for each unit (5,436 cycles on the warp unit, 27,612 on the pyramid, 10,412 on the flow unit and 6,612 on the scatter at 200 cycles of latency). A stopped stream strip is left out, because its close waits for a grant of the display controller. The testbench's stop checker fails a ``STATUS`` read of ``STOPPING`` past a context's limit and an AR or AW of a context more than 8 cycles after its ``ABORT``.
+     - ``abort_giveup_*`` (limit ``T(u)`` plus the poll, first ``STOPPED`` read 496 to 594 cycles after the abort on the warp unit and at most 74 on the others, in the simulator), the soak cases (each best-effort context held to the largest ``T(u)`` of its units), and the stop checker in every case
+   * - LR-5
+     - The bytes that a boost lets a blocked best-effort context move past its bucket were stated only in bursts for the leftovers (at most 132 on the warp unit), were not measured, and no bound covered a stream strip or a boost for a waiting deadline segment.
+     - medium
+     - The scheduling chapter gives the bound in bytes for each unit and kind of boost, from the ``N`` of the unit's row of the blocking term. The quota checker counts the boosted bytes of each context and unit from every rise of its boost and fails a count above the bound for any boost. Three cases drive a blocked context's boost on the widest warp strip, the widest flow row and the largest stream strip.
+     - ``boost_excess_warp``, ``boost_excess_flow``, ``boost_excess_stream`` and every case through the quota checker. The largest counts seen: 172,800 bytes of a 16-row stream strip (``boost_excess_stream``, bound 199,680), 172,800 on the pyramid (``boost_scope``, 286,720), 26,848 on the flow unit (``boost_scope_drain``, 54,016) and 20,992 on the warp unit (``isolation_suspend``, 33,792), in the simulator. ``boost_excess_warp`` and ``boost_excess_flow`` reached only 768 and 0 bytes, so the warp and flow bounds are not approached by any case
