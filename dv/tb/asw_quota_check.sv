@@ -115,6 +115,25 @@ module asw_quota_check #(
   longint unsigned boosted_bursts = 0;
   longint unsigned mixed_bursts = 0;
 
+  // Bytes that boosted bursts move while the context's bucket is empty or its quota is full, per
+  // boost of one unit and context from its rise to the next. Leftovers of a released segment are
+  // held to the unit's queues, and a segment that runs boosted to its row of the blocking term.
+  localparam int BURST_BYTES = 256;
+  localparam int LEFTOVER_BURSTS[NUM_UNITS] = '{32, 211, 93, 132};
+  localparam int RUNNING_BURSTS[NUM_UNITS] = '{1120, 211, 93, 132};
+  localparam int STREAM_BURSTS = 780;
+  localparam string UNIT_NAMES[NUM_UNITS] = '{"pyramid", "flow", "scatter", "warp"};
+  longint tokens[NUM_CTX];
+  logic [NUM_UNITS-1:0][NUM_CTX-1:0] boost_r;
+  bit episode_ran[NUM_UNITS][NUM_CTX];
+  bit episode_stream[NUM_UNITS][NUM_CTX];
+  bit episode_failed[NUM_UNITS][NUM_CTX];
+  longint episode_excess[NUM_UNITS][NUM_CTX];
+  longint most_excess[NUM_UNITS];
+  longint most_excess_bound[NUM_UNITS];
+  int most_excess_ctx[NUM_UNITS];
+  longint unsigned episodes = 0;
+
   function automatic void report(input string message);
     error_count++;
     messages++;
@@ -243,6 +262,55 @@ module asw_quota_check #(
       write_count[i] = 0;
     end
     for (int i = 0; i < HISTORY; i++) boost_history[i] = '0;
+    boost_r = '0;
+    for (int c = 0; c < NUM_CTX; c++) tokens[c] = 0;
+  endfunction
+
+  function automatic longint excess_bound(input int unit, input int ctx);
+    int bursts = LEFTOVER_BURSTS[unit];
+    if (episode_ran[unit][ctx]) bursts = episode_stream[unit][ctx] ? STREAM_BURSTS : RUNNING_BURSTS[unit];
+    return longint'(bursts) * BURST_BYTES;
+  endfunction
+
+  // A boosted burst past an empty bucket or a full quota counts against the boost it came under
+  function automatic void count_excess(input int unit, input int ctx, input longint bytes,
+                                       input bit over_quota);
+    longint limit;
+    bit empty = bucket_sure[ctx] && tokens[ctx] < 0;
+    if (!empty && !over_quota) return;
+    episode_excess[unit][ctx] += bytes;
+    limit = excess_bound(unit, ctx);
+    if (episode_excess[unit][ctx] > most_excess[unit]) begin
+      most_excess[unit] = episode_excess[unit][ctx];
+      most_excess_bound[unit] = limit;
+      most_excess_ctx[unit] = ctx;
+    end
+    if (episode_excess[unit][ctx] > limit && !episode_failed[unit][ctx]) begin
+      episode_failed[unit][ctx] = 1'b1;
+      report($sformatf(
+             "context %0d: boosted bursts on the %s unit moved %0d bytes past its bucket or quota in one boost, bound %0d",
+             ctx, UNIT_NAMES[unit], episode_excess[unit][ctx], limit));
+    end
+  endfunction
+
+  function automatic void track_episodes();
+    logic [NUM_UNITS-1:0][NUM_CTX-1:0] now = boost_now();
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (now[u][c] && !boost_r[u][c]) begin
+          episodes++;
+          episode_excess[u][c] = 0;
+          episode_failed[u][c] = 1'b0;
+          episode_ran[u][c] = 1'b0;
+          episode_stream[u][c] = 1'b0;
+        end
+        if (now[u][c] && asw_tb_probe_pkg::sched_visible && asw_tb_probe_pkg::running[u][c]) begin
+          episode_ran[u][c] = 1'b1;
+          if (u == 3 && asw_tb_probe_pkg::stream_job[c]) episode_stream[u][c] = 1'b1;
+        end
+      end
+    end
+    boost_r = now;
   endfunction
 
   function automatic logic [NUM_UNITS-1:0][NUM_CTX-1:0] boost_now();
@@ -300,6 +368,7 @@ module asw_quota_check #(
     if (boosted == 1) mixed_bursts++;
 
     quota = quota_in(floor, ctx, is_write);
+    if (boosted == 2) count_excess(unit, ctx, longint'(len) * 32 + 32, count + 1 > quota);
     if (boosted == 0 && count + 1 > quota) begin
       report($sformatf(
              "%s id %h: context %0d has %0d %ss outstanding with this one, quota %0d, not boosted on unit %0d",
@@ -310,6 +379,10 @@ module asw_quota_check #(
   endfunction
 
   function automatic void bucket_step(input int ctx, input longint moved);
+    longint full = 256 * upper_depth[ctx];
+    tokens[ctx] = !bucket_sure[ctx] || !bucket_on[ctx] ? full :
+        (tokens[ctx] + upper_rate[ctx] < full ? tokens[ctx] + upper_rate[ctx] : full);
+    tokens[ctx] -= 256 * moved;
     if (!bucket_sure[ctx]) begin
       bucket_level[ctx]  = 0;
       bucket_lowest[ctx] = 0;
@@ -344,6 +417,16 @@ module asw_quota_check #(
       if (!bucket_seen[c]) continue;
       $display("BYTES %s ctx%0d bucket_burst=%0d above_depth=%0d limit=%0d", NAME, c,
                (bucket_worst[c] + 255) / 256, (bucket_excess[c] + 255) / 256, BUCKET_SLACK);
+    end
+    if (asw_tb_probe_pkg::boost_visible && episodes != 0) begin
+      $display("BYTES %s boost_excess pyramid=%0d/%0d flow=%0d/%0d scatter=%0d/%0d warp=%0d/%0d boosts=%0d",
+               NAME, most_excess[0], most_excess_bound[0], most_excess[1], most_excess_bound[1],
+               most_excess[2], most_excess_bound[2], most_excess[3], most_excess_bound[3], episodes);
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        if (most_excess[u] != 0)
+          $display("%s: most bytes past the bucket or quota in one boost on the %s unit: %0d by context %0d, bound %0d",
+                   NAME, UNIT_NAMES[u], most_excess[u], most_excess_ctx[u], most_excess_bound[u]);
+      end
     end
     $display("%s: %0d bursts boosted, %0d at a boost edge, %0d grant ranges cut to %0d cycles%s",
              NAME, boosted_bursts, mixed_bursts, window_clamps, HISTORY,
@@ -390,6 +473,7 @@ module asw_quota_check #(
     aw_idle = i_awvalid ? 0 : aw_idle + 1;
 
     for (int c = 0; c < NUM_CTX; c++) bucket_bytes[c] = 0;
+    if (asw_tb_probe_pkg::boost_visible) track_episodes();
     if (i_arvalid && i_arready) begin
       check_burst(1'b0, i_arid, i_arlen, ar_run_start);
       ctx = int'(i_arid[5:3]);
@@ -414,6 +498,17 @@ module asw_quota_check #(
       bucket_failed[c] = 1'b0;
       bucket_seen[c]   = 1'b0;
       bucket_bytes[c]  = 0;
+    end
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      most_excess[u] = 0;
+      most_excess_bound[u] = 0;
+      most_excess_ctx[u] = 0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        episode_excess[u][c] = 0;
+        episode_failed[u][c] = 1'b0;
+        episode_ran[u][c] = 1'b0;
+        episode_stream[u][c] = 1'b0;
+      end
     end
     clear_state();
     forever begin

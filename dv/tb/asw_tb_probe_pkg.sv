@@ -5,4 +5,16 @@ package asw_tb_probe_pkg;
   logic [3:0][7:0] boost;
   bit boost_visible = 1'b0;
 
+  // Scheduler segment state for the stop and boost checks
+  logic [3:0][7:0] offered;
+  logic [3:0][7:0] running;
+  logic [7:0] stream_job;
+  bit sched_visible = 1'b0;
+
+  // Command processor's stop, engine idle and units holding a context
+  logic [7:0] cmd_stop;
+  logic [7:0] ctx_idle;
+  logic [7:0] cmd_unit_busy;
+  bit cmd_visible = 1'b0;
+
 endpackage

@@ -4,3 +4,6 @@
 -f dv/formal/sched_checks.f
 -f dv/coverage/cover.f
 dv/tb/asw_boost_probe.sv
+dv/tb/asw_sched_probe.sv
+dv/tb/asw_cmd_probe.sv
+dv/tb/asw_abort_check.sv
