@@ -37,8 +37,16 @@ UNITS = {
                             {"kind": "scatter", "source": 0, "phase": 192, "wait": True, "wait_value": 1}]},
 }
 
-# Row "last scatter row of a job" of the blocking table, the longest scatter row
-SCATTER_LAST_ROW = (88, 4_800)
+# Rows of the blocking term that bound a stop, as (N, C): each unit's longest segment, the
+# scatter's last row of a job, and on the warp unit of ASW_MV the stream strip
+STOP_ROWS = {
+    "warp": (model.WARP_STRIP_BURSTS, model.WARP_STRIP_CYCLES),
+    "stream": (780, 8_640),
+    "pyramid": (1_120, 13_000),
+    "flow": (211, 7_000),
+    "scatter": (93, 5_100),
+    "depth": (273, 2_200),
+}
 TIMINGS = ("before", "during", "after", "redo")
 # The waiting context's descriptor read takes at least the least latency, so an abort this soon
 # after its doorbell lands before it can be a candidate, and no give-up rises without one
@@ -75,19 +83,19 @@ def eye_plan(latency: int) -> dict:
     return {"allowance": allowance, "lead": lead, "last": last, "check": last + latency + 400}
 
 
-def abort_limit(case, unit: str) -> int:
-    """Cycles from ABORT to STOPPED that the case allows. The specification states no figure. A
-    stopped context issues nothing more, so it drains a part of what the unit's row of the
-    blocking term counts for a boosted holder: the bursts in flight at the worst latency and the
-    pipeline's cycles. On the warp unit an eye strip can stand ahead of its beats as well."""
-    import cases_isolation
+def stop_bound(unit: str, latency: int, reads: int = model.MAX_READS, writes: int = model.MAX_WRITES,
+               quota: int = model.MAX_WRITES) -> int:
+    """Cycles from ABORT to STOPPED on one unit, from the scheduling chapter: the blocking term of
+    the unit's row for the work that stands ahead of the context's last beats, served at quota,
+    then one latency and the beats of the reads and writes that the context can have in flight."""
+    bursts, cycles = STOP_ROWS[unit]
+    return model.CHOICE_CYCLES + cycles + -(-bursts // quota) * latency + latency + 8 * (reads + writes)
 
-    latency = cases_flow_order.worst_latency(case)
-    bursts, cycles = SCATTER_LAST_ROW if unit == "scatter" else cases_isolation.BLOCKING_ROWS[unit]
-    limit = model.blocking_term(16, 16, latency, bursts, cycles) + STOP_SLACK
-    if unit == "warp":
-        limit += eye_plan(latency)["allowance"]
-    return limit
+
+def abort_limit(case, unit: str) -> int:
+    """The stop bound of the stalled context's unit, with the global limits for its transactions
+    in flight because it is boosted during its give-up, and the poll's read period."""
+    return stop_bound(unit, cases_flow_order.worst_latency(case)) + STOP_SLACK
 
 
 def waiting_limit(case) -> int:

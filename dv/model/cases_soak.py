@@ -28,9 +28,13 @@ EVENT_GAP = (1_200, 5_000)
 # Commits of one context lie this far apart, so that each is loaded whole before the next and
 # the commit flag must read clear before the next one is written
 COMMIT_SPACING = model.COMMIT_WAIT_CYCLES + 76
-# An aborted context is reset this long after its ABORT, and must be STOPPED by then and the poll
+# An aborted context is reset this long after its ABORT, and must be STOPPED within the stop bound
+# of its units, as far as the reset's slot reaches
 STOP_LEAD = (8_000, 16_000)
 STOP_POLL = 4_000
+# Least poll, one status read and the read period
+STOP_POLL_LEAST = 4 + 4 * model.APB_CYCLES
+CHAIN_UNITS = ("pyramid", "flow", "scatter", "warp")
 RESET_SLOT = STOP_POLL + 60
 # No event lands this close before an eye doorbell or check, so that neither is delayed
 EYE_GUARD = 100
@@ -312,6 +316,8 @@ def scenario_soak(case):
     case.soak_planner = planner
 
     tails = {eye.ctx: 0 for eye in eyes}
+    stop_limits = stop_bounds(case, contexts)
+    aborted = {}
     order = {"frame": 0, "check": 1}
     for time, kind, ctx, argument in sorted(eye_events + planner.events, key=lambda e: (e[0], order.get(e[1], 2))):
         program.wait_until(time)
@@ -351,11 +357,14 @@ def scenario_soak(case):
             program.write(model.REG_FLOW_QUANTUM, argument)
         elif kind == "abort":
             program.comment(f"context {ctx} aborted")
+            aborted[ctx] = program.cycle
             program.write(ctx_reg(ctx, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
         elif kind == "reset":
             context = next(c for c in others if c.ctx == ctx)
-            program.comment(f"context {ctx} must be STOPPED, then it is reset and rung again")
-            program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, STOP_POLL)
+            limit = stop_poll(aborted.pop(ctx), time, stop_limits[ctx])
+            program.comment(f"context {ctx} must be STOPPED {stop_limits[ctx]} cycles after its ABORT, "
+                            f"then it is reset and rung again")
+            program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_STOPPED, 3, limit)
             at(program, time + STOP_POLL + 20)
             program.read(ctx_reg(ctx, model.CTX_FAULT_CAUSE), model.FAULT_NONE, 0xF)
             program.read(ctx_reg(ctx, model.CTX_EVENT), model.EVENT_STOPPED, model.EVENT_FAULT | model.EVENT_STOPPED)
@@ -380,6 +389,31 @@ def scenario_soak(case):
     program.perf_stop(case.name, 0)
     check_contexts_done(case, contexts)
     case.max_cycles = end + 2 * budget + 20 * latency
+
+
+def stop_bounds(case, contexts) -> dict[int, int]:
+    """Stop bound of each best-effort context over the units it runs on. The work ahead of its
+    last beats is served at the least quota of a context that can be deadline class, because a
+    best-effort context without a bucket can be committed deadline class."""
+    from cases_abort_giveup import stop_bound
+
+    quota = model.MAX_WRITES
+    for context in contexts:
+        if context.role == "eye" or context.bucket is None:
+            quota = min(quota, *context.quota)
+    bounds = {}
+    for context in contexts:
+        if context.role == "eye":
+            continue
+        units = ("warp",) if context.role == "warp" else CHAIN_UNITS
+        bounds[context.ctx] = max(stop_bound(unit, case.worst_latency(), quota=quota) for unit in units)
+    return bounds
+
+
+def stop_poll(abort: int, reset: int, bound: int) -> int:
+    """Poll limit at the reset: what is left of the bound after the ABORT write, held to the
+    reset's slot. A bound that reaches past the slot is held to the slot, as before."""
+    return min(STOP_POLL, max(STOP_POLL_LEAST, abort + bound + STOP_POLL_LEAST - reset))
 
 
 def check_contexts_done(case, contexts):

@@ -78,13 +78,16 @@ def test_abort_in_the_redo_follows_the_waiting_fence(unit):
     assert lines[fence + 2] == f"wait {cases.REDO_DELAY}"
 
 
-def test_abort_limits_are_the_blocking_rows():
+def test_abort_limits_are_the_stop_bounds():
     case = built("abort_giveup_pyramid_after")
-    # 24 + 13,000 + ceil(1,120 / 16) * 200
-    assert cases.abort_limit(case, "pyramid") == 27_024 + cases.STOP_SLACK
-    assert cases.abort_limit(case, "flow") == 9_824 + cases.STOP_SLACK
-    assert cases.abort_limit(case, "scatter") == 6_024 + cases.STOP_SLACK
-    assert cases.abort_limit(case, "warp") == 2_424 + 1_624 + cases.STOP_SLACK
+    # Blocking term of the unit's row, then 200 + 8 * (32 + 16) for the context's own drain
+    drain = 200 + 384
+    assert cases.abort_limit(case, "pyramid") == 27_024 + drain + cases.STOP_SLACK
+    assert cases.abort_limit(case, "flow") == 9_824 + drain + cases.STOP_SLACK
+    assert cases.abort_limit(case, "scatter") == 6_324 + drain + cases.STOP_SLACK
+    assert cases.abort_limit(case, "warp") == 2_424 + drain + cases.STOP_SLACK
+    assert cases.stop_bound("stream", 200) == 18_464 + drain
+    assert cases.stop_bound("depth", 200) == 5_824 + drain
     assert cases.waiting_limit(case) == 6_300
 
 

@@ -55,3 +55,28 @@ def test_every_throttle_released(seed):
     planner = built(seed).soak_planner
     assert all(state.mode in ("normal", "deadline") for state in planner.states.values())
     assert any(kind == "abort" for _, kind, *_ in planner.events)
+
+
+@pytest.mark.parametrize("seed", SEEDS)
+def test_stop_polls_end_at_the_stop_bound(seed):
+    case = built(seed)
+    planner = case.soak_planner
+    bounds = cases_soak.stop_bounds(case, case.flow_contexts)
+    polls = iter(line for line in case.program.lines if line.startswith("poll") and line.split()[2:4] == ["3", "3"])
+    aborts = {}
+    for time, kind, ctx, _ in sorted(planner.events, key=lambda event: event[0]):
+        if kind == "abort":
+            aborts[ctx] = time
+        elif kind == "reset":
+            limit = int(next(polls).split()[4])
+            left = aborts.pop(ctx) + bounds[ctx] - time
+            assert limit == min(cases_soak.STOP_POLL, max(cases_soak.STOP_POLL_LEAST, left + cases_soak.STOP_POLL_LEAST))
+
+
+def test_stop_bounds_follow_the_units():
+    case = built(2)
+    bounds = cases_soak.stop_bounds(case, case.flow_contexts)
+    roles = {context.ctx: context.role for context in case.flow_contexts}
+    warp = [bounds[ctx] for ctx, role in roles.items() if role == "warp"]
+    chain = [bounds[ctx] for ctx, role in roles.items() if role not in ("warp", "eye")]
+    assert warp and chain and max(warp) < min(chain)
