@@ -14,6 +14,7 @@ import numpy as np
 
 import asw_model as model
 import cases_abort_giveup
+import cases_boost
 import cases_flow
 import cases_flow_order
 import cases_isolation_chain
@@ -25,6 +26,7 @@ cases_flow.SCENARIOS.update(cases_isolation_chain.SCENARIOS)
 cases_flow.SCENARIOS.update(cases_flow_order.SCENARIOS)
 cases_flow.SCENARIOS.update(cases_soak.SCENARIOS)
 cases_flow.SCENARIOS.update(cases_abort_giveup.SCENARIOS)
+cases_flow.SCENARIOS.update(cases_boost.SCENARIOS)
 
 CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
