@@ -62,7 +62,8 @@ module asw_abort_check #(
   int messages = 0;
   longint unsigned cycle = 0;
 
-  // Shadow registers, and the range that the active copy can have held since the context's reset
+  // Shadow registers, the largest quotas that the active copy can have held since the context's
+  // reset, and the least that it can have held in the deadline class
   int shadow_read[NUM_CTX];
   int shadow_write[NUM_CTX];
   bit shadow_deadline[NUM_CTX];
@@ -166,13 +167,10 @@ module asw_abort_check #(
   function automatic void load(input int ctx);
     most_read[ctx]  = max_int(most_read[ctx], shadow_read[ctx]);
     most_write[ctx] = max_int(most_write[ctx], shadow_write[ctx]);
-    if (shadow_deadline[ctx] && !deadline[ctx]) begin
-      least_read[ctx]  = shadow_read[ctx];
-      least_write[ctx] = shadow_write[ctx];
-    end
-    least_read[ctx]  = min_int(least_read[ctx], shadow_read[ctx]);
-    least_write[ctx] = min_int(least_write[ctx], shadow_write[ctx]);
-    deadline[ctx] = deadline[ctx] || shadow_deadline[ctx];
+    if (!shadow_deadline[ctx]) return;
+    least_read[ctx]  = deadline[ctx] ? min_int(least_read[ctx], shadow_read[ctx]) : shadow_read[ctx];
+    least_write[ctx] = deadline[ctx] ? min_int(least_write[ctx], shadow_write[ctx]) : shadow_write[ctx];
+    deadline[ctx] = 1'b1;
   endfunction
 
   // Register writes that the bound depends on

@@ -129,6 +129,8 @@ module asw_quota_check #(
   bit episode_stream[NUM_UNITS][NUM_CTX];
   bit episode_failed[NUM_UNITS][NUM_CTX];
   longint episode_excess[NUM_UNITS][NUM_CTX];
+  longint episode_write_excess[NUM_UNITS][NUM_CTX];
+  longint unsigned episode_rise[NUM_UNITS][NUM_CTX];
   longint most_excess[NUM_UNITS];
   longint most_excess_bound[NUM_UNITS];
   int most_excess_ctx[NUM_UNITS];
@@ -274,11 +276,12 @@ module asw_quota_check #(
 
   // A boosted burst past an empty bucket or a full quota counts against the boost it came under
   function automatic void count_excess(input int unit, input int ctx, input longint bytes,
-                                       input bit over_quota);
+                                       input bit is_write, input bit over_quota);
     longint limit;
     bit empty = bucket_sure[ctx] && tokens[ctx] < 0;
     if (!empty && !over_quota) return;
     episode_excess[unit][ctx] += bytes;
+    if (is_write) episode_write_excess[unit][ctx] += bytes;
     limit = excess_bound(unit, ctx);
     if (episode_excess[unit][ctx] > most_excess[unit]) begin
       most_excess[unit] = episode_excess[unit][ctx];
@@ -288,8 +291,9 @@ module asw_quota_check #(
     if (episode_excess[unit][ctx] > limit && !episode_failed[unit][ctx]) begin
       episode_failed[unit][ctx] = 1'b1;
       report($sformatf(
-             "context %0d: boosted bursts on the %s unit moved %0d bytes past its bucket or quota in one boost, bound %0d",
-             ctx, UNIT_NAMES[unit], episode_excess[unit][ctx], limit));
+             "context %0d: boosted bursts on the %s unit moved %0d bytes (%0d of them written) past its bucket or quota in the boost that rose at cycle %0d, bound %0d (%s)",
+             ctx, UNIT_NAMES[unit], episode_excess[unit][ctx], episode_write_excess[unit][ctx],
+             episode_rise[unit][ctx], limit, episode_ran[unit][ctx] ? "a segment ran boosted" : "leftovers"));
     end
   endfunction
 
@@ -299,7 +303,9 @@ module asw_quota_check #(
       for (int c = 0; c < NUM_CTX; c++) begin
         if (now[u][c] && !boost_r[u][c]) begin
           episodes++;
+          episode_rise[u][c] = cycle;
           episode_excess[u][c] = 0;
+          episode_write_excess[u][c] = 0;
           episode_failed[u][c] = 1'b0;
           episode_ran[u][c] = 1'b0;
           episode_stream[u][c] = 1'b0;
@@ -368,7 +374,7 @@ module asw_quota_check #(
     if (boosted == 1) mixed_bursts++;
 
     quota = quota_in(floor, ctx, is_write);
-    if (boosted == 2) count_excess(unit, ctx, longint'(len) * 32 + 32, count + 1 > quota);
+    if (boosted == 2) count_excess(unit, ctx, longint'(len) * 32 + 32, is_write, count + 1 > quota);
     if (boosted == 0 && count + 1 > quota) begin
       report($sformatf(
              "%s id %h: context %0d has %0d %ss outstanding with this one, quota %0d, not boosted on unit %0d",
@@ -505,6 +511,8 @@ module asw_quota_check #(
       most_excess_ctx[u] = 0;
       for (int c = 0; c < NUM_CTX; c++) begin
         episode_excess[u][c] = 0;
+        episode_write_excess[u][c] = 0;
+        episode_rise[u][c] = 0;
         episode_failed[u][c] = 1'b0;
         episode_ran[u][c] = 1'b0;
         episode_stream[u][c] = 1'b0;
