@@ -53,8 +53,10 @@ TIMINGS = ("before", "during", "after", "redo")
 BEFORE_DELAY = 60
 # The stalled context's redo holds the unit alone once the waiting job's fence is seen
 REDO_DELAY = 600
-# The stop follows four cycles after the drain, and the poll reads every two cycles
-STOP_SLACK = 4 + 4 * model.APB_CYCLES
+# STOPPED follows four cycles after the drain, and the poll reads every two accesses
+STOP_RULE_CYCLES = 4
+POLL_SLACK = 4 * model.APB_CYCLES
+BEATS_PER_BURST = 8
 EYE_FRAME = (128, 64)
 EYE_STRIP_ROWS = 16
 # Slack of each return to known time with at, for the APB accesses after the bounded wait
@@ -85,17 +87,20 @@ def eye_plan(latency: int) -> dict:
 
 def stop_bound(unit: str, latency: int, reads: int = model.MAX_READS, writes: int = model.MAX_WRITES,
                quota: int = model.MAX_WRITES) -> int:
-    """Cycles from ABORT to STOPPED on one unit, from the scheduling chapter: the blocking term of
-    the unit's row for the work that stands ahead of the context's last beats, served at quota,
-    then one latency and the beats of the reads and writes that the context can have in flight."""
+    """Cycles from the ABORT write to STOPPED on a unit, as the scheduling chapter states them:
+    the STOPPED rule, the unit's row of the blocking term served at quota, the same again for the
+    work of another context ahead in the warp unit's in-order queues, and the transactions in
+    flight at the context's quotas, within the worst latency and their own beats."""
     bursts, cycles = STOP_ROWS[unit]
-    return model.CHOICE_CYCLES + cycles + -(-bursts // quota) * latency + latency + 8 * (reads + writes)
+    row = model.CHOICE_CYCLES + cycles + -(-bursts // quota) * latency
+    ahead = row if unit in ("warp", "stream") else 0
+    return STOP_RULE_CYCLES + row + ahead + latency + BEATS_PER_BURST * (reads + writes)
 
 
 def abort_limit(case, unit: str) -> int:
-    """The stop bound of the stalled context's unit, with the global limits for its transactions
-    in flight because it is boosted during its give-up, and the poll's read period."""
-    return stop_bound(unit, cases_flow_order.worst_latency(case)) + STOP_SLACK
+    """The stop bound of the unit at the case's worst latency and the global limits, because
+    the stalled context can be boosted when it is aborted, and the poll's own reads."""
+    return stop_bound(unit, cases_flow_order.worst_latency(case)) + POLL_SLACK
 
 
 def waiting_limit(case) -> int:
@@ -189,6 +194,7 @@ def abort_and_reset(case, unit: str, contexts: dict, timeline: Timeline, latest:
     cases_flow_order.step_bucket_shadow(case, contexts, None, STALLED, 0, 0, 0)
     limit = abort_limit(case, unit)
     program.comment(f"context {STALLED} aborted; STOPPED within {limit} cycles")
+    program.lines.append(f"stop_limit {STALLED} {limit}")
     program.write(ctx_reg(STALLED, model.CTX_CONTROL), model.CONTROL_ENABLE | model.CONTROL_ABORT)
     timeline.eye_frame(latest + 4 * model.APB_CYCLES if program.cycle is None else None)
     program.poll(ctx_reg(STALLED, model.CTX_STATUS), model.STATE_STOPPED, 3, limit)

@@ -78,17 +78,26 @@ def test_abort_in_the_redo_follows_the_waiting_fence(unit):
     assert lines[fence + 2] == f"wait {cases.REDO_DELAY}"
 
 
-def test_abort_limits_are_the_stop_bounds():
+def test_abort_limits_follow_the_stop_bound():
     case = built("abort_giveup_pyramid_after")
-    # Blocking term of the unit's row, then 200 + 8 * (32 + 16) for the context's own drain
-    drain = 200 + 384
-    assert cases.abort_limit(case, "pyramid") == 27_024 + drain + cases.STOP_SLACK
-    assert cases.abort_limit(case, "flow") == 9_824 + drain + cases.STOP_SLACK
-    assert cases.abort_limit(case, "scatter") == 6_324 + drain + cases.STOP_SLACK
-    assert cases.abort_limit(case, "warp") == 2_424 + drain + cases.STOP_SLACK
-    assert cases.stop_bound("stream", 200) == 18_464 + drain
-    assert cases.stop_bound("depth", 200) == 5_824 + drain
+    # 4 + the blocking row + 200 + 8 * (32 + 16), and the warp row twice
+    slack = cases.POLL_SLACK
+    assert cases.abort_limit(case, "pyramid") == 4 + 27_024 + 584 + slack
+    assert cases.abort_limit(case, "flow") == 4 + 9_824 + 584 + slack
+    assert cases.abort_limit(case, "scatter") == 4 + 6_324 + 584 + slack
+    assert cases.abort_limit(case, "warp") == 4 + 2 * 2_424 + 584 + slack
+    assert cases.stop_bound("stream", 200) == 4 + 2 * 18_464 + 584
+    assert cases.stop_bound("depth", 200) == 4 + 5_824 + 584
     assert cases.waiting_limit(case) == 6_300
+
+
+@pytest.mark.parametrize("name", NAMES)
+def test_stop_checker_gets_the_limit_before_the_abort(name):
+    case = built(name)
+    lines = case.program.lines
+    abort = next(index for index, line in enumerate(lines) if line == "write 214 3")
+    limit = next(line for line in lines[:abort] if line.startswith("stop_limit"))
+    assert limit == f"stop_limit 1 {cases.abort_limit(case, case.params['unit'])}"
 
 
 @pytest.mark.parametrize("name", SWEEP)

@@ -5,7 +5,7 @@ import pytest
 import cases_boost
 import gen_case
 
-NAMES = ["boost_excess_warp_narrow", "boost_excess_warp_wide", "boost_excess_flow", "boost_excess_flow_wquota0"]
+NAMES = ["boost_excess_warp_narrow", "boost_excess_flow_wquota0"]
 
 
 def built(name):

@@ -2,6 +2,7 @@
 
 import pytest
 
+import asw_model as model
 import cases_soak
 import gen_case
 
