@@ -269,43 +269,51 @@ The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles 
 Time from ABORT to STOPPED
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A stopped context issues nothing more. Its requests that wait in the engine complete at once without being issued, each unit ends its segment of the context, and the transactions that it issued before the stop complete on AXI and are thrown away (see the command and memory chapters). The context therefore reaches ``STOPPED`` within a bound of the units that hold its work. For a context on unit ``u`` the time from the access phase of the ``ABORT`` write to the first cycle of ``STOPPED`` is at most
+A stopped context issues nothing more. Its requests that wait in the engine complete at once without being issued, each unit ends its segment of the context, and the transactions that it issued before the stop complete on AXI and are thrown away (see the command and memory chapters). What is left is the work that the units and the memory already hold, so the context reaches ``STOPPED`` within a bound of the units that hold its work. For a context on unit ``u`` the time from the access phase of the ``ABORT`` write, or from the fault, to the first cycle of ``STOPPED`` is at most
 
-``T(u) = 4 + B(u) + A(u) + L + 8 · (Q_R + Q_W)``
+``T(u) = 4 + B(u) + A(u) + L + 8 · (R + W)``
 
-cycles. The 4 cycles are the wait of the command chapter before ``STOPPED``. ``B(u)`` is the unit's row of `Blocking term`_, because a unit lets go of a stopped segment no later than of a boosted segment at its preemption point, and the requests that a boosted holder would still move are dropped instead. ``A(u)`` is work of another context that stands ahead of the stopped context's in the unit's in-order queues. It is zero except on the warp unit, whose pipeline and strip writer's pixel port are in order, so another context's beats there drain first, at the global limits as deadline or boosted work, within another ``B(warp)``. The last term is the drain of the transactions in flight. At most ``Q_R`` reads and ``Q_W`` writes of the context are outstanding at the stop, which are its read and write quotas, or the global limits of 32 and 16 where a boost on any unit had lifted them. Each completes within the worst memory latency ``L``, and their beats, at most eight a burst, pass one a cycle behind it. A context with work on several units drains them at the same time and takes the largest of their ``T(u)``.
+cycles. The 4 cycles are the wait of the command chapter before ``STOPPED``. ``B(u)`` is the unit's row of `Blocking term`_, because a unit lets go of a stopped segment no later than of a boosted segment at its preemption point, and the requests that a boosted holder would still move are dropped instead. ``A(u)`` is the work of other contexts that stands ahead of the stopped context's own in the unit's in-order queues. It is zero except on the warp unit, whose pipeline and strip writer's pixel port are in order. There another context's leftovers drain first, at the global limits when they belong to a blocked best-effort context (it is boosted while the stopped context holds the unit, see `Preemption and priority inheritance`_) and at their own quotas when they belong to a deadline context, so they take at most the warp row of the blocking term again, and the stream-strip row in ASW_MV. The last term is the drain of the transactions in flight. At most ``R`` reads and ``W`` writes of the context are outstanding at the stop, which are its read and write quotas, or the global limits of 32 and 16 where a boost had lifted them. Each completes within the worst memory latency ``L``, and their beats, at most eight a burst, pass one a cycle behind it. A context with work on several units drains them at the same time and takes the largest of their ``T(u)``.
 
-At ``L = 200`` and the global limits, which the checks take because they cannot tell whether a boost was up:
+The table gives ``T(u)`` at ``L = 200`` with the global limits, which the checks take because a boost can be up at the stop.
 
-==========================  ==========  ==========  ===========
-Work held                   ``B(u)``    ``A(u)``    ``T(u)``
-==========================  ==========  ==========  ===========
-warp strip to memory        2,424       2,424       5,436
-pyramid strip               27,024      0           27,612
-flow block row              9,824       0           10,412
-last scatter row of a job   6,024       0           6,612
-==========================  ==========  ==========  ===========
+==============  ==============================  ==========  ==========  ==========
+Unit            Row of the blocking term        ``B(u)``    ``A(u)``    ``T(u)``
+==============  ==============================  ==========  ==========  ==========
+warp            warp strip to memory            2,424       2,424       5,436
+warp, ASW_MV    warp strip to memory            2,424       18,464      21,476
+pyramid         pyramid strip                   27,024      0           27,612
+flow            flow block row                  9,824       0           10,412
+scatter         last scatter row of a job       6,324       0           6,912
+depth           depth block row (D32F)          5,824       0           6,412
+==============  ==============================  ==========  ==========  ==========
 
-Like the blocking term these are estimates from the queue depths. A stopped stream strip is not covered. It is closed with constant colour and offered to the display controller, so its end also waits for a grant of its channel, which the display controller paces.
+For example, a best-effort context at the reset quotas of 16 reads and 8 writes that ran only warp strips to memory in ASW_FLOW, and was not boosted at the stop, is ``STOPPED`` within 4 + 2,424 + 2,424 + 200 + 8 · 24 = 5,244 cycles at 200 cycles of latency.
+
+Like the blocking term these are estimates from the queue depths, and they take ``q = 16``, which holds while every deadline context has read and write quotas of at least 16. Where the work ahead belongs to a deadline context with a smaller quota, ``B(u)`` and ``A(u)`` are taken with ``q`` at that quota, and a deadline context with a quota of 0 holds the stopped context for as long as it holds its own unit, until software frees it. A best-effort context that is only slow is not boosted for the stopped context, so its leftovers ahead of the stopped context's beats on the warp unit drain at its own rate, which ``T`` does not cover. A stopped stream strip is not covered either. It is closed with constant colour and offered to the display controller, so its end also waits for a grant of its channel, which the display controller paces.
 
 Bytes past the bucket under a boost
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A boosted context is served without its bucket and at the global limits, so every rise of a boost lets it move some bytes past its bucket and quotas. They are bounded by the work that it holds on the unit when the boost rises, which for a boost of any cause is at most the ``N`` of the unit's row of `Blocking term`_, in bursts of at most 256 bytes. For the boost of a blocked context's leftovers (while another context runs or a stopped context holds the unit, or during its own give-up) the pyramid bound is smaller, because a pyramid strip is released only after its last write response and only its reads made ahead can be left. For a stream strip it is the rest of the strip, because a stream strip runs to its end.
+A boost lets one unit's streams of a best-effort context pass its bucket and quotas. The boosts of a blocked context's leftovers (another context runs on the unit, a stopped context holds it, or the unit gives up the context's own segment) end when the context's draining bit falls or it starts again on the unit, so one of them moves at most what the context left in the unit at its release. A boosted stream strip moves at most the rest of one strip, because a stream strip runs to its end. A boost for a waiting deadline candidate also covers the running segment up to its preemption point, which the ``N`` of the unit's row in `Blocking term`_ bounds. Bursts carry at most 256 bytes, so the bytes that the boosted streams of one context move from one rise of the boost to the next, while its bucket is empty or its quota is full, are at most these:
 
-===========================  ==================  ====================  ========================
-Unit                         Any boost (bytes)   Leftovers of a        Bursts of the bound
-                                                 blocked context
-===========================  ==================  ====================  ========================
-warp, strips to memory       33,792              33,792                132
-warp, stream strip           199,680             199,680               780
-(16 rows, 2160 wide)
-pyramid                      286,720             8,192                 1,120, and 32 reads
-flow                         54,016              54,016                211
-scatter                      22,528              22,528                88
-===========================  ==================  ====================  ========================
+=========================  ====================================================  ==========  ===========  ===========
+Unit                       Work that a boost of leftovers can move               Bursts      Leftovers    Running
+                                                                                             (bytes)      segment
+                                                                                                          (bytes)
+=========================  ====================================================  ==========  ===========  ===========
+warp, strips to memory     fills of the row segments held in the pipeline's      132         33,792       33,792
+                           queues and the strip writer's 8 bursts
+warp, stream strip         the rest of a 16-row strip 2160 wide                  780         199,680      199,680
+pyramid                    the reads made ahead for its next strip (a strip's    32          8,192        286,720
+                           writes are acknowledged before its release)
+flow                       the flow block row of the blocking table              211         54,016       54,016
+scatter                    the last scatter row of a job                         93          23,808       23,808
+depth                      the depth block row                                   273         69,888       69,888
+=========================  ====================================================  ==========  ===========  ===========
 
-The bound holds for each rise of the boost. A context that is suspended and blocked again can pass its bucket again by as much after each suspension, and every such byte is charged to its deficit (see `Charge`_), so the excess moves turns away from it and not bandwidth. The testbench's quota checker counts the boosted bytes of each context and unit from every rise of the boost and fails a count above the "any boost" column, because the ports do not show why a boost rose.
+The bound holds for each rise of the boost. A context that is suspended and blocked again can pass its bucket again by as much after each suspension, and every such byte is charged to its deficit (see `Charge`_), so the excess costs it turns, not bandwidth of the others. For example, a blocked context whose warp strip is given up while its two earlier strips still wait in the pipeline for their fills moves those fills, and the earlier strips' bursts in the strip writer, past its bucket during the give-up, and the boost ends when they have left, after at most 33,792 bytes.
+
 
 Scatter jobs
 ------------

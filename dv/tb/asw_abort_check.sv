@@ -88,6 +88,7 @@ module asw_abort_check #(
   longint bound[NUM_CTX];
   string reason[NUM_CTX];
   bit [NUM_UNITS-1:0] used[NUM_CTX];
+  bit streamed[NUM_CTX];
   logic [7:0] stop_r;
 
   // Figures for the log
@@ -141,6 +142,7 @@ module asw_abort_check #(
     least_write[ctx] = shadow_write[ctx];
     deadline[ctx]    = shadow_deadline[ctx];
     used[ctx]        = '0;
+    streamed[ctx]    = 1'b0;
   endfunction
 
   function automatic void clear_state();
@@ -203,36 +205,40 @@ module asw_abort_check #(
     return quota;
   endfunction
 
+  // Row of the blocking term at the served quota
+  function automatic longint row_term(input int bursts, input int cycles, input int quota);
+    return longint'(CHOICE + cycles) + longint'((bursts + quota - 1) / quota) * longint'(i_latency);
+  endfunction
+
   function automatic longint stop_bound(input int ctx, input int quota, output string units);
     longint longest_row = CHOICE;
     longint row;
     int reads = most_read[ctx];
     int writes = most_write[ctx];
-    int bursts;
-    int cycles;
     units = "";
     for (int u = 0; u < NUM_UNITS; u++) begin
       if (!used[ctx][u]) continue;
-      bursts = ROW_BURSTS[u];
-      cycles = ROW_CYCLES[u];
-`ifdef ASW_TB_MV
+      row = row_term(ROW_BURSTS[u], ROW_CYCLES[u], quota);
+
+      // Another context's work ahead in the warp unit's in-order queues
       if (u == 3) begin
-        bursts = STREAM_BURSTS;
-        cycles = STREAM_CYCLES;
-      end
+`ifdef ASW_TB_MV
+        row += row_term(STREAM_BURSTS, STREAM_CYCLES, quota);
+`else
+        row += row_term(ROW_BURSTS[u], ROW_CYCLES[u], quota);
 `endif
-      row = CHOICE + cycles + longint'((bursts + quota - 1) / quota) * i_latency;
+      end
       if (row > longest_row) longest_row = row;
       units = {units, units == "" ? "" : " ", UNIT_NAMES[u]};
     end
     if (units == "") units = "none";
 
     // Transactions in flight at the stop, at the global limits if the context was boosted
-    if (last_boost[ctx] != 0 && stop_cycle[ctx] <= last_boost[ctx] + i_latency + BOOST_REACH) begin
+    if (last_boost[ctx] != 0 && stop_cycle[ctx] <= last_boost[ctx] + longint'(i_latency) + BOOST_REACH) begin
       reads  = READ_LIMIT;
       writes = WRITE_LIMIT;
     end
-    return longest_row + i_latency + BEATS * (reads + writes);
+    return STOP_RULE + longest_row + longint'(i_latency) + longint'(BEATS * (reads + writes));
   endfunction
 
   function automatic void begin_watch(input int ctx);
@@ -244,6 +250,13 @@ module asw_abort_check #(
     stop_seen[ctx] = 1'b1;
     reason[ctx]    = abort_written[ctx] ? "ABORT" : "fault";
     quota = served_quota(ctx);
+    if (streamed[ctx]) begin
+      bound[ctx] = -1;
+      unbounded++;
+      $display("%s: cycle %0d: context %0d stopped by %s, no bound because a stopped stream strip waits for a grant",
+               NAME, cycle, ctx, reason[ctx]);
+      return;
+    end
     if (quota == 0) begin
       bound[ctx] = -1;
       unbounded++;
@@ -307,6 +320,7 @@ module asw_abort_check #(
     for (int c = 0; c < NUM_CTX; c++) begin
       for (int u = 0; u < NUM_UNITS; u++) begin
         if (asw_tb_probe_pkg::offered[u][c] && !stop_now[c]) used[c][u] = 1'b1;
+        if (asw_tb_probe_pkg::stream_job[c] && !stop_now[c]) streamed[c] = 1'b1;
         if (asw_tb_probe_pkg::boost_visible && asw_tb_probe_pkg::boost[u][c]) last_boost[c] = cycle;
       end
 
