@@ -389,6 +389,21 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - medium
      - A best-effort stream strip whose stall count has reached ``GIVE_UP_CYCLES`` while its turn has ended and its context is blocked is boosted, and the boost is held until its release. The strip then finishes at the global limits, so the candidates behind it wait at most for the rest of the strip, which the blocking term's stream-strip row bounds. A stream strip that is only slow is not boosted. The scheduling chapter states the term and the bound.
      - ``sched_stream_stuck`` (scheduler unit, failed on the RTL before the fix in the team's simulator, mutant M56), ``boost_stream_stuck`` (``make test``, first texel read of the waiting job 1,155 cycles after its doorbell against a limit of 24,084 in both simulators, no read within 48,168 cycles on the RTL before the fix in the team's simulator)
+   * - GU-20
+     - The specification gave no bound from ``ABORT`` to ``STOPPED``. The cases ``abort_giveup_*`` borrowed the unit's row of the blocking term (with an eye strip added on the warp unit), and the random soak polled for 4,000 cycles at the reset, 8,000 to 16,000 cycles after the stop, so a context held ``STOPPING`` for 20,000 cycles behind another context's leftovers (as in GU-17) met no stated figure, and no check watched the stops of the other cases or the stops after a fault.
+     - medium
+     - The scheduling chapter states the bound of each unit, ``T(u) = 4 + B(u) + A(u) + L + 8 · (R + W)``, from the blocking term, the work of other contexts ahead in the warp path and the drain of the context's transactions at its quotas (5,436 cycles on the warp unit and 27,612 on the pyramid at 200 cycles of latency), and the cases it does not cover: a slow best-effort context's leftovers ahead on the warp unit, a deadline context with a quota below 16, and a stopped stream strip. The abort cases and the soak's poll take it, and a stop checker holds every stop and fault of every top-level case to it.
+     - ``abort_giveup_*`` and ``soak_mix_s1`` to ``s3`` (``make test``, both simulators), and the stop checker in every top-level case. The uncovered cases were found by reasoning, and no case drives them.
+   * - GU-21
+     - The boosts of GU-16 to GU-19 let a blocked best-effort context pass its bucket and quotas, and the bytes were bounded only in bursts, as an estimate, which nothing measured. In ``soak_mix_s3`` one boost of context 3 on the warp unit, with its strip running while a deadline candidate waited, moved 65,280 bytes past its quota against the warp row's 132 bursts (33,792 bytes), 15,872 of the first 34,048 of them in writes.
+     - medium
+     - The scheduling chapter gives the bytes of each unit for a boost of leftovers and of a running segment. The quota checker measures, from each rise of a boost, the bytes of boosted bursts that pass an empty bucket or a full quota and fails past the bound, and the boost cases drive the leftovers on the warp and flow units and a stream strip. The excess in ``soak_mix_s3`` is not fixed. It is handed to design as a short case and listed in the known issues.
+     - ``boost_excess_warp``, ``boost_excess_flow``, ``boost_excess_flow_wquota0``, ``boost_excess_stream`` (``make test``), the quota checker in every top-level case, and ``soak_mix_s3`` (fails, known issue)
+   * - GU-22
+     - A best-effort context warps a 64-pixel-wide frame in 8-row strips and its bucket drops to rate 0. Its next strip is offered to the warp unit and not taken while the fills of its previous strip wait for its tokens, so no segment runs, no give-up rises and no boost acts, because the boosts of GU-16 and GU-18 need another context's segment or the context's own running segment. A second best-effort context waits for as long as software leaves the first blocked (no read within 150,000 cycles). A deadline candidate would boost the leftovers.
+     - high
+     - None yet. Handed to design as a short case and listed in the known issues.
+     - ``boost_excess_warp_narrow`` (``make test``, fails in the team's simulator, known issue)
 
 Findings from reading the give-up RTL
 =====================================
