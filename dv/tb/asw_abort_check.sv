@@ -106,26 +106,6 @@ module asw_abort_check #(
     if (messages <= MAX_MESSAGES) $error("%s: cycle %0d: %s", NAME, cycle, message);
   endfunction
 
-  function automatic int read_unit(input int stream);
-    case (stream)
-      1, 2: return 3;
-      3: return 2;
-      4: return 0;
-      5, 6, 7: return 1;
-      default: return NO_UNIT;
-    endcase
-  endfunction
-
-  function automatic int write_unit(input int stream);
-    case (stream)
-      1: return 3;
-      2: return 2;
-      3: return 0;
-      4: return 1;
-      default: return NO_UNIT;
-    endcase
-  endfunction
-
   function automatic int min_int(input int a, input int b);
     return a < b ? a : b;
   endfunction
@@ -288,7 +268,7 @@ module asw_abort_check #(
 
   function automatic void count_burst(input bit is_write, input logic [5:0] id);
     int ctx = int'(id[5:3]);
-    int unit = is_write ? write_unit(int'(id[2:0])) : read_unit(int'(id[2:0]));
+    int unit = is_write ? asw_tb_probe_pkg::write_unit(int'(id[2:0])) : asw_tb_probe_pkg::read_unit(int'(id[2:0]));
     open_count[ctx]++;
     if (unit != NO_UNIT && !asw_tb_probe_pkg::cmd_stop[ctx]) used[ctx][unit] = 1'b1;
   endfunction

@@ -152,26 +152,6 @@ module asw_quota_check #(
     return value;
   endfunction
 
-  function automatic int read_unit(input int stream);
-    case (stream)
-      1, 2: return 3;
-      3: return 2;
-      4: return 0;
-      5, 6, 7: return 1;
-      default: return NO_UNIT;
-    endcase
-  endfunction
-
-  function automatic int write_unit(input int stream);
-    case (stream)
-      1: return 3;
-      2: return 2;
-      3: return 0;
-      4: return 1;
-      default: return NO_UNIT;
-    endcase
-  endfunction
-
   function automatic int min_int(input int a, input int b);
     return a < b ? a : b;
   endfunction
@@ -360,7 +340,7 @@ module asw_quota_check #(
                                       input logic [7:0] len, input longint unsigned run_start);
     int ctx = int'(id[5:3]);
     int stream = int'(id[2:0]);
-    int unit = is_write ? write_unit(stream) : read_unit(stream);
+    int unit = is_write ? asw_tb_probe_pkg::write_unit(stream) : asw_tb_probe_pkg::read_unit(stream);
     longint unsigned floor = grant_floor(run_start);
     int boosted;
     int quota;

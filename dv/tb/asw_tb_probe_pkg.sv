@@ -17,4 +17,25 @@ package asw_tb_probe_pkg;
   logic [7:0] cmd_unit_busy;
   bit cmd_visible = 1'b0;
 
+  // Scheduler unit of each AXI read and write stream, -1 for the command processor's
+  function automatic int read_unit(input int stream);
+    case (stream)
+      1, 2: return 3;
+      3: return 2;
+      4: return 0;
+      5, 6, 7: return 1;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic int write_unit(input int stream);
+    case (stream)
+      1: return 3;
+      2: return 2;
+      3: return 0;
+      4: return 1;
+      default: return -1;
+    endcase
+  endfunction
+
 endpackage
