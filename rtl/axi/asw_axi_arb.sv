@@ -1,9 +1,9 @@
 // Request arbiter for one direction of the AXI engine.
 //
 // Each cycle it grants at most one port head: requests of stopped contexts and of contexts
-// given up on the port's unit first, then
-// deadline-class requests by rotation over the ports, then best-effort requests by deficit
-// round robin over contexts. Deficit updates are applied one cycle after the decision, so
+// given up on the port's unit first, then deadline-class requests of the warp path's ports,
+// then the other deadline-class requests, each tier by rotation over its ports, then
+// best-effort requests by deficit round robin over contexts. Deficit updates are applied one cycle after the decision, so
 // the adders stay out of the grant path. The command processor's port serves every context,
 // so a head there that its own context's limits hold for BOUNCE_WAIT cycles is drained too,
 // once another request waits behind it.
@@ -12,7 +12,8 @@ module asw_axi_arb
   import asw_axi_pkg::*;
   import asw_axi_engine_pkg::*;
 #(
-    parameter int NUM_PORTS = 8
+    parameter int                   NUM_PORTS  = 8,
+    parameter logic [NUM_PORTS-1:0] WARP_PORTS = '0
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
@@ -38,16 +39,19 @@ module asw_axi_arb
   localparam int BOUNCE_WAIT = 16;
   localparam int BOUNCE_WAIT_W = $clog2(BOUNCE_WAIT + 1);
 
-  // Heads padded to eight ports, so that a port index never reads past the array
-  mem_req_t [7:0] head_padded;
-  logic     [7:0] boost_padded;
+  // Heads padded to the port number range, so that a port index never reads past the array
+  mem_req_t [MAX_PORTS-1:0] head_padded;
+  logic     [MAX_PORTS-1:0] boost_padded;
+  logic     [MAX_PORTS-1:0] warp_padded;
 
   always_comb begin
     head_padded  = '0;
     boost_padded = '0;
+    warp_padded  = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       head_padded[p]  = i_head[p];
       boost_padded[p] = i_head_boost[p];
+      warp_padded[p]  = WARP_PORTS[p];
     end
   end
 
@@ -81,11 +85,11 @@ module asw_axi_arb
 
   // Requests by class. A boosted head is served as deadline class with the boosted limits,
   // while other heads of the same context keep its own class and limits.
-  logic [7:0] drain_request;
-  logic [7:0] deadline_request;
-  logic [7:0] best_effort_port;
-  logic [7:0] best_effort_ready;
-  logic [7:0] pointer_port;
+  logic [MAX_PORTS-1:0] drain_request;
+  logic [MAX_PORTS-1:0] deadline_request;
+  logic [MAX_PORTS-1:0] best_effort_port;
+  logic [          7:0] best_effort_ready;
+  logic [MAX_PORTS-1:0] pointer_port;
 
   always_comb begin
     drain_request     = '0;
@@ -106,9 +110,10 @@ module asw_axi_arb
   end
 
   // Rotation pointers
-  logic     [        2:0] drain_start_r;
-  logic     [        2:0] deadline_start_r;
-  logic     [        2:0] port_start_r;
+  port_t                  drain_start_r;
+  port_t                  warp_start_r;
+  port_t                  deadline_start_r;
+  port_t                  port_start_r;
 
   // Deficit round robin state
   ctx_t                   pointer_r;
@@ -146,29 +151,38 @@ module asw_axi_arb
     end
   end
 
-  // Grant choice
-  logic        [3:0] drain_pick;
-  logic        [3:0] deadline_pick;
-  logic        [3:0] best_effort_pick;
-  logic              grant_any;
-  port_t             grant_port;
-  grant_kind_e       grant_kind;
+  // Grant choice. The warp path's deadline requests form their own tier, because its strip
+  // deadlines are the tightest and the bulk readers would otherwise take its bandwidth.
+  logic        [PORT_W:0] drain_pick;
+  logic        [PORT_W:0] warp_pick;
+  logic        [PORT_W:0] deadline_pick;
+  logic        [PORT_W:0] best_effort_pick;
+  logic                   grant_any;
+  logic                   grant_warp;
+  port_t                  grant_port;
+  grant_kind_e            grant_kind;
 
-  assign drain_pick = rotate_pick(drain_request, drain_start_r);
-  assign deadline_pick = rotate_pick(deadline_request, deadline_start_r);
-  assign best_effort_pick = rotate_pick(pointer_port, port_start_r);
+  assign drain_pick = port_pick(drain_request, drain_start_r);
+  assign warp_pick = port_pick(deadline_request & warp_padded, warp_start_r);
+  assign deadline_pick = port_pick(deadline_request & ~warp_padded, deadline_start_r);
+  assign best_effort_pick = port_pick(pointer_port, port_start_r);
 
   always_comb begin
     grant_any  = 1'b1;
+    grant_warp = 1'b0;
     grant_port = '0;
     grant_kind = GRANT_DRAIN;
-    if (drain_pick[3]) begin
-      grant_port = drain_pick[2:0];
-    end else if (deadline_pick[3]) begin
-      grant_port = deadline_pick[2:0];
+    if (drain_pick[PORT_W]) begin
+      grant_port = drain_pick[PORT_W-1:0];
+    end else if (warp_pick[PORT_W]) begin
+      grant_port = warp_pick[PORT_W-1:0];
       grant_kind = GRANT_DEADLINE;
-    end else if (stay && best_effort_pick[3]) begin
-      grant_port = best_effort_pick[2:0];
+      grant_warp = 1'b1;
+    end else if (deadline_pick[PORT_W]) begin
+      grant_port = deadline_pick[PORT_W-1:0];
+      grant_kind = GRANT_DEADLINE;
+    end else if (stay && best_effort_pick[PORT_W]) begin
+      grant_port = best_effort_pick[PORT_W-1:0];
       grant_kind = GRANT_BEST_EFFORT;
     end else begin
       grant_any = 1'b0;
@@ -189,13 +203,17 @@ module asw_axi_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_start_r    <= '0;
+      warp_start_r     <= '0;
       deadline_start_r <= '0;
       port_start_r     <= '0;
     end else if (o_grant_valid) begin
       case (grant_kind)
-        GRANT_DRAIN:    drain_start_r <= grant_port + 1'b1;
-        GRANT_DEADLINE: deadline_start_r <= grant_port + 1'b1;
-        default:        port_start_r <= grant_port + 1'b1;
+        GRANT_DRAIN: drain_start_r <= grant_port + 1'b1;
+        GRANT_DEADLINE: begin
+          if (grant_warp) warp_start_r <= grant_port + 1'b1;
+          else deadline_start_r <= grant_port + 1'b1;
+        end
+        default: port_start_r <= grant_port + 1'b1;
       endcase
     end
   end
@@ -251,11 +269,20 @@ module asw_axi_arb
 
   a_grant_has_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_grant_valid |-> i_head_valid[o_grant.port]);
+      o_grant_valid |-> (o_grant_pop & i_head_valid) != '0);
 
   a_drain_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant_valid && |drain_request |-> o_grant.kind == GRANT_DRAIN);
+
+  a_warp_tier_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid && !(|drain_request) && |(deadline_request & warp_padded) |->
+      o_grant.kind == GRANT_DEADLINE && warp_padded[o_grant.port]);
+
+  a_deadline_before_best_effort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_valid && !(|drain_request) && |deadline_request |-> o_grant.kind == GRANT_DEADLINE);
 
   // A drained head that is neither stopped nor given up is a command processor bounce
   a_bounce_held :
