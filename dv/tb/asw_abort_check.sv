@@ -38,7 +38,7 @@ module asw_abort_check #(
 );
 
   localparam int NUM_CTX = 8;
-  localparam int NUM_UNITS = 4;
+  localparam int NUM_UNITS = 5;
   localparam int READ_LIMIT = 32;
   localparam int WRITE_LIMIT = 16;
   localparam int BEATS = 8;
@@ -51,12 +51,12 @@ module asw_abort_check #(
   localparam logic [7:0] OFFSET_CLASS = 8'h40;
   localparam logic [7:0] OFFSET_QUOTA = 8'h48;
 
-  // Rows of the blocking term, [unit] in the scheduler's order (pyramid, flow, scatter, warp)
-  localparam int ROW_BURSTS[NUM_UNITS] = '{1120, 211, 93, 132};
-  localparam int ROW_CYCLES[NUM_UNITS] = '{13000, 7000, 5100, 600};
+  // Rows of the blocking term, [unit] in the scheduler's order (pyramid, flow, scatter, warp, depth)
+  localparam int ROW_BURSTS[NUM_UNITS] = '{1120, 211, 93, 132, 273};
+  localparam int ROW_CYCLES[NUM_UNITS] = '{13000, 7000, 5100, 600, 2200};
   localparam int STREAM_BURSTS = 780;
   localparam int STREAM_CYCLES = 8640;
-  localparam string UNIT_NAMES[NUM_UNITS] = '{"pyramid", "flow", "scatter", "warp"};
+  localparam string UNIT_NAMES[NUM_UNITS] = '{"pyramid", "flow", "scatter", "warp", "depth"};
 
   int error_count = 0;
   int messages = 0;
@@ -301,7 +301,7 @@ module asw_abort_check #(
       for (int u = 0; u < NUM_UNITS; u++) begin
         if (asw_tb_probe_pkg::offered[u][c] && !stop_now[c]) used[c][u] = 1'b1;
         if (asw_tb_probe_pkg::stream_job[c] && !stop_now[c]) streamed[c] = 1'b1;
-        if (asw_tb_probe_pkg::boost_visible && asw_tb_probe_pkg::boost[u][c]) last_boost[c] = cycle;
+        if (u < 4 && asw_tb_probe_pkg::boost_visible && asw_tb_probe_pkg::boost[u][c]) last_boost[c] = cycle;
       end
 
       if (stop_now[c] && !stop_r[c] && !watching[c]) begin_watch(c);

@@ -347,6 +347,9 @@ module asw_quota_check #(
     int count = is_write ? ctx_writes[ctx] : ctx_reads[ctx];
     string kind = is_write ? "write" : "read";
 
+    // The boost probe shows four units, so the depth unit's write stream counts as unboosted
+    if (unit >= NUM_UNITS) unit = NO_UNIT;
+
     // Without the probe a best-effort context may always be boosted, so only the global limits hold
     if (asw_tb_probe_pkg::boost_visible) boosted = boost_in(floor, unit, ctx);
     else boosted = unit == NO_UNIT ? 0 : 1;

@@ -13,8 +13,8 @@ module asw_sched_probe
     input seg_release_t [NUM_UNITS-1:0]            i_release
 );
 
-  logic [3:0][7:0] offered;
-  logic [3:0][7:0] running_r;
+  logic [4:0][7:0] offered;
+  logic [4:0][7:0] running_r;
   logic [7:0] stream_job;
 
   initial asw_tb_probe_pkg::sched_visible = 1'b1;

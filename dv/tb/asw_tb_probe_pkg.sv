@@ -5,9 +5,9 @@ package asw_tb_probe_pkg;
   logic [3:0][7:0] boost;
   bit boost_visible = 1'b0;
 
-  // Scheduler segment state for the stop and boost checks
-  logic [3:0][7:0] offered;
-  logic [3:0][7:0] running;
+  // Scheduler segment state for the stop and boost checks, [unit][context] with the depth unit
+  logic [4:0][7:0] offered;
+  logic [4:0][7:0] running;
   logic [7:0] stream_job;
   bit sched_visible = 1'b0;
 
@@ -34,6 +34,7 @@ package asw_tb_probe_pkg;
       2: return 2;
       3: return 0;
       4: return 1;
+      5: return 4;
       default: return -1;
     endcase
   endfunction
