@@ -37,8 +37,16 @@ UNITS = {
                             {"kind": "scatter", "source": 0, "phase": 192, "wait": True, "wait_value": 1}]},
 }
 
-# Row "last scatter row of a job" of the blocking table, the longest scatter row
-SCATTER_LAST_ROW = (88, 4_800)
+# Rows of the blocking term that bound a stop, as (N, C): each unit's longest segment, the
+# scatter's last row of a job, and on the warp unit of ASW_MV the stream strip
+STOP_ROWS = {
+    "warp": (model.WARP_STRIP_BURSTS, model.WARP_STRIP_CYCLES),
+    "stream": (780, 8_640),
+    "pyramid": (1_120, 13_000),
+    "flow": (211, 7_000),
+    "scatter": (93, 5_100),
+    "depth": (273, 2_200),
+}
 TIMINGS = ("before", "during", "after", "redo")
 # The waiting context's descriptor read takes at least the least latency, so an abort this soon
 # after its doorbell lands before it can be a candidate, and no give-up rises without one
@@ -77,18 +85,16 @@ def eye_plan(latency: int) -> dict:
     return {"allowance": allowance, "lead": lead, "last": last, "check": last + latency + 400}
 
 
-def stop_bound(unit: str, latency: int, quota: tuple[int, int] = (model.MAX_READS, model.MAX_WRITES)) -> int:
+def stop_bound(unit: str, latency: int, reads: int = model.MAX_READS, writes: int = model.MAX_WRITES,
+               quota: int = model.MAX_WRITES) -> int:
     """Cycles from the ABORT write to STOPPED on a unit, as the scheduling chapter states them:
-    the STOPPED rule, the unit's row of the blocking term, the same again for the work of another
-    context ahead in the warp unit's in-order queues, and the transactions in flight at the
-    context's quotas, each within the worst latency and behind its own context's beats."""
-    import cases_isolation
-
-    bursts, cycles = SCATTER_LAST_ROW if unit == "scatter" else cases_isolation.BLOCKING_ROWS[unit]
-    row = model.blocking_term(16, 16, latency, bursts, cycles)
+    the STOPPED rule, the unit's row of the blocking term served at quota, the same again for the
+    work of another context ahead in the warp unit's in-order queues, and the transactions in
+    flight at the context's quotas, within the worst latency and their own beats."""
+    bursts, cycles = STOP_ROWS[unit]
+    row = model.CHOICE_CYCLES + cycles + -(-bursts // quota) * latency
     ahead = row if unit in ("warp", "stream") else 0
-    in_flight = latency + BEATS_PER_BURST * (quota[0] + quota[1])
-    return STOP_RULE_CYCLES + row + ahead + in_flight
+    return STOP_RULE_CYCLES + row + ahead + latency + BEATS_PER_BURST * (reads + writes)
 
 
 def abort_limit(case, unit: str) -> int:

@@ -84,8 +84,10 @@ def test_abort_limits_follow_the_stop_bound():
     slack = cases.POLL_SLACK
     assert cases.abort_limit(case, "pyramid") == 4 + 27_024 + 584 + slack
     assert cases.abort_limit(case, "flow") == 4 + 9_824 + 584 + slack
-    assert cases.abort_limit(case, "scatter") == 4 + 6_024 + 584 + slack
+    assert cases.abort_limit(case, "scatter") == 4 + 6_324 + 584 + slack
     assert cases.abort_limit(case, "warp") == 4 + 2 * 2_424 + 584 + slack
+    assert cases.stop_bound("stream", 200) == 4 + 2 * 18_464 + 584
+    assert cases.stop_bound("depth", 200) == 4 + 5_824 + 584
     assert cases.waiting_limit(case) == 6_300
 
 

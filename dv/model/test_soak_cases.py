@@ -58,14 +58,26 @@ def test_every_throttle_released(seed):
     assert any(kind == "abort" for _, kind, *_ in planner.events)
 
 
-@pytest.mark.parametrize("seed", [1, 2])
-def test_every_best_effort_context_gets_its_stop_limit_before_its_doorbell(seed):
+@pytest.mark.parametrize("seed", SEEDS)
+def test_stop_polls_end_at_the_stop_bound(seed):
     case = built(seed)
-    lines = case.program.lines
-    latency = case.worst_latency()
-    for context in case.flow_contexts:
-        if context.role == "eye":
-            continue
-        limit = lines.index(f"stop_limit {context.ctx} {cases_soak.stop_limit(context, latency)}")
-        assert limit < next(index for index, line in enumerate(lines) if line.startswith("write") and
-                            line.split()[1] == f"{model.ctx_reg(context.ctx, model.CTX_RING_TAIL):x}")
+    planner = case.soak_planner
+    bounds = cases_soak.stop_bounds(case, case.flow_contexts)
+    polls = iter(line for line in case.program.lines if line.startswith("poll") and line.split()[2:4] == ["3", "3"])
+    aborts = {}
+    for time, kind, ctx, _ in sorted(planner.events, key=lambda event: event[0]):
+        if kind == "abort":
+            aborts[ctx] = time
+        elif kind == "reset":
+            limit = int(next(polls).split()[4])
+            left = aborts.pop(ctx) + bounds[ctx] - time
+            assert limit == min(cases_soak.STOP_POLL, max(cases_soak.STOP_POLL_LEAST, left + cases_soak.STOP_POLL_LEAST))
+
+
+def test_stop_bounds_follow_the_units():
+    case = built(2)
+    bounds = cases_soak.stop_bounds(case, case.flow_contexts)
+    roles = {context.ctx: context.role for context in case.flow_contexts}
+    warp = [bounds[ctx] for ctx, role in roles.items() if role == "warp"]
+    chain = [bounds[ctx] for ctx, role in roles.items() if role not in ("warp", "eye")]
+    assert warp and chain and max(warp) < min(chain)
