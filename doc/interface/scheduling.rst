@@ -138,9 +138,9 @@ Deadline segments are never preempted. A deadline segment that finds its unit bu
 
 While a best-effort segment runs and a deadline candidate waits for the same unit ``u``, ``o_preempt[u]`` and ``o_boost[u][c]`` of the running context ``c`` are raised 2 cycles after the deadline candidate appears. ``o_preempt`` stays high until that segment is released, even if the deadline candidate goes away. While ``o_boost[u][c]`` is high, the AXI engine serves the requests of context ``c`` on the streams of unit ``u`` as deadline class, without the token bucket and with the global limits (32 reads and 16 writes) as their quotas. The context's requests on other units' streams keep its own class, quotas and bucket (see the memory chapter). The running segment then goes on to its next preemption point.
 
-A unit can still hold requests of a segment after its release, and they sit ahead of the deadline segment's own requests on the unit's ports or in its pipeline. We therefore keep the boost past the release for as long as that work drains. Each unit ``u`` reports its own bit ``i_ctx_draining[u][c]`` for every context ``c``, as listed below. A best-effort context is boosted for unit ``u`` when it has run on ``u`` since its bit last fell, its bit is high, and either a deadline candidate waits for ``u``, or the context is blocked (``i_ctx_blocked[c]`` or ``i_flow_held[c]``, as for the give-up) and another context either runs a segment on ``u`` or is stopped and still holds ``u``, or the context's own segment on ``u`` is being given up (``o_give_up[u]`` is high). A stopped context holds ``u`` while its own bit ``i_ctx_draining[u]`` is high, a job of it is open on ``u`` or a start of it is offered there. The boost is raised 2 cycles after the deadline candidate appears or after the start handshake of the other segment, 1 cycle after the stop when the other context is stopped, 1 cycle after ``o_give_up[u]`` rises for the context's own give-up, and it then stays until the bit falls or the context starts again on ``u``, even if the deadline candidate goes away or starts or the other segment is released. A deadline context is never boosted this way, and the boost is raised only in ``o_boost[u]``. For example, a best-effort scatter job displaced by a deadline job keeps its boost while its read of the next source row and its final-row bursts are still queued, so the deadline job's first read does not wait for the best-effort context's tokens.
+A unit can still hold requests of a segment after its release, and they sit ahead of the deadline segment's own requests on the unit's ports or in its pipeline. We therefore keep the boost past the release for as long as that work drains. Each unit ``u`` reports its own bit ``i_ctx_draining[u][c]`` for every context ``c``, as listed below. A best-effort context is boosted for unit ``u`` when it has run on ``u`` since its bit last fell, its bit is high, and either a deadline candidate waits for ``u``, or the context is blocked (``i_ctx_blocked[c]`` or ``i_flow_held[c]``, as for the give-up) and another context either runs a segment on ``u`` or is stopped and still holds ``u``, or the context's own segment on ``u`` is being given up (``o_give_up[u]`` is high), or a start is offered on ``u`` and not taken (``o_start_valid[u]`` high and ``i_start_ready[u]`` low), whichever context it belongs to. A stopped context holds ``u`` while its own bit ``i_ctx_draining[u]`` is high, a job of it is open on ``u`` or a start of it is offered there. The boost is raised 2 cycles after the deadline candidate appears or after the start handshake of the other segment, 1 cycle after the stop when the other context is stopped, 1 cycle after ``o_give_up[u]`` rises for the context's own give-up, 1 cycle after the first cycle in which an offered start is not taken, and it then stays until the bit falls or the context starts again on ``u``, even if the deadline candidate goes away or starts or the other segment is released. A deadline context is never boosted this way, and the boost is raised only in ``o_boost[u]``. For example, a best-effort scatter job displaced by a deadline job keeps its boost while its read of the next source row and its final-row bursts are still queued, so the deadline job's first read does not wait for the best-effort context's tokens.
 
-The second condition covers best-effort work behind the leftovers of a context that cannot move data. A context that is only slow is not boosted for another best-effort context, because its leftovers drain at its own rate, and its bucket and the best-effort cap hold for them as for the rest of its traffic. Boosting every context that leaves work behind would let each one pass its bucket at every change of turn. The warp pipeline and the strip writer's pixel port are in order, so a strip released ``SEG_DONE`` or ``SEG_SUSPENDED`` can still have reads, beats or row segments ahead of the next context's strip. If the context then cannot move data (a bucket at rate 0, a quota of 0), they would never drain, and no give-up acts on them, because their context no longer runs. Every later segment of the unit, and the drain of an aborted context, would then wait for as long as the context stays blocked. An aborted context counts like a running one, because its strip can be the last work on the unit, and no later segment then starts that would boost the leftovers ahead of it. In ``soak_mix_s6`` (``make long``) context 5 was aborted in mid-strip behind the finished strip of context 7, whose reads waited for tokens of a bucket at rate 0, and it still read ``STOPPING`` when the case's poll timed out 19,455 cycles after the stop. With the boost the leftovers drain at the global limits, without the context's bucket and quotas. The bytes that a context moves this way are bounded by what it left in the unit, which is at most the ``N`` of the unit's row in the table of `Blocking term`_: 132 bursts (33 KiB) on the warp unit, 211 on the flow unit, 93 on the scatter and 273 on the depth unit, and on the pyramid the 32 reads made ahead for its next strip. They are charged to the deficit like any other bytes (see `Charge`_). A context that has nothing left on the unit at its release is not boosted, so a context that is merely slow is still held to its bucket whenever it does not run.
+The second condition covers best-effort work behind the leftovers of a context that cannot move data. A context that is only slow is not boosted for another best-effort context, because its leftovers drain at its own rate, and its bucket and the best-effort cap hold for them as for the rest of its traffic. Boosting every context that leaves work behind would let each one pass its bucket at every change of turn. The warp pipeline and the strip writer's pixel port are in order, so a strip released ``SEG_DONE`` or ``SEG_SUSPENDED`` can still have reads, beats or row segments ahead of the next context's strip. If the context then cannot move data (a bucket at rate 0, a quota of 0), they would never drain, and no give-up acts on them, because their context no longer runs. Every later segment of the unit, and the drain of an aborted context, would then wait for as long as the context stays blocked. An aborted context counts like a running one, because its strip can be the last work on the unit, and no later segment then starts that would boost the leftovers ahead of it. In ``soak_mix_s6`` (``make long``) context 5 was aborted in mid-strip behind the finished strip of context 7, whose reads waited for tokens of a bucket at rate 0, and it still read ``STOPPING`` when the case's poll timed out 19,455 cycles after the stop. With the boost the leftovers drain at the global limits, without the context's bucket and quotas. The bytes that a context moves this way are bounded by what it left in the unit, which is at most the ``N`` of the unit's row in the table of `Blocking term`_: 132 bursts (33 KiB) on the warp unit, 211 on the flow unit, 93 on the scatter and 273 on the depth unit, and on the pyramid the 32 reads made ahead for its next strip. They are charged to the deficit like any other bytes (see `Charge`_). A context that has nothing left on the unit at its release is not boosted, so a context that is merely slow is still held to its bucket whenever it does not run. The term of an offered start covers a unit that takes a start only once earlier work has left it. In ``boost_excess_warp_narrow`` (``make test``) the next strip of a context whose bucket had dropped to rate 0 was offered to the warp unit and not taken while the fills of its earlier strip waited for tokens, so no segment ran, nothing was given up or boosted, and another best-effort context made no read for 150,000 cycles.
 
 A deadline context's leftovers are not boosted. Deadline segments are neither preempted nor given up, so a deadline context that cannot move data (a quota of 0, for example) holds its unit with its next segment in the same way as with the tail of a finished strip, and only software can free it in either case. A boost would shorten only the second wait, and it would let a deadline context pass the quota and bucket that software set to keep it from the other deadline contexts.
 
