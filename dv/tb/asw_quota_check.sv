@@ -284,6 +284,8 @@ module asw_quota_check #(
   endfunction
 
   // Boosted bytes of one context on one unit from each rise of its boost until the next rise.
+  // Only bursts with the boost high through their whole grant range count, and bursts at a boost
+  // edge are summed apart, because either side of the edge may have granted them.
   // A boost lets a context finish the work it holds on the unit, which the scheduling chapter
   // bounds by the bursts of the unit's row of the blocking term.
 `ifdef ASW_TB_MV
@@ -295,6 +297,7 @@ module asw_quota_check #(
   logic [NUM_UNITS-1:0][NUM_CTX-1:0] boost_last;
   longint boost_episode[NUM_UNITS][NUM_CTX];
   longint boost_most[NUM_UNITS][NUM_CTX];
+  longint boost_edge_bytes[NUM_UNITS][NUM_CTX];
   int boost_episodes[NUM_UNITS][NUM_CTX];
   bit boost_failed[NUM_UNITS][NUM_CTX];
 
@@ -355,7 +358,8 @@ module asw_quota_check #(
     end
 
     if (boosted == 0) bucket_bytes[ctx] += longint'(len) * 32 + 32;
-    else if (asw_tb_probe_pkg::boost_visible) boost_bytes(unit, ctx, len);
+    else if (boosted == 2 && asw_tb_probe_pkg::boost_visible) boost_bytes(unit, ctx, len);
+    else if (asw_tb_probe_pkg::boost_visible) boost_edge_bytes[unit][ctx] += longint'(len) * 32 + 32;
   endfunction
 
   function automatic void bucket_step(input int ctx, input longint moved);
@@ -397,8 +401,9 @@ module asw_quota_check #(
     for (int u = 0; u < NUM_UNITS; u++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (boost_episodes[u][c] == 0) continue;
-        $display("BYTES %s unit%0d ctx%0d boosts=%0d most_boosted_bytes=%0d limit=%0d", NAME, u, c,
-                 boost_episodes[u][c], boost_most[u][c], boost_limit(u));
+        $display("BYTES %s unit%0d ctx%0d boosts=%0d most_boosted_bytes=%0d limit=%0d edge_bytes=%0d",
+                 NAME, u, c, boost_episodes[u][c], boost_most[u][c], boost_limit(u),
+                 boost_edge_bytes[u][c]);
       end
     end
     $display("%s: %0d bursts boosted, %0d at a boost edge, %0d grant ranges cut to %0d cycles%s",
@@ -474,6 +479,7 @@ module asw_quota_check #(
       for (int u = 0; u < NUM_UNITS; u++) begin
         boost_episode[u][c] = 0;
         boost_most[u][c] = 0;
+        boost_edge_bytes[u][c] = 0;
         boost_episodes[u][c] = 0;
         boost_failed[u][c] = 1'b0;
       end

@@ -2,7 +2,7 @@
 //
 // A context's STATUS reads show how long its stop took: a read of STOPPING later than the
 // context's limit after its ABORT fails, and the first read of STOPPED gives an upper bound on
-// the time, which the summary prints. The limit comes from the case (set_limit), and a context
+// the time, which the summary prints without a check. The limit comes from the case (set_limit), and a context
 // without one is only measured.
 module asw_stop_check #(
     parameter string NAME = "stop_check"
@@ -101,10 +101,8 @@ module asw_stop_check #(
         if (i_prdata[1:0] == STATE_STOPPING && limit[ctx] != 0 && taken > limit[ctx])
           report($sformatf("context %0d still STOPPING %0d cycles after its ABORT, limit %0d", ctx,
                            taken, limit[ctx]));
+        // A late first read of STOPPED says only when the program looked, so it is no error
         if (i_prdata[1:0] == STATE_STOPPED) begin
-          if (limit[ctx] != 0 && taken > limit[ctx])
-            report($sformatf("context %0d first read STOPPED %0d cycles after its ABORT, limit %0d",
-                             ctx, taken, limit[ctx]));
           if (taken > worst[ctx]) worst[ctx] = taken;
           stops_seen[ctx]++;
           stopping[ctx] = 1'b0;
