@@ -440,6 +440,21 @@ These findings came from reading the long fairness cases, the testbench and the 
      - Severity
      - Fix
      - Covered by
+   * - LR-1
+     - ``iso_chain_long`` and ``iso_weights_long`` miss their byte checks, and in Verilator the first ``$error`` ends the run, so the release never checked that their jobs complete, that every surface equals the model and that no eye segment is late after the window.
+     - high
+     - A missed byte figure is a measurement. The testbench counts it into the final line without ``$error``, runs every later check and fails the case at its end.
+     - ``iso_chain_long`` (``make long``, Verilator) keeps its 54.1% and passes every later check: no eye segment late, every job complete, 169,169 words equal. ``iso_weights_long`` is listed in the known issues with its run
+   * - LR-2
+     - ``iso_chain_long`` measures a warp flooder against chain contexts that leave the units without candidates while they wait on their fences, so no long case put five equal-weight chain contexts that all keep candidates waiting to the isolation target.
+     - medium
+     - ``iso_chain_flood_long``: both eyes on their chains, one faulting context and five equal-weight chain contexts, each with its chains interleaved in the ring so that each job waits only for the one before it in its own chain.
+     - ``iso_chain_flood_long`` (``make long``), see the known issues
+   * - LR-3
+     - ``iso_weights_long`` holds contexts whose work is all on the flow unit to a plain weighted share of every best-effort byte, which that unit cannot give them beside warp work at any weight, so the case could not pass on any scheduler.
+     - medium
+     - The scheduling chapter states the weighted max-min share (Weighted share across units). ``iso_weights_flow_long`` measures what the flow unit gives the two flow-only contexts alone beside the eyes, and ``iso_weights_long`` also checks every context against its max-min share from those limits (``bytes_maxmin``). The plain weighted share stays checked and listed.
+     - ``iso_weights_flow_long`` and ``iso_weights_long`` (``make long``), the model self-test of the chapter's example, and a short run of the testbench's ``bytes_maxmin`` whose shares equal the model's
    * - LR-4
      - The specification gave no cycle bound from ``ABORT`` to ``STOPPED``. The abort cases took their limits from the unit's row of the blocking term without the transactions in flight or the other context's work ahead in the warp unit's in-order queues, and the random soak only polled 4,000 cycles after a reset placed 8,000 to 16,000 cycles after the abort, so a slow stop was never measured against a stated figure.
      - medium
@@ -450,3 +465,8 @@ These findings came from reading the long fairness cases, the testbench and the 
      - medium
      - The scheduling chapter gives the bound in bytes for each unit and kind of boost, from the ``N`` of the unit's row of the blocking term. The quota checker counts the boosted bytes of each context and unit from every rise of its boost and fails a count above the bound for any boost. Three cases drive a blocked context's boost on the widest warp strip, the widest flow row and the largest stream strip.
      - ``boost_excess_warp``, ``boost_excess_flow``, ``boost_excess_stream`` and every case through the quota checker. The largest counts seen: 172,800 bytes of a 16-row stream strip (``boost_excess_stream``, bound 199,680), 172,800 on the pyramid (``boost_scope``, 286,720), 26,848 on the flow unit (``boost_scope_drain``, 54,016) and 20,992 on the warp unit (``isolation_suspend``, 33,792), in the simulator. ``boost_excess_warp`` and ``boost_excess_flow`` reached only 768 and 0 bytes, so the warp and flow bounds are not approached by any case
+   * - LR-6
+     - The boost bound of LR-5 is exceeded on the warp unit. In ``soak_mix_s1`` and ``soak_mix_s2`` the flooding context 5, with 64-row strips 128 wide, moved 37,632 and 47,616 bytes in bursts boosted through their whole grant range after one rise of its boost, against the 33,792 bytes of the warp row's 132 bursts. A 64-pixel row segment of a 64-row strip alone writes 16 KiB and reads at least as much, so the row's ``N`` looks too small for deep strips, and the warp row of the blocking term may be too.
+     - medium
+     - None yet. The two cases are listed as known issues and the case is handed to the warp and scheduler designers. Every other check of both runs passes.
+     - ``soak_mix_s1`` and ``soak_mix_s2`` (``make test``, in the simulator)
