@@ -314,7 +314,6 @@ depth                      the depth block row                                  
 
 The bound holds for each rise of the boost. A context that is suspended and blocked again can pass its bucket again by as much after each suspension, and every such byte is charged to its deficit (see `Charge`_), so the excess costs it turns, not bandwidth of the others. For example, a blocked context whose warp strip is given up while its two earlier strips still wait in the pipeline for their fills moves those fills, and the earlier strips' bursts in the strip writer, past its bucket during the give-up, and the boost ends when they have left, after at most 33,792 bytes.
 
-
 Scatter jobs
 ------------
 
