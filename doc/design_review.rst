@@ -395,10 +395,10 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - The scheduling chapter states the bound of each unit, ``T(u) = 4 + B(u) + A(u) + L + 8 · (R + W)``, from the blocking term, the work of other contexts ahead in the warp path and the drain of the context's transactions at its quotas (5,436 cycles on the warp unit and 27,612 on the pyramid at 200 cycles of latency), and the cases it does not cover: a slow best-effort context's leftovers ahead on the warp unit, a deadline context with a quota below 16, and a stopped stream strip. The abort cases and the soak's poll take it, and a stop checker holds every stop and fault of every top-level case to it.
      - ``abort_giveup_*`` and ``soak_mix_s1`` to ``s3`` (``make test``, both simulators), and the stop checker in every top-level case. The uncovered cases were found by reasoning, and no case drives them.
    * - GU-21
-     - The boosts of GU-16 to GU-19 let a blocked best-effort context pass its bucket and quotas, and the bytes were bounded only in bursts, as an estimate, which nothing measured. In ``soak_mix_s3`` one boost of context 3 on the warp unit, with its strip running while a deadline candidate waited, moved 61,440 bytes past its quota against the warp row's 132 bursts (33,792 bytes), 12,032 of the first 34,048 of them in writes, and in ``soak_mix_s1`` one of context 4 moved 50,688 bytes.
+     - The boosts of GU-16 to GU-19 let a blocked best-effort context pass its bucket and quotas, and the bytes were bounded only in bursts, as an estimate, which nothing measured. In ``soak_mix_s3`` one boost of context 3 on the warp unit, with its strip running while a deadline candidate waited, moved 61,440 bytes past its quota against the warp row's 132 bursts (33,792 bytes), 12,032 of the first 34,048 of them in writes, and in ``soak_mix_s1`` one of context 4 moved 50,688 bytes. In ``dr1_stream_quota1`` the boost of a 2160-wide 16-row stream strip at quota 1 moved 781 bursts against the stream-strip row's 780.
      - medium
-     - The scheduling chapter gives the bytes of each unit for a boost of leftovers and of a running segment. The quota checker measures, from each rise of a boost, the bytes of boosted bursts that pass an empty bucket or a full quota and fails past the bound, and the boost cases drive the leftovers on the warp and flow units and a stream strip. The excess in ``soak_mix_s1`` and ``soak_mix_s3`` is not fixed. It is handed to design as a short case and listed in the known issues.
-     - ``boost_excess_warp``, ``boost_excess_flow``, ``boost_excess_flow_wquota0``, ``boost_excess_stream`` (``make test``), the quota checker in every top-level case, and ``soak_mix_s1`` and ``soak_mix_s3`` (fail in the team's simulator, known issues)
+     - The scheduling chapter gives the bytes of each unit for a boost of leftovers and of a running segment. The quota checker measures, from each rise of a boost, the bytes of boosted bursts that pass an empty bucket or a full quota and fails past the bound, and the boost cases drive the leftovers on the warp and flow units and a stream strip. The excess in ``soak_mix_s1``, ``soak_mix_s3`` and ``dr1_stream_quota1`` is not fixed. It is handed to design as a short case and listed in the known issues.
+     - ``boost_excess_warp``, ``boost_excess_flow``, ``boost_excess_flow_wquota0``, ``boost_excess_stream`` (``make test``), the quota checker in every top-level case, and ``soak_mix_s1``, ``soak_mix_s3`` and ``dr1_stream_quota1`` (fail in the team's simulator, known issues)
    * - GU-22
      - A best-effort context warps a 64-pixel-wide frame in 8-row strips and its bucket drops to rate 0. Its next strip is offered to the warp unit and not taken while the fills of its previous strip wait for its tokens, so no segment runs, no give-up rises and no boost acts, because the boosts of GU-16 and GU-18 need another context's segment or the context's own running segment. A second best-effort context waits for as long as software leaves the first blocked (no read within 150,000 cycles). A deadline candidate would boost the leftovers.
      - high
