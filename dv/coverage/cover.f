@@ -1,4 +1,5 @@
 -f dv/coverage/axi.f
+-f dv/coverage/dep.f
 -f dv/coverage/flow.f
 -f dv/coverage/sched.f
 -f dv/coverage/scat.f
