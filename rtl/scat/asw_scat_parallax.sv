@@ -5,7 +5,7 @@
 // down the rows, so only the job constants take full multiplies. The depth is
 // decoded and offset by tz, normalized and sent through the shared reciprocal,
 // and each component is the product of two 16-bit mantissas, shifted and
-// rounded. The block and its parallax leave together, LATENCY cycles later.
+// rounded. The block and its parallax leave the stage together.
 module asw_scat_parallax
   import asw_pkg::*;
   import asw_scat_pkg::*;
@@ -32,8 +32,8 @@ module asw_scat_parallax
     output logic               o_idle
 );
 
-  localparam int NUMER_W = 34;
-  localparam int MAG_W = NUMER_W - 1;
+  localparam int NUMERATOR_W = 34;
+  localparam int MAGNITUDE_W = NUMERATOR_W - 1;
   localparam int DEPTH_FIXED_W = 35;
   localparam int SUM_W = DEPTH_FIXED_W + 1;
   localparam int LEAD_W = 6;
@@ -47,16 +47,16 @@ module asw_scat_parallax
   localparam int H_OFFSET = 50;
   localparam logic [RECIP_W-1:0] RECIP_ONE = RECIP_W'(1) << 24;
 
-  typedef logic signed [NUMER_W-1:0] numer_t;
-  typedef logic [MAG_W-1:0] mag_t;
+  typedef logic signed [NUMERATOR_W-1:0] numerator_t;
+  typedef logic [MAGNITUDE_W-1:0] magnitude_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
   // Job constants, products in stages of their own
-  numer_t             focal_tx_r;
-  numer_t             focal_ty_r;
-  numer_t             column_start_r;
-  numer_t             row_start_r;
-  numer_t             step;
+  numerator_t         focal_tx_r;
+  numerator_t         focal_ty_r;
+  numerator_t         column_start_r;
+  numerator_t         row_start_r;
+  numerator_t         step;
   logic signed [16:0] column_offset;
   logic signed [16:0] row_offset;
   logic signed [32:0] focal_tx;
@@ -67,7 +67,7 @@ module asw_scat_parallax
 
   assign column_offset = 17'sd64 - $signed({1'b0, i_cx});
   assign row_offset = 17'sd64 - $signed({1'b0, i_cy});
-  assign step = numer_t'(i_tz) <<< 7;
+  assign step = numerator_t'(i_tz) <<< 7;
   assign tz_fixed = sum_t'(i_tz) <<< 4;
   assign focal_tx = $signed({1'b0, i_focal}) * i_tx;
   assign focal_ty = $signed({1'b0, i_focal}) * i_ty;
@@ -75,17 +75,17 @@ module asw_scat_parallax
   assign row_start = row_offset * i_tz;
 
   always_ff @(posedge i_clk) begin
-    focal_tx_r     <= numer_t'(focal_tx);
-    focal_ty_r     <= numer_t'(focal_ty);
-    column_start_r <= numer_t'(column_start);
-    row_start_r    <= numer_t'(row_start);
+    focal_tx_r     <= numerator_t'(focal_tx);
+    focal_ty_r     <= numerator_t'(focal_ty);
+    column_start_r <= numerator_t'(column_start);
+    row_start_r    <= numerator_t'(row_start);
   end
 
   // Row term, stepped once a row; the first block of a row comes several
   // cycles after the row number changes
   block_t row_seen_r;
-  numer_t row_term_r;
-  numer_t numer_y_row_r;
+  numerator_t row_term_r;
+  numerator_t numerator_y_row_r;
 
   always_ff @(posedge i_clk) begin
     row_seen_r <= i_row;
@@ -94,19 +94,19 @@ module asw_scat_parallax
     end else if (i_row != row_seen_r) begin
       row_term_r <= row_term_r + step;
     end
-    numer_y_row_r <= focal_ty_r - row_term_r;
+    numerator_y_row_r <= focal_ty_r - row_term_r;
   end
 
   // Column term and depth decode
-  logic                          valid_1_r;
-  block_in_t                     block_1_r;
-  numer_t                        column_term_r;
-  numer_t                        numer_y_1_r;
-  logic      [DEPTH_FIXED_W-1:0] depth_1_r;
-  logic                          far_1_r;
-  logic      [  DEPTH_EXP_W-1:0] exponent;
-  logic      [   DEPTH_MANT_W:0] significand;
-  logic      [DEPTH_FIXED_W+7:0] shifted;
+  logic                           valid_1_r;
+  block_in_t                      block_1_r;
+  numerator_t                     column_term_r;
+  numerator_t                     numerator_y_1_r;
+  logic       [DEPTH_FIXED_W-1:0] depth_1_r;
+  logic                           far_1_r;
+  logic       [  DEPTH_EXP_W-1:0] exponent;
+  logic       [   DEPTH_MANT_W:0] significand;
+  logic       [DEPTH_FIXED_W+7:0] shifted;
 
   assign exponent = i_block.depth[DEPTH_W-1-:DEPTH_EXP_W];
   assign significand = {exponent != '0, i_block.depth[DEPTH_MANT_W-1:0]};
@@ -121,19 +121,19 @@ module asw_scat_parallax
     if (i_block_valid) begin
       column_term_r <= i_block.bx == '0 ? column_start_r : column_term_r + step;
     end
-    block_1_r   <= i_block;
-    numer_y_1_r <= numer_y_row_r;
-    depth_1_r   <= shifted[DEPTH_FIXED_W+7:8];
-    far_1_r     <= i_block.depth == DEPTH_CODE_FAR;
+    block_1_r       <= i_block;
+    numerator_y_1_r <= numerator_y_row_r;
+    depth_1_r       <= shifted[DEPTH_FIXED_W+7:8];
+    far_1_r         <= i_block.depth == DEPTH_CODE_FAR;
   end
 
   // Numerator x and S = Z + tz
-  logic      valid_2_r;
-  block_in_t block_2_r;
-  numer_t    numer_x_2_r;
-  numer_t    numer_y_2_r;
-  sum_t      sum_2_r;
-  logic      far_2_r;
+  logic       valid_2_r;
+  block_in_t  block_2_r;
+  numerator_t numerator_x_2_r;
+  numerator_t numerator_y_2_r;
+  sum_t       sum_2_r;
+  logic       far_2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -141,24 +141,24 @@ module asw_scat_parallax
     end else begin
       valid_2_r <= valid_1_r;
     end
-    block_2_r   <= block_1_r;
-    numer_x_2_r <= focal_tx_r - column_term_r;
-    numer_y_2_r <= numer_y_1_r;
-    sum_2_r     <= sum_t'({1'b0, depth_1_r}) + tz_fixed;
-    far_2_r     <= far_1_r;
+    block_2_r       <= block_1_r;
+    numerator_x_2_r <= focal_tx_r - column_term_r;
+    numerator_y_2_r <= numerator_y_1_r;
+    sum_2_r         <= sum_t'({1'b0, depth_1_r}) + tz_fixed;
+    far_2_r         <= far_1_r;
   end
 
   // Near test, leading one of S, magnitudes of the numerators
-  logic                   valid_3_r;
-  block_in_t              block_3_r;
-  sum_t                   sum_3_r;
-  logic      [LEAD_W-1:0] lead_s_3_r;
-  logic                   far_3_r;
-  logic                   near_3_r;
-  mag_t                   mag_x_3_r;
-  mag_t                   mag_y_3_r;
-  logic                   negative_x_3_r;
-  logic                   negative_y_3_r;
+  logic                    valid_3_r;
+  block_in_t               block_3_r;
+  sum_t                    sum_3_r;
+  logic       [LEAD_W-1:0] lead_sum_3_r;
+  logic                    far_3_r;
+  logic                    near_3_r;
+  magnitude_t              magnitude_x_3_r;
+  magnitude_t              magnitude_y_3_r;
+  logic                    negative_x_3_r;
+  logic                    negative_y_3_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -166,33 +166,33 @@ module asw_scat_parallax
     end else begin
       valid_3_r <= valid_2_r;
     end
-    block_3_r      <= block_2_r;
-    sum_3_r        <= sum_2_r;
-    lead_s_3_r     <= LEAD_W'(leading_one(SUM_W'(sum_2_r)));
-    far_3_r        <= far_2_r;
-    near_3_r       <= !far_2_r && sum_2_r < NEAR_LIMIT;
-    mag_x_3_r      <= mag_t'(numer_x_2_r[NUMER_W-1] ? -numer_x_2_r : numer_x_2_r);
-    mag_y_3_r      <= mag_t'(numer_y_2_r[NUMER_W-1] ? -numer_y_2_r : numer_y_2_r);
-    negative_x_3_r <= numer_x_2_r[NUMER_W-1];
-    negative_y_3_r <= numer_y_2_r[NUMER_W-1];
+    block_3_r <= block_2_r;
+    sum_3_r <= sum_2_r;
+    lead_sum_3_r <= LEAD_W'(leading_one(SUM_W'(sum_2_r)));
+    far_3_r <= far_2_r;
+    near_3_r <= !far_2_r && sum_2_r < NEAR_LIMIT;
+    magnitude_x_3_r      <= magnitude_t'(numerator_x_2_r[NUMERATOR_W-1] ? -numerator_x_2_r : numerator_x_2_r);
+    magnitude_y_3_r      <= magnitude_t'(numerator_y_2_r[NUMERATOR_W-1] ? -numerator_y_2_r : numerator_y_2_r);
+    negative_x_3_r <= numerator_x_2_r[NUMERATOR_W-1];
+    negative_y_3_r <= numerator_y_2_r[NUMERATOR_W-1];
   end
 
   // Mantissa of S, leading ones of the numerators
-  logic                       valid_4_r;
-  block_in_t                  block_4_r;
-  logic      [MANTISSA_W-1:0] mantissa_s_4_r;
-  logic      [    LEAD_W-1:0] lead_s_4_r;
-  logic                       far_4_r;
-  logic                       near_4_r;
-  mag_t                       mag_x_4_r;
-  mag_t                       mag_y_4_r;
-  logic      [    LEAD_W-1:0] lead_x_4_r;
-  logic      [    LEAD_W-1:0] lead_y_4_r;
-  logic                       negative_x_4_r;
-  logic                       negative_y_4_r;
-  logic      [     SUM_W-1:0] normal_s;
+  logic                        valid_4_r;
+  block_in_t                   block_4_r;
+  logic       [MANTISSA_W-1:0] mantissa_s_4_r;
+  logic       [    LEAD_W-1:0] lead_sum_4_r;
+  logic                        far_4_r;
+  logic                        near_4_r;
+  magnitude_t                  magnitude_x_4_r;
+  magnitude_t                  magnitude_y_4_r;
+  logic       [    LEAD_W-1:0] lead_x_4_r;
+  logic       [    LEAD_W-1:0] lead_y_4_r;
+  logic                        negative_x_4_r;
+  logic                        negative_y_4_r;
+  logic       [     SUM_W-1:0] normal_s;
 
-  assign normal_s = SUM_W'(sum_3_r) << (LEAD_W'(SUM_W - 1) - lead_s_3_r);
+  assign normal_s = SUM_W'(sum_3_r) << (LEAD_W'(SUM_W - 1) - lead_sum_3_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,13 +204,13 @@ module asw_scat_parallax
     // Far and near blocks send a legal mantissa through the reciprocal
     mantissa_s_4_r <= (far_3_r || near_3_r) ? MANTISSA_W'(1) << (MANTISSA_W - 1) :
         normal_s[SUM_W-1-:MANTISSA_W];
-    lead_s_4_r <= lead_s_3_r;
+    lead_sum_4_r <= lead_sum_3_r;
     far_4_r <= far_3_r;
     near_4_r <= near_3_r;
-    mag_x_4_r <= mag_x_3_r;
-    mag_y_4_r <= mag_y_3_r;
-    lead_x_4_r <= LEAD_W'(leading_one(SUM_W'(mag_x_3_r)));
-    lead_y_4_r <= LEAD_W'(leading_one(SUM_W'(mag_y_3_r)));
+    magnitude_x_4_r <= magnitude_x_3_r;
+    magnitude_y_4_r <= magnitude_y_3_r;
+    lead_x_4_r <= LEAD_W'(leading_one(SUM_W'(magnitude_x_3_r)));
+    lead_y_4_r <= LEAD_W'(leading_one(SUM_W'(magnitude_y_3_r)));
     negative_x_4_r <= negative_x_3_r;
     negative_y_4_r <= negative_y_3_r;
   end
@@ -230,14 +230,14 @@ module asw_scat_parallax
     logic [SHIFT_W-1:0] shift_y;
   } side_t;
 
-  logic                   valid_5_r;
-  logic  [MANTISSA_W-1:0] mantissa_s_5_r;
-  side_t                  side_5_r;
-  logic  [     MAG_W-1:0] normal_x;
-  logic  [     MAG_W-1:0] normal_y;
+  logic                    valid_5_r;
+  logic  [ MANTISSA_W-1:0] mantissa_s_5_r;
+  side_t                   side_5_r;
+  logic  [MAGNITUDE_W-1:0] normal_x;
+  logic  [MAGNITUDE_W-1:0] normal_y;
 
-  assign normal_x = mag_x_4_r << (LEAD_W'(MAG_W - 1) - lead_x_4_r);
-  assign normal_y = mag_y_4_r << (LEAD_W'(MAG_W - 1) - lead_y_4_r);
+  assign normal_x = magnitude_x_4_r << (LEAD_W'(MAGNITUDE_W - 1) - lead_x_4_r);
+  assign normal_y = magnitude_y_4_r << (LEAD_W'(MAGNITUDE_W - 1) - lead_y_4_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -249,14 +249,14 @@ module asw_scat_parallax
     side_5_r.block      <= block_4_r;
     side_5_r.far_block  <= far_4_r;
     side_5_r.near_block <= near_4_r;
-    side_5_r.zero_x     <= mag_x_4_r == '0;
-    side_5_r.zero_y     <= mag_y_4_r == '0;
+    side_5_r.zero_x     <= magnitude_x_4_r == '0;
+    side_5_r.zero_y     <= magnitude_y_4_r == '0;
     side_5_r.negative_x <= negative_x_4_r;
     side_5_r.negative_y <= negative_y_4_r;
-    side_5_r.mantissa_x <= normal_x[MAG_W-1-:HALF_W];
-    side_5_r.mantissa_y <= normal_y[MAG_W-1-:HALF_W];
-    side_5_r.shift_x    <= SHIFT_W'(lead_s_4_r) + SHIFT_W'(H_OFFSET) - SHIFT_W'(lead_x_4_r);
-    side_5_r.shift_y    <= SHIFT_W'(lead_s_4_r) + SHIFT_W'(H_OFFSET) - SHIFT_W'(lead_y_4_r);
+    side_5_r.mantissa_x <= normal_x[MAGNITUDE_W-1-:HALF_W];
+    side_5_r.mantissa_y <= normal_y[MAGNITUDE_W-1-:HALF_W];
+    side_5_r.shift_x    <= SHIFT_W'(lead_sum_4_r) + SHIFT_W'(H_OFFSET) - SHIFT_W'(lead_x_4_r);
+    side_5_r.shift_y    <= SHIFT_W'(lead_sum_4_r) + SHIFT_W'(H_OFFSET) - SHIFT_W'(lead_y_4_r);
   end
 
   // Reciprocal of S, shared by both components
@@ -386,7 +386,7 @@ module asw_scat_parallax
   // Bits below the mantissas and the side fields spent before the rounding
   logic unused_parallax;
   assign unused_parallax = ^{shifted[7:0], normal_s[SUM_W-MANTISSA_W-1:0],
-      normal_x[MAG_W-HALF_W-1:0], normal_y[MAG_W-HALF_W-1:0], side_8_r.mantissa_x,
+      normal_x[MAGNITUDE_W-HALF_W-1:0], normal_y[MAGNITUDE_W-HALF_W-1:0], side_8_r.mantissa_x,
       side_8_r.mantissa_y, side_8_r.shift_x, side_8_r.shift_y};
 
   // Outputs
@@ -403,7 +403,7 @@ module asw_scat_parallax
   // Checks
   a_numerator_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_3_r && i_enable |-> mag_x_3_r < (MAG_W'(1) << 32) && mag_y_3_r < (MAG_W'(1) << 32));
+      valid_3_r && i_enable |-> magnitude_x_3_r < (MAGNITUDE_W'(1) << 32) && magnitude_y_3_r < (MAGNITUDE_W'(1) << 32));
 
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
