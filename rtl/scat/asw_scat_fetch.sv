@@ -2,9 +2,10 @@
 //
 // We read the job's source rows in order, vectors and then depth, into two
 // row slots, so that the next row is in flight while the current one is
-// splatted. A parallax job without motion reads the depth alone. Each burst has its own tag, and a tag is reused only after its
+// splatted. Each burst has its own tag, and a tag is reused only after its
 // last beat, so beats of a dropped job can never land in a later job's slot.
-// The feed then reads a complete slot back one block a clock.
+// The feed then reads a complete slot back one block a clock. A parallax job
+// without motion reads the depth alone and is fed zero vectors.
 module asw_scat_fetch
   import asw_pkg::*;
   import asw_axi_pkg::*;
@@ -58,7 +59,8 @@ module asw_scat_fetch
   logic         [DEPTH_BEAT_W-1:0] depth_beats;
   logic                            vectors;
 
-  assign vectors     = !(i_job.desc.parallax_enable && i_job.desc.depth_enable) || i_job.desc.motion_enable;
+  assign vectors = !(i_job.desc.parallax_enable && i_job.desc.depth_enable) ||
+      i_job.desc.motion_enable;
   assign vec_beats = VEC_BEAT_W'((10'(i_job.desc.blocks_wide) + 10'd7) >> 3);
   assign depth_beats = DEPTH_BEAT_W'((10'(i_job.desc.blocks_wide) + 10'd15) >> 4);
 

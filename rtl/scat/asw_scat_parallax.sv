@@ -171,8 +171,10 @@ module asw_scat_parallax
     lead_sum_3_r <= LEAD_W'(leading_one(SUM_W'(sum_2_r)));
     far_3_r <= far_2_r;
     near_3_r <= !far_2_r && sum_2_r < NEAR_LIMIT;
-    magnitude_x_3_r      <= magnitude_t'(numerator_x_2_r[NUMERATOR_W-1] ? -numerator_x_2_r : numerator_x_2_r);
-    magnitude_y_3_r      <= magnitude_t'(numerator_y_2_r[NUMERATOR_W-1] ? -numerator_y_2_r : numerator_y_2_r);
+    magnitude_x_3_r <= magnitude_t'(numerator_x_2_r[NUMERATOR_W-1] ? -numerator_x_2_r :
+        numerator_x_2_r);
+    magnitude_y_3_r <= magnitude_t'(numerator_y_2_r[NUMERATOR_W-1] ? -numerator_y_2_r :
+        numerator_y_2_r);
     negative_x_3_r <= numerator_x_2_r[NUMERATOR_W-1];
     negative_y_3_r <= numerator_y_2_r[NUMERATOR_W-1];
   end

@@ -873,7 +873,8 @@ module tb_asw_scat;
         int draw;
         draw = $urandom_range(99);
         if (draw < far_percent) code = 16'hFFFF;
-        else if (draw < far_percent + near_percent) code = {5'($urandom_range(11, 0)), 11'($urandom)};
+        else if (draw < far_percent + near_percent)
+          code = {5'($urandom_range(11, 0)), 11'($urandom)};
         else code = {5'($urandom_range(high, low)), 11'($urandom)};
         set_code(job, x, y, code);
       end
@@ -1140,8 +1141,9 @@ module tb_asw_scat;
     end
     wait_completions(job.height);
     cycles = cycle - begin_cycle;
-    $display("PERF scatter full eye 270x270 blocks%s, 200-cycle latency: %0d cycles (target at most %0d)",
-             what, cycles, FULL_EYE_BUDGET);
+    $display(
+        "PERF scatter full eye 270x270 blocks%s, 200-cycle latency: %0d cycles (target at most %0d)",
+        what, cycles, FULL_EYE_BUDGET);
     if (cycles > FULL_EYE_BUDGET) fail("full-eye scatter over its cycle budget");
     check_completions(job.ctx, 0, job.height);
     check_destination(job);
