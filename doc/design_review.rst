@@ -466,7 +466,7 @@ These findings came from reading the long fairness cases, the testbench and the 
      - The scheduling chapter gives the bound in bytes for each unit and kind of boost, from the ``N`` of the unit's row of the blocking term. The quota checker counts the boosted bytes of each context and unit from every rise of its boost and fails a count above the bound for any boost. Three cases drive a blocked context's boost on the widest warp strip, the widest flow row and the largest stream strip.
      - ``boost_excess_warp``, ``boost_excess_flow``, ``boost_excess_stream`` and every case through the quota checker. The largest counts seen: 172,800 bytes of a 16-row stream strip (``boost_excess_stream``, bound 199,680), 172,800 on the pyramid (``boost_scope``, 286,720), 26,848 on the flow unit (``boost_scope_drain``, 54,016) and 20,992 on the warp unit (``isolation_suspend``, 33,792), in the simulator. ``boost_excess_warp`` and ``boost_excess_flow`` reached only 768 and 0 bytes, so the warp and flow bounds are not approached by any case
    * - LR-6
-     - The boost bound of LR-5 is exceeded on the warp unit. In ``soak_mix_s1`` and ``soak_mix_s2`` the flooding context 5, with 64-row strips 128 wide, moved 37,632 and 47,616 bytes in bursts boosted through their whole grant range after one rise of its boost, against the 33,792 bytes of the warp row's 132 bursts. A 64-pixel row segment of a 64-row strip alone writes 16 KiB and reads at least as much, so the row's ``N`` looks too small for deep strips, and the warp row of the blocking term may be too.
+     - The boost bound of LR-5 is exceeded on the warp unit. In ``soak_mix_s1`` and ``soak_mix_s2`` the flooding context 5, with 64-row strips 128 wide, moved 37,632 and 47,616 bytes in bursts boosted through their whole grant range after one rise of its boost, and in ``soak_mix_s3`` context 3 with 32-row strips 256 wide, moved 65,280, against the 33,792 bytes of the warp row's 132 bursts. A 64-pixel row segment of a 64-row strip alone writes 16 KiB and reads at least as much, so the row's ``N`` looks too small for deep strips, and the warp row of the blocking term may be too.
      - medium
-     - None yet. The two cases are listed as known issues and the case is handed to the warp and scheduler designers. Every other check of both runs passes.
-     - ``soak_mix_s1`` and ``soak_mix_s2`` (``make test``, in the simulator)
+     - None yet. The three cases are listed as known issues and the case is handed to the warp and scheduler designers. Every other check of both runs passes.
+     - ``soak_mix_s1``, ``soak_mix_s2`` and ``soak_mix_s3`` (``make test``, in the simulator)
