@@ -114,3 +114,11 @@ def test_maxmin_shares_of_the_chapter_example():
     shares = cases_isolation_chain.maxmin_shares(9.0, weights, {3: 0.80, 7: 1.20})
     assert shares[7] == 1.20 and abs(shares[3] - 0.78) < 1e-9
 
+
+
+def test_weights_case_checks_the_maxmin_share_with_the_flow_limits():
+    case = gen_case.Case("iso_weights_long", gen_case.case_params("iso_weights_long"))
+    case.build()
+    limits = case.params["measure"]["unit_limits"]
+    line = next(line for line in case.program.lines if line.startswith("bytes_maxmin"))
+    assert line == ("bytes_maxmin 10 2 1 0 3 1 {} 4 2 0 5 2 0 6 4 0 7 4 {}".format(limits["3"], limits["7"]))
