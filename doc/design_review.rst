@@ -403,7 +403,7 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - A best-effort context warps a 64-pixel-wide frame in 8-row strips and its bucket drops to rate 0. Its next strip is offered to the warp unit and not taken while the fills of its previous strip wait for its tokens, so no segment runs, no give-up rises and no boost acts, because the boosts of GU-16 and GU-18 need another context's segment or the context's own running segment. A second best-effort context waits for as long as software leaves the first blocked (no read within 150,000 cycles). A deadline candidate would boost the leftovers.
      - high
      - None yet. Handed to design as a short case and listed in the known issues.
-     - ``boost_excess_warp_narrow`` (``make test``, fails in the team's simulator, known issue)
+     - ``boost_excess_warp_narrow`` (``make test``, fails in both simulators, known issue)
 
 Findings from reading the give-up RTL
 =====================================
