@@ -301,7 +301,7 @@ module asw_abort_check #(
       for (int u = 0; u < NUM_UNITS; u++) begin
         if (asw_tb_probe_pkg::offered[u][c] && !stop_now[c]) used[c][u] = 1'b1;
         if (asw_tb_probe_pkg::stream_job[c] && !stop_now[c]) streamed[c] = 1'b1;
-        if (u < 4 && asw_tb_probe_pkg::boost_visible && asw_tb_probe_pkg::boost[u][c]) last_boost[c] = cycle;
+        if (asw_tb_probe_pkg::boost_visible && asw_tb_probe_pkg::boost[u][c]) last_boost[c] = cycle;
       end
 
       if (stop_now[c] && !stop_r[c] && !watching[c]) begin_watch(c);

@@ -39,7 +39,7 @@ module asw_quota_check #(
 );
 
   localparam int NUM_CTX = 8;
-  localparam int NUM_UNITS = 4;
+  localparam int NUM_UNITS = 5;
   localparam int READ_LIMIT = 32;
   localparam int WRITE_LIMIT = 16;
   localparam int HISTORY = 1024;
@@ -50,6 +50,8 @@ module asw_quota_check #(
   localparam longint BUCKET_SLACK = 4096;
   localparam int MAX_MESSAGES = 50;
   localparam int NO_UNIT = -1;
+  localparam int DEPTH_UNIT = 4;
+  localparam int SHARED_READ_STREAM = 4;
 
   // Register offsets within a context block
   localparam logic [7:0] OFFSET_CONTROL = 8'h14;
@@ -119,10 +121,10 @@ module asw_quota_check #(
   // boost of one unit and context from its rise to the next. Leftovers of a released segment are
   // held to the unit's queues, and a segment that runs boosted to its row of the blocking term.
   localparam int BURST_BYTES = 256;
-  localparam int LEFTOVER_BURSTS[NUM_UNITS] = '{32, 211, 93, 132};
-  localparam int RUNNING_BURSTS[NUM_UNITS] = '{1120, 211, 93, 132};
+  localparam int LEFTOVER_BURSTS[NUM_UNITS] = '{32, 211, 93, 132, 273};
+  localparam int RUNNING_BURSTS[NUM_UNITS] = '{1120, 211, 93, 132, 273};
   localparam int STREAM_BURSTS = 780;
-  localparam string UNIT_NAMES[NUM_UNITS] = '{"pyramid", "flow", "scatter", "warp"};
+  localparam string UNIT_NAMES[NUM_UNITS] = '{"pyramid", "flow", "scatter", "warp", "depth"};
   longint tokens[NUM_CTX];
   logic [NUM_UNITS-1:0][NUM_CTX-1:0] boost_r;
   bit episode_ran[NUM_UNITS][NUM_CTX];
@@ -347,12 +349,19 @@ module asw_quota_check #(
     int count = is_write ? ctx_writes[ctx] : ctx_reads[ctx];
     string kind = is_write ? "write" : "read";
 
-    // The boost probe shows four units, so the depth unit's write stream counts as unboosted
-    if (unit >= NUM_UNITS) unit = NO_UNIT;
-
     // Without the probe a best-effort context may always be boosted, so only the global limits hold
     if (asw_tb_probe_pkg::boost_visible) boosted = boost_in(floor, unit, ctx);
     else boosted = unit == NO_UNIT ? 0 : 1;
+
+    // Read stream 4 carries the pyramid's and the depth unit's reads, and the ID does not tell
+    // them apart, so a read there counts as boosted when either unit's boost was up
+    if (!is_write && stream == SHARED_READ_STREAM && asw_tb_probe_pkg::boost_visible) begin
+      int depth_boosted = boost_in(floor, DEPTH_UNIT, ctx);
+      if (depth_boosted > boosted) begin
+        boosted = depth_boosted;
+        unit = DEPTH_UNIT;
+      end
+    end
     if (boosted == 2) boosted_bursts++;
     if (boosted == 1) mixed_bursts++;
 
@@ -408,9 +417,10 @@ module asw_quota_check #(
                (bucket_worst[c] + 255) / 256, (bucket_excess[c] + 255) / 256, BUCKET_SLACK);
     end
     if (asw_tb_probe_pkg::boost_visible && episodes != 0) begin
-      $display("BYTES %s boost_excess pyramid=%0d/%0d flow=%0d/%0d scatter=%0d/%0d warp=%0d/%0d boosts=%0d",
+      $display("BYTES %s boost_excess pyramid=%0d/%0d flow=%0d/%0d scatter=%0d/%0d warp=%0d/%0d depth=%0d/%0d boosts=%0d",
                NAME, most_excess[0], most_excess_bound[0], most_excess[1], most_excess_bound[1],
-               most_excess[2], most_excess_bound[2], most_excess[3], most_excess_bound[3], episodes);
+               most_excess[2], most_excess_bound[2], most_excess[3], most_excess_bound[3],
+               most_excess[4], most_excess_bound[4], episodes);
       for (int u = 0; u < NUM_UNITS; u++) begin
         if (most_excess[u] != 0)
           $display("%s: most bytes past the bucket or quota in one boost on the %s unit: %0d by context %0d, bound %0d",

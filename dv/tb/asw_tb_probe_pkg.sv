@@ -1,8 +1,8 @@
 // Design state that the testbench sees through bound probes; stays clear on a netlist
 package asw_tb_probe_pkg;
 
-  // Scheduler o_boost, [unit][context]
-  logic [3:0][7:0] boost;
+  // Scheduler o_boost, [unit][context] with the depth unit
+  logic [4:0][7:0] boost;
   bit boost_visible = 1'b0;
 
   // Scheduler segment state for the stop and boost checks, [unit][context] with the depth unit
