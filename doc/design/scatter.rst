@@ -214,7 +214,7 @@ A line and branch coverage build of the unit testbench under Verilator, run outs
 
 The top-level scatter cases of the test plan (``scatter_depth`` to ``dr8_stream_ids``) run the unit through the command processor, the scheduler and the AXI engine against the transaction-level model, which is written from the specification alone. With the discard gate in place, all of them, ``blocking_scatter`` and ``scatter_giveup_bucket0`` passed under both simulators of the test runner (the cases of ``make test``, run alone). The top-level full-eye case ``scatter_full_eye`` counts from the doorbell to the fence. Run alone as ``make throughput`` runs it, under Verilator, it took 165,156 cycles against the limit of 200,000 with the fill between rows and the parallax stage in place (157,582 before them, and 164,434 before the job tags, when the first job after reset waited for a scrub of about 9,200 cycles). The throughput case ``parallax_full_eye``, a full eye with parallax run the same way, took 162,910 cycles.
 
-Mutants M22 to M24 of the mutant table are the scatter's. All three are killed by ``scat_random`` (``dv/mutants/run_mutants.py --only M22 M23 M24`` with the team's simulator), two of them by the testbench's cycle watchdog.
+Mutants M31 to M33 of the mutant table are the scatter's. All three are killed by ``scat_random`` (``dv/mutants/run_mutants.py --only M31 M32 M33`` with the team's simulator), also after the fill between rows and the parallax stage.
 
 Open points
 ===========
@@ -227,5 +227,5 @@ Open points
 * The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests. ``o_ctx_pending`` reports that work, so the scheduler keeps the best-effort context boosted until it has left the unit. The scheduler ends the boost as soon as the bit falls, so the fetch holds the bit for the whole time the job has reads left, not only while a request is presented. A one-cycle gap between two bursts once let a displaced job's next read wait for its tokens (12,900 cycles in ``blocking_scatter``). ``scat_displace_starved`` stands the AXI engine's held port in with a context that has no tokens unless boosted, and measured 133 cycles from the deadline job's start to the release of its first row against a bound of 5,000 (``make test``). Before the ring entries carried job tags the same case took 8,530 cycles, nearly all of it the scrub of the rows that the displaced job left behind.
 * The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
 * ``make synth`` with the scatter in the design gave an estimate of the layout that misses 575 MHz by 10 ps on a warp filter path. No scatter path is among its failing or nearest paths. The unit has no synthesis run of its own in the make targets. That run was before the parallax stage and the row buffer, which have not been synthesized.
-* The parallax cases of the test plan (``parallax_chain``, ``parallax_sky_block``, ``parallax_corners``, ``scatter_wall_forward``, ``parallax_planes``, ``scatter_expand_125`` and ``parallax_full_eye``) passed under Verilator, run alone. They were not run under the team's simulator here, and ``parallax_chain_mv`` was not run.
+* The parallax cases of the test plan (``parallax_chain``, ``parallax_sky_block``, ``parallax_corners``, ``scatter_wall_forward``, ``parallax_planes`` and ``scatter_expand_125``) passed under both simulators of the test runner, run alone, ``parallax_chain_mv`` under the team's simulator and ``parallax_full_eye`` under Verilator. The other runs of those two were not made.
 * The parallax arithmetic is checked only against the testbench's own implementation of the specification and against the specification's one worked example.
