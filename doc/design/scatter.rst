@@ -228,4 +228,4 @@ Open points
 * The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
 * ``make synth`` with the scatter in the design gave an estimate of the layout that misses 575 MHz by 10 ps on a warp filter path. No scatter path is among its failing or nearest paths. The unit has no synthesis run of its own in the make targets. That run was before the parallax stage and the row buffer, which have not been synthesized.
 * The parallax cases of the test plan (``parallax_chain``, ``parallax_sky_block``, ``parallax_corners``, ``scatter_wall_forward``, ``parallax_planes`` and ``scatter_expand_125``) passed under both simulators of the test runner, run alone, ``parallax_chain_mv`` under the team's simulator and ``parallax_full_eye`` under Verilator. The other runs of those two were not made.
-* The parallax arithmetic is checked only against the testbench's own implementation of the specification and against the specification's one worked example.
+* At the unit level the parallax arithmetic is checked against the testbench's own implementation of the specification and the specification's one worked example, and at the top level against the transaction-level model in the cases above.
