@@ -2176,55 +2176,8 @@ module tb_asw_sched;
     flow = int'(UNIT_FLOW);
     warp = int'(UNIT_WARP);
 
-    // Pyramid: stalled after its turn ended, given up exactly once the count is full
-    offer_job(pyr, 4, now_time, 0, 2, 0, 0);
-    wait_start(pyr, 4, 40, at);
-    offer_job(pyr, 5, now_time, 0, 3, 0, 0);
-    while (!preempt[pyr]) @(posedge clk);
-    ctx_stall[4] <= 1'b1;
-    expect_give_up(pyr, GIVE_UP_CYCLES + 20);
-    @(posedge clk);
-    if (give_up_at[pyr] != stall_full_at[pyr] + 2) begin
-      fail($sformatf(
-           "pyramid give-up %0d cycles after the count was full",
-           give_up_at[pyr] - stall_full_at[pyr]
-           ));
-    end
-    wait_release(pyr, 4, 40, status, released);
-    if (status != SEG_SUSPENDED) fail("given-up pyramid strip not suspended");
-    ctx_stall[4] <= 1'b0;
-    wait_start(pyr, 5, 40, at);
-
-    // Its redo is not given up again unless its context is blocked
-    wait_start(pyr, 4, 20_000, at);
-    if (!start[pyr].resume || start[pyr].resume_point != 0) fail("pyramid redo not resumed at 0");
-    ctx_stall[4] <= 1'b1;
-    wait_cycles(TURN_CYCLES + GIVE_UP_CYCLES + 800);
-    if (give_up[pyr]) fail("redo given up while its context is not blocked");
-    ctx_blocked[4] <= 1'b1;
-    expect_give_up(pyr, 8);
-    wait_release(pyr, 4, 40, status, released);
-    ctx_blocked[4] <= 1'b0;
-    ctx_stall[4]   <= 1'b0;
-    wait_done(pyr, 5, 1, 40_000);
-    wait_done(pyr, 4, 1, 40_000);
-
-    // Not while a deadline candidate waits: the context is boosted instead
-    offer_job(pyr, 4, now_time, 0, 1, 0, 0);
-    wait_start(pyr, 4, 40, at);
-    offer_job(pyr, 5, now_time, 0, 1, 0, 0);
-    ctx_stall[4] <= 1'b1;
-    wait_cycles(300);
-    offer_job(pyr, 1, now_time + 100_000, 0, 1, 0, 0);
-    repeat (TURN_CYCLES + GIVE_UP_CYCLES + 800) begin
-      if (give_up[pyr]) fail("give-up while a deadline candidate waits");
-      @(posedge clk);
-    end
-    if (!unit_boost[pyr][4]) fail("stalled context not boosted for the deadline candidate");
-    ctx_stall[4] <= 1'b0;
-    wait_done(pyr, 1, 1, 40_000);
-    wait_done(pyr, 4, 2, 40_000);
-    wait_done(pyr, 5, 2, 40_000);
+    // Pyramid strip given up and redone
+    give_up_row(pyr, 1);
 
     // Flow row given up and redone from its start
     offer_job(flow, 4, now_time, 0, 4, 0, 0);
@@ -2285,67 +2238,71 @@ module tb_asw_sched;
     end
   endtask
 
-  // Depth rows: a stalled best-effort row is given up once its turn has ended and
-  // redone from its start, a redo is given up again only while its context is
-  // blocked, and a deadline depth job gets a boost rather than a give-up
-  task automatic scenario_dep_giveup();
+  // A best-effort segment of context 4 on a pyramid-like unit, stalled after its
+  // turn ended, is given up exactly once the stall count is full, on that unit
+  // alone, and redone from its start. The redo is given up again only while its
+  // context is blocked, and a waiting deadline job of context dl boosts the
+  // stalled context instead of a give-up.
+  task automatic give_up_row(int u, int dl);
     longint at;
     longint released;
     seg_status_e status;
-    int dep;
-    dep = int'(UNIT_DEP);
 
-    offer_job(dep, 4, now_time, 0, 2, 0, 0);
-    wait_start(dep, 4, 40, at);
-    offer_job(dep, 5, now_time, 0, 3, 0, 0);
-    while (!preempt[dep]) @(posedge clk);
+    offer_job(u, 4, now_time, 0, 2, 0, 0);
+    wait_start(u, 4, 40, at);
+    offer_job(u, 5, now_time, 0, 3, 0, 0);
+    while (!preempt[u]) @(posedge clk);
     ctx_stall[4] <= 1'b1;
-    expect_give_up(dep, GIVE_UP_CYCLES + 20);
+    expect_give_up(u, GIVE_UP_CYCLES + 20);
     @(posedge clk);
-    if (give_up_at[dep] != stall_full_at[dep] + 2) begin
+    if (give_up_at[u] != stall_full_at[u] + 2) begin
       fail($sformatf(
-           "depth give-up %0d cycles after the count was full", give_up_at[dep] - stall_full_at[dep]
+           "unit %0d give-up %0d cycles after the count was full", u, give_up_at[u] - stall_full_at[u]
            ));
     end
-    if (!give_up_ctx[dep][4] || give_up_ctx[dep] != 8'h10) fail("depth give-up context");
-    wait_release(dep, 4, 40, status, released);
-    if (status != SEG_SUSPENDED) fail("given-up depth row not suspended");
+    if (give_up_ctx[u] != 8'h10) fail("give-up context");
+    wait_release(u, 4, 40, status, released);
+    if (status != SEG_SUSPENDED) fail("given-up segment not suspended");
     ctx_stall[4] <= 1'b0;
-    wait_start(dep, 5, 40, at);
+    wait_start(u, 5, 40, at);
 
-    wait_start(dep, 4, 40_000, at);
-    if (!start[dep].resume || start[dep].resume_point != 0) fail("depth redo not resumed at 0");
+    wait_start(u, 4, 40_000, at);
+    if (!start[u].resume || start[u].resume_point != 0) fail("redo not resumed at 0");
     ctx_stall[4] <= 1'b1;
     wait_cycles(TURN_CYCLES + GIVE_UP_CYCLES + 800);
-    if (give_up[dep]) fail("depth redo given up while its context is not blocked");
+    if (give_up[u]) fail("redo given up while its context is not blocked");
     ctx_blocked[4] <= 1'b1;
-    expect_give_up(dep, 8);
-    wait_release(dep, 4, 40, status, released);
+    expect_give_up(u, 8);
+    wait_release(u, 4, 40, status, released);
     ctx_blocked[4] <= 1'b0;
     ctx_stall[4]   <= 1'b0;
-    wait_done(dep, 5, 1, 60_000);
-    wait_done(dep, 4, 1, 60_000);
+    wait_done(u, 5, 1, 60_000);
+    wait_done(u, 4, 1, 60_000);
 
-    offer_job(dep, 4, now_time, 0, 1, 0, 0);
-    wait_start(dep, 4, 40, at);
-    offer_job(dep, 5, now_time, 0, 1, 0, 0);
+    offer_job(u, 4, now_time, 0, 1, 0, 0);
+    wait_start(u, 4, 40, at);
+    offer_job(u, 5, now_time, 0, 1, 0, 0);
     ctx_stall[4] <= 1'b1;
     wait_cycles(300);
-    offer_job(dep, 2, now_time + 100_000, 0, 1, 0, 0);
+    offer_job(u, dl, now_time + 100_000, 0, 1, 0, 0);
     repeat (TURN_CYCLES + GIVE_UP_CYCLES + 800) begin
-      if (give_up[dep]) fail("depth give-up while a deadline candidate waits");
+      if (give_up[u]) fail("give-up while a deadline candidate waits");
       @(posedge clk);
     end
-    if (!unit_boost[dep][4]) fail("stalled depth context not boosted for the deadline job");
-    for (int u = 0; u < UNITS; u++) begin
-      if (u != dep && unit_boost[u][4]) fail("depth boost raised on another unit");
+    if (!unit_boost[u][4]) fail("stalled context not boosted for the deadline candidate");
+    for (int other = 0; other < UNITS; other++) begin
+      if (other != u && unit_boost[other][4]) fail("boost raised on another unit");
     end
     ctx_stall[4] <= 1'b0;
-    wait_done(dep, 2, 1, 60_000);
-    wait_done(dep, 4, 2, 60_000);
-    wait_done(dep, 5, 2, 60_000);
+    wait_done(u, dl, 1, 60_000);
+    wait_done(u, 4, 2, 60_000);
+    wait_done(u, 5, 2, 60_000);
+  endtask
 
-    if (given_up[dep] != 2) fail("depth give-ups not as many as expected");
+  // Depth rows, given up and redone like pyramid strips
+  task automatic scenario_dep_giveup();
+    give_up_row(int'(UNIT_DEP), 2);
+    if (given_up[int'(UNIT_DEP)] != 2) fail("depth give-ups not as many as expected");
   endtask
 
   // A best-effort stream strip whose context is blocked is boosted once its
