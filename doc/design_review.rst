@@ -395,10 +395,10 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - The scheduling chapter states the bound of each unit, ``T(u) = 4 + B(u) + A(u) + L + 8 · (R + W)``, from the blocking term, the work of other contexts ahead in the warp path and the drain of the context's transactions at its quotas (5,436 cycles on the warp unit and 27,612 on the pyramid at 200 cycles of latency), and the cases it does not cover: a slow best-effort context's leftovers ahead on the warp unit, a deadline context with a quota below 16, and a stopped stream strip. The abort cases and the soak's poll take it, and a stop checker holds every stop and fault of every top-level case to it.
      - ``abort_giveup_*`` and ``soak_mix_s1`` to ``s3`` (``make test``, both simulators), and the stop checker in every top-level case. The uncovered cases were found by reasoning, and no case drives them.
    * - GU-21
-     - The boosts of GU-16 to GU-19 let a blocked best-effort context pass its bucket and quotas, and the bytes were bounded only in bursts, as an estimate, which nothing measured. In ``soak_mix_s3`` one boost of context 3 on the warp unit, with its strip running while a deadline candidate waited, moved 65,280 bytes past its quota against the warp row's 132 bursts (33,792 bytes), 15,872 of the first 34,048 of them in writes.
+     - The boosts of GU-16 to GU-19 let a blocked best-effort context pass its bucket and quotas, and the bytes were bounded only in bursts, as an estimate, which nothing measured. In ``soak_mix_s3`` one boost of context 3 on the warp unit, with its strip running while a deadline candidate waited, moved 61,440 bytes past its quota against the warp row's 132 bursts (33,792 bytes), 12,032 of the first 34,048 of them in writes, and in ``soak_mix_s1`` one of context 4 moved 50,688 bytes. In ``dr1_stream_quota1`` the boost of a 2160-wide 16-row stream strip at quota 1 moved 781 bursts against the stream-strip row's 780.
      - medium
-     - The scheduling chapter gives the bytes of each unit for a boost of leftovers and of a running segment. The quota checker measures, from each rise of a boost, the bytes of boosted bursts that pass an empty bucket or a full quota and fails past the bound, and the boost cases drive the leftovers on the warp and flow units and a stream strip. The excess in ``soak_mix_s3`` is not fixed. It is handed to design as a short case and listed in the known issues.
-     - ``boost_excess_warp``, ``boost_excess_flow``, ``boost_excess_flow_wquota0``, ``boost_excess_stream`` (``make test``), the quota checker in every top-level case, and ``soak_mix_s3`` (fails, known issue)
+     - The scheduling chapter gives the bytes of each unit for a boost of leftovers and of a running segment. The quota checker measures, from each rise of a boost, the bytes of boosted bursts that pass an empty bucket or a full quota and fails past the bound, and the boost cases drive the leftovers on the warp and flow units and a stream strip. The excess in ``soak_mix_s1``, ``soak_mix_s3`` and ``dr1_stream_quota1`` is not fixed. It is handed to design as a short case and listed in the known issues.
+     - ``boost_excess_warp``, ``boost_excess_flow``, ``boost_excess_flow_wquota0``, ``boost_excess_stream`` (``make test``), the quota checker in every top-level case, and ``soak_mix_s1``, ``soak_mix_s3`` and ``dr1_stream_quota1`` (fail in the team's simulator, known issues)
    * - GU-22
      - A best-effort context warps a 64-pixel-wide frame in 8-row strips and its bucket drops to rate 0. Its next strip is offered to the warp unit and not taken while the fills of its previous strip wait for its tokens, so no segment runs, no give-up rises and no boost acts, because the boosts of GU-16 and GU-18 need another context's segment or the context's own running segment. A second best-effort context waits for as long as software leaves the first blocked (no read within 150,000 cycles). A deadline candidate would boost the leftovers.
      - high
@@ -496,6 +496,21 @@ These findings came from reading the long fairness cases, the testbench and the 
      - Severity
      - Fix
      - Covered by
+   * - LR-1
+     - ``iso_chain_long`` and ``iso_weights_long`` miss their byte checks, and in Verilator the first ``$error`` ends the run, so the release never checked that their jobs complete, that every surface equals the model and that no eye segment is late after the window.
+     - high
+     - A missed byte figure is a measurement. The testbench counts it into the final line without ``$error``, runs every later check and fails the case at its end.
+     - ``iso_chain_long`` (``make long``, Verilator) keeps its 54.1% and passes every later check: no eye segment late, every job complete, 169,169 words equal. ``iso_weights_long`` is listed in the known issues with its run
+   * - LR-2
+     - ``iso_chain_long`` measures a warp flooder against chain contexts that leave the units without candidates while they wait on their fences, so no long case put five equal-weight chain contexts that all keep candidates waiting to the isolation target.
+     - medium
+     - ``iso_chain_flood_long``: both eyes on their chains, one faulting context and five equal-weight chain contexts, each with its chains interleaved in the ring so that each job waits only for the one before it in its own chain.
+     - ``iso_chain_flood_long`` (``make long``), see the known issues
+   * - LR-3
+     - ``iso_weights_long`` holds contexts whose work is all on the flow unit to a plain weighted share of every best-effort byte, which that unit cannot give them beside warp work at any weight, so the case could not pass on any scheduler.
+     - medium
+     - The scheduling chapter states the weighted max-min share (Weighted share across units). ``iso_weights_flow_long`` measures what the flow unit gives the two flow-only contexts alone beside the eyes, and ``iso_weights_long`` also checks every context against its max-min share from those limits (``bytes_maxmin``). The plain weighted share stays checked and listed.
+     - ``iso_weights_flow_long`` and ``iso_weights_long`` (``make long``), the model self-test of the chapter's example, and a short run of the testbench's ``bytes_maxmin`` whose shares equal the model's
    * - LR-4
      - The specification gave no cycle bound from ``ABORT`` to ``STOPPED``. The abort cases took their limits from the unit's row of the blocking term without the transactions in flight or the other context's work ahead in the warp unit's in-order queues, and the random soak only polled 4,000 cycles after a reset placed 8,000 to 16,000 cycles after the abort, so a slow stop was never measured against a stated figure.
      - medium
@@ -506,3 +521,8 @@ These findings came from reading the long fairness cases, the testbench and the 
      - medium
      - The scheduling chapter gives the bound in bytes for each unit and kind of boost, from the ``N`` of the unit's row of the blocking term. The quota checker counts the boosted bytes of each context and unit from every rise of its boost and fails a count above the bound for any boost. Three cases drive a blocked context's boost on the widest warp strip, the widest flow row and the largest stream strip.
      - ``boost_excess_warp``, ``boost_excess_flow``, ``boost_excess_stream`` and every case through the quota checker. The largest counts seen: 172,800 bytes of a 16-row stream strip (``boost_excess_stream``, bound 199,680), 172,800 on the pyramid (``boost_scope``, 286,720), 26,848 on the flow unit (``boost_scope_drain``, 54,016) and 20,992 on the warp unit (``isolation_suspend``, 33,792), in the simulator. ``boost_excess_warp`` and ``boost_excess_flow`` reached only 768 and 0 bytes, so the warp and flow bounds are not approached by any case
+   * - LR-6
+     - The boost bound of LR-5 is exceeded on the warp unit. In ``soak_mix_s1`` and ``soak_mix_s2`` the flooding context 5, with 64-row strips 128 wide, moved 37,632 and 47,616 bytes in bursts boosted through their whole grant range after one rise of its boost, and in ``soak_mix_s3`` context 3 with 32-row strips 256 wide, moved 65,280, against the 33,792 bytes of the warp row's 132 bursts. A 64-pixel row segment of a 64-row strip alone writes 16 KiB and reads at least as much, so the row's ``N`` looks too small for deep strips, and the warp row of the blocking term may be too.
+     - medium
+     - None yet. The three cases are listed as known issues and the case is handed to the warp and scheduler designers. Every other check of both runs passes.
+     - ``soak_mix_s1``, ``soak_mix_s2`` and ``soak_mix_s3`` (``make test``, in the simulator)
