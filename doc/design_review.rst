@@ -397,7 +397,7 @@ These faults were found by the unit and top-level tests of the change, by a unit
    * - GU-21
      - The boosts of GU-16 to GU-19 let a blocked best-effort context pass its bucket and quotas, and the bytes were bounded only in bursts, as an estimate, which nothing measured. In ``soak_mix_s3`` one boost of context 3 on the warp unit, with its strip running while a deadline candidate waited, moved 61,440 bytes past its quota against the warp row's 132 bursts (33,792 bytes), 12,032 of the first 34,048 of them in writes, and in ``soak_mix_s1`` one of context 4 moved 50,688 bytes. In ``dr1_stream_quota1`` the boost of a 2160-wide 16-row stream strip at quota 1 moved 781 bursts against the stream-strip row's 780.
      - medium
-     - The scheduling chapter gives the bytes of each unit for a boost of leftovers and of a running segment. The quota checker measures, from each rise of a boost, the bytes of boosted bursts that pass an empty bucket or a full quota and fails past the bound, and the boost cases drive the leftovers on the warp and flow units and a stream strip. The excess in ``soak_mix_s1``, ``soak_mix_s3`` and ``dr1_stream_quota1`` is not fixed. It is handed to design as a short case and listed in the known issues.
+     - The scheduling chapter gives the bytes of each unit for a boost of leftovers and of a running segment. The quota checker measures, from each rise of a boost, the bytes of boosted bursts that pass an empty bucket or a full quota and fails past the bound, and the boost cases drive the leftovers on the warp and flow units and a stream strip. The excess in ``soak_mix_s1``, ``soak_mix_s3`` and ``dr1_stream_quota1`` is not fixed. It is handed to design as a short case and listed in the known issues. With the scheduler of GU-22 the three cases and ``soak_mix_s2`` were run once more in the team's simulator. ``soak_mix_s3`` passed (33,536 bytes in its worst warp boost) and ``soak_mix_s2`` passed (6,656), because their timing changed. ``soak_mix_s1`` moved 41,728 bytes in one warp boost of context 2 that rose with its strip running, 9,728 of the first 34,048 in 38 write bursts, and ``dr1_stream_quota1`` moved 199,936 bytes (781 read bursts) against 199,680. The 38 write bursts match the row segments that the warp row's ``N`` counts only by their fills, so that ``N`` leaves out their writes. The worst case has not been derived from the warp path, and the chapter's bound and the checker's figure are unchanged.
      - ``boost_excess_warp``, ``boost_excess_flow``, ``boost_excess_flow_wquota0``, ``boost_excess_stream`` (``make test``), the quota checker in every top-level case, and ``soak_mix_s1``, ``soak_mix_s3`` and ``dr1_stream_quota1`` (fail in the team's simulator, known issues)
    * - GU-22
      - A best-effort context warps a 64-pixel-wide frame in 8-row strips and its bucket drops to rate 0. Its next strip is offered to the warp unit and not taken while the fills of its previous strip wait for its tokens, so no segment runs, no give-up rises and no boost acts, because the boosts of GU-16 and GU-18 need another context's segment or the context's own running segment. A second best-effort context waits for as long as software leaves the first blocked (no read within 150,000 cycles). A deadline candidate would boost the leftovers.
