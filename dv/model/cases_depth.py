@@ -192,14 +192,29 @@ class DepthContext(cases_flow.FlowContext):
             base = self.layout.take(len(words) * 4)
             self.initial.append((base, words))
             return {"samples": samples, "fmt": fmt, "projection": projection, "src_base": base, "src_pitch": pitch}
-        if kind == "splat" and "field" in spec:
+        if kind == "splat":
             width, height = self.splat_frame(spec)
-            field = motion_field(spec["field"], self.rng, width, height)
-            pitch = model.field_pitch(width)
-            words = model.field_words(field, pitch)
-            base = self.layout.take(len(words) * 4)
-            self.initial.append((base, words))
-            return {"field": field, "src_base": base, "src_pitch": pitch}
+            inputs = {}
+            if "field" in spec:
+                field = motion_field(spec["field"], self.rng, width, height)
+                pitch = model.field_pitch(width)
+                words = model.field_words(field, pitch)
+                base = self.layout.take(len(words) * 4)
+                self.initial.append((base, words))
+                inputs.update(field=field, src_base=base, src_pitch=pitch)
+            if "codes" in spec:
+                # A block depth surface that software supplies, made from a depth scene by the model
+                supplied = spec["codes"]
+                fmt = depth.FORMAT_NAMES[supplied.get("format", "d32f")]
+                projection = projection_of(supplied.get("projection"))
+                samples = scene_samples(supplied.get("scene", {}), self.rng, width, height, fmt, projection)
+                codes = depth.depth_codes(samples, width, height, fmt, projection)
+                pitch = depth.code_pitch(width)
+                span = depth.code_span(width, height, pitch)
+                base = self.layout.take(span)
+                self.initial.append((base, depth.code_words(codes, pitch, np.zeros(span // 4, dtype=np.uint32))))
+                inputs.update(codes=(codes, base, pitch))
+            return inputs
         if kind == "warp" and "scene" in spec:
             width, height = spec["frame"]
             fmt = model.FORMAT_NAMES[spec.get("format", "rgba8")]
@@ -221,7 +236,7 @@ class DepthContext(cases_flow.FlowContext):
                 self.initial.append((field_base, field_words))
                 inputs.update(field=field, field_base=field_base, field_pitch=field_pitch)
             return inputs
-        if kind in ("splat", "depth"):
+        if kind == "depth":
             return {}
         return super().place_inputs(spec)
 
@@ -304,6 +319,8 @@ class DepthContext(cases_flow.FlowContext):
         depth_base = depth_pitch = 0
         if "depth" in spec:
             codes, depth_base, depth_pitch = self.codes[spec["depth"]]
+        elif "codes" in inputs:
+            codes, depth_base, depth_pitch = inputs["codes"]
         field = inputs.get("field")
         parallax = None
         if "parallax" in spec:
