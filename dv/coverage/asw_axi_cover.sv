@@ -25,7 +25,9 @@ module asw_axi_cover
     input logic     [AXI_ID_W-1:0]     i_bid,
     input logic     [         1:0]     i_bresp,
     input logic                        i_cmd_rd_cpl_valid,
-    input rd_cpl_t                     i_cmd_rd_cpl
+    input rd_cpl_t                     i_cmd_rd_cpl,
+    input logic                        i_depth_cpl_valid,
+    input rd_cpl_t                     i_depth_cpl
 );
 
   localparam int BLOCK_W = ADDR_W - 8;
@@ -163,6 +165,16 @@ module asw_axi_cover
   axi_cmd_read_bounce :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_rd_cpl_valid && i_cmd_rd_cpl.status == CPL_DISCARD && !i_stop[i_cmd_rd_cpl.ctx]);
+
+  // Depth unit's port, which shares stream 4 with the pyramid's
+  axi_depth_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_depth_cpl_valid && i_depth_cpl.status == CPL_ERROR && !i_depth_cpl.last);
+
+  axi_depth_stop_discard :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_depth_cpl_valid && i_depth_cpl.status == CPL_DISCARD && !i_depth_cpl.last &&
+      i_stop[i_depth_cpl.ctx]);
 
   // Error responses
   axi_read_error :

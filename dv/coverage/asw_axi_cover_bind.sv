@@ -22,5 +22,23 @@ bind asw_axi_engine asw_axi_cover u_cover (
     .i_bid             (i_bid),
     .i_bresp           (i_bresp),
     .i_cmd_rd_cpl_valid(o_rd_cpl_valid[RS_CMD]),
-    .i_cmd_rd_cpl      (o_rd_cpl[RS_CMD])
+    .i_cmd_rd_cpl      (o_rd_cpl[RS_CMD]),
+    .i_depth_cpl_valid (o_rd_cpl_valid[RP_DEPTH]),
+    .i_depth_cpl       (o_rd_cpl[RP_DEPTH])
+);
+
+// Warp path tier of each arbiter
+bind asw_axi_arb asw_axi_cover_tier u_cover_tier (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_warp_grant  (o_grant_valid && grant_warp),
+    .i_bulk_waiting(|(deadline_request & ~warp_padded))
+);
+
+// Units taking turns on stream 4 within one context
+bind asw_axi_tag_queue asw_axi_cover_shared u_cover_shared (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_unit_switch(i_pop_valid && o_count[i_pop_ctx] > 1 &&
+                   head_tag[i_pop_ctx] != next_tag[i_pop_ctx])
 );
