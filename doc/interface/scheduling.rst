@@ -113,6 +113,17 @@ We need this because a flow row of a context whose writes cannot be granted (a w
 
 The rule acts only at boundaries. If a context's writes stop being granted less than 512 cycles before the end of the last row of a level, its next segment can already be the first row of the next level. The flow unit closes that gap itself, because it checks ``o_ctx_held`` before that row reads the coarser field and gives the row up (see `Giving up a stalled segment`_).
 
+Weighted share across units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The deficit divides bytes by weight among contexts that keep candidates waiting, but a context can never move more than its units give it. A context whose work sits only on the flow unit, for example, moves far fewer bytes a cycle than one on the warp unit, so at any weight it may fall short of a plain weighted share of all best-effort bytes, and what it leaves goes to the others. We therefore state the share of such a mix as the weighted max-min share, found by water filling:
+
+#. Each context starts with a share of the best-effort bytes in proportion to its weight.
+#. A context whose work sits only on units that cannot give it that share is held to what they give it. That limit is what the context moves over the same window when only the contexts of those units run beside the eyes.
+#. What the held contexts leave of the total is shared among the others by weight, and steps 2 and 3 are repeated until no share lies above its context's limit.
+
+Every context is then to move its max-min share within the isolation target's 10%. A context that is held moves its limit, and the others share the rest as deficit round robin would share it among themselves. For example, take six contexts that move 9.0 MB in a window, contexts 3 (weight 1) and 7 (weight 4) with only flow jobs queued and contexts 2, 4, 5 and 6 at weights 1, 2, 2 and 4 on all units. The plain shares of contexts 3 and 7 are 9.0 · 1/14 = 0.64 MB and 9.0 · 4/14 = 2.57 MB. If the flow unit gives them 0.30 MB and 1.20 MB when they run alone beside the eyes, both are held there, and the other 7.5 MB is shared at 1:2:2:4, so context 2 is owed 0.83 MB and context 6 3.33 MB. Had the flow unit given context 3 0.80 MB, context 3 would not be held, and only context 7 would be.
+
 Timing of a choice
 ------------------
 
@@ -127,9 +138,9 @@ Deadline segments are never preempted. A deadline segment that finds its unit bu
 
 While a best-effort segment runs and a deadline candidate waits for the same unit ``u``, ``o_preempt[u]`` and ``o_boost[u][c]`` of the running context ``c`` are raised 2 cycles after the deadline candidate appears. ``o_preempt`` stays high until that segment is released, even if the deadline candidate goes away. While ``o_boost[u][c]`` is high, the AXI engine serves the requests of context ``c`` on the streams of unit ``u`` as deadline class, without the token bucket and with the global limits (32 reads and 16 writes) as their quotas. The context's requests on other units' streams keep its own class, quotas and bucket (see the memory chapter). The running segment then goes on to its next preemption point.
 
-A unit can still hold requests of a segment after its release, and they sit ahead of the deadline segment's own requests on the unit's ports or in its pipeline. We therefore keep the boost past the release for as long as that work drains. Each unit ``u`` reports its own bit ``i_ctx_draining[u][c]`` for every context ``c``, as listed below. A best-effort context is boosted for unit ``u`` when it has run on ``u`` since its bit last fell, its bit is high, and either a deadline candidate waits for ``u``, or the context is blocked (``i_ctx_blocked[c]`` or ``i_flow_held[c]``, as for the give-up) and another context either runs a segment on ``u`` or is stopped and still holds ``u``, or the context's own segment on ``u`` is being given up (``o_give_up[u]`` is high). A stopped context holds ``u`` while its own bit ``i_ctx_draining[u]`` is high, a job of it is open on ``u`` or a start of it is offered there. The boost is raised 2 cycles after the deadline candidate appears or after the start handshake of the other segment, 1 cycle after the stop when the other context is stopped, 1 cycle after ``o_give_up[u]`` rises for the context's own give-up, and it then stays until the bit falls or the context starts again on ``u``, even if the deadline candidate goes away or starts or the other segment is released. A deadline context is never boosted this way, and the boost is raised only in ``o_boost[u]``. For example, a best-effort scatter job displaced by a deadline job keeps its boost while its read of the next source row and its final-row bursts are still queued, so the deadline job's first read does not wait for the best-effort context's tokens.
+A unit can still hold requests of a segment after its release, and they sit ahead of the deadline segment's own requests on the unit's ports or in its pipeline. We therefore keep the boost past the release for as long as that work drains. Each unit ``u`` reports its own bit ``i_ctx_draining[u][c]`` for every context ``c``, as listed below. A best-effort context is boosted for unit ``u`` when it has run on ``u`` since its bit last fell, its bit is high, and either a deadline candidate waits for ``u``, or the context is blocked (``i_ctx_blocked[c]`` or ``i_flow_held[c]``, as for the give-up) and another context either runs a segment on ``u`` or is stopped and still holds ``u``, or the context's own segment on ``u`` is being given up (``o_give_up[u]`` is high), or a start is offered on ``u`` and not taken (``o_start_valid[u]`` high and ``i_start_ready[u]`` low), whichever context it belongs to. A stopped context holds ``u`` while its own bit ``i_ctx_draining[u]`` is high, a job of it is open on ``u`` or a start of it is offered there. The boost is raised 2 cycles after the deadline candidate appears or after the start handshake of the other segment, 1 cycle after the stop when the other context is stopped, 1 cycle after ``o_give_up[u]`` rises for the context's own give-up, 1 cycle after the first cycle in which an offered start is not taken, and it then stays until the bit falls or the context starts again on ``u``, even if the deadline candidate goes away or starts or the other segment is released. A deadline context is never boosted this way, and the boost is raised only in ``o_boost[u]``. For example, a best-effort scatter job displaced by a deadline job keeps its boost while its read of the next source row and its final-row bursts are still queued, so the deadline job's first read does not wait for the best-effort context's tokens.
 
-The second condition covers best-effort work behind the leftovers of a context that cannot move data. A context that is only slow is not boosted for another best-effort context, because its leftovers drain at its own rate, and its bucket and the best-effort cap hold for them as for the rest of its traffic. Boosting every context that leaves work behind would let each one pass its bucket at every change of turn. The warp pipeline and the strip writer's pixel port are in order, so a strip released ``SEG_DONE`` or ``SEG_SUSPENDED`` can still have reads, beats or row segments ahead of the next context's strip. If the context then cannot move data (a bucket at rate 0, a quota of 0), they would never drain, and no give-up acts on them, because their context no longer runs. Every later segment of the unit, and the drain of an aborted context, would then wait for as long as the context stays blocked. An aborted context counts like a running one, because its strip can be the last work on the unit, and no later segment then starts that would boost the leftovers ahead of it. In ``soak_mix_s6`` (``make long``) context 5 was aborted in mid-strip behind the finished strip of context 7, whose reads waited for tokens of a bucket at rate 0, and it still read ``STOPPING`` when the case's poll timed out 19,455 cycles after the stop. With the boost the leftovers drain at the global limits, without the context's bucket and quotas. The bytes that a context moves this way are bounded by what it left in the unit, which is at most the ``N`` of the unit's row in the table of `Blocking term`_: 132 bursts (33 KiB) on the warp unit, 211 on the flow unit, 93 on the scatter and 273 on the depth unit, and on the pyramid the 32 reads made ahead for its next strip. They are charged to the deficit like any other bytes (see `Charge`_). A context that has nothing left on the unit at its release is not boosted, so a context that is merely slow is still held to its bucket whenever it does not run.
+The second condition covers best-effort work behind the leftovers of a context that cannot move data. A context that is only slow is not boosted for another best-effort context, because its leftovers drain at its own rate, and its bucket and the best-effort cap hold for them as for the rest of its traffic. Boosting every context that leaves work behind would let each one pass its bucket at every change of turn. The warp pipeline and the strip writer's pixel port are in order, so a strip released ``SEG_DONE`` or ``SEG_SUSPENDED`` can still have reads, beats or row segments ahead of the next context's strip. If the context then cannot move data (a bucket at rate 0, a quota of 0), they would never drain, and no give-up acts on them, because their context no longer runs. Every later segment of the unit, and the drain of an aborted context, would then wait for as long as the context stays blocked. An aborted context counts like a running one, because its strip can be the last work on the unit, and no later segment then starts that would boost the leftovers ahead of it. In ``soak_mix_s6`` (``make long``) context 5 was aborted in mid-strip behind the finished strip of context 7, whose reads waited for tokens of a bucket at rate 0, and it still read ``STOPPING`` when the case's poll timed out 19,455 cycles after the stop. With the boost the leftovers drain at the global limits, without the context's bucket and quotas. The bytes that a context moves this way are bounded by what it left in the unit, which is at most the ``N`` of the unit's row in the table of `Blocking term`_: 132 bursts (33 KiB) on the warp unit, 211 on the flow unit, 93 on the scatter and 273 on the depth unit, and on the pyramid the 32 reads made ahead for its next strip. They are charged to the deficit like any other bytes (see `Charge`_). A context that has nothing left on the unit at its release is not boosted, so a context that is merely slow is still held to its bucket whenever it does not run. The term of an offered start covers a unit that takes a start only once earlier work has left it. In ``boost_excess_warp_narrow`` (``make test``) the next strip of a context whose bucket had dropped to rate 0 was offered to the warp unit and not taken while the fills of its earlier strip waited for tokens, so no segment ran, nothing was given up or boosted, and another best-effort context made no read for 150,000 cycles.
 
 A deadline context's leftovers are not boosted. Deadline segments are neither preempted nor given up, so a deadline context that cannot move data (a quota of 0, for example) holds its unit with its next segment in the same way as with the tail of a finished strip, and only software can free it in either case. A boost would shorten only the second wait, and it would let a deadline context pass the quota and bucket that software set to keep it from the other deadline contexts.
 
@@ -254,6 +265,54 @@ depth block row (D32F,      273       2,200     5,824
 ==========================  ========  ========  ==============
 
 The pyramid strip is therefore the longest block for the eyes. At 27,024 cycles it is 76% of the 35,500-cycle interval of a 16-row eye strip at 120 Hz, and the stream strip at 18,464 cycles is 52% of it. The global limits were chosen as the boosted quotas because they are the largest that the engine can grant, so a boosted context is never held back by a quota while it finishes the work that a deadline segment waits for. A deadline segment also waits for a running deadline segment (one whole segment) and, on the scatter unit, for a running deadline scatter job. On the pyramid and depth units it also waits for the reads that a deadline segment of another context made ahead for its next segment, at most 32 reads. A best-effort segment makes no reads ahead once ``o_preempt`` is high, and a segment preempted after it began to read ahead has less work left, those reads included, than the whole segment that its row counts, so the rows are unchanged. A scatter job starts its first row without clearing the rows that a displaced or stopped job left in the ring, so a displacement adds nothing to the term. The one exception is stated under `Scatter jobs`_.
+
+Time from ABORT to STOPPED
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stopped context issues nothing more. Its requests that wait in the engine complete at once without being issued, each unit ends its segment of the context, and the transactions that it issued before the stop complete on AXI and are thrown away (see the command and memory chapters). What is left is the work that the units and the memory already hold, so the context reaches ``STOPPED`` within a bound of the units that hold its work. For a context on unit ``u`` the time from the access phase of the ``ABORT`` write, or from the fault, to the first cycle of ``STOPPED`` is at most
+
+``T(u) = 4 + B(u) + A(u) + L + 8 · (R + W)``
+
+cycles. The 4 cycles are the wait of the command chapter before ``STOPPED``. ``B(u)`` is the unit's row of `Blocking term`_, because a unit lets go of a stopped segment no later than of a boosted segment at its preemption point, and the requests that a boosted holder would still move are dropped instead. ``A(u)`` is the work of other contexts that stands ahead of the stopped context's own in the unit's in-order queues. It is zero except on the warp unit, whose pipeline and strip writer's pixel port are in order. There another context's leftovers drain first, at the global limits when they belong to a blocked best-effort context (it is boosted while the stopped context holds the unit, see `Preemption and priority inheritance`_) and at their own quotas when they belong to a deadline context, so they take at most the warp row of the blocking term again, and the stream-strip row in ASW_MV. The last term is the drain of the transactions in flight. At most ``R`` reads and ``W`` writes of the context are outstanding at the stop, which are its read and write quotas, or the global limits of 32 and 16 where a boost had lifted them. Each completes within the worst memory latency ``L``, and their beats, at most eight a burst, pass one a cycle behind it. A context with work on several units drains them at the same time and takes the largest of their ``T(u)``.
+
+The table gives ``T(u)`` at ``L = 200`` with the global limits, which the checks take because a boost can be up at the stop.
+
+==============  ==============================  ==========  ==========  ==========
+Unit            Row of the blocking term        ``B(u)``    ``A(u)``    ``T(u)``
+==============  ==============================  ==========  ==========  ==========
+warp            warp strip to memory            2,424       2,424       5,436
+warp, ASW_MV    warp strip to memory            2,424       18,464      21,476
+pyramid         pyramid strip                   27,024      0           27,612
+flow            flow block row                  9,824       0           10,412
+scatter         last scatter row of a job       6,324       0           6,912
+depth           depth block row (D32F)          5,824       0           6,412
+==============  ==============================  ==========  ==========  ==========
+
+For example, a best-effort context at the reset quotas of 16 reads and 8 writes that ran only warp strips to memory in ASW_FLOW, and was not boosted at the stop, is ``STOPPED`` within 4 + 2,424 + 2,424 + 200 + 8 · 24 = 5,244 cycles at 200 cycles of latency.
+
+Like the blocking term these are estimates from the queue depths, and they take ``q = 16``, which holds while every deadline context has read and write quotas of at least 16. Where the work ahead belongs to a deadline context with a smaller quota, ``B(u)`` and ``A(u)`` are taken with ``q`` at that quota, and a deadline context with a quota of 0 holds the stopped context for as long as it holds its own unit, until software frees it. A best-effort context that is only slow is not boosted for the stopped context, so its leftovers ahead of the stopped context's beats on the warp unit drain at its own rate, which ``T`` does not cover. A stopped stream strip is not covered either. It is closed with constant colour and offered to the display controller, so its end also waits for a grant of its channel, which the display controller paces.
+
+Bytes past the bucket under a boost
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A boost lets one unit's streams of a best-effort context pass its bucket and quotas. The boosts of a blocked context's leftovers (another context runs on the unit, a stopped context holds it, or the unit gives up the context's own segment) end when the context's draining bit falls or it starts again on the unit, so one of them moves at most what the context left in the unit at its release. A boosted stream strip moves at most the rest of one strip, because a stream strip runs to its end. A boost for a waiting deadline candidate also covers the running segment up to its preemption point, which the ``N`` of the unit's row in `Blocking term`_ bounds. Bursts carry at most 256 bytes, so the bytes that the boosted streams of one context move from one rise of the boost to the next, while its bucket is empty or its quota is full, are at most these:
+
+=========================  ====================================================  ==========  ===========  ===========
+Unit                       Work that a boost of leftovers can move               Bursts      Leftovers    Running
+                                                                                             (bytes)      segment
+                                                                                                          (bytes)
+=========================  ====================================================  ==========  ===========  ===========
+warp, strips to memory     fills of the row segments held in the pipeline's      132         33,792       33,792
+                           queues and the strip writer's 8 bursts
+warp, stream strip         the rest of a 16-row strip 2160 wide                  780         199,680      199,680
+pyramid                    the reads made ahead for its next strip (a strip's    32          8,192        286,720
+                           writes are acknowledged before its release)
+flow                       the flow block row of the blocking table              211         54,016       54,016
+scatter                    the last scatter row of a job                         93          23,808       23,808
+depth                      the depth block row                                   273         69,888       69,888
+=========================  ====================================================  ==========  ===========  ===========
+
+The bound holds for each rise of the boost. A context that is suspended and blocked again can pass its bucket again by as much after each suspension, and every such byte is charged to its deficit (see `Charge`_), so the excess costs it turns, not bandwidth of the others. For example, a blocked context whose warp strip is given up while its two earlier strips still wait in the pipeline for their fills moves those fills, and the earlier strips' bursts in the strip writer, past its bucket during the give-up, and the boost ends when they have left, after at most 33,792 bytes.
 
 Scatter jobs
 ------------
