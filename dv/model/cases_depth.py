@@ -196,11 +196,7 @@ class DepthContext(cases_flow.FlowContext):
             width, height = self.splat_frame(spec)
             inputs = {}
             if "field" in spec:
-                field = motion_field(spec["field"], self.rng, width, height)
-                pitch = model.field_pitch(width)
-                words = model.field_words(field, pitch)
-                base = self.layout.take(len(words) * 4)
-                self.initial.append((base, words))
+                field, base, pitch = self.place_field(spec["field"], width, height)
                 inputs.update(field=field, src_base=base, src_pitch=pitch)
             if "codes" in spec:
                 # A block depth surface that software supplies, made from a depth scene by the model
@@ -229,16 +225,21 @@ class DepthContext(cases_flow.FlowContext):
             inputs = {"fmt": fmt, "frame": frame, "src_base": base, "src_pitch": pitch}
             if "vectors" in spec:
                 # A vector field of the case's own instead of a scattered one
-                field = motion_field(spec["vectors"], self.rng, width, height)
-                field_pitch = model.field_pitch(width)
-                field_words = model.field_words(field, field_pitch)
-                field_base = self.layout.take(len(field_words) * 4)
-                self.initial.append((field_base, field_words))
-                inputs.update(field=field, field_base=field_base, field_pitch=field_pitch)
+                field, base, pitch = self.place_field(spec["vectors"], width, height)
+                inputs.update(field=field, field_base=base, field_pitch=pitch)
             return inputs
         if kind == "depth":
             return {}
         return super().place_inputs(spec)
+
+    def place_field(self, spec: dict, width: int, height: int):
+        """A motion field in the inputs: its words, base and pitch."""
+        field = motion_field(spec, self.rng, width, height)
+        pitch = model.field_pitch(width)
+        words = model.field_words(field, pitch)
+        base = self.layout.take(len(words) * 4)
+        self.initial.append((base, words))
+        return field, base, pitch
 
     def splat_frame(self, spec: dict) -> tuple[int, int]:
         if "depth" in spec:
