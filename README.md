@@ -127,6 +127,7 @@ Every row comes from the RTL of this release, from one run of `make pnr PNR_JOBS
 This is release 1.0, from the RTL of commit 74115d3. No data corruption, hang or unbounded wait is known: every case that completes, the 40 seeds of the random soak included, ends with every surface equal to the model, and every best-effort wait listed here ends, the longest at the rate of a slow context that holds a unit (a redo or a stream strip at its own rate). A deadline context that software blocks with a quota of 0 holds its unit until software frees it, because deadline segments are neither preempted nor given up. The scheduling chapter states this, and the stall belongs to that software setting, not to the design. Deadline work is boosted past every best-effort wait listed here. Three targets are missed and listed below with their best figures: the fairness targets of `iso_chain_long` and `iso_weights_long`, after their second attempt, and the synthesis margin of `asw_mv_top` by the estimate of `make synth`.
 
 - `iso_chain_long` misses the isolation target's 10% spread: 54.1% on this release and the last, after the second attempt with the shared deficit (the choice by room and the owed turns). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%). Until 536e892 a missed byte figure ended the Verilator run, so the release never ran the checks after the window. Run again with them (`make long`, Verilator), the case keeps its 54.1% and passes every later check: no eye segment late, every best-effort job complete, the faulting context stopped on its window fault and all 169,169 expected words equal.
+- `iso_chain_flood_long` (`make long`, Verilator) puts five equal-weight chain contexts, each with four chains in flight, beside both eyes and a faulting context, and misses the 10% spread at 14.8% (1,994,688 to 2,340,192 bytes) with every later check passing. A context's descriptors are decoded in ring order into one job slot a unit, so one that waits for its unit's slot holds back the context's work for the other units, and the contexts' bytes follow the chains that each finishes.
 - `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on this release and the last, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
 - A context whose turn ends by time owes every other context a turn, so a context that moves few bytes a turn gets the round-robin share of turns. When the others' turns end by credit after a few hundred cycles, that can still be most of a unit's time (80% in `sched_drr_slow`), which the scheduling chapter states. Debts outlast stops and class changes until they are paid or the block is reset, so a stale debt can hold a returning context back once.
 - A blocked best-effort context's leftovers on a unit are boosted while another context runs there (GU-16), is stopped and still holds the unit (GU-17) or gives up the blocked context's own segment there (GU-18), so after each suspension it can move up to what it left in the unit beyond its bucket and quotas. The scheduling chapter bounds the bytes of each rise of a boost per unit (33,792 on the warp unit, 199,680 for a 16-row stream strip, 54,016 on the flow unit, 22,528 on the scatter, and 8,192 of a pyramid's leftovers), and the quota checker fails any count above the bound for a boost of any cause. The warp bound is exceeded: in `soak_mix_s1` and `soak_mix_s2` (`make test`, now listed as known issues) the flooding context, with 64-row strips, moved 37,632 and 47,616 bytes after one rise of its boost, and in `soak_mix_s3` a context with 32-row strips moved 65,280, because a row segment of a deep strip alone writes many bursts. Elsewhere the largest counts seen in the simulator are 172,800 bytes of a stream strip (`boost_excess_stream`, bound 199,680) and 20,992 on the warp unit (`isolation_suspend`). `boost_excess_warp` and `boost_excess_flow` were meant to drive the warp and flow bounds but reached only 768 and 0 bytes, so the flow bound is an estimate that no case approaches. The bytes are charged to the deficit. A deadline context's leftovers are not boosted, so a deadline context that cannot write holds up the strip writer's pixel port until it can, as its next segment would.
