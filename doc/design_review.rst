@@ -444,7 +444,7 @@ These findings came from reading the long fairness cases, the testbench and the 
      - ``iso_chain_long`` and ``iso_weights_long`` miss their byte checks, and in Verilator the first ``$error`` ends the run, so the release never checked that their jobs complete, that every surface equals the model and that no eye segment is late after the window.
      - high
      - A missed byte figure is a measurement. The testbench counts it into the final line without ``$error``, runs every later check and fails the case at its end.
-     - ``iso_chain_long`` (``make long``, Verilator) keeps its 54.1% and passes every later check: no eye segment late, every job complete, 169,169 words equal. ``iso_weights_long`` is listed in the known issues with its run
+     - ``iso_chain_long`` (``make long``, Verilator) keeps its 54.1% and passes every later check: no eye segment late, every job complete, 169,169 words equal. ``iso_weights_long`` keeps its 168.3% and passes every later check: no eye segment late, every job complete, 135,890 words equal
    * - LR-2
      - ``iso_chain_long`` measures a warp flooder against chain contexts that leave the units without candidates while they wait on their fences, so no long case put five equal-weight chain contexts that all keep candidates waiting to the isolation target.
      - medium
@@ -454,7 +454,7 @@ These findings came from reading the long fairness cases, the testbench and the 
      - ``iso_weights_long`` holds contexts whose work is all on the flow unit to a plain weighted share of every best-effort byte, which that unit cannot give them beside warp work at any weight, so the case could not pass on any scheduler.
      - medium
      - The scheduling chapter states the weighted max-min share (Weighted share across units). ``iso_weights_flow_long`` measures what the flow unit gives the two flow-only contexts alone beside the eyes, and ``iso_weights_long`` also checks every context against its max-min share from those limits (``bytes_maxmin``). The plain weighted share stays checked and listed.
-     - ``iso_weights_flow_long`` and ``iso_weights_long`` (``make long``), the model self-test of the chapter's example, and a short run of the testbench's ``bytes_maxmin`` whose shares equal the model's
+     - ``iso_weights_flow_long`` (``make long``, Verilator, 191,808 and 537,664 bytes) and ``iso_weights_long``, 87.6% off the max-min share by the model's function on the run's bytes (listed in the known issues), the model self-test of the chapter's example, and a short run of the testbench's ``bytes_maxmin`` whose shares equal the model's
    * - LR-4
      - The specification gave no cycle bound from ``ABORT`` to ``STOPPED``. The abort cases took their limits from the unit's row of the blocking term without the transactions in flight or the other context's work ahead in the warp unit's in-order queues, and the random soak only polled 4,000 cycles after a reset placed 8,000 to 16,000 cycles after the abort, so a slow stop was never measured against a stated figure.
      - medium

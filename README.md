@@ -128,7 +128,7 @@ This is release 1.0, from the RTL of commit 74115d3. No data corruption, hang or
 
 - `iso_chain_long` misses the isolation target's 10% spread: 54.1% on this release and the last, after the second attempt with the shared deficit (the choice by room and the owed turns). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%). Until 536e892 a missed byte figure ended the Verilator run, so the release never ran the checks after the window. Run again with them (`make long`, Verilator), the case keeps its 54.1% and passes every later check: no eye segment late, every best-effort job complete, the faulting context stopped on its window fault and all 169,169 expected words equal.
 - `iso_chain_flood_long` (`make long`, Verilator) puts five equal-weight chain contexts, each with four chains in flight, beside both eyes and a faulting context, and misses the 10% spread at 14.8% (1,994,688 to 2,340,192 bytes) with every later check passing. A context's descriptors are decoded in ring order into one job slot a unit, so one that waits for its unit's slot holds back the context's work for the other units, and the contexts' bytes follow the chains that each finishes.
-- `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on this release and the last, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
+- `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on this release and the last, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%). Against the weighted max-min share of the scheduling chapter, with the flow-only contexts held to what the flow unit gives them alone beside the eyes (`iso_weights_flow_long`, 191,808 and 537,664 bytes), `iso_weights_long` is still 87.6% off, with the warp flooder above its share and the flow-only contexts 61.2% and 53.7% below their limits, because the chain contexts run flow jobs too and the flow-only contexts get the round-robin share of the flow unit's time. Run again with the checks after the window (`make long`, Verilator), it passes all of them: no eye segment late, every job complete and all 135,890 expected words equal.
 - A context whose turn ends by time owes every other context a turn, so a context that moves few bytes a turn gets the round-robin share of turns. When the others' turns end by credit after a few hundred cycles, that can still be most of a unit's time (80% in `sched_drr_slow`), which the scheduling chapter states. Debts outlast stops and class changes until they are paid or the block is reset, so a stale debt can hold a returning context back once.
 - A blocked best-effort context's leftovers on a unit are boosted while another context runs there (GU-16), is stopped and still holds the unit (GU-17) or gives up the blocked context's own segment there (GU-18), so after each suspension it can move up to what it left in the unit beyond its bucket and quotas. The scheduling chapter bounds the bytes of each rise of a boost per unit (33,792 on the warp unit, 199,680 for a 16-row stream strip, 54,016 on the flow unit, 22,528 on the scatter, and 8,192 of a pyramid's leftovers), and the quota checker fails any count above the bound for a boost of any cause. The warp bound is exceeded: in `soak_mix_s1` and `soak_mix_s2` (`make test`, now listed as known issues) the flooding context, with 64-row strips, moved 37,632 and 47,616 bytes after one rise of its boost, and in `soak_mix_s3` a context with 32-row strips moved 65,280, because a row segment of a deep strip alone writes many bursts. Elsewhere the largest counts seen in the simulator are 172,800 bytes of a stream strip (`boost_excess_stream`, bound 199,680) and 20,992 on the warp unit (`isolation_suspend`). `boost_excess_warp` and `boost_excess_flow` were meant to drive the warp and flow bounds but reached only 768 and 0 bytes, so the flow bound is an estimate that no case approaches. The bytes are charged to the deficit. A deadline context's leftovers are not boosted, so a deadline context that cannot write holds up the strip writer's pixel port until it can, as its next segment would.
 - The scheduling chapter bounds the time from `ABORT` to `STOPPED` on each unit (5,436 cycles on the warp unit, 27,612 on the pyramid, 10,412 on the flow unit and 6,612 on the scatter at 200 cycles of latency), estimated from the queue depths like the blocking term. A stopped stream strip is not covered, because its close waits for a grant of the display controller. The cases `abort_giveup_*` poll for that bound and the stop checker holds every `STATUS` read to it, and their first `STOPPED` reads came 8 to 594 cycles after the abort in the simulator. The random soak reads the state only at the reset that it places 8,000 to 16,000 cycles after the abort, so it checks the bound there but cannot measure a fast stop. The `during` timings of the abort cases rest on one measured cycle of this design, so a timing change can move the abort out of the give-up with the case still passing.
