@@ -1,6 +1,6 @@
 # Anandpur-ASW
 
-Anandpur-ASW is an asynchronous-spacewarp engine for a standalone mixed-reality headset SoC. It builds the display frames that an application did not deliver: for each eye it reprojects the newest rendered frame with the newest head pose and a per-block motion field, at four output pixels a clock, for eight isolated contexts under deadline scheduling. It is written in SystemVerilog for ASAP7 at 575 MHz.
+Anandpur-ASW is an asynchronous-spacewarp engine for a standalone mixed-reality headset SoC. It builds the display frames that an application did not deliver: for each eye it reprojects the newest rendered frame with the newest head pose and a per-block motion field, at four output pixels a clock, for eight isolated contexts under deadline scheduling. Positional timewarp adds the parallax of the head's translation from the application's depth buffer. It is written in SystemVerilog for ASAP7 at 575 MHz.
 
 ```
             APB                                   i_time   o_irq
@@ -12,9 +12,10 @@ Anandpur-ASW is an asynchronous-spacewarp engine for a standalone mixed-reality 
       +------v------+                       v
       | command     |   +-----------+  +---------+  +---------+  +----------+
       | processor   |   | pyramid   |  | gradient|->| flow    |  | scatter  |
-      +------+------+   +-----+-----+  +----+----+  | solver  |  +----+-----+
-             |                |             ^       +----+----+       |
-             |                |             +------------+            |
+      +------+------+   +-----------+  +----+----+  | solver  |  | parallax |
+             |          | depth     |       ^       +----+----+  +----+-----+
+             |          +-----+-----+       +------------+            |
+             |                |                                       |
              |          +-----+---------------------------------------+--+
              +--------->|   AXI engine (windows, quotas, buckets,       |<--> AXI4
                         |   deadline-first and per-context DRR)        |
@@ -28,18 +29,19 @@ Anandpur-ASW is an asynchronous-spacewarp engine for a standalone mixed-reality 
 
 ## Features
 
-Both variants carry every unit the specification names for them. ASW_FLOW has all ten and writes the warp output to memory. ASW_MV has all but the gradient unit, flow solver and pyramid builder, and sends each warp job to memory or to the display stream.
+Both variants carry every unit the specification names for them. ASW_FLOW has all eleven and writes the warp output to memory. ASW_MV has all but the gradient unit, flow solver and pyramid builder, and sends each warp job to memory or to the display stream.
 
-- APB4 register block with per-context shadow registers, a commit loaded at the context's next segment start or at most 1,024 cycles after `COMMIT`, W1C events and one level interrupt.
-- Command processor: eight descriptor rings with doorbells, fetch limited to eligible contexts, descriptor checks that fault only their context, one job slot per context and unit, fence wait, in-order fence signals with write-back, abort, fault, drain and context reset.
-- AXI engine: eight read and five write request ports with `{context, stream}` IDs, four base/limit windows per context checked on every burst before issue, read and write quotas, global and best-effort caps, token buckets, a boost per unit and context that lifts only that unit's streams to deadline class, the global limits and no bucket, deadline-first arbitration and per-context byte deficit round robin, eligibility export, pending transactions per unit, drain on stop, the discard of a given-up segment's requests on its unit's ports behind the units' discard gates, the bounce of a command processor head that its own context's limits hold while another request waits behind it, waiting, issue and blocked flags for the give-up rule, error responses and byte counters for each context and for the flow unit's streams.
-- Scheduler: earliest deadline first from a pairwise deadline order formed in 16-bit parts over two registered stages, with the tie rules and 64-bit wrap, deficit round robin among best-effort work on one byte deficit a context shared by all four units (charged from the engine's byte counters, refilled in rounds that a unit's choice asks for, held within 16 quanta either way), the turn passed to the candidate with credit nearest its upper bound in quanta from a registered order of every pair, a holder whose turn ran out of time sitting out until every other context with credit has had a turn, a least flow turn in flow bytes (`FLOW_QUANTUM`) and a turn of at most `WEIGHT` x 4,096 cycles while other best-effort work waits, suspension of best-effort warp strips at row segments, the give-up of a best-effort segment that has stalled for 1,024 cycles after its turn ended, priority inheritance per unit with bucket bypass, a boost of a released best-effort context's leftovers while deadline work waits or, for a blocked context, while another context runs or waits after a stop on that unit, a scatter lock, per-strip deadline check with a miss counter.
+- APB4 register block with per-context shadow registers, a commit loaded at the context's next segment start or at most 1,024 cycles after `COMMIT`, W1C events, one level interrupt, and the parallax counters of each context's scatter jobs (`PARALLAX_SATURATED`, `PARALLAX_NEAR`).
+- Command processor: eight descriptor rings with doorbells, fetch limited to eligible contexts, descriptor checks that fault only their context, five job types, one job slot per context and unit (40 in all), fence wait, in-order fence signals with write-back, abort, fault, drain and context reset.
+- AXI engine: nine read and six write request ports with `{context, stream}` IDs, the depth unit's reads on the pyramid's stream with a queue of unit tags per context that routes each response, four base/limit windows per context checked on every burst before issue, read and write quotas, global and best-effort caps, token buckets, a boost per unit and context that lifts only that unit's streams to deadline class, the global limits and no bucket, deadline-first arbitration in two tiers (the warp path's ports ahead of the other units') and per-context byte deficit round robin, eligibility export, pending transactions per unit, drain on stop, the discard of a given-up segment's requests on its unit's ports behind the units' discard gates, the bounce of a command processor head that its own context's limits hold while another request waits behind it, waiting, issue and blocked flags for the give-up rule, error responses and byte counters for each context and for the flow unit's streams.
+- Scheduler: earliest deadline first from a pairwise deadline order formed in 16-bit parts over two registered stages, with the tie rules and 64-bit wrap, deficit round robin among best-effort work on one byte deficit a context shared by all five units (charged from the engine's byte counters, refilled in rounds that a unit's choice asks for, held within 16 quanta either way), the turn passed to the candidate with credit nearest its upper bound in quanta from a registered order of every pair, a holder whose turn ran out of time sitting out until every other context with credit has had a turn, a least flow turn in flow bytes (`FLOW_QUANTUM`) and a turn of at most `WEIGHT` x 4,096 cycles while other best-effort work waits, suspension of best-effort warp strips at row segments, the give-up of a best-effort segment that has stalled for 1,024 cycles after its turn ended, priority inheritance per unit with bucket bypass, a boost of a released best-effort context's leftovers while deadline work waits or, for a blocked context, while another context runs or waits after a stop on that unit or a start waits for the unit, a scatter lock, per-strip deadline check with a miss counter.
 - Tile cache: 64 KiB of 8x8 tiles in 16 skewed banks, four bilinear quads a clock inside a 16x16 window, hit under miss with 32 fills in flight.
 - Warp pipeline: homography by incremental sums, table-seeded Newton-Raphson reciprocal, decoupled vector-field cache with bilinear lookup and clamping, edge clamp, bilinear filter for RGBA8 and RGB10A2, four pixels a clock, and the give-up of a stalled best-effort strip once no earlier strip of its context is left in the pipeline.
 - Strip writer: a registered pixel port ready from a two-beat input buffer, 256-byte bursts with strobes at the right edge, per-context order, at most six of its eight segment buffers held by one context, five by best-effort contexts and four by one best-effort context, the drop of a given-up strip's beats and unrequested segments with its restart row segment reported to the warp unit, the writes of the context's earlier strips let out during a give-up while it may write, strip completion after the last write response.
 - Stream output (ASW_MV): a registered pixel port ready, AXI4-Stream outputs from registers, per-channel grant counters, one in-place reorder buffer of 16 rows of 2160 pixels with the t·S mod (N - 1) addressing, strip headers, RGB10A2 to RGBA8 conversion, closing of stopped strips and the TREADY watchdog.
-- Vector scatter: phase scaling, forward splat into a 34-row on-chip ring of four entries a RAM word with read-modify-write forwarding at one splat a clock, job tags in the ring entries so that a new job splats at once, depth and motion collision rule, hole fill from the background neighbour, a scaled component of 2048 held at 2047, and the restart of a given-up job from its first row, with a discard gate that opens only once no other row of the context that stands has a write left.
+- Vector scatter: phase scaling, parallax per block from the block depth code and the job's translation, focal length and principal point (one reciprocal and split multiplies a block, near blocks left to the fills and counted, saturated sums counted), jobs with parallax alone, forward splat into a 34-row on-chip ring of four entries a RAM word with read-modify-write forwarding at one splat a clock, a fill between rows for expanding fields from a row buffer that holds the two rows before the one written, job tags in the ring entries so that a new job splats at once, depth and motion collision rule, hole fill from the background neighbour, a scaled component of 2048 held at 2047, and the restart of a given-up job from its first row, with a discard gate that opens only once no other row of the context that stands has a write left.
 - Pyramid builder (ASW_FLOW): luma from RGBA8 and RGB10A2, the 5-tap binomial filter and 2:1 decimation in strips of 8 output rows that re-read their overlap rows, reads of the next strip ahead of its start within a level, 8x8 luma tiles, the release of a strip once its writes are acknowledged, and the redo of a given-up strip from its first row.
+- Depth unit: D16 and D32F depth tiles read two tiles or one a burst with the next block row read ahead, D32F special values cleaned, the nearest sample of each 8x8 block by the job's direction converted to the 16-bit block depth code by a normalized reciprocal and a split multiply at one block a clock, block rows written with strobes at the right edge, preemption at block rows, and the give-up and redo of a stalled best-effort row.
 - Gradient unit (ASW_FLOW): I line buffer of three tile rows, decoupled 32 KiB J tile cache with hit under miss and the context in its tags, central differences, bilinear J patch and the five 5x5 sums.
 - Flow solver (ASW_FLOW): block-row segments over up to four levels, upsampled start fields read back after their last write response, three sweeps a row, split multiplies, the shared reciprocal and a pipelined square root, the level-0 field negated, save and restore on every context switch, which waits only for the context's own writes that a read would overtake, two write lanes of one context each, offered to memory only while their context may write, and the give-up of a stalled best-effort row, redone from the state it started from.
 
