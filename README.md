@@ -65,7 +65,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | Warp output to the stream over a full eye, the same with TREADY always high (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.681 pixels a clock (1,267,472 cycles) | `make throughput` |
 | The same with 20% TREADY drops as well (`stream_full_eye_tready_drops`) | the port's ceiling of 3.2 pixels a clock (four pixels a beat) | 3.174 pixels a clock (1,469,890 cycles) | `make throughput` |
 | Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations (`flow_full_eye`, doorbell to fence) | one block iteration every 8 clocks (0.125) | 0.134 (290,715 block iterations in 2,172,534 cycles) | `make throughput` |
-| Vector scatter job over a full eye (270x270 blocks), 200-cycle latency (`scatter_full_eye`, doorbell to fence) | at most 200,000 cycles | 157,582 cycles | `make throughput` |
+| Vector scatter job over a full eye (270x270 blocks), 200-cycle latency (`scatter_full_eye`, doorbell to fence), and the same with parallax and motion (`parallax_full_eye`) | at most 200,000 cycles | 165,156 cycles (157,582 on release 1.0, before the fill between rows) and 162,910 cycles, fields equal to the model | `make throughput` |
+| Depth job over a full eye, 2160x2160, read quota 32, 200-cycle latency, D16 (`depth_full_eye_d16`) and D32F (`depth_full_eye_d32f`, ASW_MV), doorbell to fence | at most 360,000 and 720,000 cycles | 293,120 and 584,720 cycles, block depths equal to the model; at the unit (`dep_unit_full_eye`) 292,062 and 583,665 | `make throughput` |
+| Error of the parallax (block depth code and scatter arithmetic) against a float64 evaluation from each block's nearest full-resolution sample, over the blocks that do not saturate, depths 250 mm to 50 m, translations to 50 mm an axis, focal lengths 600 to 1,200 pixels, D16 and D32F, both directions, corners and random points | mean at most 1/16 pixel, worst at most 1/4 pixel | mean 0.0157 pixel, worst 0.0614 pixel (1,282,524 components) | `make parallax-accuracy` |
 | Pyramid job over a full eye, 2160x2160 RGBA8 to four levels of luma, fixed 200-cycle latency (`pyr_full_eye`, doorbell to fence) | at most 1,560,000 cycles | 1,331,748 cycles, every pyramid word equal to the model | `make throughput` |
 | The same at the unit, starts 12 cycles after each release (`pyr_unit_full_eye`) | at most 1,560,000 cycles | 1,283,846 cycles, level 0 at 4.82 pixels a clock | `make throughput` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency (`pyr_perf`) | four pixels a clock | 4.59 pixels a clock | `make test` |
@@ -74,10 +76,12 @@ Each figure names the make target that measured it. Targets are the requirements
 | Mean endpoint error of the bit-exact flow against the float64 model and against ground truth, six 256x256 and six 512x512 textures moved up to 24 pixels | at most 0.1 and 0.3 pixel | 0.076 and 0.178 pixel | `make flow-accuracy` |
 | The same on four full-eye frames (earlier release, the flow arithmetic is unchanged) | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel | `make flow-accuracy-full` |
 | Eye deadlines missed with both eyes running the whole chain beside six best-effort chains, one flooding and one faulting (`iso_chain`; `iso_stream` for ASW_MV) | none | none | `make test` |
-| The same over 1,000,000 cycles with every best-effort context keeping a job queued on every unit (`iso_chain_long`) | none | none up to the end of the window (the run stops at the spread check below, so the later checks were not reached) | `make long` |
+| The same over 1,000,000 cycles with every best-effort context keeping a job queued on every unit (`iso_chain_long`) | none | none over and after the window, and every later check passes (every job complete, the faulting context stopped, 169,169 words equal), run again with the testbench of 536e892 | `make long` |
 | Spread of bytes among the five equal-weight best-effort chain contexts that do not fault, over 1,000,000 cycles (`iso_chain_long`), as (most - least) / most | within 10% | 54.1% (2,102,528 to 4,580,000 bytes), missed after the second attempt with the shared deficit (best 41.0%, with a deficit per unit): the four mixed-chain contexts are within 10.0% and the flooding context moves the most | `make long` |
+| Spread of bytes among five equal-weight best-effort chain contexts that each keep a candidate waiting on every unit they use, beside both eyes and a faulting context, over 1,000,000 cycles (`iso_chain_flood_long`) | within 10% | 14.8% (1,994,688 to 2,340,192 bytes), missed; every later check passes. Each context decodes its ring in order into one slot per unit, so a descriptor that waits for a busy slot holds back its context's work on the other units, and each context's bytes follow the chains it finishes | `make long` (testbench of 15d668d) |
 | Spread of bytes among six equal-weight best-effort flow contexts beside both eyes, over 1,000,000 cycles (`iso_flow_long`; `iso_flow_bucket_long` with one context throttled by its bucket) | within 10% | 4.8% (217,120 to 228,096 bytes) and 4.3% (215,840 to 225,536 bytes) | `make long` |
 | Bytes of each best-effort context against its weighted share over 1,000,000 cycles beside both eyes, two contexts at each of weights 1, 2 and 4 on mixed units (`iso_weights_long`) and all on the mixed chain (`iso_weights_mix_long`) | within 10% of the share | worst 168.3% (a warp flooder at weight 2 above its share, flow-only contexts far below theirs), missed after the second attempt (best 64.3%), and 9.7% | `make long` |
+| The same run of `iso_weights_long` against the weighted max-min share of the scheduling chapter, with the flow-only contexts held to what they move beside the eyes alone (`iso_weights_flow_long`: 191,808 and 537,664 bytes) | within 10% of the share | 87.6% off (the warp flooder above its share, the flow-only contexts 61.2% and 53.7% below their limits), missed; computed with the model's function from the run's bytes, because the rerun's case predates the in-case check | `make long` (testbench of 15d668d) |
 | Spread of bytes among six best-effort contexts beside both eyes with one faulting (`dr5_fairness`), and among equal-weight AXI ports (`axi_fairness`) | within 10% | 0.24% (2,282,208 to 2,287,584 bytes); reads 0.08%, writes 0.08% | `make long` |
 | Spread of bytes among six equal-weight best-effort warp contexts (`sr6_warp_drr`, 134,000 cycles), and among five contexts that share the warp, pyramid and flow units in different combinations (`sched_drr_shared`, scheduler unit) | within 10% | 2.5% (413,440 to 424,192 bytes); `sched_drr_shared` passes its 10% check in both simulators | `make test` |
 | First access of a waiting best-effort context behind a best-effort segment stalled by a bucket of rate 0 or a write quota of 0, on each unit (`flow_giveup_bucket0`, `warp_giveup_bucket0`, `warp_giveup_wquota0`, `warp_giveup_two`, `pyr_giveup_bucket0`, `scatter_giveup_bucket0`), and of a deadline job that arrives at a give-up (`warp_giveup_deadline`) | the wait of the scheduling chapter (turn, 1,024 cycles, drain, choice) plus fetch and start | flow 4,350 (limit 8,500), warp 901, 876 and 2,960 (6,300 and 11,900) and 3,251 for the first write of `warp_giveup_two` (11,900), whose longest give-up lasts 779 cycles, pyramid 240 (6,300), scatter 533 (2,204), deadline warp 705 (3,124) | `make test` |
@@ -126,7 +130,7 @@ Every row comes from the RTL of this release, from one run of `make pnr PNR_JOBS
 
 ## Known issues
 
-This is release 1.0, from the RTL of commit 74115d3. No data corruption, hang or unbounded wait is known: every case that completes, the 40 seeds of the random soak included, ends with every surface equal to the model, and every best-effort wait listed here ends, the longest at the rate of a slow context that holds a unit (a redo or a stream strip at its own rate). A deadline context that software blocks with a quota of 0 holds its unit until software frees it, because deadline segments are neither preempted nor given up. The scheduling chapter states this, and the stall belongs to that software setting, not to the design. Deadline work is boosted past every best-effort wait listed here. Three targets are missed and listed below with their best figures: the fairness targets of `iso_chain_long` and `iso_weights_long`, after their second attempt, and the synthesis margin of `asw_mv_top` by the estimate of `make synth`.
+Release 1.0 is the RTL of commit 74115d3. The main line since then adds positional timewarp (the depth unit and the scatter's parallax) and the answers to the findings on release 1.0, and it is not a release: its synthesis, layout and closure come with release 1.1. Figures in this README name the make target and, where it is not release 1.0's, the commit they were measured on. The hang that the new boost checks found on release 1.0 (GU-22, a blocked context's own start offered and not taken) is fixed, and no other data corruption, hang or unbounded wait is known: every case that completes ends with every surface equal to the model, and every best-effort wait listed here ends, the longest at the rate of a slow context that holds a unit (a redo or a stream strip at its own rate). A deadline context that software blocks with a quota of 0 holds its unit until software frees it, because deadline segments are neither preempted nor given up. The scheduling chapter states this, and the stall belongs to that software setting, not to the design. Deadline work is boosted past every best-effort wait listed here. Four fairness targets are missed and listed below with their figures: `iso_chain_long` and `iso_weights_long` after their second attempt, and the new `iso_chain_flood_long` and the max-min share of `iso_weights_long` after their first. The boost bound that the scheduling chapter now states for the warp unit and the stream strip is exceeded in three CI cases (GU-21), which are listed as known issues.
 
 - `iso_chain_long` misses the isolation target's 10% spread: 54.1% on this release and the last, after the second attempt with the shared deficit (the choice by room and the owed turns). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%).
 - `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on this release and the last, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
