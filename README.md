@@ -88,7 +88,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Wait of an eye behind best-effort work at quota 0 or 1 and token rate 1/256 byte, first eye read after the doorbell (`isolation_suspend`, `dr1_quota0`, `dr1_stream_quota1`, `blocking_pyramid`, `blocking_flow`, `blocking_scatter`) | the blocking term of the specification plus fetch and start | warp 598 to 813 cycles (limit 2,924), stream strip 8,901 and 9,295 (18,964), pyramid strip 5,897 and 7,264 (27,524), flow row 4,958 and 5,997 (10,324), scatter row 704 and 934 (1,324) | `make test` |
 | Bytes of a best-effort context on the warp unit while it is boosted for the pyramid unit (`boost_scope`) and while its flow leftovers drain (`boost_scope_drain`), above its bucket's rate | within the bucket bound of the specification | 256 bytes (limit 4,352) and 5,056 bytes (limit 8,192) | `make test` |
 | First flow read of a best-effort context after its doorbell while another best-effort context holds the flow unit with its write quota committed to 0 (`flow_leave_quota0`) or its bucket emptied (`flow_leave_bucket0`) | one flow row and the margin, 8,700 cycles | 1,047 cycles (first write 1,477) and 4,896 cycles | `make test` |
-| Random soak of give-ups on every unit, buckets and quotas to 0 and back, aborts, resets and commits beside both eyes (`soak_mix_s1` to `s3` in `make test`, `s4` to `s40` in `make long`), and aborts of a stalled context around its give-up on every unit (`abort_giveup_*`) | every check passes, every surface equal to the model | 40 of 40 seeds and 16 of 16 abort cases pass. The longest warp give-up of seeds 1 to 3 is 907, 750 and 1,119 cycles | `make test`, `make long` |
+| Random soak of give-ups on every unit, buckets and quotas to 0 and back, aborts, resets and commits beside both eyes (`soak_mix_s1` to `s3` in `make test`, `s4` to `s40` in `make long`), and aborts of a stalled context around its give-up on every unit (`abort_giveup_*`) | every check passes, every surface equal to the model | 40 of 40 seeds and 16 of 16 abort cases passed on release 1.0. With the stop and boost checks added since, the 16 abort cases pass, and `soak_mix_s1` and `s3` fail only the boost check (GU-21, known issues), with every surface equal to the model. Seeds 4 to 40 were not run again. The longest warp give-up of seeds 1 to 3 on release 1.0 is 907, 750 and 1,119 cycles | `make test`, `make long` |
 | First read of a best-effort warp job behind a best-effort stream strip whose context is blocked in mid-strip (`boost_stream_stuck`, ASW_MV) | the turn, the give-up count and the stream-strip blocking term, 24,084 cycles | 1,155 cycles | `make test` |
 | Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | `asw_flow_top` 198 ps (927,725 cells, 171,788 registers, 294,152 µm²), met. `asw_mv_top` 156 ps (739,878 cells, 126,710 registers, 276,350 µm²), missed by 18 ps. The latest path of `asw_flow_top` is the tile cache's tile-address product, and that of `asw_mv_top` the scheduler's quantum-by-weight partial product (`base_r` to `product_low_r` in `asw_sched.sv`), which this release did not change. The next path of `asw_mv_top` is the warp reciprocal's multiply at 170 ps. The last release's RTL gave 199 and 204 ps and a commit before it 171 and 157 ps, so the estimate moves by up to 48 ps between runs of nearly the same RTL. The best figure of `asw_mv_top` is 204 ps, on the last release. Every block meets setup and hold at both corners after layout (see Layout) | `make synth` |
 | Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of this release (64 s and 148 s) | `make gate` |
