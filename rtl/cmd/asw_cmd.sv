@@ -334,35 +334,36 @@ module asw_cmd
   );
 
   // Parallax counts, added in the cycle after the report. A report of a context that is
-  // stopping in either cycle is dropped.
-  logic        count_valid_r;
-  ctx_t        count_ctx_r;
-  logic [31:0] count_saturated_r;
-  logic [31:0] count_near_r;
+  // stopping in either cycle is dropped. Each context takes its own copy of the report, zero
+  // when the report is not its own, so the adders see no context compare and no fan-out.
+  logic [NUM_CTX-1:0][31:0] count_saturated_r;
+  logic [NUM_CTX-1:0][31:0] count_near_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_valid_r <= 1'b0;
+      count_saturated_r <= '0;
+      count_near_r <= '0;
       parallax_saturated_r <= '0;
       parallax_near_r <= '0;
     end else begin
-      count_valid_r <= i_count_valid && !stop[i_count_ctx];
       for (int c = 0; c < NUM_CTX; c++) begin
+        if (i_count_valid && i_count_ctx == CTX_W'(c) && !stop[c]) begin
+          count_saturated_r[c] <= i_count_saturated;
+          count_near_r[c] <= i_count_near;
+        end else begin
+          count_saturated_r[c] <= '0;
+          count_near_r[c] <= '0;
+        end
+
         if (ctx_reset[c]) begin
           parallax_saturated_r[c] <= '0;
           parallax_near_r[c] <= '0;
-        end else if (count_valid_r && count_ctx_r == CTX_W'(c) && !stop[c]) begin
-          parallax_saturated_r[c] <= parallax_saturated_r[c] + count_saturated_r;
-          parallax_near_r[c] <= parallax_near_r[c] + count_near_r;
+        end else if (!stop[c]) begin
+          parallax_saturated_r[c] <= parallax_saturated_r[c] + count_saturated_r[c];
+          parallax_near_r[c] <= parallax_near_r[c] + count_near_r[c];
         end
       end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    count_ctx_r <= i_count_ctx;
-    count_saturated_r <= i_count_saturated;
-    count_near_r <= i_count_near;
   end
 
   // Status and events
