@@ -7,6 +7,7 @@ import dataclasses
 import asw_flow_model as flow
 import asw_model as model
 import asw_scatter_model as scatter
+import cases_depth
 import cases_flow
 from asw_model import ctx_reg
 
@@ -34,10 +35,13 @@ class ChainContext(cases_flow.FlowContext):
     """One context running the chain over its own surfaces. Repeats rewrite the same surfaces
     with the same data, so a repeat that is cut short by an abort leaves them unchanged."""
 
+    # Jobs of each eye frame after the first, which also holds the older pyramid
+    frame_jobs = 4
+
     def __init__(self, case, params: dict):
         chain = params["chain"]
         super().__init__(case, dict(params, pose=chain.get("pose", {"kind": "rotation", "degrees": 2.0}),
-                                    jobs=chain_specs(chain)))
+                                    jobs=params.get("jobs") or chain_specs(chain)))
         self.role = params.get("role", "mix")
         self.bucket = params.get("bucket")
         self.warps = params.get("warps", 1)
@@ -96,6 +100,13 @@ class ChainContext(cases_flow.FlowContext):
         for _ in range(self.warps - 1):
             self.jobs.append(dataclasses.replace(warp))
 
+    def frame_offsets(self, plan: dict, first_frame: bool) -> list[int]:
+        """Offsets from the frame's doorbell to the deadline of each job that the frame rings."""
+        return [plan["pyramid"]] * (2 if first_frame else 1) + [plan["flow"], plan["scatter"], plan["warp"]]
+
+    def chain_warp(self) -> model.WarpJob:
+        return self.jobs[4]
+
     def set_deadlines(self, first: int, deadlines: list[int], interval: int = 0):
         for job, deadline in zip(self.jobs[first:], deadlines):
             job.deadline = deadline & model.TIME_MASK
@@ -150,6 +161,61 @@ class ChainContext(cases_flow.FlowContext):
         }
 
 
+class DepthChainContext(ChainContext, cases_depth.DepthContext):
+    """An eye chain with a depth job on a depth surface of its own after the pyramids, and a
+    scatter job that splats the flow's field with parallax from the depth job's block codes."""
+
+    frame_jobs = 5
+
+    def place_inputs(self, spec: dict) -> dict:
+        return cases_depth.DepthContext.place_inputs(self, spec)
+
+    def place_job(self, spec: dict, inputs: dict):
+        if spec["kind"] == "splat":
+            source = self.jobs[spec["source"]]
+            inputs = {"field": self.fields[spec["source"]], "src_base": source.out_base,
+                      "src_pitch": source.out_pitch}
+        return cases_depth.DepthContext.place_job(self, spec, inputs)
+
+    def chain_warp(self) -> model.WarpJob:
+        return self.jobs[5]
+
+    def repeat(self):
+        first = len(self.jobs)
+        pyramid, depth_job, flow_job, splat, warp = self.jobs[1:6]
+        self.jobs.append(dataclasses.replace(pyramid, wait=False, wait_value=0))
+        self.jobs.append(dataclasses.replace(depth_job, wait=False, wait_value=0))
+        self.jobs.append(dataclasses.replace(flow_job, wait_value=first + 1))
+        self.jobs.append(dataclasses.replace(splat, wait_value=first + 3))
+        self.jobs.append(dataclasses.replace(warp, wait_value=first + 4))
+
+    def frame_offsets(self, plan: dict, first_frame: bool) -> list[int]:
+        offsets = super().frame_offsets(plan, first_frame)
+        # The depth job is due with the flow, ahead of the scatter that reads its codes
+        offsets.insert(-3, plan["flow"])
+        return offsets
+
+    def work(self, latency: int) -> dict[str, int]:
+        saved = self.jobs
+        self.jobs = [job for job in saved if not isinstance(job, cases_depth.DepthJob)]
+        try:
+            return super().work(latency)
+        finally:
+            self.jobs = saved
+
+
+def chain_context(case, spec: dict) -> ChainContext:
+    if "depth" not in spec:
+        return ChainContext(case, spec)
+    chain = spec["chain"]
+    jobs = chain_specs(chain)
+    splat = {"kind": "splat", "source": 3, "depth": 2, "phase": chain.get("phase", 128),
+             "parallax": spec["parallax"], "wait": True, "wait_value": 4, "check": ["moves"]}
+    jobs = jobs[:2] + [dict(spec["depth"], kind="depth", frame=chain["frame"])] + [
+        dict(jobs[2], wait_value=2), splat, dict(jobs[4], field=4, wait_value=5)]
+    return DepthChainContext(case, dict(spec, jobs=jobs))
+
+
 def maxmin_shares(total: float, weights: dict[int, int], limits: dict[int, float]) -> dict[int, float]:
     """Weighted max-min shares of total, as the scheduling chapter states them and the testbench's
     bytes_maxmin computes them: a context whose limit lies below its share is held to its limit,
@@ -181,7 +247,7 @@ def eye_schedule(case, eyes: list[ChainContext], others: list[ChainContext], ext
     pyramid_due = 2 * len(eyes) * work["pyramid"] + blocking
     flow_due = pyramid_due + len(eyes) * work["flow"] + blocking
     scatter_due = flow_due + len(eyes) * work["scatter"] + longest_scatter + blocking
-    warp = eye.jobs[4]
+    warp = eye.chain_warp()
     strip = int(warp.width * warp.strip_rows / 2) + 2 * latency + 200
     interval = len(eyes) * strip
     first_strip = scatter_due + blocking + strip
@@ -199,7 +265,7 @@ def scenario_isolation_chain(case):
 
     params = case.params
     program = case.program
-    contexts = [ChainContext(case, spec) for spec in params["chain_contexts"]]
+    contexts = [chain_context(case, spec) for spec in params["chain_contexts"]]
     case.flow_contexts = contexts
     eyes = [c for c in contexts if c.role == "eye"]
     others = [c for c in contexts if c.role != "eye"]
@@ -241,9 +307,9 @@ def scenario_isolation_chain(case):
         for frame, start in enumerate(starts):
             if frame:
                 eye.repeat()
-            first = 0 if frame == 0 else len(eye.jobs) - 4
-            offsets = ([plan["pyramid"]] * (2 if frame == 0 else 1)
-                       + [plan["flow"], plan["scatter"], plan["warp"] + eye_index * plan["strip"]])
+            first = 0 if frame == 0 else len(eye.jobs) - eye.frame_jobs
+            offsets = eye.frame_offsets(plan, frame == 0)
+            offsets[-1] += eye_index * plan["strip"]
             eye.set_deadlines(first, [start + offset for offset in offsets], plan["interval"])
         assert len(eye.jobs) < 1 << eye.ring_log2, "ring too small for the eye frames"
 
@@ -277,12 +343,12 @@ def scenario_isolation_chain(case):
         if action == "frame":
             program.comment(f"eye frame {frame}")
             for eye in eyes:
-                tails[eye.ctx] = 5 if frame == 0 else tails[eye.ctx] + 4
+                tails[eye.ctx] = eye.frame_jobs + 1 if frame == 0 else tails[eye.ctx] + eye.frame_jobs
                 model.program_doorbell(program, eye.ctx, tails[eye.ctx])
         elif action == "check":
             program.comment(f"eye frame {frame} complete")
             for eye in eyes:
-                program.read(ctx_reg(eye.ctx, model.CTX_FENCE), 5 + 4 * frame)
+                program.read(ctx_reg(eye.ctx, model.CTX_FENCE), eye.frame_jobs * (frame + 1) + 1)
                 program.read(ctx_reg(eye.ctx, model.CTX_MISS_COUNT), 0)
                 program.frame(eye.ctx)
         elif action == "bytes_start":
