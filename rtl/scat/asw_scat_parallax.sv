@@ -57,22 +57,26 @@ module asw_scat_parallax
   numerator_t         column_start_r;
   numerator_t         row_start_r;
   numerator_t         step;
-  logic signed [16:0] column_offset;
-  logic signed [16:0] row_offset;
+  logic signed [16:0] column_offset_r;
+  logic signed [16:0] row_offset_r;
   logic signed [32:0] focal_tx;
   logic signed [32:0] focal_ty;
   logic signed [32:0] column_start;
   logic signed [32:0] row_start;
   sum_t               tz_fixed;
 
-  assign column_offset = 17'sd64 - $signed({1'b0, i_cx});
-  assign row_offset = 17'sd64 - $signed({1'b0, i_cy});
   assign step = numerator_t'(i_tz) <<< 7;
   assign tz_fixed = sum_t'(i_tz) <<< 4;
   assign focal_tx = $signed({1'b0, i_focal}) * i_tx;
   assign focal_ty = $signed({1'b0, i_focal}) * i_ty;
-  assign column_start = column_offset * i_tz;
-  assign row_start = row_offset * i_tz;
+  assign column_start = column_offset_r * i_tz;
+  assign row_start = row_offset_r * i_tz;
+
+  // Centre offsets a stage ahead of their products
+  always_ff @(posedge i_clk) begin
+    column_offset_r <= 17'sd64 - $signed({1'b0, i_cx});
+    row_offset_r <= 17'sd64 - $signed({1'b0, i_cy});
+  end
 
   always_ff @(posedge i_clk) begin
     focal_tx_r     <= numerator_t'(focal_tx);

@@ -57,11 +57,12 @@ This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (P
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are the requirements' figures. Every figure comes from the RTL of this release (commit 74115d3; the commits after it change documents, a coverage exclusion's line number and the structure of two case generators, whose generated programs stay byte for byte the same), except the full-eye run of `make flow-accuracy-full`, which was not run again and names the release it comes from. The layout's provenance is under Layout.
+Each figure names the make target that measured it. Targets are the requirements' figures. Every figure comes from the RTL of this release (commit 74115d3; the commits after it change documents, a coverage exclusion's line number and the structure of two case generators, whose generated programs stay byte for byte the same), except the full-eye run of `make flow-accuracy-full`, which was not run again and names the release it comes from. The layout's provenance is under Layout. The `make throughput` figures were measured again on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names and the command processor's parallax counters.
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
 | Warp output over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% memory backpressure (`full_eye_throughput`) | at least 3.4 pixels a clock | 3.756 pixels a clock (1,242,012 cycles) | `make throughput` |
+| The same beside a deadline D32F depth job of the same size and another eye's pyramid job (`full_eye_throughput_depth`) | at least 3.4 pixels a clock | 3.621 pixels a clock (1,288,338 cycles); the depth job took 1,687,374 cycles | `make throughput` |
 | Warp output to the stream over a full eye, the same with TREADY always high (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.681 pixels a clock (1,267,472 cycles) | `make throughput` |
 | The same with 20% TREADY drops as well (`stream_full_eye_tready_drops`) | the port's ceiling of 3.2 pixels a clock (four pixels a beat) | 3.174 pixels a clock (1,469,890 cycles) | `make throughput` |
 | Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations (`flow_full_eye`, doorbell to fence) | one block iteration every 8 clocks (0.125) | 0.134 (290,715 block iterations in 2,172,534 cycles) | `make throughput` |
