@@ -94,7 +94,15 @@ Module                     Product                              Operand bits    
 ``asw_sched_late``         strip index times strip interval     two 16x16                    ``product_low_r``, ``product_high_r``
 ``asw_flow_mul``           up to 32x32 as four partial          16x16 each                   ``low_low_r``, ``low_high_r``,
                            products                                                          ``high_low_r``, ``high_high_r``
+``asw_dep_convert``        A's mantissa times the reciprocal's  two 16x8                     ``partial_low_t2_r``,
+                           mantissa                                                          ``partial_high_t2_r``
+``asw_scat_parallax``      f·tx and f·ty, once a job            17x16 (signed)               ``focal_tx_r``, ``focal_ty_r``
+``asw_scat_parallax``      centre offsets times tz, once a job  17x16 (signed)               ``column_start_r``, ``row_start_r``
+``asw_scat_parallax``      numerator mantissas times the        16x16, two                   ``product_x_7_r``, ``product_y_7_r``
+                           reciprocal's mantissa
 =========================  ===================================  ===========================  ===================================
+
+The depth unit and the scatter's parallax stage each have an ``asw_recip`` of their own, listed above under its module.
 
 ``asw_flow_mul`` is used nine times by the flow solver (det at 21x21 bits, the squares of Gxy and Gxx - Gyy at 22x22, the four update terms at 22x24 and A·R at 24x25 for each axis) and once by the flow geometry (field row offset, 32x9). Its operands are registers of the caller, and its cross terms and final sum take the two stages after the products.
 
