@@ -127,7 +127,7 @@ Each routed block is proved equal to its RTL from reset, with the RAM macros com
 | `asw_out_strip` | 45,073 and 5 macros, 6,183 µm² | 21.0 / 104.5 | 201.1 / 36.0 | 0 | 0 | equal | 2 | 0.7 |
 | `asw_out_stream` | 76,589 and 136 macros, 42,879 µm² | 18.6 / 53.3 | 160.6 / 35.6 | 0 | 0 | equal | 5 | 2.1 |
 
-Every row comes from the RTL of this release, from one run of `make pnr PNR_JOBS=3 PNR_CORES=2` on a clean clone of commit 74115d3, beside the CI, long and throughput runs, so the minutes are long. Every block routes with no DRC violation and no unrouted net, meets setup and hold at both corners and is proved equal. The equivalence step now gives the check the macros' Liberty, so it reads the synthesis stages, which the earlier recipe left out for the tile cache because its stages are packed. Without them the check had left 74 compare points undecided after an hour on the last release. The warp unit meets setup at the slow corner with 5.3 ps to spare (22.2 ps on the last release), the gradient unit with 4.5 ps and the pyramid builder with 0.4 ps.
+Every row comes from the RTL of release 1.0, from one run of `make pnr PNR_JOBS=3 PNR_CORES=2` on a clean clone of commit 74115d3, beside the CI, long and throughput runs, so the minutes are long. Every block routes with no DRC violation and no unrouted net, meets setup and hold at both corners and is proved equal. The equivalence step now gives the check the macros' Liberty, so it reads the synthesis stages, which the earlier recipe left out for the tile cache because its stages are packed. Without them the check had left 74 compare points undecided after an hour on the last release. The warp unit meets setup at the slow corner with 5.3 ps to spare (22.2 ps on the last release), the gradient unit with 4.5 ps and the pyramid builder with 0.4 ps.
 
 ## Known issues
 
@@ -144,7 +144,7 @@ Release 1.0 is the RTL of commit 74115d3. The main line since then adds position
 - The pyramid releases a strip only once its writes are acknowledged, so that a give-up of the next strip cannot discard them in the engine (GR-1). This costs the first pass 4.59 pixels a clock against 4.98 before (`pyr_perf`, target 4). `pyr_giveup_queued` passed before that fix as well, because its timing does not reach the loss, and `soak_pyr_abort_quota` no longer reaches the timing of the check it was written for. The pyramid unit tests `pyr_give_up_queued` and `pyr_stop_after_join` do. The top-level sweep `pyr_giveup_queued_16` to `_64` moves the give-up across the end of a strip with every write held past the give-up count, but cannot show from the ports that it reached a strip's last write.
 - Five faults planted in copies of the deadline compare's parts while it was split were caught by `sched_edf_parts` and missed by `sched_edf` and `sched_edf_wrap`, whose deadlines lie within a few thousand cycles of each other, so that the upper parts change together. Only one of them is in the mutant table (M50).
 - `make synth` misses its margin on `asw_mv_top`: 156 ps against 174 on this release, on the scheduler's quantum-by-weight partial product, which this release did not change, with the warp reciprocal's multiply next at 170 ps. `asw_flow_top` keeps 198 ps. The estimate moves by up to 48 ps between runs of nearly the same RTL (204 ps on the last release, the best figure, and 157 ps on a commit before it), so this is a miss of the estimate, not of the layout: every block meets setup and hold at both corners in `make pnr`. Splitting that 16-by-8 partial product into two 8-by-8 products would take the path below the warp reciprocal's, and was left for the next change because the release runs were under way when the figure came in.
-- `make pnr`: every block is proved equal. The pyramid builder keeps 0.4 ps, the gradient unit 4.5 ps and the warp unit 5.3 ps of setup at the slow corner.
+- `make pnr` was not run on the main line since release 1.0, so the depth unit has no row in the layout table, and the scatter, AXI engine, scheduler and command processor rows are release 1.0's RTL. On release 1.0 every block is proved equal. The pyramid builder keeps 0.4 ps, the gradient unit 4.5 ps and the warp unit 5.3 ps of setup at the slow corner.
 - `make elab` warns that reads of the gradient unit's three-entry slot arrays (`asw_grad_iload.sv`) and of the behavioural RAM arrays, which become macros in layout, could pass their ends. The indices are bounded by design and asserted in simulation.
 - A redo of a given-up segment is given up again only while its context is blocked (bucket at rate 0, quota 0, or held flow writes), so a best-effort candidate can wait behind the redo of a slow context for as long as the redo takes at that context's rate. Without the rule a slow context would redo its first row forever.
 - A stream strip is never given up, because the reorder buffer holds part of it. A best-effort stream strip whose context is blocked is boosted instead once it has stalled for the give-up count after its turn ended (GU-19), so it can move the rest of one strip past its bucket and quotas, and the best-effort work behind it waits for the rest of the strip at the global limits. A stream strip whose context is only slow still holds the warp unit until it ends at its own rate. Deadline work is not held up, because it boosts the running segment.
