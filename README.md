@@ -165,4 +165,3 @@ Release 1.0 is the RTL of commit 74115d3. The main line since then adds position
 - Positional timewarp on the main line: the depth unit, the scatter's parallax and the fill between rows pass every depth and parallax case of `make test` in both simulators, and the `make throughput` and `make parallax-accuracy` targets are met (see Measured results). The scatter keeps its ring at 34 block rows and holds the two rows before the one it writes in a separate 270-word row buffer, which gives the fill between rows the 35th row that the plan asked for. The eyes' deadlines in `iso_chain_depth` share the flow job's due time and budget nothing for the depth job, which is enough at 64x64 but is not a derived figure.
 - The tag queue of the shared read stream is proved unbounded (`make formal`, `tag_queue`) at four contexts of eight entries, not at the design's eight contexts of 32, whose proof had not finished after about three minutes. The same properties run as assertions in every simulation at full size.
 - `sched_dep_drr` (scheduler unit test, 300,000 cycles) keeps each context within 10% of its share, but two of its contexts differed by 12.7% of the more in the team's simulator (8.3% in Verilator), so the pairwise 10% of the isolation target is not met in that run.
-- The stop bound of the scheduling chapter leaves out the leftovers of a best-effort context that is only slow, ahead of a stopped context on the warp unit, a deadline context with a quota below 16, and a stopped stream strip. These were found by reasoning and no case drives them.
