@@ -4,11 +4,15 @@ from __future__ import annotations
 
 import dataclasses
 
+import numpy as np
+
+import asw_depth_model as depth
 import asw_flow_model as flow
 import asw_model as model
 import asw_scatter_model as scatter
 import cases_depth
 import cases_flow
+import cases_scatter
 from asw_model import ctx_reg
 
 SPILL_ALIGN = 1 << 20
@@ -431,11 +435,95 @@ def scenario_isolation_chain(case):
 
 
 def mv_context(case, spec: dict):
-    from cases_scatter import ScatterContext, generator
-
-    context = ScatterContext(spec, case.rng, generator(case))
+    gen = cases_scatter.generator(case)
+    if "depth" in spec:
+        context = DepthStreamContext(spec, case.rng, gen)
+    else:
+        context = cases_scatter.ScatterContext(spec, case.rng, gen)
+        context.frame_jobs = 2
     context.role = spec.get("role", "mix")
     return context
+
+
+class DepthStreamContext(cases_scatter.ScatterContext):
+    """An ASW_MV eye whose frame runs a depth job on a depth surface of its own, then a
+    scatter job with parallax from the block codes, then the stream warp. The code surface
+    and the depth surface follow the scattered field inside its read-write window, because
+    the other three windows are taken."""
+
+    frame_jobs = 3
+
+    def __init__(self, params: dict, rng, gen):
+        super().__init__(params, rng, gen)
+        spec = params["depth"]
+        width, height = 8 * self.columns, 8 * self.rows
+        self.depth_fmt = depth.FORMAT_NAMES[spec.get("format", "d16")]
+        self.projection = cases_depth.projection_of(spec.get("projection"))
+        samples = cases_depth.scene_samples(spec.get("scene", {}), rng, width, height, self.depth_fmt,
+                                            self.projection)
+        self.codes = depth.depth_codes(samples, width, height, self.depth_fmt, self.projection)
+        allocator = self.warp.allocator
+        self.code_pitch = depth.code_pitch(width)
+        code_span = depth.code_span(width, height, self.code_pitch)
+        self.code_base = allocator.take(code_span)
+        self.code_canary = (cases_flow.OUTPUT_CANARY | (self.ctx << 20)
+                            | np.arange(code_span // 4, dtype=np.uint32)).astype(np.uint32)
+        self.surface_pitch = depth.surface_pitch(width, self.depth_fmt)
+        self.surface_words = depth.surface_words(samples, self.depth_fmt, self.surface_pitch)
+        self.surface_base = allocator.take(4 * len(self.surface_words))
+
+        settings = params["parallax"]
+        tx, ty, tz = settings["t"]
+        self.parallax = scatter.Parallax(tx=round(16 * tx), ty=round(16 * ty), tz=round(16 * tz),
+                                         focal=round(16 * settings["f"]), cx=round(16 * width / 2),
+                                         cy=round(16 * height / 2), motion=True)
+        self.depth_jobs: list[cases_depth.DepthJob] = []
+
+    def depth_job(self, deadline: int):
+        job = cases_depth.DepthJob(
+            width=8 * self.columns, height=8 * self.rows, fmt=self.depth_fmt,
+            reversed_z=self.projection.reversed_z, src_base=self.surface_base, src_pitch=self.surface_pitch,
+            dst_base=self.code_base, dst_pitch=self.code_pitch, proj_a=self.projection.a,
+            proj_b=self.projection.b, proj_negative=self.projection.negative, deadline=deadline)
+        self.depth_jobs.append(job)
+        self.descriptors.append(job)
+
+    def job(self, phase: int, destination: int = 0, **fields):
+        """The scatter job of the frame, with parallax from the codes of the depth job before it."""
+        words, _ = scatter.scatter_parallax(self.field, phase, self.codes, self.parallax)
+        assert np.any(words & 0xFF_FFFF), "no block moves"
+        job = scatter.ScatterJob(
+            columns=self.columns, rows=self.rows, phase=phase, src_base=self.src_base,
+            src_pitch=self.src_pitch, dst_base=self.dst_bases[destination], dst_pitch=self.dst_pitch,
+            depth_base=self.code_base, depth_pitch=self.code_pitch, depth_enable=True,
+            parallax=self.parallax, wait=True, wait_value=self.fences(), **fields)
+        run = cases_scatter.ScatterRun(job, destination, words)
+        self.runs.append(run)
+        self.descriptors.append(job)
+        self.dst_expected[destination] = words
+        return run
+
+    def windows(self) -> list[model.Window]:
+        windows = super().windows()
+        scattered = windows[3]
+        windows[3] = model.Window(scattered.base, self.surface_base + 4 * len(self.surface_words) - 1, True, True)
+        return windows
+
+    def add_memory(self, memory: model.MemoryImage):
+        super().add_memory(memory)
+        memory.add(self.code_base, self.code_canary)
+        memory.add(self.surface_base, self.surface_words)
+
+    def add_expected(self, expect: model.MemoryImage, fence_value: int | None):
+        super().add_expected(expect, fence_value)
+        expect.add(self.code_base, depth.code_words(self.codes, self.code_pitch, self.code_canary))
+
+    def depth_work(self, latency: int) -> int:
+        """Cycles of one depth job at half the specified beat a clock, with a few memory latencies a block row."""
+        return self.rows * (2 * 8 * self.columns + 4 * latency) + 4 * latency
+
+    def budget(self, latency: int) -> int:
+        return super().budget(latency) + sum(cases_depth.depth_cycles(job, latency) for job in self.depth_jobs)
 
 
 def mv_setup(context) -> model.ContextSetup:
@@ -482,7 +570,12 @@ def scenario_isolation_stream(case):
     eye = eyes[0]
     pixels = eye.warp.width * strip_rows
     blocking = model.blocking_term(16, 16, latency) + 4 * latency
-    scatter_due = len(eyes) * scatter_work(eye) + max([scatter_work(c) for c in others] or [0]) + blocking
+    # Eyes with depth run their depth jobs first, and only the eyes use the depth unit
+    depth_due = 0
+    if isinstance(eye, DepthStreamContext):
+        depth_due = sum(c.depth_work(latency) for c in eyes) + blocking
+    scatter_due = (depth_due + len(eyes) * scatter_work(eye) + max([scatter_work(c) for c in others] or [0])
+                   + blocking)
     allowance = cases_stream.stream_allowance(case, pixels, 0)
     interval = len(eyes) * allowance
     first_strip = scatter_due + blocking + allowance
@@ -496,8 +589,10 @@ def scenario_isolation_stream(case):
     for index, eye in enumerate(eyes):
         channel = eye.params.get("channel", index)
         for frame, start in enumerate(starts):
+            if depth_due:
+                eye.depth_job(start + depth_due)
             eye.job(128, deadline=start + scatter_due)
-            run = eye.warp_job(0, wait=True, wait_value=2 * frame + 1, to_stream=True, channel=channel,
+            run = eye.warp_job(0, wait=True, wait_value=eye.fences(), to_stream=True, channel=channel,
                                deadline=start + first_strip + index * allowance,
                                interval=interval)
             run.writes_output = False
@@ -511,16 +606,17 @@ def scenario_isolation_stream(case):
     program.comment("best-effort doorbells")
     for context in others:
         model.program_doorbell(program, context.ctx, len(context.descriptors))
-    program.comment(f"eye frames every {period} cycles; scatter due {scatter_due} cycles after the doorbell, "
-                    f"first strip {first_strip}, strips every {interval}")
+    depth_note = f"depth due {depth_due} cycles and " if depth_due else ""
+    program.comment(f"eye frames every {period} cycles; {depth_note}scatter due {scatter_due} cycles after the "
+                    f"doorbell, first strip {first_strip}, strips every {interval}")
     for frame, start in enumerate(starts):
         program.wait_until(start)
         program.comment(f"eye frame {frame}")
         for eye in eyes:
-            model.program_doorbell(program, eye.ctx, 2 * frame + 2)
+            model.program_doorbell(program, eye.ctx, eye.frame_jobs * (frame + 1))
         program.wait_until(start + check)
         for eye in eyes:
-            program.read(ctx_reg(eye.ctx, model.CTX_FENCE), 2 * frame + 2)
+            program.read(ctx_reg(eye.ctx, model.CTX_FENCE), eye.frame_jobs * (frame + 1))
             program.read(ctx_reg(eye.ctx, model.CTX_MISS_COUNT), 0)
 
     budget = sum(context.budget(latency) for context in contexts)
