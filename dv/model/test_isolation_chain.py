@@ -122,3 +122,26 @@ def test_weights_case_checks_the_maxmin_share_with_the_flow_limits():
     limits = case.params["measure"]["unit_limits"]
     line = next(line for line in case.program.lines if line.startswith("bytes_maxmin"))
     assert line == ("bytes_maxmin 10 2 1 0 3 1 {} 4 2 0 5 2 0 6 4 0 7 4 {}".format(limits["3"], limits["7"]))
+
+
+def test_stream_depth_eyes_windows_and_waits():
+    case = built("iso_stream_depth")
+    eyes = [c for c in case.scatter_list if c.role == "eye"]
+    assert len(eyes) == 2 and {eye.depth_fmt for eye in eyes} == {0, 1}
+
+    def covered(base: int, span: int, read: bool, write: bool) -> bool:
+        return any(window.base <= base and base + span - 1 <= window.limit
+                   and (window.read or not read) and (window.write or not write) for window in eye.windows())
+
+    for eye in eyes:
+        code_span = len(eye.code_canary) * 4
+        assert covered(eye.surface_base, len(eye.surface_words) * 4, True, False)
+        assert covered(eye.code_base, code_span, True, True)
+
+        # Each frame is a depth job, a parallax scatter that waits for it and a warp that waits for the scatter
+        for first in range(0, len(eye.descriptors), eye.frame_jobs):
+            depth_job, scatter_job, warp = eye.descriptors[first:first + 3]
+            assert depth_job.dst_base == scatter_job.depth_base == eye.code_base
+            assert scatter_job.parallax is not None and scatter_job.wait_value == first + 1
+            assert warp.wait and warp.wait_value == first + 2
+            assert depth_job.deadline < scatter_job.deadline < warp.deadline
