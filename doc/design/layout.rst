@@ -121,3 +121,16 @@ asw_mv_top      224 ps       224 ps       744,014  129,522    277,143     schedu
 ==============  ===========  ===========  =======  =========  ==========  ==============================================
 
 Both tops keep the 174 ps. On the commit before these changes (c75145a) ``asw_mv_top`` kept 156 ps, and with the scheduler's byte products alone (1268590) it kept 173 ps, with the tile cache's tile-address product as its latest path.
+
+The depth unit and the scatter's parallax stage were merged after these runs. With them, on commit 6a5d248, two runs of ``make synth`` gave the same figures:
+
+==============  ===========  ===========  =========  =========  ==========  ==============================================
+Top             First run    Second run   Cells      Registers  Area (µm²)  Latest path
+==============  ===========  ===========  =========  =========  ==========  ==============================================
+asw_flow_top    195 ps       195 ps       1,001,248  189,714    307,062     flow solver, the Gxy product into the
+                                                                            discriminant stage
+asw_mv_top      182 ps       182 ps       824,023    144,696    289,985     command processor, a parallax counter's
+                                                                            32-bit add
+==============  ===========  ===========  =========  =========  ==========  ==============================================
+
+A run on the commits before (c4b2213 and 1c2beca) had put ``asw_mv_top`` at 153 ps, with the command processor's parallax counters as the latest path: one registered report fed the adders of all eight contexts behind a context compare. Each context now adds a registered copy of its own report, zero when the report is not its own, and the parallax stage registers its centre offsets a stage ahead of their products.
