@@ -133,4 +133,4 @@ asw_mv_top      182 ps       182 ps       824,023    144,696    289,985     comm
                                                                             32-bit add
 ==============  ===========  ===========  =========  =========  ==========  ==============================================
 
-A run on the commits before (c4b2213 and 1c2beca) had put ``asw_mv_top`` at 153 ps, with the command processor's parallax counters as the latest path: one registered report fed the adders of all eight contexts behind a context compare. Each context now adds a registered copy of its own report, zero when the report is not its own, and the parallax stage registers its centre offsets a stage ahead of their products.
+A run on c4b2213 had put ``asw_mv_top`` at 153 ps and ``asw_flow_top`` at 197 ps, with the command processor's parallax counters as the latest path of ``asw_mv_top``: one registered report fed the adders of all eight contexts behind a context compare. Each context now adds a registered copy of its own report, zero when the report is not its own, which gave 203 ps and 183 ps in one run on 1c2beca. The parallax stage then registered its centre offsets a stage ahead of their products (6a5d248), and the estimate moved to the figures above.

@@ -91,7 +91,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | First flow read of a best-effort context after its doorbell while another best-effort context holds the flow unit with its write quota committed to 0 (`flow_leave_quota0`) or its bucket emptied (`flow_leave_bucket0`) | one flow row and the margin, 8,700 cycles | 1,047 cycles (first write 1,477) and 4,896 cycles | `make test` |
 | Random soak of give-ups on every unit, buckets and quotas to 0 and back, aborts, resets and commits beside both eyes (`soak_mix_s1` to `s3` in `make test`, `s4` to `s40` in `make long`), and aborts of a stalled context around its give-up on every unit (`abort_giveup_*`) | every check passes, every surface equal to the model | 40 of 40 seeds and 16 of 16 abort cases passed on release 1.0. With the stop and boost checks added since, the 16 abort cases pass, and `soak_mix_s1` and `s3` fail only the boost check (GU-21, known issues), with every surface equal to the model. Seeds 4 to 40 were not run again. The longest warp give-up of seeds 1 to 3 on release 1.0 is 907, 750 and 1,119 cycles | `make test`, `make long` |
 | First read of a best-effort warp job behind a best-effort stream strip whose context is blocked in mid-strip (`boost_stream_stuck`, ASW_MV) | the turn, the give-up count and the stream-strip blocking term, 24,084 cycles | 1,155 cycles | `make test` |
-| Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | `asw_flow_top` 198 ps (927,725 cells, 171,788 registers, 294,152 µm²), met. `asw_mv_top` 156 ps (739,878 cells, 126,710 registers, 276,350 µm²), missed by 18 ps. The latest path of `asw_flow_top` is the tile cache's tile-address product, and that of `asw_mv_top` the scheduler's quantum-by-weight partial product (`base_r` to `product_low_r` in `asw_sched.sv`), which this release did not change. The next path of `asw_mv_top` is the warp reciprocal's multiply at 170 ps. The last release's RTL gave 199 and 204 ps and a commit before it 171 and 157 ps, so the estimate moves by up to 48 ps between runs of nearly the same RTL. The best figure of `asw_mv_top` is 204 ps, on the last release. Every block meets setup and hold at both corners after layout (see Layout) | `make synth` |
+| Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | On 6a5d248, with the depth unit and the scatter's parallax, two runs each: `asw_flow_top` 195 and 195 ps (1,001,248 cells, 189,714 registers, 307,062 µm²), `asw_mv_top` 182 and 182 ps (824,023 cells, 144,696 registers, 289,985 µm²), both met. The latest paths are the flow solver's Gxy product into its discriminant stage and a parallax counter's 32-bit add in the command processor. On 335277c, before positional timewarp was merged, 226 and 224 ps in two runs each (release 1.0: 198 and 156 ps). `doc/design/layout.rst` lists every multiply whose wider operand has 16 bits or more with its stage | `make synth` |
 | Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of this release (64 s and 148 s) | `make gate` |
 | Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 99.3% of lines (6,815 of 6,863) and 98.4% of branches (2,164 of 2,200), with 47 lines and 14 branches excluded | `make coverage` |
 | Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 63 of 63 points hit | `make coverage` |
@@ -143,7 +143,6 @@ Release 1.0 is the RTL of commit 74115d3. The main line since then adds position
 - In `soak_mix_s1` and `soak_mix_s3` (`make test`) the longest warp give-up lasted 53,121 and 29,760 cycles before a blocked context was boosted during its own give-up (GU-18), and lasts 907 and 1,119 cycles on this release. A probe traced the long give-ups on the RTL before GU-17 to a context whose strip was given up while its earlier strip's reads waited for tokens of a bucket at rate 0, which held the warp unit's discard gate closed. The boost of GU-18 acts on every unit, but only the warp unit's give-ups were measured with it.
 - The pyramid releases a strip only once its writes are acknowledged, so that a give-up of the next strip cannot discard them in the engine (GR-1). This costs the first pass 4.59 pixels a clock against 4.98 before (`pyr_perf`, target 4). `pyr_giveup_queued` passed before that fix as well, because its timing does not reach the loss, and `soak_pyr_abort_quota` no longer reaches the timing of the check it was written for. The pyramid unit tests `pyr_give_up_queued` and `pyr_stop_after_join` do. The top-level sweep `pyr_giveup_queued_16` to `_64` moves the give-up across the end of a strip with every write held past the give-up count, but cannot show from the ports that it reached a strip's last write.
 - Five faults planted in copies of the deadline compare's parts while it was split were caught by `sched_edf_parts` and missed by `sched_edf` and `sched_edf_wrap`, whose deadlines lie within a few thousand cycles of each other, so that the upper parts change together. Only one of them is in the mutant table (M50).
-- `make synth` misses its margin on `asw_mv_top`: 156 ps against 174 on this release, on the scheduler's quantum-by-weight partial product, which this release did not change, with the warp reciprocal's multiply next at 170 ps. `asw_flow_top` keeps 198 ps. The estimate moves by up to 48 ps between runs of nearly the same RTL (204 ps on the last release, the best figure, and 157 ps on a commit before it), so this is a miss of the estimate, not of the layout: every block meets setup and hold at both corners in `make pnr`. Splitting that 16-by-8 partial product into two 8-by-8 products would take the path below the warp reciprocal's, and was left for the next change because the release runs were under way when the figure came in.
 - `make pnr` was not run on the main line since release 1.0, so the depth unit has no row in the layout table, and the scatter, AXI engine, scheduler and command processor rows are release 1.0's RTL. On release 1.0 every block is proved equal. The pyramid builder keeps 0.4 ps, the gradient unit 4.5 ps and the warp unit 5.3 ps of setup at the slow corner.
 - `make elab` warns that reads of the gradient unit's three-entry slot arrays (`asw_grad_iload.sv`) and of the behavioural RAM arrays, which become macros in layout, could pass their ends. The indices are bounded by design and asserted in simulation.
 - A redo of a given-up segment is given up again only while its context is blocked (bucket at rate 0, quota 0, or held flow writes), so a best-effort candidate can wait behind the redo of a slow context for as long as the redo takes at that context's rate. Without the rule a slow context would redo its first row forever.
