@@ -53,7 +53,7 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (bounded proofs in `dv/formal`), `make mutants`, `make flow-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run on a clean clone of this release's RTL (74115d3) with an empty `HOME`, at three test jobs beside layouts and long runs, passed every step up to the coverage check and then stopped there after 54 minutes, because one line number of `dv/coverage/exclusions.txt` no longer matched the warp control after its header comment grew a line. With that line mended (3c59914, no RTL change) the coverage check of the same run's files passed, and a second full run on a clean clone of 3c59914 (the commits after it change documents and move one end-of-case check of two case generators into a shared function, with the generated programs unchanged) with an empty `HOME` took about 21 minutes at eight test jobs: 318 model tests and 260 tests in each simulator passed with no known issue among them, the six proofs passed, every mutant was killed or shown equivalent, both accuracy targets were met and both coverage targets were met. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (proofs in `dv/formal`), `make mutants`, `make flow-accuracy`, `make parallax-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run of `.ci/run` on a clean clone of commit 842aa2f with an empty `HOME`, at eight test jobs beside a synthesis run, passed in about 42 minutes: 414 model tests, 299 tests in each simulator with the two known issues among the rest, the eight proofs, 60 mutants (57 killed, 2 waived, 1 proved equivalent), both flow accuracy targets, the parallax accuracy target and both coverage targets. The commits after 842aa2f add `iso_stream_depth` (passes in both simulators), register the parallax stage's centre offsets ahead of their products (the scatter unit tests and the parallax cases pass in both simulators on it), take `soak_mix_s3` off the known issues (it passes in both simulators since the fix of GU-22) and change documents. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
 
 ## Measured results
 
@@ -93,10 +93,10 @@ Each figure names the make target that measured it. Targets are the requirements
 | First read of a best-effort warp job behind a best-effort stream strip whose context is blocked in mid-strip (`boost_stream_stuck`, ASW_MV) | the turn, the give-up count and the stream-strip blocking term, 24,084 cycles | 1,155 cycles | `make test` |
 | Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | On 6a5d248, with the depth unit and the scatter's parallax, two runs each: `asw_flow_top` 195 and 195 ps (1,001,248 cells, 189,714 registers, 307,062 µm²), `asw_mv_top` 182 and 182 ps (824,023 cells, 144,696 registers, 289,985 µm²), both met. The latest paths are the flow solver's Gxy product into its discriminant stage and a parallax counter's 32-bit add in the command processor. On 335277c, before positional timewarp was merged, 226 and 224 ps in two runs each (release 1.0: 198 and 156 ps). `doc/design/layout.rst` lists every multiply whose wider operand has 16 bits or more with its stage | `make synth` |
 | Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of this release (64 s and 148 s) | `make gate` |
-| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 99.3% of lines (6,815 of 6,863) and 98.4% of branches (2,164 of 2,200), with 47 lines and 14 branches excluded | `make coverage` |
-| Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 63 of 63 points hit | `make coverage` |
-| Bounded proofs of the AXI tracker's order, the quotas, caps and global limits, the command processor bounce's bound, and the warp unit's start bound with and without stops, and an inductive proof of the miss counter's saturation | every proof passes | all six pass | `make formal` |
-| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) | every mutant killed or shown equivalent | 52 mutants: 49 killed (M53 to M56 new, in the warp unit's discard gate, the leftover boost for a stopped context, the boost of a blocked context during its own give-up and the boost of a stuck stream strip), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (`make mutant-proofs`, run again on this release) | `make mutants` |
+| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 98.9% of lines (7,692 of 7,776) and 97.9% of branches (2,463 of 2,516), with 48 lines and 14 branches excluded; the depth unit 98.3% and 94.4% (CI run on 842aa2f) | `make coverage` |
+| Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 97 of 97 points hit (CI run on 842aa2f) | `make coverage` |
+| Proofs of the AXI tracker's order, the quotas, caps and global limits, the command processor bounce's bound, the warp unit's start bound with and without stops, the depth unit's start bound (depth 48), an inductive proof of the miss counter's saturation, and an unbounded proof that the shared read stream's tag queue loses, duplicates and misroutes no response (four contexts of eight entries) | every proof passes | all eight pass (CI run on 842aa2f) | `make formal` |
+| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) | every mutant killed or shown equivalent | 60 mutants: 57 killed (M57 to M61 new in the depth unit and M62 to M64 in the parallax stage), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (CI run on 842aa2f) | `make mutants` |
 
 ### Layout
 
