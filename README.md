@@ -57,7 +57,7 @@ This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (P
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are the requirements' figures. Every figure comes from the RTL of this release (commit 74115d3; the commits after it change documents, a coverage exclusion's line number and the structure of two case generators, whose generated programs stay byte for byte the same), except the full-eye run of `make flow-accuracy-full`, which was not run again and names the release it comes from. The layout's provenance is under Layout. The `make throughput` figures were measured again on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names and the command processor's parallax counters.
+Each figure names the make target that measured it, and targets are the requirements' figures. The main line is not a release, so the figures come from several commits, each named. The `make test`, `make formal`, `make mutants`, `make coverage` and accuracy figures come from the CI run on 842aa2f described above. The `make throughput` figures were measured on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names, the parallax stage's centre offsets and the command processor's parallax counters. The `make synth` figures come from 6a5d248, whose RTL is that of this landing. The `make long` figures of `iso_chain_long`, `iso_chain_flood_long` and `iso_weights_long` were measured with the testbench of 536e892 and 15d668d on the RTL before positional timewarp was merged. The other `make long` figures, `make gate`, `make pnr` and `make flow-accuracy-full` are release 1.0's (commit 74115d3) and were not run again. The layout's provenance is under Layout.
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
