@@ -92,7 +92,7 @@ Each figure names the make target that measured it, and targets are the requirem
 | Random soak of give-ups on every unit, buckets and quotas to 0 and back, aborts, resets and commits beside both eyes (`soak_mix_s1` to `s3` in `make test`, `s4` to `s40` in `make long`), and aborts of a stalled context around its give-up on every unit (`abort_giveup_*`) | every check passes, every surface equal to the model | 40 of 40 seeds and 16 of 16 abort cases passed on release 1.0. With the stop and boost checks added since, the 16 abort cases pass, and `soak_mix_s1` and `s3` fail only the boost check (GU-21, known issues), with every surface equal to the model. Seeds 4 to 40 were not run again. The longest warp give-up of seeds 1 to 3 on release 1.0 is 907, 750 and 1,119 cycles | `make test`, `make long` |
 | First read of a best-effort warp job behind a best-effort stream strip whose context is blocked in mid-strip (`boost_stream_stuck`, ASW_MV) | the turn, the give-up count and the stream-strip blocking term, 24,084 cycles | 1,155 cycles | `make test` |
 | Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | On 6a5d248, with the depth unit and the scatter's parallax, two runs each: `asw_flow_top` 195 and 195 ps (1,001,248 cells, 189,714 registers, 307,062 µm²), `asw_mv_top` 182 and 182 ps (824,023 cells, 144,696 registers, 289,985 µm²), both met. The latest paths are the flow solver's Gxy product into its discriminant stage and a parallax counter's 32-bit add in the command processor. On 335277c, before positional timewarp was merged, 226 and 224 ps in two runs each (release 1.0: 198 and 156 ps). `doc/design/layout.rst` lists every multiply whose wider operand has 16 bits or more with its stage | `make synth` |
-| Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of this release (64 s and 148 s) | `make gate` |
+| Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of release 1.0 (64 s and 148 s), not run on the main line since | `make gate` |
 | Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 98.9% of lines (7,692 of 7,776) and 97.9% of branches (2,463 of 2,516), with 48 lines and 14 branches excluded; the depth unit 98.3% and 94.4% (CI run on 842aa2f) | `make coverage` |
 | Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 97 of 97 points hit (CI run on 842aa2f) | `make coverage` |
 | Proofs of the AXI tracker's order, the quotas, caps and global limits, the command processor bounce's bound, the warp unit's start bound with and without stops, the depth unit's start bound (depth 48), an inductive proof of the miss counter's saturation, and an unbounded proof that the shared read stream's tag queue loses, duplicates and misroutes no response (four contexts of eight entries) | every proof passes | all eight pass (CI run on 842aa2f) | `make formal` |
@@ -133,14 +133,14 @@ Every row comes from the RTL of release 1.0, from one run of `make pnr PNR_JOBS=
 
 Release 1.0 is the RTL of commit 74115d3. The main line since then adds positional timewarp (the depth unit and the scatter's parallax) and the answers to the findings on release 1.0, and it is not a release: its synthesis, layout and closure come with release 1.1. Figures in this README name the make target and, where it is not release 1.0's, the commit they were measured on. The hang that the new boost checks found on release 1.0 (GU-22, a blocked context's own start offered and not taken) is fixed, and no other data corruption, hang or unbounded wait is known: every case that completes ends with every surface equal to the model, and every best-effort wait listed here ends, the longest at the rate of a slow context that holds a unit (a redo or a stream strip at its own rate). A deadline context that software blocks with a quota of 0 holds its unit until software frees it, because deadline segments are neither preempted nor given up. The scheduling chapter states this, and the stall belongs to that software setting, not to the design. Deadline work is boosted past every best-effort wait listed here. Four fairness targets are missed and listed below with their figures: `iso_chain_long` and `iso_weights_long` after their second attempt, and the new `iso_chain_flood_long` and the max-min share of `iso_weights_long` after their first. The boost bound that the scheduling chapter now states for the warp unit and the stream strip is exceeded in two CI cases (GU-21), which are listed as known issues.
 
-- `iso_chain_long` misses the isolation target's 10% spread: 54.1% on this release and the last, after the second attempt with the shared deficit (the choice by room and the owed turns). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%).
-- `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on this release and the last, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
+- `iso_chain_long` misses the isolation target's 10% spread: 54.1% on release 1.0 and the one before, after the second attempt with the shared deficit (the choice by room and the owed turns). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%).
+- `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on release 1.0 and the one before, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
 - A context whose turn ends by time owes every other context a turn, so a context that moves few bytes a turn gets the round-robin share of turns. When the others' turns end by credit after a few hundred cycles, that can still be most of a unit's time (80% in `sched_drr_slow`), which the scheduling chapter states. Debts outlast stops and class changes until they are paid or the block is reset, so a stale debt can hold a returning context back once.
 - A blocked best-effort context's leftovers on a unit are boosted while another context runs there (GU-16), is stopped and still holds the unit (GU-17) or gives up the blocked context's own segment there (GU-18), so after each suspension it can move up to what it left in the unit beyond its bucket and quotas. The scheduling chapter bounds one boost at 33,792 bytes on the warp unit, 8,192 on the pyramid, 54,016 on the flow unit, 23,808 on the scatter and 69,888 on the depth unit, and at 199,680 for a stream strip, and the quota checker fails any boost past it. Measured in the team's simulator (`make sim-test TESTS="boost_excess_warp boost_excess_flow boost_excess_flow_wquota0 boost_excess_stream abort_giveup_warp_during soak_mix_s1 soak_mix_s2 soak_mix_s3"`, on the RTL before the depth unit): 13,568 bytes on the warp unit in the `abort_giveup_warp_*` cases and 4,864 in `soak_mix_s2`, none past the bucket in `boost_excess_warp` (three bursts at a boost edge, which the checker leaves out) and none on the flow unit in `boost_excess_flow` and `boost_excess_flow_wquota0`, 166,144 bytes for the stream strip of `boost_excess_stream`, and up to 9,728 bytes of a running pyramid strip boosted for a deadline candidate in the three soak seeds, against 286,720. One fault is open (GU-21). In `soak_mix_s1` and `soak_mix_s3` one boost of a running warp strip for a deadline candidate moved 50,688 and 61,440 bytes past its quota, above the warp unit's 33,792, and in `dr1_stream_quota1` the boost of a 2160-wide stream strip at quota 1 moved 781 bursts against the stream-strip row's 780. With the fix of GU-22 the timing of `soak_mix_s3` changed and it passes in both simulators, with 33,536 bytes, while `soak_mix_s1` still moves 41,728. `soak_mix_s1` and `dr1_stream_quota1` fail on that check and are listed as known issues. Either the warp row of the chapter counts the fills of the row segments queued in the warp pipeline but not their writes, and a wide stream strip can need three tile rows, or the boost stays up too long. That was not traced to the end. In `boost_excess_warp_narrow` a context with 64-pixel-wide strips blocked by its bucket had its next strip offered and not taken while its earlier strip's fills waited for tokens, so nothing was given up or boosted and a second best-effort context waited for as long as the first stayed blocked (GU-22). The scheduler now boosts a blocked context's leftovers while a start waits for the unit, and the case passes. The boost probe passes all five units, and a read on stream 4 counts as boosted when the pyramid's or the depth unit's boost was up, because the ports do not show which of the two asked. `depth_preempt_rows` moved 1,536 boosted bytes past the quota on the depth unit, against 69,888. The bytes are charged to the deficit. A blocked best-effort stream strip is boosted while it still runs (GU-19), as the bullet on stream strips says. A deadline context's leftovers are not boosted, so a deadline context that cannot write holds up the strip writer's pixel port until it can, as its next segment would.
 - The scheduling chapter bounds the time from `ABORT` or a fault to `STOPPED` by the unit's row of the blocking term, the work of other contexts ahead in the warp path and the drain of the context's transactions at its quotas: 5,436 cycles on the warp unit (21,476 in ASW_MV), 27,612 on the pyramid, 10,412 on the flow unit, 6,912 on the scatter and 6,412 on the depth unit at 200 cycles of latency. The cases `abort_giveup_*` and the soak's poll take it, and a stop checker in the testbench holds every stop and fault of every top-level case to it. Measured in the team's simulator with `make sim-test TESTS="abort_giveup_warp_before ... abort_giveup_scatter_redo soak_mix_s1 soak_mix_s2 soak_mix_s3"` on the RTL before the depth unit: the longest abort of the `abort_giveup_*` cases took 596 cycles against its bound of 5,244, and the longest stop of the three soak seeds 720 cycles against 6,194 (the least margin was 253 cycles, in `soak_mix_s1`). The bound does not cover the leftovers of a best-effort context that is only slow, not blocked, ahead of the stopped context on the warp unit, which are not boosted and drain at their own rate, nor a deadline context with a quota below 16, nor a stopped stream strip, which waits for a grant of its channel. These were found by reasoning and no case drives them. The soak's chains reach their bound only past the reset's slot, so the soak still polls them for 4,000 cycles there, tighter than the bound. The `during` timings of `abort_giveup_*` rest on one measured cycle of this design, so a timing change can move the abort out of the give-up with the case still passing.
 - The memory model's own quota check sees no boosts, so in cases with more than one context it checks best-effort contexts against the global limits. The quota checker at the AXI port (`dv/tb/asw_quota_check.sv`) takes the scheduler's boost and checks every context's quotas and bucket bound exactly in every case.
 - A give-up on the warp unit waits until no beat, tile request, vector read or burst of the context's own earlier strips is left in the warp path. While the context may write, the strip writer lets the earlier strips' listed segments out during the give-up (GU-15). A given-up context's burst queued behind a deadline context's burst that may not write waits for that context.
-- In `soak_mix_s1` and `soak_mix_s3` (`make test`) the longest warp give-up lasted 53,121 and 29,760 cycles before a blocked context was boosted during its own give-up (GU-18), and lasts 907 and 1,119 cycles on this release. A probe traced the long give-ups on the RTL before GU-17 to a context whose strip was given up while its earlier strip's reads waited for tokens of a bucket at rate 0, which held the warp unit's discard gate closed. The boost of GU-18 acts on every unit, but only the warp unit's give-ups were measured with it.
+- In `soak_mix_s1` and `soak_mix_s3` (`make test`) the longest warp give-up lasted 53,121 and 29,760 cycles before a blocked context was boosted during its own give-up (GU-18), and lasted 907 and 1,119 cycles on release 1.0. A probe traced the long give-ups on the RTL before GU-17 to a context whose strip was given up while its earlier strip's reads waited for tokens of a bucket at rate 0, which held the warp unit's discard gate closed. The boost of GU-18 acts on every unit, but only the warp unit's give-ups were measured with it.
 - The pyramid releases a strip only once its writes are acknowledged, so that a give-up of the next strip cannot discard them in the engine (GR-1). This costs the first pass 4.59 pixels a clock against 4.98 before (`pyr_perf`, target 4). `pyr_giveup_queued` passed before that fix as well, because its timing does not reach the loss, and `soak_pyr_abort_quota` no longer reaches the timing of the check it was written for. The pyramid unit tests `pyr_give_up_queued` and `pyr_stop_after_join` do. The top-level sweep `pyr_giveup_queued_16` to `_64` moves the give-up across the end of a strip with every write held past the give-up count, but cannot show from the ports that it reached a strip's last write.
 - Five faults planted in copies of the deadline compare's parts while it was split were caught by `sched_edf_parts` and missed by `sched_edf` and `sched_edf_wrap`, whose deadlines lie within a few thousand cycles of each other, so that the upper parts change together. Only one of them is in the mutant table (M50).
 - `make pnr` was not run on the main line since release 1.0, so the depth unit has no row in the layout table, and the scatter, AXI engine, scheduler and command processor rows are release 1.0's RTL. On release 1.0 every block is proved equal. The pyramid builder keeps 0.4 ps, the gradient unit 4.5 ps and the warp unit 5.3 ps of setup at the slow corner.
