@@ -18,11 +18,29 @@ wants() {
   [[ " $steps " == *" $1 "* ]]
 }
 
-# The stream output exists only in ASW_MV
+# A block is a unit's module under the parameters of one build. The stream
+# output exists only in ASW_MV. The scheduler and the command processor differ
+# between the builds, so they are laid out once more with the parameters that
+# asw_core gives them in ASW_MV (VARIANT_MV is 1, and UNITS_PRESENT holds the
+# scatter, warp and depth units).
+top=$block
 file_list=rtl/asw_flow.f
-if [ "$block" = asw_out_stream ]; then
-  file_list=rtl/asw_mv.f
-fi
+params=()
+case $block in
+  asw_out_stream)
+    file_list=rtl/asw_mv.f
+    ;;
+  asw_sched_mv)
+    top=asw_sched
+    file_list=rtl/asw_mv.f
+    params=(-G VARIANT=1)
+    ;;
+  asw_cmd_mv)
+    top=asw_cmd
+    file_list=rtl/asw_mv.f
+    params=(-G VARIANT=1 -G "UNITS_PRESENT=5'b11100" -G STREAM_PRESENT=1)
+    ;;
+esac
 
 if wants synthesis; then
   rm -rf "$out"
@@ -61,7 +79,7 @@ timed() {
 }
 
 if wants synthesis; then
-  timed synthesis gatesyn --top "$block" "${libs[@]}" --threads "$cores" \
+  timed synthesis gatesyn --top "$top" "${params[@]}" "${libs[@]}" --threads "$cores" \
     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
     --sdc syn/asw.sdc --same-polarity --stages "$out/stages" \
     -D ASW_ASAP7_MACROS "${boxes[@]}" --ignore-assertions \
@@ -82,7 +100,7 @@ if wants layout; then
   rm -rf "$out/flow"
   status=0
   timed layout env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$root/syn/config.mk" BLOCK="$block" BLOCK_DIR="$out" WORK_HOME="$out/flow" \
+    DESIGN_CONFIG="$root/syn/config.mk" BLOCK="$block" BLOCK_TOP="$top" BLOCK_DIR="$out" WORK_HOME="$out/flow" \
     OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" >"$out/flow.log" 2>&1 || status=$?
   if [ $status -ne 0 ]; then
     echo "$block: layout failed (make exit $status), see $out/flow.log" >&2
@@ -98,7 +116,7 @@ if wants equivalence; then
   mkdir -p "$out/eq/in"
   cp "$out/flow/results/asap7/$block/base/6_final.v" "$out/eq/in/final.v"
   cp -r "$out/stages" "$out/eq/in/stages"
-  gatesyn ref --top "$block" "${cell_libs[@]}" "${boxes[@]}" -D ASW_ASAP7_MACROS \
+  gatesyn ref --top "$top" "${params[@]}" "${cell_libs[@]}" "${boxes[@]}" -D ASW_ASAP7_MACROS \
     --ignore-assertions --findings "$out/eq/findings.txt" -o "$out/eq/in/ref.v" \
     "${macro_files[@]}" -f "$file_list" >"$out/eq/ref.log" 2>&1
   # The stage netlists name the macros without defining them. The macros'
@@ -111,8 +129,8 @@ if wants equivalence; then
 input_paths:
   - ['in/ref.v']
   - ['in/final.v']
-verilog_design1_top: '$block'
-verilog_design2_top: '$block'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
 golden_x: free

@@ -47,18 +47,26 @@ def read_metrics(path):
     return sizes
 
 
-def read_checks(path):
+def read_checks(path, clock_mhz):
     slacks = {}
     unrouted = None
+    period = None
     for line in read_text(path).splitlines():
+        clock = re.fullmatch(r"clock_period (\S+)", line)
         corner = re.fullmatch(r"corner (\w+) setup (\S+) hold (\S+)", line)
         count = re.fullmatch(r"unrouted_nets (\d+)", line)
-        if corner:
+        if clock:
+            period = float(clock[1])
+        elif corner:
             slacks[corner[1]] = (float(corner[2]), float(corner[3]))
         elif count:
             unrouted = int(count[1])
         else:
             raise ReportError(f"{path}: cannot parse '{line}'")
+    if period is None:
+        raise ReportError(f"{path}: no clock_period line")
+    if period * clock_mhz > 1e6:
+        raise ReportError(f"{path}: the clock period of {period} ps is slower than {clock_mhz} MHz")
     for corner in CORNERS:
         if corner not in slacks:
             raise ReportError(f"{path}: no line for corner {corner}")
@@ -115,7 +123,7 @@ def read_times(path):
     return times
 
 
-def block_row(block, errors):
+def block_row(block, clock_mhz, errors):
     block_dir = PNR_DIR / block
     if not block_dir.is_dir():
         errors.append(f"{block}: no run in {block_dir}")
@@ -133,7 +141,7 @@ def block_row(block, errors):
             return None
 
     sizes = attempt(read_metrics, logs / "6_report.json")
-    checks = attempt(read_checks, reports / "6_block_checks.rpt")
+    checks = attempt(read_checks, reports / "6_block_checks.rpt", clock_mhz)
     drc = attempt(read_drc, logs / "5_2_route.log")
     equivalence = attempt(read_equivalence, block_dir)
     times = attempt(read_times, block_dir / "times.txt")
@@ -198,12 +206,13 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("blocks", nargs="+")
     parser.add_argument("--readme", type=Path, help="fill the Layout table of this README")
+    parser.add_argument("--clock-mhz", type=float, required=True, help="the clock each block must meet")
     args = parser.parse_args()
 
     rows = []
     errors = []
     for block in args.blocks:
-        row, closed = block_row(block, errors)
+        row, closed = block_row(block, args.clock_mhz, errors)
         rows.append(row)
         if not closed:
             errors.append(f"{block}: did not close")

@@ -41,24 +41,34 @@ mutants-run:
 	python3 dv/mutants/run_mutants.py --runner "$(RUN_TESTS) --sim $(SIMULATOR) --jobs 1"
 
 # Synthesis of each top at 575 MHz into build/synth/TOP. The summary takes the
-# FLOW-040 note of each run; a run without one fails.
+# FLOW-040 note of each run; a run without one fails, and so does a top that
+# keeps less than a tenth of the period of syn/asw.sdc, or a period longer than
+# that of 575 MHz.
 SYNTH_TOPS ?= $(TOPS)
-SYNTH_SPARE_PS := 174
+CLOCK_MHZ := 575
+SDC_PERIOD_PS := $(shell sed -n 's/^set period \([0-9]*\)$$/\1/p' syn/asw.sdc)
 SYNTH_THREADS ?= 2
 
-$(addprefix synth-,$(TOPS)): synth-%:
+$(addprefix synth-,$(TOPS)): synth-%: synth-period
 	@mkdir -p build/synth/$*
 	@echo "synth $*"
 	@TMPDIR=/tmp SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl $* build/synth/$* >build/synth/$*/synth.log 2>&1 || \
 	  { tail -n 20 build/synth/$*/synth.log; exit 1; }
 
-synth-run: $(addprefix synth-,$(SYNTH_TOPS))
+synth-period:
+	@period='$(SDC_PERIOD_PS)'; \
+	if [ -z "$$period" ]; then echo "syn/asw.sdc: no line 'set period PS'"; exit 1; fi; \
+	if [ $$((period * $(CLOCK_MHZ))) -gt 1000000 ]; then \
+	  echo "syn/asw.sdc: a period of $$period ps is slower than $(CLOCK_MHZ) MHz"; exit 1; \
+	fi
+
+synth-run: synth-period $(addprefix synth-,$(SYNTH_TOPS))
 	@status=0; for top in $(SYNTH_TOPS); do \
 	  note=$$(grep -h '\[FLOW-040\]' build/synth/$$top/synth.log | tail -n 1); \
 	  spare=$$(echo "$$note" | sed -n 's/.* met with \([0-9]*\) ps to spare.*/\1/p'); \
 	  echo "$$top: $${note:-no FLOW-040 note}"; \
-	  if [ -z "$$spare" ] || [ "$$spare" -lt $(SYNTH_SPARE_PS) ]; then \
-	    echo "MISS $$top: less than $(SYNTH_SPARE_PS) ps to spare"; status=1; \
+	  if [ -z "$$spare" ] || [ $$((spare * 10)) -lt $(SDC_PERIOD_PS) ]; then \
+	    echo "MISS $$top: less than a tenth of the $(SDC_PERIOD_PS) ps period to spare"; status=1; \
 	  fi; \
 	done; exit $$status
 
@@ -70,16 +80,17 @@ GATE_TIMEOUT ?= 14400
 gate-run:
 	$(RUN_TESTS) --sim poppy --netlist build/synth --only $(GATE_CASES) --jobs 2 --timeout $(GATE_TIMEOUT)
 
-.PHONY: sim-test verilator-test coverage-run throughput-run long-run elab-run mutants-run synth-run gate-run \
+.PHONY: sim-test verilator-test coverage-run throughput-run long-run elab-run mutants-run synth-period synth-run gate-run \
   $(addprefix synth-,$(TOPS))
 
 # Layout of each block outside CI: gatesyn, laypnr under OpenROAD-flow-scripts
 # and eqcheck, then the block table. Every unit is one block, laid out whole
-# under its default parameters, largest first so that the longest runs start
-# first. The register block joins the list if it moves out of the command
-# processor into the core.
-PNR_BLOCKS ?= asw_tc asw_warp asw_cmd asw_grad asw_sched asw_axi_engine asw_flow asw_pyr \
-  asw_scat asw_out_strip asw_out_stream \
+# under the parameters of ASW_FLOW, and the scheduler and the command processor
+# once more under those of ASW_MV (asw_sched_mv, asw_cmd_mv), largest first so
+# that the longest runs start first. The register block joins the list if it
+# moves out of the command processor into the core.
+PNR_BLOCKS ?= asw_tc asw_warp asw_cmd asw_cmd_mv asw_grad asw_sched asw_sched_mv asw_axi_engine \
+  asw_flow asw_pyr asw_dep asw_scat asw_out_strip asw_out_stream \
   $(if $(shell grep -ls '^ *asw_regs\b' rtl/core/*.sv),asw_regs)
 
 # Blocks run side by side on PNR_CORES cores each (four, or all if fewer), as
@@ -91,11 +102,11 @@ PNR_JOBS ?= $(shell cores=$$(nproc); gib=$$(awk '/MemTotal/ {print int($$2 / 104
   jobs=$$((cores / $(PNR_CORES))); memory_jobs=$$((gib / $(PNR_BLOCK_GIB))); \
   [ $$memory_jobs -lt $$jobs ] && jobs=$$memory_jobs; [ $$jobs -lt 1 ] && jobs=1; echo $$jobs)
 
-pnr-run:
+pnr-run: synth-period
 	@mkdir -p build/pnr
 	@echo "pnr: $(words $(PNR_BLOCKS)) blocks, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
 	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS))
-	python3 tools/pnr_table.py --readme README.md $(PNR_BLOCKS)
+	python3 tools/pnr_table.py --clock-mhz $(CLOCK_MHZ) --readme README.md $(PNR_BLOCKS)
 
 pnr-block-%:
 	@echo "pnr $*"
@@ -103,6 +114,6 @@ pnr-block-%:
 
 # The block table again, from the reports of the last run
 pnr-table:
-	python3 tools/pnr_table.py --readme README.md $(PNR_BLOCKS)
+	python3 tools/pnr_table.py --clock-mhz $(CLOCK_MHZ) --readme README.md $(PNR_BLOCKS)
 
 .PHONY: pnr-run pnr-table
