@@ -1,6 +1,7 @@
 # Slack at each corner and unrouted nets of the finished block
 set path $::env(REPORTS_DIR)/6_block_checks.rpt
 set report [open $path w]
+puts $report [format "clock_period %.2f" [get_property [get_clocks core_clock] period]]
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]

@@ -1,10 +1,12 @@
 # Layout of one Anandpur-ASW block on ASAP7 (BLOCK names its top module)
 ASW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+# (BLOCK_TOP where the block is a module under other parameters)
 BLOCK ?= asw_out_strip
+BLOCK_TOP ?= $(BLOCK)
 BLOCK_DIR ?= $(ASW_ROOT)/build/pnr/$(BLOCK)
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(BLOCK)
+export DESIGN_NAME = $(BLOCK_TOP)
 export DESIGN_NICKNAME = $(BLOCK)
 export SYNTH_NETLIST_FILES = $(BLOCK_DIR)/$(BLOCK).v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
