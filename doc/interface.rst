@@ -20,7 +20,7 @@ Clock and reset
 
 There is one clock, ``i_clk``, and one synchronous active-low reset, ``i_rst_n``. APB, AXI, the time base and the stream are all in this clock domain.
 
-While ``i_rst_n`` is low every valid and ready output of the block is low, ``o_pready`` is low and ``o_irq`` is low, so no port accepts or offers a transfer. The ready outputs ``o_pready``, ``o_rready`` and ``o_bready`` are registered, so they rise in the second cycle after reset is released and stay high from then on. The first APB access can have its setup phase in the first cycle after reset is released and completes in the next cycle with zero wait states. A reset clears every register to its reset value and drops every job, and nothing outstanding on AXI survives it. The memory side must therefore be reset or quiesced together with the block, because a response to a transaction issued before reset has nowhere to go. A response that arrives for an ID with no outstanding transaction is counted as a protocol error (``IRQ_STATUS.AXI_PROTOCOL``) and otherwise ignored.
+While ``i_rst_n`` is low every valid and ready output of the block is low, ``o_pready`` is low and ``o_irq`` is low, so no port accepts or offers a transfer. The ready outputs ``o_pready``, ``o_rready`` and ``o_bready`` are registered, so they rise in the second cycle after reset is released and stay high from then on. The first APB access can have its setup phase in the first cycle after reset is released and completes in the next cycle with zero wait states. A reset clears every register to its reset value and drops every job, and nothing outstanding on AXI survives it. The memory side must therefore be reset or quiesced together with the block, because a response to a transaction issued before reset has nowhere to go. The display controller's stream input must be reset with the block, which then holds no grant and owes no header or beat. A response that arrives for an ID with no outstanding transaction is counted as a protocol error (``IRQ_STATUS.AXI_PROTOCOL``) and otherwise ignored.
 
 Ports
 =====
@@ -132,7 +132,7 @@ Offset   Name                 Access  Reset         Fields
 0x000    ``ID``               RO      0x4153_0100   identification
 0x004    ``CONFIG``           RO      variant       [0] variant (0 ASW_FLOW, 1 ASW_MV), [11:8] number of contexts (8)
 0x008    ``CONTROL``          RW      0             [0] ``ENABLE``: descriptor fetch for all contexts
-0x00C    ``STATUS``           RO      1             [0] ``IDLE``: no job queued or running and nothing outstanding on AXI
+0x00C    ``STATUS``           RO      1             [0] ``IDLE``: no job queued or running and nothing outstanding on AXI. Descriptors not yet requested do not count, so software also checks ``RING_HEAD`` against ``RING_TAIL``. It does not cover beats still leaving on the stream.
 0x010    ``IRQ_STATUS``       mixed   0             [7:0] per-context summary (RO), [8] ``STREAM_WATCHDOG`` (W1C), [9] ``AXI_PROTOCOL`` (W1C)
 0x014    ``IRQ_ENABLE``       RW      0             [9:0] enables for ``IRQ_STATUS``
 0x018    ``BE_CAP``           RW      0x000C_0018   [5:0] best-effort read cap (0 to 32), [20:16] best-effort write cap (0 to 16)
@@ -155,7 +155,7 @@ Offset    Name                     Access  Reset        Fields
 0x04      ``RING_BASE_HI``         RW      0            [7:0] ring base address bits 39:32
 0x08      ``RING_SIZE``            RW      1            [3:0] log2 of the number of descriptors, 1 to 12 (other values read back clamped)
 0x0C      ``RING_HEAD``            RO      0            [11:0] index of the next descriptor to fetch
-0x10      ``RING_TAIL``            RW      0            [11:0] doorbell: index one past the last valid descriptor, taken modulo the ring size
+0x10      ``RING_TAIL``            RW      0            [11:0] doorbell: index one past the last valid descriptor, taken modulo the ring size, and read back modulo the current ring size
 0x14      ``CONTROL``              mixed   0            [0] ``ENABLE`` (RW), [1] ``ABORT`` (W1S), [2] ``RESET`` (W1S), [3] ``COMMIT`` (W1S)
 0x18      ``STATUS``               RO      0            [1:0] state (0 ``IDLE``, 1 ``RUN``, 2 ``STOPPING``, 3 ``STOPPED``), [4] commit pending, [8] jobs queued or running
 0x1C      ``EVENT``                W1C     0            [0] ``FENCE``, [1] ``FAULT``, [2] ``STOPPED``, [3] ``MISS``
@@ -323,7 +323,7 @@ Surface         Layout
 ==============  ====================================================================================================
 colour          8x8 tiles of 256 bytes; texel (x, y) at base + (y/8)·pitch + (x/8)·256 + ((y mod 8)·8 + x mod 8)·4
 luma level      8x8 tiles of 64 bytes of 8-bit luma; pixel (x, y) at base + (y/8)·pitch + (x/8)·64 + (y mod 8)·8 + x mod 8
-vector field    one word per 8x8 block at base + by·pitch + bx·4: [11:0] vx, [23:12] vy (signed, 1/16 pixel), [31:24] flags
+vector field    one word per 8x8 block at base + by·pitch + bx·4: [11:0] vx, [23:12] vy (signed, 1/16 pixel), [31:24] flags. Bytes of a row past its last block's word are never written.
 block depth     one 16-bit code per 8x8 block at base + by·pitch + bx·2, smaller is nearer
 D16 depth       8x8 tiles of 128 bytes; sample (x, y) at base + (y/8)·pitch + (x/8)·128 + ((y mod 8)·8 + x mod 8)·2
 D32F depth      8x8 tiles of 256 bytes; sample (x, y) at base + (y/8)·pitch + (x/8)·256 + ((y mod 8)·8 + x mod 8)·4
@@ -339,7 +339,7 @@ A D16 sample is a 16-bit unsigned fraction of full scale and a D32F sample is an
 
 The block depth code is an unsigned float of millimetres with the exponent e in bits 15:11 and the mantissa m in bits 10:0. For e from 1 to 31 it stands for ``(2048 + m) · 2^(e - 16)`` mm, and for e = 0 for ``m · 2^-15`` mm. 0xFFFF is the far value, a block at infinity that gets no parallax, and 0xFFFE is the largest finite code, 134,152,192 mm. Codes order like the depths they stand for, so a smaller code is always nearer. For example, 0x87A0 (e = 16, m = 1952) is 4,000 mm, 0x5A00 (e = 11, m = 512) is 80 mm and 0x0800 is 1/16 mm. Near the eye the steps are fine: between 128 mm and 256 mm (e = 12) they are 1/16 mm.
 
-A pyramid surface holds levels 0 to 3 back to back. Level l has width ``W_l = ceil(W_{l-1} / 2)`` (level 0 being half the full-resolution width, rounded up), the same for height, a pitch of ``ceil(ceil(W_l / 8) · 64 / 256) · 256`` bytes, and starts at the pyramid base plus the sizes of the levels below it, each size being its pitch times ``ceil(H_l / 8)``.
+A pyramid surface holds levels 0 to 3 back to back. Level l has width ``W_l = ceil(W_{l-1} / 2)`` (level 0 being half the full-resolution width, rounded up), the same for height, a pitch of ``ceil(ceil(W_l / 8) · 64 / 256) · 256`` bytes, and starts at the pyramid base plus the sizes of the levels below it, each size being its pitch times ``ceil(H_l / 8)``. The pad pixels of a partial tile hold free values, and the bytes of a tile row past its last tile are never written.
 
 Memory interface
 ================

@@ -57,7 +57,7 @@ Flow
 
 Flow runs from the top level of the job down to level 0. I is the pyramid of the newest frame and J the pyramid of the frame before it. Level l of size ``W_l x H_l`` has one vector d per 4x4 pixels, in 1/32 pixel of that level, and block (i, j) has the 5x5 window centred on pixel (4i + 2, 4j + 2).
 
-* Gradients: ``Ix(x, y) = I(x + 1, y) - I(x - 1, y)`` and ``Iy(x, y) = I(x, y + 1) - I(x, y - 1)``.
+* Gradients: ``Ix(x, y) = I(x + 1, y) - I(x - 1, y)`` and ``Iy(x, y) = I(x, y + 1) - I(x, y - 1)``. The clamp applies to each sample of I and J, not to the window position.
 * Structure tensor over the window: ``Gxx = Σ Ix²``, ``Gxy = Σ Ix·Iy``, ``Gyy = Σ Iy²``.
 * Confidence: ``λ = (Gxx + Gyy - isqrt((Gxx - Gyy)² + 4·Gxy²)) >> 1``, where isqrt is the integer square root rounded down. The window is singular when ``det = Gxx·Gyy - Gxy²`` is zero or ``λ < 16 · FLOW_THRESHOLD``, and a singular block keeps its starting vector for the whole level.
 * Temporal difference, each iteration: with ``n = d >>> 5`` and ``f = d & 31`` per axis, ``Jw(x, y)`` is the bilinear sum ``(32 - fx)(32 - fy)·J(x + nx, y + ny) + fx(32 - fy)·J(x + nx + 1, y + ny) + (32 - fx)fy·J(x + nx, y + ny + 1) + fx·fy·J(x + nx + 1, y + ny + 1)``, and ``It = ((Jw + 128) >> 8) - 4·I(x, y)``.

@@ -8,7 +8,7 @@ Grants and headers
 
 The display controller grants room for one whole strip on a channel with a handshake on ``i_grant_valid``, ``o_grant_ready`` and ``i_grant_channel``. The block counts the grants of each channel (up to 15 outstanding, ``o_grant_ready`` is low for a channel at 15). The scheduler starts a stream strip only when its channel holds a grant and takes one grant when it starts it, so a channel whose FIFO is full never holds the buffer or the warp unit, and other channels go on. A stream strip that has started is never suspended. If a deadline strip waits for the warp unit while a best-effort stream strip runs, the running strip keeps deadline class and bypasses its token bucket until it is complete.
 
-When a strip is complete in the buffer its header is offered on ``o_hdr_valid`` with the channel, the strip index within its job, the number of lines, the line width and the error flag. Because the strip was granted, the display controller must accept the header within a bounded time. The strip's lines then follow on the stream in order, top line first. Each line is ``ceil(width / 4)`` beats, pixels beyond the width in the last beat are zero, ``o_tlast`` marks the last beat of each line and ``o_tuser`` the first beat of the strip. ``o_tdest`` carries the channel. Headers and strips leave in the order in which the strips were completed in the buffer, which is the order in which they were started. A header is offered only after the last beat of the strip before has been taken, so the beats of two strips never interleave with their headers.
+When a strip is complete in the buffer its header is offered on ``o_hdr_valid`` with the channel, the strip index within its job, the number of lines, the line width and the error flag. Because the strip was granted, the display controller must accept the header within a bounded time. The strip's lines then follow on the stream in order, top line first. The first beat of a strip follows the handshake of its header. Each line is ``ceil(width / 4)`` beats, pixels beyond the width in the last beat are zero, ``o_tlast`` marks the last beat of each line and ``o_tuser`` the first beat of the strip. ``o_tdest`` carries the channel. Headers and strips leave in the order in which the strips were completed in the buffer, which is the order in which they were started. A header is offered only after the last beat of the strip before has been taken, so the beats of two strips never interleave with their headers.
 
 Reorder addressing
 ------------------
