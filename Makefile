@@ -3,13 +3,13 @@ TOPS := asw_flow_top asw_mv_top
 
 include tools/tools.mk
 
-.PHONY: all ci coverage lint lint-verilator lint-slang test model-test flow-accuracy flow-accuracy-full parallax-accuracy elab formal mutants mutant-proofs throughput long synth gate pnr clean
+.PHONY: all ci coverage lint lint-verilator lint-slang lint-sdc test model-test flow-accuracy flow-accuracy-full parallax-accuracy elab formal mutants mutant-proofs throughput long synth gate pnr clean
 
 all: lint test elab
 
 ci: lint test elab formal mutants flow-accuracy parallax-accuracy coverage
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-sdc
 
 lint-verilator:
 	@set -e; for top in $(TOPS); do \
@@ -17,6 +17,10 @@ lint-verilator:
 	  verilator --lint-only -Wall rtl/lint/waivers.vlt \
 	    -f rtl/$$(echo $$top | sed 's/_top$$//').f --top-module $$top; \
 	done
+
+# The clock and the port shares of the layout's constraints
+lint-sdc:
+	tclsh syn/check_sdc.tcl
 
 lint-slang:
 	@set -e; for top in $(TOPS); do \
