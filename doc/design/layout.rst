@@ -9,7 +9,7 @@ The whole core synthesizes to about 930,000 cells. The largest unit, the tile ca
 Blocks
 ======
 
-Units run under their default parameters, which are those of the ASW_FLOW build. The stream output exists only in ASW_MV and is read from that build's file list.
+Units run under their default parameters, which are those of the ASW_FLOW build. The stream output exists only in ASW_MV and is read from that build's file list. The scheduler and the command processor have logic that only ASW_MV uses (the stream grants in the scheduler's candidates, the decode of stream jobs and the refusal of pyramid and flow jobs), so each is laid out a second time with the parameters that ``asw_core`` gives it in ASW_MV.
 
 ==================  ===============  ==========================================================
 Unit                Block            Notes
@@ -17,12 +17,16 @@ Unit                Block            Notes
 tile cache          asw_tc           the largest block, started first
 warp pipeline       asw_warp
 command processor   asw_cmd          holds the register block ``asw_regs``
+command processor   asw_cmd_mv       ``asw_cmd`` with ``VARIANT`` 1, ``UNITS_PRESENT`` 5'b11100 (scatter, warp
+(ASW_MV)                             and depth unit) and ``STREAM_PRESENT`` 1
 gradient unit       asw_grad
 scheduler           asw_sched        over 10,000 port bits
+scheduler (ASW_MV)  asw_sched_mv     ``asw_sched`` with ``VARIANT`` 1
 AXI engine          asw_axi_engine   over 11,000 port bits
 flow solver         asw_flow         with its segment and write logic
 pyramid builder     asw_pyr
 vector scatter      asw_scat         85 register-file macros
+depth unit          asw_dep
 strip writer        asw_out_strip
 stream output       asw_out_stream   ASW_MV only, 136 register-file macros
 ==================  ===============  ==========================================================
@@ -34,14 +38,49 @@ Blocks run side by side, largest first, each on ``PNR_CORES`` cores (four, or al
 Constraints
 ===========
 
-Every port gets a maximum and a minimum delay. Data ports take 40% of the 1,740 ps period on each side, because the neighbouring unit registers them, and 20 ps at least. The reset port takes 10% of the period, because it comes from a synchronizer register beside the block. A path from an input straight to an output is left 20% of the period, so a unit whose ready signal follows its input data cannot meet timing as a block.
+Every port gets a maximum and a minimum delay. A block is laid out alone, so the maximum delay of a port stands for the unit on the far side. We give each port the share of the 1,739 ps period (575 MHz) that its own block may spend on it, and the delay is the rest of the period. An output's share covers the path from its register to the port and an input's share the path from the port to its register, so a path from a register of one unit to a register of the next meets the clock when the two shares and any logic of ``asw_core`` on the net add up to at most one period. Outputs leave their registers through little logic and inputs carry most of it, so outputs take 40% and inputs 60%. Every port has 20 ps as its minimum delay. The reset takes 10% of the period as its delay, because it comes from a synchronizer register beside the block.
+
+A path from an input straight to an output of a block gets the input's and the output's shares less one period, which is nothing at the defaults. Each such path, and each net that passes through logic of ``asw_core``, is part of a chain whose ports take other shares, so that the chain still adds up to one period from register to register. The logic of ``asw_core`` (the ORs of busy flags, the gates of a give-up, the choice between the strip writer and the stream) takes a tenth of the period on each net that it sits on, and it is timed only in ``make synth``, which synthesizes each top whole. The chains are:
+
+====================  ================================================================  ========================================================
+Chain                 Shares                                                            Reason
+====================  ================================================================  ========================================================
+warp start            scheduler ``o_start`` 20%, the strip writer's redo flags 20%,     the warp unit's ready looks up the redo state of the
+                      every unit's ``i_start`` and the warp unit's redo inputs 80%,     offered context
+                      warp ``o_start_ready`` 45% (a quarter of the period from input
+                      to ready), scheduler and stream ``i_start_ready`` 55%, the strip
+                      writer's ``i_run_start_valid`` 45% behind an AND
+strip restart         warp ``o_give_up_valid`` 30%, strip writer ``i_give_up_valid``    the strip writer answers a give-up with its restart in
+                      70%                                                               the same cycle
+stop                  command processor ``o_stop`` 20%, ``i_stop`` 80% (the gradient    the flow unit passes the stop on to the gradient unit
+                      unit's 60%)
+gradient result       gradient ``o_result_valid`` 50%, flow ``i_grad_result_valid``     the gradient unit drops a result of a stopped context in
+                      50%                                                               the same cycle
+gradient idle         gradient ``o_idle`` 20%, flow ``i_grad_idle`` 80%                 the flow unit's busy flags include the gradient unit's
+busy and drain flags  command processor ``i_unit_busy``, scheduler ``i_ctx_draining``   ORs in ``asw_core``
+                      and ``i_unit_waiting`` 50%
+give-up               scheduler ``o_give_up_ctx`` and the discard flags 30%, the strip  the give-up reaches the AXI engine through the units'
+                      writer's ``o_redo_valid`` 20%, engine ``i_give_up`` 60%           discard gates
+pixel port            warp ``i_pix_ready``, strip writer and stream ``i_pixel_valid``   ASW_MV picks the strip writer or the stream by the job's
+                      50%                                                               target
+completions           strip writer ``o_complete_valid`` 20%, stream                     the stream yields to a strip writer completion in the
+                      ``i_other_complete`` 80%, scheduler ``i_complete_valid`` and      same cycle
+                      ``i_complete`` 50%
+memory requests       command processor ``o_rd_req`` and ``o_wr_req`` 45%, engine       the descriptor address leaves the command processor
+                      ``i_rd_req`` and ``i_wr_req`` 55%                                 through an adder
+write beats           engine ``o_wr_beat_ready`` 55%, every unit's ``i_wr_beat_ready``  the engine's beat ready reads its write data queue
+                      45%
+stream watchdog       command processor ``o_stream_watchdog`` 20%, stream               the stream chapter sets ``IRQ_STATUS.STREAM_WATCHDOG``
+                      ``i_watchdog`` and ``o_watchdog_event`` 80%, command processor    in the cycle after the stall count is reached
+                      ``i_stream_watchdog_event`` 20%
+stream grant          stream ``i_grant_channel`` and ``o_grant_ready`` 80%              the grant handshake answers its channel in the same
+                                                                                        cycle, and the display controller drives and takes the
+                                                                                        pair from registers
+====================  ================================================================  ========================================================
+
+``syn/asw.sdc`` holds the shares as a list of ports, each with a port that only its unit has (a marker), so one file serves every block and both tops, and a list of the nets that cross a boundary with other than the default shares. The file checks that the defaults and every listed net add up to at most one period and that the period is that of 575 MHz, and stops any tool that reads it otherwise. ``make lint`` runs these checks in CI by reading the file with its timing commands stubbed out (``syn/check_sdc.tcl``).
 
 Port delays count from the clock edge until the clock tree is built. From then on they count from the clock pin of one register of the block (``-reference_pin``), which the clock tree step picks and sources the SDC again with. The neighbouring units sit on the same clock tree, so the ports then see the insertion delay that the registers see, at each corner on its own. We tried a virtual port clock first. Without a latency, every input register missed hold by the insertion delay. With the latency that the router aligns to the tree, one latency has to span both corners, so ports took the soonest arrival of the fast corner and the latest of the slow one, and the strip writer lost up to 150 ps of setup and of hold that way.
-
-``syn/asw.sdc`` holds only the exceptions that the specification's timing explains, each with its reason:
-
-* The stream grant handshake answers its channel in the same cycle, because ``o_grant_ready`` picks the registered full flag of ``i_grant_channel``. The display controller drives the channel from a register and takes ready into one, so the pair gets a fifth of the period on each side.
-* The stream watchdog event sets ``IRQ_STATUS.STREAM_WATCHDOG`` in the next cycle, as the stream chapter states, so ``o_watchdog_event`` goes straight into the flag register, and ``i_watchdog`` comes straight from the configuration register. This pair also gets a fifth of the period on each side.
 
 The reset is a single net with thousands of loads and no buffers until placement repairs it, so the layout leaves it untimed from the floorplan (``syn/reset_untimed.tcl``) until the clock tree step, which removes the exception again (``syn/clock_tree_timing.tcl``). Every reported figure times the reset like any input.
 
@@ -71,7 +110,7 @@ The inner stages name the RAM macros without defining them. The check reads a st
 Synthesis of the tops
 =====================
 
-``make synth`` synthesizes ``asw_flow_top`` and ``asw_mv_top`` whole at the slow corner and gives, for each, the slack that the estimate of the layout leaves against the 1,740 ps period. Each top must keep at least 174 ps, which is the tenth of the period that placement and the clock tree take. Synthesis relaxes every path that has time left until it reaches 88% of the period, so most paths end just inside that aim. The estimate moves by tens of picoseconds between nearly identical versions of the RTL, so a change anywhere can push a path that sits near the aim below the margin. A top counts by the worse of two runs.
+``make synth`` synthesizes ``asw_flow_top`` and ``asw_mv_top`` whole at the slow corner and gives, for each, the slack that the estimate of the layout leaves against the 1,739 ps period. Each top must keep at least a tenth of the period (174 ps), which placement and the clock tree take, and ``make synth`` fails a top that keeps less and a constraint file whose period is longer than that of 575 MHz. Synthesis relaxes every path that has time left until it reaches 88% of the period, so most paths end just inside that aim. The estimate moves by tens of picoseconds between nearly identical versions of the RTL, so a change anywhere can push a path that sits near the aim below the margin. A top counts by the worse of two runs.
 
 Multiplies
 ----------

@@ -102,12 +102,7 @@ Each figure names the make target that measured it, and targets are the requirem
 
 `make pnr` lays out every unit whole, as a block of its own, from one `syn/config.mk` and one `syn/asw.sdc` and from the RTL of the checkout, and then fills the table below from the run's reports (`tools/README.rst` names the tools and the report files). The command processor block holds the register block. No unit is split, because the largest, the tile cache at about 520,000 cells, was synthesized and laid out in about 20 minutes and 8.8 GiB on an 8-core machine with 24 GiB on the last release, and in 47 minutes and 8.7 GiB on two cores beside other runs on this one (`make pnr`), and its equivalence check then takes about two minutes. Blocks run side by side, as many as the cores and memory allow, largest first, and each row gives the minutes of the block's synthesis, layout and equivalence check and the peak memory of its largest step. `doc/design/layout.rst` describes the recipe.
 
-A port of a block has 40% of the period on the far side, which assumes that the neighbouring unit spends no more than that between its registers and the port, and a path from an input straight to an output gets 20% of the period. `syn/asw.sdc` keeps only these exceptions, each with its reason from the specification:
-
-| Ports | Budget | Reason |
-| --- | --- | --- |
-| `i_grant_channel` to `o_grant_ready` (stream output, ASW_MV) | a fifth of the period on each side | the grant handshake answers its channel in the same cycle, and the display controller drives and takes the pair from registers |
-| `i_watchdog` to `o_watchdog_event` (stream output block) | a fifth of the period on each side | the stream chapter sets `IRQ_STATUS.STREAM_WATCHDOG` in the cycle after the stall count is reached, so the event goes straight into the flag register, and the limit comes straight from its configuration register |
+The clock is 575 MHz, a period of 1,739 ps. Each port of a block takes a share of the period for its own side, and its delay is the rest, so the two sides of every unit boundary and any logic of `asw_core` between them add up to at most one period: outputs take 40% and inputs 60%, and the ports of paths that run from an input straight to an output or through logic of `asw_core` take the shares of a chain that still adds up to one period (the warp start, strip restart, stop, gradient result and idle, busy and drain flags, give-up, pixel port, completions, memory requests, write beats, stream watchdog and stream grant). `doc/design/layout.rst` lists the chains with their shares and reasons, and `make lint` checks that every listed net and the defaults add up to at most the period and that the period is that of 575 MHz. The logic of `asw_core` itself lies in no block and is timed in `make synth` of the whole tops.
 
 The layout also leaves the reset untimed from the floorplan until the clock tree is built, because it has no buffers until placement repairs it. That is a step of the flow, not a timing exception: every figure below times the reset like any input.
 
@@ -151,7 +146,7 @@ Release 1.0 is the RTL of commit 74115d3. The main line since then adds position
 - The strip writer keeps a buffer free for a second best-effort context, but its pixel port is in order, so three or more best-effort contexts share the one buffer kept back. Found by reasoning.
 - The reset of an idle context (`RESET` in `IDLE`) leaves its deficit as it is, which the scheduling chapter states. The deficit is bounded, so this only moves which context goes first for a while.
 - A request of the AXI engine loaded in the one to three cycles before its context's quota, cap or bucket drops can still wait at the head of its port. The memory chapter states it, and the give-up discards such a request on a given-up unit. At the command processor's ports, which serve every context, the engine bounces such a head once it has waited 16 cycles with another request behind it, and the command processor requests it again (GU-9 in `doc/design_review.rst`). The strip writer's port and the flow unit's write lanes still hold such a request until its context may issue, so a deadline context's request behind it waits as long. Found by reasoning, not by a test.
-- `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so `syn/asw.sdc` gives that port pair a fifth of the period on each side, with the reason. The stream output's `i_watchdog` to `o_watchdog_event`, which are internal nets of `asw_mv_top` but ports of the stream block, get the same budget.
+- `o_grant_ready` follows `i_grant_channel` in the same cycle, as the specification's grant handshake requires, so the pair takes 80% of the period on each side in `syn/asw.sdc` and the display controller is taken to drive and take it from registers.
 - A flow write error can be reported on a later row of the same context (the job still ends with an error). The J tag stage relies on `invalidate` at every change of a context's J surface, as the specification states. After a flow give-up, blocks already past the gradient unit's front still request a few J fills, which the engine discards.
 - The pyramid builder reads ahead only within a level, so the first strip of each level and a strip after another context's strip pay the read latency. Scatter job tags wrap after four jobs, so a job waits for the clear of a stopped job four starts back (at most 2,312 cycles), and the whole ring is cleared in about 2,350 cycles after a block reset.
 - `MISS_COUNT` reaches saturation in simulation only through a testbench preset of the counter (`miss_count_saturate`); the count from 0 to 2^32 - 3 is covered by the proof `formal-miss_count` alone.
