@@ -11,7 +11,7 @@ module tb_asw_flow_path;
 
   localparam string NAME = "tb_asw_flow_path";
   localparam int MEMORY_WORDS = 1 << 18;
-  localparam int JOBS = 5;
+  localparam int JOBS = 6;
   localparam int READ_PORTS = 3;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
 
@@ -719,7 +719,7 @@ module tb_asw_flow_path;
       "plain": begin
         // Jobs 0 and 1, then the smallest frame, whose upper levels are one block wide
         for (int job = 0; job < JOBS; job++) begin
-          if (job == 2) continue;
+          if (job == 2 || job == 5) continue;
           for (int s = 0; s < job_segments[job]; s++) run_segment(job_ctx[job], s, SEG_DONE);
           wait_completions(job_ctx[job], job_segments[job]);
           check_job(job);
@@ -1292,7 +1292,12 @@ module tb_asw_flow_path;
       end
       "switch_cost": begin
         // Level-0 rows of the 1080-wide job under a fixed 200-cycle latency,
-        // once uninterrupted and once with a row of another job before each
+        // once uninterrupted and once with a full-width row of another
+        // context before each, which evicts most of the job's J lines as the
+        // other contexts of the block would. At the reset values a flow turn
+        // at this width is one level-0 row, because the row moves more than
+        // FLOW_QUANTUM and runs longer than the 4,096 cycles of a weight-1
+        // turn, and a switch must cost less than 5% of it.
         longint cycles;
         int fills;
         int rows;
@@ -1305,6 +1310,8 @@ module tb_asw_flow_path;
         int switched_rows;
         int measured;
         int other;
+        longint cost;
+        longint turn;
         latency_max = 0;
         latency_fixed = 200;
         first = job_segments[4] - (int'(flow_job[job_ctx[4]].height) + 3) / 4;
@@ -1331,7 +1338,7 @@ module tb_asw_flow_path;
         other = 0;
         for (int s = 0; s < job_segments[4]; s++) begin
           if (s > first) begin
-            run_segment(job_ctx[0], other, SEG_DONE);
+            run_segment(job_ctx[5], other, SEG_DONE);
             other++;
           end
           timed_segment(4, s, cycles, fills, rows);
@@ -1341,9 +1348,11 @@ module tb_asw_flow_path;
             switched_rows += rows;
           end
         end
-        for (int s = other; s < job_segments[0]; s++) run_segment(job_ctx[0], s, SEG_DONE);
+        for (int s = other; s < job_segments[5]; s++) run_segment(job_ctx[5], s, SEG_DONE);
         check_finished(4);
-        check_finished(0);
+        check_finished(5);
+        cost = (switched_cycles - continued_cycles) / measured;
+        turn = continued_cycles / measured;
         $display("PERF flow level-0 row, 270 blocks: %0d cycles continued, %0d after a switch",
                  continued_cycles / measured, switched_cycles / measured);
         $display("PERF flow level-0 row: J fills %0d continued, %0d after a switch",
@@ -1351,7 +1360,16 @@ module tb_asw_flow_path;
         $display("PERF flow level-0 row: I row reads %0d continued, %0d after a switch",
                  continued_rows / measured, switched_rows / measured);
         $display("PERF flow switch cost at level 0: %0d cycles a switch over %0d switches",
-                 (switched_cycles - continued_cycles) / measured, measured);
+                 cost, measured);
+        $display("PERF flow switch cost: %0.1f%% of a level-0 turn of %0d cycles",
+                 100.0 * real'(cost) / real'(turn), turn);
+        if (cost * 20 >= turn)
+          fail($sformatf(
+               "a switch costs %0d cycles, %0.1f%% of a level-0 turn of %0d cycles, not under 5%%",
+               cost,
+               100.0 * real'(cost) / real'(turn),
+               turn
+               ));
       end
       default: fail({"unknown scenario ", scenario});
     endcase
