@@ -102,17 +102,19 @@ A restored block whose first two words do not match the start releases ``SEG_ERR
 Switch cost
 -----------
 
-A switch costs the drain of the pipeline (nothing at a row boundary), the save beat (one cycle), the restore read (one read latency) and a fuller reload of the I rows, because the line buffer holds one context. The J cache lines of the resumed context are mostly still there. ``flow_switch_cost`` in ``make test`` times the level-0 rows of a 1080x32 job, 270 blocks wide, under a fixed 200-cycle latency, once uninterrupted and once with a row of another job before each row. The figures are means over the 7 rows after level 0's first, in the two simulators.
+A switch costs the drain of the pipeline (nothing at a row boundary), the save beat (one cycle), the restore read (one read latency) and a fuller reload of the I rows, because the line buffer holds one context. The J cache keeps the resumed context's lines only as far as the rows of other contexts have left them. A full-width level-0 row works on two J tile rows of 68 pairs, about 17 KiB of lines, and the rows of two such contexts do not fit in the 32 KiB cache together, so after a full-width row of another context most of the resumed row's J lines are filled again.
+
+``flow_switch_cost`` in ``make test`` times the level-0 rows of a 1080x32 job, 270 blocks wide, under a fixed 200-cycle latency, once uninterrupted and once with a full-width level-0 row of another context's 1080x32 job before each row. The figures are means over the 7 rows after level 0's first, in the two simulators.
 
 ====================================================  ==================  ==================
 Level-0 row of 270 blocks, 200-cycle latency          continued           after a switch
 ====================================================  ==================  ==================
-cycles from start to release                          5,573 to 5,594      5,826 to 5,834
-J pair fills                                          29                  30
-I row bursts                                          14                  63
+cycles from start to release                          5,573 and 5,582     6,009 and 6,019
+J line fills (128 bytes)                              29                  98
+I row bursts (256 bytes)                              14                  63
 ====================================================  ==================  ==================
 
-A switch at level 0 therefore costs 240 to 254 cycles, 4.3% to 4.6% of one full-width level-0 row. The figure moves with the random request backpressure of the testbench's memory model, and with seeds 2 to 4 the same test gives 246 to 255 cycles (run in one of the two simulators only). The best-effort quantum keeps the switch under 5% when it holds at least 5,080 cycles of flow work. In bytes, the reload of the I rows adds about 12 KiB of reads to the first row after a switch, and a quantum charged in bytes must allow for it.
+A switch at level 0 therefore costs 436 cycles in both simulators, 7.8% of an uninterrupted full-width level-0 row, and its reload adds about 12.5 KB of I rows and 8.8 KB of J lines to the row. This misses the target of under 5% of a best-effort flow turn. At the reset values a level-0 turn of this width is one row, because the row moves more than ``FLOW_QUANTUM`` and a weight-1 turn ends by time after 4,096 cycles, within its first row. The test fails on its check and is listed with the known issues. To keep a switch of this cost under 5%, a turn would have to hold at least 8,720 cycles of flow work, which is more than one row.
 
 Stop and errors
 ===============
@@ -169,7 +171,7 @@ Limits
 * The solver has not been through ``make synth``. Each stage holds at most one 16x16 partial product or one add, but the widest adds are 45 to 50 bits (det, the discriminant, Nx and Ny, the signed A·R and its rounding), and N is shifted by up to 40 bits in one stage.
 * Write errors are gathered per context, not per row. When two rows of one context wait behind another context's row in the record FIFO, an error on the later row's bursts can be reported on the earlier row and missed on the later one. The job still ends with an error, because an error response faults the context.
 * The beat and request FIFOs of the writer are shared by all contexts. A context whose writes are held by a write quota of 0 or an empty token bucket therefore holds up the writes of the contexts queued behind it, and the row completions behind its records, until a waiting deadline segment boosts it. A best-effort row of another context can stall on a full beat FIFO in the meantime.
-* The I line buffer holds one context, so the first row after a switch reloads both of its tile rows (see `Switch cost`_).
+* The I line buffer holds one context, so the first row after a switch reloads both of its tile rows, and after a full-width row of another context it also fills most of its J lines again (see `Switch cost`_).
 * Blocks that have passed the gradient front when a row is given up still go through the J tag stage, so a few pair fills can still be requested, and the engine discards them at the port. Dropping them in the tag stage would also have to return their I slot counts.
 * The top-level cases whose names begin with ``flow_giveup`` give the flow unit up through the scheduler. Only the unit tests time a give-up against a particular step of a row.
 * The upsampled start vector is clamped to the 12-bit vector range, as the flow model does. The specification gives the doubled sum without a clamp, and an unclamped vector would not fit the field word.
