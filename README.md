@@ -72,7 +72,7 @@ Each figure names the make target that measured it, and targets are the requirem
 | Pyramid job over a full eye, 2160x2160 RGBA8 to four levels of luma, fixed 200-cycle latency (`pyr_full_eye`, doorbell to fence) | at most 1,560,000 cycles | 1,331,748 cycles, every pyramid word equal to the model | `make throughput` |
 | The same at the unit, starts 12 cycles after each release (`pyr_unit_full_eye`) | at most 1,560,000 cycles | 1,283,846 cycles, level 0 at 4.82 pixels a clock | `make throughput` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency (`pyr_perf`) | four pixels a clock | 4.59 pixels a clock | `make test` |
-| Flow unit's context switch at level 0, 270-block rows, 200-cycle latency (`flow_switch_cost`) | under 5% of a best-effort flow turn (`FLOW_QUANTUM` of 8 KiB, one level-0 row of 5,582 cycles) | 250 cycles a switch, 4.5% of a turn | `make test` |
+| Flow unit's context switch at level 0, 270-block rows, 200-cycle latency, each resumed row after a full-width row of another context (`flow_switch_cost`) | under 5% of a best-effort flow turn (`FLOW_QUANTUM` of 8 KiB, one level-0 row of 5,573 to 5,582 cycles) | 436 cycles a switch, 7.8% of a turn (missed, known issue) | `make test` |
 | Whole chain over a full eye (`flow_chain_full_eye`): pyramids of two 2160x2160 frames, flow, scatter and warp with fences | output equal to the model | 5,620,942 words equal, 0 mismatches | `make long` |
 | Mean endpoint error of the bit-exact flow against the float64 model and against ground truth, six 256x256 and six 512x512 textures moved up to 24 pixels | at most 0.1 and 0.3 pixel | 0.076 and 0.178 pixel | `make flow-accuracy` |
 | The same on four full-eye frames (earlier release, the flow arithmetic is unchanged) | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel | `make flow-accuracy-full` |
