@@ -176,20 +176,10 @@ set boundary_nets {
   {o_arvalid o_wr_beat_ready i_depth_job i_wr_beat_ready 0}
 }
 
-proc port_share {marker port direction} {
-  global port_shares input_share output_share
-  foreach rule $port_shares {
-    lassign $rule rule_marker rule_port share
-    if {$rule_marker eq $marker && $rule_port eq $port} {
-      return $share
-    }
-  }
-  return [expr {$direction eq "in" ? $input_share : $output_share}]
-}
-
 # The defaults and every listed net must fit the period, and the clock must
 # reach 575 MHz. A constraint file that breaks these stops every tool that
-# reads it.
+# reads it. The hooks of the layout source this file inside procedures, so it
+# keeps to plain variables.
 if {$period * 575 > 1e6} {
   error "asw.sdc: a period of $period ps is slower than 575 MHz"
 }
@@ -197,9 +187,19 @@ if {$input_share + $output_share > 1.0} {
   error "asw.sdc: default shares add up to more than the period"
 }
 foreach net $boundary_nets {
-  lassign $net out_marker out_port in_marker in_port logic_share
-  set sum [expr {[port_share $out_marker $out_port out] + $logic_share + \
-    [port_share $in_marker $in_port in]}]
+  lassign $net out_marker out_port in_marker in_port sum
+  set out_share $output_share
+  set in_share $input_share
+  foreach rule $port_shares {
+    lassign $rule marker port share
+    if {$marker eq $out_marker && $port eq $out_port} {
+      set out_share $share
+    }
+    if {$marker eq $in_marker && $port eq $in_port} {
+      set in_share $share
+    }
+  }
+  set sum [expr {$sum + $out_share + $in_share}]
   if {$sum > 1.0 + 1e-9} {
     error "asw.sdc: $out_port to $in_port takes [expr {round($sum * 100)}]% of the period"
   }
