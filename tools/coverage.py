@@ -8,7 +8,7 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import read_known, read_list  # noqa: E402
+from run_tests import known_failure, read_known, read_list  # noqa: E402
 
 TARGET = 90.0
 
@@ -135,6 +135,7 @@ def main():
     parser.add_argument("--data", default="build/coverage")
     parser.add_argument("--list", default="dv/tests/tests.txt")
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
+    parser.add_argument("--logs", default="build/logs/verilator")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--covers", default="dv/coverage")
     args = parser.parse_args()
@@ -145,16 +146,22 @@ def main():
     labels = read_cover_labels(args.covers)
     errors = []
 
-    # One data file a test
+    # One data file a test, or a listed test whose run failed only as listed
     files = []
     for test in tests:
-        data = os.path.join(args.data, test["name"] + ".dat")
+        name = test["name"]
+        data = os.path.join(args.data, name + ".dat")
         if os.path.exists(data):
             files.append(data)
-        elif test["name"] in known:
-            print(f"KNOWN no coverage file for {test['name']} (known issue: {known[test['name']]})")
-        else:
+            continue
+        if name not in known:
             errors.append(f"missing coverage file {data}")
+            continue
+        problem = known_failure(os.path.join(args.logs, name + ".log"), known[name]["pattern"])
+        if problem:
+            errors.append(f"missing coverage file {data}, and the log is not the listed failure alone: {problem}")
+        else:
+            print(f"KNOWN no coverage file for {name} (known issue: {known[name]['reason']})")
     if not files:
         raise SystemExit("coverage: no coverage files in " + args.data)
 
@@ -230,12 +237,13 @@ def main():
             missed.append((label, "hit by no test"))
     report.append(f"test plan cover points: {len(labels) - len(missed)} of {len(labels)} hit")
     for label, why in missed:
-        known_name = "cover_" + label
-        if known_name in known:
-            report.append(f"  KNOWN {label} {why} (known issue: {known[known_name]})")
+        entry = known.get("cover_" + label)
+        message = f"cover point {label} {why}"
+        if entry and entry["pattern"].search(message):
+            report.append(f"  KNOWN {label} {why} (known issue: {entry['reason']})")
         else:
             report.append(f"  MISSED {label} {why}")
-            errors.append(f"cover point {label} {why}")
+            errors.append(message)
 
     # RTL files without points (packages, pure wiring, files that no build reads)
     seen = {n for n, _ in all_lines}
@@ -263,11 +271,12 @@ def main():
         figure = percent(hit, total)
         if figure >= TARGET:
             continue
-        name = "coverage_" + kind
-        if name in known:
-            print(f"KNOWN {kind} coverage {figure:.1f}% below {TARGET:.0f}% (known issue: {known[name]})")
+        entry = known.get("coverage_" + kind)
+        message = f"{kind} coverage {figure:.1f}% below {TARGET:.0f}%"
+        if entry and entry["pattern"].search(message):
+            print(f"KNOWN {message} (known issue: {entry['reason']})")
         else:
-            errors.append(f"{kind} coverage {figure:.1f}% below {TARGET:.0f}%")
+            errors.append(message)
 
     for error in errors:
         print("FAIL " + error)

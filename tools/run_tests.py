@@ -5,6 +5,7 @@ import concurrent.futures
 import glob
 import hashlib
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -36,15 +37,76 @@ def read_list(path):
 
 
 def read_known(path):
+    """Known issues, NAME | MESSAGE | REASON a line; MESSAGE is a fixed string or re:REGEX."""
     known = {}
     if os.path.exists(path):
         with open(path) as handle:
-            for line in handle:
+            for number, line in enumerate(handle, 1):
                 line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
+                if not line or line.startswith("#"):
+                    continue
+                fields = [field.strip() for field in line.split(" | ", 2)]
+                if len(fields) != 3 or not all(fields) or len(fields[0].split()) != 1:
+                    raise SystemExit(f"{path}:{number}: unparsed line: {line}")
+                name, message, reason = fields
+                if name in known:
+                    raise SystemExit(f"{path}:{number}: {name} is listed twice")
+                try:
+                    pattern = re.compile(message[3:] if message.startswith("re:") else re.escape(message))
+                except re.error as error:
+                    raise SystemExit(f"{path}:{number}: bad regular expression: {error}")
+                known[name] = {"message": message, "pattern": pattern, "reason": reason}
     return known
+
+
+# Reports of $error, $fatal and failed assertions in either simulator, run-time errors of the
+# simulator, the unit testbenches' ERROR lines, missed measurements and the notes of errors
+# that a checker counted without showing them
+ERROR_LINE = re.compile(r"%Error|%Fatal|^(ERROR|FATAL)\b|^\S+:\d+: error\b|MEASUREMENT MISSED|"
+                        r"further errors are counted|more memory mismatches not shown")
+# Behind the failed verdict only the testbench's $fatal and the stop that Verilator adds to it
+AFTER_VERDICT = re.compile(r"%Fatal|^FATAL\b|%Error: \S+: Verilog \$stop$")
+EARLY_STOP = re.compile(r"watchdog|too many errors", re.IGNORECASE)
+ERROR_LIMIT = 1000000
+
+
+def other_errors(lines, status, pattern):
+    """Why a listed test's log is not exactly its listed failure, or an empty string."""
+    verdicts = [i for i, line in enumerate(lines) if line.startswith(("TEST PASSED: ", "TEST FAILED: "))]
+    if len(verdicts) != 1 or not lines[verdicts[0]].startswith("TEST FAILED: "):
+        return "no single failed verdict line"
+    if status != 1:
+        return f"exit {status}"
+    verdict = lines[verdicts[0]]
+    listed = 0
+    for number, line in enumerate(lines):
+        if number == verdicts[0]:
+            continue
+        if number > verdicts[0] and AFTER_VERDICT.search(line) and not EARLY_STOP.search(line):
+            continue
+        if not ERROR_LINE.search(line):
+            continue
+        if number > verdicts[0] or not pattern.search(line):
+            return "another error: " + line.strip()
+        listed += 1
+    if not listed:
+        return "the listed message is missing"
+    if EARLY_STOP.search(verdict):
+        return "an early stop: " + verdict.strip()
+    count = re.search(r"\((\d+) errors\)", verdict)
+    if count and int(count.group(1)) != listed:
+        return f"{count.group(1)} errors counted, {listed} of them the listed message"
+    return ""
+
+
+def known_failure(log, pattern):
+    """other_errors of a log that run() wrote, with the exit status of its last command."""
+    if not os.path.exists(log):
+        return "no log " + log
+    with open(log, errors="replace") as handle:
+        lines = handle.read().splitlines()
+    statuses = [line.split()[2] for line in lines if re.fullmatch(r"exit status -?\d+", line)]
+    return other_errors(lines, int(statuses[-1]) if statuses else "unknown", pattern)
 
 
 def file_args(files):
@@ -81,6 +143,7 @@ def run(cmd, log, timeout, cwd=ROOT):
         try:
             proc = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT,
                                   timeout=timeout, cwd=cwd)
+            out.write(f"exit status {proc.returncode}\n")
             return proc.returncode
         except subprocess.TimeoutExpired:
             out.write(f"wall-clock time-out after {timeout} s\n")
@@ -104,7 +167,7 @@ def verilator_build(name, top, files, defines, args, log):
     return run(cmd, log, args.build_timeout), os.path.join(obj, "sim")
 
 
-def simulate(test, args, exe=None):
+def simulate(test, args, exe=None, listed=None):
     build = args.build
     logdir = os.path.join(build, "logs", args.sim + ("_netlist" if args.netlist else ""))
     os.makedirs(logdir, exist_ok=True)
@@ -130,9 +193,11 @@ def simulate(test, args, exe=None):
         if run(generator, log, 600) != 0:
             return test["name"], "ERROR", "case generation failed", time.time() - start
         plus.append(f"+case={case_dir}")
+    # A listed test runs past its first error, so that every later check reports
+    error_limit = ERROR_LIMIT if listed else 20
     if args.sim == "poppy":
         cmd = ["poppy", "sim", "--top", top, "--seed", str(args.seed),
-               "--timescale", "1ns/1ps", "--stop-after-errors", "20",
+               "--timescale", "1ns/1ps", "--stop-after-errors", str(error_limit),
                "--cache", os.path.join(build, "poppy_cache")]
         if args.random_state:
             cmd += ["--two-state=random:%d" % args.seed, "--two-state-module", args.random_state]
@@ -147,22 +212,32 @@ def simulate(test, args, exe=None):
             if os.path.exists(data):
                 os.remove(data)
             extra = ["+verilator+coverage+file+" + data]
+        if listed:
+            extra.append(f"+verilator+error+limit+{error_limit}")
         status = run([exe] + plus + extra + [f"+verilator+seed+{args.seed}",
                                              "+verilator+rand+reset+2"], log, args.timeout)
-    passed = failed = False
-    perf = []
     with open(log, errors="replace") as handle:
-        for line in handle:
-            passed = passed or line.startswith("TEST PASSED: ")
-            failed = failed or line.startswith("TEST FAILED: ")
-            if line.startswith(("PERF ", "BYTES ")):
-                perf.append(line.strip())
+        lines = handle.read().splitlines()
+    passed = any(line.startswith("TEST PASSED: ") for line in lines)
+    failed = any(line.startswith("TEST FAILED: ") for line in lines)
+    perf = [line.strip() for line in lines if line.startswith(("PERF ", "BYTES "))]
+
+    # Under the raised error limit Verilator can end a run with errors by $finish and exit 0
+    errors = [line.strip() for line in lines if ERROR_LINE.search(line)] if listed else []
     if status == "timeout":
         verdict, why = "ERROR", "wall-clock time-out"
-    elif status == 0 and passed and not failed:
+    elif status == 0 and passed and not failed and not errors:
         verdict, why = "PASS", ""
     else:
         verdict, why = "FAIL", f"exit {status}" + ("" if passed or failed else ", no verdict line")
+        if listed:
+            problem = other_errors(lines, status, listed["pattern"])
+            if passed and errors:
+                problem = "an error beside the passed verdict: " + errors[0]
+            if problem:
+                why += "; not the listed failure alone: " + problem
+            else:
+                verdict = "KNOWN"
     for line in perf:
         why += (" " if why else "") + line
     return test["name"], verdict, why, time.time() - start
@@ -243,16 +318,17 @@ def main():
             key = "tb_" + test["variant"] if test["kind"] == "case" else build_key(test)
             if executables.get(key) is None:
                 return test["name"], "ERROR", "build failed", 0.0
-            return simulate(test, args, executables[key])
-        return simulate(test, args)
+            return simulate(test, args, executables[key], known.get(test["name"]))
+        return simulate(test, args, listed=known.get(test["name"]))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for name, verdict, why, seconds in pool.map(job, tests):
-            if verdict != "PASS" and name in known:
-                verdict = "KNOWN"
-                why = (why + "; " if why else "") + "known issue: " + known[name]
+            if verdict == "KNOWN":
+                why += "; known issue: " + known[name]["reason"]
             elif verdict == "PASS" and name in known:
                 why = "listed as a known issue but passed"
+            elif name in known:
+                why += "; listed for: " + known[name]["message"]
             results.append((name, verdict))
             print(f"{verdict:5} {name} [{args.sim}, {seconds:.0f} s] {why}".rstrip(), flush=True)
 
@@ -261,6 +337,9 @@ def main():
     listed = sum(1 for _, v in results if v == "KNOWN")
     if listed:
         print(f"known issues: {listed} tests failed as listed in {args.known}")
+    pruned = [name for name, v in results if v == "PASS" and name in known]
+    if pruned:
+        print(f"listed in {args.known} but passed: " + " ".join(pruned))
     print(f"{args.sim}: {passed} passed, {failed} failed")
     sys.exit(1 if failed or not results else 0)
 
