@@ -49,18 +49,21 @@ FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 formal:
 	@$(MAKE) --no-print-directory -j2 $(addprefix formal-,$(FORMAL_PROOFS))
 
-# A proof listed in the known issues may fail with a counterexample (sby exit 2) without
-# failing the target. Any other outcome of it still counts.
+# A proof listed in the known issues passes the target only with a counterexample (sby exit 2)
+# in which every failed assertion is the listed one. Any other outcome of it still counts.
 formal-%:
 	@mkdir -p build/formal
 	@cd dv/formal && sby -f -d ../../build/formal/$* $*.sby > ../../build/formal/$*.log 2>&1; \
-	  status=$$?; tail -n 1 ../../build/formal/$*.log; \
-	  if [ $$status -eq 2 ] && grep -q '^formal-$* ' ../tests/known_issues.txt; then \
-	    echo "KNOWN formal-$*: counterexample, listed as a known issue"; \
+	  status=$$?; log=../../build/formal/$*.log; tail -n 1 $$log; \
+	  listed=$$(awk -F ' [|] ' '$$1 == "formal-$*" {print $$2}' ../tests/known_issues.txt); \
+	  failed=$$(grep -c 'summary: *failed assertion' $$log); \
+	  others=$$(grep 'summary: *failed assertion' $$log | grep -cvF -- "$$listed"); \
+	  if [ -n "$$listed" ] && [ $$status -eq 2 ] && [ $$failed -gt 0 ] && [ $$others -eq 0 ]; then \
+	    echo "KNOWN formal-$*: counterexample of $$listed, listed as a known issue"; \
 	  elif [ $$status -ne 0 ]; then \
 	    echo "FAIL formal-$* (sby exit $$status)"; exit 1; \
 	  else \
-	    echo "PASS formal-$*"; \
+	    echo "PASS formal-$*$${listed:+ (listed as a known issue but passed)}"; \
 	  fi
 
 # Line and branch coverage of the RTL from the last make test
