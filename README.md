@@ -53,7 +53,7 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (proofs in `dv/formal`), `make mutants`, `make flow-accuracy`, `make parallax-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run of `.ci/run` on a clean clone of commit 842aa2f with an empty `HOME`, at eight test jobs beside a synthesis run, passed in about 42 minutes: 414 model tests, 299 tests in each simulator with the two known issues among the rest, the eight proofs, 60 mutants (57 killed, 2 waived, 1 proved equivalent), both flow accuracy targets, the parallax accuracy target and both coverage targets. The commits after 842aa2f add `iso_stream_depth` (passes in both simulators), register the parallax stage's centre offsets ahead of their products (the scatter unit tests and the parallax cases pass in both simulators on it), take `soak_mix_s3` off the known issues (it passes in both simulators since the fix of GU-22) and change documents. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. Tests listed in `dv/tests/known_issues.txt` are reported and do not fail the run.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (proofs in `dv/formal`), `make mutants`, `make flow-accuracy`, `make parallax-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run of `.ci/run` on a clean clone of commit 842aa2f with an empty `HOME`, at eight test jobs beside a synthesis run, passed in about 42 minutes: 414 model tests, 299 tests in each simulator with the two known issues among the rest, the eight proofs, 60 mutants (57 killed, 2 waived, 1 proved equivalent), both flow accuracy targets, the parallax accuracy target and both coverage targets. The commits after 842aa2f add `iso_stream_depth` (passes in both simulators), register the parallax stage's centre offsets ahead of their products (the scatter unit tests and the parallax cases pass in both simulators on it), take `soak_mix_s3` off the known issues (it passes in both simulators since the fix of GU-22) and change documents. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. A test listed in `dv/tests/known_issues.txt` does not fail the run only when its log shows the listed check's failure and no other error.
 
 ## Measured results
 
