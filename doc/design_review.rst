@@ -514,7 +514,7 @@ These findings came from reading the long fairness cases, the testbench and the 
    * - LR-4
      - The specification gave no cycle bound from ``ABORT`` to ``STOPPED``. The abort cases took their limits from the unit's row of the blocking term without the transactions in flight or the other context's work ahead in the warp unit's in-order queues, and the random soak only polled 4,000 cycles after a reset placed 8,000 to 16,000 cycles after the abort, so a slow stop was never measured against a stated figure.
      - medium
-     - The scheduling chapter states ``T(u) = 4 + B(u) + A(u) + L + 8 · (Q_R + Q_W)`` for each unit (5,436 cycles on the warp unit, 27,612 on the pyramid, 10,412 on the flow unit and 6,612 on the scatter at 200 cycles of latency). A stopped stream strip is left out, because its close waits for a grant of the display controller. The testbench's stop checker fails a ``STATUS`` read of ``STOPPING`` past a context's limit and an AR or AW of a context more than 8 cycles after its ``ABORT``.
+     - The scheduling chapter states ``T(u) = 4 + B(u) + A(u) + L + 8 · (Q_R + Q_W)`` for each unit (5,436 cycles on the warp unit, 27,612 on the pyramid, 10,412 on the flow unit and 6,612 on the scatter at 200 cycles of latency). A stopped stream strip is left out, because its close waits for a grant of the display controller. The testbench's stop checker fails a ``STATUS`` read of ``STOPPING`` past a context's limit and an AR or AW of a context that first becomes valid more than 1 cycle after the access phase of its ``ABORT``, not counting the cycles in which that channel was stalled.
      - ``abort_giveup_*`` (limit ``T(u)`` plus the poll, first ``STOPPED`` read 496 to 594 cycles after the abort on the warp unit and 8 to 212 on the others, in the simulator), the soak cases (each best-effort context held to the largest ``T(u)`` of its units), and the stop checker in every case
    * - LR-5
      - The bytes that a boost lets a blocked best-effort context move past its bucket were stated only in bursts for the leftovers (at most 132 on the warp unit), were not measured, and no bound covered a stream strip or a boost for a waiting deadline segment.
