@@ -17,6 +17,9 @@ package asw_tb_probe_pkg;
   logic [7:0] cmd_unit_busy;
   bit cmd_visible = 1'b0;
 
+  // Descriptor requests that the engine's port accepts, one bit a context
+  logic [7:0] fetch_accept;
+
   // Scheduler unit of each AXI read and write stream, -1 for the command processor's
   function automatic int read_unit(input int stream);
     case (stream)

@@ -7,3 +7,4 @@ dv/tb/asw_boost_probe.sv
 dv/tb/asw_sched_probe.sv
 dv/tb/asw_cmd_probe.sv
 dv/tb/asw_abort_check.sv
+dv/tb/asw_pause_check.sv
