@@ -208,7 +208,7 @@ A context runs when its ``ENABLE`` bit and the global ``CONTROL.ENABLE`` are set
 
 The fence counter counts completed signalling jobs. A job with ``WAIT`` set starts only once ``FENCE - WAIT_VALUE``, taken as a signed 32-bit number, is zero or more. A job with ``SIGNAL`` set increments the counter when it completes, then the new value is written as one 32-bit word to the fence address, and ``EVENT.FENCE`` is set when that write is acknowledged if ``IRQ`` is also set in the descriptor. Signals retire in ring order: a signalling job that completes before an earlier signalling job of its context waits for it. A job completes only when all of its writes have been acknowledged.
 
-Setting ``ABORT`` stops the context: jobs not yet started are dropped, running segments are stopped at their next cycle, reads and writes not yet issued are completed at once without being issued, and transactions already issued complete on AXI and are discarded. State is ``STOPPING`` until the context has nothing outstanding on AXI and no unit holds it, then ``STOPPED``, and ``EVENT.STOPPED`` is set. A fault does the same, records ``FAULT_CAUSE`` and ``FAULT_ADDR`` (the first fault only) and sets ``EVENT.FAULT``. Writing ``RESET`` in ``IDLE`` or ``STOPPED`` clears ``RING_HEAD``, ``RING_TAIL``, ``FENCE``, ``FAULT_CAUSE``, ``FAULT_ADDR``, ``MISS_COUNT``, ``PARALLAX_SATURATED``, ``PARALLAX_NEAR``, ``EVENT``, ``ENABLE`` and the commit flag, and the state becomes ``IDLE``. No other context is held up by an abort, a fault or a reset, except for sharing the memory bandwidth of the drained transactions.
+Setting ``ABORT`` stops the context: jobs not yet started are dropped, running segments are stopped at their next cycle, reads and writes not yet issued are completed at once without being issued, and transactions already issued complete on AXI and are discarded. A request of the context that was already queued for AXI is first valid on ``AR`` or ``AW`` at most one cycle after the access phase of the ``ABORT`` write, not counting cycles in which that channel is held with ``VALID`` high and ``READY`` low, so at most two reads and two writes of the context are issued after it. State is ``STOPPING`` until the context has nothing outstanding on AXI and no unit holds it, then ``STOPPED``, and ``EVENT.STOPPED`` is set. A fault does the same, records ``FAULT_CAUSE`` and ``FAULT_ADDR`` (the first fault only) and sets ``EVENT.FAULT``. Writing ``RESET`` in ``IDLE`` or ``STOPPED`` clears ``RING_HEAD``, ``RING_TAIL``, ``FENCE``, ``FAULT_CAUSE``, ``FAULT_ADDR``, ``MISS_COUNT``, ``PARALLAX_SATURATED``, ``PARALLAX_NEAR``, ``EVENT``, ``ENABLE`` and the commit flag, and the state becomes ``IDLE``. No other context is held up by an abort, a fault or a reset, except for sharing the memory bandwidth of the drained transactions.
 
 .. include:: interface/commands.rst
 

@@ -15,7 +15,7 @@ State          Meaning and exit
 ``STOPPED``    Left only by ``RESET``, which gives ``IDLE``.
 =============  ==================================================================================
 
-A context is active when its state is ``RUN``, its ``ENABLE`` is set and the global ``CONTROL.ENABLE`` is set. Clearing either enable pauses the context: no descriptor read is started and no new job is offered to the scheduler. A job that has already been offered stays offered until it is reported done, because the scheduler takes an offer as fixed, so it can still start and run to its end. Reads already issued are decoded, and signals and fence writes go on. Jobs that were not offered yet are offered once the context is active again. A paused context that still holds jobs stays in ``RUN``, so ``RESET`` is refused, and software drops those jobs with ``ABORT`` first.
+A context is active when its state is ``RUN``, its ``ENABLE`` is set and the global ``CONTROL.ENABLE`` is set. Clearing either enable pauses the context: no descriptor read is started and no new job is offered to the scheduler. A read requested before the write, at most one a context, can still be issued. It waits at the AXI engine like any other read, and with its context's limits open and no other read ahead of it, it is valid on ``AR`` at most 5 cycles after the access phase of the write (9 for a best-effort context). A job that has already been offered stays offered until it is reported done, because the scheduler takes an offer as fixed, so it can still start and run to its end. Reads already issued are decoded, and signals and fence writes go on. Jobs that were not offered yet are offered once the context is active again. A paused context that still holds jobs stays in ``RUN``, so ``RESET`` is refused, and software drops those jobs with ``ABORT`` first.
 
 ``STATUS`` bit 8 is set while the context has a descriptor read in flight or a descriptor waiting for decode, a job in a slot, a signal not yet retired, a fence write not yet acknowledged, or a unit that holds one of its segments. The global ``STATUS.IDLE`` is set when no context has any of these and every context has nothing outstanding on AXI.
 
