@@ -712,8 +712,14 @@ class Program:
     def perf_start(self):
         self.lines.append("perf_start")
 
-    def perf_stop(self, label: str, pixels: int):
-        self.lines.append(f"perf_stop {label} {pixels}")
+    def perf_stop(self, label: str, pixels: int, target: tuple[str, float] | None = None):
+        """target is ("min_rate" or "max_rate", count a clock) or ("max_cycles", cycles)."""
+        line = f"perf_stop {label} {pixels}"
+        if target is not None:
+            kind, value = target
+            assert kind in ("min_rate", "max_rate", "max_cycles"), kind
+            line += f" {kind} {value}"
+        self.lines.append(line)
 
     def bytes_start(self):
         self.lines.append("bytes_start")

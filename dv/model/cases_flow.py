@@ -501,12 +501,13 @@ def scenario_flow_steps(case):
         elif action == "perf_start":
             program.perf_start()
         elif action == "perf_stop":
-            ctx, label = args
+            # An optional target, ["min_rate", R] or ["max_cycles", N], is checked by the testbench
+            ctx, label, *target = args
             model.program_wait_fence(program, ctx, signalled[ctx], budget)
             # Block iterations of flow jobs, full-resolution pixels of pyramid jobs
             count = sum(job.block_iterations() if isinstance(job, FlowJob) else job.width * job.height
                         for job in contexts[ctx].jobs if isinstance(job, (FlowJob, PyramidJob)))
-            program.perf_stop(label, count)
+            program.perf_stop(label, count, tuple(target[0]) if target else None)
         elif action in STEPS:
             STEPS[action](case, contexts, signalled, *args)
         else:

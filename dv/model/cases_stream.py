@@ -365,7 +365,7 @@ def scenario_stream_throughput(case):
     program.perf_start()
     model.program_doorbell(program, context.ctx, 1)
     stream_wait(program, channel, -(-spec["height"] // spec["strip_rows"]), budget)
-    program.perf_stop(params.get("label", case.name), spec["width"] * spec["height"])
+    program.perf_stop(params.get("label", case.name), spec["width"] * spec["height"], gen_case.perf_target(params))
     finish(case, [context], {context.ctx: 1}, budget)
     add_memory(case, [context], {context.ctx: 1})
     case.max_cycles = 2 * budget

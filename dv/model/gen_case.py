@@ -363,6 +363,12 @@ def finish(program: model.Program, contexts: list[Context], fences: dict[int, in
                          model.EVENT_MISS)
 
 
+def perf_target(params: dict) -> tuple[str, float] | None:
+    """The target of a case's PERF line, ["min_rate", R], ["max_rate", R] or ["max_cycles", N]."""
+    target = params.get("target")
+    return None if target is None else (target[0], target[1])
+
+
 # Scenarios
 
 
@@ -419,7 +425,8 @@ class Case(ScatterScenarios):
         self.program.perf_start()
         model.program_doorbell(self.program, context.ctx, 1)
         model.program_wait_fence(self.program, context.ctx, 1, context.budget())
-        self.program.perf_stop(self.params.get("label", self.name), context.width * context.height)
+        self.program.perf_stop(self.params.get("label", self.name), context.width * context.height,
+                               perf_target(self.params))
         model.program_wait_idle(self.program, context.budget())
         context.add_expected(self.expect, 1)
         self.strip_checked.add(context.ctx)

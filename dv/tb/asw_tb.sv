@@ -1202,14 +1202,7 @@ module asw_tb;
         end
       end
       "perf_start": perf_start_cycle = cycle;
-      "perf_stop": begin
-        if (fields != 3 || $sscanf(line, "%s %s %d", command, text, count) != 3) begin
-          fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
-        end else begin
-          $display("PERF %s cycles=%0d pixels=%0d pixels_per_clock=%0.3f", text,
-                   cycle - perf_start_cycle, count, real'(count) / real'(cycle - perf_start_cycle));
-        end
-      end
+      "perf_stop": perf_stop(line_number, line);
       "bytes_start": foreach (ctx_bytes[c]) ctx_bytes[c] = 0;
       "latency_start": begin
         latency_start_cycle = cycle;
@@ -1259,6 +1252,45 @@ module asw_tb;
         end
       end
       default: fail($sformatf("program.txt:%0d: unknown command: %s", line_number, line));
+    endcase
+  endtask
+
+  // Cycles and rate since perf_start, held to the target that the line may give. A miss is
+  // counted without $error, so that the memory compare at the end still runs.
+  task automatic perf_stop(input int line_number, input string line);
+    string command;
+    string label;
+    string bound;
+    int count;
+    real target;
+    real rate;
+    longint unsigned cycles = cycle - perf_start_cycle;
+    int fields = count_fields(line);
+    if (!(fields == 3 && $sscanf(line, "%s %s %d", command, label, count) == 3) &&
+        !(fields == 5 && $sscanf(line, "%s %s %d %s %f", command, label, count, bound, target) == 5 &&
+          bound inside {"min_rate", "max_rate", "max_cycles"})) begin
+      fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+      return;
+    end
+    rate = real'(count) / real'(cycles);
+    if (fields == 3) begin
+      $display("PERF %s cycles=%0d pixels=%0d pixels_per_clock=%0.3f", label, cycles, count, rate);
+      return;
+    end
+    $display("PERF %s cycles=%0d pixels=%0d pixels_per_clock=%0.3f %s=%0g", label, cycles, count,
+             rate, bound, target);
+    case (bound)
+      "min_rate":
+      if (rate < target)
+        measure_miss($sformatf("%s: %0.3f a clock (%0d in %0d cycles), below the target of %0g",
+                               label, rate, count, cycles, target));
+      "max_rate":
+      if (rate > target)
+        measure_miss($sformatf("%s: %0.3f a clock (%0d in %0d cycles), above the ceiling of %0g",
+                               label, rate, count, cycles, target));
+      default:
+      if (real'(cycles) > target)
+        measure_miss($sformatf("%s: %0d cycles, above the limit of %0.0f", label, cycles, target));
     endcase
   endtask
 
