@@ -721,6 +721,15 @@ class Program:
             line += f" {kind} {value}"
         self.lines.append(line)
 
+    def flow_window_start(self, contexts: list[int]):
+        self.lines.append(f"flow_window_start {sum(1 << ctx for ctx in contexts):x}")
+
+    def flow_window_stop(self, label: str):
+        self.lines.append(f"flow_window_stop {label}")
+
+    def switch_check(self, label: str, rows: int, percent: float):
+        self.lines.append(f"switch_check {label} {rows} {percent}")
+
     def bytes_start(self):
         self.lines.append("bytes_start")
 

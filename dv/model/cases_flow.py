@@ -508,6 +508,16 @@ def scenario_flow_steps(case):
             count = sum(job.block_iterations() if isinstance(job, FlowJob) else job.width * job.height
                         for job in contexts[ctx].jobs if isinstance(job, (FlowJob, PyramidJob)))
             program.perf_stop(label, count, tuple(target[0]) if target else None)
+        elif action == "flow_window_start":
+            program.flow_window_start(args[0])
+        elif action == "flow_window_stop":
+            program.flow_window_stop(args[0])
+        elif action == "switch_check":
+            label, percent = args
+            # Each flow job of the case runs once in each of the two windows
+            rows = sum(job.segments() for context in contexts.values() for job in context.jobs
+                       if isinstance(job, FlowJob)) // 2
+            program.switch_check(label, rows, percent)
         elif action in STEPS:
             STEPS[action](case, contexts, signalled, *args)
         else:

@@ -848,6 +848,180 @@ module asw_tb;
     turn_active = 1'b0;
   endtask
 
+  // Flow windows for the context switch cost. A context of the window's mask is busy from its
+  // first flow read (streams 5 to 7) to its last write response on flow stream 4, and the window
+  // lasts the cycles in which at least one of them is busy, so the gap between jobs run one after
+  // the other is left out. The unit drains its pipeline before it moves to another context, so
+  // the flow reads of two contexts never interleave within a row. A change is a flow read of
+  // another context than the flow read before it, and a resume is a change to a context that has
+  // read before in the window.
+  localparam int MAX_FLOW_WINDOWS = 8;
+  bit flow_window_active;
+  logic [NUM_CTX-1:0] flow_window_mask;
+  longint unsigned flow_first_read[NUM_CTX];
+  longint unsigned flow_last_response[NUM_CTX];
+  bit flow_read_seen[NUM_CTX];
+  int flow_last_ctx;
+  int flow_changes;
+  int flow_resumes;
+  int flow_read_bursts[3];
+  int flow_write_bursts;
+  int flow_windows;
+  longint unsigned flow_window_cycles[MAX_FLOW_WINDOWS];
+  int flow_window_changes[MAX_FLOW_WINDOWS];
+  int flow_window_resumes[MAX_FLOW_WINDOWS];
+
+  function automatic void flow_window_reset(input logic [NUM_CTX-1:0] mask);
+    flow_window_active = 1'b1;
+    flow_window_mask = mask;
+    flow_last_ctx = -1;
+    flow_changes = 0;
+    flow_resumes = 0;
+    flow_write_bursts = 0;
+    foreach (flow_read_bursts[i]) flow_read_bursts[i] = 0;
+    foreach (flow_read_seen[c]) begin
+      flow_read_seen[c] = 1'b0;
+      flow_first_read[c] = 0;
+      flow_last_response[c] = 0;
+    end
+  endfunction
+
+  function automatic void flow_window_monitor();
+    int ctx;
+    if (!flow_window_active) return;
+    ctx = int'(arid[5:3]);
+    if (arvalid && arready && flow_window_mask[ctx] && arid[2:0] >= 3'd5) begin
+      flow_read_bursts[arid[2:0]-3'd5]++;
+      if (!flow_read_seen[ctx]) flow_first_read[ctx] = cycle;
+      if (flow_last_ctx >= 0 && ctx != flow_last_ctx) begin
+        flow_changes++;
+        if (flow_read_seen[ctx]) flow_resumes++;
+      end
+      flow_read_seen[ctx] = 1'b1;
+      flow_last_ctx = ctx;
+    end
+    if (awvalid && awready && flow_window_mask[awid[5:3]] && awid[2:0] == 3'd4) flow_write_bursts++;
+    if (bvalid && bready && flow_window_mask[bid[5:3]] && bid[2:0] == 3'd4)
+      flow_last_response[bid[5:3]] = cycle;
+  endfunction
+
+  // Cycles in which at least one context of the window was busy
+  function automatic longint unsigned flow_busy_cycles();
+    longint unsigned total = 0;
+    longint unsigned span_start = 0;
+    longint unsigned span_end = 0;
+    bit open = 1'b0;
+    bit taken[NUM_CTX];
+    int next;
+    foreach (taken[c]) taken[c] = !flow_read_seen[c];
+    forever begin
+      next = -1;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (!taken[c] && (next < 0 || flow_first_read[c] < flow_first_read[next])) next = c;
+      end
+      if (next < 0) break;
+      taken[next] = 1'b1;
+      if (open && flow_first_read[next] <= span_end) begin
+        if (flow_last_response[next] > span_end) span_end = flow_last_response[next];
+      end else begin
+        if (open) total += span_end - span_start;
+        open = 1'b1;
+        span_start = flow_first_read[next];
+        span_end = flow_last_response[next];
+      end
+    end
+    if (open) total += span_end - span_start;
+    return total;
+  endfunction
+
+  task automatic flow_window_command(input int line_number, input string line);
+    string command;
+    string label;
+    logic [NUM_CTX-1:0] mask;
+    longint unsigned cycles;
+    int fields = count_fields(line);
+    void'($sscanf(line, "%s", command));
+    if (command == "flow_window_start") begin
+      if (fields != 2 || $sscanf(line, "%s %h", command, mask) != 2 || mask == 0) begin
+        fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+        return;
+      end
+      flow_window_reset(mask);
+      return;
+    end
+    if (fields != 2 || $sscanf(line, "%s %s", command, label) != 2 || !flow_window_active) begin
+      fail($sformatf("program.txt:%0d: unparsed or no flow_window_start: %s", line_number, line));
+      return;
+    end
+    flow_window_active = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (flow_window_mask[c] && (!flow_read_seen[c] || flow_last_response[c] < flow_first_read[c]))
+      begin
+        fail($sformatf("program.txt:%0d: %s: context %0d made no flow read or no write after it",
+                       line_number, label, c));
+        return;
+      end
+    end
+    if (flow_windows == MAX_FLOW_WINDOWS) begin
+      fail($sformatf("program.txt:%0d: more than %0d flow windows", line_number, MAX_FLOW_WINDOWS));
+      return;
+    end
+    cycles = flow_busy_cycles();
+    flow_window_cycles[flow_windows] = cycles;
+    flow_window_changes[flow_windows] = flow_changes;
+    flow_window_resumes[flow_windows] = flow_resumes;
+    flow_windows++;
+    $display("PERF %s cycles=%0d changes=%0d resumes=%0d i_reads=%0d j_reads=%0d state_reads=%0d writes=%0d",
+             label, cycles, flow_changes, flow_resumes, flow_read_bursts[0], flow_read_bursts[1],
+             flow_read_bursts[2], flow_write_bursts);
+  endtask
+
+  // Switch cost from the last two flow windows, the earlier with the jobs one after the other and
+  // the later with the same jobs at once. The turn is the rows that one turn held in the later
+  // window, at the row time of the earlier one.
+  task automatic switch_check(input int line_number, input string line);
+    string command;
+    string label;
+    int rows;
+    real percent;
+    int turns;
+    int resumes;
+    longint unsigned alone;
+    longint unsigned shared;
+    real cost;
+    real turn;
+    real ratio;
+    if (count_fields(line) != 4 || $sscanf(line, "%s %s %d %f", command, label, rows, percent) != 4
+        || rows <= 0) begin
+      fail($sformatf("program.txt:%0d: unparsed: %s", line_number, line));
+      return;
+    end
+    if (flow_windows < 2) begin
+      fail($sformatf("program.txt:%0d: %s: needs two flow windows", line_number, label));
+      return;
+    end
+    alone = flow_window_cycles[flow_windows-2];
+    shared = flow_window_cycles[flow_windows-1];
+    resumes = flow_window_resumes[flow_windows-1];
+    turns = flow_window_changes[flow_windows-1] + 1;
+    if (flow_window_resumes[flow_windows-2] != 0 || resumes == 0) begin
+      fail($sformatf("program.txt:%0d: %s: %0d resumes one after the other and %0d at once",
+                     line_number, label, flow_window_resumes[flow_windows-2], resumes));
+      return;
+    end
+    cost = (real'(shared) - real'(alone)) / real'(resumes);
+    turn = real'(alone) / real'(turns);
+    ratio = 100.0 * cost / turn;
+    $display("PERF %s cost=%0.0f turn=%0.0f ratio=%0.1f%% target_below=%0g%% resumes=%0d turns=%0d rows_per_turn=%0.2f row_cycles=%0.0f",
+             label, cost, turn, ratio, percent, resumes, turns, real'(rows) / real'(turns),
+             real'(alone) / real'(rows));
+    if (ratio >= percent) begin
+      measure_miss($sformatf(
+                   "%s: a switch that resumes a flow job costs %0.0f cycles, %0.1f%% of a turn of %0.0f cycles, not under the target of %0g%%",
+                   label, cost, ratio, turn, percent));
+    end
+  endtask
+
   // Register shadow for the interrupt check
   function automatic void monitor_apb();
     logic [IRQ_BITS-1:0] expected;
@@ -870,6 +1044,8 @@ module asw_tb;
     irq_enable_shadow = '0;
     rate_active = 1'b0;
     turn_active = 1'b0;
+    flow_window_active = 1'b0;
+    flow_windows = 0;
     foreach (ctx_bytes[c]) ctx_bytes[c] = 0;
     foreach (first_read[i]) first_read[i] = 0;
     foreach (first_write[i]) first_write[i] = 0;
@@ -890,6 +1066,7 @@ module asw_tb;
       if (wvalid && wready) monitor_w.push_back(wstrb);
       rate_monitor();
       turn_monitor();
+      flow_window_monitor();
       monitor_data();
       monitor_apb();
     end
@@ -1212,6 +1389,8 @@ module asw_tb;
       "latency_check": latency_check(line_number, line);
       "rate_start", "rate_check", "report": rate_command(line_number, line);
       "turn_start", "turn_check": turn_command(line_number, line);
+      "flow_window_start", "flow_window_stop": flow_window_command(line_number, line);
+      "switch_check": switch_check(line_number, line);
       "stream_grants", "stream_backpressure", "stream_stall", "stream_wait", "stream_count",
           "stream_errors", "stream_granted":
       stream_command(line_number, line);
