@@ -448,7 +448,7 @@ def step_perf_fence(case, contexts, signalled, ctx, value, limit, label, pixels)
     model.program_wait_fence(program, ctx, value, limit)
     # A run past the limit has failed above and is waited for here, so the PERF line gives its length
     model.program_wait_fence(program, ctx, value, 3 * limit)
-    program.perf_stop(label, pixels)
+    program.perf_stop(label, pixels, ("max_cycles", limit))
 
 
 cases_flow.STEPS["perf_fence"] = step_perf_fence

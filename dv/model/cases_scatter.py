@@ -396,7 +396,8 @@ class ScatterScenarios:
         model.program_wait_fence(program, context.ctx, 1, self.params["limit"])
         # A run past the limit has failed above and is waited for here, so the PERF line gives its length
         model.program_wait_fence(program, context.ctx, 1, budget)
-        program.perf_stop(self.params["label"], self.params.get("pixels", context.columns * context.rows * 64))
+        program.perf_stop(self.params["label"], self.params.get("pixels", context.columns * context.rows * 64),
+                          ("max_cycles", self.params["limit"]))
         self.scatter_finish([context], budget)
         self.scatter_close([context])
         self.max_cycles = 2 * budget

@@ -1456,8 +1456,8 @@ module asw_tb;
       $display("PERF %s cycles=%0d pixels=%0d pixels_per_clock=%0.3f", label, cycles, count, rate);
       return;
     end
-    $display("PERF %s cycles=%0d pixels=%0d pixels_per_clock=%0.3f %s=%0g", label, cycles, count,
-             rate, bound, target);
+    $display("PERF %s cycles=%0d pixels=%0d pixels_per_clock=%0.3f %s=%s", label, cycles, count,
+             rate, bound, bound == "max_cycles" ? $sformatf("%0.0f", target) : $sformatf("%0g", target));
     case (bound)
       "min_rate":
       if (rate < target)
