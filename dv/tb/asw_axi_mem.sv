@@ -116,6 +116,7 @@ module asw_axi_mem #(
   int latency_max = 1;
   int fixed_latency = 0;
   int backpressure = 0;
+  int rvalid_gaps = 0;
   bit reorder = 1'b0;
   bit interleave = 1'b0;
   bit raw_hazard = 1'b0;
@@ -205,6 +206,10 @@ module asw_axi_mem #(
 
   task automatic set_backpressure(input int percent);
     backpressure = (percent > 100) ? 100 : percent;
+  endtask
+
+  task automatic set_rvalid_gaps(input int percent);
+    rvalid_gaps = (percent > 100) ? 100 : percent;
   endtask
 
   task automatic set_reorder(input bit on);
@@ -341,6 +346,10 @@ module asw_axi_mem #(
       "backpressure": begin
         if ($sscanf(line, "%s %d", key, a) != 2) report({"bad config line: ", line});
         else set_backpressure(a);
+      end
+      "rvalid_gaps": begin
+        if ($sscanf(line, "%s %d", key, a) != 2) report({"bad config line: ", line});
+        else set_rvalid_gaps(a);
       end
       "reorder": begin
         if ($sscanf(line, "%s %d", key, a) != 2) report({"bad config line: ", line});
@@ -581,6 +590,11 @@ module asw_axi_mem #(
   function automatic bit drop_ready();
     if (backpressure <= 0) return 1'b0;
     return (next_random() % 100) < backpressure;
+  endfunction
+
+  function automatic bit drop_rvalid();
+    if (rvalid_gaps <= 0) return 1'b0;
+    return (next_random() % 100) < rvalid_gaps;
   endfunction
 
   // Burst checks
@@ -880,6 +894,12 @@ module asw_axi_mem #(
     int current;
     int candidates[$];
     current = r_seq_active() ? find_read(r_seq) : -1;
+
+    // A gap can fall between two beats of one burst as well
+    if (drop_rvalid()) begin
+      o_rvalid <= 1'b0;
+      return;
+    end
 
     // A burst in progress keeps the channel unless interleaving is on
     if (current >= 0 && !interleave) begin

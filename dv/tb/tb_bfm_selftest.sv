@@ -112,6 +112,7 @@ module tb_bfm_selftest;
   logic [1:0] write_log_resp[$];
   read_result_t partial[64];
   int interleaved_beats;
+  int burst_gaps;
   int reordered_reads;
   int read_issue_order[$];
   int open_read_id;
@@ -142,6 +143,7 @@ module tb_bfm_selftest;
     arsize <= 3'd5;
     cycle = 0;
     interleaved_beats = 0;
+    burst_gaps = 0;
     reordered_reads = 0;
     drop_awvalid = 1'b0;
     hold_rready = 1'b0;
@@ -199,6 +201,7 @@ module tb_bfm_selftest;
   endtask
 
   task automatic monitor_responses();
+    if (!rvalid && open_read_id >= 0) burst_gaps++;
     if (rvalid && rready) begin
       if (open_read_id >= 0 && open_read_id != int'(rid)) interleaved_beats++;
       partial[rid].id = rid;
@@ -557,6 +560,26 @@ module tb_bfm_selftest;
     clear_logs();
   endtask
 
+  task automatic test_rvalid_gaps();
+    $display("selftest: rvalid gaps");
+    mem.set_fixed_latency(2);
+    burst_gaps = 0;
+    for (int i = 0; i < 16; i++) read_burst(6'o13, 40'h00_0001_0000 + 40'(i * 256), 7);
+    wait_reads(16);
+    if (burst_gaps != 0) fail($sformatf("%0d gaps inside bursts without rvalid_gaps", burst_gaps));
+    clear_logs();
+    mem.set_rvalid_gaps(30);
+    burst_gaps = 0;
+    for (int i = 0; i < 16; i++) read_burst(6'o13, 40'h00_0001_0000 + 40'(i * 256), 7);
+    wait_reads(16);
+    foreach (read_log[i])
+      check_read(read_log[i], 40'h00_0001_0000 + 40'(i * 256), 7, 32'h2222_0000);
+    $display("selftest: %0d gaps inside 16 bursts at 30%% rvalid gaps", burst_gaps);
+    if (burst_gaps == 0) fail("no gap inside a burst at 30% rvalid gaps");
+    mem.set_rvalid_gaps(0);
+    clear_logs();
+  endtask
+
   task automatic test_reset();
     $display("selftest: reset with transactions outstanding");
     mem.set_fixed_latency(100);
@@ -739,6 +762,7 @@ module tb_bfm_selftest;
     test_raw_hazard();
     test_error_region();
     test_backpressure();
+    test_rvalid_gaps();
     test_reset();
     test_checkers();
     test_files();
