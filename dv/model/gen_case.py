@@ -19,6 +19,7 @@ import cases_depth
 import cases_flow
 import cases_flow_order
 import cases_isolation_chain
+import cases_rate
 import cases_soak
 from asw_model import ctx_reg
 from cases_scatter import ScatterScenarios
@@ -29,6 +30,7 @@ cases_flow.SCENARIOS.update(cases_soak.SCENARIOS)
 cases_flow.SCENARIOS.update(cases_abort_giveup.SCENARIOS)
 cases_flow.SCENARIOS.update(cases_boost.SCENARIOS)
 cases_flow.SCENARIOS.update(cases_depth.SCENARIOS)
+cases_flow.SCENARIOS.update(cases_rate.SCENARIOS)
 
 CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
