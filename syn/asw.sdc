@@ -40,19 +40,20 @@ set port_shares {
   {o_start_valid i_complete_valid 0.5}
   {o_start_valid i_complete 0.5}
   {o_start_valid i_ctx_draining 0.5}
+  {o_start_valid i_job_info 0.63}
   {o_start_valid i_unit_waiting 0.5}
   {o_tc_req_valid i_start 0.8}
-  {o_tc_req_valid i_redo_busy 0.8}
-  {o_tc_req_valid i_redo_valid 0.8}
-  {o_tc_req_valid i_input_held 0.8}
+  {o_tc_req_valid i_redo_busy 0.75}
+  {o_tc_req_valid i_redo_valid 0.75}
+  {o_tc_req_valid i_input_held 0.75}
   {o_tc_req_valid o_start_ready 0.45}
   {o_tc_req_valid o_give_up_valid 0.3}
   {o_tc_req_valid o_discard_ready 0.3}
   {o_tc_req_valid i_pix_ready 0.5}
   {o_tc_req_valid i_stop 0.8}
-  {o_redo_busy o_redo_busy 0.2}
-  {o_redo_busy o_redo_valid 0.2}
-  {o_redo_busy o_input_held 0.2}
+  {o_redo_busy o_redo_busy 0.25}
+  {o_redo_busy o_redo_valid 0.25}
+  {o_redo_busy o_input_held 0.25}
   {o_redo_busy o_discard_ready 0.3}
   {o_redo_busy o_complete_valid 0.2}
   {o_redo_busy i_give_up_valid 0.7}
@@ -74,6 +75,7 @@ set port_shares {
   {o_prdata i_unit_busy 0.5}
   {o_prdata o_rd_req 0.45}
   {o_prdata o_wr_req 0.45}
+  {o_prdata o_job_info 0.37}
   {o_prdata i_wr_beat_ready 0.45}
   {o_arvalid i_give_up 0.6}
   {o_arvalid i_rd_req 0.55}
@@ -81,12 +83,12 @@ set port_shares {
   {o_arvalid o_wr_beat_ready 0.55}
   {o_arvalid i_stop 0.8}
   {o_grad_stop i_grad_idle 0.8}
-  {o_grad_stop i_grad_result_valid 0.5}
+  {o_grad_stop i_grad_result_valid 0.45}
   {o_grad_stop i_start 0.8}
   {o_grad_stop i_stop 0.8}
   {o_grad_stop i_wr_beat_ready 0.45}
   {o_jtile_rd_req_valid o_idle 0.2}
-  {o_jtile_rd_req_valid o_result_valid 0.5}
+  {o_jtile_rd_req_valid o_result_valid 0.55}
   {o_jtile_rd_req_valid i_stop 0.6}
   {o_rsp_texels i_stop 0.8}
   {i_pyramid_job i_start 0.8}
@@ -166,6 +168,7 @@ set boundary_nets {
   {o_tvalid o_complete o_start_valid i_complete 0.1}
   {o_prdata o_stream_watchdog o_tvalid i_watchdog 0}
   {o_tvalid o_watchdog_event o_prdata i_stream_watchdog_event 0}
+  {o_prdata o_job_info o_start_valid i_job_info 0}
   {o_prdata o_rd_req o_arvalid i_rd_req 0}
   {o_prdata o_wr_req o_arvalid i_wr_req 0}
   {o_arvalid o_wr_beat_ready o_prdata i_wr_beat_ready 0}

@@ -31,6 +31,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # 2.6 um apart.
 export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.60
+# The tile cache's crossbar between 16 banks of macros does not route at 25%
+ifeq ($(BLOCK),asw_tc)
+export CORE_UTILIZATION = 20
+endif
 export MACRO_PLACE_HALO = 5 5
 
 # The scheduler and the AXI engine have over 10,000 port bits, more than every

@@ -45,8 +45,9 @@ A path from an input straight to an output of a block gets the input's and the o
 ====================  ================================================================  ========================================================
 Chain                 Shares                                                            Reason
 ====================  ================================================================  ========================================================
-warp start            scheduler ``o_start`` 20%, the strip writer's redo flags 20%,     the warp unit's ready looks up the redo state of the
-                      every unit's ``i_start`` and the warp unit's redo inputs 80%,     offered context
+warp start            scheduler ``o_start`` 20%, the strip writer's redo flags 25%,     the warp unit's ready looks up the redo state of the
+                      every unit's ``i_start`` 80% and the warp unit's redo inputs      offered context
+                      75%,
                       warp ``o_start_ready`` 45% (a quarter of the period from input
                       to ready), scheduler and stream ``i_start_ready`` 55%, the strip
                       writer's ``i_run_start_valid`` 45% behind an AND
@@ -54,8 +55,8 @@ strip restart         warp ``o_give_up_valid`` 30%, strip writer ``i_give_up_val
                       70%                                                               the same cycle
 stop                  command processor ``o_stop`` 20%, ``i_stop`` 80% (the gradient    the flow unit passes the stop on to the gradient unit
                       unit's 60%)
-gradient result       gradient ``o_result_valid`` 50%, flow ``i_grad_result_valid``     the gradient unit drops a result of a stopped context in
-                      50%                                                               the same cycle
+gradient result       gradient ``o_result_valid`` 55%, flow ``i_grad_result_valid``     the gradient unit drops a result of a stopped context in
+                      45%                                                               the same cycle
 gradient idle         gradient ``o_idle`` 20%, flow ``i_grad_idle`` 80%                 the flow unit's busy flags include the gradient unit's
 busy and drain flags  command processor ``i_unit_busy``, scheduler ``i_ctx_draining``   ORs in ``asw_core``
                       and ``i_unit_waiting`` 50%
@@ -66,6 +67,8 @@ pixel port            warp ``i_pix_ready``, strip writer and stream ``i_pixel_va
 completions           strip writer ``o_complete_valid`` 20%, stream                     the stream yields to a strip writer completion in the
                       ``i_other_complete`` 80%, scheduler ``i_complete_valid`` and      same cycle
                       ``i_complete`` 50%
+job record            command processor ``o_job_info`` 37%, scheduler ``i_job_info``      the scheduler orders an arriving job by its deadline in
+                      63%                                                               the cycle it arrives
 memory requests       command processor ``o_rd_req`` and ``o_wr_req`` 45%, engine       the descriptor address leaves the command processor
                       ``i_rd_req`` and ``i_wr_req`` 55%                                 through an adder
 write beats           engine ``o_wr_beat_ready`` 55%, every unit's ``i_wr_beat_ready``  the engine's beat ready reads its write data queue
@@ -91,7 +94,7 @@ Hold is repaired with 40 ps in hand (``HOLD_SLACK_MARGIN``), to cover the change
 
 The scheduler and the AXI engine have more port bits than every second track along the edge of their die holds at 25% utilization, so pins may take every track (``PLACE_PINS_ARGS``).
 
-Every macro that the RAM wrapper can pick is listed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, taken from ``rtl/common/macros/macros.f``, and the flow fails a block whose netlist holds any other. The fakeram and fakeregfile macros have no GDS of their own (``GDS_ALLOW_EMPTY``). The register-file macros carry all their signal pins in one narrow M4 column beside their own power straps. With 2 um halos the macro placer packed the scatter unit's 85 macros 2.6 um apart, so the halos are 5 um and the core is filled to 25%. Vias dropped from M5 onto the pins still broke the spacing to the straps, so a hook (``syn/macro_pin_tracks.tcl``) moves each placed macro until its pin column lies midway between two M5 tracks and keeps a strip of M5 clear beside it.
+Every macro that the RAM wrapper can pick is listed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, taken from ``rtl/common/macros/macros.f``, and the flow fails a block whose netlist holds any other. The fakeram and fakeregfile macros have no GDS of their own (``GDS_ALLOW_EMPTY``). The register-file macros carry all their signal pins in one narrow M4 column beside their own power straps. With 2 um halos the macro placer packed the scatter unit's 85 macros 2.6 um apart, so the halos are 5 um and the core is filled to 25%. The tile cache's crossbar between its 16 banks of macros does not route at 25%, so its core is filled to 20%. Vias dropped from M5 onto the pins still broke the spacing to the straps, so a hook (``syn/macro_pin_tracks.tcl``) moves each placed macro until its pin column lies midway between two M5 tracks and keeps a strip of M5 clear beside it.
 
 Equivalence
 ===========
