@@ -7,9 +7,17 @@ set_clock_uncertainty 50 [get_clocks core_clock]
 # clock pin of the block in port_reference, they count from that pin instead,
 # so the ports see the same clock tree as the registers at every corner. The
 # neighbouring units sit on the same tree.
+# make synth has no clock tree to refer to, so it sets port_clock_virtual and
+# the ports count from a virtual clock of the same period, which the estimate
+# of synthesis gives no tree delay: the ports then see the registers' clock, as
+# the reference pin gives them in the layout.
 set port_timing [list -clock core_clock]
 if {[info exists port_reference]} {
   lappend port_timing -reference_pin $port_reference
+} elseif {[info exists port_clock_virtual]} {
+  create_clock -name port_clock -period $period
+  set_clock_uncertainty 50 [get_clocks port_clock]
+  set port_timing [list -clock port_clock]
 }
 
 # Shares of the period at unit boundaries
