@@ -7,6 +7,8 @@ if {[info exists ::env(SYNTH_THREADS)]} {
 
 source tools/synth_read.tcl
 read_design $top rtl/[string map {_top ""} $top].f
+# No clock tree yet: the ports count from a virtual clock (see syn/asw.sdc)
+set port_clock_virtual 1
 read_sdc syn/asw.sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
