@@ -61,8 +61,10 @@ Each figure names the make target that measured it, and targets are the requirem
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
-| Warp output over a full 2160x2160 eye, vectors to 32 pixels, 5 degrees, 200-cycle latency, 20% memory backpressure (`full_eye_throughput`) | at least 3.4 pixels a clock | 3.756 pixels a clock (1,242,012 cycles) | `make throughput` |
+| Warp output over a full 2160x2160 eye, a smooth field of vectors to 32 pixels (neighbouring blocks differ by at most 42/16 pixel in a component), 5 degrees, 200-cycle latency, 20% memory backpressure (AWREADY, WREADY and ARREADY low on a random 20% of the cycles, R and B without gaps) (`full_eye_throughput`) | at least 3.4 pixels a clock | 3.756 pixels a clock (1,242,012 cycles) | `make throughput` |
 | The same beside a deadline D32F depth job of the same size and another eye's pyramid job (`full_eye_throughput_depth`) | at least 3.4 pixels a clock | 3.621 pixels a clock (1,288,338 cycles); the depth job took 1,687,374 cycles | `make throughput` |
+| A 2160x256 band of the same field beside a deadline D32F depth job of the same size, with RVALID also low on 20% of the cycles (`throughput_depth_rvalid_gaps`, seeds 1 to 3) | none given for these conditions | 2.964 to 3.008 pixels a clock (Verilator, 3dfc9ff) | `make throughput` |
+| A 2160x128 warp alone whose block vectors are drawn uniformly within 32 pixels, neighbouring blocks differing by up to 63 pixels (`throughput_random_field`, seeds 1 to 3) | none given for these conditions | 3.148 to 3.185 pixels a clock (Verilator, 3dfc9ff) | `make throughput` |
 | Warp output to the stream over a full eye, the same with TREADY always high (`stream_full_eye_throughput`) | at least 3.4 pixels a clock | 3.681 pixels a clock (1,267,472 cycles) | `make throughput` |
 | The same with 20% TREADY drops as well (`stream_full_eye_tready_drops`) | the port's ceiling of 3.2 pixels a clock (four pixels a beat) | 3.174 pixels a clock (1,469,890 cycles) | `make throughput` |
 | Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations (`flow_full_eye`, doorbell to fence) | one block iteration every 8 clocks (0.125) | 0.134 (290,715 block iterations in 2,172,534 cycles) | `make throughput` |
@@ -73,6 +75,7 @@ Each figure names the make target that measured it, and targets are the requirem
 | The same at the unit, starts 12 cycles after each release (`pyr_unit_full_eye`) | at most 1,560,000 cycles | 1,283,846 cycles, level 0 at 4.82 pixels a clock | `make throughput` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency (`pyr_perf`) | four pixels a clock | 4.59 pixels a clock | `make test` |
 | Flow unit's context switch at level 0, 270-block rows, 200-cycle latency, each resumed row after a full-width row of another context (`flow_switch_cost`) | under 5% of a best-effort flow turn (`FLOW_QUANTUM` of 8 KiB, one level-0 row of 5,573 to 5,582 cycles) | 436 cycles a switch, 7.8% of a turn (missed, known issue) | `make test` |
+| The same at the top level, level-0 jobs of 1080x32 of two best-effort contexts one after the other and at once, reset quanta, read quota 32, write quota 16, fixed 200-cycle latency (`flow_switch_cost_top`) | under 5% of a turn | 741 cycles a switch, 13.9% of a 5,314-cycle row (missed, known issue) | `make test` |
 | Whole chain over a full eye (`flow_chain_full_eye`): pyramids of two 2160x2160 frames, flow, scatter and warp with fences | output equal to the model | 5,620,942 words equal, 0 mismatches | `make long` |
 | Mean endpoint error of the bit-exact flow against the float64 model and against ground truth, six 256x256 and six 512x512 textures moved up to 24 pixels | at most 0.1 and 0.3 pixel | 0.076 and 0.178 pixel | `make flow-accuracy` |
 | The same on four full-eye frames (earlier release, the flow arithmetic is unchanged) | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel | `make flow-accuracy-full` |
@@ -153,7 +156,7 @@ Release 1.0 is the RTL of commit 74115d3. The main line since then adds position
 - The flow as specified does not track a 64-pixel object that moves 32 pixels (the float64 model fails the same way), so `flow_leading_edge` checks the leading edge at 16 pixels and compares the rest word for word. One 512x512 texture alone scores 0.40 pixel against ground truth; the mean meets the target.
 - The command processor decodes in ring order, so a fence wait on a later descriptor of the same context hangs that context. The specification states how software recovers it with `ABORT` and `RESET`, and `fence_hang_abort` and `fence_hang_reset` run that recovery beside the eyes.
 - The AXI engine keeps one holding register a read port for completions of dropped reads, so a second dropped read on a busy port waits for a gap. The tile cache stalls a whole tag pass when one tile class has no free line.
-- Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock.
+- Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock. The warp target holds for a smooth field. A rough field, whose block vectors are drawn uniformly within 32 pixels, gives 3.15 to 3.19 pixels a clock (`throughput_random_field`), and RVALID gaps on 20% of the cycles beside a D32F depth job give 2.96 to 3.01 (`throughput_depth_rvalid_gaps`), both below 3.4. Both are bands (128 and 256 rows), which clamp more of their samples at their edges than a full eye does, so a full eye under these conditions is likely slower still. No full-eye case of either is kept.
 - Verilator does not count an `if` arm that ends in `return` inside a function, and gives no branch points to case items, so some function arms show as missed and case items count as lines only.
 - `warp_giveup_bucket0` and `warp_giveup_wquota0` hung in both simulators on the RTL before the tile cache's pick stage and the warp path's give-up fixes (the second context read 8,832 bytes and then stopped), and pass since. The give-up fixes removed a jam at the strip writer's output port that fits what was seen (GU-2 in `doc/design_review.rst`), but the hang was not traced, so a timing-dependent cause may remain.
 - Positional timewarp on the main line: the depth unit, the scatter's parallax and the fill between rows pass every depth and parallax case of `make test` in both simulators, and the `make throughput` and `make parallax-accuracy` targets are met (see Measured results). The scatter keeps its ring at 34 block rows and holds the two rows before the one it writes in a separate 270-word row buffer, which gives the fill between rows the 35th row that the plan asked for. The eyes' deadlines in `iso_chain_depth` share the flow job's due time and budget nothing for the depth job, which is enough at 64x64 but is not a derived figure.
