@@ -275,7 +275,7 @@ module asw_tb;
   );
 
   asw_axi_mem #(
-      .NUM_WRITE_STREAMS(asw_axi_pkg::NUM_WR_STREAMS),
+      .NUM_WRITE_STREAMS(asw_tb_probe_pkg::WRITE_STREAMS),
       .NAME             ("axi_mem")
   ) mem (
       .i_clk    (clk),

@@ -20,6 +20,9 @@ package asw_tb_probe_pkg;
   // Descriptor requests that the engine's port accepts, one bit a context
   logic [7:0] fetch_accept;
 
+  // Write streams of the AXI ID map, 0 to 5
+  localparam int WRITE_STREAMS = 6;
+
   // Scheduler unit of each AXI read and write stream, -1 for the command processor's
   function automatic int read_unit(input int stream);
     case (stream)
