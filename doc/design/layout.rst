@@ -113,7 +113,7 @@ The inner stages name the RAM macros without defining them. The check reads a st
 Synthesis of the tops
 =====================
 
-``make synth`` synthesizes ``asw_flow_top`` and ``asw_mv_top`` whole at the slow corner and gives, for each, the slack that the estimate of the layout leaves against the 1,739 ps period. Each top must keep at least a tenth of the period (174 ps), which placement and the clock tree take, and ``make synth`` fails a top that keeps less and a constraint file whose period is longer than that of 575 MHz. Synthesis relaxes every path that has time left until it reaches 88% of the period, so most paths end just inside that aim. The estimate moves by tens of picoseconds between nearly identical versions of the RTL, so a change anywhere can push a path that sits near the aim below the margin. A top counts by the worse of two runs.
+``make synth`` synthesizes ``asw_flow_top`` and ``asw_mv_top`` whole at the slow corner and gives, for each, the slack that the estimate of the layout leaves against the 1,739 ps period. The ports count from a virtual clock of the same period, which the estimate gives no clock tree, so that they see the registers' clock as the reference pin gives them in the layout. Each top must keep at least a tenth of the period (174 ps), which placement and the clock tree take, and ``make synth`` fails a top that keeps less and a constraint file whose period is longer than that of 575 MHz. Synthesis relaxes every path that has time left until it reaches 88% of the period, so most paths end just inside that aim. The estimate moves by tens of picoseconds between nearly identical versions of the RTL, so a change anywhere can push a path that sits near the aim below the margin. A top counts by the worse of two runs.
 
 Multiplies
 ----------
