@@ -505,7 +505,7 @@ These findings came from reading the long fairness cases, the testbench and the 
      - ``iso_chain_long`` measures a warp flooder against chain contexts that leave the units without candidates while they wait on their fences, so no long case put five equal-weight chain contexts that all keep candidates waiting to the isolation target.
      - medium
      - ``iso_chain_flood_long``: both eyes on their chains, one faulting context and five equal-weight chain contexts, each with its chains interleaved in the ring so that each job waits only for the one before it in its own chain.
-     - ``iso_chain_flood_long`` (``make long``, Verilator) misses at 14.8% (1,994,688 to 2,340,192 bytes) and passes every later check. It is listed in the known issues with the cause, ring-order decode with one job slot a unit
+     - ``iso_chain_flood_long`` (``make long``, Verilator) misses at 20.2% (1,865,024 to 2,336,160 bytes) and passes every later check. It is listed in the known issues with the cause, ring-order decode with one job slot a unit
    * - LR-3
      - ``iso_weights_long`` holds contexts whose work is all on the flow unit to a plain weighted share of every best-effort byte, which that unit cannot give them beside warp work at any weight, so the case could not pass on any scheduler.
      - medium

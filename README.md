@@ -57,7 +57,7 @@ This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (P
 
 ## Measured results
 
-Each figure names the make target that measured it, and targets are the requirements' figures. The main line is not a release, so the figures come from several commits, each named. The `make test`, `make formal`, `make mutants`, `make coverage` and accuracy figures come from the CI run on 842aa2f described above. The `make throughput` figures were measured on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names, the parallax stage's centre offsets and the command processor's parallax counters. The RTL has not changed since 6a5d248. The `make synth` figures come from two runs on 0e9435b, the `make pnr` figures from one run on a19779b, and the `make gate` figures from the netlists of the first of those synthesis runs with the testbench of cfdfe28, all on the RTL of this landing. The `make long` figures of `iso_chain_long`, `iso_chain_flood_long` and `iso_weights_long` were measured with the testbench of 536e892 and 15d668d on the RTL before positional timewarp was merged. The other `make long` figures and `make flow-accuracy-full` are release 1.0's (commit 74115d3) and were not run again. The layout's provenance is under Layout.
+Each figure names the make target that measured it, and targets are the requirements' figures. The main line is not a release, so the figures come from several commits, each named. The `make test`, `make formal`, `make mutants`, `make coverage` and accuracy figures come from the CI run on 842aa2f described above. The `make throughput` figures were measured on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names, the parallax stage's centre offsets and the command processor's parallax counters. The RTL has not changed since 6a5d248. The `make synth` figures come from two runs on 0e9435b, the `make pnr` figures from one run on a19779b, and the `make gate` figures from the netlists of the first of those synthesis runs with the testbench of cfdfe28, all on the RTL of this landing. The `make long` figure of `iso_chain_flood_long` was measured on 13254a5, with the RTL of this landing. Those of `iso_chain_long` and `iso_weights_long` were measured with the testbench of 536e892 and 15d668d on the RTL before positional timewarp was merged. The other `make long` figures and `make flow-accuracy-full` are release 1.0's (commit 74115d3) and were not run again. The layout's provenance is under Layout.
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
@@ -82,7 +82,7 @@ Each figure names the make target that measured it, and targets are the requirem
 | Eye deadlines missed with both eyes running the whole chain beside six best-effort chains, one flooding and one faulting (`iso_chain`; `iso_stream` for ASW_MV) | none | none | `make test` |
 | The same over 1,000,000 cycles with every best-effort context keeping a job queued on every unit (`iso_chain_long`) | none | none over and after the window, and every later check passes (every job complete, the faulting context stopped, 169,169 words equal), run again with the testbench of 536e892 | `make long` |
 | Spread of bytes among the five equal-weight best-effort chain contexts that do not fault, over 1,000,000 cycles (`iso_chain_long`), as (most - least) / most | within 10% | 54.1% (2,102,528 to 4,580,000 bytes), missed after the second attempt with the shared deficit (best 41.0%, with a deficit per unit): the four mixed-chain contexts are within 10.0% and the flooding context moves the most | `make long` |
-| Spread of bytes among five equal-weight best-effort chain contexts that each keep a candidate waiting on every unit they use, beside both eyes and a faulting context, over 1,000,000 cycles (`iso_chain_flood_long`) | within 10% | 14.8% (1,994,688 to 2,340,192 bytes), missed; every later check passes. Each context decodes its ring in order into one slot per unit, so a descriptor that waits for a busy slot holds back its context's work on the other units, and each context's bytes follow the chains it finishes | `make long` (testbench of 15d668d) |
+| Spread of bytes among five equal-weight best-effort chain contexts that each keep a candidate waiting on every unit they use, beside both eyes and a faulting context, over 1,000,000 cycles (`iso_chain_flood_long`) | within 10% | 20.2% (1,865,024 to 2,336,160 bytes), missed after the first attempt and listed as a known issue; every later check passes. Each context decodes its ring in order into one slot per unit, so a descriptor that waits for a busy slot holds back its context's work on the other units, and each context's bytes follow the chains it finishes | `make long` (13254a5) |
 | Spread of bytes among six equal-weight best-effort flow contexts beside both eyes, over 1,000,000 cycles (`iso_flow_long`; `iso_flow_bucket_long` with one context throttled by its bucket) | within 10% | 4.8% (217,120 to 228,096 bytes) and 4.3% (215,840 to 225,536 bytes) | `make long` |
 | Bytes of each best-effort context against its weighted share over 1,000,000 cycles beside both eyes, two contexts at each of weights 1, 2 and 4 on mixed units (`iso_weights_long`) and all on the mixed chain (`iso_weights_mix_long`) | within 10% of the share | worst 168.3% (a warp flooder at weight 2 above its share, flow-only contexts far below theirs), missed after the second attempt (best 64.3%), and 9.7% | `make long` |
 | The same run of `iso_weights_long` against the weighted max-min share of the scheduling chapter, with the flow-only contexts held to what they move beside the eyes alone (`iso_weights_flow_long`: 191,808 and 537,664 bytes) | within 10% of the share | 87.6% off (the warp flooder above its share, the flow-only contexts 61.2% and 53.7% below their limits), missed; computed with the model's function from the run's bytes, because the rerun's case predates the in-case check | `make long` (testbench of 15d668d) |
