@@ -53,11 +53,11 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (proofs in `dv/formal`), `make mutants`, `make flow-accuracy`, `make parallax-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run of `.ci/run` on a clean clone of commit 842aa2f with an empty `HOME`, at eight test jobs beside a synthesis run, passed in about 42 minutes: 414 model tests, 299 tests in each simulator with the two known issues among the rest, the eight proofs, 60 mutants (57 killed, 2 waived, 1 proved equivalent), both flow accuracy targets, the parallax accuracy target and both coverage targets. The commits after 842aa2f add `iso_stream_depth` (passes in both simulators), register the parallax stage's centre offsets ahead of their products (the scatter unit tests and the parallax cases pass in both simulators on it), take `soak_mix_s3` off the known issues (it passes in both simulators since the fix of GU-22) and change documents. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. A test listed in `dv/tests/known_issues.txt` does not fail the run only when its log shows the listed check's failure and no other error.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (proofs in `dv/formal`), `make mutants`, `make flow-accuracy`, `make parallax-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run of `.ci/run` on a clean clone of commit cfdfe28 with an empty `HOME`, on an 8-core machine beside a `make long` case, passed in about 43 minutes: 416 model tests, 299 tests in each simulator with the four CI known issues among them (`flow_switch_cost`, `flow_switch_cost_top`, `soak_mix_s1`, `dr1_stream_quota1`), the eight proofs, 60 mutants (57 killed, 2 waived, 1 proved equivalent), both flow accuracy targets, the parallax accuracy target and both coverage targets. The commits after cfdfe28 change documents and the known-issue list's `make long` line and reasons. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. A test listed in `dv/tests/known_issues.txt` does not fail the run only when its log shows the listed check's failure and no other error.
 
 ## Measured results
 
-Each figure names the make target that measured it, and targets are the requirements' figures. The main line is not a release, so the figures come from several commits, each named. The `make test`, `make formal`, `make mutants`, `make coverage` and accuracy figures come from the CI run on 842aa2f described above. The `make throughput` figures were measured on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names, the parallax stage's centre offsets and the command processor's parallax counters. The RTL has not changed since 6a5d248. The `make synth` figures come from two runs on 0e9435b, the `make pnr` figures from one run on a19779b, and the `make gate` figures from the netlists of the first of those synthesis runs with the testbench of cfdfe28, all on the RTL of this landing. The `make long` figure of `iso_chain_flood_long` was measured on 13254a5, with the RTL of this landing. Those of `iso_chain_long` and `iso_weights_long` were measured with the testbench of 536e892 and 15d668d on the RTL before positional timewarp was merged. The other `make long` figures and `make flow-accuracy-full` are release 1.0's (commit 74115d3) and were not run again. The layout's provenance is under Layout.
+Each figure names the make target that measured it, and targets are the requirements' figures. The main line is not a release, so the figures come from several commits, each named. The `make test`, `make formal`, `make mutants`, `make coverage` and accuracy figures come from the CI run on cfdfe28 described above. The `make throughput` figures were measured on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names, the parallax stage's centre offsets and the command processor's parallax counters. The RTL has not changed since 6a5d248. The `make synth` figures come from two runs on 0e9435b, the `make pnr` figures from one run on a19779b, and the `make gate` figures from the netlists of the first of those synthesis runs with the testbench of cfdfe28, all on the RTL of this landing. The `make long` figure of `iso_chain_flood_long` was measured on 13254a5, with the RTL of this landing. Those of `iso_chain_long` and `iso_weights_long` were measured with the testbench of 536e892 and 15d668d on the RTL before positional timewarp was merged. The other `make long` figures and `make flow-accuracy-full` are release 1.0's (commit 74115d3) and were not run again. The layout's provenance is under Layout.
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
@@ -96,10 +96,10 @@ Each figure names the make target that measured it, and targets are the requirem
 | First read of a best-effort warp job behind a best-effort stream strip whose context is blocked in mid-strip (`boost_stream_stuck`, ASW_MV) | the turn, the give-up count and the stream-strip blocking term, 24,084 cycles | 1,155 cycles | `make test` |
 | Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | On 0e9435b, two runs each: `asw_flow_top` 162 and 162 ps (1,002,390 cells, 189,714 registers, 307,287 µm²), missed after the second attempt, and `asw_mv_top` 207 and 207 ps (826,822 cells, 144,650 registers, 290,254 µm²), met. The latest path of `asw_flow_top` runs from the scheduler's byte count into its deficit charge, and that of `asw_mv_top` from the reset to `o_wvalid`. The ports count from a virtual clock of the same period, which the estimate gives no clock tree, as the layout counts them from a register's clock pin. The first attempt counted them from the clock edge and gave 144 and 125 ps, with register-to-port paths latest. `doc/design/layout.rst` lists every multiply whose wider operand has 16 bits or more with its stage | `make synth` |
 | Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of 0e9435b (67 s and 372 s) | `make gate` |
-| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 98.9% of lines (7,692 of 7,776) and 97.9% of branches (2,463 of 2,516), with 48 lines and 14 branches excluded; the depth unit 98.3% and 94.4% (CI run on 842aa2f) | `make coverage` |
-| Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 97 of 97 points hit (CI run on 842aa2f) | `make coverage` |
-| Proofs of the AXI tracker's order, the quotas, caps and global limits, the command processor bounce's bound, the warp unit's start bound with and without stops, the depth unit's start bound (depth 48), an inductive proof of the miss counter's saturation, and an unbounded proof that the shared read stream's tag queue loses, duplicates and misroutes no response (four contexts of eight entries) | every proof passes | all eight pass (CI run on 842aa2f) | `make formal` |
-| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) | every mutant killed or shown equivalent | 60 mutants: 57 killed (M57 to M61 new in the depth unit and M62 to M64 in the parallax stage), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (CI run on 842aa2f) | `make mutants` |
+| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 98.9% of lines (7,695 of 7,779) and 97.9% of branches (2,463 of 2,516), with 48 lines and 14 branches excluded; the depth unit 98.3% and 94.4% (CI run on cfdfe28) | `make coverage` |
+| Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 96 of 96 points hit (CI run on cfdfe28; the report counted 97 on 842aa2f with the same cover files, and the difference was not traced) | `make coverage` |
+| Proofs of the AXI tracker's order, the quotas, caps and global limits, the command processor bounce's bound, the warp unit's start bound with and without stops, the depth unit's start bound (depth 48), an inductive proof of the miss counter's saturation, and an unbounded proof that the shared read stream's tag queue loses, duplicates and misroutes no response (four contexts of eight entries) | every proof passes | all eight pass (CI run on cfdfe28) | `make formal` |
+| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) | every mutant killed or shown equivalent | 60 mutants: 57 killed (M57 to M61 new in the depth unit and M62 to M64 in the parallax stage), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (CI run on cfdfe28) | `make mutants` |
 
 ### Layout
 
