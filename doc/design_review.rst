@@ -62,7 +62,7 @@ First review
      - The vector lookup is decoupled like the tile cache, with a run-ahead tag stage and a latency-covering FIFO, and holds at least 16 KiB.
      - ``full_eye_throughput`` (``make throughput``)
    * - DR-10
-     - The solver's determinant (about 21x21 bits), its update terms and the warp's Newton-Raphson steps do not fit one 1.74 ns stage as single multiplies.
+     - The solver's determinant (about 21x21 bits), its update terms and the warp's Newton-Raphson steps do not fit one 1,739 ps stage as single multiplies.
      - medium
      - Such multiplies are split into 16x16 partial products over several stages.
      - ``make synth``
@@ -192,8 +192,8 @@ The context switches of the flow unit, the scope of the boost and the best-effor
    * - CS-1
      - A flow quantum sized from the switch cost alone (about 590 KB, a 63,000-cycle turn) gives six equal-weight best-effort flow contexts two or three turns each in 1,000,000 cycles, a ratio of about 0.67, and a context at one byte a cycle holds the unit for about 590,000 cycles a turn.
      - high
-     - The switch was made cheap first: it no longer waits for write responses and J lines survive it, so it costs 240 to 255 cycles at level 0 over seeds and both simulators (``flow_switch_cost``), against 934 before. The flow unit then got its own quantum register, ``FLOW_QUANTUM``. At 32 KiB six small best-effort flow jobs still spread by 17% over 1,000,000 cycles, so it resets to 8 KiB, one level-0 row of a full eye a turn, and the switch is about 4.5% of that row.
-     - ``iso_flow_long`` and ``iso_flow_bucket_long`` (``make long``), ``flow_switch_cost`` and ``flow_interleave`` (``make test``)
+     - A switch no longer waits for write responses, and J lines survive it. The flow unit has its own quantum register, ``FLOW_QUANTUM``, which resets to 8 KiB, one level-0 row of a full eye a turn, because at 32 KiB six small best-effort flow jobs still spread by 17% over 1,000,000 cycles. In ``make test`` a level-0 switch costs 436 cycles at the flow unit's ports, 7.8% of a 5,573-cycle level-0 turn (``flow_switch_cost``), and 741 cycles at the top level, 13.9% of a 5,314-cycle row (``flow_switch_cost_top``). Both miss the target of under 5% and are listed as known issues.
+     - ``iso_flow_long`` and ``iso_flow_bucket_long`` (``make long``), ``flow_interleave``, ``flow_switch_cost`` and ``flow_switch_cost_top`` (``make test``, the last two known issues)
    * - CS-2
      - A restore could overtake the save write of the same context while that write still waited in the flow unit's queue, because a write only counts as outstanding in the AXI engine from its grant. A context aborted while its start was held made the unit switch back at once, and the restore read the previous position.
      - high
@@ -245,7 +245,7 @@ The per-unit deficits were replaced by one byte deficit a best-effort context, s
      - ``Q``, ``D_MIN`` and ``D_MAX`` are latched at each round, and every cycle ``D = clamp(D + r·Q - charge, D_MIN, D_MAX)`` with ``r`` 1 in a round and 0 otherwise, one clamp of the sum.
      - ``sched_drr_bounds`` (scheduler unit, whose model compares every deficit each cycle)
    * - SD-5
-     - The flow unit's minimum turn counts ``i_ctx_bytes``, which holds all of the context's traffic. A chain context with a warp job running at 20 bytes a clock passes 8 KiB in about 400 cycles, so at the coarser levels, where a turn should span several rows, every row of about 1,600 cycles pays a switch of 240 to 254 cycles, about 15% against the 5% allowed.
+     - The flow unit's minimum turn counts ``i_ctx_bytes``, which holds all of the context's traffic. A chain context with a warp job running at 20 bytes a clock passes 8 KiB in about 400 cycles, so at the coarser levels, where a turn should span several rows, every row of about 1,600 cycles pays a switch, well over the 5% allowed.
      - medium
      - The minimum turn counts only the bytes of the flow unit's streams (read streams 5 to 7, write stream 4), which the engine reports per context as ``o_flow_bytes``.
      - ``flow_turn_other_unit`` (top level, ``make test``)
@@ -395,9 +395,9 @@ These faults were found by the unit and top-level tests of the change, by a unit
      - The scheduling chapter states the bound of each unit, ``T(u) = 4 + B(u) + A(u) + L + 8 · (R + W)``, from the blocking term, the work of other contexts ahead in the warp path and the drain of the context's transactions at its quotas (5,436 cycles on the warp unit and 27,612 on the pyramid at 200 cycles of latency), and the cases it does not cover: a slow best-effort context's leftovers ahead on the warp unit, a deadline context with a quota below 16, and a stopped stream strip. The abort cases and the soak's poll take it, and a stop checker holds every stop and fault of every top-level case to it.
      - ``abort_giveup_*`` and ``soak_mix_s1`` to ``s3`` (``make test``, both simulators), and the stop checker in every top-level case. The uncovered cases were found by reasoning, and no case drives them.
    * - GU-21
-     - The boosts of GU-16 to GU-19 let a blocked best-effort context pass its bucket and quotas, and the bytes were bounded only in bursts, as an estimate, which nothing measured. In ``soak_mix_s3`` one boost of context 3 on the warp unit, with its strip running while a deadline candidate waited, moved 61,440 bytes past its quota against the warp row's 132 bursts (33,792 bytes), 12,032 of the first 34,048 of them in writes, and in ``soak_mix_s1`` one of context 4 moved 50,688 bytes. In ``dr1_stream_quota1`` the boost of a 2160-wide 16-row stream strip at quota 1 moved 781 bursts against the stream-strip row's 780.
+     - The boosts of GU-16 to GU-19 let a blocked best-effort context pass its bucket and quotas, and the bytes were bounded only in bursts, as an estimate, which nothing measured. In ``soak_mix_s1`` one warp boost of context 2, which rises with its strip running while a deadline candidate waits, moves 41,728 bytes past its bucket or quota against the warp row's 132 bursts (33,792 bytes), 9,728 of the first 34,048 of them in 38 write bursts. In ``dr1_stream_quota1`` the boost of a 2160-wide 16-row stream strip at quota 1 moves 199,936 bytes (781 read bursts) against the stream-strip row's 780 (199,680 bytes).
      - medium
-     - The scheduling chapter gives the bytes of each unit for a boost of leftovers and of a running segment. The quota checker measures, from each rise of a boost, the bytes of boosted bursts that pass an empty bucket or a full quota and fails past the bound, and the boost cases drive the leftovers on the warp and flow units and a stream strip. The excess in ``soak_mix_s1`` and ``dr1_stream_quota1`` is not fixed. It is handed to design as a short case and listed in the known issues. With the scheduler of GU-22 the three cases and ``soak_mix_s2`` were run once more in the team's simulator. ``soak_mix_s3`` passed (33,536 bytes in its worst warp boost) and ``soak_mix_s2`` passed (6,656), because their timing changed. ``soak_mix_s1`` moved 41,728 bytes in one warp boost of context 2 that rose with its strip running, 9,728 of the first 34,048 in 38 write bursts, and ``dr1_stream_quota1`` moved 199,936 bytes (781 read bursts) against 199,680. The 38 write bursts match the row segments that the warp row's ``N`` counts only by their fills, so that ``N`` leaves out their writes. The worst case has not been derived from the warp path, and the chapter's bound and the checker's figure are unchanged.
+     - The scheduling chapter gives the bytes of each unit for a boost of leftovers and of a running segment. The quota checker measures, from each rise of a boost, the bytes of boosted bursts that pass an empty bucket or a full quota and fails past the bound, and the boost cases drive the leftovers on the warp and flow units and a stream strip. The excess in ``soak_mix_s1`` and ``dr1_stream_quota1`` is not fixed and is listed in the known issues. The 38 write bursts match the row segments that the warp row's ``N`` counts only by their fills, so that ``N`` leaves out their writes. The worst case has not been derived from the warp path, and the chapter's bound and the checker's figure are unchanged.
      - ``boost_excess_warp``, ``boost_excess_flow``, ``boost_excess_flow_wquota0``, ``boost_excess_stream`` (``make test``), the quota checker in every top-level case, and ``soak_mix_s1`` and ``dr1_stream_quota1`` (fail in both simulators, known issues; ``soak_mix_s3`` passes since the fix of GU-22)
    * - GU-22
      - A best-effort context warps a 64-pixel-wide frame in 8-row strips and its bucket drops to rate 0. Its next strip is offered to the warp unit and not taken while the fills of its previous strip wait for its tokens, so no segment runs, no give-up rises and no boost acts, because the boosts of GU-16 and GU-18 need another context's segment or the context's own running segment. A second best-effort context waits for as long as software leaves the first blocked (no read within 150,000 cycles). A deadline candidate would boost the leftovers.
@@ -425,9 +425,9 @@ The give-up and redo RTL of the flow, warp, pyramid and scatter units and the sc
      - The pyramid releases a strip only once all its writes have been acknowledged, so no write of a released strip is left for a give-up to discard. A give-up during that wait gives the strip up and it is redone. The first pass at 200 cycles of latency fell from 4.98 to 4.59 pixels a clock, above the four that the requirements set.
      - ``pyr_give_up_queued`` (pyramid unit), ``pyr_giveup_queued`` (top level, which passed before the fix too because its timing did not reach the loss)
    * - GR-2
-     - A scatter row ends in the cycle in which ``give_up`` rises, so its release stands and the job goes on, while a write of the row before it waits unissued in the AXI engine's two-entry port buffer for tokens. The engine discards it at the buffer head while the level is high. The scatter repeats only requests taken while the level is high, so the earlier row completes ``SEG_ERROR`` and its words are lost. By reasoning, not by a test, a read of the next row waiting there fails that row in the same way, and writes from before a displacement of the job are discarded alike when the restarted job is given up.
+     - The case of GU-8, found here by reading the RTL.
      - high
-     - Fixed later as GU-8. The scatter's give-up reaches the engine only once the unit has taken it and no other record of the context is open, in the way the core gates the warp's give-up, so that a release that meets the give-up loses nothing.
+     - Fixed as GU-8.
      - ``scat_give_up_queued`` (scatter unit)
    * - GR-3
      - A flow switch queues the held context's save beat in the cycle in which the row is given up (or its own context stopped). The held position was dropped only when the switch went on to the load step, so it stayed valid, and the redo's switch wrote the same save beat a second time.
@@ -514,7 +514,7 @@ These findings came from reading the long fairness cases, the testbench and the 
    * - LR-4
      - The specification gave no cycle bound from ``ABORT`` to ``STOPPED``. The abort cases took their limits from the unit's row of the blocking term without the transactions in flight or the other context's work ahead in the warp unit's in-order queues, and the random soak only polled 4,000 cycles after a reset placed 8,000 to 16,000 cycles after the abort, so a slow stop was never measured against a stated figure.
      - medium
-     - The scheduling chapter states ``T(u) = 4 + B(u) + A(u) + L + 8 · (Q_R + Q_W)`` for each unit (5,436 cycles on the warp unit, 27,612 on the pyramid, 10,412 on the flow unit and 6,612 on the scatter at 200 cycles of latency). A stopped stream strip is left out, because its close waits for a grant of the display controller. The testbench's stop checker fails a ``STATUS`` read of ``STOPPING`` past a context's limit and an AR or AW of a context that first becomes valid more than 1 cycle after the access phase of its ``ABORT``, not counting the cycles in which that channel was stalled.
+     - The scheduling chapter states ``T(u) = 4 + B(u) + A(u) + L + 8 · (R + W)`` for each unit (5,436 cycles on the warp unit, 27,612 on the pyramid, 10,412 on the flow unit and 6,912 on the scatter at 200 cycles of latency). A stopped stream strip is left out, because its close waits for a grant of the display controller. The testbench's stop checker fails a ``STATUS`` read of ``STOPPING`` past a context's limit and an AR or AW of a context that first becomes valid more than 1 cycle after the access phase of its ``ABORT``, not counting the cycles in which that channel was stalled.
      - ``abort_giveup_*`` (limit ``T(u)`` plus the poll, first ``STOPPED`` read 496 to 594 cycles after the abort on the warp unit and 8 to 212 on the others, in the simulator), the soak cases (each best-effort context held to the largest ``T(u)`` of its units), and the stop checker in every case
    * - LR-5
      - The bytes that a boost lets a blocked best-effort context move past its bucket were stated only in bursts for the leftovers (at most 132 on the warp unit), were not measured, and no bound covered a stream strip or a boost for a waiting deadline segment.
@@ -522,7 +522,7 @@ These findings came from reading the long fairness cases, the testbench and the 
      - The scheduling chapter gives the bound in bytes for each unit and kind of boost, from the ``N`` of the unit's row of the blocking term. The quota checker measures every boost as GU-21 states, by the bytes of boosted bursts that pass an empty bucket or a full quota, and fails past the bound. Three cases drive a blocked context's boost on the widest warp strip, the widest flow row and the largest stream strip.
      - ``boost_excess_warp``, ``boost_excess_flow``, ``boost_excess_stream`` and every case through the quota checker. The largest counts seen with a first count of all boosted bytes, since replaced by the measure of GU-21: 172,800 bytes of a 16-row stream strip (``boost_excess_stream``, bound 199,680), 172,800 on the pyramid (``boost_scope``, 286,720), 26,848 on the flow unit (``boost_scope_drain``, 54,016) and 20,992 on the warp unit (``isolation_suspend``, 33,792), in the simulator. ``boost_excess_warp`` and ``boost_excess_flow`` reached only 768 and 0 bytes, so the warp and flow bounds are not approached by any case
    * - LR-6
-     - The boost bound of LR-5 is exceeded on the warp unit. In ``soak_mix_s1`` and ``soak_mix_s2`` the flooding context 5, with 64-row strips 128 wide, moved 37,632 and 47,616 bytes in bursts boosted through their whole grant range after one rise of its boost, and in ``soak_mix_s3`` context 3 with 32-row strips 256 wide, moved 65,280, against the 33,792 bytes of the warp row's 132 bursts. A 64-pixel row segment of a 64-row strip alone writes 16 KiB and reads at least as much, so the row's ``N`` looks too small for deep strips, and the warp row of the blocking term may be too.
+     - The boost bound of LR-5 is exceeded on the warp unit in ``soak_mix_s1``, by the boost that GU-21 gives. A 64-pixel row segment of a 64-row strip alone writes 16 KiB and reads at least as much, so the row's ``N`` looks too small for deep strips, and the warp row of the blocking term may be too.
      - medium
-     - The same excess as GU-21, seen first with that count of all boosted bytes. With the measure that the checker keeps, ``soak_mix_s2`` and ``soak_mix_s3`` pass and ``soak_mix_s1`` and ``dr1_stream_quota1`` fail. Not fixed, see GU-21.
+     - Not fixed, see GU-21.
      - ``soak_mix_s1`` (``make test``, known issue)
