@@ -170,7 +170,7 @@ Limits
 ======
 
 * A row releases only after its last result has come back, so the gradient unit's pipeline drains at every row end. Rows of up to 270 blocks amortise this, and the short rows of the top levels spend most of their time waiting for the latency of three sweeps.
-* The solver has not been through ``make synth``. Each stage holds at most one 16x16 partial product or one add, but the widest adds are 45 to 50 bits (det, the discriminant, Nx and Ny, the signed A·R and its rounding), and N is shifted by up to 40 bits in one stage.
+* Each stage of the solver holds at most one 16x16 partial product or one add, but the widest adds are 45 to 50 bits (det, the discriminant, Nx and Ny, the signed A·R and its rounding), and N is shifted by up to 40 bits in one stage. The Gxy product into the discriminant stage is the latest path of ``asw_flow_top`` in ``make synth``, which still keeps the synthesis margin (see the layout notes).
 * Write errors are gathered per context, not per row. When two rows of one context wait behind another context's row in the record FIFO, an error on the later row's bursts can be reported on the earlier row and missed on the later one. The job still ends with an error, because an error response faults the context.
 * The beat and request FIFOs of the writer are shared by all contexts. A context whose writes are held by a write quota of 0 or an empty token bucket therefore holds up the writes of the contexts queued behind it, and the row completions behind its records, until a waiting deadline segment boosts it. A best-effort row of another context can stall on a full beat FIFO in the meantime.
 * The I line buffer holds one context, so the first row after a switch reloads both of its tile rows, and after a full-width row of another context it also fills most of its J lines again (see `Switch cost`_).

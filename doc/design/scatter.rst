@@ -226,6 +226,5 @@ Open points
 * A read request that is already presented when its job is dropped stays presented until the AXI engine takes it, and its beats are then discarded by tag. Because the engine takes a stopped context's requests first, this is a few cycles, but no test measures it against the four-cycle margin of the command processor's ``STOPPED`` state.
 * The read and write ports each serve their requests in order. When a deadline job displaces a best-effort job, the best-effort context's read of its next row and its queued final-row bursts stay ahead of the deadline job's requests. ``o_ctx_pending`` reports that work, so the scheduler keeps the best-effort context boosted until it has left the unit. The scheduler ends the boost as soon as the bit falls, so the fetch holds the bit for the whole time the job has reads left, not only while a request is presented. A one-cycle gap between two bursts once let a displaced job's next read wait for its tokens (12,900 cycles in ``blocking_scatter``). ``scat_displace_starved`` stands the AXI engine's held port in with a context that has no tokens unless boosted, and measured 133 cycles from the deadline job's start to the release of its first row against a bound of 5,000 (``make test``). Before the ring entries carried job tags the same case took 8,530 cycles, nearly all of it the scrub of the rows that the displaced job left behind.
 * The fetch reads one row ahead. Narrow fields under long latency wait for each row, which no target covers.
-* ``make synth`` with the scatter in the design gave an estimate of the layout that misses 575 MHz by 10 ps on a warp filter path. No scatter path is among its failing or nearest paths. The unit has no synthesis run of its own in the make targets. That run was before the parallax stage and the row buffer, which have not been synthesized.
 * The parallax cases of the test plan (``parallax_chain``, ``parallax_sky_block``, ``parallax_corners``, ``scatter_wall_forward``, ``parallax_planes`` and ``scatter_expand_125``) passed under both simulators of the test runner, run alone, ``parallax_chain_mv`` under the team's simulator and ``parallax_full_eye`` under Verilator. The other runs of those two were not made.
 * At the unit level the parallax arithmetic is checked against the testbench's own implementation of the specification and the specification's one worked example, and at the top level against the transaction-level model in the cases above.

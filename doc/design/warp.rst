@@ -179,4 +179,4 @@ Limitations
 * The setup of a start (39 cycles) is not hidden behind the previous strip's issue. It costs about 0.2% on a 32-row strip of a full eye and about 13% on 8-row strips 128 pixels wide.
 * A give-up waits while the context's previous strip has beats in the pipeline, so a context whose previous strip waits for its tokens still holds the unit until those reads are served. Reads and beats of another best-effort context's earlier strip do not hold the give-up when that context is blocked, because it is then boosted while the running one holds the unit. Those of a context that is only slow drain at its own rate. A deadline context's are not boosted and wait for its own tokens. The same holds for the previous strip's writes once its closed row segments fill the context's buffers in the strip writer, because its later beats then wait at the pixel port until the context may write again.
 * The suspended strip whose tail the strip writer drops is redone from the writer's redo point, so its segments after that point are read and filtered twice. The unit testbench ties the redo inputs low, so this path is exercised only at the top level (``warp_giveup_two``).
-* The tag stage compares, chooses a victim and writes the tag in one cycle, which is one of the longest paths of the unit. Timing has only been estimated by synthesis of the unit alone, not laid out.
+* The tag stage compares, chooses a victim and writes the tag in one cycle, which is one of the longest paths of the unit.

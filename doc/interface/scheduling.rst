@@ -324,7 +324,7 @@ Rows that a stopped or displaced job left in the scatter ring are cleared while 
 Depth and parallax jobs
 -----------------------
 
-A depth job usually runs beside the pyramid and flow jobs of the same frame, and the scatter job that uses its block depth waits for it and for the flow job on the context's fence. The depth unit is scheduled like the other units, earliest deadline first for deadline contexts and on the shared best-effort deficit otherwise, with turns, owed turns, give-up and boosts as stated above. Its segments are independent block rows, so a best-effort depth job that loses the unit at a row boundary goes on from its next row when it is chosen again, and a given-up row is redone from its start.
+A depth job usually runs beside the pyramid and flow jobs of the same frame, and the scatter job that uses its block depth waits for it and for the flow job on the context's fence. The depth unit is scheduled like the other units, earliest deadline first for deadline contexts and on the shared best-effort deficit otherwise, with turns, owed turns, give-up and boosts as stated above. Its preemption and give-up are stated in the depth chapter.
 
 The translation of positional timewarp comes with the scatter job's descriptor, while the warp takes the rotation from the context's homography when each strip starts. The rotation can therefore be fresher than the translation, by the time from the scatter job's start to the warp strip's start. Nothing in the block corrects the difference.
 
