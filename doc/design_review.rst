@@ -192,7 +192,7 @@ The context switches of the flow unit, the scope of the boost and the best-effor
    * - CS-1
      - A flow quantum sized from the switch cost alone (about 590 KB, a 63,000-cycle turn) gives six equal-weight best-effort flow contexts two or three turns each in 1,000,000 cycles, a ratio of about 0.67, and a context at one byte a cycle holds the unit for about 590,000 cycles a turn.
      - high
-     - The switch was made cheaper first: it no longer waits for write responses, against 934 cycles before. The flow unit then got its own quantum register, ``FLOW_QUANTUM``. At 32 KiB six small best-effort flow jobs still spread by 17% over 1,000,000 cycles, so it resets to 8 KiB, one level-0 row of a full eye a turn. With a full-width row of another context between the resumed rows the switch costs 436 cycles at the unit, 7.8% of a 5,573-cycle row (``flow_switch_cost``), and 741 cycles at the top level, 13.9% of a 5,314-cycle row (``flow_switch_cost_top``), because the resumed context reloads its I rows and its J lines. The target of under 5% is missed, and both cases are listed as known issues.
+     - The switch was made cheaper first: it no longer waits for write responses, against 934 cycles before. The flow unit then got its own quantum register, ``FLOW_QUANTUM``. At 32 KiB six small best-effort flow jobs still spread by 17% over 1,000,000 cycles, so it resets to 8 KiB, one level-0 row of a full eye a turn. With a full-width row of another context between the resumed rows the switch costs 436 cycles at the unit, 7.8% of a 5,573-cycle row (``flow_switch_cost``), and 741 cycles at the top level, 13.9% of a 5,314-cycle row (``flow_switch_cost_top``), because the resumed context reloads its I rows and its J lines. The top-level figure holds for that case's frames (flow design notes, Switch cost). The target of under 5% is missed, and both cases are listed as known issues.
      - ``iso_flow_long`` and ``iso_flow_bucket_long`` (``make long``), ``flow_switch_cost``, ``flow_switch_cost_top`` and ``flow_interleave`` (``make test``)
    * - CS-2
      - A restore could overtake the save write of the same context while that write still waited in the flow unit's queue, because a write only counts as outstanding in the AXI engine from its grant. A context aborted while its start was held made the unit switch back at once, and the restore read the previous position.

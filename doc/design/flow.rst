@@ -116,7 +116,7 @@ I row bursts (256 bytes)                              14                  63
 
 A switch at level 0 therefore costs 436 cycles in both simulators, 7.8% of an uninterrupted full-width level-0 row, and its reload adds about 12.5 KB of I rows and 8.8 KB of J lines to the row. This misses the target of under 5% of a best-effort flow turn. At the reset values a level-0 turn of this width is one row, because the row moves more than ``FLOW_QUANTUM`` and a weight-1 turn ends by time after 4,096 cycles, within its first row. The test fails on its check and is listed with the known issues.
 
-At the top level the switch costs more. ``flow_switch_cost_top`` in ``make test`` runs a level-0 flow job of 1080x32 in each of two best-effort contexts of weight 1, at the reset quanta, read quota 32, write quota 16 and a fixed 200-cycle latency, once one after the other and once at the same time. At the same time the unit changes context after every row, and the I row reads of the two jobs rise from 272 to 952 bursts and the J line reads from 898 to 1,486. Each of the 14 switches that resume a job costs 741 cycles, 13.9% of a 5,314-cycle row, in both simulators, and that case is listed with the known issues too. To keep a switch of this cost under 5%, a turn would have to hold about 14,800 cycles of flow work, nearly three rows of this width.
+At the top level the switch costs more. ``flow_switch_cost_top`` in ``make test`` runs a level-0 flow job of 1080x32 in each of two best-effort contexts of weight 1, at the reset quanta, read quota 32, write quota 16 and a fixed 200-cycle latency, once one after the other and once at the same time. At the same time the unit changes context after every row, and the I row reads of the two jobs rise from 272 to 952 bursts and the J line reads from 898 to 1,486. Each of the 14 switches that resume a job costs 741 cycles, 13.9% of a 5,314-cycle row, in both simulators, and that case is listed with the known issues too. The figure holds for the case's frames, one random texture per context moved by (5.3, -2.6) and (-3.7, 1.9) full-resolution pixels. The J lines that a row reads, and so the other context's lines that it evicts from the 32 KiB J cache, follow the vectors. We ran seven copies of the case with other frames in both simulators, with the test runner behind ``make test`` on the RTL of 2318bfa, and they are not kept as tests. In five the textures stay and the motion changes: unmoved, (2, 1) or (5.3, -2.6) pixels in both contexts, (12, -7) and (-10, 9), and (20, 14) and (-18, -16). In two the motions stay and the case's seed gives other textures. They gave 703 to 872 cycles a switch, 13.3% to 16.4% of a row, with 1,349 to 2,437 J line reads at once. Both simulators gave the same figures, and every field equalled the model. To keep a switch of 741 cycles under 5%, a turn would have to hold about 14,800 cycles of flow work, nearly three rows of this width, and about 17,400 cycles, over three rows, at 872.
 
 Stop and errors
 ===============

@@ -74,7 +74,7 @@ A best-effort context is charged every byte that ``i_ctx_bytes`` counts for it, 
 
 Because the deficit falls while the segment runs, a unit sees a context run out of credit in mid-segment. The warp unit then gives way at the next row segment (see `Preemption and priority inheritance`_), and the other units at the end of the segment.
 
-``FLOW_QUANTUM`` (reset value 8 KiB) no longer credits anything. It sets how long a best-effort turn on the flow unit lasts at least, because a change of context costs the save beat, the restore read and a reload of the I rows and J lines there. The turn is counted in the bytes of the flow unit's own streams (``i_flow_bytes``, read streams 5 to 7 and write stream 4), so a context that moves much on other units at the same time does not cut its flow turns short. The flow unit's design notes (Switch cost) measure a level-0 switch with ``flow_switch_cost`` in ``make test``, where each resumed row follows a full-width row of another context. A level-0 block row of a 1080-wide level moves about 9.9 KB there (3,584 bytes of I tile rows and 3,712 bytes of J lines on average, 1,536 bytes of the coarser field and 1,088 bytes of output field), and the first row after a switch about 31.3 KB with its reload, so at level 0 one row uses up an 8 KiB turn. A row takes about 5,580 cycles, and the switch costs 436 cycles, 7.8% of it. At the top level, where ``flow_switch_cost_top`` in ``make test`` alternates the level-0 rows of two such jobs, a switch that resumes a job costs 741 cycles, 13.9% of a 5,314-cycle row. Both miss the 5% that the switch may cost. A larger ``FLOW_QUANTUM`` alone would not lengthen a level-0 turn, because a weight-1 turn ends by time after 4,096 cycles (see `Turn length`_), within the first row. At coarser levels a turn takes several rows. ``DRR_QUANTUM`` keeps its 4 KiB reset value. The refill quantum only sets how often rounds come, and with the deficit bounded at 16 quanta a round costs nothing in fairness.
+``FLOW_QUANTUM`` (reset value 8 KiB) no longer credits anything. It sets how long a best-effort turn on the flow unit lasts at least, because a change of context costs the save beat, the restore read and a reload of the I rows and J lines there. The turn is counted in the bytes of the flow unit's own streams (``i_flow_bytes``, read streams 5 to 7 and write stream 4), so a context that moves much on other units at the same time does not cut its flow turns short. The flow unit's design notes (Switch cost) measure a level-0 switch with ``flow_switch_cost`` in ``make test``, where each resumed row follows a full-width row of another context. A level-0 block row of a 1080-wide level moves about 9.9 KB there (3,584 bytes of I tile rows and 3,712 bytes of J lines on average, 1,536 bytes of the coarser field and 1,088 bytes of output field), and the first row after a switch about 31.3 KB with its reload, so at level 0 one row uses up an 8 KiB turn. A row takes about 5,580 cycles, and the switch costs 436 cycles, 7.8% of it. At the top level, where ``flow_switch_cost_top`` in ``make test`` alternates the level-0 rows of two such jobs, a switch that resumes a job costs 741 cycles, 13.9% of a 5,314-cycle row, with that case's frames. Other frames give other figures (flow design notes, Switch cost). Both miss the 5% that the switch may cost. A larger ``FLOW_QUANTUM`` alone would not lengthen a level-0 turn, because a weight-1 turn ends by time after 4,096 cycles (see `Turn length`_), within the first row. At coarser levels a turn takes several rows. ``DRR_QUANTUM`` keeps its 4 KiB reset value. The refill quantum only sets how often rounds come, and with the deficit bounded at 16 quanta a round costs nothing in fairness.
 
 Turn length
 ~~~~~~~~~~~

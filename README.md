@@ -75,7 +75,7 @@ Each figure names the make target that measured it, and targets are the requirem
 | The same at the unit, starts 12 cycles after each release (`pyr_unit_full_eye`) | at most 1,560,000 cycles | 1,283,846 cycles, level 0 at 4.82 pixels a clock | `make throughput` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency (`pyr_perf`) | four pixels a clock | 4.59 pixels a clock | `make test` |
 | Flow unit's context switch at level 0, 270-block rows, 200-cycle latency, each resumed row after a full-width row of another context (`flow_switch_cost`) | under 5% of a best-effort flow turn (`FLOW_QUANTUM` of 8 KiB, one level-0 row of 5,573 to 5,582 cycles) | 436 cycles a switch, 7.8% of a turn (missed, known issue) | `make test` |
-| The same at the top level, level-0 jobs of 1080x32 of two best-effort contexts one after the other and at once, reset quanta, read quota 32, write quota 16, fixed 200-cycle latency (`flow_switch_cost_top`) | under 5% of a turn | 741 cycles a switch, 13.9% of a 5,314-cycle row (missed, known issue) | `make test` |
+| The same at the top level, level-0 jobs of 1080x32 of two best-effort contexts one after the other and at once, reset quanta, read quota 32, write quota 16, fixed 200-cycle latency (`flow_switch_cost_top`) | under 5% of a turn | 741 cycles a switch, 13.9% of a 5,314-cycle row, for the case's textures moved by (5.3, -2.6) and (-3.7, 1.9) full-resolution pixels, missed and listed as a known issue. Other frames give other figures (flow design notes, Switch cost) | `make test` |
 | Whole chain over a full eye (`flow_chain_full_eye`): pyramids of two 2160x2160 frames, flow, scatter and warp with fences | output equal to the model | 5,620,942 words equal, 0 mismatches | `make long` |
 | Mean endpoint error of the bit-exact flow against a float64 flow on a float64 pyramid of the same frames, and against the translation. Six 256x256 and six 512x512 textures of 32 waves in random directions (wavelengths 8 to 256 pixels, amplitude growing with the square root of the wavelength) are each moved by a subpixel translation drawn uniformly within 24 pixels in each axis, so up to 34 pixels in length. The figure is one mean over the level-0 blocks of all twelve whose centre lies at least 32 pixels from each edge, four levels at `FLOW_THRESHOLD` 0 (model notes, Flow accuracy) | at most 0.1 and 0.3 pixel | 0.076 and 0.178 pixel over 22,272 blocks. One texture alone (translation 19.5, -21.6) gives 0.181 and 0.403 | `make flow-accuracy` |
 | The same on four full-eye frames (earlier release, the flow arithmetic is unchanged) | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel | `make flow-accuracy-full` |
@@ -150,7 +150,7 @@ Release 1.0 is the RTL of commit 74115d3. The main line since then adds position
 - In `soak_mix_s1` and `soak_mix_s3` (`make test`) the longest warp give-up lasted 53,121 and 29,760 cycles before a blocked context was boosted during its own give-up (GU-18), and lasted 907 and 1,119 cycles on release 1.0. A probe traced the long give-ups on the RTL before GU-17 to a context whose strip was given up while its earlier strip's reads waited for tokens of a bucket at rate 0, which held the warp unit's discard gate closed. The boost of GU-18 acts on every unit, but only the warp unit's give-ups were measured with it.
 - The pyramid releases a strip only once its writes are acknowledged, so that a give-up of the next strip cannot discard them in the engine (GR-1). This costs the first pass 4.59 pixels a clock against 4.98 before (`pyr_perf`, target 4). `pyr_giveup_queued` passed before that fix as well, because its timing does not reach the loss, and `soak_pyr_abort_quota` no longer reaches the timing of the check it was written for. The pyramid unit tests `pyr_give_up_queued` and `pyr_stop_after_join` do. The top-level sweep `pyr_giveup_queued_16` to `_64` moves the give-up across the end of a strip with every write held past the give-up count, but cannot show from the ports that it reached a strip's last write.
 - Five faults planted in copies of the deadline compare's parts while it was split were caught by `sched_edf_parts` and missed by `sched_edf` and `sched_edf_wrap`, whose deadlines lie within a few thousand cycles of each other, so that the upper parts change together. Only one of them is in the mutant table (M50).
-- The flow unit's context switch costs 436 cycles at level 0 with a full-width row of another context between the resumed rows, 7.8% of a 5,573-cycle turn (`flow_switch_cost`), and 741 cycles, 13.9% of a 5,314-cycle row, between two full-width best-effort contexts at the top level (`flow_switch_cost_top`), against under 5%. The resumed context reloads its I rows and its J lines, which the other context's row has evicted. One attempt, a least flow turn of several rows (`FLOW_QUANTUM` of 64 KiB and a flow turn by time of 20,480 cycles), was tried and left out, because the top-level switch still cost 6.0% and `iso_flow_long` spread by 10.3%.
+- The flow unit's context switch costs 436 cycles at level 0 with a full-width row of another context between the resumed rows, 7.8% of a 5,573-cycle turn (`flow_switch_cost`), and 741 cycles, 13.9% of a 5,314-cycle row, between two full-width best-effort contexts at the top level (`flow_switch_cost_top`, with that case's frames), against under 5%. The resumed context reloads its I rows and its J lines, which the other context's row has evicted. One attempt, a least flow turn of several rows (`FLOW_QUANTUM` of 64 KiB and a flow turn by time of 20,480 cycles), was tried and left out, because the top-level switch still cost 6.0% and `iso_flow_long` spread by 10.3%.
 - The layout misses on three blocks after its second run on this RTL (see Layout): the tile cache and the ASW_MV command processor end routing with 61 and 341 DRC violations, and the command processor misses setup at the slow corner by 4.8 ps on its descriptor address. `make synth` keeps 162 ps of `asw_flow_top`, below the 174 ps margin, on the scheduler's deficit charge, after the second attempt. These are misses of the targets, not mended here.
 - `make elab` warns that reads of the gradient unit's three-entry slot arrays (`asw_grad_iload.sv`) and of the behavioural RAM arrays, which become macros in layout, could pass their ends. The indices are bounded by design and asserted in simulation.
 - A redo of a given-up segment is given up again only while its context is blocked (bucket at rate 0, quota 0, or held flow writes), so a best-effort candidate can wait behind the redo of a slow context for as long as the redo takes at that context's rate. Without the rule a slow context would redo its first row forever.
