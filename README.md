@@ -75,9 +75,9 @@ Each figure names the make target that measured it, and targets are the requirem
 | The same at the unit, starts 12 cycles after each release (`pyr_unit_full_eye`) | at most 1,560,000 cycles | 1,283,846 cycles, level 0 at 4.82 pixels a clock | `make throughput` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency (`pyr_perf`) | four pixels a clock | 4.59 pixels a clock | `make test` |
 | Flow unit's context switch at level 0, 270-block rows, 200-cycle latency, each resumed row after a full-width row of another context (`flow_switch_cost`) | under 5% of a best-effort flow turn (`FLOW_QUANTUM` of 8 KiB, one level-0 row of 5,573 to 5,582 cycles) | 436 cycles a switch, 7.8% of a turn (missed, known issue) | `make test` |
-| The same at the top level, level-0 jobs of 1080x32 of two best-effort contexts one after the other and at once, reset quanta, read quota 32, write quota 16, fixed 200-cycle latency (`flow_switch_cost_top`) | under 5% of a turn | 741 cycles a switch, 13.9% of a 5,314-cycle row, for the case's textures moved by (5.3, -2.6) and (-3.7, 1.9) full-resolution pixels, missed and listed as a known issue. Other frames give other figures (flow design notes, Switch cost) | `make test` |
+| The same at the top level, level-0 jobs of 1080x32 of two best-effort contexts one after the other and at once, reset quanta, read quota 32, write quota 16, fixed 200-cycle latency (`flow_switch_cost_top`) | under 5% of a turn | 741 cycles a switch, 13.9% of a 5,314-cycle row, for the case's textures moved by (5.3, -2.6) and (-3.7, 1.9) full-resolution pixels, missed and listed as a known issue. Other frames give other figures (`doc/design/flow.rst`, Switch cost) | `make test` |
 | Whole chain over a full eye (`flow_chain_full_eye`): pyramids of two 2160x2160 frames, flow, scatter and warp with fences | output equal to the model | 5,620,942 words equal, 0 mismatches | `make long` |
-| Mean endpoint error of the bit-exact flow against a float64 flow on a float64 pyramid of the same frames, and against the translation. Six 256x256 and six 512x512 textures of 32 waves in random directions (wavelengths 8 to 256 pixels, amplitude growing with the square root of the wavelength) are each moved by a subpixel translation drawn uniformly within 24 pixels in each axis, so up to 34 pixels in length. The figure is one mean over the level-0 blocks of all twelve whose centre lies at least 32 pixels from each edge, four levels at `FLOW_THRESHOLD` 0 (model notes, Flow accuracy) | at most 0.1 and 0.3 pixel | 0.076 and 0.178 pixel over 22,272 blocks. One texture alone (translation 19.5, -21.6) gives 0.181 and 0.403 | `make flow-accuracy` |
+| Mean endpoint error of the bit-exact flow against a float64 flow on a float64 pyramid of the same frames, and against the translation. Six 256x256 and six 512x512 textures of 32 waves in random directions (wavelengths 8 to 256 pixels, amplitude growing with the square root of the wavelength) are each moved by a subpixel translation drawn uniformly within 24 pixels in each axis, so up to 34 pixels in length. The figure is one mean over the level-0 blocks of all twelve whose centre lies at least 32 pixels from each edge, four levels at `FLOW_THRESHOLD` 0 (`dv/model/README.rst`, Flow accuracy) | at most 0.1 and 0.3 pixel | 0.076 and 0.178 pixel over 22,272 blocks. One texture alone (translation 19.5, -21.6) gives 0.181 and 0.403 | `make flow-accuracy` |
 | The same on four full-eye frames (earlier release, the flow arithmetic is unchanged) | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel | `make flow-accuracy-full` |
 | Eye deadlines missed with both eyes running the whole chain beside six best-effort chains, one flooding and one faulting (`iso_chain`; `iso_stream` for ASW_MV) | none | none | `make test` |
 | The same over 1,000,000 cycles with every best-effort context keeping a job queued on every unit (`iso_chain_long`) | none | none over and after the window, and every later check passes (every job complete, the faulting context stopped, 169,169 words equal), run again with the testbench of 536e892 | `make long` |
