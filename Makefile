@@ -33,17 +33,21 @@ model-test:
 
 test: model-test sim-test verilator-test
 
+# Seed of the random textures, translations and envelope points of the accuracy targets
+# (CI runs seed 1)
+ACCURACY_SEED ?= 1
+
 # Flow error targets on 256x256 and 512x512 frames
 flow-accuracy:
-	python3 dv/model/flow_accuracy.py
+	python3 dv/model/flow_accuracy.py --seed $(ACCURACY_SEED)
 
 # The same targets on full-eye frames (outside CI)
 flow-accuracy-full:
-	python3 dv/model/flow_accuracy.py --size 2160 --textures 4
+	python3 dv/model/flow_accuracy.py --size 2160 --textures 4 --seed $(ACCURACY_SEED)
 
 # Parallax error target over the depth, translation and focal-length envelope, 512x512 frames
 parallax-accuracy:
-	python3 dv/model/parallax_accuracy.py
+	python3 dv/model/parallax_accuracy.py --seed $(ACCURACY_SEED)
 
 elab: elab-run
 
