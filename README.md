@@ -57,7 +57,7 @@ This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (P
 
 ## Measured results
 
-Each figure names the make target that measured it, and targets are the requirements' figures. The main line is not a release, so the figures come from several commits, each named. The `make test`, `make formal`, `make mutants`, `make coverage` and accuracy figures come from the CI run on cfdfe28 described above. The `make throughput` figures were measured on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names, the parallax stage's centre offsets and the command processor's parallax counters. The RTL has not changed since 6a5d248. The `make synth` figures come from two runs on 0e9435b, the `make pnr` figures from one run on a19779b, and the `make gate` figures from the netlists of the first of those synthesis runs with the testbench of cfdfe28, all on the RTL of this landing. The `make long` figure of `iso_chain_flood_long` was measured on 13254a5, with the RTL of this landing. Those of `iso_chain_long` and `iso_weights_long` were measured with the testbench of 536e892 and 15d668d on the RTL before positional timewarp was merged. The other `make long` figures and `make flow-accuracy-full` are release 1.0's (commit 74115d3) and were not run again. The layout's provenance is under Layout.
+Each figure names the make target that measured it, and targets are the requirements' figures. The main line is not a release, so the figures come from several commits, each named. The `make test`, `make formal`, `make mutants`, `make coverage` and seed-1 `make flow-accuracy` and `make parallax-accuracy` figures come from the CI run on cfdfe28 described above. Their figures over other seeds and `make flow-accuracy-full` were measured on 26b3188, whose models are those of cfdfe28. The `make throughput` figures were measured on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names, the parallax stage's centre offsets and the command processor's parallax counters. The RTL has not changed since 6a5d248. The `make synth` figures come from two runs on 0e9435b, the `make pnr` figures from one run on a19779b, and the `make gate` figures from the netlists of the first of those synthesis runs with the testbench of cfdfe28, all on the RTL of this landing. The `make long` figure of `iso_chain_flood_long` was measured on 13254a5, with the RTL of this landing. Those of `iso_chain_long` and `iso_weights_long` were measured with the testbench of 536e892 and 15d668d on the RTL before positional timewarp was merged. The other `make long` figures are release 1.0's (commit 74115d3) and were not run again. The layout's provenance is under Layout.
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
@@ -70,15 +70,15 @@ Each figure names the make target that measured it, and targets are the requirem
 | Flow job over a full eye, 1080x1080 at level 0, four levels, three iterations (`flow_full_eye`, doorbell to fence) | one block iteration every 8 clocks (0.125) | 0.134 (290,715 block iterations in 2,172,534 cycles) | `make throughput` |
 | Vector scatter job over a full eye (270x270 blocks), 200-cycle latency (`scatter_full_eye`, doorbell to fence), and the same with parallax and motion (`parallax_full_eye`) | at most 200,000 cycles | 165,156 cycles (157,582 on release 1.0, before the fill between rows) and 162,910 cycles, fields equal to the model | `make throughput` |
 | Depth job over a full eye, 2160x2160, read quota 32, 200-cycle latency, D16 (`depth_full_eye_d16`) and D32F (`depth_full_eye_d32f`, ASW_MV), doorbell to fence | at most 360,000 and 720,000 cycles | 293,120 and 584,720 cycles, block depths equal to the model; at the unit (`dep_unit_full_eye`) 292,062 and 583,665 | `make throughput` |
-| Error of the parallax (block depth code and scatter arithmetic) against a float64 evaluation from each block's nearest full-resolution sample, over the blocks that do not saturate, depths 250 mm to 50 m, translations to 50 mm an axis, focal lengths 600 to 1,200 pixels, D16 and D32F, both directions, corners and random points | mean at most 1/16 pixel, worst at most 1/4 pixel | mean 0.0157 pixel, worst 0.0614 pixel (1,282,524 components) | `make parallax-accuracy` |
+| Error of the parallax (block depth code and scatter arithmetic) against a float64 evaluation from each block's nearest full-resolution sample, over the blocks that do not saturate, depths 250 mm to 50 m, translations to 50 mm an axis, focal lengths 600 to 1,200 pixels, D16 and D32F, both directions, corners and random points | mean at most 1/16 pixel, worst at most 1/4 pixel | mean 0.0157 pixel, worst 0.0614 pixel (1,282,524 components) with seed 1, which CI runs. The seed draws the random points and depth samples: seeds 1 to 50 give means of 0.0157 to 0.0158 and worsts of 0.0533 to 0.0662 pixel | `make parallax-accuracy` (`ACCURACY_SEED`) |
 | Pyramid job over a full eye, 2160x2160 RGBA8 to four levels of luma, fixed 200-cycle latency (`pyr_full_eye`, doorbell to fence) | at most 1,560,000 cycles | 1,331,748 cycles, every pyramid word equal to the model | `make throughput` |
 | The same at the unit, starts 12 cycles after each release (`pyr_unit_full_eye`) | at most 1,560,000 cycles | 1,283,846 cycles, level 0 at 4.82 pixels a clock | `make throughput` |
 | Pyramid first pass, 512x256 RGBA8, fixed 200-cycle latency (`pyr_perf`) | four pixels a clock | 4.59 pixels a clock | `make test` |
 | Flow unit's context switch at level 0, 270-block rows, 200-cycle latency, each resumed row after a full-width row of another context (`flow_switch_cost`) | under 5% of a best-effort flow turn (`FLOW_QUANTUM` of 8 KiB, one level-0 row of 5,573 to 5,582 cycles) | 436 cycles a switch, 7.8% of a turn (missed, known issue) | `make test` |
 | The same at the top level, level-0 jobs of 1080x32 of two best-effort contexts one after the other and at once, reset quanta, read quota 32, write quota 16, fixed 200-cycle latency (`flow_switch_cost_top`) | under 5% of a turn | 741 cycles a switch, 13.9% of a 5,314-cycle row, for the case's textures moved by (5.3, -2.6) and (-3.7, 1.9) full-resolution pixels, missed and listed as a known issue. Other frames give other figures (`doc/design/flow.rst`, Switch cost) | `make test` |
 | Whole chain over a full eye (`flow_chain_full_eye`): pyramids of two 2160x2160 frames, flow, scatter and warp with fences | output equal to the model | 5,620,942 words equal, 0 mismatches | `make long` |
-| Mean endpoint error of the bit-exact flow against a float64 flow on a float64 pyramid of the same frames, and against the translation. Six 256x256 and six 512x512 textures of 32 waves in random directions (wavelengths 8 to 256 pixels, amplitude growing with the square root of the wavelength) are each moved by a subpixel translation drawn uniformly within 24 pixels in each axis, so up to 34 pixels in length. The figure is one mean over the level-0 blocks of all twelve whose centre lies at least 32 pixels from each edge, four levels at `FLOW_THRESHOLD` 0 (`dv/model/README.rst`, Flow accuracy) | at most 0.1 and 0.3 pixel | 0.076 and 0.178 pixel over 22,272 blocks. One texture alone (translation 19.5, -21.6) gives 0.181 and 0.403 | `make flow-accuracy` |
-| The same on four full-eye frames (earlier release, the flow arithmetic is unchanged) | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel | `make flow-accuracy-full` |
+| Mean endpoint error of the bit-exact flow against a float64 flow on a float64 pyramid of the same frames, and against the translation. Six 256x256 and six 512x512 textures of 32 waves in random directions (wavelengths 8 to 256 pixels, amplitude growing with the square root of the wavelength) are each moved by a subpixel translation drawn uniformly within 24 pixels in each axis, so up to 34 pixels in length. The figure is one mean over the level-0 blocks of all twelve whose centre lies at least 32 pixels from each edge, four levels at `FLOW_THRESHOLD` 0 (`dv/model/README.rst`, Flow accuracy) | at most 0.1 and 0.3 pixel | 0.076 and 0.178 pixel over 22,272 blocks with seed 1, which CI runs. The seed draws the textures and translations: seeds 1 to 200 give 0.072 and 0.233 over all their blocks and 0.055 to 0.137 and 0.110 to 0.807 a draw, and 32 of the 200 draws miss a target (9 the 0.1, 31 the 0.3 pixel) | `make flow-accuracy` (`ACCURACY_SEED`) |
+| The same on four full-eye textures | at most 0.1 and 0.3 pixel | 0.060 and 0.135 pixel with seed 1. Seeds 1 to 50 give 0.061 and 0.150 over all their blocks and 0.051 to 0.140 and 0.092 to 0.563 a draw, and one draw of the 50 (seed 29) misses both targets | `make flow-accuracy-full` (`ACCURACY_SEED`) |
 | Eye deadlines missed with both eyes running the whole chain beside six best-effort chains, one flooding and one faulting (`iso_chain`; `iso_stream` for ASW_MV) | none | none | `make test` |
 | The same over 1,000,000 cycles with every best-effort context keeping a job queued on every unit (`iso_chain_long`) | none | none over and after the window, and every later check passes (every job complete, the faulting context stopped, 169,169 words equal), run again with the testbench of 536e892 | `make long` |
 | Spread of bytes among the five equal-weight best-effort chain contexts that do not fault, over 1,000,000 cycles (`iso_chain_long`), as (most - least) / most | within 10% | 54.1% (2,102,528 to 4,580,000 bytes), missed after the second attempt with the shared deficit (best 41.0%, with a deficit per unit): the four mixed-chain contexts are within 10.0% and the flooding context moves the most | `make long` |
@@ -138,7 +138,7 @@ The gradient unit meets setup at the slow corner with 4.6 ps to spare, the pyram
 
 ## Known issues
 
-Release 1.0 is the RTL of commit 74115d3. The main line since then adds positional timewarp (the depth unit and the scatter's parallax) and the answers to the findings on release 1.0, and it is not a release: its synthesis, layout and closure come with release 1.1. Figures in this README name the make target and, where it is not release 1.0's, the commit they were measured on. The hang that the new boost checks found on release 1.0 (GU-22, a blocked context's own start offered and not taken) is fixed, and no other data corruption, hang or unbounded wait is known: every case that completes ends with every surface equal to the model, and every best-effort wait listed here ends, the longest at the rate of a slow context that holds a unit (a redo or a stream strip at its own rate). A deadline context that software blocks with a quota of 0 holds its unit until software frees it, because deadline segments are neither preempted nor given up. The scheduling chapter states this, and the stall belongs to that software setting, not to the design. Deadline work is boosted past every best-effort wait listed here. Four fairness targets are missed and listed below with their figures: `iso_chain_long` and `iso_weights_long` after their second attempt, and the new `iso_chain_flood_long` and the max-min share of `iso_weights_long` after their first. The boost bound that the scheduling chapter now states for the warp unit and the stream strip is exceeded in two CI cases (GU-21), which are listed as known issues. The flow unit's switch cost misses its 5% in `flow_switch_cost` and `flow_switch_cost_top`, also listed, and the layout and the synthesis margin miss as the bullet on them says.
+Release 1.0 is the RTL of commit 74115d3. The main line since then adds positional timewarp (the depth unit and the scatter's parallax) and the answers to the findings on release 1.0, and it is not a release: its synthesis, layout and closure come with release 1.1. Figures in this README name the make target and, where it is not release 1.0's, the commit they were measured on. The hang that the new boost checks found on release 1.0 (GU-22, a blocked context's own start offered and not taken) is fixed, and no other data corruption, hang or unbounded wait is known: every case that completes ends with every surface equal to the model, and every best-effort wait listed here ends, the longest at the rate of a slow context that holds a unit (a redo or a stream strip at its own rate). A deadline context that software blocks with a quota of 0 holds its unit until software frees it, because deadline segments are neither preempted nor given up. The scheduling chapter states this, and the stall belongs to that software setting, not to the design. Deadline work is boosted past every best-effort wait listed here. Four fairness targets are missed and listed below with their figures: `iso_chain_long` and `iso_weights_long` after their second attempt, and the new `iso_chain_flood_long` and the max-min share of `iso_weights_long` after their first. The boost bound that the scheduling chapter now states for the warp unit and the stream strip is exceeded in two CI cases (GU-21), which are listed as known issues. The flow unit's switch cost misses its 5% in `flow_switch_cost` and `flow_switch_cost_top`, also listed, some draws of the flow accuracy case miss its targets, and the layout and the synthesis margin miss as the bullet on them says.
 
 - `iso_chain_long` misses the isolation target's 10% spread: 54.1% on release 1.0 and the one before, after the second attempt with the shared deficit (the choice by room and the owed turns). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%).
 - `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on release 1.0 and the one before, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
@@ -163,7 +163,7 @@ Release 1.0 is the RTL of commit 74115d3. The main line since then adds position
 - A flow write error can be reported on a later row of the same context (the job still ends with an error). The J tag stage relies on `invalidate` at every change of a context's J surface, as the specification states. After a flow give-up, blocks already past the gradient unit's front still request a few J fills, which the engine discards.
 - The pyramid builder reads ahead only within a level, so the first strip of each level and a strip after another context's strip pay the read latency. Scatter job tags wrap after four jobs, so a job waits for the clear of a stopped job four starts back (at most 2,312 cycles), and the whole ring is cleared in about 2,350 cycles after a block reset.
 - `MISS_COUNT` reaches saturation in simulation only through a testbench preset of the counter (`miss_count_saturate`); the count from 0 to 2^32 - 3 is covered by the proof `formal-miss_count` alone.
-- The flow as specified does not track a 64-pixel object that moves 32 pixels (the float64 model fails the same way), so `flow_leading_edge` checks the leading edge at 16 pixels and compares the rest word for word. One 512x512 texture alone scores 0.40 pixel against ground truth; the mean meets the target.
+- The flow as specified does not track a 64-pixel object that moves 32 pixels (the float64 model fails the same way), so `flow_leading_edge` checks the leading edge at 16 pixels and compares the rest word for word. The same algorithm, with or without rounding, loses part of a large motion on some textures of the flow accuracy case, so some draws of `make flow-accuracy` miss its targets, as its row under Measured results gives.
 - The command processor decodes in ring order, so a fence wait on a later descriptor of the same context hangs that context. The specification states how software recovers it with `ABORT` and `RESET`, and `fence_hang_abort` and `fence_hang_reset` run that recovery beside the eyes.
 - The AXI engine keeps one holding register a read port for completions of dropped reads, so a second dropped read on a busy port waits for a gap. The tile cache stalls a whole tag pass when one tile class has no free line.
 - Homographies that shrink the image by more than about 2.6 drop the warp to one or two pixels a clock. The warp target holds for a smooth field. A rough field, whose block vectors are drawn uniformly within 32 pixels, gives 3.15 to 3.19 pixels a clock (`throughput_random_field`), and RVALID gaps on 20% of the cycles beside a D32F depth job give 2.96 to 3.01 (`throughput_depth_rvalid_gaps`), both below 3.4. Both are bands (128 and 256 rows), which clamp more of their samples at their edges than a full eye does, so a full eye under these conditions is likely slower still. No full-eye case of either is kept.
