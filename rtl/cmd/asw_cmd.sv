@@ -359,8 +359,10 @@ module asw_cmd
           parallax_saturated_r[c] <= '0;
           parallax_near_r[c] <= '0;
         end else if (!stop[c]) begin
-          parallax_saturated_r[c] <= parallax_saturated_r[c] + count_saturated_r[c];
-          parallax_near_r[c] <= parallax_near_r[c] + count_near_r[c];
+          parallax_saturated_r[c] <= select_count_sum(
+              parallax_saturated_r[c], count_saturated_r[c], 1'b0
+          );
+          parallax_near_r[c] <= select_count_sum(parallax_near_r[c], count_near_r[c], 1'b0);
         end
       end
     end

@@ -309,4 +309,25 @@ package asw_pkg;
     logic                   strip_last;
   } pixel_beat_t;
 
+  // Sum of two 32-bit counts and a carry in, the upper half formed for both
+  // carries of the lower one. Counters and differences of counters that
+  // synthesis built as one 32-bit carry chain, too long for the period, take
+  // their sums through it.
+  localparam int COUNT_SUM_W = 32;
+  localparam int COUNT_SUM_LOW_W = COUNT_SUM_W / 2;
+  localparam int COUNT_SUM_HIGH_W = COUNT_SUM_W - COUNT_SUM_LOW_W;
+
+  function automatic logic [COUNT_SUM_W-1:0] select_count_sum(
+      logic [COUNT_SUM_W-1:0] left, logic [COUNT_SUM_W-1:0] right, logic carry_in);
+    logic [COUNT_SUM_LOW_W:0] low;
+    logic [COUNT_SUM_HIGH_W-1:0] high;
+    logic [COUNT_SUM_HIGH_W-1:0] high_carry;
+    low = {1'b0, left[COUNT_SUM_LOW_W-1:0]} + {1'b0, right[COUNT_SUM_LOW_W-1:0]} +
+        (COUNT_SUM_LOW_W + 1)'(carry_in);
+    high = left[COUNT_SUM_W-1:COUNT_SUM_LOW_W] + right[COUNT_SUM_W-1:COUNT_SUM_LOW_W];
+    high_carry = left[COUNT_SUM_W-1:COUNT_SUM_LOW_W] + right[COUNT_SUM_W-1:COUNT_SUM_LOW_W] +
+        COUNT_SUM_HIGH_W'(1);
+    return {low[COUNT_SUM_LOW_W] ? high_carry : high, low[COUNT_SUM_LOW_W-1:0]};
+  endfunction
+
 endpackage

@@ -37,25 +37,6 @@ module asw_sched_deficit
     return {low[DEFICIT_LOW_W] ? high_carry : high, low[DEFICIT_LOW_W-1:0]};
   endfunction
 
-  // Sum of two byte counts and a carry in, formed the same way. The charge
-  // takes its difference through it, because a single 32-bit carry chain
-  // there left too little of the period.
-  localparam int COUNT_LOW_W = BYTE_COUNT_W / 2;
-  localparam int COUNT_HIGH_W = BYTE_COUNT_W - COUNT_LOW_W;
-
-  function automatic logic [BYTE_COUNT_W-1:0] select_count_sum(
-      logic [BYTE_COUNT_W-1:0] left, logic [BYTE_COUNT_W-1:0] right, logic carry_in);
-    logic [COUNT_LOW_W:0] low;
-    logic [COUNT_HIGH_W-1:0] high;
-    logic [COUNT_HIGH_W-1:0] high_carry;
-    low = {1'b0, left[COUNT_LOW_W-1:0]} + {1'b0, right[COUNT_LOW_W-1:0]} +
-        (COUNT_LOW_W + 1)'(carry_in);
-    high = left[BYTE_COUNT_W-1:COUNT_LOW_W] + right[BYTE_COUNT_W-1:COUNT_LOW_W];
-    high_carry = left[BYTE_COUNT_W-1:COUNT_LOW_W] + right[BYTE_COUNT_W-1:COUNT_LOW_W] +
-        COUNT_HIGH_W'(1);
-    return {low[COUNT_LOW_W] ? high_carry : high, low[COUNT_LOW_W-1:0]};
-  endfunction
-
   // Carry-save step of three operands into a sum and a carry vector
   function automatic logic [1:0][DEFICIT_W-1:0] save_carry(deficit_t a, deficit_t b, deficit_t c);
     logic [1:0][DEFICIT_W-1:0] vectors;
