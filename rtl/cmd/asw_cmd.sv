@@ -92,6 +92,8 @@ module asw_cmd
   addr_t        [   NUM_CTX-1:0]              ring_base;
   logic         [   NUM_CTX-1:0][        3:0] ring_size;
   ring_index_t  [   NUM_CTX-1:0]              ring_tail;
+  logic         [   NUM_CTX-1:0]              doorbell;
+  ring_index_t  [   NUM_CTX-1:0]              doorbell_tail;
   logic         [   NUM_CTX-1:0]              ctx_enable;
   addr_t        [   NUM_CTX-1:0]              fence_addr;
   logic         [   NUM_CTX-1:0]              abort;
@@ -185,6 +187,8 @@ module asw_cmd
       .o_ring_base            (ring_base),
       .o_ring_size            (ring_size),
       .o_ring_tail            (ring_tail),
+      .o_doorbell             (doorbell),
+      .o_doorbell_tail        (doorbell_tail),
       .o_ctx_enable           (ctx_enable),
       .o_fence_addr           (fence_addr),
       .o_abort                (abort),
@@ -238,6 +242,8 @@ module asw_cmd
       .i_ring_base       (ring_base),
       .i_ring_size       (ring_size),
       .i_ring_tail       (ring_tail),
+      .i_doorbell        (doorbell),
+      .i_doorbell_tail   (doorbell_tail),
       .i_rd_eligible     (rd_eligible_r),
       .o_rd_req_valid    (o_rd_req_valid),
       .i_rd_req_ready    (i_rd_req_ready),

@@ -19,6 +19,8 @@ module asw_cmd_fetch
     input addr_t       [NUM_CTX-1:0]      i_ring_base,
     input logic        [NUM_CTX-1:0][3:0] i_ring_size,
     input ring_index_t [NUM_CTX-1:0]      i_ring_tail,
+    input logic        [NUM_CTX-1:0]      i_doorbell,
+    input ring_index_t [NUM_CTX-1:0]      i_doorbell_tail,
     input logic        [NUM_CTX-1:0]      i_rd_eligible,
 
     // Read port, stream 0
@@ -52,6 +54,8 @@ module asw_cmd_fetch
   logic         [   NUM_CTX-1:0][BEAT_INDEX_W-1:0] beat_r;
   logic         [   NUM_CTX-1:0]                   error_r;
   logic         [   NUM_CTX-1:0][             3:0] type_r;
+  logic         [   NUM_CTX-1:0]                   ring_pending_r;
+  ring_index_t  [   NUM_CTX-1:0]                   head_masked;
 
   logic         [   NUM_CTX-1:0]                   want;
   logic         [   NUM_CTX-1:0]                   request;
@@ -73,8 +77,8 @@ module asw_cmd_fetch
   // Port request
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      want[c] = state_r[c] == FETCH_IDLE && i_active[c] && !i_stop[c] &&
-          (head_r[c] & ring_mask(i_ring_size[c])) != i_ring_tail[c];
+      head_masked[c] = head_r[c] & ring_mask(i_ring_size[c]);
+      want[c] = state_r[c] == FETCH_IDLE && i_active[c] && !i_stop[c] && ring_pending_r[c];
     end
   end
 
@@ -97,7 +101,10 @@ module asw_cmd_fetch
   always_comb begin
     o_rd_req = '0;
     o_rd_req.ctx = grant_index;
-    o_rd_req.addr = address_r[grant_index];
+    // Selected by the one-hot grant, which is ready before the index
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (grant[c]) o_rd_req.addr |= address_r[c];
+    end
     o_rd_req.len = LEN_W'(DESC_BEATS - 1);
     o_rd_req.tag = TAG_W'(grant_index);
   end
@@ -138,14 +145,19 @@ module asw_cmd_fetch
       beat_r <= '0;
       error_r <= '0;
       type_r <= '0;
+      ring_pending_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
+        // Head against the tail of the next cycle, registered to keep the compare off the request
+        // path. The doorbell's compare is chosen last, to keep the APB decode out of it. The flag
+        // lags a commit's head move by a cycle, which FETCH_SETTLE covers, and a RING_SIZE write,
+        // which is taken only while the context is disabled.
+        if (i_ctx_reset[c]) ring_pending_r[c] <= 1'b0;
+        else if (i_doorbell[c]) ring_pending_r[c] <= head_masked[c] != i_doorbell_tail[c];
+        else ring_pending_r[c] <= head_masked[c] != i_ring_tail[c];
+
         // Registered so that the request mux does not wait for the add
-        address_r[c] <= i_ring_base[c] + (ADDR_W'(head_r[c] & ring_mask(
-            i_ring_size[c]
-        )) << $clog2(
-            DESC_BYTES
-        ));
+        address_r[c] <= i_ring_base[c] + (ADDR_W'(head_masked[c]) << $clog2(DESC_BYTES));
 
         case (state_r[c])
           FETCH_IDLE: begin
@@ -239,6 +251,14 @@ module asw_cmd_fetch
         |=> state_r[c] == FETCH_IDLE && $stable(
         head_r[c]
     ));
+  end
+
+  // The registered flag agrees with the ring whenever the context could request
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_pending_checks
+    a_ring_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[c] == FETCH_IDLE && i_active[c]
+        |-> ring_pending_r[c] == (head_masked[c] != i_ring_tail[c]));
   end
 
   a_reset_quiet :

@@ -39,6 +39,8 @@ module asw_regs
     output addr_t       [NUM_CTX-1:0]      o_ring_base,
     output logic        [NUM_CTX-1:0][3:0] o_ring_size,
     output ring_index_t [NUM_CTX-1:0]      o_ring_tail,
+    output logic        [NUM_CTX-1:0]      o_doorbell,
+    output ring_index_t [NUM_CTX-1:0]      o_doorbell_tail,
     output logic        [NUM_CTX-1:0]      o_ctx_enable,
     output addr_t       [NUM_CTX-1:0]      o_fence_addr,
     output logic        [NUM_CTX-1:0]      o_abort,
@@ -106,6 +108,8 @@ module asw_regs
   logic        [NUM_CTX-1:0][        7:0] ring_base_hi_r;
   logic        [NUM_CTX-1:0][        3:0] ring_size_r;
   ring_index_t [NUM_CTX-1:0]              ring_tail_r;
+  logic        [NUM_CTX-1:0]              doorbell;
+  ring_index_t [NUM_CTX-1:0]              doorbell_tail;
   logic        [NUM_CTX-1:0]              enable_r;
   logic        [NUM_CTX-1:0][EVENT_W-1:0] event_r;
   logic        [NUM_CTX-1:0][EVENT_W-1:0] event_enable_r;
@@ -375,6 +379,14 @@ module asw_regs
     end
   end
 
+  // Doorbells
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      doorbell[c] = write_ctx && ctx_select[c] && offset == CTX_RING_TAIL;
+      doorbell_tail[c] = 12'(merge({20'd0, ring_tail_r[c]}, i_pwdata, i_pstrb));
+    end
+  end
+
   // Context register updates
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -403,7 +415,7 @@ module asw_regs
               if (i_pstrb[0]) ring_size_r[c] <= clamp_ring_size(i_pwdata[3:0]);
             end
             CTX_RING_TAIL: begin
-              ring_tail_r[c] <= 12'(merge({20'd0, ring_tail_r[c]}, i_pwdata, i_pstrb));
+              ring_tail_r[c] <= doorbell_tail[c];
             end
             CTX_CONTROL: begin
               if (i_pstrb[0]) enable_r[c] <= i_pwdata[CONTROL_ENABLE];
@@ -452,13 +464,15 @@ module asw_regs
   // Outputs
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      o_ring_base[c]  = {ring_base_hi_r[c], ring_base_lo_r[c], 8'h00};
-      o_ring_size[c]  = ring_size_r[c];
-      o_ring_tail[c]  = ring_tail_r[c] & ring_mask(ring_size_r[c]);
+      o_ring_base[c] = {ring_base_hi_r[c], ring_base_lo_r[c], 8'h00};
+      o_ring_size[c] = ring_size_r[c];
+      o_ring_tail[c] = ring_tail_r[c] & ring_mask(ring_size_r[c]);
+      o_doorbell_tail[c] = doorbell_tail[c] & ring_mask(ring_size_r[c]);
       o_fence_addr[c] = {fence_addr_hi_r[c], fence_addr_lo_r[c], 2'b00};
     end
   end
 
+  assign o_doorbell = doorbell;
   assign o_ctx_enable = enable_r;
   assign o_global_enable = global_enable_r;
   assign o_be_read_cap = be_read_cap_r;
