@@ -36,11 +36,11 @@ ifeq ($(BLOCK),asw_tc)
 export CORE_UTILIZATION = 20
 endif
 export MACRO_PLACE_HALO = 5 5
-# The ASW_MV command processor has about 21,000 port bits, which take 98% of
-# the tracks along its die edge. The macro placer put one of its staging
+# The command processor has 21,052 port bits in both builds, which take 98%
+# of the tracks along its die edge. The macro placer put one of its staging
 # macros in a corner against the edge, and the 350 pins behind it shorted in
 # the 1 um left between macro and edge, so its macros stay 20 um inside.
-ifeq ($(BLOCK),asw_cmd_mv)
+ifneq ($(filter asw_cmd asw_cmd_mv,$(BLOCK)),)
 export PRE_MACRO_PLACE_TCL = $(ASW_ROOT)/syn/macro_fence.tcl
 endif
 

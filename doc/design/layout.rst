@@ -96,7 +96,7 @@ The scheduler and the AXI engine have more port bits than every second track alo
 
 Every macro that the RAM wrapper can pick is listed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, taken from ``rtl/common/macros/macros.f``, and the flow fails a block whose netlist holds any other. The fakeram and fakeregfile macros have no GDS of their own (``GDS_ALLOW_EMPTY``). The register-file macros carry all their signal pins in one narrow M4 column beside their own power straps. With 2 um halos the macro placer packed the scatter unit's 85 macros 2.6 um apart, so the halos are 5 um and the core is filled to 25%. The tile cache's crossbar between its 16 banks of macros does not route at 25%, so its core is filled to 20%. Vias dropped from M5 onto the pins still broke the spacing to the straps, so a hook (``syn/macro_pin_tracks.tcl``) moves each placed macro until its pin column lies midway between two M5 tracks and keeps a strip of M5 clear beside it.
 
-The command processor has 21,052 port bits, and its pins fill 98% of the tracks along the die edge. In one layout of the ASW_MV block the macro placer put a staging macro into a corner, about 1 um from the edge, and the 350 pins behind it had only that gap to climb out through, so detailed routing ended with 341 violations there. For that block a hook (``syn/macro_fence.tcl``) fences the macros 20 um inside the core before they are placed, which leaves every pin room to turn into the core.
+The command processor has 21,052 port bits, and its pins fill 98% of the tracks along the die edge. In one layout of the ASW_MV block the macro placer put a staging macro into a corner, about 1 um from the edge, and the 350 pins behind it had only that gap to climb out through, so detailed routing ended with 341 violations there. For both command processor blocks a hook (``syn/macro_fence.tcl``) fences the macros 20 um inside the core before they are placed, which leaves every pin room to turn into the core.
 
 Equivalence
 ===========
