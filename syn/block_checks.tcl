@@ -1,4 +1,9 @@
-# Slack at each corner and unrouted nets of the finished block
+# Slack at each corner, constraint gaps and routing of the finished block
+
+# Ports without a min or a max delay, and endpoints without a check
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints \
+  > $::env(REPORTS_DIR)/6_check_setup.rpt
+
 set path $::env(REPORTS_DIR)/6_block_checks.rpt
 set report [open $path w]
 puts $report [format "clock_period %.2f" [get_property [get_clocks core_clock] period]]
@@ -22,4 +27,7 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $report "unrouted_nets $unrouted"
+
+# Opens and other faults of the wires that the nets do have
+puts $report "wiring_faults [check_wiring]"
 close $report
