@@ -42,14 +42,28 @@ case $block in
     ;;
 esac
 
+# A step makes the results of the later steps stale, so their records go too.
+# Each step records a digest of the sources it reads (source.txt), and the
+# table refuses a step of other sources than those of the checkout.
 if wants synthesis; then
   rm -rf "$out"
 fi
+if wants layout; then
+  rm -rf "$out/eq" "$out/equivalence.txt"
+fi
 mkdir -p "$out"
-touch "$out/times.txt"
+touch "$out/times.txt" "$out/source.txt"
+stamp=$(find rtl syn tools/pnr_block.sh -type f -print0 | LC_ALL=C sort -z | xargs -0 sha256sum | sha256sum | cut -d' ' -f1)
+stale=0
 for step in synthesis layout equivalence; do
   if wants $step; then
-    sed -i "/^$step /d" "$out/times.txt"
+    stale=1
+  fi
+  if [ $stale = 1 ]; then
+    sed -i "/^$step /d" "$out/times.txt" "$out/source.txt"
+  fi
+  if wants $step; then
+    echo "$step $stamp" >>"$out/source.txt"
   fi
 done
 

@@ -2,7 +2,9 @@
 """Block table of make pnr, read from the layout and equivalence reports."""
 
 import argparse
+import hashlib
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -49,18 +51,18 @@ def read_metrics(path):
 
 def read_checks(path, clock_mhz):
     slacks = {}
-    unrouted = None
+    counts = {}
     period = None
     for line in read_text(path).splitlines():
         clock = re.fullmatch(r"clock_period (\S+)", line)
         corner = re.fullmatch(r"corner (\w+) setup (\S+) hold (\S+)", line)
-        count = re.fullmatch(r"unrouted_nets (\d+)", line)
+        count = re.fullmatch(r"(unrouted_nets|wiring_faults) (\d+)", line)
         if clock:
             period = float(clock[1])
         elif corner:
             slacks[corner[1]] = (float(corner[2]), float(corner[3]))
         elif count:
-            unrouted = int(count[1])
+            counts[count[1]] = int(count[2])
         else:
             raise ReportError(f"{path}: cannot parse '{line}'")
     if period is None:
@@ -70,16 +72,71 @@ def read_checks(path, clock_mhz):
     for corner in CORNERS:
         if corner not in slacks:
             raise ReportError(f"{path}: no line for corner {corner}")
-    if unrouted is None:
-        raise ReportError(f"{path}: no unrouted_nets line")
-    return slacks, unrouted
+    for name in ("unrouted_nets", "wiring_faults"):
+        if name not in counts:
+            raise ReportError(f"{path}: no {name} line")
+    return slacks, counts["unrouted_nets"], counts["wiring_faults"]
 
 
 def read_drc(path):
-    counts = re.findall(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)", read_text(path))
-    if not counts:
-        raise ReportError(f"{path}: no count of router violations")
-    return int(counts[-1])
+    try:
+        metrics = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
+    total = 0
+    for key in ("drc_errors", "drc_errors_not_counted"):
+        name = f"detailedroute__route__{key}"
+        if not isinstance(metrics.get(name), int):
+            raise ReportError(f"{path}: no {name}")
+        total += metrics[name]
+    return total
+
+
+def read_constraint_gaps(path):
+    """Warnings of check_setup: ports without a min or max delay, untimed endpoints"""
+    gaps = []
+    for line in read_text(path).splitlines():
+        warning = re.fullmatch(r"Warning: There (?:is|are) (\d+) (.+)\.", line)
+        if warning:
+            gaps.append(f"{warning[1]} {warning[2]}")
+        elif line.strip() and not line.startswith("  "):
+            raise ReportError(f"{path}: cannot parse '{line}'")
+    return gaps
+
+
+def read_exceptions(path):
+    """Path exceptions left in the constraints of the final timing"""
+    commands = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
+                "set_disable_timing", "set_case_analysis", "set_clock_groups")
+    text = read_text(path)
+    if not re.search(r"^create_clock ", text, re.M):
+        raise ReportError(f"{path}: no create_clock")
+    return [line for line in text.splitlines() if line.split(" ", 1)[0] in commands]
+
+
+def source_stamp():
+    """Digest of rtl/, syn/ and pnr_block.sh, formed as pnr_block.sh forms it"""
+    paths = [path for folder in ("rtl", "syn") for path in Path(folder).rglob("*")
+             if path.is_file() and not path.is_symlink()]
+    paths.append(Path("tools/pnr_block.sh"))
+    digests = "".join(f"{hashlib.sha256(path.read_bytes()).hexdigest()}  {path}\n"
+                      for path in sorted(paths, key=str))
+    return hashlib.sha256(digests.encode()).hexdigest()
+
+
+def read_sources(path, stamp):
+    stamps = {}
+    for line in read_text(path).splitlines():
+        match = re.fullmatch(r"(\w+) ([0-9a-f]{64})", line)
+        if not match:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        stamps[match[1]] = match[2]
+    for step in STEPS:
+        if step not in stamps:
+            raise ReportError(f"{path}: no stamp for {step}")
+        if stamps[step] != stamp:
+            raise ReportError(f"{path}: {step} ran on other sources than rtl/, syn/ and tools/pnr_block.sh of this checkout")
+    return stamps
 
 
 def read_equivalence(block_dir):
@@ -123,14 +180,20 @@ def read_times(path):
     return times
 
 
-def block_row(block, clock_mhz, errors):
+def met(slack):
+    """A slack that the report rounded to -0.0 was negative"""
+    return slack > 0 or (slack == 0 and math.copysign(1.0, slack) > 0)
+
+
+def block_row(block, clock_mhz, stamp, errors):
     block_dir = PNR_DIR / block
     if not block_dir.is_dir():
         errors.append(f"{block}: no run in {block_dir}")
-        return [f"`{block}`", "not run"] + ["-"] * (len(HEADER) - 2), False
+        return [f"`{block}`", "not run"] + ["-"] * (len(HEADER) - 2), False, []
     base = block_dir / "flow"
     logs = base / "logs" / "asap7" / block / "base"
     reports = base / "reports" / "asap7" / block / "base"
+    results = base / "results" / "asap7" / block / "base"
 
     # Each report on its own, so a block that stopped early still shows the rest
     def attempt(read, *paths):
@@ -142,9 +205,16 @@ def block_row(block, clock_mhz, errors):
 
     sizes = attempt(read_metrics, logs / "6_report.json")
     checks = attempt(read_checks, reports / "6_block_checks.rpt", clock_mhz)
-    drc = attempt(read_drc, logs / "5_2_route.log")
+    drc = attempt(read_drc, logs / "5_2_route.json")
+    gaps = attempt(read_constraint_gaps, reports / "6_check_setup.rpt")
+    exceptions = attempt(read_exceptions, results / "6_final.sdc")
     equivalence = attempt(read_equivalence, block_dir)
     times = attempt(read_times, block_dir / "times.txt")
+    sources = attempt(read_sources, block_dir / "source.txt", stamp)
+    for gap in gaps or []:
+        errors.append(f"{block}: {gap} (6_check_setup.rpt)")
+    for line in exceptions or []:
+        errors.append(f"{block}: a path exception in the final timing: {line}")
 
     row = [f"`{block}`"]
     if sizes:
@@ -156,7 +226,10 @@ def block_row(block, clock_mhz, errors):
     for corner in CORNERS:
         row.append(f"{checks[0][corner][0]:.1f} / {checks[0][corner][1]:.1f}" if checks else "-")
     row.append(str(drc) if drc is not None else "-")
-    row.append(str(checks[1]) if checks else "-")
+    if checks:
+        row.append(f"{checks[1]} and {checks[2]} wiring faults" if checks[2] else str(checks[1]))
+    else:
+        row.append("-")
     row.append(equivalence[0] if equivalence else "-")
     if times:
         row.append(f"{sum(seconds for seconds, _ in times.values()) / 60:.0f}")
@@ -164,15 +237,23 @@ def block_row(block, clock_mhz, errors):
     else:
         row += ["-", "-"]
 
+    # Misses of the layout itself, beside the reports that could not be read
+    misses = []
+    if checks:
+        for corner, (setup, hold) in checks[0].items():
+            misses += [f"{kind} at {corner}" for kind, slack in (("setup", setup), ("hold", hold)) if not met(slack)]
+        misses += [name for name, count in (("unrouted nets", checks[1]), ("wiring faults", checks[2])) if count]
+    if drc:
+        misses.append("router DRC violations")
+    if equivalence and not equivalence[1]:
+        misses.append("no equivalence proof")
     closed = (
-        checks is not None
-        and all(setup >= 0 and hold >= 0 for setup, hold in checks[0].values())
-        and checks[1] == 0
-        and drc == 0
-        and equivalence is not None
-        and equivalence[1]
+        not misses
+        and None not in (checks, drc, equivalence, gaps, exceptions, sources)
+        and gaps == []
+        and exceptions == []
     )
-    return row, closed
+    return row, closed, misses
 
 
 def markdown(rows):
@@ -211,11 +292,12 @@ def main():
 
     rows = []
     errors = []
+    stamp = source_stamp()
     for block in args.blocks:
-        row, closed = block_row(block, args.clock_mhz, errors)
+        row, closed, misses = block_row(block, args.clock_mhz, stamp, errors)
         rows.append(row)
         if not closed:
-            errors.append(f"{block}: did not close")
+            errors.append(f"{block}: did not close" + "".join(f", {miss}" for miss in misses))
 
     table = markdown(rows)
     print("\n".join(table))

@@ -41,19 +41,21 @@ mutants-run:
 	python3 dv/mutants/run_mutants.py --runner "$(RUN_TESTS) --sim $(SIMULATOR) --jobs 1"
 
 # Synthesis of each top at 575 MHz into build/synth/TOP. The summary takes the
-# FLOW-040 note of each run; a run without one fails, and so does a top that
-# keeps less than a tenth of the period of syn/asw.sdc, or a period longer than
-# that of 575 MHz.
+# exit status and the FLOW-040 note of each run; a failed run or one without a
+# note fails, and so does a top that keeps less than a tenth of the period of
+# syn/asw.sdc, or a period longer than that of 575 MHz.
 SYNTH_TOPS ?= $(TOPS)
 CLOCK_MHZ := 575
 SDC_PERIOD_PS := $(shell sed -n 's/^set period \([0-9]*\)$$/\1/p' syn/asw.sdc)
 SYNTH_THREADS ?= 2
 
 $(addprefix synth-,$(TOPS)): synth-%: synth-period
-	@mkdir -p build/synth/$*
+	@rm -rf build/synth/$* && mkdir -p build/synth/$*
 	@echo "synth $*"
-	@TMPDIR=/tmp SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl $* build/synth/$* >build/synth/$*/synth.log 2>&1 || \
-	  { tail -n 20 build/synth/$*/synth.log; exit 1; }
+	@status=0; TMPDIR=/tmp SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl $* build/synth/$* \
+	  >build/synth/$*/synth.log 2>&1 || status=$$?; \
+	  echo "exit $$status" >build/synth/$*/status.txt; \
+	  if [ $$status -ne 0 ]; then tail -n 20 build/synth/$*/synth.log; exit 1; fi
 
 synth-period:
 	@period='$(SDC_PERIOD_PS)'; \
@@ -62,12 +64,22 @@ synth-period:
 	  echo "syn/asw.sdc: a period of $$period ps is slower than $(CLOCK_MHZ) MHz"; exit 1; \
 	fi
 
-synth-run: synth-period $(addprefix synth-,$(SYNTH_TOPS))
+# The tops run under -k, so that a failed run does not keep the other top from
+# running or from the summary.
+synth-run: synth-period
+	-@$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_TOPS))
 	@status=0; for top in $(SYNTH_TOPS); do \
-	  note=$$(grep -h '\[FLOW-040\]' build/synth/$$top/synth.log | tail -n 1); \
-	  spare=$$(echo "$$note" | sed -n 's/.* met with \([0-9]*\) ps to spare.*/\1/p'); \
+	  run=$$(cat build/synth/$$top/status.txt 2>/dev/null); \
+	  note=$$(grep -sh '\[FLOW-040\]' build/synth/$$top/synth.log | tail -n 1); \
+	  spare=$$(echo "$$note" | grep -v missed | \
+	    sed -n 's/.* the clock of $(SDC_PERIOD_PS) ps is met with \([0-9]*\) ps to spare.*/\1/p'); \
 	  echo "$$top: $${note:-no FLOW-040 note}"; \
-	  if [ -z "$$spare" ] || [ $$((spare * 10)) -lt $(SDC_PERIOD_PS) ]; then \
+	  if [ "$$run" != "exit 0" ]; then \
+	    echo "MISS $$top: the run failed ($${run:-no exit status}), see build/synth/$$top/synth.log"; status=1; \
+	  fi; \
+	  if [ -z "$$spare" ]; then \
+	    echo "MISS $$top: no FLOW-040 note that meets the clock of $(SDC_PERIOD_PS) ps"; status=1; \
+	  elif [ $$((spare * 10)) -lt $(SDC_PERIOD_PS) ]; then \
 	    echo "MISS $$top: less than a tenth of the $(SDC_PERIOD_PS) ps period to spare"; status=1; \
 	  fi; \
 	done; exit $$status
@@ -102,11 +114,24 @@ PNR_JOBS ?= $(shell cores=$$(nproc); gib=$$(awk '/MemTotal/ {print int($$2 / 104
   jobs=$$((cores / $(PNR_CORES))); memory_jobs=$$((gib / $(PNR_BLOCK_GIB))); \
   [ $$memory_jobs -lt $$jobs ] && jobs=$$memory_jobs; [ $$jobs -lt 1 ] && jobs=1; echo $$jobs)
 
+# The table, then the check that every unit that asw_core and its paths
+# instantiate is a block, and a unit that takes parameters of the build a
+# block under those of ASW_MV too
+PNR_TABLE = status=0; python3 tools/pnr_table.py --clock-mhz $(CLOCK_MHZ) --readme README.md $(PNR_BLOCKS) || status=1; \
+  units=$$(sed -n -e 's/^ *\(asw_[a-z0-9_]*\) u_[a-z0-9_]* ($$/\1/p' -e 's/^ *\(asw_[a-z0-9_]*\) \#($$/\1 \1_mv/p' \
+    rtl/core/asw_core*.sv | grep -v '^asw_core_'); \
+  if [ -z "$$units" ]; then echo "rtl/core: no unit instance found"; status=1; fi; \
+  for unit in $$units; do \
+    case " $(PNR_BLOCKS) " in *" $$unit "*) ;; *) echo "$$unit: a unit of asw_core that PNR_BLOCKS leaves out"; status=1;; esac; \
+  done; exit $$status
+
+# The folders of the blocks go first, so that the table reads this run alone
 pnr-run: synth-period
 	@mkdir -p build/pnr
+	@rm -rf $(addprefix build/pnr/,$(PNR_BLOCKS))
 	@echo "pnr: $(words $(PNR_BLOCKS)) blocks, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
 	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-block-,$(PNR_BLOCKS))
-	python3 tools/pnr_table.py --clock-mhz $(CLOCK_MHZ) --readme README.md $(PNR_BLOCKS)
+	@$(PNR_TABLE)
 
 pnr-block-%:
 	@echo "pnr $*"
@@ -114,6 +139,6 @@ pnr-block-%:
 
 # The block table again, from the reports of the last run
 pnr-table:
-	python3 tools/pnr_table.py --clock-mhz $(CLOCK_MHZ) --readme README.md $(PNR_BLOCKS)
+	@$(PNR_TABLE)
 
 .PHONY: pnr-run pnr-table
