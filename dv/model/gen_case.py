@@ -20,6 +20,7 @@ import cases_flow
 import cases_flow_order
 import cases_isolation_chain
 import cases_rate
+import cases_ring
 import cases_soak
 from asw_model import ctx_reg
 from cases_scatter import ScatterScenarios
@@ -31,6 +32,7 @@ cases_flow.SCENARIOS.update(cases_abort_giveup.SCENARIOS)
 cases_flow.SCENARIOS.update(cases_boost.SCENARIOS)
 cases_flow.SCENARIOS.update(cases_depth.SCENARIOS)
 cases_flow.SCENARIOS.update(cases_rate.SCENARIOS)
+cases_flow.SCENARIOS.update(cases_ring.SCENARIOS)
 
 CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
