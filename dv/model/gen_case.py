@@ -114,7 +114,8 @@ def make_pose(spec: dict, rng: np.random.Generator, width: int, height: int) -> 
         return model.quantize_homography(model.pose_matrix(width, height, shift=spec["pixels"]))
     if kind == "rotation":
         return model.quantize_homography(model.pose_matrix(
-            width, height, degrees=spec["degrees"], shift=spec.get("shift", (0.0, 0.0))))
+            width, height, degrees=spec["degrees"], shift=spec.get("shift", (0.0, 0.0)),
+            scale=spec.get("scale", 1.0)))
     if kind == "random":
         size = max(width, height)
         limit = spec.get("max_degrees", 5.0)
