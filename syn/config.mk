@@ -31,16 +31,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # 2.6 um apart.
 export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.60
-# The tile cache's crossbar between 16 banks of macros does not route at 25%
+# The tile cache's crossbar between 16 banks of macros does not route at 25%.
+# At 20% with 5 um halos the macro placer set RAMs side by side, one's pin
+# column 5 um from the back of the next, and the router shorted its wires in
+# that gap, so the tile cache's RAMs keep 10 um.
+export MACRO_PLACE_HALO = 5 5
 ifeq ($(BLOCK),asw_tc)
 export CORE_UTILIZATION = 20
+export MACRO_PLACE_HALO = 10 10
 endif
-export MACRO_PLACE_HALO = 5 5
 # The command processor has 21,052 port bits in both builds, which take 98%
 # of the tracks along its die edge. The macro placer put one of its staging
 # macros in a corner against the edge, and the 350 pins behind it shorted in
-# the 1 um left between macro and edge, so its macros stay 20 um inside.
-ifneq ($(filter asw_cmd asw_cmd_mv,$(BLOCK)),)
+# the 1 um left between macro and edge, so its macros stay 20 um inside. The
+# tile cache's RAMs lined every edge of its die, with the response pins placed
+# behind them, so they take the same fence.
+ifneq ($(filter asw_cmd asw_cmd_mv asw_tc,$(BLOCK)),)
 export PRE_MACRO_PLACE_TCL = $(ASW_ROOT)/syn/macro_fence.tcl
 endif
 
