@@ -111,7 +111,9 @@ def read_exceptions(path):
     text = read_text(path)
     if not re.search(r"^create_clock ", text, re.M):
         raise ReportError(f"{path}: no create_clock")
-    return [line for line in text.splitlines() if line.split(" ", 1)[0] in commands]
+    # write_sdc breaks long commands after the name (set_false_path\), so match the name alone
+    return [line for line in text.splitlines()
+            if (match := re.match(r"\s*(set_\w+)", line)) and match.group(1) in commands]
 
 
 def source_stamp():

@@ -43,7 +43,8 @@ mutants-run:
 # Synthesis of each top at 575 MHz into build/synth/TOP. The summary takes the
 # exit status and the FLOW-040 note of each run; a failed run or one without a
 # note fails, and so does a top that keeps less than a tenth of the period of
-# syn/asw.sdc, or a period longer than that of 575 MHz.
+# syn/asw.sdc, a period longer than that of 575 MHz, or a top that SYNTH_TOPS
+# leaves out.
 SYNTH_TOPS ?= $(TOPS)
 CLOCK_MHZ := 575
 SDC_PERIOD_PS := $(shell sed -n 's/^set period \([0-9]*\)$$/\1/p' syn/asw.sdc)
@@ -68,7 +69,10 @@ synth-period:
 # running or from the summary.
 synth-run: synth-period
 	-@$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_TOPS))
-	@status=0; for top in $(SYNTH_TOPS); do \
+	@status=0; for top in $(TOPS); do \
+	  case " $(SYNTH_TOPS) " in *" $$top "*) ;; *) echo "MISS $$top: SYNTH_TOPS leaves it out"; status=1;; esac; \
+	done; \
+	for top in $(SYNTH_TOPS); do \
 	  run=$$(cat build/synth/$$top/status.txt 2>/dev/null); \
 	  note=$$(grep -sh '\[FLOW-040\]' build/synth/$$top/synth.log | tail -n 1); \
 	  spare=$$(echo "$$note" | grep -v missed | \
