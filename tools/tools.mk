@@ -111,7 +111,7 @@ PNR_BLOCKS ?= asw_tc asw_warp asw_cmd asw_cmd_mv asw_grad asw_sched asw_sched_mv
 
 # Blocks run side by side on PNR_CORES cores each (four, or all if fewer), as
 # many as the cores and memory hold. PNR_BLOCK_GIB is above the largest peak
-# that a block has taken (the tile cache's layout, 8.5 GiB).
+# that a block has taken (the tile cache's layout, 8.8 GiB).
 PNR_CORES ?= $(shell cores=$$(nproc); echo $$((cores < 4 ? cores : 4)))
 PNR_BLOCK_GIB ?= 9
 PNR_JOBS ?= $(shell cores=$$(nproc); gib=$$(awk '/MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo); \
