@@ -4,7 +4,7 @@ Layout
 
 We lay out the core one unit at a time. Each block is a unit's top module under ``asw_core``, whole and with its RAM macros, synthesized on its own at the slow corner and taken to a routed design by the stock OpenROAD flow on ASAP7. Every block uses the same flow configuration (``syn/config.mk``, with the block name in ``BLOCK``), the same hooks in ``syn/`` and the same constraints (``syn/asw.sdc``, which the synthesis of the whole tops reads too). ``make pnr`` runs every block from the RTL of the checkout and then fills the layout table of the README. The tools behind each step are listed in ``tools/README.rst``.
 
-The whole core synthesizes to about 930,000 cells. The largest unit, the tile cache, is about 300,000 cells after synthesis and 521,510 after layout, and its layout took about 20 minutes and 8.8 GiB on an 8-core machine with 24 GiB when run alone, so no unit has to be split. A unit would be laid out by its submodules only if one run of it could not finish on such a machine, and the README would then give the figure that showed it and a row for each submodule and for the unit's own top logic.
+The ASW_FLOW top synthesizes to about 1,010,000 cells. The largest unit, the tile cache, is about 307,000 cells after synthesis and 549,394 after layout, and its synthesis, layout and equivalence check took 47 minutes and 8.8 GiB in ``make pnr`` on an 8-core machine with 24 GiB, beside the other blocks, so no unit has to be split. A unit would be laid out by its submodules only if one run of it could not finish on such a machine, and the README would then give the figure that showed it and a row for each submodule and for the unit's own top logic.
 
 Blocks
 ======
@@ -33,7 +33,7 @@ stream output       asw_out_stream   ASW_MV only, 136 register-file macros
 
 If the register block moves out of the command processor into ``asw_core``, ``make pnr`` adds ``asw_regs`` as a block of its own.
 
-Blocks run side by side, largest first, each on ``PNR_CORES`` cores (four, or all the cores of a smaller machine). The number that run at once is the number of cores divided by ``PNR_CORES``, but no more than the memory divided by ``PNR_BLOCK_GIB`` (9 GiB, above the largest peak seen, which was the tile cache's layout at 8.5 GiB), so the same recipe runs two blocks at a time on 8 cores and 24 GiB, and one on 2 cores. Each step of a block records its minutes and the peak memory of its largest process, and the table gives both. The flow keeps a database of every stage, 16 GB for the tile cache alone, so once a block is proved only its logs, reports, netlists and final GDS are kept (``PNR_KEEP=1`` keeps everything).
+Blocks run side by side, largest first, each on ``PNR_CORES`` cores (four, or all the cores of a smaller machine). The number that run at once is the number of cores divided by ``PNR_CORES``, but no more than the memory divided by ``PNR_BLOCK_GIB`` (9 GiB, above the largest peak seen, which was the tile cache's layout at 8.8 GiB), so the same recipe runs two blocks at a time on 8 cores and 24 GiB, and one on 2 cores. Each step of a block records its minutes and the peak memory of its largest process, and the table gives both. The flow keeps a database of every stage, 16 GB for the tile cache alone, so once a block is proved only its logs, reports, netlists and final GDS are kept (``PNR_KEEP=1`` keeps everything).
 
 Constraints
 ===========
@@ -69,8 +69,8 @@ completions           strip writer ``o_complete_valid`` 20%, stream             
                       ``i_complete`` 50%
 job record            command processor ``o_job_info`` 37%, scheduler ``i_job_info``      the scheduler orders an arriving job by its deadline in
                       63%                                                               the cycle it arrives
-memory requests       command processor ``o_rd_req`` and ``o_wr_req`` 45%, engine       the descriptor address leaves the command processor
-                      ``i_rd_req`` and ``i_wr_req`` 55%                                 through an adder
+memory requests       command processor ``o_rd_req`` and ``o_wr_req`` 45%, engine       the command processor picks the request among the
+                      ``i_rd_req`` and ``i_wr_req`` 55%                                 contexts by round robin in the cycle it leaves
 write beats           engine ``o_wr_beat_ready`` 55%, every unit's ``i_wr_beat_ready``  the engine's beat ready reads its write data queue
                       45%
 stream watchdog       command processor ``o_stream_watchdog`` 20%, stream               the stream chapter sets ``IRQ_STATUS.STREAM_WATCHDOG``
@@ -94,9 +94,9 @@ Hold is repaired with 40 ps in hand (``HOLD_SLACK_MARGIN``), to cover the change
 
 The scheduler and the AXI engine have more port bits than every second track along the edge of their die holds at 25% utilization, so pins may take every track (``PLACE_PINS_ARGS``).
 
-Every macro that the RAM wrapper can pick is listed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, taken from ``rtl/common/macros/macros.f``, and the flow fails a block whose netlist holds any other. The fakeram and fakeregfile macros have no GDS of their own (``GDS_ALLOW_EMPTY``). The register-file macros carry all their signal pins in one narrow M4 column beside their own power straps. With 2 um halos the macro placer packed the scatter unit's 85 macros 2.6 um apart, so the halos are 5 um and the core is filled to 25%. The tile cache's crossbar between its 16 banks of macros does not route at 25%, so its core is filled to 20%. Vias dropped from M5 onto the pins still broke the spacing to the straps, so a hook (``syn/macro_pin_tracks.tcl``) moves each placed macro until its pin column lies midway between two M5 tracks and keeps a strip of M5 clear beside it.
+Every macro that the RAM wrapper can pick is listed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, taken from ``rtl/common/macros/macros.f``, and the flow fails a block whose netlist holds any other. The fakeram and fakeregfile macros have no GDS of their own (``GDS_ALLOW_EMPTY``). The register-file macros carry all their signal pins in one narrow M4 column beside their own power straps. With 2 um halos the macro placer packed the scatter unit's 85 macros 2.6 um apart, so the halos are 5 um and the core is filled to 25%. The tile cache's crossbar between its 16 banks of macros does not route at 25%, so its core is filled to 20%. At 20% with 5 um halos the placer still set its RAMs side by side, each pin column 5 um from the back of the next RAM, and the router ended with 61 violations, 50 of them shorts, in those gaps, so the tile cache's halos are 10 um. Vias dropped from M5 onto the pins still broke the spacing to the straps, so a hook (``syn/macro_pin_tracks.tcl``) moves each placed macro until its pin column lies midway between two M5 tracks and keeps a strip of M5 clear beside it.
 
-The command processor has 21,052 port bits, and its pins fill 98% of the tracks along the die edge. In one layout of the ASW_MV block the macro placer put a staging macro into a corner, about 1 um from the edge, and the 350 pins behind it had only that gap to climb out through, so detailed routing ended with 341 violations there. For both command processor blocks a hook (``syn/macro_fence.tcl``) fences the macros 20 um inside the core before they are placed, which leaves every pin room to turn into the core.
+The command processor has 21,052 port bits, and its pins fill 98% of the tracks along the die edge. In one layout of the ASW_MV block the macro placer put a staging macro into a corner, about 1 um from the edge, and the 350 pins behind it had only that gap to climb out through, so detailed routing ended with 341 violations there. For both command processor blocks a hook (``syn/macro_fence.tcl``) fences the macros 20 um inside the core before they are placed, which leaves every pin room to turn into the core. The tile cache's RAMs lined every edge of its die with its response pins placed behind them, so it takes the same fence.
 
 Equivalence
 ===========
@@ -155,26 +155,17 @@ The other multiplies have operands below 16 bits (the tile cache's tile row time
 Results
 -------
 
-The figures below were measured with ``make synth`` on commit 335277c, once with each top's own target and once with the whole target. Both runs of a top gave the same cell count and slack, so a run of unchanged RTL repeats exactly, and the spread between runs comes from changes of the RTL.
-
-==============  ===========  ===========  =======  =========  ==========  ==============================================
-Top             First run    Second run   Cells    Registers  Area (µm²)  Latest path
-==============  ===========  ===========  =======  =========  ==========  ==============================================
-asw_flow_top    226 ps       226 ps       942,267  175,146    296,094     tile cache front, tile row times pitch (9x12)
-asw_mv_top      224 ps       224 ps       744,014  129,522    277,143     scheduler deficit update
-==============  ===========  ===========  =======  =========  ==========  ==============================================
-
-Both tops keep the 174 ps. On the commit before these changes (c75145a) ``asw_mv_top`` kept 156 ps, and with the scheduler's byte products alone (1268590) it kept 173 ps, with the tile cache's tile-address product as its latest path.
-
-The depth unit and the scatter's parallax stage were merged after these runs. With them, on commit 6a5d248, two runs of ``make synth`` gave the same figures:
+Two runs of ``make synth`` on the RTL of commit 8488982 (the second on e55dc77, which changes only the summary's checks) gave the same figures:
 
 ==============  ===========  ===========  =========  =========  ==========  ==============================================
 Top             First run    Second run   Cells      Registers  Area (µm²)  Latest path
 ==============  ===========  ===========  =========  =========  ==========  ==============================================
-asw_flow_top    195 ps       195 ps       1,001,248  189,714    307,062     flow solver, the Gxy product into the
-                                                                            discriminant stage
-asw_mv_top      182 ps       182 ps       824,023    144,696    289,985     command processor, a parallax counter's
-                                                                            32-bit add
+asw_flow_top    225 ps       225 ps       1,009,391  189,722    307,808     warp filter, vertical texel weights into
+                                                                            their product
+asw_mv_top      218 ps       218 ps       826,273    144,704    290,299     warp reciprocal, first estimate times second
+                                                                            error
 ==============  ===========  ===========  =========  =========  ==========  ==============================================
 
-A run on c4b2213 had put ``asw_mv_top`` at 153 ps and ``asw_flow_top`` at 197 ps, with the command processor's parallax counters as the latest path of ``asw_mv_top``: one registered report fed the adders of all eight contexts behind a context compare. Each context now adds a registered copy of its own report, zero when the report is not its own, which gave 203 ps and 183 ps in one run on 1c2beca. The parallax stage then registered its centre offsets a stage ahead of their products (6a5d248), and the estimate moved to the figures above.
+Both tops keep the 174 ps, and the latest path of each is a multiply stage of the table above. A run of unchanged RTL repeats exactly, so the spread between runs comes from changes of the RTL.
+
+The scheduler's deficit charges each context with the difference between its byte count and the count it charged last, and the command processor adds each context's parallax reports into its two 32-bit counters. Built as one 32-bit carry chain, each of these was too long for the period, so they add through ``select_count_sum`` in ``asw_pkg``, which forms the upper half for both carries of the lower half and picks one when the carry is known. The difference takes the complement of the last count and a carry in of 1. Each context adds a registered copy of its own report, zero when the report is not its own, so that no adder waits for a context compare. The command processor's fetch keeps a registered ring-pending flag for each context, so that no compare of a ring's head and tail lies on the path to the read request. The flag takes the new tail in the cycle of a doorbell write, so the fetch sees a doorbell in the cycle that it would see it with the compare.

@@ -53,11 +53,11 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (proofs in `dv/formal`), `make mutants`, `make flow-accuracy`, `make parallax-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run of `.ci/run` on a clean clone of commit cfdfe28 with an empty `HOME`, on an 8-core machine beside a `make long` case, passed in about 43 minutes: 416 model tests, 299 tests in each simulator with the four CI known issues among them (`flow_switch_cost`, `flow_switch_cost_top`, `soak_mix_s1`, `dr1_stream_quota1`), the eight proofs, 60 mutants (57 killed, 2 waived, 1 proved equivalent), both flow accuracy targets, the parallax accuracy target and both coverage targets. The commits after cfdfe28 change documents and the known-issue list's `make long` line and reasons. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. A test listed in `dv/tests/known_issues.txt` does not fail the run only when its log shows the listed check's failure and no other error.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (proofs in `dv/formal`), `make mutants`, `make flow-accuracy`, `make parallax-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run of `.ci/run` on a clean clone of commit 8488982 with an empty `HOME`, on an 8-core machine beside `make pnr` and `make synth`, passed in about 48 minutes: 422 model tests, 304 tests in each simulator with the four CI known issues among them (`flow_switch_cost`, `flow_switch_cost_top`, `soak_mix_s1`, `dr1_stream_quota1`), the eight proofs, 60 mutants (57 killed, 2 waived, 1 proved equivalent), both flow accuracy targets, the parallax accuracy target and both coverage targets. The commits after 8488982 change the checks of `make synth` and of the layout table, which CI does not run, and documents. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. A test listed in `dv/tests/known_issues.txt` does not fail the run only when its log shows the listed check's failure and no other error.
 
 ## Measured results
 
-Each figure names the make target that measured it, and targets are the requirements' figures. The main line is not a release, so the figures come from several commits, each named. The `make test`, `make formal`, `make mutants`, `make coverage` and seed-1 `make flow-accuracy` and `make parallax-accuracy` figures come from the CI run on cfdfe28 described above. Their figures over other seeds and `make flow-accuracy-full` were measured on 26b3188, whose models are those of cfdfe28. The `make throughput` figures were measured on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names, the parallax stage's centre offsets and the command processor's parallax counters. The RTL has not changed since 6a5d248. The `make synth` figures come from two runs on 0e9435b, the `make pnr` figures from one run on a19779b, and the `make gate` figures from the netlists of the first of those synthesis runs with the testbench of cfdfe28, all on the RTL of this landing. The `make long` figure of `iso_chain_flood_long` was measured on 13254a5, with the RTL of this landing. Those of `iso_chain_long` and `iso_weights_long` were measured with the testbench of 536e892 and 15d668d on the RTL before positional timewarp was merged. The other `make long` figures are release 1.0's (commit 74115d3) and were not run again. The layout's provenance is under Layout.
+Each figure names the make target that measured it, and targets are the requirements' figures. The main line is not a release, so the figures come from several commits, each named. The `make test`, `make formal`, `make mutants`, `make coverage` and seed-1 `make flow-accuracy` and `make parallax-accuracy` figures come from the CI run on 8488982 described above. Their figures over other seeds and `make flow-accuracy-full` were measured on 26b3188, whose accuracy models are those of 8488982. The `make throughput` figures were measured on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names, the parallax stage's centre offsets and the command processor's parallax counters, and in 8488982 in the adds of the scheduler's deficit and the parallax counters and the command processor's registered ring-pending flag, which the `make throughput` cases did not run on. The `make synth` figures come from two runs on the RTL of 8488982, the `make pnr` figures from one run on 8488982, and the `make gate` figures from the netlists of the second of those synthesis runs, all on the RTL of this landing. The `make long` figure of `iso_chain_flood_long` was measured on 13254a5, before the changes of 8488982. Those of `iso_chain_long` and `iso_weights_long` were measured with the testbench of 536e892 and 15d668d on the RTL before positional timewarp was merged. The other `make long` figures are release 1.0's (commit 74115d3) and were not run again. The layout's provenance is under Layout.
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
@@ -94,16 +94,16 @@ Each figure names the make target that measured it, and targets are the requirem
 | First flow read of a best-effort context after its doorbell while another best-effort context holds the flow unit with its write quota committed to 0 (`flow_leave_quota0`) or its bucket emptied (`flow_leave_bucket0`) | one flow row and the margin, 8,700 cycles | 1,047 cycles (first write 1,477) and 4,896 cycles | `make test` |
 | Random soak of give-ups on every unit, buckets and quotas to 0 and back, aborts, resets and commits beside both eyes (`soak_mix_s1` to `s3` in `make test`, `s4` to `s40` in `make long`), and aborts of a stalled context around its give-up on every unit (`abort_giveup_*`) | every check passes, every surface equal to the model | 40 of 40 seeds and 16 of 16 abort cases passed on release 1.0. With the stop and boost checks added since, the 16 abort cases pass, and `soak_mix_s1` and `s3` fail only the boost check (GU-21, known issues), with every surface equal to the model. Seeds 4 to 40 were not run again. The longest warp give-up of seeds 1 to 3 on release 1.0 is 907, 750 and 1,119 cycles | `make test`, `make long` |
 | First read of a best-effort warp job behind a best-effort stream strip whose context is blocked in mid-strip (`boost_stream_stuck`, ASW_MV) | the turn, the give-up count and the stream-strip blocking term, 24,084 cycles | 1,155 cycles | `make test` |
-| Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | On 0e9435b, two runs each: `asw_flow_top` 162 and 162 ps (1,002,390 cells, 189,714 registers, 307,287 µm²), missed after the second attempt, and `asw_mv_top` 207 and 207 ps (826,822 cells, 144,650 registers, 290,254 µm²), met. The latest path of `asw_flow_top` runs from the scheduler's byte count into its deficit charge, and that of `asw_mv_top` from the reset to `o_wvalid`. The ports count from a virtual clock of the same period, which the estimate gives no clock tree, as the layout counts them from a register's clock pin. The first attempt counted them from the clock edge and gave 144 and 125 ps, with register-to-port paths latest. `doc/design/layout.rst` lists every multiply whose wider operand has 16 bits or more with its stage | `make synth` |
-| Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of 0e9435b (67 s and 372 s) | `make gate` |
-| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 98.9% of lines (7,695 of 7,779) and 97.9% of branches (2,463 of 2,516), with 48 lines and 14 branches excluded; the depth unit 98.3% and 94.4% (CI run on cfdfe28) | `make coverage` |
-| Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 96 of 96 points hit (CI run on cfdfe28; the report counted 97 on 842aa2f with the same cover files, and the difference was not traced) | `make coverage` |
-| Proofs of the AXI tracker's order, the quotas, caps and global limits, the command processor bounce's bound, the warp unit's start bound with and without stops, the depth unit's start bound (depth 48), an inductive proof of the miss counter's saturation, and an unbounded proof that the shared read stream's tag queue loses, duplicates and misroutes no response (four contexts of eight entries) | every proof passes | all eight pass (CI run on cfdfe28) | `make formal` |
-| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) | every mutant killed or shown equivalent | 60 mutants: 57 killed (M57 to M61 new in the depth unit and M62 to M64 in the parallax stage), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (CI run on cfdfe28) | `make mutants` |
+| Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | On the RTL of 8488982, two runs each: `asw_flow_top` 225 and 225 ps (1,009,391 cells, 189,722 registers, 307,808 µm²) and `asw_mv_top` 218 and 218 ps (826,273 cells, 144,704 registers, 290,299 µm²), both met. The latest path of `asw_flow_top` is the warp filter's product of its vertical texel weights, and that of `asw_mv_top` a product of the warp unit's reciprocal. The ports count from a virtual clock of the same period, which the estimate gives no clock tree, as the layout counts them from a register's clock pin. `doc/design/layout.rst` lists every multiply whose wider operand has 16 bits or more with its stage | `make synth` |
+| Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of the second `make synth` run above (52 s and 294 s) | `make gate` |
+| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 98.9% of lines (7,705 of 7,789) and 97.9% of branches (2,465 of 2,518), with 48 lines and 14 branches excluded; the depth unit 98.3% and 94.4% (CI run on 8488982) | `make coverage` |
+| Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 96 of 96 points hit (CI run on 8488982; the report counted 97 on 842aa2f with the same cover files, and the difference was not traced) | `make coverage` |
+| Proofs of the AXI tracker's order, the quotas, caps and global limits, the command processor bounce's bound, the warp unit's start bound with and without stops, the depth unit's start bound (depth 48), an inductive proof of the miss counter's saturation, and an unbounded proof that the shared read stream's tag queue loses, duplicates and misroutes no response (four contexts of eight entries) | every proof passes | all eight pass (CI run on 8488982) | `make formal` |
+| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) | every mutant killed or shown equivalent | 60 mutants: 57 killed (M57 to M61 new in the depth unit and M62 to M64 in the parallax stage), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (CI run on 8488982). M20 and M39 moved with their lines in 8488982 and keep their faults (`dv/tests/README.rst`) | `make mutants` |
 
 ### Layout
 
-`make pnr` lays out every unit whole, as a block of its own, from one `syn/config.mk` and one `syn/asw.sdc` and from the RTL of the checkout, and then fills the table below from the run's reports (`tools/README.rst` names the tools and the report files). The command processor block holds the register block. No unit is split, because the largest, the tile cache at about 520,000 cells, was synthesized and laid out in about 20 minutes and 8.8 GiB on an 8-core machine with 24 GiB on the last release, and in 47 minutes and 8.7 GiB on two cores beside other runs on this one (`make pnr`), and its equivalence check then takes about two minutes. Blocks run side by side, as many as the cores and memory allow, largest first, and each row gives the minutes of the block's synthesis, layout and equivalence check and the peak memory of its largest step. `doc/design/layout.rst` describes the recipe.
+`make pnr` lays out every unit whole, as a block of its own, from one `syn/config.mk` and one `syn/asw.sdc` and from the RTL of the checkout, and then fills the table below from the run's reports (`tools/README.rst` names the tools and the report files). The command processor block holds the register block. No unit is split, because the largest, the tile cache at 549,394 cells, was synthesized, laid out and proved equal in 47 minutes and 8.8 GiB on four cores of an 8-core machine with 24 GiB beside the other blocks (`make pnr`). Blocks run side by side, as many as the cores and memory allow, largest first, and each row gives the minutes of the block's synthesis, layout and equivalence check and the peak memory of its largest step. `doc/design/layout.rst` describes the recipe.
 
 The clock is 575 MHz, a period of 1,739 ps. Each port of a block takes a share of the period for its own side, and its delay is the rest, so the two sides of every unit boundary and any logic of `asw_core` between them add up to at most one period: outputs take 40% and inputs 60%, and the ports of paths that run from an input straight to an output or through logic of `asw_core` take the shares of a chain that still adds up to one period (the warp start, strip restart, stop, gradient result and idle, busy and drain flags, give-up, pixel port, completions, memory requests, write beats, stream watchdog and stream grant). `doc/design/layout.rst` lists the chains with their shares and reasons, and `make lint` checks that every listed net and the defaults add up to at most the period and that the period is that of 575 MHz. The logic of `asw_core` itself lies in no block and is timed in `make synth` of the whole tops.
 
@@ -113,32 +113,28 @@ Each routed block is proved equal to its RTL from reset, with the RAM macros com
 
 | Block | Cells | Setup / hold at WC (ps) | Setup / hold at BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes | Peak memory (GiB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `asw_tc` | - | - | - | 61 | - | not run | - | - |
-| `asw_warp` | 323,892 and 26 macros, 44,858 µm² | 35.0 / 77.6 | 177.1 / 24.3 | 0 | 0 | equal | 31 | 3.9 |
-| `asw_cmd` | 251,684 and 6 macros, 27,867 µm² | -4.8 / 38.9 | 168.3 / 23.2 | 0 | 0 | equal | 10 | 2.8 |
-| `asw_cmd_mv` | - | - | - | 341 | - | not run | - | - |
-| `asw_grad` | 150,409 and 12 macros, 40,048 µm² | 4.6 / 51.6 | 111.8 / 18.9 | 0 | 0 | equal | 7 | 2.1 |
-| `asw_sched` | 134,240, 15,371 µm² | 19.5 / 71.0 | 165.6 / 24.0 | 0 | 0 | equal | 6 | 1.8 |
-| `asw_sched_mv` | 135,261, 15,508 µm² | 24.8 / 93.6 | 169.4 / 30.5 | 0 | 0 | equal | 5 | 1.8 |
-| `asw_axi_engine` | 125,309, 13,676 µm² | 8.8 / 103.9 | 286.1 / 30.0 | 0 | 0 | equal | 5 | 1.7 |
-| `asw_flow` | 133,299 and 15 macros, 17,904 µm² | 26.5 / 71.9 | 169.6 / 27.0 | 0 | 0 | equal | 4 | 1.7 |
+| `asw_tc` | 549,394 and 78 macros, 163,989 µm² | 25.5 / 37.6 | 230.8 / 1.3 | 0 | 0 | equal | 47 | 8.8 |
+| `asw_warp` | 323,892 and 26 macros, 44,858 µm² | 35.0 / 77.6 | 177.1 / 24.3 | 0 | 0 | equal | 39 | 4.1 |
+| `asw_cmd` | 230,805 and 6 macros, 26,561 µm² | 32.2 / 37.1 | 170.3 / 22.4 | 0 | 0 | equal | 7 | 3.1 |
+| `asw_cmd_mv` | 229,675 and 6 macros, 26,394 µm² | 21.7 / 35.4 | 160.8 / 23.7 | 0 | 0 | equal | 6 | 2.7 |
+| `asw_grad` | 150,409 and 12 macros, 40,048 µm² | 4.6 / 51.6 | 111.8 / 18.9 | 0 | 0 | equal | 5 | 2.1 |
+| `asw_sched` | 134,849, 15,453 µm² | 26.9 / 101.2 | 172.8 / 30.4 | 0 | 0 | equal | 4 | 1.7 |
+| `asw_sched_mv` | 133,885, 15,329 µm² | 6.1 / 44.6 | 165.4 / 3.4 | 0 | 0 | equal | 4 | 1.7 |
+| `asw_axi_engine` | 125,309, 13,676 µm² | 8.8 / 103.9 | 286.1 / 30.0 | 0 | 0 | equal | 3 | 1.7 |
+| `asw_flow` | 133,299 and 15 macros, 17,904 µm² | 26.5 / 71.9 | 169.6 / 27.0 | 0 | 0 | equal | 3 | 1.7 |
 | `asw_pyr` | 69,644 and 8 macros, 9,919 µm² | 4.1 / 110.3 | 278.6 / 31.9 | 0 | 0 | equal | 2 | 0.9 |
-| `asw_dep` | 45,114 and 4 macros, 5,913 µm² | 42.5 / 106.5 | 294.8 / 33.7 | 0 | 0 | equal | 2 | 0.7 |
-| `asw_scat` | 125,567 and 95 macros, 37,922 µm² | 59.2 / 67.1 | 289.2 / 24.1 | 0 | 0 | equal | 5 | 2.2 |
+| `asw_dep` | 45,114 and 4 macros, 5,913 µm² | 42.5 / 106.5 | 294.8 / 33.7 | 0 | 0 | equal | 1 | 0.8 |
+| `asw_scat` | 125,567 and 95 macros, 37,922 µm² | 59.2 / 67.1 | 289.2 / 24.1 | 0 | 0 | equal | 4 | 2.2 |
 | `asw_out_strip` | 45,335 and 5 macros, 6,214 µm² | 6.7 / 37.0 | 63.8 / 10.2 | 0 | 0 | equal | 2 | 0.7 |
-| `asw_out_stream` | 71,856 and 136 macros, 42,524 µm² | 23.8 / 70.6 | 189.4 / 32.6 | 0 | 0 | equal | 4 | 2.1 |
+| `asw_out_stream` | 71,856 and 136 macros, 42,524 µm² | 23.8 / 70.6 | 189.4 / 32.6 | 0 | 0 | equal | 3 | 2.1 |
 
-Every row comes from one run of `make pnr PNR_JOBS=2 PNR_CORES=4` on a clean checkout of a19779b, whose RTL is that of this landing, on an 8-core machine beside a synthesis run. The scheduler and the command processor are laid out in their ASW_MV configurations as well (`asw_sched_mv` and `asw_cmd_mv`). Eleven of the fourteen blocks route with no DRC violation and no unrouted net, meet setup and hold at both corners and are proved equal. Three miss after the second layout of this RTL:
+Every row comes from one run of a plain `make pnr` on a clean checkout of 8488982, on an 8-core machine beside `.ci/run` and `make synth`, which ran two blocks at a time on four cores each. The RTL, `syn/` and `tools/pnr_block.sh` of that commit are those of this landing, and the table checks their digest at every step. The commits after it change the table's own checks, and `make pnr-table` on the same run passed under them. The scheduler and the command processor are laid out in their ASW_MV configurations as well (`asw_sched_mv` and `asw_cmd_mv`). All fourteen blocks route with no DRC violation and no unrouted net, meet setup and hold at both corners and are proved equal. The tile cache keeps its RAMs 10 um apart and, like both command processor blocks, 20 um inside its core (`doc/design/layout.rst`).
 
-- `asw_tc` ends detailed routing with 61 DRC violations (50 of them shorts), so the flow stops before its timing and equivalence reports. Its core is filled to 20%. The first layout, at 25%, left 1,061 violations and unrouted nets.
-- `asw_cmd` misses setup at the slow corner by 4.8 ps, from `RING_SIZE` through the descriptor address adder to `o_rd_req` (45% of the period, the memory-requests chain). The first layout, with the same share on that path, met it with 11.1 ps.
-- `asw_cmd_mv` ends detailed routing with 341 DRC violations (171 of them shorts). The first layout routed it clean, met setup with 7.7 ps at the slow corner and proved it equal.
-
-The gradient unit meets setup at the slow corner with 4.6 ps to spare, the pyramid builder with 4.1 ps and the strip writer with 6.7 ps.
+The least margins are setup at the slow corner in the gradient unit (4.6 ps), the pyramid builder (4.1 ps), the ASW_MV scheduler (6.1 ps) and the strip writer (6.7 ps), and hold at the fast corner in the tile cache (1.3 ps) and the ASW_MV scheduler (3.4 ps).
 
 ## Known issues
 
-Release 1.0 is the RTL of commit 74115d3. The main line since then adds positional timewarp (the depth unit and the scatter's parallax) and the answers to the findings on release 1.0, and it is not a release: its synthesis, layout and closure come with release 1.1. Figures in this README name the make target and, where it is not release 1.0's, the commit they were measured on. The hang that the new boost checks found on release 1.0 (GU-22, a blocked context's own start offered and not taken) is fixed, and no other data corruption, hang or unbounded wait is known: every case that completes ends with every surface equal to the model, and every best-effort wait listed here ends, the longest at the rate of a slow context that holds a unit (a redo or a stream strip at its own rate). A deadline context that software blocks with a quota of 0 holds its unit until software frees it, because deadline segments are neither preempted nor given up. The scheduling chapter states this, and the stall belongs to that software setting, not to the design. Deadline work is boosted past every best-effort wait listed here. Four fairness targets are missed and listed below with their figures: `iso_chain_long` and `iso_weights_long` after their second attempt, and the new `iso_chain_flood_long` and the max-min share of `iso_weights_long` after their first. The boost bound that the scheduling chapter now states for the warp unit and the stream strip is exceeded in two CI cases (GU-21), which are listed as known issues. The flow unit's switch cost misses its 5% in `flow_switch_cost` and `flow_switch_cost_top`, also listed, some draws of the flow accuracy case miss its targets, and the layout and the synthesis margin miss as the bullet on them says.
+Release 1.0 is the RTL of commit 74115d3. The main line since then adds positional timewarp (the depth unit and the scatter's parallax) and the answers to the findings on release 1.0, and it is not a release: its synthesis, layout and closure come with release 1.1. Figures in this README name the make target and, where it is not release 1.0's, the commit they were measured on. The hang that the new boost checks found on release 1.0 (GU-22, a blocked context's own start offered and not taken) is fixed, and no other data corruption, hang or unbounded wait is known: every case that completes ends with every surface equal to the model, and every best-effort wait listed here ends, the longest at the rate of a slow context that holds a unit (a redo or a stream strip at its own rate). A deadline context that software blocks with a quota of 0 holds its unit until software frees it, because deadline segments are neither preempted nor given up. The scheduling chapter states this, and the stall belongs to that software setting, not to the design. Deadline work is boosted past every best-effort wait listed here. Four fairness targets are missed and listed below with their figures: `iso_chain_long` and `iso_weights_long` after their second attempt, and the new `iso_chain_flood_long` and the max-min share of `iso_weights_long` after their first. The boost bound that the scheduling chapter now states for the warp unit and the stream strip is exceeded in two CI cases (GU-21), which are listed as known issues. The flow unit's switch cost misses its 5% in `flow_switch_cost` and `flow_switch_cost_top`, also listed, and some draws of the flow accuracy case miss its targets.
 
 - `iso_chain_long` misses the isolation target's 10% spread: 54.1% on release 1.0 and the one before, after the second attempt with the shared deficit (the choice by room and the owed turns). The best figure over all attempts is 41.0%, with a deficit per unit two releases back. The four mixed-chain contexts stay within 10.0% of each other. They wait on their own fences and leave the units without candidates, and a unit never idles to let them catch up, so the flooding context takes what they leave. The shared deficit evens out contexts that keep candidates waiting (`dr5_fairness` 0.24%, `iso_flow_long` 4.8%, `iso_flow_bucket_long` 4.3%).
 - `iso_weights_long` misses the target for unequal weights after its second attempt: 168.3% off the weighted share on release 1.0 and the one before, best 64.3% with the choice by room alone, before a slow context was made to wait its turn, which cost the warp flooder most of its bandwidth. Contexts that keep only flow jobs queued are limited by the flow unit's rate, far below the bytes a cycle of the warp unit, so they cannot take a byte share beside warp work. `iso_weights_mix_long`, where every context runs the mixed chain, now meets it (9.7%).
@@ -151,7 +147,6 @@ Release 1.0 is the RTL of commit 74115d3. The main line since then adds position
 - The pyramid releases a strip only once its writes are acknowledged, so that a give-up of the next strip cannot discard them in the engine (GR-1). This costs the first pass 4.59 pixels a clock against 4.98 before (`pyr_perf`, target 4). `pyr_giveup_queued` passed before that fix as well, because its timing does not reach the loss, and `soak_pyr_abort_quota` no longer reaches the timing of the check it was written for. The pyramid unit tests `pyr_give_up_queued` and `pyr_stop_after_join` do. The top-level sweep `pyr_giveup_queued_16` to `_64` moves the give-up across the end of a strip with every write held past the give-up count, but cannot show from the ports that it reached a strip's last write.
 - Five faults planted in copies of the deadline compare's parts while it was split were caught by `sched_edf_parts` and missed by `sched_edf` and `sched_edf_wrap`, whose deadlines lie within a few thousand cycles of each other, so that the upper parts change together. Only one of them is in the mutant table (M50).
 - The flow unit's context switch costs 436 cycles at level 0 with a full-width row of another context between the resumed rows, 7.8% of a 5,573-cycle turn (`flow_switch_cost`), and 741 cycles, 13.9% of a 5,314-cycle row, between two full-width best-effort contexts at the top level (`flow_switch_cost_top`, with that case's frames), against under 5%. The resumed context reloads its I rows and its J lines, which the other context's row has evicted. One attempt, a least flow turn of several rows (`FLOW_QUANTUM` of 64 KiB and a flow turn by time of 20,480 cycles), was tried and left out, because the top-level switch still cost 6.0% and `iso_flow_long` spread by 10.3%.
-- The layout misses on three blocks after its second run on this RTL (see Layout): the tile cache and the ASW_MV command processor end routing with 61 and 341 DRC violations, and the command processor misses setup at the slow corner by 4.8 ps on its descriptor address. `make synth` keeps 162 ps of `asw_flow_top`, below the 174 ps margin, on the scheduler's deficit charge, after the second attempt. These are misses of the targets, not mended here.
 - `make elab` warns that reads of the gradient unit's three-entry slot arrays (`asw_grad_iload.sv`) and of the behavioural RAM arrays, which become macros in layout, could pass their ends. The indices are bounded by design and asserted in simulation.
 - A redo of a given-up segment is given up again only while its context is blocked (bucket at rate 0, quota 0, or held flow writes), so a best-effort candidate can wait behind the redo of a slow context for as long as the redo takes at that context's rate. Without the rule a slow context would redo its first row forever.
 - A stream strip is never given up, because the reorder buffer holds part of it. A best-effort stream strip whose context is blocked is boosted instead once it has stalled for the give-up count after its turn ended (GU-19), so it can move the rest of one strip past its bucket and quotas, and the best-effort work behind it waits for the rest of the strip at the global limits. A stream strip whose context is only slow still holds the warp unit until it ends at its own rate. Deadline work is not held up, because it boosts the running segment.
