@@ -2,10 +2,9 @@
 
 from __future__ import annotations
 
-import sys
-
 import asw_model as model
 from asw_model import ctx_reg
+from cases_scatter import generator
 
 IRQ_CONTEXTS = 0xFF
 LOTS = 1 << 30
@@ -25,11 +24,6 @@ STRAY_ID = 0x3F
 # Cycles from the doorbell's access to the cfg_load of the job's first segment, for a lone deadline
 # context at a fixed latency of 60 cycles, found by reads at each cycle
 CFG_LOAD_AFTER_DOORBELL = 94
-
-
-def generator(case):
-    """The module that defines the case class, run as a script or imported."""
-    return sys.modules[type(case).__module__]
 
 
 def by_role(contexts, role: str):

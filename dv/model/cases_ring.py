@@ -4,10 +4,10 @@ that are moved, resized or restarted between uses."""
 from __future__ import annotations
 
 import dataclasses
-import sys
 
 import asw_model as model
 from asw_model import ctx_reg
+from cases_scatter import generator
 
 # Word 0 of an entry beyond the tail. Type 0 faults DESC_TYPE as soon as it is read, so a fetch
 # past the tail stops the context.
@@ -18,11 +18,6 @@ EMPTY_WATCH = 400
 STEP_CYCLES = 4000
 # Spread of the upper tail bits, which the ring size masks off
 TAIL_SPREAD = 37
-
-
-def generator(case):
-    """The module that defines the case class, run as a script or imported."""
-    return sys.modules[type(case).__module__]
 
 
 class Ring:
