@@ -53,7 +53,7 @@ if wants layout; then
 fi
 mkdir -p "$out"
 touch "$out/times.txt" "$out/source.txt"
-stamp=$(find rtl syn tools/pnr_block.sh -type f -print0 | LC_ALL=C sort -z | xargs -0 sha256sum | sha256sum | cut -d' ' -f1)
+stamp=$(python3 tools/pnr_table.py --source-stamp)
 stale=0
 for step in synthesis layout equivalence; do
   if wants $step; then

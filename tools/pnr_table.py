@@ -117,7 +117,7 @@ def read_exceptions(path):
 
 
 def source_stamp():
-    """Digest of rtl/, syn/ and pnr_block.sh, formed as pnr_block.sh forms it"""
+    """Digest of rtl/, syn/ and pnr_block.sh, which pnr_block.sh records for each step"""
     paths = [path for folder in ("rtl", "syn") for path in Path(folder).rglob("*")
              if path.is_file() and not path.is_symlink()]
     paths.append(Path("tools/pnr_block.sh"))
@@ -287,10 +287,17 @@ def fill_readme(path, table):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("blocks", nargs="+")
+    parser.add_argument("blocks", nargs="*")
     parser.add_argument("--readme", type=Path, help="fill the Layout table of this README")
-    parser.add_argument("--clock-mhz", type=float, required=True, help="the clock each block must meet")
+    parser.add_argument("--clock-mhz", type=float, help="the clock each block must meet")
+    parser.add_argument("--source-stamp", action="store_true",
+                        help="print the digest of the sources that pnr_block.sh records, and stop")
     args = parser.parse_args()
+    if args.source_stamp:
+        print(source_stamp())
+        return 0
+    if not args.blocks or args.clock_mhz is None:
+        parser.error("blocks and --clock-mhz are required")
 
     rows = []
     errors = []
