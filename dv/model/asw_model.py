@@ -853,6 +853,12 @@ def program_wait_idle(program: Program, max_cycles: int):
     program.poll(REG_STATUS, 1, 1, max_cycles)
 
 
+def program_disable(program: Program, ctx: int, max_cycles: int):
+    """Clears the context's ENABLE and waits until it is idle with no job left."""
+    program.write(ctx_reg(ctx, CTX_CONTROL), 0)
+    program.poll(ctx_reg(ctx, CTX_STATUS), STATE_IDLE, STATUS_JOBS | 3, max_cycles)
+
+
 def warp_cycles(width: int, height: int, factor: int = 12) -> int:
     """Generous cycle budget for one warp job, for polls and the watchdog."""
     return factor * width * height // 4 + 20_000

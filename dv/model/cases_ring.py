@@ -200,11 +200,6 @@ def scenario_ring_sizes(case):
     case.max_cycles = 60 * large.budget() + 4 * budget
 
 
-def wait_idle_context(program: model.Program, ctx: int, budget: int):
-    program.write(ctx_reg(ctx, model.CTX_CONTROL), 0)
-    program.poll(ctx_reg(ctx, model.CTX_STATUS), model.STATE_IDLE, model.STATUS_JOBS | 3, budget)
-
-
 def scenario_ring_switch(case):
     """One context moves its ring between uses: a ring of four grows to eight with RING_HEAD at 3,
     the ring base moves with RING_HEAD at 7 and the next jobs wrap there, a context with a job
@@ -250,7 +245,7 @@ def scenario_ring_switch(case):
         first.poison(index)
 
     program.comment("the ring grows to eight entries with RING_HEAD at 3, so it no longer wraps after entry 3")
-    wait_idle_context(program, ctx, budget)
+    model.program_disable(program, ctx, budget)
     program.write(size, 3)
     program.read(size, 3)
     program.read(head, 3)
@@ -267,7 +262,7 @@ def scenario_ring_switch(case):
         first.poison(index)
 
     program.comment("the ring moves to a new base with RING_HEAD at 7, and the next two jobs wrap there")
-    wait_idle_context(program, ctx, budget)
+    model.program_disable(program, ctx, budget)
     program.write(base, rings["second"] & 0xFFFF_FF00)
     second = Ring(program, rings["second"], 3)
     second.put(7, jobs[7].job)
@@ -309,7 +304,7 @@ def scenario_ring_switch(case):
     third = Ring(program, rings["third"], 1)
     third.put(0, jobs[11].job)
     third.poison(1)
-    wait_idle_context(program, ctx, budget)
+    model.program_disable(program, ctx, budget)
     program.write(control, model.CONTROL_RESET)
     program.write(base, rings["third"] & 0xFFFF_FF00)
     program.write(size, 1)
