@@ -4,7 +4,7 @@ Layout
 
 We lay out the core one unit at a time. Each block is a unit's top module under ``asw_core``, whole and with its RAM macros, synthesized on its own at the slow corner and taken to a routed design by the stock OpenROAD flow on ASAP7. Every block uses the same flow configuration (``syn/config.mk``, with the block name in ``BLOCK``), the same hooks in ``syn/`` and the same constraints (``syn/asw.sdc``, which the synthesis of the whole tops reads too). ``make pnr`` runs every block from the RTL of the checkout and then fills the layout table of the README. The tools behind each step are listed in ``tools/README.rst``.
 
-The ASW_FLOW top synthesizes to about 1,010,000 cells. The largest unit, the tile cache, is about 307,000 cells after synthesis and 549,394 after layout, and its synthesis, layout and equivalence check took 47 minutes and 8.8 GiB in ``make pnr`` on an 8-core machine with 24 GiB, beside the other blocks, so no unit has to be split. A unit would be laid out by its submodules only if one run of it could not finish on such a machine, and the README would then give the figure that showed it and a row for each submodule and for the unit's own top logic.
+The ASW_FLOW top synthesizes to about 1,010,000 cells. The largest unit, the tile cache, is about 307,000 cells after synthesis and 549,394 after layout, and its synthesis, layout and equivalence check took 47 and 49 minutes and 8.8 GiB in two runs of ``make pnr`` on an 8-core machine with 24 GiB, beside the other blocks, so no unit has to be split. A unit would be laid out by its submodules only if one run of it could not finish on such a machine, and the README would then give the figure that showed it and a row for each submodule and for the unit's own top logic.
 
 Blocks
 ======

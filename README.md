@@ -53,11 +53,11 @@ The specification is `doc/interface.rst`, and software sees the block through th
 make ci
 ```
 
-This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (proofs in `dv/formal`), `make mutants`, `make flow-accuracy`, `make parallax-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run of `.ci/run` on a clean clone of commit 8488982 with an empty `HOME`, on an 8-core machine beside `make pnr` and `make synth`, passed in about 48 minutes: 422 model tests, 304 tests in each simulator with the four CI known issues among them (`flow_switch_cost`, `flow_switch_cost_top`, `soak_mix_s1`, `dr1_stream_quota1`), the eight proofs, 60 mutants (57 killed, 2 waived, 1 proved equivalent), both flow accuracy targets, the parallax accuracy target and both coverage targets. The commits after 8488982 change the checks of `make synth` and of the layout table, which CI does not run, and documents. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. A test listed in `dv/tests/known_issues.txt` does not fail the run only when its log shows the listed check's failure and no other error.
+This runs `make lint` (Verilator `-Wall` and slang on both tops), `make test` (Python model tests, then every unit and top-level test in both simulators, the Verilator builds with coverage), `make elab` (structural check for latches, loops, undriven and multiply driven nets), `make formal` (proofs in `dv/formal`), `make mutants`, `make flow-accuracy`, `make parallax-accuracy` and `make coverage`. `.ci/run` installs NumPy, SciPy and pytest and then runs it. One run of `.ci/run` on a clean clone of commit d2f5dcb with an empty `HOME`, on an 8-core machine beside `make pnr`, passed in about 35 minutes: 422 model tests, 304 tests in each simulator with the four CI known issues among them (`flow_switch_cost`, `flow_switch_cost_top`, `soak_mix_s1`, `dr1_stream_quota1`), the eight proofs, 60 mutants (57 killed, 2 waived, 1 proved equivalent), both flow accuracy targets, the parallax accuracy target and both coverage targets. The commits after d2f5dcb change documents. `make synth`, `make gate`, `make pnr`, `make throughput` and `make long` run outside CI. A test listed in `dv/tests/known_issues.txt` does not fail the run only when its log shows the listed check's failure and no other error.
 
 ## Measured results
 
-Each figure names the make target that measured it, and targets are the requirements' figures. The main line is not a release, so the figures come from several commits, each named. The `make test`, `make formal`, `make mutants`, `make coverage` and seed-1 `make flow-accuracy` and `make parallax-accuracy` figures come from the CI run on 8488982 described above. Their figures over other seeds and `make flow-accuracy-full` were measured on 26b3188, whose accuracy models are those of 8488982. The `make throughput` figures were measured on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names, the parallax stage's centre offsets and the command processor's parallax counters, and in 8488982 in the adds of the scheduler's deficit and the parallax counters and the command processor's registered ring-pending flag, which the `make throughput` cases did not run on. The `make synth` figures come from two runs on the RTL of 8488982, the `make pnr` figures from one run on 8488982, and the `make gate` figures from the netlists of the second of those synthesis runs, all on the RTL of this landing. The `make long` figure of `iso_chain_flood_long` was measured on 13254a5, before the changes of 8488982. Those of `iso_chain_long` and `iso_weights_long` were measured with the testbench of 536e892 and 15d668d on the RTL before positional timewarp was merged. The other `make long` figures are release 1.0's (commit 74115d3) and were not run again. The layout's provenance is under Layout.
+Each figure names the make target that measured it, and targets are the requirements' figures. The main line is not a release, so the figures come from several commits, each named. The `make test`, `make formal`, `make mutants`, `make coverage` and seed-1 `make flow-accuracy` and `make parallax-accuracy` figures come from the CI run on d2f5dcb described above. Their figures over other seeds and `make flow-accuracy-full` were measured on 26b3188, whose accuracy models are those of d2f5dcb. The `make throughput` figures were measured on commit 4390df0, which carries the depth unit, the scatter's parallax, the engine's two tiers and the reciprocal's split products, and every figure of release 1.0 among them came out the same except the scatter's. The RTL changed after 4390df0 only in the scheduler's boost of a blocked context while a start waits (GU-22), the scatter's signal names, the parallax stage's centre offsets and the command processor's parallax counters, and later, up to 8488982, in the adds of the scheduler's deficit and the parallax counters and the command processor's registered ring-pending flag, which the `make throughput` cases did not run on. The `make synth` figures come from two runs on the RTL of 8488982, the `make pnr` figures from one run on d796f45, and the `make gate` figures from the netlists of the second of those synthesis runs, all on the RTL of this landing. The `make long` figure of `iso_chain_flood_long` was measured on 13254a5, before the changes of 8488982. Those of `iso_chain_long` and `iso_weights_long` were measured with the testbench of 536e892 and 15d668d on the RTL before positional timewarp was merged. The other `make long` figures are release 1.0's (commit 74115d3) and were not run again. The layout's provenance is under Layout.
 
 | Figure | Target | Measured | Target run |
 | --- | --- | --- | --- |
@@ -96,14 +96,14 @@ Each figure names the make target that measured it, and targets are the requirem
 | First read of a best-effort warp job behind a best-effort stream strip whose context is blocked in mid-strip (`boost_stream_stuck`, ASW_MV) | the turn, the give-up count and the stream-strip blocking term, 24,084 cycles | 1,155 cycles | `make test` |
 | Synthesis at the slow corner, aimed at 88% of the period, `asw_flow_top` and `asw_mv_top` | 575 MHz with 174 ps (10%) to spare by the estimate of the layout | On the RTL of 8488982, two runs each: `asw_flow_top` 225 and 225 ps (1,009,391 cells, 189,722 registers, 307,808 µm²) and `asw_mv_top` 218 and 218 ps (826,273 cells, 144,704 registers, 290,299 µm²), both met. The latest path of `asw_flow_top` is the warp filter's product of its vertical texel weights, and that of `asw_mv_top` a product of the warp unit's reciprocal. The ports count from a virtual clock of the same period, which the estimate gives no clock tree, as the layout counts them from a register's clock pin. `doc/design/layout.rst` lists every multiply whose wider operand has 16 bits or more with its stage | `make synth` |
 | Synthesized netlists in the simulator from X: `identity_copy` on `asw_flow_top` and `stream_channels` on `asw_mv_top`, every control output known after reset | pass | both pass on the netlists of the second `make synth` run above (52 s and 294 s) | `make gate` |
-| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 98.9% of lines (7,705 of 7,789) and 97.9% of branches (2,465 of 2,518), with 48 lines and 14 branches excluded; the depth unit 98.3% and 94.4% (CI run on 8488982) | `make coverage` |
-| Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 96 of 96 points hit (CI run on 8488982; the report counted 97 on 842aa2f with the same cover files, and the difference was not traced) | `make coverage` |
-| Proofs of the AXI tracker's order, the quotas, caps and global limits, the command processor bounce's bound, the warp unit's start bound with and without stops, the depth unit's start bound (depth 48), an inductive proof of the miss counter's saturation, and an unbounded proof that the shared read stream's tag queue loses, duplicates and misroutes no response (four contexts of eight entries) | every proof passes | all eight pass (CI run on 8488982) | `make formal` |
-| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) | every mutant killed or shown equivalent | 60 mutants: 57 killed (M57 to M61 new in the depth unit and M62 to M64 in the parallax stage), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (CI run on 8488982). M20 and M39 moved with their lines in 8488982 and keep their faults (`dv/tests/README.rst`) | `make mutants` |
+| Line and branch coverage of the RTL from the Verilator runs of the CI tests, exclusions in `dv/coverage/exclusions.txt` | at least 90% | 98.9% of lines (7,705 of 7,789) and 97.9% of branches (2,465 of 2,518), with 48 lines and 14 branches excluded; the depth unit 98.3% and 94.4% (CI run on d2f5dcb) | `make coverage` |
+| Cover points of the test plan (cover properties in `dv/coverage`) | every point hit | 96 of 96 points hit (CI run on d2f5dcb; the report counted 97 on 842aa2f with the same cover files, and the difference was not traced) | `make coverage` |
+| Proofs of the AXI tracker's order, the quotas, caps and global limits, the command processor bounce's bound, the warp unit's start bound with and without stops, the depth unit's start bound (depth 48), an inductive proof of the miss counter's saturation, and an unbounded proof that the shared read stream's tag queue loses, duplicates and misroutes no response (four contexts of eight entries) | every proof passes | all eight pass (CI run on d2f5dcb) | `make formal` |
+| Mutants, one-line faults applied to copies of the RTL (`dv/mutants/mutants.tsv`, deliberate test bugs) | every mutant killed or shown equivalent | 60 mutants: 57 killed (M57 to M61 new in the depth unit and M62 to M64 in the parallax stage), 2 loop-bound mutants waived as equivalent, 1 proved equivalent (CI run on d2f5dcb). M20 and M39 moved with their lines in 8488982 and keep their faults (`dv/tests/README.rst`) | `make mutants` |
 
 ### Layout
 
-`make pnr` lays out every unit whole, as a block of its own, from one `syn/config.mk` and one `syn/asw.sdc` and from the RTL of the checkout, and then fills the table below from the run's reports (`tools/README.rst` names the tools and the report files). The command processor block holds the register block. No unit is split, because the largest, the tile cache at 549,394 cells, was synthesized, laid out and proved equal in 47 minutes and 8.8 GiB on four cores of an 8-core machine with 24 GiB beside the other blocks (`make pnr`). Blocks run side by side, as many as the cores and memory allow, largest first, and each row gives the minutes of the block's synthesis, layout and equivalence check and the peak memory of its largest step. `doc/design/layout.rst` describes the recipe.
+`make pnr` lays out every unit whole, as a block of its own, from one `syn/config.mk` and one `syn/asw.sdc` and from the RTL of the checkout, and then fills the table below from the run's reports (`tools/README.rst` names the tools and the report files). The command processor block holds the register block. No unit is split, because the largest, the tile cache at 549,394 cells, was synthesized, laid out and proved equal in 49 minutes and 8.8 GiB on four cores of an 8-core machine with 24 GiB beside the other blocks (`make pnr`). Blocks run side by side, as many as the cores and memory allow, largest first, and each row gives the minutes of the block's synthesis, layout and equivalence check and the peak memory of its largest step. `doc/design/layout.rst` describes the recipe.
 
 The clock is 575 MHz, a period of 1,739 ps. Each port of a block takes a share of the period for its own side, and its delay is the rest, so the two sides of every unit boundary and any logic of `asw_core` between them add up to at most one period: outputs take 40% and inputs 60%, and the ports of paths that run from an input straight to an output or through logic of `asw_core` take the shares of a chain that still adds up to one period (the warp start, strip restart, stop, gradient result and idle, busy and drain flags, give-up, pixel port, completions, memory requests, write beats, stream watchdog and stream grant). `doc/design/layout.rst` lists the chains with their shares and reasons, and `make lint` checks that every listed net and the defaults add up to at most the period and that the period is that of 575 MHz. The logic of `asw_core` itself lies in no block and is timed in `make synth` of the whole tops.
 
@@ -113,22 +113,22 @@ Each routed block is proved equal to its RTL from reset, with the RAM macros com
 
 | Block | Cells | Setup / hold at WC (ps) | Setup / hold at BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes | Peak memory (GiB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `asw_tc` | 549,394 and 78 macros, 163,989 µm² | 25.5 / 37.6 | 230.8 / 1.3 | 0 | 0 | equal | 47 | 8.8 |
-| `asw_warp` | 323,892 and 26 macros, 44,858 µm² | 35.0 / 77.6 | 177.1 / 24.3 | 0 | 0 | equal | 39 | 4.1 |
-| `asw_cmd` | 230,805 and 6 macros, 26,561 µm² | 32.2 / 37.1 | 170.3 / 22.4 | 0 | 0 | equal | 7 | 3.1 |
-| `asw_cmd_mv` | 229,675 and 6 macros, 26,394 µm² | 21.7 / 35.4 | 160.8 / 23.7 | 0 | 0 | equal | 6 | 2.7 |
-| `asw_grad` | 150,409 and 12 macros, 40,048 µm² | 4.6 / 51.6 | 111.8 / 18.9 | 0 | 0 | equal | 5 | 2.1 |
+| `asw_tc` | 549,394 and 78 macros, 163,989 µm² | 25.5 / 37.6 | 230.8 / 1.3 | 0 | 0 | equal | 49 | 8.8 |
+| `asw_warp` | 323,892 and 26 macros, 44,858 µm² | 35.0 / 77.6 | 177.1 / 24.3 | 0 | 0 | equal | 40 | 4.1 |
+| `asw_cmd` | 230,805 and 6 macros, 26,561 µm² | 32.2 / 37.1 | 170.3 / 22.4 | 0 | 0 | equal | 8 | 3.1 |
+| `asw_cmd_mv` | 229,675 and 6 macros, 26,394 µm² | 21.7 / 35.4 | 160.8 / 23.7 | 0 | 0 | equal | 5 | 2.7 |
+| `asw_grad` | 150,409 and 12 macros, 40,048 µm² | 4.6 / 51.6 | 111.8 / 18.9 | 0 | 0 | equal | 4 | 2.0 |
 | `asw_sched` | 134,849, 15,453 µm² | 26.9 / 101.2 | 172.8 / 30.4 | 0 | 0 | equal | 4 | 1.7 |
 | `asw_sched_mv` | 133,885, 15,329 µm² | 6.1 / 44.6 | 165.4 / 3.4 | 0 | 0 | equal | 4 | 1.7 |
-| `asw_axi_engine` | 125,309, 13,676 µm² | 8.8 / 103.9 | 286.1 / 30.0 | 0 | 0 | equal | 3 | 1.7 |
+| `asw_axi_engine` | 125,309, 13,676 µm² | 8.8 / 103.9 | 286.1 / 30.0 | 0 | 0 | equal | 3 | 1.9 |
 | `asw_flow` | 133,299 and 15 macros, 17,904 µm² | 26.5 / 71.9 | 169.6 / 27.0 | 0 | 0 | equal | 3 | 1.7 |
 | `asw_pyr` | 69,644 and 8 macros, 9,919 µm² | 4.1 / 110.3 | 278.6 / 31.9 | 0 | 0 | equal | 2 | 0.9 |
-| `asw_dep` | 45,114 and 4 macros, 5,913 µm² | 42.5 / 106.5 | 294.8 / 33.7 | 0 | 0 | equal | 1 | 0.8 |
+| `asw_dep` | 45,114 and 4 macros, 5,913 µm² | 42.5 / 106.5 | 294.8 / 33.7 | 0 | 0 | equal | 1 | 0.7 |
 | `asw_scat` | 125,567 and 95 macros, 37,922 µm² | 59.2 / 67.1 | 289.2 / 24.1 | 0 | 0 | equal | 4 | 2.2 |
 | `asw_out_strip` | 45,335 and 5 macros, 6,214 µm² | 6.7 / 37.0 | 63.8 / 10.2 | 0 | 0 | equal | 2 | 0.7 |
 | `asw_out_stream` | 71,856 and 136 macros, 42,524 µm² | 23.8 / 70.6 | 189.4 / 32.6 | 0 | 0 | equal | 3 | 2.1 |
 
-Every row comes from one run of a plain `make pnr` on a clean checkout of 8488982, on an 8-core machine beside `.ci/run` and `make synth`, which ran two blocks at a time on four cores each. The RTL, `syn/` and `tools/pnr_block.sh` of that commit are those of this landing, and the table checks their digest at every step. The commits after it change the table's own checks, and `make pnr-table` on the same run passed under them. The scheduler and the command processor are laid out in their ASW_MV configurations as well (`asw_sched_mv` and `asw_cmd_mv`). All fourteen blocks route with no DRC violation and no unrouted net, meet setup and hold at both corners and are proved equal. The tile cache keeps its RAMs 10 um apart and, like both command processor blocks, 20 um inside its core (`doc/design/layout.rst`).
+Every row comes from one run of a plain `make pnr` on a clean checkout of d796f45, on an 8-core machine beside `.ci/run`, which ran two blocks at a time on four cores each. The RTL, `syn/` and `tools/pnr_block.sh` of that commit are those of this landing, and the table checks their digest at every step. An earlier run on 8488982, with the same RTL and `syn/`, gave the same figures in every column but the minutes. The scheduler and the command processor are laid out in their ASW_MV configurations as well (`asw_sched_mv` and `asw_cmd_mv`). All fourteen blocks route with no DRC violation and no unrouted net, meet setup and hold at both corners and are proved equal. The tile cache keeps its RAMs 10 um apart and, like both command processor blocks, 20 um inside its core (`doc/design/layout.rst`).
 
 The least margins are setup at the slow corner in the gradient unit (4.6 ps), the pyramid builder (4.1 ps), the ASW_MV scheduler (6.1 ps) and the strip writer (6.7 ps), and hold at the fast corner in the tile cache (1.3 ps) and the ASW_MV scheduler (3.4 ps).
 
